@@ -1,0 +1,16 @@
+// =============================================================================
+// waivers.vlt : lint waivers for the shipped build
+// =============================================================================
+
+`verilator_config
+
+// The package holds the whole block's sizes and encodings. A unit linted on
+// its own uses only a few of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/frp_pkg.sv"
+
+// Header helpers take whole DWs and use a few of their bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/frp_pkg.sv"
+
+// Assertions read the reset in their disable clause, which the linter counts
+// as a synchronous use of a net that also resets flops asynchronously.
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,696 @@
+// =============================================================================
+// frp_root_port.sv : PCI Express root port, top level
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_root_port
+  import frp_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+
+    // =========================================================================
+    // LPHY transmit
+    // =========================================================================
+    output logic                              lphy_tx_valid_o,
+    input  logic                              lphy_tx_ready_i,
+    output logic [BEAT_W-1:0]                 lphy_tx_data_o,
+    output logic [SLOTS-1:0]                  lphy_tx_sop_o,
+    output logic [SLOTS-1:0][POS_W-1:0]       lphy_tx_sop_pos_o,
+    output logic [SLOTS-1:0]                  lphy_tx_sop_dllp_o,
+    output logic [SLOTS-1:0]                  lphy_tx_eop_o,
+    output logic [SLOTS-1:0][POS_W-1:0]       lphy_tx_eop_pos_o,
+
+    // =========================================================================
+    // LPHY receive
+    // =========================================================================
+    input  logic                              lphy_rx_valid_i,
+    input  logic [BEAT_W-1:0]                 lphy_rx_data_i,
+    input  logic [SLOTS-1:0]                  lphy_rx_sop_i,
+    input  logic [SLOTS-1:0][POS_W-1:0]       lphy_rx_sop_pos_i,
+    input  logic [SLOTS-1:0]                  lphy_rx_sop_dllp_i,
+    input  logic [SLOTS-1:0]                  lphy_rx_eop_i,
+    input  logic [SLOTS-1:0][POS_W-1:0]       lphy_rx_eop_pos_i,
+    input  logic [SLOTS-1:0]                  lphy_rx_eop_err_i,
+
+    // =========================================================================
+    // LPHY status and control
+    // =========================================================================
+    input  logic                              lphy_link_up_i,
+    input  logic                              lphy_recovery_i,
+    output logic                              lphy_retrain_o,
+    output logic                              lphy_link_disable_o,
+
+    // =========================================================================
+    // AXI4 master, inbound traffic
+    // =========================================================================
+    output logic [AXI_ID_W-1:0]               m_axi_awid,
+    output logic [AXI_ADDR_W-1:0]             m_axi_awaddr,
+    output logic [7:0]                        m_axi_awlen,
+    output logic [2:0]                        m_axi_awsize,
+    output logic [1:0]                        m_axi_awburst,
+    output logic                              m_axi_awlock,
+    output logic [3:0]                        m_axi_awcache,
+    output logic [2:0]                        m_axi_awprot,
+    output logic                              m_axi_awvalid,
+    input  logic                              m_axi_awready,
+    output logic [AXI_DATA_W-1:0]             m_axi_wdata,
+    output logic [AXI_STRB_W-1:0]             m_axi_wstrb,
+    output logic                              m_axi_wlast,
+    output logic                              m_axi_wvalid,
+    input  logic                              m_axi_wready,
+    input  logic [AXI_ID_W-1:0]               m_axi_bid,
+    input  logic [1:0]                        m_axi_bresp,
+    input  logic                              m_axi_bvalid,
+    output logic                              m_axi_bready,
+    output logic [AXI_ID_W-1:0]               m_axi_arid,
+    output logic [AXI_ADDR_W-1:0]             m_axi_araddr,
+    output logic [7:0]                        m_axi_arlen,
+    output logic [2:0]                        m_axi_arsize,
+    output logic [1:0]                        m_axi_arburst,
+    output logic                              m_axi_arlock,
+    output logic [3:0]                        m_axi_arcache,
+    output logic [2:0]                        m_axi_arprot,
+    output logic                              m_axi_arvalid,
+    input  logic                              m_axi_arready,
+    input  logic [AXI_ID_W-1:0]               m_axi_rid,
+    input  logic [AXI_DATA_W-1:0]             m_axi_rdata,
+    input  logic [1:0]                        m_axi_rresp,
+    input  logic                              m_axi_rlast,
+    input  logic                              m_axi_rvalid,
+    output logic                              m_axi_rready,
+
+    // =========================================================================
+    // AXI4 slave, outbound traffic
+    // =========================================================================
+    input  logic [AXI_ID_W-1:0]               s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0]             s_axi_awaddr,
+    input  logic [7:0]                        s_axi_awlen,
+    input  logic [2:0]                        s_axi_awsize,
+    input  logic [1:0]                        s_axi_awburst,
+    input  logic                              s_axi_awlock,
+    input  logic [3:0]                        s_axi_awcache,
+    input  logic [2:0]                        s_axi_awprot,
+    input  logic                              s_axi_awvalid,
+    output logic                              s_axi_awready,
+    input  logic [AXI_DATA_W-1:0]             s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0]             s_axi_wstrb,
+    input  logic                              s_axi_wlast,
+    input  logic                              s_axi_wvalid,
+    output logic                              s_axi_wready,
+    output logic [AXI_ID_W-1:0]               s_axi_bid,
+    output logic [1:0]                        s_axi_bresp,
+    output logic                              s_axi_bvalid,
+    input  logic                              s_axi_bready,
+    input  logic [AXI_ID_W-1:0]               s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0]             s_axi_araddr,
+    input  logic [7:0]                        s_axi_arlen,
+    input  logic [2:0]                        s_axi_arsize,
+    input  logic [1:0]                        s_axi_arburst,
+    input  logic                              s_axi_arlock,
+    input  logic [3:0]                        s_axi_arcache,
+    input  logic [2:0]                        s_axi_arprot,
+    input  logic                              s_axi_arvalid,
+    output logic                              s_axi_arready,
+    output logic [AXI_ID_W-1:0]               s_axi_rid,
+    output logic [AXI_DATA_W-1:0]             s_axi_rdata,
+    output logic [1:0]                        s_axi_rresp,
+    output logic                              s_axi_rlast,
+    output logic                              s_axi_rvalid,
+    input  logic                              s_axi_rready,
+
+    // =========================================================================
+    // APB4 registers
+    // =========================================================================
+    input  logic                              apb_psel,
+    input  logic                              apb_penable,
+    input  logic                              apb_pwrite,
+    input  logic [APB_ADDR_W-1:0]             apb_paddr,
+    input  logic [APB_DATA_W-1:0]             apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0]           apb_pstrb,
+    input  logic [2:0]                        apb_pprot,
+    output logic                              apb_pready,
+    output logic [APB_DATA_W-1:0]             apb_prdata,
+    output logic                              apb_pslverr,
+
+    // =========================================================================
+    // Levels
+    // =========================================================================
+    output logic [3:0]                        intx_o,
+    output logic                              err_cor_o,
+    output logic                              err_nonfatal_o,
+    output logic                              err_fatal_o,
+    output logic                              contain_o,
+    output logic                              pme_o,
+    output logic                              dl_up_o
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic rst_n;
+
+  frp_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ===========================================================================
+  // Shared state
+  // ===========================================================================
+
+  frp_cfg_t  cfg;
+  ctm_t      ctm;
+  dl_state_e dl_state;
+  logic      dl_up;
+  logic      link_idle;
+
+  // ===========================================================================
+  // Data link wires
+  // ===========================================================================
+
+  rx_tlp_beat_t                rx_tlp;
+  dl_fc_t [FC_TYPES-1:0]       rx_fc;
+  dl_acknak_t                  rx_acknak;
+  logic                        rx_tlp_seen;
+  dl_acknak_t                  acknak_req;
+  logic                        acknak_sent;
+  logic                        initfc_req;
+  logic                        initfc_phase2;
+  logic                        initfc_sent;
+  logic                        partner_fc_valid;
+  fc_credit_t [FC_TYPES-1:0]   partner_fc;
+  logic                        retrain_req;
+
+  logic                        tx_tlp_valid;
+  logic                        tx_tlp_ready;
+  tx_tlp_beat_t                tx_tlp;
+
+  logic                        store_valid;
+  logic                        store_ready;
+  tx_tlp_beat_t                store_beat;
+  logic                        replay_valid;
+  logic                        replay_ready;
+  tx_tlp_beat_t                replay_beat;
+  logic                        replay_active;
+
+  logic [FC_TYPES-1:0]         updfc_req;
+  fc_credit_t [FC_TYPES-1:0]   updfc_credit;
+  logic [FC_TYPES-1:0]         updfc_sent;
+
+  // ===========================================================================
+  // Transaction layer wires
+  // ===========================================================================
+
+  rx_chk_beat_t                rx_chk;
+
+  logic                        pq_valid;
+  logic                        pq_ready;
+  rx_req_t                     pq;
+  logic                        pqd_valid;
+  logic                        pqd_ready;
+  payload_beat_t               pqd;
+  logic                        npq_valid;
+  logic                        npq_ready;
+  rx_req_t                     npq;
+  logic                        cq_valid;
+  logic                        cq_ready;
+  rx_cpl_t                     cq;
+  logic                        ring_rd;
+  logic [RING_PTR_W-2:0]       ring_rd_granule;
+  logic [BEAT_W-1:0]           ring_rd_data;
+  logic [RING_PTR_W-1:0]       ring_release;
+
+  logic                        ob_p_valid;
+  logic                        ob_p_ready;
+  tx_req_t                     ob_p;
+  logic                        ob_pd_valid;
+  logic                        ob_pd_ready;
+  payload_beat_t               ob_pd;
+  logic                        ob_np_valid;
+  logic                        ob_np_ready;
+  tx_req_t                     ob_np;
+  logic                        ib_cpl_valid;
+  logic                        ib_cpl_ready;
+  tx_req_t                     ib_cpl;
+  logic                        ib_cd_valid;
+  logic                        ib_cd_ready;
+  payload_beat_t               ib_cd;
+
+  logic                        np_cancel_valid;
+  logic [TAG_IDX_W-1:0]        np_cancel_index;
+  logic                        np_done_valid;
+  logic [TAG_IDX_W-1:0]        np_done_index;
+  logic                        np_done_discard;
+
+  logic [STAMP_W-1:0]          p_retired;
+  logic                        msg_valid;
+  tlp_hdr_t                    msg;
+  logic                        pme_status;
+  logic                        pme_clear;
+
+  // ===========================================================================
+  // Errors and drain
+  // ===========================================================================
+
+  err_vec_t err_link_ctrl;
+  err_vec_t err_dl_rx;
+  err_vec_t err_replay;
+  err_vec_t err_tx_queue;
+  err_vec_t err_tlp_check;
+  err_vec_t err_rx_buf;
+  err_vec_t err_ob_tracker;
+  err_vec_t err_ib_bridge;
+  err_vec_t err_msg;
+  err_vec_t err_all;
+
+  hdr_log_t hdr_log_check;
+  hdr_log_t hdr_log_tracker;
+  hdr_log_t hdr_log_bridge;
+
+  logic drained_tx_queue;
+  logic drained_rx_buf;
+  logic drained_ob_tracker;
+  logic drained_ib_bridge;
+  logic drained_replay;
+  logic drained_all;
+
+  assign err_all = err_link_ctrl | err_dl_rx | err_replay | err_tx_queue | err_tlp_check
+                 | err_rx_buf | err_ob_tracker | err_ib_bridge | err_msg;
+
+  assign drained_all = drained_tx_queue && drained_rx_buf && drained_ob_tracker
+                     && drained_ib_bridge && drained_replay;
+
+  assign dl_up_o = dl_up;
+
+  // ===========================================================================
+  // Link control
+  // ===========================================================================
+
+  frp_link_ctrl u_link_ctrl (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .ctm_i              (ctm),
+      .lphy_link_up_i     (lphy_link_up_i),
+      .lphy_retrain_o     (lphy_retrain_o),
+      .lphy_link_disable_o(lphy_link_disable_o),
+      .rx_fc_i            (rx_fc),
+      .rx_tlp_seen_i      (rx_tlp_seen),
+      .retrain_req_i      (retrain_req),
+      .initfc_req_o       (initfc_req),
+      .initfc_phase2_o    (initfc_phase2),
+      .initfc_sent_i      (initfc_sent),
+      .partner_fc_valid_o (partner_fc_valid),
+      .partner_fc_o       (partner_fc),
+      .dl_state_o         (dl_state),
+      .dl_up_o            (dl_up),
+      .link_idle_o        (link_idle),
+      .err_o              (err_link_ctrl)
+  );
+
+  // ===========================================================================
+  // Receive data link
+  // ===========================================================================
+
+  frp_dl_rx u_dl_rx (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctm_i            (ctm),
+      .dl_state_i       (dl_state),
+      .lphy_rx_valid_i  (lphy_rx_valid_i),
+      .lphy_rx_data_i   (lphy_rx_data_i),
+      .lphy_rx_sop_i    (lphy_rx_sop_i),
+      .lphy_rx_sop_pos_i(lphy_rx_sop_pos_i),
+      .lphy_rx_sop_dllp_i(lphy_rx_sop_dllp_i),
+      .lphy_rx_eop_i    (lphy_rx_eop_i),
+      .lphy_rx_eop_pos_i(lphy_rx_eop_pos_i),
+      .lphy_rx_eop_err_i(lphy_rx_eop_err_i),
+      .rx_tlp_o         (rx_tlp),
+      .rx_fc_o          (rx_fc),
+      .rx_acknak_o      (rx_acknak),
+      .rx_tlp_seen_o    (rx_tlp_seen),
+      .acknak_req_o     (acknak_req),
+      .acknak_sent_i    (acknak_sent),
+      .err_o            (err_dl_rx)
+  );
+
+  // ===========================================================================
+  // Transmit data link
+  // ===========================================================================
+
+  frp_dl_tx u_dl_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .ctm_i             (ctm),
+      .dl_state_i        (dl_state),
+      .tx_tlp_valid_i    (tx_tlp_valid),
+      .tx_tlp_ready_o    (tx_tlp_ready),
+      .tx_tlp_i          (tx_tlp),
+      .store_valid_o     (store_valid),
+      .store_ready_i     (store_ready),
+      .store_beat_o      (store_beat),
+      .replay_valid_i    (replay_valid),
+      .replay_ready_o    (replay_ready),
+      .replay_beat_i     (replay_beat),
+      .replay_active_i   (replay_active),
+      .acknak_req_i      (acknak_req),
+      .acknak_sent_o     (acknak_sent),
+      .initfc_req_i      (initfc_req),
+      .initfc_phase2_i   (initfc_phase2),
+      .initfc_sent_o     (initfc_sent),
+      .updfc_req_i       (updfc_req),
+      .updfc_credit_i    (updfc_credit),
+      .updfc_sent_o      (updfc_sent),
+      .lphy_tx_valid_o   (lphy_tx_valid_o),
+      .lphy_tx_ready_i   (lphy_tx_ready_i),
+      .lphy_tx_data_o    (lphy_tx_data_o),
+      .lphy_tx_sop_o     (lphy_tx_sop_o),
+      .lphy_tx_sop_pos_o (lphy_tx_sop_pos_o),
+      .lphy_tx_sop_dllp_o(lphy_tx_sop_dllp_o),
+      .lphy_tx_eop_o     (lphy_tx_eop_o),
+      .lphy_tx_eop_pos_o (lphy_tx_eop_pos_o)
+  );
+
+  // ===========================================================================
+  // Replay
+  // ===========================================================================
+
+  frp_replay u_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .ctm_i          (ctm),
+      .dl_state_i     (dl_state),
+      .lphy_recovery_i(lphy_recovery_i),
+      .rx_acknak_i    (rx_acknak),
+      .store_valid_i  (store_valid),
+      .store_ready_o  (store_ready),
+      .store_beat_i   (store_beat),
+      .replay_valid_o (replay_valid),
+      .replay_ready_i (replay_ready),
+      .replay_beat_o  (replay_beat),
+      .replay_active_o(replay_active),
+      .retrain_req_o  (retrain_req),
+      .drained_o      (drained_replay),
+      .err_o          (err_replay)
+  );
+
+  // ===========================================================================
+  // Transmit credits and ordering
+  // ===========================================================================
+
+  frp_tx_queue u_tx_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .ctm_i             (ctm),
+      .dl_up_i           (dl_up),
+      .ob_p_valid_i      (ob_p_valid),
+      .ob_p_ready_o      (ob_p_ready),
+      .ob_p_i            (ob_p),
+      .ob_pd_valid_i     (ob_pd_valid),
+      .ob_pd_ready_o     (ob_pd_ready),
+      .ob_pd_i           (ob_pd),
+      .ob_np_valid_i     (ob_np_valid),
+      .ob_np_ready_o     (ob_np_ready),
+      .ob_np_i           (ob_np),
+      .ib_cpl_valid_i    (ib_cpl_valid),
+      .ib_cpl_ready_o    (ib_cpl_ready),
+      .ib_cpl_i          (ib_cpl),
+      .ib_cd_valid_i     (ib_cd_valid),
+      .ib_cd_ready_o     (ib_cd_ready),
+      .ib_cd_i           (ib_cd),
+      .partner_fc_valid_i(partner_fc_valid),
+      .partner_fc_i      (partner_fc),
+      .rx_fc_i           (rx_fc),
+      .np_cancel_valid_i (np_cancel_valid),
+      .np_cancel_index_i (np_cancel_index),
+      .np_done_valid_o   (np_done_valid),
+      .np_done_index_o   (np_done_index),
+      .np_done_discard_o (np_done_discard),
+      .tx_tlp_valid_o    (tx_tlp_valid),
+      .tx_tlp_ready_i    (tx_tlp_ready),
+      .tx_tlp_o          (tx_tlp),
+      .drained_o         (drained_tx_queue),
+      .err_o             (err_tx_queue)
+  );
+
+  // ===========================================================================
+  // TLP checker
+  // ===========================================================================
+
+  frp_tlp_check u_tlp_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .cfg_i    (cfg),
+      .ctm_i    (ctm),
+      .rx_tlp_i (rx_tlp),
+      .rx_chk_o (rx_chk),
+      .hdr_log_o(hdr_log_check),
+      .err_o    (err_tlp_check)
+  );
+
+  // ===========================================================================
+  // Receive buffers
+  // ===========================================================================
+
+  frp_rx_buf u_rx_buf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctm_i            (ctm),
+      .dl_up_i          (dl_up),
+      .rx_chk_i         (rx_chk),
+      .pq_valid_o       (pq_valid),
+      .pq_ready_i       (pq_ready),
+      .pq_o             (pq),
+      .pqd_valid_o      (pqd_valid),
+      .pqd_ready_i      (pqd_ready),
+      .pqd_o            (pqd),
+      .npq_valid_o      (npq_valid),
+      .npq_ready_i      (npq_ready),
+      .npq_o            (npq),
+      .cq_valid_o       (cq_valid),
+      .cq_ready_i       (cq_ready),
+      .cq_o             (cq),
+      .ring_rd_i        (ring_rd),
+      .ring_rd_granule_i(ring_rd_granule),
+      .ring_rd_data_o   (ring_rd_data),
+      .ring_release_i   (ring_release),
+      .updfc_req_o      (updfc_req),
+      .updfc_credit_o   (updfc_credit),
+      .updfc_sent_i     (updfc_sent),
+      .drained_o        (drained_rx_buf),
+      .err_o            (err_rx_buf)
+  );
+
+  // ===========================================================================
+  // Outbound tracker
+  // ===========================================================================
+
+  frp_ob_tracker u_ob_tracker (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctm_i            (ctm),
+      .dl_up_i          (dl_up),
+      .s_axi_awid       (s_axi_awid),
+      .s_axi_awaddr     (s_axi_awaddr),
+      .s_axi_awlen      (s_axi_awlen),
+      .s_axi_awsize     (s_axi_awsize),
+      .s_axi_awburst    (s_axi_awburst),
+      .s_axi_awlock     (s_axi_awlock),
+      .s_axi_awcache    (s_axi_awcache),
+      .s_axi_awprot     (s_axi_awprot),
+      .s_axi_awvalid    (s_axi_awvalid),
+      .s_axi_awready    (s_axi_awready),
+      .s_axi_wdata      (s_axi_wdata),
+      .s_axi_wstrb      (s_axi_wstrb),
+      .s_axi_wlast      (s_axi_wlast),
+      .s_axi_wvalid     (s_axi_wvalid),
+      .s_axi_wready     (s_axi_wready),
+      .s_axi_bid        (s_axi_bid),
+      .s_axi_bresp      (s_axi_bresp),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready),
+      .s_axi_arid       (s_axi_arid),
+      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_arlen      (s_axi_arlen),
+      .s_axi_arsize     (s_axi_arsize),
+      .s_axi_arburst    (s_axi_arburst),
+      .s_axi_arlock     (s_axi_arlock),
+      .s_axi_arcache    (s_axi_arcache),
+      .s_axi_arprot     (s_axi_arprot),
+      .s_axi_arvalid    (s_axi_arvalid),
+      .s_axi_arready    (s_axi_arready),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .ob_p_valid_o     (ob_p_valid),
+      .ob_p_ready_i     (ob_p_ready),
+      .ob_p_o           (ob_p),
+      .ob_pd_valid_o    (ob_pd_valid),
+      .ob_pd_ready_i    (ob_pd_ready),
+      .ob_pd_o          (ob_pd),
+      .ob_np_valid_o    (ob_np_valid),
+      .ob_np_ready_i    (ob_np_ready),
+      .ob_np_o          (ob_np),
+      .np_cancel_valid_o(np_cancel_valid),
+      .np_cancel_index_o(np_cancel_index),
+      .np_done_valid_i  (np_done_valid),
+      .np_done_index_i  (np_done_index),
+      .np_done_discard_i(np_done_discard),
+      .cq_valid_i       (cq_valid),
+      .cq_ready_o       (cq_ready),
+      .cq_i             (cq),
+      .ring_rd_o        (ring_rd),
+      .ring_rd_granule_o(ring_rd_granule),
+      .ring_rd_data_i   (ring_rd_data),
+      .ring_release_o   (ring_release),
+      .p_retired_i      (p_retired),
+      .hdr_log_o        (hdr_log_tracker),
+      .drained_o        (drained_ob_tracker),
+      .err_o            (err_ob_tracker)
+  );
+
+  // ===========================================================================
+  // Inbound bridge
+  // ===========================================================================
+
+  frp_ib_bridge u_ib_bridge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .ctm_i         (ctm),
+      .dl_up_i       (dl_up),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .pq_valid_i    (pq_valid),
+      .pq_ready_o    (pq_ready),
+      .pq_i          (pq),
+      .pqd_valid_i   (pqd_valid),
+      .pqd_ready_o   (pqd_ready),
+      .pqd_i         (pqd),
+      .npq_valid_i   (npq_valid),
+      .npq_ready_o   (npq_ready),
+      .npq_i         (npq),
+      .ib_cpl_valid_o(ib_cpl_valid),
+      .ib_cpl_ready_i(ib_cpl_ready),
+      .ib_cpl_o      (ib_cpl),
+      .ib_cd_valid_o (ib_cd_valid),
+      .ib_cd_ready_i (ib_cd_ready),
+      .ib_cd_o       (ib_cd),
+      .msg_valid_o   (msg_valid),
+      .msg_o         (msg),
+      .p_retired_o   (p_retired),
+      .hdr_log_o     (hdr_log_bridge),
+      .drained_o     (drained_ib_bridge),
+      .err_o         (err_ib_bridge)
+  );
+
+  // ===========================================================================
+  // Messages
+  // ===========================================================================
+
+  frp_msg u_msg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .ctm_i      (ctm),
+      .dl_up_i    (dl_up),
+      .msg_valid_i(msg_valid),
+      .msg_i      (msg),
+      .pme_clear_i(pme_clear),
+      .intx_o     (intx_o),
+      .pme_o      (pme_status),
+      .err_o      (err_msg)
+  );
+
+  assign pme_o = pme_status;
+
+  // ===========================================================================
+  // Registers and containment
+  // ===========================================================================
+
+  frp_regs u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pprot        (apb_pprot),
+      .apb_pready       (apb_pready),
+      .apb_prdata       (apb_prdata),
+      .apb_pslverr      (apb_pslverr),
+      .cfg_o            (cfg),
+      .ctm_o            (ctm),
+      .dl_state_i       (dl_state),
+      .dl_up_i          (dl_up),
+      .link_idle_i      (link_idle),
+      .drained_i        (drained_all),
+      .err_i            (err_all),
+      .hdr_log_check_i  (hdr_log_check),
+      .hdr_log_tracker_i(hdr_log_tracker),
+      .hdr_log_bridge_i (hdr_log_bridge),
+      .intx_i           (intx_o),
+      .pme_i            (pme_status),
+      .pme_clear_o      (pme_clear),
+      .err_cor_o        (err_cor_o),
+      .err_nonfatal_o   (err_nonfatal_o),
+      .err_fatal_o      (err_fatal_o),
+      .contain_o        (contain_o)
+  );
+
+  // ===========================================================================
+  // Top-level checks
+  // ===========================================================================
+
+  `FRP_ASSERT(a_dl_up_only_active, dl_up |-> (dl_state == DL_ACTIVE), clk_i, rst_n)
+  `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i, rst_n)
+
+endmodule
