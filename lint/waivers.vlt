@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/frp_pkg.sv"
 // Assertions read the reset in their disable clause, which the linter counts
 // as a synchronous use of a net that also resets flops asynchronously.
 lint_off -rule SYNCASYNCNET
+
+// Status outputs of shared FIFOs (count, ready) are left open by name where a
+// unit does not need them.
+lint_off -rule PINCONNECTEMPTY

@@ -14,6 +14,7 @@ package frp_pkg;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
   localparam int unsigned POS_W      = $clog2(BEAT_DWS);
   localparam int unsigned SLOTS      = 4;
+  localparam int unsigned RX_SLOTS   = SLOTS + 1;
   localparam int unsigned SEQ_W      = 12;
   localparam int unsigned HDR_DWS    = 4;
   localparam int unsigned HDR_W      = HDR_DWS * DW_W;
@@ -272,15 +273,17 @@ package frp_pkg;
   // Receive TLP stream out of the data link. Markers are sorted by position,
   // valid ones packed from slot 0. sop marks the first header DW (the sequence
   // DW is stripped), eop the last DW before the LCRC, on the beat holding it.
+  // Moving the markers off the sequence and LCRC DWs can put a fifth start or
+  // end into one beat, so the stream has RX_SLOTS of each.
   typedef struct packed {
     logic                             valid;
     logic [BEAT_W-1:0]                data;
-    logic [SLOTS-1:0]                 sop;
-    logic [SLOTS-1:0][POS_W-1:0]      sop_pos;
-    logic [SLOTS-1:0]                 eop;
-    logic [SLOTS-1:0][POS_W-1:0]      eop_pos;
-    logic [SLOTS-1:0]                 eop_ok;
-    logic [SLOTS-1:0][HDR_W-1:0]      eop_hdr;
+    logic [RX_SLOTS-1:0]                 sop;
+    logic [RX_SLOTS-1:0][POS_W-1:0]      sop_pos;
+    logic [RX_SLOTS-1:0]                 eop;
+    logic [RX_SLOTS-1:0][POS_W-1:0]      eop_pos;
+    logic [RX_SLOTS-1:0]                 eop_ok;
+    logic [RX_SLOTS-1:0][HDR_W-1:0]      eop_hdr;
   } rx_tlp_beat_t;
 
   typedef enum logic [1:0] {
@@ -293,10 +296,10 @@ package frp_pkg;
   // Receive TLP stream out of the checker, one cycle behind its input
   typedef struct packed {
     rx_tlp_beat_t                     beat;
-    logic [SLOTS-1:0][1:0]            sop_queue;
-    logic [SLOTS-1:0][1:0]            eop_queue;
-    logic [SLOTS-1:0]                 eop_drop;
-    logic [SLOTS-1:0]                 eop_ur;
+    logic [RX_SLOTS-1:0][1:0]            sop_queue;
+    logic [RX_SLOTS-1:0][1:0]            eop_queue;
+    logic [RX_SLOTS-1:0]                 eop_drop;
+    logic [RX_SLOTS-1:0]                 eop_ur;
   } rx_chk_beat_t;
 
   // Posted and non-posted queue entry towards the inbound bridge
