@@ -1,0 +1,94 @@
+=======================
+Link Control Datasheet
+=======================
+
+1 Design
+========
+
+Link control (``frp_link_ctrl``) is the data link control and management state machine of the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). It is one module with the states of ``dl_state_e``: DL_Inactive, FC_INIT1 and FC_INIT2 (together DL_Init) and DL_Active. DL_Up is high only in DL_Active. The unit also owns the InitFC request towards the transmit data link, the partner's initial credits, the DL_Init timeout and the link-disable output.
+
+LinkUp passes through an input register, and every decision uses the registered copy. ``dl_state_o`` is the state register itself and ``dl_up_o`` is a separate register loaded with the next state's decode, so the two always agree.
+
+2 Normal Operation
+==================
+
+2.1 State Transitions
+---------------------
+
+The following table gives every transition. Teardown conditions are checked first and win over the others.
+
+==============  ==============  ===================================================================
+From            To              Condition
+==============  ==============  ===================================================================
+DL_Inactive     FC_INIT1        Rising LinkUp (registered copy low, then high) and link-disable low
+FC_INIT1        FC_INIT2        FI1 set and no InitFC set in progress
+FC_INIT2        DL_Active       FI2 set, one InitFC2 set sent, and no set in progress
+any             DL_Inactive     LinkUp sampled low, ``ctm_i.active``, ``ctm_i.clear`` or init timeout
+==============  ==============  ===================================================================
+
+A set is in progress while ``initfc_req_o`` is high and the transmit data link has not yet pulsed ``initfc_sent_i``. Waiting for the set to end keeps the phase bit constant during a set.
+
+2.2 InitFC Requests
+-------------------
+
+In FC_INIT1 and FC_INIT2 ``initfc_req_o`` is high, with ``initfc_phase2_o`` high in FC_INIT2. After each ``initfc_sent_i`` pulse the request is low for ``cfg_i.fc_resend`` cycles (at least one cycle) and then rises again. On the change from FC_INIT1 to FC_INIT2 the resend wait is skipped, so the first InitFC2 set follows the last InitFC1 set directly. The request is low in DL_Inactive and DL_Active.
+
+2.3 Partner Credits and Flags
+-----------------------------
+
+In FC_INIT1 the first InitFC1 or InitFC2 received for each type (P, NP, Cpl) is recorded, and later ones are ignored. FI1 is set once all three types are recorded. In FC_INIT2, FI2 is set by any InitFC2, any UpdateFC, or ``rx_tlp_seen_i`` (a TLP with a good LCRC). On entry to DL_Active ``partner_fc_valid_o`` pulses for one cycle and ``partner_fc_o`` holds the recorded credits, with zero meaning infinite as received.
+
+The partner may already be in FC_INIT2 or DL_Active while this side is in FC_INIT1. The following table gives how such traffic is handled.
+
+================================  ==========================================================================
+Received in FC_INIT1              Effect
+================================  ==========================================================================
+InitFC2 of a type                 Recorded as that type's initial credits, counts toward FI1
+UpdateFC                          Ignored, does not set FI2
+TLP                               Ignored by link control, dropped by the receive data link with no Ack or Nak
+================================  ==========================================================================
+
+Events seen in FC_INIT1 do not carry over into FI2. The partner repeats InitFC2 in FC_INIT2 and sends UpdateFCs in DL_Active, so FI2 is set once this side is in FC_INIT2.
+
+3 Link Disable and Teardown
+===========================
+
+``lphy_link_disable_o`` rises on any of three triggers: LinkUp high in the first cycle after reset (or after ``ctm_i.clear``), a DL_Init timeout, and ``ctm_i.active``. It stays high while containment is active and until LinkUp has been sampled low, and it falls only in a cycle where the registered LinkUp is low. It is therefore never released while LinkUp is still high. ``link_idle_o`` is the inverse of the registered LinkUp.
+
+Both LinkUp sample registers reset high. A link that is already up when reset ends is then not taken for a rising edge, and the block waits in DL_Inactive with link-disable high until the LPHY takes LinkUp down and up again.
+
+The following table gives the response to each teardown event.
+
+=============================  ================  =========================================================
+Event                          Error pulse       Effect
+=============================  ================  =========================================================
+LinkUp lost in DL_Active       ``ERR_SURPRISE``  DL_Inactive, DL_Up low
+LinkUp lost in DL_Init         none              DL_Inactive, recorded credits and flags cleared
+DL_Init timeout                ``ERR_INIT_TO``   DL_Inactive, link-disable raised
+``ctm_i.active``               none              DL_Inactive, DL_Up low in the next cycle, link-disable
+``ctm_i.clear``                none              Reset state, LinkUp checked as after reset
+=============================  ================  =========================================================
+
+The DL_Init timeout counts ``cfg_i.init_timeout`` cycles from the entry into FC_INIT1 and spans both FC_INIT stages. A value of zero disables it. The timeout does not fire in a cycle where LinkUp is already sampled low.
+
+``lphy_retrain_o`` is a registered one-cycle pulse for each ``retrain_req_i`` pulse received in DL_Active.
+
+4 Timing
+========
+
+The following table gives the latencies that follow from the registers on each path, counted in clock edges after the input changes.
+
+=====================================  ======  ============================================
+Path                                   Cycles  Stages
+=====================================  ======  ============================================
+LinkUp falling to ``dl_up_o`` falling  2       input register, state and DL_Up registers
+``ctm_i.active`` to ``dl_up_o`` low    1       state and DL_Up registers
+Error pulses after their cause         1       error register
+=====================================  ======  ============================================
+
+The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project test target measures these latencies yet.
+
+5 Assertions
+============
+
+The module carries concurrent assertions that DL_Up matches DL_Active, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts.

@@ -1,0 +1,307 @@
+// =============================================================================
+// frp_link_ctrl.sv : data link control and management state machine
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_link_ctrl
+  import frp_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the InitFC resend interval and init timeout are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input frp_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ctm_t     ctm_i,
+
+    input  logic lphy_link_up_i,
+    output logic lphy_retrain_o,
+    output logic lphy_link_disable_o,
+
+    input dl_fc_t [FC_TYPES-1:0] rx_fc_i,
+    input logic                  rx_tlp_seen_i,
+    input logic                  retrain_req_i,
+
+    output logic initfc_req_o,
+    output logic initfc_phase2_o,
+    input  logic initfc_sent_i,
+
+    output logic                      partner_fc_valid_o,
+    output fc_credit_t [FC_TYPES-1:0] partner_fc_o,
+
+    output dl_state_e dl_state_o,
+    output logic      dl_up_o,
+    output logic      link_idle_o,
+    output err_vec_t  err_o
+);
+
+  localparam int unsigned RESEND_W = $bits(cfg_i.fc_resend);
+  localparam int unsigned TIMEOUT_W = $bits(cfg_i.init_timeout);
+
+  // ===========================================================================
+  // LinkUp sampling
+  // ===========================================================================
+
+  // Both samples reset high, so that a link that is already up when reset
+  // ends is not taken for a rising edge. The first cycle out of reset is
+  // handled by boot_q instead.
+  logic link_up_q;
+  logic link_up_prev_q;
+  logic link_rise;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q      <= 1'b1;
+      link_up_prev_q <= 1'b1;
+    end else begin
+      link_up_q      <= lphy_link_up_i;
+      link_up_prev_q <= link_up_q;
+    end
+  end
+
+  assign link_rise   = link_up_q && !link_up_prev_q;
+  assign link_idle_o = !link_up_q;
+
+  // ===========================================================================
+  // Link disable
+  // ===========================================================================
+
+  logic boot_q;
+  logic disable_q;
+  logic disable_d;
+  logic init_expired;
+  logic boot_link_up;
+
+  assign boot_link_up = boot_q && lphy_link_up_i;
+
+  // Held from any trigger until LinkUp has been sampled low with containment
+  // over, so the LPHY always sees it while the link is still up.
+  always_comb begin
+    disable_d = disable_q;
+    if (disable_q && !link_up_q && !ctm_i.active) begin
+      disable_d = 1'b0;
+    end
+    if (boot_link_up || init_expired || ctm_i.active) begin
+      disable_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q    <= 1'b1;
+      disable_q <= 1'b0;
+    end else begin
+      boot_q    <= ctm_i.clear;
+      disable_q <= disable_d;
+    end
+  end
+
+  assign lphy_link_disable_o = disable_q;
+
+  // ===========================================================================
+  // Partner credits and flags
+  // ===========================================================================
+
+  dl_state_e                 state_q;
+  dl_state_e                 state_d;
+  logic       [FC_TYPES-1:0] recorded_q;
+  fc_credit_t [FC_TYPES-1:0] credit_q;
+  logic                      fi1;
+  logic                      fi2_q;
+  logic                      fi2_event;
+  logic                      init2_sent_q;
+  logic                      teardown;
+
+  assign fi1 = &recorded_q;
+
+  // The first InitFC1 or InitFC2 of each type is kept. An InitFC2 seen in
+  // FC_INIT1 counts towards FI1 because the partner has already left
+  // FC_INIT1 and will not send InitFC1 again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recorded_q <= '0;
+      credit_q   <= '0;
+    end else if (teardown || (state_q == DL_INACTIVE)) begin
+      recorded_q <= '0;
+      credit_q   <= '0;
+    end else if (state_q == DL_INIT1) begin
+      for (int t = 0; t < FC_TYPES; t++) begin
+        if (rx_fc_i[t].valid && !recorded_q[t]
+            && (rx_fc_i[t].kind inside {FC_KIND_INIT1, FC_KIND_INIT2})) begin
+          recorded_q[t]    <= 1'b1;
+          credit_q[t].hdr  <= rx_fc_i[t].hdr;
+          credit_q[t].data <= rx_fc_i[t].data;
+        end
+      end
+    end
+  end
+
+  // FI2 events: any InitFC2 or UpdateFC, or a TLP with a good LCRC
+  always_comb begin
+    fi2_event = rx_tlp_seen_i;
+    for (int t = 0; t < FC_TYPES; t++) begin
+      if (rx_fc_i[t].valid && (rx_fc_i[t].kind inside {FC_KIND_INIT2, FC_KIND_UPDATE})) begin
+        fi2_event = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // InitFC requests
+  // ===========================================================================
+
+  logic                init_req_q;
+  logic                init_req_d;
+  logic [RESEND_W-1:0] resend_q;
+  logic [RESEND_W-1:0] resend_d;
+  logic                set_done;
+  logic                set_idle;
+  logic                in_init_d;
+
+  assign set_done  = init_req_q && initfc_sent_i;
+  assign set_idle  = !init_req_q || initfc_sent_i;
+  assign in_init_d = (state_d == DL_INIT1) || (state_d == DL_INIT2);
+
+  // The request drops for the resend interval after each set. A change of
+  // phase restarts at once so that InitFC2 follows the last InitFC1 set.
+  always_comb begin
+    resend_d = resend_q;
+    if (resend_q != '0) begin
+      resend_d = resend_q - 1'b1;
+    end
+    if (set_done) begin
+      resend_d = cfg_i.fc_resend;
+    end
+    if (!in_init_d || (state_d != state_q)) begin
+      resend_d = '0;
+    end
+    init_req_d = in_init_d && (resend_d == '0) && !(set_done && (state_d == state_q));
+  end
+
+  // ===========================================================================
+  // State machine
+  // ===========================================================================
+
+  logic [TIMEOUT_W-1:0] init_timer_q;
+  logic                 surprise;
+
+  assign init_expired = (state_q inside {DL_INIT1, DL_INIT2}) && link_up_q
+                      && (init_timer_q == TIMEOUT_W'(1));
+  assign surprise = (state_q == DL_ACTIVE) && !link_up_q;
+  assign teardown = ctm_i.active || ctm_i.clear || !link_up_q || init_expired;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DL_INACTIVE: begin
+        if (link_rise && !disable_q) begin
+          state_d = DL_INIT1;
+        end
+      end
+      DL_INIT1: begin
+        if (fi1 && set_idle) begin
+          state_d = DL_INIT2;
+        end
+      end
+      DL_INIT2: begin
+        if (fi2_q && init2_sent_q && set_idle) begin
+          state_d = DL_ACTIVE;
+        end
+      end
+      DL_ACTIVE: ;
+      default:   state_d = DL_INACTIVE;
+    endcase
+    if (teardown) begin
+      state_d = DL_INACTIVE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= DL_INACTIVE;
+      fi2_q        <= 1'b0;
+      init2_sent_q <= 1'b0;
+      init_req_q   <= 1'b0;
+      resend_q     <= '0;
+      init_timer_q <= '0;
+    end else begin
+      state_q    <= state_d;
+      init_req_q <= init_req_d;
+      resend_q   <= resend_d;
+
+      // FI2 and the first InitFC2 set count only in FC_INIT2
+      if (state_d != DL_INIT2) begin
+        fi2_q        <= 1'b0;
+        init2_sent_q <= 1'b0;
+      end else if (state_q == DL_INIT2) begin
+        if (fi2_event) begin
+          fi2_q <= 1'b1;
+        end
+        if (set_done) begin
+          init2_sent_q <= 1'b1;
+        end
+      end
+
+      // Init timeout counts down from the programmed value, 0 never expires
+      if ((state_q == DL_INACTIVE) && (state_d == DL_INIT1)) begin
+        init_timer_q <= cfg_i.init_timeout;
+      end else if (!in_init_d) begin
+        init_timer_q <= '0;
+      end else if (init_timer_q != '0) begin
+        init_timer_q <= init_timer_q - 1'b1;
+      end
+    end
+  end
+
+  assign dl_state_o      = state_q;
+  assign initfc_req_o    = init_req_q;
+  assign initfc_phase2_o = (state_q == DL_INIT2);
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  logic     dl_up_q;
+  logic     partner_valid_q;
+  logic     retrain_q;
+  err_vec_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dl_up_q         <= 1'b0;
+      partner_valid_q <= 1'b0;
+      retrain_q       <= 1'b0;
+      err_q           <= '0;
+    end else begin
+      dl_up_q             <= (state_d == DL_ACTIVE);
+      partner_valid_q     <= (state_d == DL_ACTIVE) && (state_q != DL_ACTIVE);
+      retrain_q           <= retrain_req_i && (state_q == DL_ACTIVE) && !teardown;
+      err_q               <= '0;
+      err_q[ERR_SURPRISE] <= surprise;
+      err_q[ERR_INIT_TO]  <= init_expired;
+    end
+  end
+
+  assign dl_up_o            = dl_up_q;
+  assign partner_fc_valid_o = partner_valid_q;
+  assign partner_fc_o       = credit_q;
+  assign lphy_retrain_o     = retrain_q;
+  assign err_o              = err_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `FRP_ASSERT(a_dl_up_only_active, dl_up_q == (state_q == DL_ACTIVE))
+  `FRP_ASSERT(a_partner_fc_on_entry, partner_valid_q |-> (state_q == DL_ACTIVE) && fi1)
+  `FRP_ASSERT(a_initfc_req_in_init, init_req_q |-> (state_q == DL_INIT1) || (state_q == DL_INIT2))
+  `FRP_ASSERT(a_disable_released_low, $fell(disable_q) |-> !$past(link_up_q))
+  `FRP_ASSERT(a_init_entry_on_rise, (state_q == DL_INIT1) && $changed(state_q) |-> $past(link_rise))
+  `FRP_ASSERT(a_ctm_drops_dl_up, ctm_i.active |=> !dl_up_q)
+  `FRP_ASSERT(a_sent_with_request,
+              initfc_sent_i |-> init_req_q || !(state_q inside {DL_INIT1, DL_INIT2}))
+  `FRP_ASSERT_KNOWN(a_state_known, state_q)
+  `FRP_ASSERT_KNOWN(a_outputs_known, {dl_up_q, disable_q, init_req_q, partner_valid_q, retrain_q})
+
+endmodule

@@ -1,0 +1,1 @@
+frp_link_ctrl.sv
