@@ -1,0 +1,106 @@
+=============================
+Receive Data Link Datasheet
+=============================
+
+1 Design
+========
+
+The receive data link (``frp_dl_rx``) takes every LPHY receive beat, with up to four packet starts and four ends, and has no backpressure. It locates the packets, checks the LCRC of every TLP and the CRC16 of every DLLP, checks TLP sequence numbers against NEXT_RCV_SEQ, schedules Acks and Naks, decodes DLLPs, and passes the beat on to the TLP checker with its TLP markers moved onto the data DWs.
+
+The unit is split into a pipeline of modules, one per stage group, with the stage records defined in ``frp_dl_rx_pkg``. The following table lists the stages.
+
+=====  ===================  ====================  ==============================================================
+Stage  Module               Register              Work
+=====  ===================  ====================  ==============================================================
+1      frp_dl_rx_locate     input                 LPHY beat and markers
+2      frp_dl_rx_locate     locate                Pair ends with starts, DW ownership, sequence numbers, DLLP DWs
+3      frp_dl_rx_crc        CRC 1                 Per-DW LCRC terms, group sums, DLLP CRC16 check
+4      frp_dl_rx_crc        CRC 2                 Carried state, per-packet sums, compare with residue
+5      frp_dl_rx_align      held beat             Sequence check in ``frp_dl_rx_seq`` (combinational into this register)
+6      frp_dl_rx_align      output                Markers moved to data DWs, headers, ``rx_tlp_o``
+=====  ===================  ====================  ==============================================================
+
+By construction a beat reaches ``rx_tlp_o`` 6 cycles after it is presented on the LPHY, within the budget of the Architecture specification, section 7. No project test target measures this latency yet. The sequence state (NEXT_RCV_SEQ, NAK_SCHEDULED, the latency timer and the owed Ack or Nak) is held in ``frp_dl_rx_seq`` and updated in the cycle that loads stage 5. The unit has no RAM.
+
+2 Packet Location
+=================
+
+The input markers must be packed from slot 0 and sorted by position (Interface Specification, section 3.1). A packet that is open at the end of a beat is carried into the next. In each beat, end slot 0 closes the carried packet if there is one, and every other end closes the start before it. The packet still open at the end of the beat is the last start, or the carried packet if the beat has no marker. Each DW of the beat is thereby owned by at most one of five packets (four ends and the open one).
+
+For each end the locate stage also selects the sequence number of its TLP (from its sequence DW, or carried), the DLLP body DW (the DW before the end, or the last DW of the previous beat) and the DLLP CRC DW.
+
+3 CRC Check
+===========
+
+3.1 LCRC
+--------
+
+The LCRC register is advanced one DW at a time by a fixed linear map, so every DW can be carried to the end of its beat by a constant matrix that depends only on its position. Terms of one packet add with XOR wherever the packet starts. A sequence DW enters as its two sequence bytes with the all-ones seed folded in, using a matrix that advances the register by 16 bits less. The LCRC DW itself is included in the sum.
+
+With the LCRC DW included, a good TLP leaves a fixed residue in the register, and seen from the end of the beat that residue depends only on the position of the LCRC DW. The check is therefore a compare against one of 32 constants. A TLP whose LCRC is the inverse of the correct one (nullified) leaves zero. No matrix depends on a signal, and no search runs across the beat.
+
+CRC 1 forms the 32 terms and four partial sums per packet (eight DWs each). CRC 2 adds the partial sums, folds in the carried register of a packet that started in an earlier beat (advanced by one full beat), and compares. The sum of the packet still open becomes the carried register for the next valid beat. The matrices and the residue table are computed at elaboration by constant functions in ``frp_dl_rx_pkg`` from the LCRC polynomial.
+
+3.2 DLLP CRC16
+--------------
+
+The CRC16 of the DLLP body DW is one constant matrix and a constant, compared with bits [15:0] of the CRC DW (sent inverted, low byte first). Bytes 6 and 7 of a DLLP are not checked.
+
+4 Sequence Check and Ack/Nak
+============================
+
+4.1 TLP Outcome
+---------------
+
+The up to four TLPs that end in a beat are checked in position order. A TLP's expected sequence number is NEXT_RCV_SEQ plus the number of TLPs accepted earlier in the same beat. Every lane is compared with each possible count in parallel, so the lane chain is only a select. The following table gives the outcome of a TLP in DL_Active (and with containment inactive), where "good" means a matching LCRC and a clear receive-error flag.
+
+=========================================  ===============================================  ==================
+TLP                                        Action                                           Error pulse
+=========================================  ===============================================  ==================
+Good, sequence number expected             Accept, NEXT_RCV_SEQ + 1, NAK_SCHEDULED cleared  none
+Good, (expected - seq) mod 4096 in 1-2048  Drop, Ack owed at once                           ``ERR_DUP_TLP``
+Good, any other sequence number            Drop, Nak owed unless NAK_SCHEDULED              ``ERR_BAD_TLP``
+Bad LCRC, or error flag with other LCRC    Drop, Nak owed unless NAK_SCHEDULED              ``ERR_BAD_TLP``
+Error flag and inverted LCRC (nullified)   Drop silently, no sequence change                ``ERR_NULLIFIED``
+=========================================  ===============================================  ==================
+
+Outside DL_Active every TLP is dropped with no Ack, Nak or error pulse, which includes TLPs sent by a partner that is ahead of this side in DL_Init. ``rx_tlp_seen_o`` still pulses for a TLP with a good LCRC in any state, for FI2 in link control.
+
+4.2 Ack and Nak Requests
+------------------------
+
+The first accepted TLP not yet covered by an Ack or Nak loads the AckNak latency timer with ``cfg_i.ack_latency``. When it reaches zero an Ack is owed. A duplicate makes an Ack owed at once, and a Nak is owed when NAK_SCHEDULED is set. ``acknak_req_o`` is high while an Ack or Nak is owed, with ``nak`` set if a Nak is owed and ``seq`` always NEXT_RCV_SEQ-1 as it is in that cycle. An ``acknak_sent_i`` pulse covers everything owed and every accepted TLP up to then, so the request falls in the next cycle unless a new event arrived in the same cycle. A Nak owed and not yet sent is still sent if TLPs are accepted in the meantime, and it then names the newer NEXT_RCV_SEQ-1.
+
+All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, while containment is active and on ``ctm_i.clear``.
+
+5 DLLP Decode
+=============
+
+Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag pulses ``ERR_BAD_DLLP``. All reports are registered in the same cycle as stage 5.
+
+6 Output Alignment
+==================
+
+On ``rx_tlp_o`` a TLP's start marker is on its first header DW and its end marker on its last DW before the LCRC. A TLP whose sequence DW is DW 31 therefore starts at DW 0 of the next beat, and one whose LCRC is DW 0 ends at DW 31 of the beat before. To place such an end, a beat that ends with a TLP open is held in stage 5 until the next valid beat has been through the sequence check, and it leaves together with that beat's first end decision. A beat with no TLP open at its end leaves in the next cycle. Because markers move by one DW, an output beat can carry five starts or five ends, which the stream record provides for.
+
+``eop_hdr`` is taken from the held beat and the first three DWs of the next one, or from the saved header of a TLP that started in an earlier output beat. DW 3 is zeroed for a 3-DW header. DLLPs do not appear on ``rx_tlp_o``.
+
+7 Decisions and Limits
+======================
+
+The following table lists the choices made where the architecture specification is silent, and the known limits.
+
+======================================  ==================================================================================
+Item                                    Behaviour
+======================================  ==================================================================================
+Several errors of one kind in a beat    One pulse of ``err_o`` per kind per beat, so error counters count beats
+Carried packet never ended              Abandoned when the next beat opens with a start; its start marker has no end marker
+TLP shorter than three DWs              Not supported, the markers of such a TLP are not meaningful
+Beat held for the next beat             A beat with an open TLP waits for the next valid beat, however long that takes
+Sequence state on containment           Cleared while ``ctm_i.active`` is high, so no TLP is accepted during containment
+======================================  ==================================================================================
+
+8 Assertions
+============
+
+The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request.

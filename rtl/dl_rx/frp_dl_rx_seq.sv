@@ -1,0 +1,284 @@
+// =============================================================================
+// frp_dl_rx_seq.sv : sequence check, Ack and Nak scheduling, DLLP decode
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_dl_rx_seq
+  import frp_pkg::*;
+  import frp_dl_rx_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              clear_i,
+    input logic              ctm_active_i,
+    input logic       [15:0] ack_latency_i,
+    input dl_state_e         dl_state_i,
+    input crc2_beat_t        crc_i,
+
+    output seq_beat_t seq_o,
+
+    output dl_fc_t     [FC_TYPES-1:0] rx_fc_o,
+    output dl_acknak_t                rx_acknak_o,
+    output logic                      rx_tlp_seen_o,
+    output dl_acknak_t                acknak_req_o,
+    input  logic                      acknak_sent_i,
+    output err_vec_t                  err_o
+);
+
+  localparam int unsigned CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam logic [SEQ_W-1:0] DUP_WINDOW = SEQ_W'(2048);
+  localparam int unsigned TIMER_W = 16;
+
+  // ===========================================================================
+  // Per end classification
+  // ===========================================================================
+
+  logic             active;
+  logic [SLOTS-1:0] tlp_end;
+  logic [SLOTS-1:0] tlp_good;
+  logic [SLOTS-1:0] tlp_nullified;
+  logic [SLOTS-1:0] tlp_bad;
+  logic [SLOTS-1:0] dllp_end;
+  logic [SLOTS-1:0] dllp_good;
+
+  assign active = (dl_state_i == DL_ACTIVE) && !ctm_active_i;
+
+  always_comb begin
+    for (int e = 0; e < SLOTS; e++) begin
+      tlp_end[e]       = crc_i.marks.valid && crc_i.marks.end_valid[e] && !crc_i.marks.end_dllp[e];
+      tlp_good[e]      = tlp_end[e] && crc_i.lcrc_ok[e] && !crc_i.marks.end_err[e];
+      tlp_nullified[e] = tlp_end[e] && crc_i.lcrc_inv[e] && crc_i.marks.end_err[e];
+      tlp_bad[e]       = tlp_end[e] && !tlp_good[e] && !tlp_nullified[e];
+      dllp_end[e]      = crc_i.marks.valid && crc_i.marks.end_valid[e] && crc_i.marks.end_dllp[e];
+      dllp_good[e]     = dllp_end[e] && crc_i.dllp_ok[e] && !crc_i.marks.end_err[e];
+    end
+  end
+
+  // ===========================================================================
+  // Sequence check
+  // ===========================================================================
+
+  logic [SEQ_W-1:0]            next_seq_q;
+  logic                        nak_sched_q;
+  logic [SLOTS-1:0][SLOTS-1:0] match;
+  logic [SLOTS-1:0][SLOTS-1:0] behind;
+  logic [SLOTS-1:0]            accept;
+  logic [SLOTS-1:0]            duplicate;
+  logic [SLOTS-1:0]            nak_event;
+  logic                        nak_new;
+  logic                        nak_sched_d;
+  logic [CNT_W-1:0]            accepted;
+
+  // Compare every lane against NEXT_RCV_SEQ plus each possible count of
+  // earlier accepts, so the lane chain below is only a select.
+  always_comb begin
+    for (int e = 0; e < SLOTS; e++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        logic [SEQ_W-1:0] expected;
+        logic [SEQ_W-1:0] distance;
+        expected     = next_seq_q + SEQ_W'(j);
+        distance     = expected - crc_i.marks.end_seq[e];
+        match[e][j]  = (distance == '0);
+        behind[e][j] = (distance != '0) && (distance <= DUP_WINDOW);
+      end
+    end
+  end
+
+  // Lanes in position order. A bad or out of sequence TLP asks for a Nak
+  // only while none is scheduled, and the next accepted TLP clears that.
+  always_comb begin
+    logic sched;
+    accepted  = '0;
+    sched     = nak_sched_q;
+    nak_new   = 1'b0;
+    accept    = '0;
+    duplicate = '0;
+    nak_event = '0;
+    for (int e = 0; e < SLOTS; e++) begin
+      if (active && tlp_good[e]) begin
+        if (match[e][SLOT_W'(accepted)]) begin
+          accept[e] = 1'b1;
+        end else if (behind[e][SLOT_W'(accepted)]) begin
+          duplicate[e] = 1'b1;
+        end else begin
+          nak_event[e] = 1'b1;
+        end
+      end
+      if (active && tlp_bad[e]) begin
+        nak_event[e] = 1'b1;
+      end
+      if (accept[e]) begin
+        accepted = accepted + 1'b1;
+        sched    = 1'b0;
+      end
+      if (nak_event[e]) begin
+        nak_new = nak_new || !sched;
+        sched   = 1'b1;
+      end
+    end
+    nak_sched_d = sched;
+  end
+
+  // ===========================================================================
+  // Ack and Nak requests
+  // ===========================================================================
+
+  logic               ack_pending_q;
+  logic [TIMER_W-1:0] ack_timer_q;
+  logic               owe_ack_q;
+  logic               owe_nak_q;
+  logic               timer_expired;
+  logic               flush;
+
+  assign flush         = clear_i || !active;
+  assign timer_expired = ack_pending_q && (ack_timer_q == '0) && !acknak_sent_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q    <= '0;
+      nak_sched_q   <= 1'b0;
+      ack_pending_q <= 1'b0;
+      ack_timer_q   <= '0;
+      owe_ack_q     <= 1'b0;
+      owe_nak_q     <= 1'b0;
+    end else if (flush) begin
+      next_seq_q    <= '0;
+      nak_sched_q   <= 1'b0;
+      ack_pending_q <= 1'b0;
+      ack_timer_q   <= '0;
+      owe_ack_q     <= 1'b0;
+      owe_nak_q     <= 1'b0;
+    end else begin
+      next_seq_q  <= next_seq_q + SEQ_W'(accepted);
+      nak_sched_q <= nak_sched_d;
+      owe_ack_q   <= (owe_ack_q && !acknak_sent_i) || timer_expired || (|duplicate);
+      owe_nak_q   <= (owe_nak_q && !acknak_sent_i) || nak_new;
+
+      // The latency timer starts at the first accepted TLP that no Ack or
+      // Nak has covered yet. A sent Ack or Nak covers all accepted so far.
+      if (|accept) begin
+        ack_pending_q <= 1'b1;
+        if (!ack_pending_q || acknak_sent_i) begin
+          ack_timer_q <= ack_latency_i;
+        end else if (ack_timer_q != '0) begin
+          ack_timer_q <= ack_timer_q - 1'b1;
+        end
+      end else if (acknak_sent_i) begin
+        ack_pending_q <= 1'b0;
+        ack_timer_q   <= '0;
+      end else if (ack_timer_q != '0) begin
+        ack_timer_q <= ack_timer_q - 1'b1;
+      end
+    end
+  end
+
+  assign acknak_req_o.valid = owe_ack_q || owe_nak_q;
+  assign acknak_req_o.nak   = owe_nak_q;
+  assign acknak_req_o.seq   = next_seq_q - 1'b1;
+
+  // ===========================================================================
+  // DLLP decode
+  // ===========================================================================
+
+  dl_fc_t     [FC_TYPES-1:0] fc_d;
+  dl_acknak_t                acknak_d;
+
+  always_comb begin
+    fc_d     = '0;
+    acknak_d = '0;
+    for (int e = 0; e < SLOTS; e++) begin
+      // Scale fields stay unread, scaled flow control is not implemented
+      /* verilator lint_off UNUSEDSIGNAL */
+      dllp_fc_dw_t body;
+      /* verilator lint_on UNUSEDSIGNAL */
+      body = dllp_fc_dw_t'(frp_bswap(crc_i.marks.dllp_head[e]));
+      if (dllp_good[e]) begin
+        if ((body.type_byte == DLLP_ACK) || (body.type_byte == DLLP_NAK)) begin
+          acknak_d.valid = 1'b1;
+          acknak_d.seq   = body.data_fc;
+          if (body.type_byte == DLLP_NAK) begin
+            acknak_d.nak = 1'b1;
+          end
+        end
+        // Flow control DLLPs of VC0: kind in [7:6], type in [5:4]
+        if ((body.type_byte[7:6] != 2'b00) && (body.type_byte[3:0] == 4'h0)
+            && (body.type_byte[5:4] != 2'b11)) begin
+          fc_d[body.type_byte[5:4]].valid = 1'b1;
+          fc_d[body.type_byte[5:4]].kind  = body.type_byte[7:6];
+          fc_d[body.type_byte[5:4]].hdr   = body.hdr_fc;
+          fc_d[body.type_byte[5:4]].data  = body.data_fc;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registered reports
+  // ===========================================================================
+
+  dl_fc_t     [FC_TYPES-1:0] fc_q;
+  dl_acknak_t                acknak_q;
+  logic                      tlp_seen_q;
+  err_vec_t                  err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fc_q       <= '0;
+      acknak_q   <= '0;
+      tlp_seen_q <= 1'b0;
+      err_q      <= '0;
+    end else if (clear_i) begin
+      fc_q       <= '0;
+      acknak_q   <= '0;
+      tlp_seen_q <= 1'b0;
+      err_q      <= '0;
+    end else begin
+      fc_q                 <= fc_d;
+      acknak_q             <= acknak_d;
+      tlp_seen_q           <= |tlp_good;
+      err_q                <= '0;
+      err_q[ERR_BAD_TLP]   <= |nak_event;
+      err_q[ERR_DUP_TLP]   <= |duplicate;
+      err_q[ERR_NULLIFIED] <= active && (|tlp_nullified);
+      err_q[ERR_BAD_DLLP]  <= |(dllp_end & ~dllp_good);
+    end
+  end
+
+  assign rx_fc_o       = fc_q;
+  assign rx_acknak_o   = acknak_q;
+  assign rx_tlp_seen_o = tlp_seen_q;
+  assign err_o         = err_q;
+
+  // ===========================================================================
+  // Beat towards alignment
+  // ===========================================================================
+
+  always_comb begin
+    seq_o           = '0;
+    seq_o.valid     = crc_i.marks.valid;
+    seq_o.data      = crc_i.marks.data;
+    seq_o.start_tlp = crc_i.marks.valid ? crc_i.marks.start_tlp : '0;
+    seq_o.start_pos = crc_i.marks.start_pos;
+    seq_o.end_tlp   = tlp_end;
+    seq_o.end_pos   = crc_i.marks.end_pos;
+    seq_o.end_ok    = accept;
+    seq_o.open_tlp  = crc_i.marks.valid && crc_i.marks.open_tlp;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `FRP_ASSERT(a_accept_only_active, |accept |-> active)
+  `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
+  `FRP_ASSERT(
+      a_req_drops_after_sent,
+      acknak_sent_i && !timer_expired && !(|duplicate) && !nak_new && !flush |=> !acknak_req_o.valid)
+  `FRP_ASSERT(a_sent_only_requested, acknak_sent_i |-> acknak_req_o.valid || $past(flush))
+  `FRP_ASSERT(a_nak_once, nak_new |-> !nak_sched_q || (|accept))
+  `FRP_ASSERT_KNOWN(a_req_known, acknak_req_o)
+  `FRP_ASSERT_KNOWN(a_err_known, err_q)
+
+endmodule
