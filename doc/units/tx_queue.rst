@@ -1,0 +1,151 @@
+======================================================
+Transmit Credits and Ordering Datasheet
+======================================================
+
+1 Design
+========
+
+The transmit queues (``frp_tx_queue``) hold outbound posted requests from the tracker, non-posted requests from the tracker and completions from the inbound bridge. A round-robin arbiter picks one TLP at a time among the queue heads that pass the partner's credit gate and the ordering rules, and a formatter places it on the aligned transmit stream towards the transmit data link. The unit contains five RAM queues, three credit gates, the order counters, a cancel bit array, the arbiter and the formatter.
+
+The following table lists the modules.
+
+============================  ===========================================================
+Module                        Function
+============================  ===========================================================
+``frp_tx_queue``              Queues, order counters, cancel bits, arbiter, starvation
+``frp_tx_queue_fifo``         RAM FIFO with bypass and a three-entry head prefetch
+``frp_tx_queue_credit``       Credit limit, credits consumed and gate of one type
+``frp_tx_queue_fmt``          Selected TLP, beat assembly and two-entry output FIFO
+``frp_tx_queue_pkg``          Sizes, queue entry type and entry decode
+============================  ===========================================================
+
+2 Queues
+========
+
+Every queue is a one-read one-write RAM behind ``frp_ram_1r1w`` with a three-entry flop buffer at its head. An entry that arrives while the RAM holds nothing older goes straight into the buffer, so an idle queue adds one cycle. Otherwise it is written to the RAM and read into the buffer as space allows. Three buffer entries sustain one pop per cycle without using the consumer's pop in the RAM read enable.
+
+The following table gives the queue sizes.
+
+=====================  ========  ============  ==============================================
+Queue                  Entries   Width (bit)   Reason for the size
+=====================  ========  ============  ==============================================
+Posted headers         128       212           RAM tile depth
+Non-posted headers     256       212           One per tracker index, so it never fills
+Completion headers     128       212           RAM tile depth
+Posted payload         128       1025          16 KiB, one 1024-bit row per entry
+Completion payload     128       1025          16 KiB, one 1024-bit row per entry
+=====================  ========  ============  ==============================================
+
+Each of the queues above can hold up to three entries more in its head buffer. The posted payload is 16 KiB rather than the 8 KiB of the architecture specification (section 6). The formatter must read a 1024-bit row per cycle to sustain the posted write rate, and the RAM macro is 128 rows deep, so 128 rows of 1024 bits is the smallest store that keeps one row per cycle.
+
+A header is accepted independently of its payload. A header with data becomes eligible only after its whole payload is in the payload queue, so the formatter never stalls in the middle of a TLP. The unit counts payloads whose last row has arrived and that no picked header has claimed, and the n-th header with data takes the n-th payload.
+
+The queue entry keeps the header, the request's index and NP data DW, its order stamp and the sizes that the arbiter and formatter need. These sizes are worked out on entry: the number of output beats, payload rows, data credits, the position of the last DW, and whether the entry's own ID equals ``cfg_i.root_id``.
+
+3 Credit Gates
+==============
+
+Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one.
+
+The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. An UpdateFC on ``rx_fc_i`` (kind UPDATE, while DL_Up is high) sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
+
+The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP.
+
+==========================  ================================================  ==========
+Field state                 Error condition                                   Result
+==========================  ================================================  ==========
+Infinite                    Value not zero                                    ERR_FCPE
+Finite                      (value - CREDIT_LIMIT) mod 2^N of 2^(N-1) or more ERR_FCPE
+==========================  ================================================  ==========
+
+4 Ordering
+==========
+
+4.1 Order Stamps
+----------------
+
+The unit counts posted TLPs in (accepted into the posted queue) and out (picked). A non-posted request or completion records the count in at its arrival as its stamp. It may be picked when the count out minus its stamp, taken as a signed 12-bit number, is zero or more. A posted TLP accepted in the same cycle as a non-posted request or completion is not counted as ahead of it. Posted TLPs are never held by non-posted requests or completions, because the arbiter only chooses among eligible heads.
+
+4.2 Relaxed Ordering and IDO
+----------------------------
+
+The ordering table of the PCI Express Base Specification (section 2.4.1) allows two relaxations, which the following table gives.
+
+=====================  ===================================  ===============================================
+Entry                  Relaxation                           Condition
+=====================  ===================================  ===============================================
+Completion             RO                                   ``cfg_i.ro_en`` and the RO attribute
+Completion             IDO                                  ``cfg_i.ido_en``, IDO attribute, Completer ID differs
+Non-posted request     IDO                                  ``cfg_i.ido_en``, IDO attribute, Requester ID differs
+=====================  ===================================  ===============================================
+
+IDO must compare the entry's ID with the Requester ID of every older posted TLP still queued. The comparison is cheap because every outbound posted TLP carries the root ID as Requester ID. The unit keeps the count of queued posted TLPs whose Requester ID differs from ``cfg_i.root_id``. An entry passes by IDO only when that count is zero and its own ID differs from the root ID. A completion formed by the inbound bridge carries the root ID as Completer ID, so it never passes the root's own posted writes by IDO, and the same holds for the root's own reads. The assertion ``a_txq_cpl_ido_id`` checks that a completion that passes by IDO has a Completer ID different from the Requester ID of the posted queue head. The count covers every queued posted TLP, including younger ones, which is conservative.
+
+5 Arbiter and Cancel
+====================
+
+A head is eligible when DL_Up is high, no containment is active, its credit gate passes, its ordering rule passes and, for a header with data, its payload is complete. The arbiter grants round robin among the eligible types, starting after the last grant, and loads the formatter when the formatter is free or ends its current TLP in that cycle. The grant consumes the credits and pops the head.
+
+The tracker cancels a queued non-posted request by index on ``np_cancel_valid_i``. The unit keeps a queued bit and a cancel bit per index (256 each). The cancel bit is read only for the index at the head of the non-posted queue, so no search of the queue is needed. A cancelled head is popped and reported on ``np_done`` with discard set, before the credit gate and without consuming credits. A cancel for an index that is not queued, or whose request has already been picked, is ignored, and that request is reported with discard clear when it leaves.
+
+``np_done`` is registered and pulses one cycle after the event. A request is reported with discard clear when its first beat is accepted by the transmit data link. A request leaving the output and a cancelled head may meet in one cycle, in which case the cancelled head waits one cycle.
+
+6 Formatter
+===========
+
+The formatter sends one TLP start per beat at DW 0. The first beat holds the 3-DW or 4-DW header followed by the first payload DWs, and each later beat holds the payload shifted up by the header size. The DWs of a row that do not fit are carried into the next beat. ``eop_pos`` points at the last DW of the TLP, and it is 31 on beats that are not the last. A 256-byte write with a 4-DW header takes three beats. The formatter produces one beat per cycle into a two-entry output FIFO, whose head drives ``tx_tlp_*``.
+
+The following table gives the pipeline from an input handshake to the output.
+
+=======  ===================================================  ==================================
+Stage    Work                                                 Register
+=======  ===================================================  ==================================
+1        Entry decode, bypass into the head buffer            Head buffer of the queue
+2        Credit gates, ordering, cancel check, round robin    Selected TLP in the formatter
+3        Beat assembly                                        Output FIFO
+=======  ===================================================  ==================================
+
+A 3-DW read accepted with idle queues appears on ``tx_tlp_valid_o`` three cycles after its handshake (measured by ``test_read_latency`` of the unit test in ``dv/unit/tx_queue``). 256-byte posted writes with 4-DW headers leave back to back at three beats each (measured by ``test_posted_rate``).
+
+7 Errors, Containment and Reset
+===============================
+
+The following table gives the errors that the unit reports on ``err_o``.
+
+==============  ============================================================  ===============================
+Error           Cause                                                         Action
+==============  ============================================================  ===============================
+ERR_FCPE        UpdateFC failing a check of section 3                         UpdateFC ignored
+ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  One pulse per blocked period
+==============  ============================================================  ===============================
+
+``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
+
+While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-posted head is still discarded. While ``ctm_i.active`` is high, ``tx_tlp_valid_o`` is held low, even in the middle of a TLP, and every queue is emptied at one entry per cycle per queue. The output FIFO and the formatter are emptied without the transmit data link, and every non-posted request so dropped is reported with discard set. Inputs are still accepted and dropped. On ``ctm_i.clear`` every pointer, counter, credit gate and cancel bit returns to its reset value, and no input transfer is taken in that cycle. ``drained_o`` is high when every queue, the formatter and the output FIFO are empty.
+
+8 Checks
+========
+
+The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives.
+
+The unit test in ``dv/unit/tx_queue`` runs ten cocotb tests on the simulator against a Python model of the formatting, credit and ordering rules. The following table gives the tests, all of which passed.
+
+================================  ================================================================
+Test                              Stimulus and check
+================================  ================================================================
+``test_mixed_traffic``            150 random TLPs of all types with backpressure, content and order
+``test_posted_rate``              60 writes of 256 bytes, start spacing of three cycles
+``test_tiny_credits``             One header and 16 data credits per type, returned after a delay
+``test_data_credits``             32 header and 16 data credits, data gating alone
+``test_np_withheld_and_cancel``   Two NP credits, posted and completions flow, reads cancelled
+``test_ordering_ro_ido``          Completions and reads with RO and IDO behind blocked writes
+``test_fc_errors_and_wrap``       Three bad UpdateFCs, then limits wrapping past 2^N
+``test_read_latency``             One 3-DW read, handshake to output in three cycles or fewer
+``test_starvation``               Posted head blocked past a two-tick limit, one ERR_STARVE
+``test_containment``              Containment with queued traffic, drain, clear, restart
+================================  ================================================================
+
+9 Limits
+========
+
+Synthesis and timing have not been run on the unit. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop, and it is the path most likely to need work at 360 MHz. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.

@@ -1,0 +1,1 @@
+frp_msg.sv

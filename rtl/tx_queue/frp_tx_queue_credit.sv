@@ -1,0 +1,141 @@
+// =============================================================================
+// frp_tx_queue_credit.sv : partner credit gate for one type
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_tx_queue_credit
+  import frp_pkg::*;
+  import frp_tx_queue_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     clear_i,
+    input  logic                     dl_up_i,
+    input  logic                     init_valid_i,
+    input  fc_credit_t               init_i,
+    input  dl_fc_t                   rx_fc_i,
+    input  logic       [DCRED_W-1:0] need_data_i,
+    output logic                     ok_o,
+    input  logic                     consume_i,
+    output logic                     blocked_o,
+    output logic                     fcpe_o
+);
+
+  localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
+  localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1) << (FC_DATA_W - 1);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic                 loaded_q;
+  logic                 hdr_inf_q;
+  logic                 data_inf_q;
+  logic [ FC_HDR_W-1:0] hdr_limit_q;
+  logic [FC_DATA_W-1:0] data_limit_q;
+  logic [ FC_HDR_W-1:0] hdr_used_q;
+  logic [FC_DATA_W-1:0] data_used_q;
+
+  // ===========================================================================
+  // Gate
+  // ===========================================================================
+
+  logic [ FC_HDR_W-1:0] hdr_after;
+  logic [FC_DATA_W-1:0] data_after;
+  logic [ FC_HDR_W-1:0] hdr_room;
+  logic [FC_DATA_W-1:0] data_room;
+  logic                 hdr_ok;
+  logic                 data_ok;
+
+  // A TLP fits while (limit - (consumed + needed)) mod 2^N is at most 2^(N-1)
+  assign hdr_after  = hdr_used_q + FC_HDR_W'(1);
+  assign data_after = data_used_q + FC_DATA_W'(need_data_i);
+  assign hdr_room   = hdr_limit_q - hdr_after;
+  assign data_room  = data_limit_q - data_after;
+  assign hdr_ok     = hdr_inf_q || (hdr_room <= HDR_HALF);
+  assign data_ok    = data_inf_q || (need_data_i == '0) || (data_room <= DATA_HALF);
+
+  assign ok_o       = loaded_q && hdr_ok && data_ok;
+  assign blocked_o  = loaded_q && !(hdr_ok && data_ok);
+
+  // ===========================================================================
+  // UpdateFC
+  // ===========================================================================
+
+  logic                 update;
+  logic [ FC_HDR_W-1:0] hdr_step;
+  logic [FC_DATA_W-1:0] data_step;
+  logic                 hdr_bad;
+  logic                 data_bad;
+  logic                 update_bad;
+
+  // An infinite field must stay zero, and a finite one may not move the limit
+  // by half the counter range or more. A bad UpdateFC is dropped whole.
+  assign update     = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE) && loaded_q && dl_up_i
+                    && !init_valid_i;
+  assign hdr_step = rx_fc_i.hdr - hdr_limit_q;
+  assign data_step = rx_fc_i.data - data_limit_q;
+  assign hdr_bad = hdr_inf_q ? (rx_fc_i.hdr != '0) : (hdr_step >= HDR_HALF);
+  assign data_bad = data_inf_q ? (rx_fc_i.data != '0) : (data_step >= DATA_HALF);
+  assign update_bad = update && (hdr_bad || data_bad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q     <= 1'b0;
+      hdr_inf_q    <= 1'b0;
+      data_inf_q   <= 1'b0;
+      hdr_limit_q  <= '0;
+      data_limit_q <= '0;
+      hdr_used_q   <= '0;
+      data_used_q  <= '0;
+    end else if (clear_i) begin
+      loaded_q     <= 1'b0;
+      hdr_inf_q    <= 1'b0;
+      data_inf_q   <= 1'b0;
+      hdr_limit_q  <= '0;
+      data_limit_q <= '0;
+      hdr_used_q   <= '0;
+      data_used_q  <= '0;
+    end else if (init_valid_i) begin
+      loaded_q     <= 1'b1;
+      hdr_inf_q    <= (init_i.hdr == '0);
+      data_inf_q   <= (init_i.data == '0);
+      hdr_limit_q  <= init_i.hdr;
+      data_limit_q <= init_i.data;
+      hdr_used_q   <= '0;
+      data_used_q  <= '0;
+    end else begin
+      if (update && !update_bad) begin
+        hdr_limit_q  <= hdr_inf_q ? hdr_limit_q : rx_fc_i.hdr;
+        data_limit_q <= data_inf_q ? data_limit_q : rx_fc_i.data;
+      end
+      if (consume_i) begin
+        hdr_used_q  <= hdr_after;
+        data_used_q <= data_after;
+      end
+    end
+  end
+
+  assign fcpe_o = update_bad;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic [ FC_HDR_W-1:0] hdr_left;
+  logic [FC_DATA_W-1:0] data_left;
+
+  logic                 consume_only;
+
+  assign hdr_left     = hdr_limit_q - hdr_used_q;
+  assign data_left    = data_limit_q - data_used_q;
+  assign consume_only = consume_i && !clear_i && !init_valid_i && !(update && !update_bad);
+
+  `FRP_ASSERT(a_txq_credit_consume_ok, consume_i |-> ok_o)
+  // never more in flight than the partner advertised
+  `FRP_ASSERT(a_txq_credit_hdr_within, (consume_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
+  `FRP_ASSERT(a_txq_credit_data_within, (consume_only && !data_inf_q) |=> (data_left <= DATA_HALF))
+  `FRP_ASSERT_KNOWN(a_txq_credit_fc_known, rx_fc_i.valid)
+
+endmodule
