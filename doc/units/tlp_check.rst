@@ -1,0 +1,175 @@
+=================
+TLP checker
+=================
+
+1 Design
+========
+
+The TLP checker (``frp_tlp_check``) sits between the receive data link and
+the receive buffers. It takes the receive beat with up to five starts and five
+ends, decides for every ending TLP which queue it belongs to and whether it is
+kept, dropped or answered with UR, and passes the beat on unchanged two cycles
+later. Every ending TLP is checked by its own header-rule instance
+(``frp_tlp_check_rules``), so five TLPs can end in one beat at full rate. The
+ECRC is computed over the data as it streams by ``frp_tlp_check_ecrc``.
+
+The checker keeps only header-level rules. Checks that need the request of a
+completion (tag, requester ID, byte count, lower address, status) run in the
+outbound tracker, and firewall checks run in the inbound bridge.
+
+2 Pipeline
+==========
+
+The following table lists the pipeline stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Start decode of Fmt and Type into ``sop_queue``, DW count of each
+       ending TLP from its start and end positions, header rules, ECRC terms
+       of every DW moved to the end of the beat, segment masks
+   * - 2
+     - ECRC segment sums against the residue, error precedence, ``eop_drop``
+       and ``eop_ur``, error pulses and header log
+
+The ECRC needs a second stage, so ``rx_chk_o`` is two cycles behind
+``rx_tlp_i`` where the architecture specification (section 7) budgets one.
+The inbound write path grows by one cycle for this.
+
+3 State
+=======
+
+The checker holds little state, given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``open_q``
+     - 1
+     - a TLP is open across the beat boundary
+   * - ``count_q``
+     - 11
+     - DWs of the open TLP received so far, saturating
+   * - ``state_q``
+     - 32
+     - ECRC register of the open TLP at the end of the last beat
+
+All three return to reset on ``ctm_i.clear``.
+
+4 Rules
+=======
+
+Each rule below is applied to the header in ``eop_hdr`` of an ending TLP.
+One error is reported per TLP, in the order malformed, ECRC, unsupported
+request, poisoned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Condition
+     - Result
+   * - Undefined Fmt and Type
+     - any prefix (Fmt 1xx), or a Fmt and Type pair outside the PCI Express
+       Base Specification, section 2.2.1, including message routing 110 and
+       111
+     - malformed, drop
+   * - Length against payload
+     - DWs from start to end differ from header size plus Length (for TLPs
+       with data) plus one DW when TD is set
+     - malformed, drop
+   * - Payload size
+     - Length above 128 DW on a TLP with data
+     - malformed, drop
+   * - Traffic class
+     - TC not 0
+     - malformed, drop
+   * - 4 KB boundary
+     - memory request whose address and Length cross a 4 KB boundary
+     - malformed, drop
+   * - Byte enables
+     - Length 1 with Last BE not 0, or Length above 1 with First or Last BE 0
+       (memory, I/O and configuration requests)
+     - malformed, drop
+   * - I/O and configuration
+     - Length not 1, or Attr not 0
+     - malformed, drop
+   * - ECRC
+     - TD set and the ECRC does not match
+     - ECRC error, drop
+   * - Non-posted requests from below
+     - MRdLk, I/O, configuration, AtomicOps, deferrable memory write
+     - UR, queued header-only with ``eop_ur``
+   * - Messages
+     - routing by address or by ID, Vendor_Defined Type 0, a code that is
+       not taken from below, or MsgD other than Vendor_Defined Type 1
+     - UR, drop
+   * - Vendor_Defined Type 1
+     - message routed to the root, broadcast, local or gathered
+     - drop without error
+   * - Poisoned
+     - EP set on a memory write or MsgD
+     - poisoned, drop
+
+A 4-DW header with an address below 4 GiB is accepted. Completions pass to the
+tracker queue with EP and status untouched. The message codes taken from
+below are LTR, PM_PME, PME_TO_Ack, the eight INTx codes, ERR_COR,
+ERR_NONFATAL and ERR_FATAL.
+
+5 ECRC
+======
+
+The ECRC is the reflected CRC-32 of the link CRC (polynomial 0xEDB88320, seed
+all ones, result inverted) over the header and data, with Type bit 0 and EP
+counted as 1. It is sent low byte first in the DW after the payload, so a
+good TLP leaves the register at the residue 0xDEBB20E3. The seed is applied by
+complementing the first header DW.
+
+Every DW is multiplied in stage 1 by the CRC matrix that moves it to the end
+of the beat. In stage 2 a TLP is the XOR of its DWs under a mask, plus the
+carried state of the TLP open at the beat start moved over one full beat. A
+TLP ending at DW e is compared with the residue moved over 31 - e DWs, so no
+inverse shift is needed. All matrices and the residue table are constants
+computed at elaboration.
+
+6 Errors
+========
+
+Errors are reported only for TLPs that the data link accepted (``eop_ok``)
+and not while ``ctm_i.active`` is high. The following table lists the
+outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``err_o[ERR_MALFORMED]``
+     - a malformed TLP ended in the beat
+   * - ``err_o[ERR_ECRC]``
+     - a TLP with a bad ECRC ended in the beat
+   * - ``err_o[ERR_UR]``
+     - an unsupported request ended in the beat
+   * - ``err_o[ERR_POISONED]``
+     - a poisoned posted request ended in the beat
+   * - ``hdr_log_o``
+     - the first TLP of the beat with an error, its error and header
+
+``err_o`` has one bit per error type, so two TLPs with the same error in one
+beat give one pulse.
+
+7 Decisions
+===========
+
+The following choices were made where the architecture specification is
+silent:
+
+* The checker has two stages, so that the ECRC fits the clock.
+* Posted MsgD other than Vendor_Defined Type 1 is answered UR and dropped.
+* ``cfg_i`` is not used, because no checker rule is programmable.
