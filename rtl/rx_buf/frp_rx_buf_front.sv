@@ -1,0 +1,394 @@
+// =============================================================================
+// frp_rx_buf_front.sv : receive TLP framing, payload runs and allocation
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_rx_buf_front
+  import frp_pkg::*;
+  import frp_rx_buf_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic                        block_i,
+    input  rx_chk_beat_t                rx_chk_i,
+    output logic                        valid_o,
+    output logic         [  BEAT_W-1:0] data_o,
+    output seg_t         [    SEGS-1:0] seg_o,
+    output tlp_end_t     [RX_SLOTS-1:0] end_o,
+    output logic                        open_start_o,
+    output logic         [   SEG_W-1:0] open_seg_o
+);
+
+  localparam int unsigned COUNT_W = $clog2(RX_SLOTS + 1);
+  localparam int unsigned SLOT_W = $clog2(RX_SLOTS);
+  localparam int unsigned LEN_EFF_W = LEN_W + 1;
+  localparam int unsigned OFFSET_MAX = (1 << (OFFSET_W - 1)) - BEAT_DWS - 1;
+
+  // ===========================================================================
+  // Stage A: start DW decode
+  // ===========================================================================
+
+  logic                                    a_valid_q;
+  logic      [RX_SLOTS-1:0]                a_sop_q;
+  logic      [RX_SLOTS-1:0][    POS_W-1:0] a_sop_pos_q;
+  logic      [RX_SLOTS-1:0]                a_hdr4_q;
+  logic      [RX_SLOTS-1:0][LEN_EFF_W-1:0] a_len_q;
+  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] a_gran_q;
+  rx_queue_e [RX_SLOTS-1:0]                a_queue_q;
+  logic      [RX_SLOTS-1:0]                a_eop_q;
+  logic      [RX_SLOTS-1:0][    POS_W-1:0] a_eop_pos_q;
+  logic      [RX_SLOTS-1:0]                a_ok_q;
+  logic      [RX_SLOTS-1:0]                a_keep_q;
+  logic      [RX_SLOTS-1:0]                a_ur_q;
+  rx_queue_e [RX_SLOTS-1:0]                a_eop_queue_q;
+  logic      [RX_SLOTS-1:0][    HDR_W-1:0] a_hdr_q;
+  logic      [  BEAT_W-1:0]                a_data_q;
+
+  logic      [RX_SLOTS-1:0]                sop;
+  logic      [RX_SLOTS-1:0]                eop;
+  logic      [RX_SLOTS-1:0]                hdr4;
+  logic      [RX_SLOTS-1:0][LEN_EFF_W-1:0] len;
+  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] gran;
+
+  assign sop = rx_chk_i.beat.sop & {RX_SLOTS{rx_chk_i.beat.valid}};
+  assign eop = rx_chk_i.beat.eop & {RX_SLOTS{rx_chk_i.beat.valid}};
+
+  for (genvar slot = 0; slot < RX_SLOTS; slot++) begin : g_start
+    tlp_hdr_t start_hdr;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only Fmt and Length are needed at the start
+    hdr_dw0_t start_dw0;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign start_hdr = {
+      {(HDR_W - DW_W) {1'b0}}, rx_chk_i.beat.data[rx_chk_i.beat.sop_pos[slot]*DW_W+:DW_W]
+    };
+    assign start_dw0 = frp_hdr_dw0(start_hdr);
+    assign hdr4[slot] = frp_fmt_4dw(start_dw0.fmt);
+    assign len[slot]  = (start_dw0.length == '0) ? LEN_EFF_W'(1 << LEN_W)
+                                                 : LEN_EFF_W'(start_dw0.length);
+    assign gran[slot] = tlp_granules(start_hdr);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_sop_q   <= '0;
+      a_eop_q   <= '0;
+    end else if (clear_i) begin
+      a_valid_q <= 1'b0;
+      a_sop_q   <= '0;
+      a_eop_q   <= '0;
+    end else begin
+      a_valid_q <= rx_chk_i.beat.valid;
+      a_sop_q   <= sop;
+      a_eop_q   <= eop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_sop_pos_q <= rx_chk_i.beat.sop_pos;
+    a_hdr4_q    <= hdr4;
+    a_len_q     <= len;
+    a_gran_q    <= gran;
+    a_eop_pos_q <= rx_chk_i.beat.eop_pos;
+    a_ok_q      <= rx_chk_i.beat.eop_ok;
+    a_keep_q    <= ~rx_chk_i.eop_drop;
+    a_ur_q      <= rx_chk_i.eop_ur;
+    a_hdr_q     <= rx_chk_i.beat.eop_hdr;
+    a_data_q    <= rx_chk_i.beat.data;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      a_queue_q[slot]     <= rx_queue_e'(rx_chk_i.sop_queue[slot]);
+      a_eop_queue_q[slot] <= rx_queue_e'(rx_chk_i.eop_queue[slot]);
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: pairing
+  // ===========================================================================
+
+  // Segment 0 is the TLP open at the beat start, segment m + 1 the start in
+  // slot m. End slot k closes segment k with an open TLP, else k + 1.
+  logic                                       open_q;
+  ring_e                                      open_ring_q;
+  logic signed [ OFFSET_W-1:0]                open_offset_q;
+  logic        [LEN_EFF_W-1:0]                open_len_q;
+  logic        [   GCNT_W-1:0]                open_gran_q;
+  logic        [  C_PTR_W-1:0]                open_base_q;
+  logic        [  P_PTR_W-1:0]                alloc_p_q;
+  logic        [  C_PTR_W-1:0]                alloc_c_q;
+
+  logic        [  COUNT_W-1:0]                sop_count;
+  logic        [  COUNT_W-1:0]                eop_count;
+  logic                                       open_d;
+  logic                                       last_start_open;
+  logic        [   SLOT_W-1:0]                last_start;
+  logic        [     SEGS-1:0]                seg_live;
+  logic        [     SEGS-1:0]                seg_ended;
+  logic        [     SEGS-1:0][    POS_W-1:0] seg_end_pos;
+  logic        [     SEGS-1:0]                seg_keep;
+  ring_e       [     SEGS-1:0]                seg_ring;
+  logic        [     SEGS-1:0][   GCNT_W-1:0] seg_gran;
+  logic        [     SEGS-1:0][LEN_EFF_W-1:0] seg_len;
+
+  always_comb begin
+    sop_count = '0;
+    eop_count = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      sop_count += COUNT_W'(a_sop_q[slot]);
+      eop_count += COUNT_W'(a_eop_q[slot]);
+    end
+  end
+
+  assign last_start      = SLOT_W'(sop_count - COUNT_W'(1));
+  assign last_start_open = (sop_count != '0) && (eop_count <= sop_count - COUNT_W'(!open_q));
+  assign open_d          = (COUNT_W'(open_q) + sop_count) > eop_count;
+
+  function automatic ring_e queue_ring(input rx_queue_e queue);
+    unique case (queue)
+      RXQ_P:   return RING_P;
+      RXQ_CPL: return RING_CPL;
+      default: return RING_NONE;
+    endcase
+  endfunction
+
+  always_comb begin
+    seg_live    = '0;
+    seg_ended   = '0;
+    seg_end_pos = '1;
+    seg_keep    = '0;
+    seg_ring    = '{default: RING_NONE};
+    seg_gran    = '0;
+    seg_len     = '0;
+
+    seg_live[0] = open_q;
+    seg_ring[0] = open_ring_q;
+    seg_gran[0] = open_gran_q;
+    seg_len[0]  = open_len_q;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      seg_live[slot+1] = a_sop_q[slot];
+      seg_ring[slot+1] = queue_ring(a_queue_q[slot]);
+      seg_gran[slot+1] = a_gran_q[slot];
+      seg_len[slot+1]  = a_len_q[slot];
+    end
+
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic [SEG_W-1:0] seg;
+      seg = SEG_W'(slot) + SEG_W'(!open_q);
+      if (a_eop_q[slot]) begin
+        seg_ended[seg] = 1'b1;
+        seg_end_pos[seg] = a_eop_pos_q[slot];
+        seg_keep[seg]    = a_ok_q[slot] && a_keep_q[slot] && !block_i
+                         && (a_eop_queue_q[slot] != RXQ_NONE);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: allocation
+  // ===========================================================================
+
+  // A TLP takes its place from the end of every kept TLP before it. The ones
+  // ahead have all ended by its start, so no space is left between TLPs.
+  logic [   SEGS-1:0][C_PTR_W-1:0] seg_base;
+  logic [P_PTR_W-1:0]              alloc_p_d;
+  logic [C_PTR_W-1:0]              alloc_c_d;
+
+  always_comb begin
+    logic [P_PTR_W-1:0] next_p;
+    logic [C_PTR_W-1:0] next_c;
+    next_p      = alloc_p_q;
+    next_c      = alloc_c_q;
+    seg_base    = '0;
+    seg_base[0] = open_base_q;
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      if (seg > 0) begin
+        seg_base[seg] = (seg_ring[seg] == RING_CPL) ? next_c : C_PTR_W'(next_p);
+      end
+      if (seg_ended[seg] && seg_keep[seg] && seg_live[seg]) begin
+        if (seg_ring[seg] == RING_P) begin
+          next_p = next_p + P_PTR_W'(seg_gran[seg]);
+        end
+        if (seg_ring[seg] == RING_CPL) begin
+          next_c = next_c + C_PTR_W'(seg_gran[seg]);
+        end
+      end
+    end
+    alloc_p_d = next_p;
+    alloc_c_d = next_c;
+  end
+
+  // ===========================================================================
+  // Stage B: payload runs
+  // ===========================================================================
+
+  seg_t        [    SEGS-1:0] seg_d;
+  logic signed [OFFSET_W-1:0] open_offset_d;
+
+  always_comb begin
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      logic signed [OFFSET_W-1:0] offset;
+      logic signed [OFFSET_W-1:0] lo;
+      logic signed [OFFSET_W-1:0] hi;
+      logic signed [OFFSET_W-1:0] hi_len;
+      if (seg == 0) begin
+        offset = open_offset_q;
+      end else begin
+        offset = -OFFSET_W'(a_sop_pos_q[seg-1]) - (a_hdr4_q[seg-1] ? OFFSET_W'(4) : OFFSET_W'(3));
+      end
+      lo     = (offset < 0) ? -offset : '0;
+      hi     = seg_ended[seg] ? OFFSET_W'(seg_end_pos[seg]) : OFFSET_W'(BEAT_DWS - 1);
+      hi_len = OFFSET_W'(seg_len[seg]) - OFFSET_W'(1) - offset;
+      if (hi_len < hi) begin
+        hi = hi_len;
+      end
+      seg_d[seg].valid    = seg_live[seg] && (seg_ring[seg] != RING_NONE) && (seg_gran[seg] != '0)
+                          && (lo <= OFFSET_W'(BEAT_DWS - 1)) && (lo <= hi);
+      seg_d[seg].ring = seg_ring[seg];
+      seg_d[seg].lo = POS_W'(lo);
+      seg_d[seg].hi = POS_W'(hi);
+      seg_d[seg].dst = {seg_base[seg][C_PTR_W-2:0], 2'b00} + DWA_W'(lo + offset);
+      seg_d[seg].start = (seg > 0);
+      seg_d[seg].base = seg_base[seg];
+      seg_d[seg].granules = seg_gran[seg];
+    end
+  end
+
+  // Offset of the TLP left open, saturated well past any legal length
+  always_comb begin
+    open_offset_d = open_offset_q;
+    if (last_start_open) begin
+      open_offset_d = OFFSET_W'(BEAT_DWS) - OFFSET_W'(a_sop_pos_q[last_start])
+                    - (a_hdr4_q[last_start] ? OFFSET_W'(4) : OFFSET_W'(3));
+    end else if (open_q && (open_offset_q < $signed(OFFSET_W'(OFFSET_MAX)))) begin
+      open_offset_d = open_offset_q + OFFSET_W'(BEAT_DWS);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q        <= 1'b0;
+      open_ring_q   <= RING_NONE;
+      open_offset_q <= '0;
+      open_len_q    <= '0;
+      open_gran_q   <= '0;
+      open_base_q   <= '0;
+      alloc_p_q     <= '0;
+      alloc_c_q     <= '0;
+    end else if (clear_i) begin
+      open_q        <= 1'b0;
+      open_ring_q   <= RING_NONE;
+      open_offset_q <= '0;
+      open_len_q    <= '0;
+      open_gran_q   <= '0;
+      open_base_q   <= '0;
+      alloc_p_q     <= '0;
+      alloc_c_q     <= '0;
+    end else if (a_valid_q) begin
+      open_q        <= open_d;
+      open_offset_q <= open_offset_d;
+      alloc_p_q     <= alloc_p_d;
+      alloc_c_q     <= alloc_c_d;
+      if (last_start_open) begin
+        open_ring_q <= seg_ring[last_start+1];
+        open_len_q  <= seg_len[last_start+1];
+        open_gran_q <= seg_gran[last_start+1];
+        open_base_q <= seg_base[last_start+1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage B register
+  // ===========================================================================
+
+  logic                    b_valid_q;
+  logic     [    SEGS-1:0] b_seg_valid_q;
+  logic     [RX_SLOTS-1:0] b_end_valid_q;
+  seg_t     [    SEGS-1:0] b_seg_data_q;
+  tlp_end_t [RX_SLOTS-1:0] b_end_data_q;
+  logic     [  BEAT_W-1:0] b_data_q;
+  seg_t     [    SEGS-1:0] b_seg_q;
+  tlp_end_t [RX_SLOTS-1:0] b_end_q;
+  logic                    b_open_start_q;
+  logic     [   SEG_W-1:0] b_open_seg_q;
+  tlp_end_t [RX_SLOTS-1:0] end_d;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic [SEG_W-1:0] seg;
+      seg                  = SEG_W'(slot) + SEG_W'(!open_q);
+      end_d[slot].valid    = a_eop_q[slot];
+      end_d[slot].ok       = a_ok_q[slot] && !block_i;
+      end_d[slot].keep     = seg_keep[seg];
+      end_d[slot].ur       = a_ur_q[slot];
+      end_d[slot].dest     = a_eop_queue_q[slot];
+      end_d[slot].seg      = seg;
+      end_d[slot].base     = seg_base[seg];
+      end_d[slot].granules = tlp_granules(a_hdr_q[slot]);
+      end_d[slot].hdr      = a_hdr_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q      <= 1'b0;
+      b_open_start_q <= 1'b0;
+      for (int unsigned seg = 0; seg < SEGS; seg++) begin
+        b_seg_valid_q[seg] <= 1'b0;
+      end
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        b_end_valid_q[slot] <= 1'b0;
+      end
+    end else if (clear_i) begin
+      b_valid_q      <= 1'b0;
+      b_open_start_q <= 1'b0;
+      for (int unsigned seg = 0; seg < SEGS; seg++) begin
+        b_seg_valid_q[seg] <= 1'b0;
+      end
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        b_end_valid_q[slot] <= 1'b0;
+      end
+    end else begin
+      b_valid_q      <= a_valid_q;
+      b_open_start_q <= a_valid_q && last_start_open;
+      for (int unsigned seg = 0; seg < SEGS; seg++) begin
+        b_seg_valid_q[seg] <= a_valid_q && seg_d[seg].valid;
+      end
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        b_end_valid_q[slot] <= a_valid_q && end_d[slot].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_data_q     <= a_data_q;
+    b_open_seg_q <= SEG_W'(last_start) + SEG_W'(1);
+    b_seg_data_q <= seg_d;
+    b_end_data_q <= end_d;
+  end
+
+  always_comb begin
+    b_seg_q = b_seg_data_q;
+    b_end_q = b_end_data_q;
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      b_seg_q[seg].valid = b_seg_valid_q[seg];
+    end
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      b_end_q[slot].valid = b_end_valid_q[slot];
+    end
+  end
+
+  assign valid_o      = b_valid_q;
+  assign data_o       = b_data_q;
+  assign seg_o        = b_seg_q;
+  assign end_o        = b_end_q;
+  assign open_start_o = b_open_start_q;
+  assign open_seg_o   = b_open_seg_q;
+
+  `FRP_ASSERT(a_front_ends_paired, a_valid_q |-> (eop_count <= sop_count + COUNT_W'(open_q)))
+  `FRP_ASSERT(a_front_open_ring_known, open_q |-> !$isunknown(open_ring_q))
+
+endmodule

@@ -1,0 +1,89 @@
+// =============================================================================
+// frp_rx_buf_hdrq.sv : flop queue taking up to four entries a cycle
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_rx_buf_hdrq
+  import frp_pkg::*;
+#(
+    parameter int unsigned WIDTH  = 8,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned PTR_W  = $clog2(DEPTH),
+    parameter int unsigned CNT_W  = PTR_W + 1,
+    parameter int unsigned PUSH_W = $clog2(RX_SLOTS + 1)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic                           flush_i,
+    input  logic [  PUSH_W-1:0]            push_count_i,
+    input  logic [RX_SLOTS-1:0][WIDTH-1:0] push_data_i,
+    output logic                           out_valid_o,
+    input  logic                           out_ready_i,
+    output logic [   WIDTH-1:0]            out_data_o,
+    output logic [   CNT_W-1:0]            count_o
+);
+
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROWS = DEPTH / BANKS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+
+  logic [BANKS-1:0][ROWS-1:0][WIDTH-1:0] mem_q;
+  logic [PTR_W-1:0]                      wr_ptr_q;
+  logic [PTR_W-1:0]                      rd_ptr_q;
+  logic [CNT_W-1:0]                      count_q;
+  logic                                  pop;
+
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o  = mem_q[rd_ptr_q[BANK_W-1:0]][rd_ptr_q[PTR_W-1:BANK_W]];
+  assign count_o     = count_q;
+  assign pop         = out_valid_o && out_ready_i;
+
+  // Pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (clear_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush_i) begin
+      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
+      rd_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
+      count_q  <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
+      rd_ptr_q <= rd_ptr_q + PTR_W'(pop);
+      count_q  <= count_q + CNT_W'(push_count_i) - CNT_W'(pop);
+    end
+  end
+
+  // Entry i of a cycle goes to bank (wr_ptr + i) mod 8, so every bank takes
+  // at most one write.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (PUSH_W'(slot) < push_count_i) begin
+        logic [PTR_W-1:0] index;
+        index = wr_ptr_q + PTR_W'(slot);
+        mem_q[index[BANK_W-1:0]][index[PTR_W-1:BANK_W]] <= push_data_i[slot];
+      end
+    end
+  end
+
+  `FRP_ASSERT(a_hdrq_no_overflow, CNT_W'(push_count_i) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
+  `FRP_ASSERT(a_hdrq_count_range, count_q <= CNT_W'(DEPTH))
+  `FRP_ASSERT(a_hdrq_push_range, push_count_i <= PUSH_W'(RX_SLOTS))
+  // A flush during containment may withdraw the head entry
+  `FRP_ASSERT(a_hdrq_out_hold,
+              (out_valid_o && !out_ready_i && !flush_i && !clear_i) |=> (out_valid_o && $stable
+              (out_data_o)))
+
+  if (ROWS * BANKS != DEPTH || ROW_W == 0) begin : g_bad_depth
+    $error("frp_rx_buf_hdrq: depth %0d is not a multiple of %0d", DEPTH, BANKS);
+  end
+
+endmodule

@@ -1,0 +1,82 @@
+// =============================================================================
+// frp_rx_buf_pkg.sv : receive buffer sizes and stage records
+// =============================================================================
+
+package frp_rx_buf_pkg;
+
+  import frp_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned SEGS = RX_SLOTS + 1;
+  localparam int unsigned SEG_W = $clog2(SEGS);
+  localparam int unsigned PUSH_W = $clog2(RX_SLOTS + 1);
+  localparam int unsigned GCNT_W = 9;
+  localparam int unsigned P_GRANULES = PQ_BYTES / GRANULE_BYTES;
+  localparam int unsigned P_PTR_W = $clog2(P_GRANULES) + 1;
+  localparam int unsigned C_PTR_W = RING_PTR_W;
+  localparam int unsigned DWA_W = C_PTR_W + 1;
+  localparam int unsigned OFFSET_W = 12;
+  localparam int unsigned P_ROWS = PQ_BYTES / BEAT_BYTES;
+  localparam int unsigned C_ROWS = CPL_RING_BYTES / BEAT_BYTES;
+
+  typedef enum logic [1:0] {
+    RING_NONE,
+    RING_P,
+    RING_CPL
+  } ring_e;
+
+  // ===========================================================================
+  // Stage records
+  // ===========================================================================
+
+  // Payload run of one TLP inside the beat
+  typedef struct packed {
+    logic               valid;
+    ring_e              ring;
+    logic [POS_W-1:0]   lo;
+    logic [POS_W-1:0]   hi;
+    logic [DWA_W-1:0]   dst;
+    logic               start;
+    logic [C_PTR_W-1:0] base;
+    logic [GCNT_W-1:0]  granules;
+  } seg_t;
+
+  // TLP ending in the beat
+  typedef struct packed {
+    logic               valid;
+    logic               ok;
+    logic               keep;
+    logic               ur;
+    rx_queue_e          dest;
+    logic [SEG_W-1:0]   seg;
+    logic [C_PTR_W-1:0] base;
+    logic [GCNT_W-1:0]  granules;
+    tlp_hdr_t           hdr;
+  } tlp_end_t;
+
+  // Posted payload job
+  typedef struct packed {
+    logic [P_PTR_W-1:0] base;
+    logic [GCNT_W-1:0]  granules;
+  } job_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // 16-byte granules of a TLP's payload, which are also its data credits
+  function automatic logic [GCNT_W-1:0] tlp_granules(input tlp_hdr_t hdr);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only Fmt and Length count here
+    hdr_dw0_t dw0;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [LEN_W:0] len;
+    dw0 = frp_hdr_dw0(hdr);
+    len = (dw0.length == '0) ? (LEN_W + 1)'(1 << LEN_W) : (LEN_W + 1)'(dw0.length);
+    return frp_fmt_has_data(dw0.fmt) ? GCNT_W'((len + (LEN_W + 1)'(3)) >> 2) : '0;
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+frp_rx_buf_pkg.sv
+frp_rx_buf_ring.sv
+frp_rx_buf_hdrq.sv
+frp_rx_buf_cplq.sv
+frp_rx_buf_fc.sv
+frp_rx_buf_pread.sv
+frp_rx_buf_front.sv
+frp_rx_buf.sv
