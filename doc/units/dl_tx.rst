@@ -1,0 +1,162 @@
+=======================================
+Transmit data link (``frp_dl_tx``)
+=======================================
+
+1. Design
+=========
+
+The transmit data link takes the aligned TLP stream from the transmit queues,
+gives each TLP the next sequence number, prepends the sequence DW, appends the
+LCRC, writes the framed TLP to the replay buffer and packs it with replayed
+TLPs and DLLPs into LPHY beats. The unit is split into four modules.
+
+The following table lists the modules.
+
+======================= =========================================================
+Module                  Function
+======================= =========================================================
+``frp_dl_tx_lcrc``      NEXT_TRANSMIT_SEQ, framing, LCRC 1 and LCRC 2 stages,
+                        store hand-off
+``frp_dl_tx_dllp``      Ack, Nak, InitFC and UpdateFC DLLP build with CRC16,
+                        priority
+``frp_dl_tx_pack``      Packing ring of four beats and the LPHY output register
+``frp_dl_tx_crc_pkg``   Constant LCRC and CRC16 tables, written by
+                        ``gen_crc_pkg.py``
+======================= =========================================================
+
+2. Pipeline
+===========
+
+A TLP beat passes four registers between its acceptance on ``tx_tlp`` and its
+first DW on the LPHY. A 3-DW read accepted on a clock edge is therefore driven
+on ``lphy_tx_data_o`` after the third following edge, when the LPHY is ready
+and nothing of higher priority is waiting.
+
+The following table gives the stages.
+
+========== ==================================================================
+Stage      Work
+========== ==================================================================
+LCRC 1     Sequence DW in front of the TLP (every beat moves up by one DW),
+           data DWs masked by the beat's DW count, 1024-bit XOR fold to a
+           32-bit partial CRC from a zero register
+LCRC 2     Partial CRC and running CRC combined through one of 33 matrix
+           pairs chosen by the DW count, LCRC written into its DW
+Pack       Fragment rotated to the ring's write position and written with at
+           most one DLLP in front of it, markers kept per ring region
+Output     One ring region copied to the LPHY output register, held until
+           ``lphy_tx_ready_i``
+========== ==================================================================
+
+Every TLP beat yields one framed beat, except that a TLP whose last input beat
+ends at DW 30 or 31 needs one extra framed beat for the moved DW and the LCRC.
+The input is then held for one cycle.
+
+The LCRC is computed with the data left-aligned in the beat. The partial CRC
+of a beat with n data DWs is multiplied by the inverse of 32 - n DWs of zero
+padding, and the running CRC is advanced by n DWs. The sequence bytes enter
+as a constant start value that depends only on the sequence number, with the
+sequence DW treated as a zero data DW. The result equals the reflected CRC-32
+of the two sequence bytes and the TLP bytes (zlib's ``crc32``).
+
+3. Replay buffer hand-off
+=========================
+
+The framed beat in the LCRC 2 register is offered on ``store`` and may enter
+the packer only in the cycle it is stored or later. ``store_valid_o`` does not
+depend on the packer, so the store handshake is kept under LPHY backpressure.
+The replay unit holds ``store_ready_i`` high for every beat of a TLP once its
+first beat was accepted.
+
+4. Packing
+==========
+
+The ring holds four beats of 32 DWs (4,096 bits). Each cycle the packer may
+append one TLP fragment (one framed beat, new or replayed) and, between
+packets, one DLLP ahead of it. A packet in progress is finished from its own
+source before any other packet starts, and a DLLP never enters a TLP.
+
+A region is emitted to the output register when it is full, or when it is
+partly filled, no packet is open, nothing is appended in that cycle and the
+output register is free. The rest of a region emitted early is idle, so idle
+DWs only ever follow the last packet of a beat. A region that already holds
+four starts, or that would get a fifth end, is closed in the same way and the
+packet begins at DW 0 of the next beat.
+
+The following table gives the order in which packets are taken at a packet
+boundary.
+
+===== ====================================================================
+Order Packet
+===== ====================================================================
+1     Ack or Nak DLLP
+2     InitFC (DL_Init) or UpdateFC (DL_Active) DLLP
+3     Replayed TLP
+4     New TLP, only in DL_Active and while ``replay_active_i`` is low
+===== ====================================================================
+
+A flow control DLLP that has been passed over once by an Ack or Nak goes
+ahead of the next one, so an owed UpdateFC leaves within two DLLP slots of
+the next packet boundary, whatever the TLP load.
+
+5. DLLPs
+========
+
+Each DLLP class has a one-entry slot that is filled when empty. The value is
+taken in the cycle the DLLP is built, and the matching ``*_sent_o`` output
+pulses in that cycle (``acknak_sent_o``, ``updfc_sent_o``). ``initfc_sent_o``
+pulses when the third DLLP of an InitFC set (P, NP, Cpl) enters the packer.
+UpdateFC requests are served round robin over P, NP and Cpl.
+
+The following table gives the DLLP contents.
+
+============ ================================================================
+DLLP         First DW in specification order
+============ ================================================================
+Ack, Nak     type 00h or 10h, 12 reserved bits, sequence number
+InitFC1 P    type 40h, HdrFC 64, DataFC 1024, scale fields 0
+InitFC1 NP   type 50h, HdrFC 64, DataFC 64
+InitFC1 Cpl  type 60h, HdrFC 0, DataFC 0 (infinite)
+InitFC2      as InitFC1 with types C0h, D0h, E0h
+UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that type
+============ ================================================================
+
+The second DW holds the inverted CRC16 (reflected polynomial D008h, seed
+FFFFh, over the four DLLP bytes) in bits [15:0] and zero in bits [31:16].
+
+6. Containment and reset
+========================
+
+While ``ctm_i.active`` is high no TLP beat is accepted, started or continued
+in the packer, and DLLPs still go out. ``ctm_i.clear`` returns the sequence
+number to 0 and empties the pipeline, the DLLP slots, the ring and the output
+register. A beat in the output register that the LPHY has not taken is
+dropped at the clear.
+
+7. Decisions where the plan is silent
+=====================================
+
+The following table lists them.
+
+======================================= =====================================
+Case                                    Decision
+======================================= =====================================
+Beat without ``sop`` outside a TLP      Accepted and dropped (flagged by an
+                                        assertion)
+LPHY valid low in the middle of a       Allowed. A packet may continue in a
+packet                                  later beat after cycles without one
+First packet of a beat                  Always starts at DW 0
+Ack or Nak outside DL_Active            Not built. The request stays owed
+InitFC in DL_Active                     Not built. A DLLP already in its slot
+                                        is still sent
+======================================= =====================================
+
+8. Known limits
+===============
+
+The ring absorbs about three beats of LPHY backpressure. When the LPHY accepts
+beats at random rather than in a regular pattern, a run of ready cycles
+drains the ring faster than one fragment per cycle refills it, and some
+accepted slots go out empty. Under that pattern the posted-write throughput
+target of the requirements is at risk. A larger buffer of packed beats behind
+a RAM wrapper would remove the loss. No make target measures this yet.

@@ -1,0 +1,145 @@
+// =============================================================================
+// frp_dl_tx.sv : transmit data link layer
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_dl_tx
+  import frp_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No setting of the register block applies to this unit
+    input frp_cfg_t  cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ctm_t      ctm_i,
+    input dl_state_e dl_state_i,
+
+    input  logic         tx_tlp_valid_i,
+    output logic         tx_tlp_ready_o,
+    input  tx_tlp_beat_t tx_tlp_i,
+
+    output logic         store_valid_o,
+    input  logic         store_ready_i,
+    output tx_tlp_beat_t store_beat_o,
+
+    input  logic         replay_valid_i,
+    output logic         replay_ready_o,
+    input  tx_tlp_beat_t replay_beat_i,
+    input  logic         replay_active_i,
+
+    input  dl_acknak_t                acknak_req_i,
+    output logic                      acknak_sent_o,
+    input  logic                      initfc_req_i,
+    input  logic                      initfc_phase2_i,
+    output logic                      initfc_sent_o,
+    input  logic       [FC_TYPES-1:0] updfc_req_i,
+    input  fc_credit_t [FC_TYPES-1:0] updfc_credit_i,
+    output logic       [FC_TYPES-1:0] updfc_sent_o,
+
+    output logic                         lphy_tx_valid_o,
+    input  logic                         lphy_tx_ready_i,
+    output logic [BEAT_W-1:0]            lphy_tx_data_o,
+    output logic [ SLOTS-1:0]            lphy_tx_sop_o,
+    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_sop_pos_o,
+    output logic [ SLOTS-1:0]            lphy_tx_sop_dllp_o,
+    output logic [ SLOTS-1:0]            lphy_tx_eop_o,
+    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_eop_pos_o
+);
+
+  logic                      start_en;
+  logic                      new_valid;
+  logic                      new_take;
+  tx_tlp_beat_t              new_beat;
+  logic                      dllp_valid;
+  logic                      dllp_take;
+  logic         [2*DW_W-1:0] dllp;
+
+  // TLPs start only in DL_Active and outside containment
+  assign start_en = (dl_state_i == DL_ACTIVE) && !ctm_i.active;
+
+  // ===========================================================================
+  // Sequence number and LCRC
+  // ===========================================================================
+
+  frp_dl_tx_lcrc u_lcrc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (ctm_i.clear),
+      .hold_i        (ctm_i.active),
+      .start_en_i    (start_en),
+      .tx_tlp_valid_i(tx_tlp_valid_i),
+      .tx_tlp_ready_o(tx_tlp_ready_o),
+      .tx_tlp_i      (tx_tlp_i),
+      .store_valid_o (store_valid_o),
+      .store_ready_i (store_ready_i),
+      .store_beat_o  (store_beat_o),
+      .new_valid_o   (new_valid),
+      .new_take_i    (new_take),
+      .new_beat_o    (new_beat)
+  );
+
+  // ===========================================================================
+  // DLLPs
+  // ===========================================================================
+
+  frp_dl_tx_dllp u_dllp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (ctm_i.clear),
+      .dl_state_i     (dl_state_i),
+      .acknak_req_i   (acknak_req_i),
+      .acknak_sent_o  (acknak_sent_o),
+      .initfc_req_i   (initfc_req_i),
+      .initfc_phase2_i(initfc_phase2_i),
+      .initfc_sent_o  (initfc_sent_o),
+      .updfc_req_i    (updfc_req_i),
+      .updfc_credit_i (updfc_credit_i),
+      .updfc_sent_o   (updfc_sent_o),
+      .dllp_valid_o   (dllp_valid),
+      .dllp_o         (dllp),
+      .dllp_take_i    (dllp_take)
+  );
+
+  // ===========================================================================
+  // Packer
+  // ===========================================================================
+
+  frp_dl_tx_pack u_pack (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (ctm_i.clear),
+      .start_en_i        (start_en),
+      .tlp_en_i          (!ctm_i.active),
+      .dllp_valid_i      (dllp_valid),
+      .dllp_i            (dllp),
+      .dllp_take_o       (dllp_take),
+      .replay_valid_i    (replay_valid_i),
+      .replay_ready_o    (replay_ready_o),
+      .replay_beat_i     (replay_beat_i),
+      .replay_active_i   (replay_active_i),
+      .new_valid_i       (new_valid),
+      .new_take_o        (new_take),
+      .new_beat_i        (new_beat),
+      .lphy_tx_valid_o   (lphy_tx_valid_o),
+      .lphy_tx_ready_i   (lphy_tx_ready_i),
+      .lphy_tx_data_o    (lphy_tx_data_o),
+      .lphy_tx_sop_o     (lphy_tx_sop_o),
+      .lphy_tx_sop_pos_o (lphy_tx_sop_pos_o),
+      .lphy_tx_sop_dllp_o(lphy_tx_sop_dllp_o),
+      .lphy_tx_eop_o     (lphy_tx_eop_o),
+      .lphy_tx_eop_pos_o (lphy_tx_eop_pos_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `FRP_ASSERT_HANDSHAKE(a_replay_hold, replay_valid_i, replay_ready_o, replay_beat_i, clk_i,
+                        rst_ni && !ctm_i.active && !ctm_i.clear)
+  `FRP_ASSERT(a_tlp_only_active,
+              (tx_tlp_valid_i && tx_tlp_ready_o && tx_tlp_i.sop) |-> (dl_state_i == DL_ACTIVE))
+  `FRP_ASSERT_KNOWN(a_ready_known, {tx_tlp_ready_o, replay_ready_o})
+
+endmodule

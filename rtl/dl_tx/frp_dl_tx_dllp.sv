@@ -1,0 +1,223 @@
+// =============================================================================
+// frp_dl_tx_dllp.sv : DLLP build and priority
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_dl_tx_dllp
+  import frp_pkg::*;
+  import frp_dl_tx_crc_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      clear_i,
+    input dl_state_e dl_state_i,
+
+    input  dl_acknak_t                acknak_req_i,
+    output logic                      acknak_sent_o,
+    input  logic                      initfc_req_i,
+    input  logic                      initfc_phase2_i,
+    output logic                      initfc_sent_o,
+    input  logic       [FC_TYPES-1:0] updfc_req_i,
+    input  fc_credit_t [FC_TYPES-1:0] updfc_credit_i,
+    output logic       [FC_TYPES-1:0] updfc_sent_o,
+
+    output logic              dllp_valid_o,
+    output logic [2*DW_W-1:0] dllp_o,
+    input  logic              dllp_take_i
+);
+
+  localparam int unsigned DLLP_W = 2 * DW_W;
+  localparam int unsigned TYPE_W = $clog2(FC_TYPES);
+
+  // Both DWs of a DLLP from its spec-order first DW
+  function automatic logic [DLLP_W-1:0] dllp_build(input logic [DW_W-1:0] spec_dw);
+    logic [DW_W-1:0] wire_dw;
+    logic [    15:0] crc;
+    wire_dw = frp_bswap(spec_dw);
+    for (int row = 0; row < 16; row++) begin
+      crc[row] = DLLP_CRC_BASE[row] ^ (^(wire_dw & DLLP_CRC_MASKS[row]));
+    end
+    return {16'h0000, ~crc, wire_dw};
+  endfunction
+
+  function automatic logic [DW_W-1:0] fc_spec_dw(input logic [1:0] kind, input logic [1:0] fc_type,
+                                                 input fc_credit_t credit);
+    dllp_fc_dw_t fc_dw;
+    fc_dw.type_byte  = {kind, fc_type, 4'b0000};
+    fc_dw.hdr_scale  = 2'b00;
+    fc_dw.hdr_fc     = credit.hdr;
+    fc_dw.data_scale = 2'b00;
+    fc_dw.data_fc    = credit.data;
+    return DW_W'(fc_dw);
+  endfunction
+
+  // ===========================================================================
+  // Ack and Nak slot
+  // ===========================================================================
+
+  logic              ack_valid_q;
+  logic [DLLP_W-1:0] ack_q;
+  logic              ack_build;
+  logic [  DW_W-1:0] ack_spec;
+
+  assign ack_build     = !ack_valid_q && acknak_req_i.valid && (dl_state_i == DL_ACTIVE);
+  assign acknak_sent_o = ack_build;
+  assign ack_spec      = {acknak_req_i.nak ? DLLP_NAK : DLLP_ACK, 12'h000, acknak_req_i.seq};
+
+  // ===========================================================================
+  // Flow control slot
+  // ===========================================================================
+
+  logic                    fc_valid_q;
+  logic       [DLLP_W-1:0] fc_q;
+  logic                    fc_set_end_q;
+  logic       [TYPE_W-1:0] init_index_q;
+  logic       [TYPE_W-1:0] upd_next_q;
+  logic                    in_init;
+  logic                    init_build;
+  logic                    upd_build;
+  logic       [TYPE_W-1:0] upd_type;
+  logic                    upd_found;
+  fc_credit_t              init_credit;
+  logic       [  DW_W-1:0] fc_spec;
+
+  assign in_init    = (dl_state_i == DL_INIT1) || (dl_state_i == DL_INIT2);
+  assign init_build = !fc_valid_q && initfc_req_i && in_init;
+
+  // Round robin over the UpdateFC types so that none waits behind another
+  always_comb begin
+    upd_type  = upd_next_q;
+    upd_found = 1'b0;
+    for (int offset = FC_TYPES - 1; offset >= 0; offset--) begin
+      logic [TYPE_W:0] candidate;
+      candidate = {1'b0, upd_next_q} + (TYPE_W + 1)'(offset);
+      if (candidate >= (TYPE_W + 1)'(FC_TYPES)) begin
+        candidate = candidate - (TYPE_W + 1)'(FC_TYPES);
+      end
+      if (updfc_req_i[candidate[TYPE_W-1:0]]) begin
+        upd_type  = candidate[TYPE_W-1:0];
+        upd_found = 1'b1;
+      end
+    end
+  end
+
+  assign upd_build = !fc_valid_q && !init_build && upd_found && (dl_state_i == DL_ACTIVE);
+
+  always_comb begin
+    updfc_sent_o = '0;
+    if (upd_build) begin
+      updfc_sent_o[upd_type] = 1'b1;
+    end
+  end
+
+  // This side's advertisement, completions infinite
+  always_comb begin
+    init_credit = '0;
+    case (init_index_q)
+      TYPE_W'(FC_P): begin
+        init_credit.hdr  = FC_HDR_W'(ADV_PH);
+        init_credit.data = FC_DATA_W'(ADV_PD);
+      end
+      TYPE_W'(FC_NP): begin
+        init_credit.hdr  = FC_HDR_W'(ADV_NPH);
+        init_credit.data = FC_DATA_W'(ADV_NPD);
+      end
+      default: init_credit = '0;
+    endcase
+  end
+
+  always_comb begin
+    if (init_build) begin
+      fc_spec =
+          fc_spec_dw(initfc_phase2_i ? FC_KIND_INIT2 : FC_KIND_INIT1, init_index_q, init_credit);
+    end else begin
+      fc_spec = fc_spec_dw(FC_KIND_UPDATE, upd_type, updfc_credit_i[upd_type]);
+    end
+  end
+
+  // ===========================================================================
+  // Offer to the packer
+  // ===========================================================================
+
+  // Ack and Nak go first. A flow control DLLP passed over once goes ahead of
+  // the next Ack, which bounds the UpdateFC wait under a stream of Acks.
+  logic fc_aged_q;
+  logic offer_fc;
+
+  assign offer_fc      = fc_valid_q && (!ack_valid_q || fc_aged_q);
+  assign dllp_valid_o  = ack_valid_q || fc_valid_q;
+  assign dllp_o        = offer_fc ? fc_q : ack_q;
+  assign initfc_sent_o = dllp_take_i && offer_fc && fc_set_end_q;
+
+  // ===========================================================================
+  // Slot registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q  <= 1'b0;
+      fc_valid_q   <= 1'b0;
+      fc_set_end_q <= 1'b0;
+      fc_aged_q    <= 1'b0;
+      init_index_q <= '0;
+      upd_next_q   <= '0;
+    end else if (clear_i) begin
+      ack_valid_q  <= 1'b0;
+      fc_valid_q   <= 1'b0;
+      fc_set_end_q <= 1'b0;
+      fc_aged_q    <= 1'b0;
+      init_index_q <= '0;
+      upd_next_q   <= '0;
+    end else begin
+      if (ack_build) begin
+        ack_valid_q <= 1'b1;
+      end else if (dllp_take_i && !offer_fc) begin
+        ack_valid_q <= 1'b0;
+      end
+
+      if (init_build || upd_build) begin
+        fc_valid_q   <= 1'b1;
+        fc_set_end_q <= init_build && (init_index_q == TYPE_W'(FC_CPL));
+      end else if (dllp_take_i && offer_fc) begin
+        fc_valid_q   <= 1'b0;
+        fc_set_end_q <= 1'b0;
+      end
+
+      if (dllp_take_i) begin
+        fc_aged_q <= !offer_fc && fc_valid_q;
+      end
+
+      if (!initfc_req_i || !in_init) begin
+        init_index_q <= '0;
+      end else if (init_build) begin
+        init_index_q <= (init_index_q == TYPE_W'(FC_CPL)) ? '0 : init_index_q + 1'b1;
+      end
+
+      if (upd_build) begin
+        upd_next_q <= (upd_type == TYPE_W'(FC_CPL)) ? '0 : upd_type + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ack_build) begin
+      ack_q <= dllp_build(ack_spec);
+    end
+    if (init_build || upd_build) begin
+      fc_q <= dllp_build(fc_spec);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `FRP_ASSERT(a_take_offered, dllp_take_i |-> dllp_valid_o)
+  `FRP_ASSERT(a_one_updfc, $onehot0(updfc_sent_o))
+  `FRP_ASSERT(a_set_end_valid, fc_set_end_q |-> fc_valid_q)
+  `FRP_ASSERT(a_acknak_active, ack_build |-> (dl_state_i == DL_ACTIVE))
+  `FRP_ASSERT_KNOWN(a_dllp_valid_known, dllp_valid_o)
+  `FRP_ASSERT_KNOWN(a_sent_known, {acknak_sent_o, initfc_sent_o, updfc_sent_o})
+
+endmodule
