@@ -1,0 +1,163 @@
+=========================
+Replay (``frp_replay``)
+=========================
+
+1. Design
+=========
+
+The replay unit keeps every transmitted TLP, as dl_tx framed it, until the
+partner acknowledges it, and sends the unacknowledged TLPs again after a Nak
+or a REPLAY_TIMER expiry. The TLPs are packed at DW granularity in a 32 KiB
+single-port buffer. Each TLP starts at the DW after the previous one's LCRC.
+
+The following table lists the modules.
+
+===================== ========================================================
+Module                Function
+===================== ========================================================
+``frp_replay_store``  Row staging of the store stream, row write register,
+                      write pointer, end pointer of the last complete TLP
+``frp_replay_read``   Index and row fetch, four-row window, realignment into
+                      the aligned ``replay`` stream
+``frp_replay``        Ack and Nak handling, purge, REPLAY_TIMER, REPLAY_NUM,
+                      buffer room, port arbitration, RAMs
+===================== ========================================================
+
+2. State and RAMs
+=================
+
+Pointers are DW addresses with one wrap bit (14 bits). Sequence numbers are
+12 bits and all their arithmetic is modulo 4096.
+
+The following table gives the state.
+
+====================== =========================================================
+State                  Meaning
+====================== =========================================================
+``ackd_seq_q``         ACKD_SEQ, FFFh after reset and clear
+``tail_q``             Start of the oldest unacknowledged TLP
+``write_ptr_q``        Next DW to store
+``stored_end_q``       End of the last completely stored TLP
+``next_seq_q``         Sequence number of the next TLP to store
+``replay_num_q``       REPLAY_NUM, 2 bits
+``timer_q``            REPLAY_TIMER in cycles
+``active_q``           ``replay_active_o``
+``request_q``          Replay owed by a Nak or a timer expiry
+====================== =========================================================
+
+The following table gives the RAMs.
+
+=========== ====================== ============================================
+RAM         Shape                  Use
+=========== ====================== ============================================
+Buffer      256 x 1024, single     Whole-row writes from the row write
+            port (``frp_ram_sp``)  register, row reads for replay
+Index       1024 x 14, one read    End pointer of each stored TLP, addressed
+            one write              by sequence number bits [9:0]
+=========== ====================== ============================================
+
+3. Store
+========
+
+Each store beat is rotated to the write position and merged into the row
+staging register. A row that fills moves to the row write register and is
+written in the next cycle. Row writes always win the buffer port, so the
+register never waits. The whole row is written, including DWs above the write
+position, which are free space. At the end of each TLP its end pointer is
+written to the index.
+
+``store_ready_o`` is low at a TLP boundary when the free space is below 134
+DWs (sequence DW, 4-DW header, 128-DW payload and LCRC) or when 1,024 TLPs are
+kept. It stays high for every later beat of a TLP, so a TLP once started is
+always stored whole. Free space is counted from the start of the row that
+holds the oldest kept TLP, because a whole-row write must never reach that
+row.
+
+4. Ack and Nak
+==============
+
+An Ack or Nak is taken from ``rx_acknak_i`` only in DL_Active. It is accepted
+when its sequence number lies between ACKD_SEQ and the last stored TLP, both
+included, and dropped with a pulse on ERR_DLPE otherwise. An accepted one that
+acknowledges TLPs sets ACKD_SEQ at once, reads the end pointer of the
+acknowledged TLP from the index and makes it the new tail in the following
+cycle. A Nak then also requests a replay. Every purge, by an Ack or a Nak,
+resets REPLAY_NUM and REPLAY_TIMER, as the PCI Express Base Specification
+does for any acknowledgement that shows progress.
+
+5. Replay
+=========
+
+A requested replay starts once the index read of the last purge is done and
+TLPs remain unacknowledged. It starts from ``tail_q`` and ACKD_SEQ + 1. The
+reader reads the end pointers of the TLPs in order, fetches the buffer rows
+from the tail on into a window of four rows and cuts each TLP out of the DW
+stream with a funnel shift. A row that is still in the staging register is
+copied from there. A row in the write register is read after its write. The
+stream carries the TLPs unchanged with ``sop`` at DW 0 of each first beat and
+``eop_pos`` at its LCRC.
+
+The replay covers every TLP that is completely stored when the reader reaches
+it. A TLP that dl_tx had stored but not yet sent when the replay started can
+therefore go out twice, once replayed and once new, which the partner
+discards as a duplicate. ``replay_active_o`` falls when the last TLP has been
+taken and no complete TLP is left to read.
+
+A Nak or an expiry during a replay restarts it from the new tail at the next
+TLP boundary. The TLP being handed over is finished first and no other starts
+until the restart. While a replay runs, the space and index entries from its
+first TLP on stay kept even if Acks purge them, because the reader may still
+read them.
+
+The following table gives REPLAY_NUM and REPLAY_TIMER.
+
+================== =========================================================
+Event              Action
+================== =========================================================
+Replay start or    REPLAY_NUM + 1 unless ``lphy_recovery_i`` is high. From 3
+restart            it rolls over to 0, pulses ``retrain_req_o`` and
+                   ERR_REPLAY_ROLL, and the replay still runs
+Purge              REPLAY_NUM and REPLAY_TIMER to 0
+Timer counting     While TLPs are unacknowledged, no replay is active,
+                   ``lphy_recovery_i`` is low and the state is DL_Active
+Timer expiry       After ``cfg_i.replay_timeout`` counting cycles. Pulses
+                   ERR_REPLAY_TO and requests a replay
+================== =========================================================
+
+6. Errors and status
+====================
+
+The following table gives the outputs that report.
+
+=================== =========================================================
+Output              Meaning
+=================== =========================================================
+ERR_REPLAY_TO       One-cycle pulse on each timer expiry
+ERR_REPLAY_ROLL     One-cycle pulse on each REPLAY_NUM rollover
+ERR_DLPE            One-cycle pulse on each dropped Ack or Nak
+``retrain_req_o``   One-cycle pulse on each REPLAY_NUM rollover
+``drained_o``       No TLP unacknowledged and no replay active
+=================== =========================================================
+
+7. Containment and reset
+========================
+
+While ``ctm_i.active`` is high every stored TLP is discarded (ACKD_SEQ
+follows the last stored TLP), any replay stops and Acks and Naks are
+ignored, so ``drained_o`` rises. ``ctm_i.clear`` returns every pointer,
+ACKD_SEQ, REPLAY_NUM and REPLAY_TIMER to their reset values.
+
+8. Decisions where the plan is silent
+=====================================
+
+The following table lists them.
+
+============================== ===============================================
+Case                           Decision
+============================== ===============================================
+``cfg_i.replay_timeout`` of 0  Timer disabled
+REPLAY_TIMER during a replay   Held at 0, so it restarts when the replay ends
+Nak that acknowledges every    No replay. A replay in progress stops at the
+stored TLP                     next TLP boundary
+Several Naks before a restart  One restart and one REPLAY_NUM step
+============================== ===============================================
