@@ -1,0 +1,367 @@
+==============================
+Outbound tracker (ob_tracker)
+==============================
+
+1 Design
+========
+
+The outbound tracker is the AXI4 slave of the root port. It decodes each
+read and write burst against the memory, I/O and ECAM windows, cuts it into
+TLPs for the transmit queues, owns the 256 tracker entries and their tags,
+checks every completion against its entry, reassembles split completions
+from the completion ring, runs the completion timeout and returns R and B
+responses. The slave is 1024 bits wide with 64-bit addresses and 8-bit IDs.
+
+The unit is built from the following modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``frp_ob_tracker``
+     - top, coarse timer, tag and non-posted arbitration, containment gating
+   * - ``frp_ob_tracker_rd_req``
+     - AR register, window decode, read split, tag and ring admission
+   * - ``frp_ob_tracker_wr_req``
+     - AW and W registers, write split on strobes and 512-byte boundaries
+   * - ``frp_ob_tracker_realign``
+     - posted payload alignment to DW 0
+   * - ``frp_ob_tracker_table``
+     - tracker entries, free list, completion stage, timeout scan
+   * - ``frp_ob_tracker_ring``
+     - completion ring chunk records, release pointer, ring space credit
+   * - ``frp_ob_tracker_rdata``
+     - R side walker, ring reads, line assembly, R beats
+   * - ``frp_ob_tracker_bresp``
+     - B responses in request order
+   * - ``frp_ob_tracker_ramfifo``
+     - FIFO on a one-read one-write RAM for the read burst list
+
+All responses are returned in request order, separately for reads and for
+writes, which meets the AXI per-ID ordering rule.
+
+2 Request path
+==============
+
+2.1 Windows
+-----------
+
+A burst is decoded by its first and its last byte. Both must fall in the
+same window, or the burst is answered at once with DECERR. The windows are
+the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Range
+     - Request
+   * - memory
+     - ``mem_base`` to ``mem_limit``
+     - MRd or MWr at AXI address plus ``mem_offset``, 3-DW header below 4 GiB
+   * - I/O
+     - ``io_base`` to ``io_limit``
+     - IORd or IOWr at AXI address minus ``io_base``, one DW each
+   * - ECAM
+     - ``ecam_base`` plus ``ecam_buses`` MiB
+     - CfgRd or CfgWr, Type 0 when the bus equals ``secondary_bus``, one DW each
+
+Bits [11:0] of ``mem_offset`` are ignored, so that 4 KiB, MRRS and
+512-byte boundaries fall at the same place on both sides. The ECAM offset
+gives the bus in bits [27:20], device [19:15], function [14:12] and register
+[11:2]. FIXED and WRAP bursts are answered with SLVERR. While DL_Up is low or
+containment is active, every new burst is answered at once with SLVERR and
+its write data is taken and dropped.
+
+2.2 Reads
+---------
+
+The AR register is followed by one decode stage that compares the windows,
+adds the memory offset, cuts the first TLP, takes a tag and builds the
+header, so a request reaches ``ob_np`` two cycles after the AR handshake.
+Further TLPs of the same burst follow one per cycle. A memory read is cut
+at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to 4096 bytes), which
+also keeps it inside one 4 KiB page. I/O and configuration bursts are cut
+into one-DW requests, each with its own tag.
+
+A TLP is issued only when a tag is free, its ring space is free and the
+output FIFO has room. A burst is admitted only while the R beats owed by
+all admitted bursts, its own included, stay at or below 448.
+
+2.3 Writes
+----------
+
+Write data is taken one W beat a cycle into a register and cut into TLP
+pieces. A posted memory write TLP ends before an empty DW, before a partial
+DW that cannot end it, after a partial DW that is not its first, at a
+512-byte PCIe boundary and at the end of the burst. Its first DW must have
+enables reaching byte 3 and its last DW enables starting at byte 0, so
+every multi-DW TLP has contiguous enables as the PCIe rules require, and a
+DW with other enables is sent as a TLP of its own. A TLP that runs to the
+end of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
+beats give one TLP per beat.
+
+The payload of each TLP is aligned to DW 0 by the realigner, which holds a
+full beat until it knows whether the TLP continues. A 256-byte TLP therefore
+takes three cycles for two W beats, which gives 0.333 TLP per cycle against
+0.297 needed for the posted-write target. I/O and configuration writes send
+one request per DW with nonzero strobes, with the DW in ``np_data``.
+
+Posted writes get B OKAY once every TLP header of the burst has been
+accepted on ``ob_p``. I/O and configuration writes get B when the
+completions of all their requests have arrived, with the worst status
+(DECERR above SLVERR above OKAY). A write burst with no enabled byte gets
+OKAY without a TLP.
+
+3 Tracker entries
+=================
+
+An entry is indexed by tag bits [7:0]. With ``tag10_en`` the tag carries a
+generation in bits [9:8] that steps 01, 10, 11 each time the index is
+freed and is never 00. Without it the tag is the index. Free indices come
+first from a counter of never-used indices and then from a 256-deep free
+FIFO, so the list needs no filling after reset or containment.
+
+The entry fields are held in flops because the completion stage and the
+timeout scan read and write them every cycle. The fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use
+   * - busy, done, left, taken, quarantine
+     - 5
+     - life cycle flags
+   * - generation, kind, configuration
+     - 5
+     - tag check, completion rules
+   * - remaining bytes, next lower address
+     - 20
+     - byte count and lower address checks
+   * - reserved granules
+     - 9
+     - ring space still held
+   * - tick
+     - 16
+     - acceptance time, then quarantine start
+   * - response, fail, ones
+     - 4
+     - outcome
+   * - chunk head, tail, count
+     - 28
+     - completion data in the ring
+   * - stamp, stamp valid, ordered
+     - 14
+     - R ordering behind inbound posted writes
+
+An index is freed only when its request has left or been discarded
+(``np_done``), its outcome is known, the R or B side has taken the result
+and ``quarantine`` ticks have passed. The scan starts the quarantine on the
+first visit after the other three conditions hold and frees the index on a
+later visit, so the quarantine lasts between ``quarantine`` minus one and
+``quarantine`` ticks plus 256 cycles. A value of zero frees the index on
+that first visit.
+
+4 Completion stage
+==================
+
+Completions are taken from ``cq`` one per cycle into a register and then
+handled by a single read-modify-write of the entry. The checks and their
+actions are listed below. Only one error bit is raised per completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Error
+   * - entry not busy, outcome already known, generation or requester ID differs
+     - drop, header log
+     - ERR_UNEXP_CPL
+   * - SC memory read with wrong byte count, lower address or length, or without data
+     - drop, header log, entry unchanged
+     - ERR_MALFORMED
+   * - SC I/O or configuration read without exactly one DW, or write completion with data
+     - drop, header log, entry unchanged
+     - ERR_MALFORMED
+   * - SC with EP set
+     - data dropped, entry marked failed, SLVERR when complete, header log
+     - ERR_POISONED
+   * - SC that completes the byte count
+     - outcome OKAY, or SLVERR if the entry failed earlier
+     - none
+   * - UR, or any reserved status, or CRS on a non-configuration request
+     - outcome DECERR
+     - ERR_CPL_UR_CA
+   * - UR on a configuration read with ``cfg_ur_ones``
+     - outcome OKAY with all ones
+     - ERR_CPL_UR_CA
+   * - CA
+     - outcome SLVERR
+     - ERR_CPL_UR_CA
+   * - CRS on a configuration read
+     - all ones with OKAY when ``cfg_ur_ones``, else SLVERR
+     - none
+   * - CRS on a configuration write
+     - outcome SLVERR
+     - none
+
+A non-final memory read completion must end on a 64-byte boundary. Byte
+Count and Lower Address of I/O and configuration completions are not
+checked. A poisoned completion that is not the last keeps the entry open,
+so the rest of the request is not reported as unexpected.
+
+5 Completion ring
+=================
+
+The receive buffers write completion data into the 32 KiB ring in arrival
+order, each completion from a new 16-byte granule. The completion stage
+gives every completion with data a chunk slot in arrival order (1,024
+slots). A chunk that belongs to a live entry is linked to that entry's list
+of chunks, and any other chunk is marked consumed at once. The R side marks
+a chunk consumed when it has issued its last ring read. The release pointer
+advances over consumed chunks in arrival order, one chunk per cycle, and
+``ring_release_o`` is the end of the last released chunk. Chunk records,
+links and ends are kept in three 1,024-deep one-read one-write RAMs.
+
+A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
+not start on a 16-byte boundary, because only its first completion can
+start inside a granule. Ring space is a signed credit that starts at 2,048
+granules. It is reduced by each reservation and by the granules of every
+chunk that is not charged to a reservation, and it is increased by each
+release and by the unused reservation when an entry reaches its outcome. A
+read is admitted only while the credit covers its reservation.
+
+A completion with a stale or unknown tag still takes ring space behind
+valid data, because the receive buffers commit it before the tag is known.
+The design charges that space against the credit, which holds back new
+reads, but space already promised to admitted reads can be taken by it.
+If a stream of such completions fills the ring, a valid completion can be
+refused by the receive buffers and its read then ends in a completion
+timeout. Checking the tag before the ring commit would need the entry state
+at the receive side and is not done.
+
+6 Read data and R responses
+===========================
+
+The R side walks the read bursts in request order. For each entry it waits
+for the outcome and, if the entry has data and no RO attribute, for
+``p_retired`` to reach the stamp of its last completion. The stamp check is
+made for the entry being walked and is also latched by the timeout scan, so
+a long R stall cannot wrap the 12-bit compare.
+
+Each walk step issues one ring read of up to 32 DWs that stays inside one
+chunk, one 128-byte line and one ring read. Two cycles later the data is
+rotated into place at the AXI address and merged into the line. A line
+leaves when it is full or at the end of the burst. Lines go through an
+8-deep response FIFO and a 4-deep data FIFO, and the beat emitter repeats a
+line for every narrow beat that falls in it. An entry in error skips its
+ring reads and walks its chunk list only to mark the chunks consumed.
+
+Each R beat carries the response of the last entry in error that supplied
+its line, or OKAY. A request split into several TLPs can therefore have
+OKAY beats followed by error beats.
+
+7 Timeout and containment
+=========================
+
+A coarse timer ticks every 1,024 cycles. The scan visits one entry per
+cycle. An entry without an outcome whose age since AXI acceptance is at
+least ``cpl_timeout`` ticks gets SLVERR and raises ERR_CPL_TIMEOUT, and if
+its request has not left, it is cancelled on ``np_cancel``. A value of zero
+disables the timeout. When the completion stage works on the entry that the
+scan points at, the scan waits a cycle, so an entry never gets two
+outcomes. A completion that arrives after the timeout finds the outcome
+known and is unexpected.
+
+While ``ctm_i.active`` is high, completions are dropped, the outputs to the
+transmit queues are held low and their contents dropped, every entry is
+treated as answered with SLVERR, and the R side emits the remaining lines
+of every burst at one line per cycle. ``ctm_i.clear`` returns all state to
+its reset value. ``drained_o`` is high when no request is queued, no entry
+waits for its outcome and no R or B response is pending.
+
+8 Performance
+=============
+
+The figures below were measured with the unit testbench run script, or are
+set by construction where marked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+     - Source
+   * - AR handshake to ``ob_np`` valid
+     - 2 cycles
+     - construction
+   * - read TLPs issued
+     - 1 per cycle
+     - construction
+   * - posted 256-byte write TLPs
+     - 0.333 per cycle
+     - construction
+   * - completions handled
+     - 1 per cycle
+     - construction
+   * - containment to last of 448 R beats, RREADY high
+     - 453 cycles
+     - unit testbench
+
+Read data throughput is not a stated target. The walker spends two extra
+cycles per chunk to fetch its record, so reads split on the RCB return
+data more slowly than reads answered by one completion.
+
+9 Decisions
+===========
+
+The plan left the following points open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Decision
+   * - I/O and configuration bursts of more than one DW
+     - cut into one-DW requests
+   * - CRS on a configuration request
+     - all ones with OKAY for a read when ``cfg_ur_ones``, otherwise SLVERR
+   * - byte enables with holes
+     - split so that every multi-DW TLP has contiguous enables
+   * - burst leaving its window
+     - DECERR
+   * - ``cpl_timeout`` or ``quarantine`` of zero
+     - timeout disabled, or freed on the first scan visit
+   * - RO on a completion
+     - honoured only when ``ro_en`` is set
+   * - response codes of a split read
+     - per beat, from the entry that supplied it
+   * - index release
+     - also waits for the R or B side to take the result
+
+10 Verification status
+======================
+
+The unit testbench drives random reads and writes of every size and
+alignment with random R, B and transmit backpressure, answers requests with
+its own completer model that splits completions on the RCB at random, and
+checks read data and written bytes against a pattern and a byte map of its
+own. It also covers configuration reads answered with UR, configuration
+writes, window misses, a completion timeout followed by the late
+completion, SLVERR while DL_Up is low, 256 outstanding reads answered
+during containment, and traffic after ``ctm_i.clear``, with 10-bit and
+8-bit tags. Four seeds pass with assertions on.
+
+The following were not run at unit level: completions with bit errors in
+Byte Count, Lower Address and Tag, four one-DW completions per beat,
+poisoned completions, the race of a poisoned last completion with its
+timeout (covered only by the assertion that forbids two outcomes), NP
+credits withheld past the timeout with cancel and reuse, and the inbound
+ordering stamp. Synthesis and timing have not been run. The decode stage of
+the read path (64-bit window compares, offset add and split in one cycle)
+and the completion stage (256-way entry read and checks) are the paths
+most likely to need work at 360 MHz.

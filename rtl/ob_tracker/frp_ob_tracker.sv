@@ -1,0 +1,512 @@
+// =============================================================================
+// frp_ob_tracker.sv : outbound tracker, AXI slave and tags
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_ob_tracker
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input frp_cfg_t cfg_i,
+    input ctm_t     ctm_i,
+    input logic     dl_up_i,
+
+    // AXI4 slave
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic [           3:0] s_axi_awcache,
+    input  logic [           2:0] s_axi_awprot,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    output logic [  AXI_ID_W-1:0] s_axi_bid,
+    output logic [           1:0] s_axi_bresp,
+    output logic                  s_axi_bvalid,
+    input  logic                  s_axi_bready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arlock,
+    input  logic [           3:0] s_axi_arcache,
+    input  logic [           2:0] s_axi_arprot,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+
+    // transmit queues
+    output logic                          ob_p_valid_o,
+    input  logic                          ob_p_ready_i,
+    output tx_req_t                       ob_p_o,
+    output logic                          ob_pd_valid_o,
+    input  logic                          ob_pd_ready_i,
+    output payload_beat_t                 ob_pd_o,
+    output logic                          ob_np_valid_o,
+    input  logic                          ob_np_ready_i,
+    output tx_req_t                       ob_np_o,
+    output logic                          np_cancel_valid_o,
+    output logic          [TAG_IDX_W-1:0] np_cancel_index_o,
+    input  logic                          np_done_valid_i,
+    input  logic          [TAG_IDX_W-1:0] np_done_index_i,
+    input  logic                          np_done_discard_i,
+
+    // completions from the receive buffers
+    input  logic                     cq_valid_i,
+    output logic                     cq_ready_o,
+    input  rx_cpl_t                  cq_i,
+    output logic                     ring_rd_o,
+    output logic    [RING_PTR_W-2:0] ring_rd_granule_o,
+    input  logic    [    BEAT_W-1:0] ring_rd_data_i,
+    output logic    [RING_PTR_W-1:0] ring_release_o,
+    input  logic    [   STAMP_W-1:0] p_retired_i,
+
+    // status
+    output hdr_log_t hdr_log_o,
+    output logic     drained_o,
+    output err_vec_t err_o
+);
+
+  // ===========================================================================
+  // Coarse timer
+  // ===========================================================================
+
+  localparam int unsigned PRESCALE_W = 10;
+
+  logic [PRESCALE_W-1:0] prescale_q;
+  logic [    TICK_W-1:0] tick_q;
+  logic                  clear;
+  logic                  contain;
+
+  assign clear   = ctm_i.clear;
+  assign contain = ctm_i.active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_q <= '0;
+      tick_q     <= '0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+      if (prescale_q == '1) begin
+        tick_q <= tick_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Wires
+  // ===========================================================================
+
+  logic                          tag_avail;
+  logic          [TAG_IDX_W-1:0] tag_index;
+  logic          [          1:0] tag_gen;
+  logic                          rd_tag_req;
+  logic                          wr_tag_req;
+  logic                          rd_tag_grant;
+  logic                          wr_tag_grant;
+  logic                          grant_wr_q;
+  logic                          alloc;
+  alloc_t                        alloc_info;
+  alloc_t                        rd_alloc_info;
+  alloc_t                        wr_alloc_info;
+
+  logic                          chunk_full;
+  logic          [  CHUNK_W-1:0] chunk_slot;
+  logic                          chunk_push;
+  chunk_t                        chunk;
+  logic                          chunk_garbage;
+  logic          [   RESV_W-1:0] chunk_charge;
+  logic                          chunk_link;
+  logic          [  CHUNK_W-1:0] chunk_link_from;
+  logic          [   RESV_W-1:0] resv_return;
+  logic signed   [ CREDIT_W-1:0] credit;
+  logic                          admit;
+  logic          [   RESV_W-1:0] admit_granules;
+
+  logic                          walk_rd;
+  logic          [  CHUNK_W-1:0] walk_slot;
+  chunk_t                        walk_chunk;
+  logic          [  CHUNK_W-1:0] walk_next;
+  logic                          consume;
+  logic          [  CHUNK_W-1:0] consume_slot;
+
+  logic          [TAG_IDX_W-1:0] rd_index;
+  logic                          rd_done;
+  axi_resp_e                     rd_resp;
+  logic                          rd_ones;
+  logic                          rd_ordered;
+  logic          [  CHUNK_W-1:0] rd_chunk_head;
+  logic          [          7:0] rd_chunks;
+  logic                          rd_taken;
+  logic          [TAG_IDX_W-1:0] wr_index;
+  logic                          wr_done;
+  axi_resp_e                     wr_resp;
+  logic                          wr_taken;
+
+  logic                          rburst_valid;
+  logic                          rburst_ready;
+  rd_burst_t                     rburst;
+  logic                          rentry_valid;
+  logic                          rentry_ready;
+  entry_ref_t                    rentry;
+  logic                          r_beat;
+
+  logic                          wdone_valid;
+  logic                          wdone_ready;
+  wr_burst_t                     wdone;
+  logic                          wentry_valid;
+  logic                          wentry_ready;
+  entry_ref_t                    wentry;
+
+  logic                          rd_np_valid;
+  logic                          rd_np_ready;
+  tx_req_t                       rd_np;
+  logic                          wr_np_valid;
+  logic                          wr_np_ready;
+  tx_req_t                       wr_np;
+  logic                          p_valid;
+  logic                          p_ready;
+  tx_req_t                       p_req;
+  logic                          pd_valid;
+  logic                          pd_ready;
+  payload_beat_t                 pd_beat;
+
+  logic                          idle_table;
+  logic                          idle_rd;
+  logic                          idle_wr;
+  logic                          idle_rdata;
+  logic                          idle_bresp;
+
+  // ===========================================================================
+  // Tag arbitration
+  // ===========================================================================
+
+  // Reads and non-posted writes take turns when both want a tag
+  assign rd_tag_grant = rd_tag_req && (!wr_tag_req || !grant_wr_q);
+  assign wr_tag_grant = wr_tag_req && !rd_tag_grant;
+  assign alloc        = rd_tag_grant || wr_tag_grant;
+  assign alloc_info   = wr_tag_grant ? wr_alloc_info : rd_alloc_info;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_wr_q <= 1'b0;
+    end else if (clear) begin
+      grant_wr_q <= 1'b0;
+    end else if (rd_tag_req && wr_tag_req) begin
+      grant_wr_q <= !grant_wr_q;
+    end
+  end
+
+  // ===========================================================================
+  // Read requests
+  // ===========================================================================
+
+  frp_ob_tracker_rd_req u_rd_req (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .clear_i         (clear),
+      .contain_i       (contain),
+      .dl_up_i         (dl_up_i),
+      .tick_i          (tick_q),
+      .s_axi_arid      (s_axi_arid),
+      .s_axi_araddr    (s_axi_araddr),
+      .s_axi_arlen     (s_axi_arlen),
+      .s_axi_arsize    (s_axi_arsize),
+      .s_axi_arburst   (s_axi_arburst),
+      .s_axi_arvalid   (s_axi_arvalid),
+      .s_axi_arready   (s_axi_arready),
+      .tag_avail_i     (tag_avail),
+      .tag_index_i     (tag_index),
+      .tag_gen_i       (tag_gen),
+      .tag_req_o       (rd_tag_req),
+      .tag_grant_i     (rd_tag_grant),
+      .alloc_info_o    (rd_alloc_info),
+      .credit_i        (credit),
+      .admit_o         (admit),
+      .admit_granules_o(admit_granules),
+      .r_beat_i        (r_beat),
+      .np_valid_o      (rd_np_valid),
+      .np_ready_i      (rd_np_ready),
+      .np_o            (rd_np),
+      .burst_valid_o   (rburst_valid),
+      .burst_ready_i   (rburst_ready),
+      .burst_o         (rburst),
+      .entry_valid_o   (rentry_valid),
+      .entry_ready_i   (rentry_ready),
+      .entry_o         (rentry),
+      .idle_o          (idle_rd)
+  );
+
+  // ===========================================================================
+  // Write requests
+  // ===========================================================================
+
+  frp_ob_tracker_wr_req u_wr_req (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .clear_i      (clear),
+      .contain_i    (contain),
+      .dl_up_i      (dl_up_i),
+      .tick_i       (tick_q),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .tag_avail_i  (tag_avail),
+      .tag_index_i  (tag_index),
+      .tag_gen_i    (tag_gen),
+      .tag_req_o    (wr_tag_req),
+      .tag_grant_i  (wr_tag_grant),
+      .alloc_info_o (wr_alloc_info),
+      .p_valid_o    (p_valid),
+      .p_ready_i    (p_ready),
+      .p_o          (p_req),
+      .pd_valid_o   (pd_valid),
+      .pd_ready_i   (pd_ready),
+      .pd_o         (pd_beat),
+      .np_valid_o   (wr_np_valid),
+      .np_ready_i   (wr_np_ready),
+      .np_o         (wr_np),
+      .wdone_valid_o(wdone_valid),
+      .wdone_ready_i(wdone_ready),
+      .wdone_o      (wdone),
+      .entry_valid_o(wentry_valid),
+      .entry_ready_i(wentry_ready),
+      .entry_o      (wentry),
+      .idle_o       (idle_wr)
+  );
+
+  // ===========================================================================
+  // Transmit queue outputs
+  // ===========================================================================
+
+  // During containment the queued requests are dropped here and the
+  // tracker answers them, so the outputs go quiet.
+  logic np_pick_wr_q;
+  logic np_pick_wr;
+
+  assign np_pick_wr = wr_np_valid && (!rd_np_valid || np_pick_wr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_pick_wr_q <= 1'b0;
+    end else if (clear) begin
+      np_pick_wr_q <= 1'b0;
+    end else if (ob_np_valid_o && ob_np_ready_i) begin
+      np_pick_wr_q <= !np_pick_wr;
+    end
+  end
+
+  assign ob_np_valid_o = (rd_np_valid || wr_np_valid) && !contain;
+  assign ob_np_o       = np_pick_wr ? wr_np : rd_np;
+  assign rd_np_ready   = contain || (!np_pick_wr && ob_np_ready_i);
+  assign wr_np_ready   = contain || (np_pick_wr && ob_np_ready_i);
+
+  assign ob_p_valid_o  = p_valid && !contain;
+  assign ob_p_o        = p_req;
+  assign p_ready       = contain || ob_p_ready_i;
+  assign ob_pd_valid_o = pd_valid && !contain;
+  assign ob_pd_o       = pd_beat;
+  assign pd_ready      = contain || ob_pd_ready_i;
+
+  // ===========================================================================
+  // Tracker entries
+  // ===========================================================================
+
+  frp_ob_tracker_table u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .clear_i          (clear),
+      .contain_i        (contain),
+      .tick_i           (tick_q),
+      .tag_avail_o      (tag_avail),
+      .tag_index_o      (tag_index),
+      .tag_gen_o        (tag_gen),
+      .alloc_i          (alloc),
+      .alloc_info_i     (alloc_info),
+      .np_done_valid_i  (np_done_valid_i),
+      .np_done_index_i  (np_done_index_i),
+      .np_cancel_valid_o(np_cancel_valid_o),
+      .np_cancel_index_o(np_cancel_index_o),
+      .cq_valid_i       (cq_valid_i),
+      .cq_ready_o       (cq_ready_o),
+      .cq_i             (cq_i),
+      .p_retired_i      (p_retired_i),
+      .chunk_full_i     (chunk_full),
+      .chunk_slot_i     (chunk_slot),
+      .chunk_push_o     (chunk_push),
+      .chunk_o          (chunk),
+      .chunk_garbage_o  (chunk_garbage),
+      .chunk_charge_o   (chunk_charge),
+      .chunk_link_o     (chunk_link),
+      .chunk_link_from_o(chunk_link_from),
+      .resv_return_o    (resv_return),
+      .rd_index_i       (rd_index),
+      .rd_done_o        (rd_done),
+      .rd_resp_o        (rd_resp),
+      .rd_ones_o        (rd_ones),
+      .rd_ordered_o     (rd_ordered),
+      .rd_chunk_head_o  (rd_chunk_head),
+      .rd_chunks_o      (rd_chunks),
+      .rd_taken_i       (rd_taken),
+      .wr_index_i       (wr_index),
+      .wr_done_o        (wr_done),
+      .wr_resp_o        (wr_resp),
+      .wr_taken_i       (wr_taken),
+      .idle_o           (idle_table),
+      .hdr_log_o        (hdr_log_o),
+      .err_o            (err_o)
+  );
+
+  // ===========================================================================
+  // Completion ring
+  // ===========================================================================
+
+  frp_ob_tracker_ring u_ring (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .push_i          (chunk_push),
+      .chunk_i         (chunk),
+      .garbage_i       (chunk_garbage),
+      .charge_i        (chunk_charge),
+      .link_i          (chunk_link),
+      .link_from_i     (chunk_link_from),
+      .slot_o          (chunk_slot),
+      .full_o          (chunk_full),
+      .admit_i         (admit),
+      .admit_granules_i(admit_granules),
+      .resv_return_i   (resv_return),
+      .credit_o        (credit),
+      .walk_rd_i       (walk_rd),
+      .walk_slot_i     (walk_slot),
+      .walk_chunk_o    (walk_chunk),
+      .walk_next_o     (walk_next),
+      .consume_i       (consume),
+      .consume_slot_i  (consume_slot),
+      .release_o       (ring_release_o)
+  );
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  frp_ob_tracker_rdata u_rdata (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .contain_i        (contain),
+      .burst_valid_i    (rburst_valid),
+      .burst_ready_o    (rburst_ready),
+      .burst_i          (rburst),
+      .entry_valid_i    (rentry_valid),
+      .entry_ready_o    (rentry_ready),
+      .entry_i          (rentry),
+      .alloc_i          (rd_tag_grant),
+      .alloc_index_i    (tag_index),
+      .alloc_dw_count_i (rd_alloc_info.dw_count),
+      .rd_index_o       (rd_index),
+      .rd_done_i        (rd_done),
+      .rd_resp_i        (rd_resp),
+      .rd_ones_i        (rd_ones),
+      .rd_ordered_i     (rd_ordered),
+      .rd_chunk_head_i  (rd_chunk_head),
+      .rd_chunks_i      (rd_chunks),
+      .rd_taken_o       (rd_taken),
+      .walk_rd_o        (walk_rd),
+      .walk_slot_o      (walk_slot),
+      .walk_chunk_i     (walk_chunk),
+      .walk_next_i      (walk_next),
+      .consume_o        (consume),
+      .consume_slot_o   (consume_slot),
+      .ring_rd_o        (ring_rd_o),
+      .ring_rd_granule_o(ring_rd_granule_o),
+      .ring_rd_data_i   (ring_rd_data_i),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .r_beat_o         (r_beat),
+      .idle_o           (idle_rdata)
+  );
+
+  // ===========================================================================
+  // Write responses
+  // ===========================================================================
+
+  frp_ob_tracker_bresp u_bresp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .contain_i      (contain),
+      .wdone_valid_i  (wdone_valid),
+      .wdone_ready_o  (wdone_ready),
+      .wdone_i        (wdone),
+      .entry_valid_i  (wentry_valid),
+      .entry_ready_o  (wentry_ready),
+      .entry_i        (wentry),
+      .posted_accept_i(ob_p_valid_o && ob_p_ready_i),
+      .wr_index_o     (wr_index),
+      .wr_done_i      (wr_done),
+      .wr_resp_i      (wr_resp),
+      .wr_taken_o     (wr_taken),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .idle_o         (idle_bresp)
+  );
+
+  // Bus attributes have no PCIe meaning here, and a discarded request is
+  // freed like one that left
+  logic axi_unused;
+
+  assign axi_unused = ^{s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_arlock, s_axi_arcache,
+                        s_axi_arprot, np_done_discard_i};
+
+  assign drained_o = idle_table && idle_rd && idle_wr && idle_rdata && idle_bresp;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `FRP_ASSERT(a_one_grant, !(rd_tag_grant && wr_tag_grant))
+  `FRP_ASSERT(a_grant_avail, alloc |-> tag_avail)
+  `FRP_ASSERT(
+      a_np_hold,
+      (ob_np_valid_o && !ob_np_ready_i && !ctm_i.active) |=> (ob_np_valid_o || ctm_i.active))
+  `FRP_ASSERT(a_p_hold,
+              (ob_p_valid_o && !ob_p_ready_i && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active))
+  `FRP_ASSERT_KNOWN(a_ctm_known, ctm_i)
+  `FRP_ASSERT_KNOWN(a_dl_up_known, dl_up_i)
+
+endmodule

@@ -1,0 +1,184 @@
+// =============================================================================
+// frp_ob_tracker_bresp.sv : write responses in request order
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_ob_tracker_bresp
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic contain_i,
+
+    // burst records and entries from the write issue
+    input  logic       wdone_valid_i,
+    output logic       wdone_ready_o,
+    input  wr_burst_t  wdone_i,
+    input  logic       entry_valid_i,
+    output logic       entry_ready_o,
+    input  entry_ref_t entry_i,
+    input  logic       posted_accept_i,
+
+    // tracker lookup
+    output logic      [TAG_IDX_W-1:0] wr_index_o,
+    input  logic                      wr_done_i,
+    input  axi_resp_e                 wr_resp_i,
+    output logic                      wr_taken_o,
+
+    // AXI write response
+    output logic [AXI_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+
+    output logic idle_o
+);
+
+  // ===========================================================================
+  // Lists
+  // ===========================================================================
+
+  logic       [$clog2(WBURSTS+1)-1:0] burst_count_unused;
+  logic       [   $clog2(TAGS+1)-1:0] entry_count_unused;
+  logic                               cut_unused;
+  logic                               wl_valid;
+  logic                               wl_pop;
+  wr_burst_t                          wl_head;
+  logic                               el_valid;
+  logic                               el_pop;
+  entry_ref_t                         el_head;
+
+  frp_fifo #(
+      .WIDTH($bits(wr_burst_t)),
+      .DEPTH(WBURSTS)
+  ) u_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (wdone_valid_i),
+      .in_ready_o (wdone_ready_o),
+      .in_data_i  (wdone_i),
+      .out_valid_o(wl_valid),
+      .out_ready_i(wl_pop),
+      .out_data_o (wl_head),
+      .count_o    (burst_count_unused)
+  );
+
+  frp_fifo #(
+      .WIDTH($bits(entry_ref_t)),
+      .DEPTH(TAGS)
+  ) u_entries (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (entry_valid_i),
+      .in_ready_o (entry_ready_o),
+      .in_data_i  (entry_i),
+      .out_valid_o(el_valid),
+      .out_ready_i(el_pop),
+      .out_data_o (el_head),
+      .count_o    (entry_count_unused)
+  );
+
+  // ===========================================================================
+  // Posted acceptance
+  // ===========================================================================
+
+  logic [POSTED_W-1:0] accepted_q;
+  logic [POSTED_W-1:0] used_q;
+  logic [POSTED_W-1:0] posted_ready;
+
+  assign posted_ready = accepted_q - used_q;
+
+  // ===========================================================================
+  // Response selection
+  // ===========================================================================
+
+  logic      b_free;
+  logic      b_go;
+  axi_resp_e worst_q;
+  axi_resp_e worst;
+  logic      entry_go;
+
+  assign b_free     = !s_axi_bvalid || s_axi_bready;
+  assign wr_index_o = el_head.index;
+
+  // DECERR ranks above SLVERR, which ranks above OKAY
+  assign worst      = (wr_resp_i > worst_q) ? wr_resp_i : worst_q;
+
+  always_comb begin
+    b_go       = 1'b0;
+    entry_go   = 1'b0;
+    wl_pop     = 1'b0;
+    el_pop     = 1'b0;
+    wr_taken_o = 1'b0;
+    if (wl_valid && b_free) begin
+      unique case (wl_head.kind)
+        WDONE_POSTED: b_go = contain_i || (posted_ready >= wl_head.posted);
+        WDONE_NP: begin
+          entry_go = el_valid && wr_done_i;
+          b_go     = entry_go && el_head.last;
+        end
+        default:      b_go = 1'b1;
+      endcase
+    end
+    wl_pop     = b_go;
+    el_pop     = entry_go;
+    wr_taken_o = entry_go;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q   <= '0;
+      used_q       <= '0;
+      worst_q      <= AXI_OKAY;
+      s_axi_bvalid <= 1'b0;
+      s_axi_bid    <= '0;
+      s_axi_bresp  <= AXI_OKAY;
+    end else if (clear_i) begin
+      accepted_q   <= '0;
+      used_q       <= '0;
+      worst_q      <= AXI_OKAY;
+      s_axi_bvalid <= 1'b0;
+      s_axi_bid    <= '0;
+      s_axi_bresp  <= AXI_OKAY;
+    end else begin
+      accepted_q <= accepted_q + POSTED_W'(posted_accept_i);
+      if (b_go && (wl_head.kind == WDONE_POSTED) && !contain_i) begin
+        used_q <= used_q + wl_head.posted;
+      end
+
+      if (entry_go) begin
+        worst_q <= el_head.last ? AXI_OKAY : worst;
+      end
+
+      if (b_go) begin
+        s_axi_bvalid <= 1'b1;
+        s_axi_bid    <= wl_head.id;
+        unique case (wl_head.kind)
+          WDONE_POSTED: s_axi_bresp <= contain_i ? AXI_SLVERR : AXI_OKAY;
+          WDONE_NP:     s_axi_bresp <= worst;
+          default:      s_axi_bresp <= wl_head.resp;
+        endcase
+      end else if (s_axi_bready) begin
+        s_axi_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  assign cut_unused = el_head.cut;
+  assign idle_o     = !wl_valid && !el_valid && !s_axi_bvalid;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `FRP_ASSERT_HANDSHAKE(a_b_hs, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
+  `FRP_ASSERT(a_wdone_fits, wdone_valid_i |-> wdone_ready_o)
+  `FRP_ASSERT(a_entry_fits, entry_valid_i |-> entry_ready_o)
+  `FRP_ASSERT(a_posted_order, posted_ready <= POSTED_W'(1 << (POSTED_W - 1)))
+
+endmodule

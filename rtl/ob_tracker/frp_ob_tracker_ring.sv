@@ -1,0 +1,201 @@
+// =============================================================================
+// frp_ob_tracker_ring.sv : completion ring chunks, release and space
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_ob_tracker_ring
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // chunks from the completion stage, in arrival order
+    input  logic                 push_i,
+    input  chunk_t               chunk_i,
+    input  logic                 garbage_i,
+    input  logic   [ RESV_W-1:0] charge_i,
+    input  logic                 link_i,
+    input  logic   [CHUNK_W-1:0] link_from_i,
+    output logic   [CHUNK_W-1:0] slot_o,
+    output logic                 full_o,
+
+    // space accounting
+    input  logic                       admit_i,
+    input  logic        [  RESV_W-1:0] admit_granules_i,
+    input  logic        [  RESV_W-1:0] resv_return_i,
+    output logic signed [CREDIT_W-1:0] credit_o,
+
+    // R side walk
+    input  logic                 walk_rd_i,
+    input  logic   [CHUNK_W-1:0] walk_slot_i,
+    output chunk_t               walk_chunk_o,
+    output logic   [CHUNK_W-1:0] walk_next_o,
+    input  logic                 consume_i,
+    input  logic   [CHUNK_W-1:0] consume_slot_i,
+
+    output logic [RING_PTR_W-1:0] release_o
+);
+
+  localparam int unsigned END_W = RING_PTR_W + RESV_W;
+
+  // ===========================================================================
+  // Slot pointers
+  // ===========================================================================
+
+  logic [     CHUNK_W:0] wr_slot_q;
+  logic [     CHUNK_W:0] rel_slot_q;
+  logic [     CHUNK_W:0] used;
+  logic [    CHUNKS-1:0] consumed_q;
+  logic [RING_PTR_W-1:0] arrive_q;
+  logic [RING_PTR_W-1:0] chunk_start;
+  logic [RING_PTR_W-1:0] chunk_end;
+  logic [    RESV_W-1:0] chunk_granules;
+  logic                  pop;
+  logic                  pop_q;
+  logic [     END_W-1:0] end_rdata;
+
+  assign used = wr_slot_q - rel_slot_q;
+  assign slot_o = wr_slot_q[CHUNK_W-1:0];
+  assign full_o = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
+  assign pop = (used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]];
+
+  // Wrap bit of the start granule follows the last end seen
+  assign chunk_granules = RESV_W'((chunk_i.dw_count + DWCNT_W'(GRAN_DWS - 1)) >> 2);
+  assign chunk_start = {
+    arrive_q[RING_PTR_W-1] ^ (chunk_i.granule < arrive_q[RING_PTR_W-2:0]), chunk_i.granule
+  };
+  assign chunk_end = chunk_start + RING_PTR_W'(chunk_granules);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_slot_q  <= '0;
+      rel_slot_q <= '0;
+      arrive_q   <= '0;
+      pop_q      <= 1'b0;
+      release_o  <= '0;
+    end else if (clear_i) begin
+      wr_slot_q  <= '0;
+      rel_slot_q <= '0;
+      arrive_q   <= '0;
+      pop_q      <= 1'b0;
+      release_o  <= '0;
+    end else begin
+      if (push_i) begin
+        wr_slot_q <= wr_slot_q + 1'b1;
+        arrive_q  <= chunk_end;
+      end
+      if (pop) begin
+        rel_slot_q <= rel_slot_q + 1'b1;
+      end
+      pop_q <= pop;
+      if (pop_q) begin
+        release_o <= end_rdata[END_W-1:RESV_W];
+      end
+    end
+  end
+
+  // Consumed marks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumed_q <= '0;
+    end else if (clear_i) begin
+      consumed_q <= '0;
+    end else begin
+      for (int slot = 0; slot < CHUNKS; slot++) begin
+        if (pop && (rel_slot_q[CHUNK_W-1:0] == CHUNK_W'(slot))) begin
+          consumed_q[slot] <= 1'b0;
+        end
+        if (push_i && garbage_i && (slot_o == CHUNK_W'(slot))) begin
+          consumed_q[slot] <= 1'b1;
+        end
+        if (consume_i && (consume_slot_i == CHUNK_W'(slot))) begin
+          consumed_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chunk RAMs
+  // ===========================================================================
+
+  frp_ram_1r1w #(
+      .WIDTH($bits(chunk_t)),
+      .DEPTH(CHUNKS)
+  ) u_record (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (push_i && !garbage_i),
+      .waddr_i(slot_o),
+      .wdata_i(chunk_i),
+      .re_i   (walk_rd_i),
+      .raddr_i(walk_slot_i),
+      .rdata_o(walk_chunk_o)
+  );
+
+  frp_ram_1r1w #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(CHUNKS)
+  ) u_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (link_i),
+      .waddr_i(link_from_i),
+      .wdata_i(slot_o),
+      .re_i   (walk_rd_i),
+      .raddr_i(walk_slot_i),
+      .rdata_o(walk_next_o)
+  );
+
+  frp_ram_1r1w #(
+      .WIDTH(END_W),
+      .DEPTH(CHUNKS)
+  ) u_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (push_i),
+      .waddr_i(slot_o),
+      .wdata_i({chunk_end, chunk_granules}),
+      .re_i   (pop),
+      .raddr_i(rel_slot_q[CHUNK_W-1:0]),
+      .rdata_o(end_rdata)
+  );
+
+  // ===========================================================================
+  // Space credit
+  // ===========================================================================
+
+  logic signed [CREDIT_W-1:0] credit_q;
+  logic        [  RESV_W-1:0] freed;
+  logic        [  RESV_W-1:0] charge;
+
+  assign freed    = pop_q ? end_rdata[RESV_W-1:0] : '0;
+  assign charge   = push_i ? charge_i : '0;
+  assign credit_o = credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CREDIT_W'(RING_GRANULES);
+    end else if (clear_i) begin
+      credit_q <= CREDIT_W'(RING_GRANULES);
+    end else begin
+      credit_q <= credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_i)) -
+          $signed(CREDIT_W'(charge)) - $signed(CREDIT_W'(admit_i ? admit_granules_i : '0));
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `FRP_ASSERT(a_ring_slots_fit, used <= (CHUNK_W + 1)'(CHUNKS))
+  `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_W + 1)'(CHUNKS)))
+  `FRP_ASSERT(a_ring_credit_range, credit_q <= CREDIT_W'(RING_GRANULES))
+  `FRP_ASSERT(
+      a_ring_consume_live,
+      consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
+
+endmodule

@@ -1,0 +1,580 @@
+// =============================================================================
+// frp_ob_tracker_table.sv : tracker entries, completion stage, timeout scan
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_ob_tracker_table
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input frp_cfg_t              cfg_i,
+    input logic                  clear_i,
+    input logic                  contain_i,
+    input logic     [TICK_W-1:0] tick_i,
+
+    // tag allocation
+    output logic                   tag_avail_o,
+    output logic   [TAG_IDX_W-1:0] tag_index_o,
+    output logic   [          1:0] tag_gen_o,
+    input  logic                   alloc_i,
+    input  alloc_t                 alloc_info_i,
+
+    // transmit queue events
+    input  logic                 np_done_valid_i,
+    input  logic [TAG_IDX_W-1:0] np_done_index_i,
+    output logic                 np_cancel_valid_o,
+    output logic [TAG_IDX_W-1:0] np_cancel_index_o,
+
+    // completions
+    input  logic                  cq_valid_i,
+    output logic                  cq_ready_o,
+    input  rx_cpl_t               cq_i,
+    input  logic    [STAMP_W-1:0] p_retired_i,
+
+    // ring chunks
+    input  logic                 chunk_full_i,
+    input  logic   [CHUNK_W-1:0] chunk_slot_i,
+    output logic                 chunk_push_o,
+    output chunk_t               chunk_o,
+    output logic                 chunk_garbage_o,
+    output logic   [ RESV_W-1:0] chunk_charge_o,
+    output logic                 chunk_link_o,
+    output logic   [CHUNK_W-1:0] chunk_link_from_o,
+    output logic   [ RESV_W-1:0] resv_return_o,
+
+    // read side lookup
+    input  logic      [TAG_IDX_W-1:0] rd_index_i,
+    output logic                      rd_done_o,
+    output axi_resp_e                 rd_resp_o,
+    output logic                      rd_ones_o,
+    output logic                      rd_ordered_o,
+    output logic      [  CHUNK_W-1:0] rd_chunk_head_o,
+    output logic      [          7:0] rd_chunks_o,
+    input  logic                      rd_taken_i,
+
+    // write side lookup
+    input  logic      [TAG_IDX_W-1:0] wr_index_i,
+    output logic                      wr_done_o,
+    output axi_resp_e                 wr_resp_o,
+    input  logic                      wr_taken_i,
+
+    output logic     idle_o,
+    output hdr_log_t hdr_log_o,
+    output err_vec_t err_o
+);
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  logic      [TAGS-1:0]              busy_q;
+  logic      [TAGS-1:0]              done_q;
+  logic      [TAGS-1:0]              left_q;
+  logic      [TAGS-1:0]              taken_q;
+  logic      [TAGS-1:0]              quar_q;
+  logic      [TAGS-1:0]              fail_q;
+  logic      [TAGS-1:0]              ones_q;
+  logic      [TAGS-1:0]              stamp_valid_q;
+  logic      [TAGS-1:0]              ordered_q;
+  logic      [TAGS-1:0][        1:0] gen_q;
+  req_kind_e [TAGS-1:0]              kind_q;
+  logic      [TAGS-1:0]              is_cfg_q;
+  logic      [TAGS-1:0][BYTES_W-1:0] remaining_q;
+  logic      [TAGS-1:0][        6:0] next_la_q;
+  logic      [TAGS-1:0][ RESV_W-1:0] resv_q;
+  logic      [TAGS-1:0][ TICK_W-1:0] tick_q;
+  axi_resp_e [TAGS-1:0]              resp_q;
+  logic      [TAGS-1:0][CHUNK_W-1:0] head_q;
+  logic      [TAGS-1:0][CHUNK_W-1:0] tail_q;
+  logic      [TAGS-1:0][        7:0] chunks_q;
+  logic      [TAGS-1:0][STAMP_W-1:0] stamp_q;
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+
+  localparam int unsigned FREE_W = TAG_IDX_W + 2;
+
+  logic [       TAG_IDX_W:0] fresh_q;
+  logic                      fresh_avail;
+  logic                      free_push;
+  logic [        FREE_W-1:0] free_push_data;
+  logic                      free_pop;
+  logic                      free_out_valid;
+  logic [        FREE_W-1:0] free_out_data;
+  logic [$clog2(TAGS+1)-1:0] free_count;
+  logic                      free_ready;
+
+  assign fresh_avail = !fresh_q[TAG_IDX_W];
+  assign tag_avail_o = fresh_avail || free_out_valid;
+  assign tag_index_o = fresh_avail ? fresh_q[TAG_IDX_W-1:0] : free_out_data[TAG_IDX_W-1:0];
+  assign tag_gen_o   = fresh_avail ? 2'b01 : free_out_data[FREE_W-1:TAG_IDX_W];
+  assign free_pop    = alloc_i && !fresh_avail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (clear_i) begin
+      fresh_q <= '0;
+    end else if (alloc_i && fresh_avail) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  frp_fifo #(
+      .WIDTH(FREE_W),
+      .DEPTH(TAGS)
+  ) u_free (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (free_push),
+      .in_ready_o (free_ready),
+      .in_data_i  (free_push_data),
+      .out_valid_o(free_out_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_out_data),
+      .count_o    (free_count)
+  );
+
+  // ===========================================================================
+  // Completion input register
+  // ===========================================================================
+
+  logic    cpl_valid_q;
+  rx_cpl_t cpl_q;
+
+  assign cq_ready_o = !chunk_full_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= cq_valid_i && cq_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cq_valid_i && cq_ready_o) begin
+      cpl_q <= cq_i;
+    end
+  end
+
+  // ===========================================================================
+  // Completion stage
+  // ===========================================================================
+
+  hdr_dw0_t                     cpl_dw0;
+  hdr_cpl_dw1_t                 cpl_dw1;
+  hdr_cpl_dw2_t                 cpl_dw2;
+  logic         [TAG_IDX_W-1:0] c_index;
+  logic                         c_active;
+  logic                         c_has_data;
+  logic         [  DWCNT_W-1:0] c_len;
+  logic         [   RESV_W-1:0] c_granules;
+  logic         [  BYTES_W-1:0] c_bcount;
+  logic         [  BYTES_W-1:0] c_avail;
+  logic                         c_final;
+  logic         [  BYTES_W-1:0] c_bytes;
+  logic         [          7:0] c_end_la;
+  logic                         c_match;
+  logic                         c_sc;
+  logic                         c_ca;
+  logic                         c_crs_cfg;
+  logic                         c_ur;
+  logic                         c_ok_shape;
+  logic                         c_poisoned;
+  logic                         c_write;
+  logic                         c_append;
+  logic                         c_outcome;
+  axi_resp_e                    c_resp;
+  logic                         c_ones;
+  logic                         c_fail;
+  logic         [   RESV_W-1:0] c_resv_left;
+  logic         [   RESV_W-1:0] c_excess;
+  logic                         c_unexpected;
+  logic                         c_malformed;
+  logic                         c_ur_ca;
+  logic                         c_ro;
+
+  assign cpl_dw0 = hdr_dw0_t'(frp_bswap(cpl_q.hdr[0]));
+  assign cpl_dw1 = hdr_cpl_dw1_t'(frp_bswap(cpl_q.hdr[1]));
+  assign cpl_dw2 = hdr_cpl_dw2_t'(frp_bswap(cpl_q.hdr[2]));
+  assign c_index = cpl_dw2.tag;
+  assign c_active = cpl_valid_q && !contain_i;
+  assign c_has_data = frp_fmt_has_data(cpl_dw0.fmt);
+  assign c_len = (cpl_dw0.length == '0) ? DWCNT_W'(1024) : DWCNT_W'(cpl_dw0.length);
+  assign c_granules = c_has_data ? RESV_W'((c_len + DWCNT_W'(GRAN_DWS - 1)) >> 2) : '0;
+  assign c_bcount = (cpl_dw1.byte_count == '0) ? BYTES_W'(4096) : BYTES_W'(cpl_dw1.byte_count);
+  assign c_avail = BYTES_W'({c_len, 2'b00}) - BYTES_W'(cpl_dw2.lower_addr[1:0]);
+  assign c_final = (c_bcount <= c_avail);
+  assign c_bytes = c_final ? c_bcount : c_avail;
+  assign c_end_la = 8'(cpl_dw2.lower_addr) + 8'(c_bytes[6:0]);
+  assign c_ro = cfg_i.ro_en && cpl_dw0.attr[ATTR_RO];
+
+  // Tag, generation and requester ID
+  assign c_match = busy_q[c_index] && !done_q[c_index]
+                && ({cpl_dw0.tag9, cpl_dw0.tag8} == (cfg_i.tag10_en ? gen_q[c_index] : 2'b00))
+                && (cpl_dw2.requester_id == cfg_i.root_id);
+
+  // Status classes. A reserved status, or CRS on a request other than
+  // configuration, is handled as UR.
+  assign c_sc = (cpl_dw1.status == CPL_SC);
+  assign c_ca = (cpl_dw1.status == CPL_CA);
+  assign c_crs_cfg = (cpl_dw1.status == CPL_CRS) && is_cfg_q[c_index];
+  assign c_ur = !c_sc && !c_ca && !c_crs_cfg;
+  assign c_write = (kind_q[c_index] == KIND_DW_WR);
+
+  // Byte count, lower address and length against the entry
+  always_comb begin
+    c_ok_shape = 1'b0;
+    unique case (kind_q[c_index])
+      KIND_MEM_RD: begin
+        c_ok_shape = c_has_data
+                  && (c_bcount == remaining_q[c_index])
+                  && (cpl_dw2.lower_addr == next_la_q[c_index])
+                  && (c_final ? ((BYTES_W'(cpl_dw2.lower_addr[1:0]) + c_bcount + BYTES_W'(3)) >> 2)
+                                  == BYTES_W'(c_len)
+                              : (c_end_la[5:0] == 6'h00));
+      end
+      KIND_DW_RD: c_ok_shape = c_has_data && (c_len == DWCNT_W'(1));
+      KIND_DW_WR: c_ok_shape = !c_has_data;
+      default:    c_ok_shape = 1'b0;
+    endcase
+  end
+
+  assign c_poisoned = c_has_data && cpl_dw0.ep;
+
+  // Outcome of the completion
+  always_comb begin
+    c_append    = 1'b0;
+    c_outcome   = 1'b0;
+    c_resp      = AXI_OKAY;
+    c_ones      = 1'b0;
+    c_fail      = fail_q[c_index];
+    c_malformed = 1'b0;
+    c_ur_ca     = 1'b0;
+    if (c_sc) begin
+      if (!c_ok_shape) begin
+        c_malformed = 1'b1;
+      end else begin
+        c_fail    = fail_q[c_index] || c_poisoned;
+        c_append  = !c_write && !c_fail;
+        c_outcome = c_write || (kind_q[c_index] == KIND_DW_RD) || c_final;
+        c_resp    = c_fail ? AXI_SLVERR : AXI_OKAY;
+      end
+    end else if (c_crs_cfg) begin
+      c_outcome = 1'b1;
+      c_ones    = (kind_q[c_index] == KIND_DW_RD) && cfg_i.cfg_ur_ones;
+      c_resp    = c_ones ? AXI_OKAY : AXI_SLVERR;
+    end else begin
+      c_outcome = 1'b1;
+      c_ur_ca   = 1'b1;
+      c_ones    = c_ur && is_cfg_q[c_index] && (kind_q[c_index] == KIND_DW_RD)
+               && cfg_i.cfg_ur_ones;
+      c_resp    = c_ones ? AXI_OKAY : (c_ca ? AXI_SLVERR : AXI_DECERR);
+    end
+  end
+
+  assign c_unexpected = !c_match;
+  assign c_resv_left  = c_append ? ((resv_q[c_index] > c_granules) ?
+                                      resv_q[c_index] - c_granules : '0)
+                                 : resv_q[c_index];
+  assign c_excess = (c_granules > resv_q[c_index]) ? c_granules - resv_q[c_index] : '0;
+
+  logic c_we;
+  assign c_we              = c_active && c_match && !c_malformed;
+
+  // Ring chunk for the data of every completion taken
+  assign chunk_push_o      = c_active && c_has_data;
+  assign chunk_o.granule   = cpl_q.granule;
+  assign chunk_o.dw_count  = c_len;
+  assign chunk_garbage_o   = !(c_we && c_append);
+  assign chunk_charge_o    = (c_we && c_append) ? c_excess : c_granules;
+  assign chunk_link_o      = c_active && c_we && c_append && (chunks_q[c_index] != '0);
+  assign chunk_link_from_o = tail_q[c_index];
+
+  // ===========================================================================
+  // Timeout and quarantine scan
+  // ===========================================================================
+
+  logic [TAG_IDX_W-1:0] scan_q;
+  logic                 s_hold;
+  logic [   TICK_W-1:0] s_elapsed;
+  logic                 s_timeout;
+  logic                 s_enter_quar;
+  logic                 s_free;
+  logic                 s_ordered;
+  logic [  STAMP_W-1:0] s_stamp_diff;
+
+  assign s_hold = c_active && (c_index == scan_q);
+  assign s_elapsed = tick_i - tick_q[scan_q];
+  assign s_timeout    = !s_hold && busy_q[scan_q] && !done_q[scan_q]
+                     && (contain_i || ((cfg_i.cpl_timeout != '0)
+                                       && (s_elapsed >= cfg_i.cpl_timeout)));
+  assign s_enter_quar = !s_hold && busy_q[scan_q] && done_q[scan_q] && left_q[scan_q]
+                     && taken_q[scan_q] && !quar_q[scan_q] && (cfg_i.quarantine != '0);
+  assign s_free       = !s_hold && busy_q[scan_q] && done_q[scan_q] && left_q[scan_q]
+                     && taken_q[scan_q]
+                     && (quar_q[scan_q] ? (s_elapsed >= cfg_i.quarantine)
+                                        : (cfg_i.quarantine == '0));
+  assign s_stamp_diff = p_retired_i - stamp_q[scan_q];
+  assign s_ordered = !s_hold && stamp_valid_q[scan_q] && !s_stamp_diff[STAMP_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q <= '0;
+    end else if (clear_i) begin
+      scan_q <= '0;
+    end else if (!s_hold) begin
+      scan_q <= scan_q + 1'b1;
+    end
+  end
+
+  assign free_push      = s_free;
+  assign free_push_data = {(gen_q[scan_q] == 2'b11) ? 2'b01 : gen_q[scan_q] + 2'b01, scan_q};
+
+  // Cancel a request that timed out before it left
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_cancel_valid_o <= 1'b0;
+      np_cancel_index_o <= '0;
+    end else if (clear_i) begin
+      np_cancel_valid_o <= 1'b0;
+      np_cancel_index_o <= '0;
+    end else begin
+      np_cancel_valid_o <= s_timeout && !contain_i && !left_q[scan_q];
+      np_cancel_index_o <= scan_q;
+    end
+  end
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+
+  logic [TAG_IDX_W-1:0] alloc_index;
+  logic [          1:0] alloc_gen;
+
+  assign alloc_index = tag_index_o;
+  assign alloc_gen   = tag_gen_o;
+
+  for (genvar i = 0; i < TAGS; i++) begin : g_entry
+    logic alloc_hit;
+    logic c_hit;
+    logic s_hit;
+    logic done_hit;
+    logic taken_hit;
+
+    assign alloc_hit = alloc_i && (alloc_index == TAG_IDX_W'(i));
+    assign c_hit = c_we && (c_index == TAG_IDX_W'(i));
+    assign s_hit = (scan_q == TAG_IDX_W'(i)) && !s_hold;
+    assign done_hit = np_done_valid_i && (np_done_index_i == TAG_IDX_W'(i));
+    assign taken_hit = (rd_taken_i && (rd_index_i == TAG_IDX_W'(i)))
+                    || (wr_taken_i && (wr_index_i == TAG_IDX_W'(i)));
+
+    // Control flags
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[i]        <= 1'b0;
+        done_q[i]        <= 1'b0;
+        left_q[i]        <= 1'b0;
+        taken_q[i]       <= 1'b0;
+        quar_q[i]        <= 1'b0;
+        fail_q[i]        <= 1'b0;
+        ones_q[i]        <= 1'b0;
+        stamp_valid_q[i] <= 1'b0;
+        ordered_q[i]     <= 1'b0;
+        gen_q[i]         <= 2'b00;
+        kind_q[i]        <= KIND_MEM_RD;
+        is_cfg_q[i]      <= 1'b0;
+        resp_q[i]        <= AXI_OKAY;
+        chunks_q[i]      <= '0;
+        resv_q[i]        <= '0;
+        remaining_q[i]   <= '0;
+        next_la_q[i]     <= '0;
+        tick_q[i]        <= '0;
+      end else if (clear_i) begin
+        busy_q[i]        <= 1'b0;
+        done_q[i]        <= 1'b0;
+        left_q[i]        <= 1'b0;
+        taken_q[i]       <= 1'b0;
+        quar_q[i]        <= 1'b0;
+        fail_q[i]        <= 1'b0;
+        ones_q[i]        <= 1'b0;
+        stamp_valid_q[i] <= 1'b0;
+        ordered_q[i]     <= 1'b0;
+        gen_q[i]         <= 2'b00;
+        chunks_q[i]      <= '0;
+        resv_q[i]        <= '0;
+      end else if (alloc_hit) begin
+        busy_q[i]        <= 1'b1;
+        done_q[i]        <= 1'b0;
+        left_q[i]        <= 1'b0;
+        taken_q[i]       <= 1'b0;
+        quar_q[i]        <= 1'b0;
+        fail_q[i]        <= 1'b0;
+        ones_q[i]        <= 1'b0;
+        stamp_valid_q[i] <= 1'b0;
+        ordered_q[i]     <= 1'b0;
+        gen_q[i]         <= alloc_gen;
+        kind_q[i]        <= alloc_info_i.kind;
+        is_cfg_q[i]      <= alloc_info_i.is_cfg;
+        resp_q[i]        <= AXI_OKAY;
+        chunks_q[i]      <= '0;
+        resv_q[i]        <= alloc_info_i.resv;
+        remaining_q[i]   <= alloc_info_i.bytes;
+        next_la_q[i]     <= alloc_info_i.lower_addr;
+        tick_q[i]        <= alloc_info_i.tick;
+      end else begin
+        if (done_hit) begin
+          left_q[i] <= 1'b1;
+        end
+        if (taken_hit) begin
+          taken_q[i] <= 1'b1;
+        end
+        if (c_hit) begin
+          fail_q[i]      <= c_fail;
+          remaining_q[i] <= remaining_q[i] - c_bytes;
+          next_la_q[i]   <= c_end_la[6:0];
+          resv_q[i]      <= c_outcome ? '0 : c_resv_left;
+          if (c_append) begin
+            chunks_q[i] <= chunks_q[i] + 1'b1;
+            if (!c_ro) begin
+              stamp_valid_q[i] <= 1'b1;
+              ordered_q[i]     <= 1'b0;
+            end
+          end
+          if (c_outcome) begin
+            done_q[i] <= 1'b1;
+            resp_q[i] <= c_resp;
+            ones_q[i] <= c_ones;
+          end
+        end else if (s_hit) begin
+          if (s_timeout) begin
+            done_q[i] <= 1'b1;
+            resp_q[i] <= AXI_SLVERR;
+            resv_q[i] <= '0;
+          end
+          if (s_ordered) begin
+            ordered_q[i] <= 1'b1;
+          end
+          if (s_enter_quar) begin
+            quar_q[i] <= 1'b1;
+            tick_q[i] <= tick_i;
+          end
+          if (s_free) begin
+            busy_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Chunk list and ordering stamp
+    always_ff @(posedge clk_i) begin
+      if (c_hit && c_append) begin
+        tail_q[i] <= chunk_slot_i;
+        if (chunks_q[i] == '0) begin
+          head_q[i] <= chunk_slot_i;
+        end
+        if (!c_ro) begin
+          stamp_q[i] <= cpl_q.stamp;
+        end
+      end
+    end
+  end
+
+  // Reservation left over when an outcome is reached
+  always_comb begin
+    resv_return_o = '0;
+    if (c_we && c_outcome) begin
+      resv_return_o = c_resv_left;
+    end
+    if (!s_hold && s_timeout) begin
+      resv_return_o = resv_return_o + resv_q[scan_q];
+    end
+  end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  logic [STAMP_W-1:0] rd_stamp_diff;
+
+  assign rd_stamp_diff = p_retired_i - stamp_q[rd_index_i];
+  assign rd_done_o = done_q[rd_index_i] || contain_i;
+  assign rd_resp_o = contain_i ? AXI_SLVERR : resp_q[rd_index_i];
+  assign rd_ones_o = ones_q[rd_index_i];
+  assign rd_ordered_o    = !stamp_valid_q[rd_index_i] || ordered_q[rd_index_i]
+                        || !rd_stamp_diff[STAMP_W-1];
+  assign rd_chunk_head_o = head_q[rd_index_i];
+  assign rd_chunks_o = chunks_q[rd_index_i];
+  assign wr_done_o = done_q[wr_index_i] || contain_i;
+  assign wr_resp_o = contain_i ? AXI_SLVERR : resp_q[wr_index_i];
+
+  assign idle_o = ((busy_q & ~done_q) == '0) && !cpl_valid_q;
+
+  logic fields_unused;
+
+  assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, cpl_dw0, cpl_dw1, cpl_dw2, c_end_la[7]};
+
+  // ===========================================================================
+  // Errors and header log
+  // ===========================================================================
+
+  logic     log_valid_q;
+  err_e     log_err_q;
+  tlp_hdr_t log_hdr_q;
+
+  assign hdr_log_o.valid = log_valid_q;
+  assign hdr_log_o.err   = log_err_q;
+  assign hdr_log_o.hdr   = log_hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o       <= '0;
+      log_valid_q <= 1'b0;
+      log_err_q   <= ERR_UNEXP_CPL;
+    end else begin
+      err_o <= '0;
+      err_o[ERR_UNEXP_CPL] <= c_active && c_unexpected;
+      err_o[ERR_MALFORMED] <= c_active && c_match && c_malformed;
+      err_o[ERR_POISONED] <= c_we && c_sc && c_poisoned;
+      err_o[ERR_CPL_UR_CA] <= c_we && c_ur_ca;
+      err_o[ERR_CPL_TIMEOUT] <= s_timeout && !contain_i;
+      log_valid_q <= c_active && (c_unexpected || c_malformed || (c_we && c_sc && c_poisoned));
+      log_err_q <= c_unexpected ? ERR_UNEXP_CPL : c_malformed ? ERR_MALFORMED : ERR_POISONED;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    log_hdr_q <= cpl_q.hdr;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic c_outcome_we;
+  logic s_outcome_we;
+
+  assign c_outcome_we = c_we && c_outcome;
+  assign s_outcome_we = !s_hold && s_timeout;
+
+  `FRP_ASSERT(a_one_outcome_per_cycle, !(c_outcome_we && s_outcome_we && (c_index == scan_q)))
+  `FRP_ASSERT(a_outcome_once_cpl, c_outcome_we |-> !done_q[c_index])
+  `FRP_ASSERT(a_outcome_once_scan, s_outcome_we |-> !done_q[scan_q])
+  `FRP_ASSERT(a_alloc_free, alloc_i |-> (tag_avail_o && !busy_q[alloc_index]))
+  `FRP_ASSERT(a_done_live,
+              np_done_valid_i |-> (busy_q[np_done_index_i] && !left_q[np_done_index_i]))
+  `FRP_ASSERT(a_free_fits, free_push |-> free_ready)
+  `FRP_ASSERT(a_free_count, 32'(free_count) <= 32'(fresh_q))
+  `FRP_ASSERT(a_gen_nonzero, (alloc_i && cfg_i.tag10_en) |-> (alloc_gen != 2'b00))
+  `FRP_ASSERT_KNOWN(a_cq_known, cq_valid_i)
+  `FRP_ASSERT_HANDSHAKE(a_cq_hs, cq_valid_i, cq_ready_o, cq_i)
+
+endmodule

@@ -1,0 +1,10 @@
+frp_ob_tracker_pkg.sv
+frp_ob_tracker_ramfifo.sv
+frp_ob_tracker_table.sv
+frp_ob_tracker_ring.sv
+frp_ob_tracker_rd_req.sv
+frp_ob_tracker_realign.sv
+frp_ob_tracker_wr_req.sv
+frp_ob_tracker_rdata.sv
+frp_ob_tracker_bresp.sv
+frp_ob_tracker.sv
