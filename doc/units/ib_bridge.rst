@@ -1,0 +1,236 @@
+==============================
+Inbound Bridge (``ib_bridge``)
+==============================
+
+1. Design
+=========
+
+The inbound bridge carries TLPs received from the link onto the 1024-bit AXI4
+master. Posted memory writes become write bursts, memory reads become read
+bursts, and the read data is formed into completions for the transmit
+queues. A 16-window firewall decides which requests may reach the fabric.
+Messages are passed to the message unit in posted order, and the bridge
+keeps the count of retired posted TLPs that orders reads and outbound
+completions behind earlier writes (architecture specification, section 3.5).
+
+The unit has a posted path and a non-posted path, which share only the
+retired count and the error outputs. The following table lists the modules.
+
+===========================  ==========================================================
+Module                       Function
+===========================  ==========================================================
+``frp_ib_bridge``            Top, fixed AXI attributes, error merge, drain
+``frp_ib_bridge_wr``         Posted header pipeline, firewall, AW, B, retired count,
+                             messages
+``frp_ib_bridge_wdata``      Payload rotation to the address lane, write strobes, W
+``frp_ib_bridge_rd``         Non-posted header pipeline, firewall, ordering, AR
+``frp_ib_bridge_descq``      RAM FIFO of non-posted descriptors, 128 entries
+``frp_ib_bridge_cpl``        R beat buffer, completion splitting and headers
+``frp_ib_bridge_pkg``        Descriptors, header helpers, firewall compare
+===========================  ==========================================================
+
+Every transaction uses 128-byte beats (AxSIZE 7) in INCR bursts, AxCACHE
+0b0010 (normal, non-cacheable, non-bufferable) and AxPROT 0b010. Writes use
+AWID 0 and reads use ARID 0. The non-bufferable attribute is chosen so that
+a B response means the write has reached its target, which the MSI fence
+relies on. A single read ID returns all read data in request order, so no
+reorder buffer is needed.
+
+2. Posted Path
+==============
+
+2.1 Pipeline
+------------
+
+A posted header passes through two stages before the AW register. The
+following table gives the stages from the cycle in which ``pq_valid_i`` is
+seen with ``pq_ready_o`` high.
+
+=====  ===============  ============================================================
+Cycle  Stage            Work
+=====  ===============  ============================================================
+0      A                Header registered from the posted queue
+1      A to B           Decode, address and length, 4 KiB check, firewall, MSI
+                        window compare, burst length, write descriptor
+2      B                Issue decision, AW register loaded, descriptor pushed
+3      AW               ``m_axi_awvalid`` high
+=====  ===============  ============================================================
+
+``pq_ready_o`` is formed from registered state only, so no AXI ready reaches
+the receive buffers combinationally. A header is taken in every cycle in which
+either stage is empty, which is two headers in three cycles while the AXI side
+keeps up. A 256-byte write occupies the W channel for two or three beats, so
+the header rate is not the limit.
+
+2.2 Write Data
+--------------
+
+Each posted TLP with a payload pushes a descriptor into a four-entry queue,
+whether its payload is written or discarded. The data engine rotates the
+payload-aligned input so that payload DW 0 lands in the beat lane of the
+start address (``addr[6:2]``). Output beat k is made of input beat k and the
+tail of input beat k-1, and the last output beat can need no new input beat.
+Strobes are 0xF for every DW of the TLP except the first and last, which take
+the first and last byte enables, and a one-DW write takes its first byte
+enables only. Data bytes with a clear strobe are driven as zero. W beats pass
+through a two-entry FIFO so that ``m_axi_wready`` does not reach
+``pqd_ready_o`` combinationally.
+
+A legal TLP never crosses a 4 KiB boundary and carries at most 512 bytes, so
+every write is a single burst of at most five beats. A posted TLP that does
+cross a page reaches the bridge only if the checker missed it, and it is then
+treated as a firewall miss.
+
+2.3 Decisions
+-------------
+
+The following table gives the outcome of each posted TLP in stage B.
+
+=========================================  ============  ================================
+Posted TLP                                 Outcome       Waits for
+=========================================  ============  ================================
+Memory write, firewall hit, not MSI        AW and W      AW register, descriptor space,
+                                                         fewer than 128 writes
+                                                         outstanding
+Memory write, firewall hit, in MSI window  AW and W      as above, and no write
+                                                         outstanding
+Msg or MsgD                                ``msg_o``     no write outstanding
+Poisoned, or queued with ``ur`` set        dropped       descriptor space
+Firewall miss, page crossing, other type   dropped, UR   descriptor space
+=========================================  ============  ================================
+
+A write is outstanding from the cycle its AW is loaded until its B response.
+The MSI window is tested on the address of the first DW.
+
+2.4 Retirement
+--------------
+
+Posted TLPs are numbered in arrival order. The number of every write is pushed
+into a 128-entry FIFO when its AW is loaded and popped by its B response,
+which arrives in AW order because every write has ID 0. The retired count is
+the number at the head of that FIFO, or the number of posted TLPs issued when
+the FIFO is empty. A dropped TLP or a message that follows an unfinished write
+therefore never advances ``p_retired_o`` past that write, and retirement is in
+arrival order without a done list to scan. ``p_retired_o`` is registered and
+lags the B response by one cycle.
+
+3. Non-Posted Path
+==================
+
+3.1 Pipeline and Ordering
+-------------------------
+
+Non-posted headers pass through the same two stages as posted headers. Stage
+A decodes the request, checks the firewall for reads and plans the first
+completion. Stage B holds a memory read until ``p_retired_o`` has reached its
+stamp, compared as a signed 12-bit difference, and until the AR register is
+free. Every other request goes straight into the descriptor queue. Requests
+leave stage B in arrival order, so a read held by the ordering rule also holds
+the requests behind it.
+
+Each request, read or not, takes one descriptor in a 128-entry FIFO held in a
+one-read one-write RAM with a two-entry output buffer. The FIFO depth bounds
+the reads in flight at 128.
+
+3.2 Completions
+---------------
+
+Completions of one read leave in address order. The first completion runs from
+the start address to the next 512-byte aligned address, and each later one
+carries 512 bytes or the remainder. Every completion but the last therefore
+ends on an RCB boundary and none exceeds the MPS. Byte Count is the number of
+bytes still to be returned including the completion, and Lower Address is the
+low seven bits of the address of its first enabled byte (PCI Express Base
+Specification, section 2.3.1.1). Completer ID is ``cfg_i.root_id``, and
+Requester ID, Tag (10 bits), TC and the attributes are copied from the
+request.
+
+A completion spans at most four R beats because it never crosses a 512-byte
+address. The former waits until all of them are in a four-entry R buffer,
+checks their responses and only then sends the header. This lets one header
+carry the status of the whole completion. The payload is rotated from the
+address lane to lane 0 on the way out. ``m_axi_rready`` is low while the
+buffer is full, so a stalled completion output stalls the R channel.
+
+The former spends one cycle on each request and one on each completion header
+besides its data beats, so a stream of 512-byte completions runs at four beats
+in five cycles.
+
+3.3 Unsupported Requests
+------------------------
+
+The following table gives the completion for each request that is not read
+from the fabric.
+
+==============================================  ==========  ==========  =============
+Request                                         Status      Byte Count  Lower Address
+==============================================  ==========  ==========  =============
+Memory read, queued with ``ur`` set             UR          as SC       as SC
+Memory read, firewall miss or page crossing     UR          as SC       as SC
+Locked memory read                              UR (CplLk)  as SC       as SC
+Any other non-posted request                    UR          4           0
+==============================================  ==========  ==========  =============
+
+4. Errors
+=========
+
+The following table gives the reaction to each error.
+
+=====================================  ===========================================  ===========
+Event                                  Action                                       Report
+=====================================  ===========================================  ===========
+Posted write outside the firewall      dropped, retired                             UR, header
+Non-posted request refused here        UR completion                                UR, header
+Request queued with ``ur`` set         dropped or UR completion                     none
+SLVERR on any beat of a completion     that completion sent as CA without data,     AXI_M
+                                       rest of the read discarded
+DECERR on any beat of a completion     as above with UR status                      AXI_M
+SLVERR or DECERR on a B response       write retired                                AXI_M
+=====================================  ===========================================  ===========
+
+Completions already sent for earlier parts of the read stand. When both paths
+report the same error in one cycle, the second report is held and sent in a
+following cycle so that the error counters stay exact. Only the posted path
+header is logged when both log in one cycle.
+
+5. Containment
+==============
+
+While ``ctm_i.active`` is high the queues are not read and the header stages
+are emptied. An AW or AR already loaded is completed. W beats still owed for
+issued writes are sent with all strobes clear and no payload is read, because
+the receive buffers discard their contents. R beats of issued reads are taken
+and dropped, completions waiting on the transmit queue are withdrawn, and no
+new completion or message is formed. ``drained_o`` is high when no header,
+descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``
+returns every register to its reset value, the retired count included. While
+``dl_up_i`` is low the queues are not read, and work already taken finishes.
+
+6. State and Storage
+====================
+
+The following table lists the main state.
+
+==================================  ===================  ====================
+State                               Size                 Storage
+==================================  ===================  ====================
+Outstanding write numbers           128 x 12 bits        flops
+Non-posted descriptors              128 x 92 bits        1R1W RAM wrapper
+Write descriptors                   4 x 38 bits          flops
+W output FIFO                       2 x 1153 bits        flops
+R beat buffer                       4 x 1026 bits        flops
+Previous payload beat               1024 bits            flops
+==================================  ===================  ====================
+
+7. Verification
+===============
+
+The unit testbench in ``dv/unit/ib_bridge`` drives the queues and an AXI
+slave model with random backpressure and B and R delays, and compares against
+a Python model written from the specification (memory contents, completion
+headers and payloads, MSI and read fences, retired count bounds). It has nine
+tests: random posted writes with MSI writes and messages, 260 reads of assorted
+lengths, alignments and byte enables with 3-DW and 4-DW headers, 200 reads
+against a slow fabric (128 in flight reached), read after write, firewall,
+AXI errors on whole reads, errors in a later part of a read, containment, and
+the header to AWVALID latency (3 cycles against the budget of 3).
