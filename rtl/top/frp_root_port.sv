@@ -184,6 +184,7 @@ module frp_root_port
   logic                        partner_fc_valid;
   fc_credit_t [FC_TYPES-1:0]   partner_fc;
   logic                        retrain_req;
+  logic                        retrain_sw;
 
   logic                        tx_tlp_valid;
   logic                        tx_tlp_ready;
@@ -300,7 +301,7 @@ module frp_root_port
       .lphy_link_disable_o(lphy_link_disable_o),
       .rx_fc_i            (rx_fc),
       .rx_tlp_seen_i      (rx_tlp_seen),
-      .retrain_req_i      (retrain_req),
+      .retrain_req_i      (retrain_req || retrain_sw),
       .initfc_req_o       (initfc_req),
       .initfc_phase2_o    (initfc_phase2),
       .initfc_sent_i      (initfc_sent),
@@ -683,7 +684,8 @@ module frp_root_port
       .err_cor_o        (err_cor_o),
       .err_nonfatal_o   (err_nonfatal_o),
       .err_fatal_o      (err_fatal_o),
-      .contain_o        (contain_o)
+      .contain_o        (contain_o),
+      .retrain_o        (retrain_sw)
   );
 
   // ===========================================================================

@@ -1,0 +1,430 @@
+==========================================
+Root Port Register Map
+==========================================
+
+1. Register Port
+================
+
+The registers sit on an APB4 slave with a 12-bit byte address and 32-bit
+registers at word-aligned offsets. Every access completes with ``pready``
+high in its access phase, so there are no wait states. Read data is taken in
+the setup phase and returned in the access phase. A write takes effect at the
+end of its access phase.
+
+Writes honour ``pstrb``. A byte lane whose strobe is low is left unchanged,
+and a write with every strobe low changes nothing. ``pprot`` is ignored. An
+access to an offset that no register occupies, or to an address that is not
+word aligned, completes with ``pslverr`` high, returns zero on a read and
+changes nothing. Writes to read-only registers and read-only fields are
+ignored without an error, and reserved bits read as zero.
+
+The following table defines the access types used below.
+
+======  ===============================================================
+Type    Behaviour
+======  ===============================================================
+RW      Read and write.
+RO      Read only.
+W1C     Reads the status. Writing 1 clears the bit, writing 0 has no
+        effect. A new event in the same cycle as the clear wins.
+WO      Write only. Writing 1 has the stated effect for one cycle. The
+        field reads as 0.
+RC      Read only. A write with any byte strobe set clears the whole
+        field. An increment in the same cycle as the clear is lost.
+======  ===============================================================
+
+All 64-bit values are split into a LO register holding bits [31:0] and a HI
+register holding bits [63:32] at the next offset. The two halves are written
+separately and take effect one at a time, so software must program a window
+while no traffic uses it.
+
+2. Summary
+==========
+
+The following table lists every register. Offsets not listed are unmapped.
+
+=============  ======================  ===========  =====================================
+Offset         Name                    Reset        Function
+=============  ======================  ===========  =====================================
+0x000          ``ID``                  0x00465250   Block identification
+0x004          ``VERSION``             0x00010000   Register map version
+0x010          ``CTRL``                0x0000021F   Modes, containment release, retrain
+0x014          ``ROOT_ID``             0x00000000   Completer ID of this port
+0x018          ``LINK_STATUS``         0x00000000   Data link and containment state
+0x01C          ``CTM_COUNT``           0x00000000   Containment counters
+0x020          ``ACK_LATENCY``         0x00000080   AckNak latency timer, cycles
+0x024          ``REPLAY_TIMEOUT``      0x00000400   REPLAY_TIMER limit, cycles
+0x028          ``FC_RESEND``           0x00000100   InitFC resend interval, cycles
+0x02C          ``INIT_TIMEOUT``        0x00010000   DL_Init timeout, cycles
+0x030          ``UPDFC_INTERVAL``      0x00001000   UpdateFC repeat interval, cycles
+0x034          ``CPL_TIMEOUT``         0x00000400   Completion timeout, ticks
+0x038          ``QUARANTINE``          0x00000004   Tag quarantine, ticks
+0x03C          ``STARVE_LIMIT``        0x00000000   Posted starvation limit, ticks
+0x040          ``MEM_BASE_LO``         0x00000000   Outbound memory window base
+0x044          ``MEM_BASE_HI``         0x00000000
+0x048          ``MEM_LIMIT_LO``        0xFFFFFFFF   Outbound memory window limit
+0x04C          ``MEM_LIMIT_HI``        0x000000FF
+0x050          ``MEM_OFFSET_LO``       0x00000000   Outbound memory address offset
+0x054          ``MEM_OFFSET_HI``       0x00000000
+0x058          ``IO_BASE_LO``          0x00000000   Outbound I/O window base
+0x05C          ``IO_BASE_HI``          0x00000200
+0x060          ``IO_LIMIT_LO``         0x0000FFFF   Outbound I/O window limit
+0x064          ``IO_LIMIT_HI``         0x00000200
+0x068          ``ECAM_BASE_LO``        0x00000000   ECAM window base
+0x06C          ``ECAM_BASE_HI``        0x00000100
+0x070          ``ECAM_BUS``            0x00000110   ECAM bus count, secondary bus
+0x078          ``MSI_BASE_LO``         0xFEE00000   Inbound MSI window base
+0x07C          ``MSI_BASE_HI``         0x00000000
+0x080          ``MSI_LIMIT_LO``        0xFEEFFFFF   Inbound MSI window limit
+0x084          ``MSI_LIMIT_HI``        0x00000000
+0x100          ``ERR_STATUS``          0x00000000   Error status, one bit per error
+0x104          ``ERR_MASK``            0x00000000   Error mask
+0x108          ``ERR_SEVERITY``        0x00040760   Severity of uncorrectable errors
+0x10C          ``ROOT_STATUS``         0x00000000   Error messages received
+0x110          ``HDR_LOG_CTRL``        0x00000000   First-error header log state
+0x114          ``PME_STATUS``          0x00000000   PME status
+0x118          ``INTX_STATUS``         0x00000000   INTx levels
+0x120 + 4*k    ``HDR_LOG_DW<k>``       0x00000000   Logged header DW k (k = 0 to 3)
+0x180 + 4*e    ``ERR_COUNT<e>``        0x00000000   Counter of error e (e = 0 to 22)
+0x200 + 32*n   ``FW<n>_BASE_LO``       see 7        Firewall window n base (n = 0 to 15)
+0x204 + 32*n   ``FW<n>_BASE_HI``       see 7
+0x208 + 32*n   ``FW<n>_LIMIT_LO``      see 7        Firewall window n limit
+0x20C + 32*n   ``FW<n>_LIMIT_HI``      see 7
+0x210 + 32*n   ``FW<n>_CTRL``          see 7        Firewall window n enables
+=============  ======================  ===========  =====================================
+
+The reset values give a working port with no programming.
+
+3. Identification, Control and Status
+=====================================
+
+3.1 ID (0x000)
+--------------
+
+The ID register holds the ASCII string ``FRP`` as a constant.
+
+=======  ======  ======  ===========  ================================
+Bits     Field   Type    Reset        Meaning
+=======  ======  ======  ===========  ================================
+31:0     id      RO      0x00465250   Block identifier
+=======  ======  ======  ===========  ================================
+
+3.2 VERSION (0x004)
+-------------------
+
+The version register identifies this register map.
+
+=======  ======  ======  ======  ================================
+Bits     Field   Type    Reset   Meaning
+=======  ======  ======  ======  ================================
+31:16    major   RO      0x0001  Incremented on an incompatible change
+15:0     minor   RO      0x0000  Incremented on a compatible addition
+=======  ======  ======  ======  ================================
+
+3.3 CTRL (0x010)
+----------------
+
+The control register holds the operating modes and two command bits.
+
+=======  ==================  ======  ======  ==============================================
+Bits     Field               Type    Reset   Meaning
+=======  ==================  ======  ======  ==============================================
+0        tag10_en            RW      1       Outbound requests use 10-bit tags
+1        ro_en               RW      1       Relaxed Ordering is honoured
+2        ido_en              RW      1       ID-Based Ordering is honoured
+3        cfg_ur_ones         RW      1       A configuration read completed with UR
+                                             returns all ones with OKAY
+4        auto_restart        RW      1       Containment ends by itself once drained
+5        fatal_msg_contain   RW      0       A received ERR_FATAL message starts
+                                             containment
+10:8     mrrs                RW      2       Max_Read_Request_Size code for outbound
+                                             reads (0 = 128 B to 5 = 4096 B, 6 and 7
+                                             reserved)
+16       release             WO      0       Ends a containment that is waiting for
+                                             release
+17       retrain             WO      0       Requests link retraining (see note)
+=======  ==================  ======  ======  ==============================================
+
+A write of ``release`` during a containment ends it once the drain is
+complete, and a write outside a containment is ignored. The containment
+sequencer reads ``auto_restart`` when the drain completes, so clearing it
+during a containment holds that containment at the release step.
+
+A write of ``retrain`` pulses ``lphy_retrain_o`` while the link is in
+DL_Active, and is ignored in every other state.
+
+3.4 ROOT_ID (0x014)
+-------------------
+
+The root ID is the Completer ID placed in completions sent by this port.
+
+=======  ========  ======  ======  ==============================================
+Bits     Field     Type    Reset   Meaning
+=======  ========  ======  ======  ==============================================
+15:0     root_id   RW      0x0000  Bus, device and function number of this port
+=======  ========  ======  ======  ==============================================
+
+3.5 LINK_STATUS (0x018)
+-----------------------
+
+The link status register reflects the data link state and the containment
+sequencer.
+
+=======  ==========  ======  ======  ==============================================
+Bits     Field       Type    Reset   Meaning
+=======  ==========  ======  ======  ==============================================
+1:0      dl_state    RO      0       0 DL_Inactive, 1 DL_Init in FC_INIT1,
+                                     2 DL_Init in FC_INIT2, 3 DL_Active
+2        dl_up       RO      0       DL_Up
+3        link_idle   RO      0       LinkUp has been sampled low
+4        ctm_active  RO      0       Containment is active
+5        ctm_wait    RO      0       Containment has drained and waits for
+                                     ``CTRL.release``
+=======  ==========  ======  ======  ==============================================
+
+3.6 CTM_COUNT (0x01C)
+---------------------
+
+The containment counters saturate at 0xFFFF.
+
+=======  ===========  ======  ======  ==============================================
+Bits     Field        Type    Reset   Meaning
+=======  ===========  ======  ======  ==============================================
+15:0     entered      RC      0       Containments started
+31:16    retriggered  RC      0       Triggers that arrived while a containment was
+                                      already active and were counted only
+=======  ===========  ======  ======  ==============================================
+
+4. Timers
+=========
+
+Every timer register holds an unsigned count in the low bits and reads zero
+above its width. Data link timers count clock cycles. Transaction timers count
+ticks of 1,024 cycles. The following table gives the width and the unit of
+each field.
+
+======  ==================  =======  ===========  ======  ===================================
+Offset  Register            Bits     Reset        Unit    Meaning
+======  ==================  =======  ===========  ======  ===================================
+0x020   ``ACK_LATENCY``     15:0     128          cycle   Longest wait before an owed Ack
+0x024   ``REPLAY_TIMEOUT``  15:0     1,024        cycle   REPLAY_TIMER expiry
+0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets
+0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a link-disable
+0x030   ``UPDFC_INTERVAL``  15:0     4,096        cycle   Longest gap between UpdateFCs
+0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout
+0x038   ``QUARANTINE``      15:0     4            tick    Time before a tag index is reused
+0x03C   ``STARVE_LIMIT``    23:0     0            tick    Posted TLP credit wait that counts
+                                                          as starvation (0 = off)
+======  ==================  =======  ===========  ======  ===================================
+
+All timer fields are RW.
+
+5. Address Windows
+==================
+
+Every window register of the following table is RW over all 32 bits. A
+window is inclusive of its base and of its limit byte.
+
+======  =================  ======================  ==============================================
+Offset  Register           Reset (64-bit value)    Meaning
+======  =================  ======================  ==============================================
+0x040   ``MEM_BASE``       0x0000_0000_0000_0000   First AXI slave address sent as memory TLPs
+0x048   ``MEM_LIMIT``      0x0000_00FF_FFFF_FFFF   Last AXI slave address sent as memory TLPs
+0x050   ``MEM_OFFSET``     0x0000_0000_0000_0000   Added to the AXI address to form the PCI
+                                                   address
+0x058   ``IO_BASE``        0x0000_0200_0000_0000   First AXI slave address sent as I/O TLPs
+0x060   ``IO_LIMIT``       0x0000_0200_0000_FFFF   Last AXI slave address sent as I/O TLPs
+0x068   ``ECAM_BASE``      0x0000_0100_0000_0000   Base of the ECAM window
+0x078   ``MSI_BASE``       0x0000_0000_FEE0_0000   First inbound address treated as an MSI
+0x080   ``MSI_LIMIT``      0x0000_0000_FEEF_FFFF   Last inbound address treated as an MSI
+======  =================  ======================  ==============================================
+
+The ECAM bus register sizes the ECAM window at 1 MiB per bus.
+
+=======  ==============  ======  ======  ==============================================
+Bits     Field           Type    Reset   Meaning
+=======  ==============  ======  ======  ==============================================
+7:0      ecam_buses      RW      16      Number of buses in the ECAM window
+15:8     secondary_bus   RW      1       Bus number directly below this port. Bus
+                                         numbers above it are sent as Type 1.
+=======  ==============  ======  ======  ==============================================
+
+An inbound memory write whose start address lies within the MSI window is
+issued only after every posted TLP received before it has retired.
+
+6. Errors
+=========
+
+6.1 Error Numbers and Classes
+-----------------------------
+
+Every error has a number e, which is its bit in ``ERR_STATUS``,
+``ERR_MASK`` and ``ERR_SEVERITY`` and the index of its ``ERR_COUNT``
+register. The class of each error is fixed. Correctable errors raise
+``err_cor_o``. Uncorrectable errors raise ``err_nonfatal_o`` or
+``err_fatal_o`` according to their severity, and a fatal one starts
+containment. Counted errors set their status bit and count but signal
+nothing. The three message errors record an error message received from
+below and raise the output of the message's own severity.
+
+The following table lists the errors.
+
+====  ==================  =============  ==========  =============================================
+e     Name                Class          Severity    Event
+====  ==================  =============  ==========  =============================================
+0     BAD_TLP             correctable    --          Bad LCRC, receive error on a TLP or sequence
+                                                     gap
+1     BAD_DLLP            correctable    --          Bad DLLP CRC or receive error on a DLLP
+2     REPLAY_TO           correctable    --          REPLAY_TIMER expiry
+3     REPLAY_ROLL         correctable    --          REPLAY_NUM rollover
+4     DUP_TLP             counted        --          Duplicate TLP dropped
+5     DLPE                uncorrectable  fatal       Ack or Nak for an unsent sequence number
+6     SURPRISE            uncorrectable  fatal       LinkUp lost in DL_Active
+7     INIT_TO             counted        --          DL_Init timeout
+8     RX_OVERFLOW         uncorrectable  fatal       TLP beyond the advertised credits
+9     FCPE                uncorrectable  fatal       Flow control protocol error
+10    MALFORMED           uncorrectable  fatal       Malformed TLP
+11    ECRC                uncorrectable  non-fatal   ECRC error
+12    POISONED            uncorrectable  non-fatal   Poisoned TLP received
+13    UR                  uncorrectable  non-fatal   Unsupported request, firewall miss included
+14    UNEXP_CPL           uncorrectable  non-fatal   Unexpected completion
+15    CPL_TIMEOUT         uncorrectable  non-fatal   Completion timeout
+16    CPL_UR_CA           counted        --          Completion received with UR or CA status
+17    AXI_M               uncorrectable  non-fatal   SLVERR or DECERR on the AXI master
+18    STARVE              uncorrectable  fatal       Posted TLP held past ``STARVE_LIMIT``
+19    MSG_COR             message        --          ERR_COR message received
+20    MSG_NONFATAL        message        --          ERR_NONFATAL message received
+21    MSG_FATAL           message        --          ERR_FATAL message received
+22    NULLIFIED           counted        --          Nullified TLP received
+====  ==================  =============  ==========  =============================================
+
+The output levels are formed from the status and mask registers as follows.
+
+==================  =====================================================================
+Output              Asserted while any unmasked status bit of these errors is set
+==================  =====================================================================
+``err_cor_o``       correctable errors, MSG_COR
+``err_nonfatal_o``  uncorrectable errors with severity 0, MSG_NONFATAL
+``err_fatal_o``     uncorrectable errors with severity 1, MSG_FATAL
+``contain_o``       none (it follows ``LINK_STATUS.ctm_active``)
+==================  =====================================================================
+
+6.2 ERR_STATUS (0x100), ERR_MASK (0x104) and ERR_SEVERITY (0x108)
+-----------------------------------------------------------------
+
+The three registers have one bit per error at bit e. The following table
+gives their fields.
+
+=========  =================  ======  ============  ===============================================
+Register   Bits               Type    Reset         Meaning
+=========  =================  ======  ============  ===============================================
+STATUS     22:0               W1C     0             The error has occurred since the bit was cleared
+MASK       22:0               RW      0             The error sets status and counts but neither
+                                                    signals nor starts containment
+SEVERITY   5, 6, 8 to 15,     RW      0x00040760    1 = fatal, 0 = non-fatal
+           17, 18
+SEVERITY   other bits         RO      0             Class has no severity
+=========  =================  ======  ============  ===============================================
+
+Containment starts on the first of these events:
+
+- an unmasked uncorrectable error whose severity bit is 1;
+- SURPRISE, whatever its mask and severity;
+- an unmasked MSG_FATAL while ``CTRL.fatal_msg_contain`` is set.
+
+6.3 ERR_COUNT (0x180 + 4*e)
+---------------------------
+
+Each error has a 16-bit counter that increments once per cycle in which the
+error is reported and saturates at 0xFFFF. Masked errors are counted too.
+
+=======  ======  ======  ======  ==============================================
+Bits     Field   Type    Reset   Meaning
+=======  ======  ======  ======  ==============================================
+15:0     count   RC      0       Number of events of error e
+=======  ======  ======  ======  ==============================================
+
+6.4 First-Error Header Log (0x110, 0x120 to 0x12C)
+--------------------------------------------------
+
+The header log captures the header of the first TLP that caused a logged
+error and then holds it until software re-arms it. When several units log in
+the same cycle, the TLP checker wins over the outbound tracker and the
+tracker over the inbound bridge.
+
+=======  ======  ======  ======  ==============================================
+Bits     Field   Type    Reset   Meaning
+=======  ======  ======  ======  ==============================================
+0        valid   W1C     0       A header is held. Clearing it re-arms the log.
+12:8     error   RO      0       Error number e of the logged header
+=======  ======  ======  ======  ==============================================
+
+``HDR_LOG_DW0`` to ``HDR_LOG_DW3`` hold header DWs 0 to 3 in the byte order
+of the PCI Express Base Specification header diagrams, with header byte 0 in
+bits [31:24]. A 3-DW header reads zero in ``HDR_LOG_DW3``. The DW registers
+are RO and keep their value after ``valid`` is cleared until the next
+capture.
+
+6.5 ROOT_STATUS (0x10C)
+-----------------------
+
+Root status records error messages received from below. Its bits are set
+whether or not the matching message error is masked.
+
+=======  ===============  ======  ======  ==============================================
+Bits     Field            Type    Reset   Meaning
+=======  ===============  ======  ======  ==============================================
+0        cor_rcvd         W1C     0       ERR_COR received
+1        nonfatal_rcvd    W1C     0       ERR_NONFATAL received
+2        fatal_rcvd       W1C     0       ERR_FATAL received
+=======  ===============  ======  ======  ==============================================
+
+6.6 PME_STATUS (0x114) and INTX_STATUS (0x118)
+----------------------------------------------
+
+PME status and the INTx levels come from the message unit.
+
+=============  =======  ======  ======  ======  ==============================================
+Register       Bits     Field   Type    Reset   Meaning
+=============  =======  ======  ======  ======  ==============================================
+PME_STATUS     0        pme     W1C     0       A PM_PME message is pending (``pme_o``)
+INTX_STATUS    3:0      intx    RO      0       INTA to INTD levels, INTA in bit 0
+=============  =======  ======  ======  ======  ==============================================
+
+Writing 1 to ``PME_STATUS.pme`` sends a one-cycle clear to the message
+unit, which then drops ``pme_o`` and the bit.
+
+7. Inbound Firewall
+===================
+
+Sixteen windows, n = 0 to 15, are placed at 0x200 + 32*n. An inbound memory
+request is allowed only if every byte it touches lies in one enabled window
+that permits its direction. Base and limit have a granularity of 4 KiB, and
+the limit is inclusive of its whole 4 KiB page.
+
+The following table gives the registers of window n.
+
+=======  =================  ======  =====================  ======================  ===================================
+Offset   Register           Bits    Type                   Reset, window 0         Reset, windows 1 to 15
+=======  =================  ======  =====================  ======================  ===================================
++0x00    ``FWn_BASE_LO``    31:12   RW (11:0 RO, 0x000)    0x00000000              0x00000000
++0x04    ``FWn_BASE_HI``    31:0    RW                     0x00000000              0x00000000
++0x08    ``FWn_LIMIT_LO``   31:12   RW (11:0 RO, 0xFFF)    0xFFFFFFFF              0x00000FFF
++0x0C    ``FWn_LIMIT_HI``   31:0    RW                     0xFFFFFFFF              0x00000000
++0x10    ``FWn_CTRL``       2:0     RW                     0x00000007              0x00000000
+=======  =================  ======  =====================  ======================  ===================================
+
+The control register of each window holds three enables.
+
+=======  ==========  ======  ==============================================
+Bits     Field       Type    Meaning
+=======  ==========  ======  ==============================================
+0        enable      RW      The window is in use
+1        read_en     RW      Memory reads may hit the window
+2        write_en    RW      Memory writes, MSI writes included, may hit
+                             the window
+=======  ==========  ======  ==============================================
+
+A write that misses is dropped and reported as UR with its header logged.
+A read that misses is answered with a UR completion and reported the same
+way. Offsets +0x14 to +0x1C of each window are unmapped.

@@ -1,0 +1,139 @@
+==========================================
+Registers and Containment (``regs``)
+==========================================
+
+1. Design
+=========
+
+The register unit holds the APB4 register map, the error status, masks,
+severities and counters, the first-error header log, and the containment
+sequencer. Every configuration field reaches the other units as ``cfg_o``,
+which changes only on a register write. Every offset, field, access type and
+reset value is given in the Root Port Register Map and in the software
+register header.
+
+The following table lists the modules.
+
+=====================  =========================================================
+Module                 Function
+=====================  =========================================================
+``frp_regs``           APB access, configuration registers, firewall windows,
+                       read mux, command pulses
+``frp_regs_err``       Error status, mask, severity, counters, root status,
+                       header log, PME and INTx status, output levels
+``frp_regs_ctm``       Containment sequencer and its counters
+=====================  =========================================================
+
+2. Register Access
+==================
+
+``apb_pready`` is tied high, so every transfer completes in its access phase.
+Read data and ``apb_pslverr`` are registered in the setup phase and held for
+the access phase, which keeps the read mux off the output path. Writes take
+effect on the clock edge that ends the access phase, and a unit sees the new
+value of ``cfg_o`` from the following cycle. ``apb_pslverr`` is raised for an
+unmapped or unaligned address. ``apb_pprot`` is not checked.
+
+Command bits are registered before they act. ``CTRL.release`` reaches the
+sequencer one cycle after the write, and a write of 1 to ``PME_STATUS.pme``
+pulses ``pme_clear_o`` in the cycle after the write.
+
+3. Errors
+=========
+
+``err_i`` carries one-cycle pulses from the units. A pulse sets its status bit
+and increments its counter in the next cycle, whatever the mask. Status bits
+of root messages also set ``ROOT_STATUS``. The levels ``err_cor_o``,
+``err_nonfatal_o`` and ``err_fatal_o`` are registered ORs of the unmasked
+status bits of each class, so they follow a status change by one cycle.
+
+The containment trigger is taken from the pulses, not from the status
+register, so a fatal status bit left set does not start a second containment,
+and changing a mask or severity never starts one by itself. The trigger is
+any of the following in one cycle:
+
+- an unmasked uncorrectable error whose severity bit is 1;
+- ``ERR_SURPRISE``, whatever its mask;
+- an unmasked ``ERR_MSG_FATAL`` while ``CTRL.fatal_msg_contain`` is set.
+
+The header log captures the first valid ``hdr_log`` input while its valid bit
+is clear. The TLP checker has priority over the outbound tracker, and the
+tracker over the inbound bridge, when several log in one cycle. The logged
+DWs are stored as received and byte-swapped on read, so software sees header
+byte 0 in bits [31:24].
+
+4. Containment Sequencer
+========================
+
+The sequencer has three states. The following table gives them.
+
+============  ===============================================  ===============================
+State         ``ctm_o.active``                                 Leaves when
+============  ===============================================  ===============================
+IDLE          0                                                a trigger arrives
+DRAIN         1                                                at least four cycles have
+                                                               passed, ``drained_i`` and
+                                                               ``link_idle_i`` are high
+RELEASE       1                                                a release has been written
+                                                               and ``drained_i`` and
+                                                               ``link_idle_i`` are high
+============  ===============================================  ===============================
+
+``ctm_o.active`` rises in the cycle after the trigger. When DRAIN is left with
+``CTRL.auto_restart`` set, or after a release has been written, the sequencer
+returns to IDLE at once. Otherwise it
+waits in RELEASE, where ``LINK_STATUS.ctm_wait`` is set. On the return to IDLE,
+``ctm_o.clear`` is high for one cycle and ``ctm_o.active`` is low in that same
+cycle. ``contain_o`` equals ``ctm_o.active``.
+
+The drain check is held off for four cycles after entry, because a unit can
+still report drained in the cycle in which it takes its last TLP, before it
+has seen ``active``. A release written before the drain completes is
+remembered and acts once the drain completes. A release written outside
+containment is ignored.
+
+A trigger while ``ctm_o.active`` is high, or in the cycle in which the
+sequencer leaves for IDLE, is counted in ``CTM_COUNT.retriggered`` and
+otherwise ignored. The error itself is still recorded in status and counted.
+
+5. State
+========
+
+The following table lists the state of the unit.
+
+===========================  =================  =========================================
+State                        Size               Reset
+===========================  =================  =========================================
+Configuration (``cfg_o``)    2,408 bits         documented reset values
+Status, mask, severity       3 x 23 bits        0, 0, 0x040760
+Error counters               23 x 16 bits       0
+Root status                  3 bits             0
+Header log                   1 + 5 + 128 bits   valid and error reset, header data only
+Containment                  state, counters    IDLE, 0
+===========================  =================  =========================================
+
+6. Decisions and Limits
+=======================
+
+The following decisions were taken where the plan was silent.
+
+- The error classes (correctable, uncorrectable, counted, message) are fixed in
+  hardware. Only uncorrectable errors have a programmable severity.
+- A counter increments once per cycle in which its error is reported, because
+  ``err_i`` has one bit per error. Two units reporting the same error in one
+  cycle therefore count once. The inbound bridge spreads its own coincident
+  reports over later cycles.
+- ``CTRL.retrain`` is in the register map, but the unit has no output towards
+  link control yet, so writing it has no effect. This is a known issue until
+  the port is added.
+
+7. Verification
+===============
+
+The unit testbench in ``dv/unit/regs`` takes its expected values from the
+software header and the register map. It checks the reset value of every
+register, random writes under random byte strobes, unmapped and unaligned
+addresses, error status, counters with saturation, masks and severities, the
+header log priority and re-arm, PME and INTx status, and the containment
+sequencer with automatic and manual restart, masked triggers, surprise down
+and fatal messages.

@@ -1,0 +1,498 @@
+// =============================================================================
+// frp_regs.sv : APB register block and containment
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_regs
+  import frp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are not checked
+    input  logic [             2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    apb_pready,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pslverr,
+
+    // configuration and containment
+    output frp_cfg_t cfg_o,
+    output ctm_t     ctm_o,
+
+    // status
+    input  dl_state_e       dl_state_i,
+    input  logic            dl_up_i,
+    input  logic            link_idle_i,
+    input  logic            drained_i,
+    input  err_vec_t        err_i,
+    input  hdr_log_t        hdr_log_check_i,
+    input  hdr_log_t        hdr_log_tracker_i,
+    input  hdr_log_t        hdr_log_bridge_i,
+    input  logic      [3:0] intx_i,
+    input  logic            pme_i,
+    output logic            pme_clear_o,
+
+    // levels
+    output logic err_cor_o,
+    output logic err_nonfatal_o,
+    output logic err_fatal_o,
+    output logic contain_o,
+    output logic retrain_o
+);
+
+  // ===========================================================================
+  // Map
+  // ===========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] OFF_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] OFF_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] OFF_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] OFF_ROOT_ID = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] OFF_LINK_STATUS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] OFF_CTM_COUNT = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] OFF_ACK_LATENCY = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] OFF_REPLAY_TIMEOUT = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] OFF_FC_RESEND = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] OFF_INIT_TIMEOUT = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] OFF_UPDFC_INTERVAL = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] OFF_CPL_TIMEOUT = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] OFF_QUARANTINE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] OFF_STARVE_LIMIT = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] OFF_MEM_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] OFF_MEM_LIMIT = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] OFF_MEM_OFFSET = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] OFF_IO_BASE = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] OFF_IO_LIMIT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] OFF_ECAM_BASE = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] OFF_ECAM_BUS = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] OFF_MSI_BASE = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] OFF_MSI_LIMIT = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] OFF_FW = 12'h200;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0046_5250;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+
+  localparam int unsigned CTRL_RELEASE = 16;
+  localparam int unsigned CTRL_RETRAIN = 17;
+  localparam int unsigned FW_REGS = 5;
+  localparam int unsigned PAGE_W = 12;
+
+  // ===========================================================================
+  // APB access
+  // ===========================================================================
+
+  // Read data and the error flag are taken in the setup phase and returned in
+  // the access phase, so the read mux is not on the prdata output path.
+  logic                  setup;
+  logic                  access;
+  logic                  wr;
+  logic [APB_DATA_W-1:0] wmask;
+  logic [APB_DATA_W-1:0] rdata;
+  logic                  hit;
+  logic                  hit_local;
+  logic                  hit_err;
+  logic [APB_DATA_W-1:0] rdata_local;
+  logic [APB_DATA_W-1:0] rdata_err;
+  logic [APB_DATA_W-1:0] prdata_q;
+  logic                  pslverr_q;
+
+  assign setup  = apb_psel && !apb_penable;
+  assign access = apb_psel && apb_penable;
+  assign hit    = (apb_paddr[1:0] == 2'b00) && (hit_local || hit_err);
+  assign wr     = access && apb_pwrite && hit;
+  assign rdata  = hit_err ? rdata_err : rdata_local;
+
+  for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_wmask
+    assign wmask[8*b+:8] = {8{apb_pstrb[b]}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q  <= (hit && !apb_pwrite) ? rdata : '0;
+      pslverr_q <= !hit;
+    end
+  end
+
+  assign apb_pready  = 1'b1;
+  assign apb_prdata  = prdata_q;
+  assign apb_pslverr = access && pslverr_q;
+
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old,
+                                                  input logic [APB_DATA_W-1:0] data,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+
+  frp_cfg_t                  cfg_q;
+  logic                      fatal_msg_contain_q;
+  logic                      release_q;
+  logic                      retrain_q;
+  logic     [APB_DATA_W-1:0] ctrl_value;
+
+  function automatic frp_cfg_t cfg_reset();
+    frp_cfg_t cfg;
+    cfg                = '0;
+    cfg.root_id        = 16'h0000;
+    cfg.tag10_en       = 1'b1;
+    cfg.ro_en          = 1'b1;
+    cfg.ido_en         = 1'b1;
+    cfg.cfg_ur_ones    = 1'b1;
+    cfg.auto_restart   = 1'b1;
+    cfg.mrrs           = 3'd2;
+    cfg.ack_latency    = 16'd128;
+    cfg.replay_timeout = 16'd1024;
+    cfg.fc_resend      = 16'd256;
+    cfg.init_timeout   = 24'd65536;
+    cfg.updfc_interval = 16'd4096;
+    cfg.cpl_timeout    = 16'd1024;
+    cfg.quarantine     = 16'd4;
+    cfg.starve_limit   = 24'd0;
+    cfg.mem_base       = 64'h0000_0000_0000_0000;
+    cfg.mem_limit      = 64'h0000_00FF_FFFF_FFFF;
+    cfg.mem_offset     = 64'h0000_0000_0000_0000;
+    cfg.io_base        = 64'h0000_0200_0000_0000;
+    cfg.io_limit       = 64'h0000_0200_0000_FFFF;
+    cfg.ecam_base      = 64'h0000_0100_0000_0000;
+    cfg.ecam_buses     = 8'd16;
+    cfg.secondary_bus  = 8'd1;
+    cfg.msi_base       = 64'h0000_0000_FEE0_0000;
+    cfg.msi_limit      = 64'h0000_0000_FEEF_FFFF;
+    for (int n = 0; n < FW_WINDOWS; n++) begin
+      cfg.fw[n].enable   = (n == 0);
+      cfg.fw[n].read_en  = (n == 0);
+      cfg.fw[n].write_en = (n == 0);
+      cfg.fw[n].base     = '0;
+      cfg.fw[n].limit    = (n == 0) ? '1 : '0;
+    end
+    return cfg;
+  endfunction
+
+  assign ctrl_value = {
+    21'b0,
+    cfg_q.mrrs,
+    2'b0,
+    fatal_msg_contain_q,
+    cfg_q.auto_restart,
+    cfg_q.cfg_ur_ones,
+    cfg_q.ido_en,
+    cfg_q.ro_en,
+    cfg_q.tag10_en
+  };
+
+
+  // Write a 64-bit field from its LO or HI register
+  function automatic logic [63:0] wr64(input logic [63:0] old, input logic high,
+                                       input logic [APB_DATA_W-1:0] data,
+                                       input logic [APB_DATA_W-1:0] mask);
+    logic [63:0] value;
+    value = old;
+    if (high) begin
+      value[63:32] = merge(old[63:32], data, mask);
+    end else begin
+      value[31:0] = merge(old[31:0], data, mask);
+    end
+    return value;
+  endfunction
+
+  logic sel_mem_base;
+  logic sel_mem_limit;
+  logic sel_mem_offset;
+  logic sel_io_base;
+  logic sel_io_limit;
+  logic sel_ecam_base;
+  logic sel_msi_base;
+  logic sel_msi_limit;
+  logic half;
+
+  // A 64-bit register pair shares its address above bit 2
+  assign half           = apb_paddr[2];
+  assign sel_mem_base   = (apb_paddr[APB_ADDR_W-1:3] == OFF_MEM_BASE[APB_ADDR_W-1:3]);
+  assign sel_mem_limit  = (apb_paddr[APB_ADDR_W-1:3] == OFF_MEM_LIMIT[APB_ADDR_W-1:3]);
+  assign sel_mem_offset = (apb_paddr[APB_ADDR_W-1:3] == OFF_MEM_OFFSET[APB_ADDR_W-1:3]);
+  assign sel_io_base    = (apb_paddr[APB_ADDR_W-1:3] == OFF_IO_BASE[APB_ADDR_W-1:3]);
+  assign sel_io_limit   = (apb_paddr[APB_ADDR_W-1:3] == OFF_IO_LIMIT[APB_ADDR_W-1:3]);
+  assign sel_ecam_base  = (apb_paddr[APB_ADDR_W-1:3] == OFF_ECAM_BASE[APB_ADDR_W-1:3]);
+  assign sel_msi_base   = (apb_paddr[APB_ADDR_W-1:3] == OFF_MSI_BASE[APB_ADDR_W-1:3]);
+  assign sel_msi_limit  = (apb_paddr[APB_ADDR_W-1:3] == OFF_MSI_LIMIT[APB_ADDR_W-1:3]);
+
+  // Firewall window decode
+  logic                          sel_fw;
+  logic [$clog2(FW_WINDOWS)-1:0] fw_index;
+  logic [                   2:0] fw_reg;
+
+  assign fw_index = apb_paddr[8:5];
+  assign fw_reg = apb_paddr[4:2];
+  assign sel_fw = (apb_paddr[APB_ADDR_W-1:9] == OFF_FW[APB_ADDR_W-1:9]) && (32'(fw_reg) < FW_REGS);
+
+  // Merged write values
+  /* verilator lint_off UNUSEDSIGNAL */  // page offsets and reserved bits are dropped
+  logic [APB_DATA_W-1:0] fw_base_lo_next;
+  logic [APB_DATA_W-1:0] fw_limit_lo_next;
+  logic [APB_DATA_W-1:0] ctrl_next;
+  logic [APB_DATA_W-1:0] ecam_bus_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fw_base_lo_next = merge({cfg_q.fw[fw_index].base[31:PAGE_W], 12'h000}, apb_pwdata, wmask);
+  assign fw_limit_lo_next = merge(
+      {cfg_q.fw[fw_index].limit[31:PAGE_W], 12'h000}, apb_pwdata, wmask
+  );
+  assign ctrl_next = merge(ctrl_value, apb_pwdata, wmask);
+  assign ecam_bus_next = merge({16'b0, cfg_q.secondary_bus, cfg_q.ecam_buses}, apb_pwdata, wmask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q               <= cfg_reset();
+      fatal_msg_contain_q <= 1'b0;
+    end else if (wr) begin
+      unique case (1'b1)
+        (apb_paddr == OFF_CTRL): begin
+          cfg_q.tag10_en      <= ctrl_next[0];
+          cfg_q.ro_en         <= ctrl_next[1];
+          cfg_q.ido_en        <= ctrl_next[2];
+          cfg_q.cfg_ur_ones   <= ctrl_next[3];
+          cfg_q.auto_restart  <= ctrl_next[4];
+          fatal_msg_contain_q <= ctrl_next[5];
+          cfg_q.mrrs          <= ctrl_next[10:8];
+        end
+        (apb_paddr == OFF_ROOT_ID): begin
+          cfg_q.root_id <= 16'(merge(32'(cfg_q.root_id), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_ACK_LATENCY): begin
+          cfg_q.ack_latency <= 16'(merge(32'(cfg_q.ack_latency), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_REPLAY_TIMEOUT): begin
+          cfg_q.replay_timeout <= 16'(merge(32'(cfg_q.replay_timeout), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_FC_RESEND): begin
+          cfg_q.fc_resend <= 16'(merge(32'(cfg_q.fc_resend), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_INIT_TIMEOUT): begin
+          cfg_q.init_timeout <= 24'(merge(32'(cfg_q.init_timeout), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_UPDFC_INTERVAL): begin
+          cfg_q.updfc_interval <= 16'(merge(32'(cfg_q.updfc_interval), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_CPL_TIMEOUT): begin
+          cfg_q.cpl_timeout <= 16'(merge(32'(cfg_q.cpl_timeout), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_QUARANTINE): begin
+          cfg_q.quarantine <= 16'(merge(32'(cfg_q.quarantine), apb_pwdata, wmask));
+        end
+        (apb_paddr == OFF_STARVE_LIMIT): begin
+          cfg_q.starve_limit <= 24'(merge(32'(cfg_q.starve_limit), apb_pwdata, wmask));
+        end
+        sel_mem_base: begin
+          cfg_q.mem_base <= wr64(cfg_q.mem_base, half, apb_pwdata, wmask);
+        end
+        sel_mem_limit: begin
+          cfg_q.mem_limit <= wr64(cfg_q.mem_limit, half, apb_pwdata, wmask);
+        end
+        sel_mem_offset: begin
+          cfg_q.mem_offset <= wr64(cfg_q.mem_offset, half, apb_pwdata, wmask);
+        end
+        sel_io_base: begin
+          cfg_q.io_base <= wr64(cfg_q.io_base, half, apb_pwdata, wmask);
+        end
+        sel_io_limit: begin
+          cfg_q.io_limit <= wr64(cfg_q.io_limit, half, apb_pwdata, wmask);
+        end
+        sel_ecam_base: begin
+          cfg_q.ecam_base <= wr64(cfg_q.ecam_base, half, apb_pwdata, wmask);
+        end
+        (apb_paddr == OFF_ECAM_BUS): begin
+          cfg_q.ecam_buses    <= ecam_bus_next[7:0];
+          cfg_q.secondary_bus <= ecam_bus_next[15:8];
+        end
+        sel_msi_base: begin
+          cfg_q.msi_base <= wr64(cfg_q.msi_base, half, apb_pwdata, wmask);
+        end
+        sel_msi_limit: begin
+          cfg_q.msi_limit <= wr64(cfg_q.msi_limit, half, apb_pwdata, wmask);
+        end
+        sel_fw: begin
+          unique case (fw_reg)
+            3'd0: begin
+              cfg_q.fw[fw_index].base[31:PAGE_W] <= fw_base_lo_next[31:PAGE_W];
+            end
+            3'd1: begin
+              cfg_q.fw[fw_index].base[63:32] <=
+                  merge(cfg_q.fw[fw_index].base[63:32], apb_pwdata, wmask);
+            end
+            3'd2: begin
+              cfg_q.fw[fw_index].limit[31:PAGE_W] <= fw_limit_lo_next[31:PAGE_W];
+            end
+            3'd3: begin
+              cfg_q.fw[fw_index].limit[63:32] <=
+                  merge(cfg_q.fw[fw_index].limit[63:32], apb_pwdata, wmask);
+            end
+            default: begin
+              if (apb_pstrb[0]) begin
+                cfg_q.fw[fw_index].enable   <= apb_pwdata[0];
+                cfg_q.fw[fw_index].read_en  <= apb_pwdata[1];
+                cfg_q.fw[fw_index].write_en <= apb_pwdata[2];
+              end
+            end
+          endcase
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // Command pulses
+  logic ctm_count_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+      retrain_q <= 1'b0;
+    end else begin
+      release_q <= wr && (apb_paddr == OFF_CTRL) && apb_pwdata[CTRL_RELEASE]
+                && apb_pstrb[CTRL_RELEASE/8];
+      retrain_q <= wr && (apb_paddr == OFF_CTRL) && apb_pwdata[CTRL_RETRAIN]
+                && apb_pstrb[CTRL_RETRAIN/8];
+    end
+  end
+
+  assign retrain_o = retrain_q;
+
+  assign ctm_count_clear = wr && (apb_paddr == OFF_CTM_COUNT) && (apb_pstrb != '0);
+
+  // ===========================================================================
+  // Errors and containment
+  // ===========================================================================
+
+  logic        trigger;
+  logic        ctm_wait;
+  logic [15:0] ctm_entered;
+  logic [15:0] ctm_retriggered;
+
+  frp_regs_err u_err (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .wr_i               (wr),
+      .addr_i             (apb_paddr),
+      .wdata_i            (apb_pwdata),
+      .wmask_i            (wmask),
+      .hit_o              (hit_err),
+      .rdata_o            (rdata_err),
+      .err_i              (err_i),
+      .hdr_log_check_i    (hdr_log_check_i),
+      .hdr_log_tracker_i  (hdr_log_tracker_i),
+      .hdr_log_bridge_i   (hdr_log_bridge_i),
+      .intx_i             (intx_i),
+      .pme_i              (pme_i),
+      .fatal_msg_contain_i(fatal_msg_contain_q),
+      .pme_clear_o        (pme_clear_o),
+      .trigger_o          (trigger),
+      .err_cor_o          (err_cor_o),
+      .err_nonfatal_o     (err_nonfatal_o),
+      .err_fatal_o        (err_fatal_o)
+  );
+
+  frp_regs_ctm u_ctm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .trigger_i     (trigger),
+      .auto_restart_i(cfg_q.auto_restart),
+      .release_i     (release_q),
+      .drained_i     (drained_i),
+      .link_idle_i   (link_idle_i),
+      .count_clear_i (ctm_count_clear),
+      .ctm_o         (ctm_o),
+      .wait_o        (ctm_wait),
+      .entered_o     (ctm_entered),
+      .retriggered_o (ctm_retriggered)
+  );
+
+  assign contain_o = ctm_o.active;
+
+  // ===========================================================================
+  // Read mux
+  // ===========================================================================
+
+  function automatic logic [63:0] read64(input logic [63:0] value, input logic high);
+    return high ? {32'b0, value[63:32]} : {32'b0, value[31:0]};
+  endfunction
+
+  always_comb begin
+    hit_local   = 1'b1;
+    rdata_local = '0;
+    unique case (1'b1)
+      (apb_paddr == OFF_ID):             rdata_local = ID_VALUE;
+      (apb_paddr == OFF_VERSION):        rdata_local = VERSION_VALUE;
+      (apb_paddr == OFF_CTRL):           rdata_local = ctrl_value;
+      (apb_paddr == OFF_ROOT_ID):        rdata_local = 32'(cfg_q.root_id);
+      (apb_paddr == OFF_LINK_STATUS): begin
+        rdata_local = {26'b0, ctm_wait, ctm_o.active, link_idle_i, dl_up_i, dl_state_i};
+      end
+      (apb_paddr == OFF_CTM_COUNT):      rdata_local = {ctm_retriggered, ctm_entered};
+      (apb_paddr == OFF_ACK_LATENCY):    rdata_local = 32'(cfg_q.ack_latency);
+      (apb_paddr == OFF_REPLAY_TIMEOUT): rdata_local = 32'(cfg_q.replay_timeout);
+      (apb_paddr == OFF_FC_RESEND):      rdata_local = 32'(cfg_q.fc_resend);
+      (apb_paddr == OFF_INIT_TIMEOUT):   rdata_local = 32'(cfg_q.init_timeout);
+      (apb_paddr == OFF_UPDFC_INTERVAL): rdata_local = 32'(cfg_q.updfc_interval);
+      (apb_paddr == OFF_CPL_TIMEOUT):    rdata_local = 32'(cfg_q.cpl_timeout);
+      (apb_paddr == OFF_QUARANTINE):     rdata_local = 32'(cfg_q.quarantine);
+      (apb_paddr == OFF_STARVE_LIMIT):   rdata_local = 32'(cfg_q.starve_limit);
+      sel_mem_base:                      rdata_local = 32'(read64(cfg_q.mem_base, half));
+      sel_mem_limit:                     rdata_local = 32'(read64(cfg_q.mem_limit, half));
+      sel_mem_offset:                    rdata_local = 32'(read64(cfg_q.mem_offset, half));
+      sel_io_base:                       rdata_local = 32'(read64(cfg_q.io_base, half));
+      sel_io_limit:                      rdata_local = 32'(read64(cfg_q.io_limit, half));
+      sel_ecam_base:                     rdata_local = 32'(read64(cfg_q.ecam_base, half));
+      (apb_paddr == OFF_ECAM_BUS): begin
+        rdata_local = {16'b0, cfg_q.secondary_bus, cfg_q.ecam_buses};
+      end
+      sel_msi_base:                      rdata_local = 32'(read64(cfg_q.msi_base, half));
+      sel_msi_limit:                     rdata_local = 32'(read64(cfg_q.msi_limit, half));
+      sel_fw: begin
+        unique case (fw_reg)
+          3'd0: rdata_local = {cfg_q.fw[fw_index].base[31:PAGE_W], 12'h000};
+          3'd1: rdata_local = cfg_q.fw[fw_index].base[63:32];
+          3'd2: rdata_local = {cfg_q.fw[fw_index].limit[31:PAGE_W], 12'hFFF};
+          3'd3: rdata_local = cfg_q.fw[fw_index].limit[63:32];
+          default: begin
+            rdata_local = {
+              29'b0,
+              cfg_q.fw[fw_index].write_en,
+              cfg_q.fw[fw_index].read_en,
+              cfg_q.fw[fw_index].enable
+            };
+          end
+        endcase
+      end
+      default:                           hit_local = 1'b0;
+    endcase
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+
+  `FRP_ASSERT(a_regs_setup_then_access, setup |=> access)
+  `FRP_ASSERT(a_regs_contain_level, contain_o == ctm_o.active)
+  `FRP_ASSERT_KNOWN(a_regs_prdata_known, apb_prdata)
+  `FRP_ASSERT_KNOWN(a_regs_cfg_known, cfg_o)
+
+endmodule

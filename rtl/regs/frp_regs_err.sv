@@ -1,0 +1,310 @@
+// =============================================================================
+// frp_regs_err.sv : error status, counters and header log
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_regs_err
+  import frp_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register access
+    input  logic                  wr_i,
+    input  logic [APB_ADDR_W-1:0] addr_i,
+    input  logic [APB_DATA_W-1:0] wdata_i,
+    input  logic [APB_DATA_W-1:0] wmask_i,
+    output logic                  hit_o,
+    output logic [APB_DATA_W-1:0] rdata_o,
+
+    // events
+    input err_vec_t       err_i,
+    input hdr_log_t       hdr_log_check_i,
+    input hdr_log_t       hdr_log_tracker_i,
+    input hdr_log_t       hdr_log_bridge_i,
+    input logic     [3:0] intx_i,
+    input logic           pme_i,
+    input logic           fatal_msg_contain_i,
+
+    // outputs
+    output logic pme_clear_o,
+    output logic trigger_o,
+    output logic err_cor_o,
+    output logic err_nonfatal_o,
+    output logic err_fatal_o
+);
+
+  // ===========================================================================
+  // Map
+  // ===========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] OFF_STATUS = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] OFF_MASK = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] OFF_SEVERITY = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] OFF_ROOT = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] OFF_LOG_CTRL = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] OFF_PME = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] OFF_INTX = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] OFF_LOG_DW = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] OFF_COUNT = 12'h180;
+
+  // Fixed error classes
+  localparam err_vec_t CLASS_COR = err_vec_t'(23'h00000F);
+  localparam err_vec_t CLASS_UNCOR = err_vec_t'(23'h06FF60);
+  localparam err_vec_t SEV_RESET = err_vec_t'(23'h040760);
+
+  localparam int unsigned ROOT_BITS = 3;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  logic       sel_status;
+  logic       sel_mask;
+  logic       sel_severity;
+  logic       sel_root;
+  logic       sel_log_ctrl;
+  logic       sel_pme;
+  logic       sel_intx;
+  logic       sel_log_dw;
+  logic       sel_count;
+  logic [1:0] log_dw_index;
+  logic [4:0] count_index;
+
+  assign sel_status = (addr_i == OFF_STATUS);
+  assign sel_mask = (addr_i == OFF_MASK);
+  assign sel_severity = (addr_i == OFF_SEVERITY);
+  assign sel_root = (addr_i == OFF_ROOT);
+  assign sel_log_ctrl = (addr_i == OFF_LOG_CTRL);
+  assign sel_pme = (addr_i == OFF_PME);
+  assign sel_intx = (addr_i == OFF_INTX);
+  assign sel_log_dw = (addr_i[APB_ADDR_W-1:4] == OFF_LOG_DW[APB_ADDR_W-1:4]);
+  assign log_dw_index = addr_i[3:2];
+  assign count_index = addr_i[6:2];
+  assign sel_count    = (addr_i[APB_ADDR_W-1:7] == OFF_COUNT[APB_ADDR_W-1:7])
+                     && (32'(count_index) < ERRS);
+
+  assign hit_o = sel_status || sel_mask || sel_severity || sel_root || sel_log_ctrl
+              || sel_pme || sel_intx || sel_log_dw || sel_count;
+
+  // ===========================================================================
+  // Status, mask and severity
+  // ===========================================================================
+
+  err_vec_t                 status_q;
+  err_vec_t                 mask_q;
+  err_vec_t                 severity_q;
+  logic     [ROOT_BITS-1:0] root_q;
+  err_vec_t                 w1c;
+  err_vec_t                 wr_bits;
+  logic     [ROOT_BITS-1:0] root_set;
+
+  assign wr_bits  = err_vec_t'(wdata_i & wmask_i);
+  assign w1c      = (wr_i && sel_status) ? wr_bits : '0;
+  assign root_set = {err_i[ERR_MSG_FATAL], err_i[ERR_MSG_NONFATAL], err_i[ERR_MSG_COR]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q   <= '0;
+      mask_q     <= '0;
+      severity_q <= SEV_RESET;
+      root_q     <= '0;
+    end else begin
+      status_q <= (status_q & ~w1c) | err_i;
+      if (wr_i && sel_mask) begin
+        mask_q <= (mask_q & ~err_vec_t'(wmask_i)) | wr_bits;
+      end
+      if (wr_i && sel_severity) begin
+        severity_q <= (severity_q & ~(err_vec_t'(wmask_i) & CLASS_UNCOR)) | (wr_bits & CLASS_UNCOR);
+      end
+      if (wr_i && sel_root) begin
+        root_q <= (root_q & ~wr_bits[ROOT_BITS-1:0]) | root_set;
+      end else begin
+        root_q <= root_q | root_set;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Levels and containment trigger
+  // ===========================================================================
+
+  err_vec_t active;
+  logic     cor_d;
+  logic     nonfatal_d;
+  logic     fatal_d;
+  logic     cor_q;
+  logic     nonfatal_q;
+  logic     fatal_q;
+
+  assign active     = status_q & ~mask_q;
+  assign cor_d      = |(active & CLASS_COR) || active[ERR_MSG_COR];
+  assign nonfatal_d = |(active & CLASS_UNCOR & ~severity_q) || active[ERR_MSG_NONFATAL];
+  assign fatal_d    = |(active & CLASS_UNCOR & severity_q) || active[ERR_MSG_FATAL];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cor_q      <= 1'b0;
+      nonfatal_q <= 1'b0;
+      fatal_q    <= 1'b0;
+    end else begin
+      cor_q      <= cor_d;
+      nonfatal_q <= nonfatal_d;
+      fatal_q    <= fatal_d;
+    end
+  end
+
+  assign err_cor_o = cor_q;
+  assign err_nonfatal_o = nonfatal_q;
+  assign err_fatal_o = fatal_q;
+
+  // The trigger is taken from the event, not the status, so a fatal error
+  // left uncleared in status does not start a second containment.
+  assign trigger_o = |(err_i & ~mask_q & CLASS_UNCOR & severity_q)
+                  || err_i[ERR_SURPRISE]
+                  || (err_i[ERR_MSG_FATAL] && !mask_q[ERR_MSG_FATAL] && fatal_msg_contain_i);
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [                 ERRS-1:0][COUNT_W-1:0] count_q;
+  logic                                          count_clear;
+
+  // Counters padded to a power of two, so every index reads a defined value
+  logic [2**$bits(count_index)-1:0][COUNT_W-1:0] count_table;
+
+  assign count_table = $bits(count_table)'(count_q);
+
+  assign count_clear = wr_i && sel_count && (wmask_i != '0);
+
+  for (genvar e = 0; e < ERRS; e++) begin : g_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[e] <= '0;
+      end else if (count_clear && (count_index == 5'(e))) begin
+        count_q[e] <= '0;
+      end else if (err_i[e] && (count_q[e] != '1)) begin
+        count_q[e] <= count_q[e] + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // First-error header log
+  // ===========================================================================
+
+  hdr_log_t log_pick;
+  logic     log_valid_q;
+  err_e     log_err_q;
+  tlp_hdr_t log_hdr_q;
+  logic     log_rearm;
+
+  always_comb begin
+    if (hdr_log_check_i.valid) begin
+      log_pick = hdr_log_check_i;
+    end else if (hdr_log_tracker_i.valid) begin
+      log_pick = hdr_log_tracker_i;
+    end else begin
+      log_pick = hdr_log_bridge_i;
+    end
+  end
+
+  assign log_rearm = wr_i && sel_log_ctrl && wdata_i[0] && wmask_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q <= 1'b0;
+      log_err_q   <= ERR_BAD_TLP;
+    end else if (log_pick.valid && !log_valid_q) begin
+      log_valid_q <= 1'b1;
+      log_err_q   <= log_pick.err;
+    end else if (log_rearm) begin
+      log_valid_q <= 1'b0;
+    end
+  end
+
+  // Header contents are data only
+  always_ff @(posedge clk_i) begin
+    if (log_pick.valid && !log_valid_q) begin
+      log_hdr_q <= log_pick.hdr;
+    end
+  end
+
+  // ===========================================================================
+  // PME
+  // ===========================================================================
+
+  logic pme_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pme_clear_q <= 1'b0;
+    end else begin
+      pme_clear_q <= wr_i && sel_pme && wdata_i[0] && wmask_i[0];
+    end
+  end
+
+  assign pme_clear_o = pme_clear_q;
+
+  // ===========================================================================
+  // Read
+  // ===========================================================================
+
+  logic log_hdr_known;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_hdr_known <= 1'b0;
+    end else if (log_pick.valid && !log_valid_q) begin
+      log_hdr_known <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    rdata_o = '0;
+    if (sel_status) begin
+      rdata_o = APB_DATA_W'(status_q);
+    end
+    if (sel_mask) begin
+      rdata_o = APB_DATA_W'(mask_q);
+    end
+    if (sel_severity) begin
+      rdata_o = APB_DATA_W'(severity_q);
+    end
+    if (sel_root) begin
+      rdata_o = APB_DATA_W'(root_q);
+    end
+    if (sel_log_ctrl) begin
+      rdata_o = {19'b0, log_err_q, 7'b0, log_valid_q};
+    end
+    if (sel_pme) begin
+      rdata_o = APB_DATA_W'(pme_i);
+    end
+    if (sel_intx) begin
+      rdata_o = APB_DATA_W'(intx_i);
+    end
+    if (sel_log_dw && log_hdr_known) begin
+      rdata_o = frp_bswap(log_hdr_q[log_dw_index]);
+    end
+    if (sel_count) begin
+      rdata_o = APB_DATA_W'(count_table[count_index]);
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+
+  for (genvar e = 0; e < ERRS; e++) begin : g_status_check
+    `FRP_ASSERT(a_err_status_sets, err_i[e] |=> status_q[e])
+  end
+  `FRP_ASSERT(a_err_pme_clear_pulse, pme_clear_o |=> !pme_clear_o)
+  `FRP_ASSERT(a_err_log_holds, (log_valid_q && !log_rearm) |=> ($stable(log_hdr_q) && log_valid_q))
+  `FRP_ASSERT_KNOWN(a_err_levels_known, {err_cor_o, err_nonfatal_o, err_fatal_o, trigger_o})
+
+endmodule

@@ -1,0 +1,3 @@
+frp_regs_ctm.sv
+frp_regs_err.sv
+frp_regs.sv
