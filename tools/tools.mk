@@ -1,0 +1,87 @@
+# =============================================================================
+# tools.mk : commands of the team's synthesis and simulation tools
+# =============================================================================
+
+GATESYN ?= gatesyn
+
+# Whole-design read: refuses latches, combinational loops, undriven and
+# multiply driven nets.
+elab:
+	@command -v $(GATESYN) >/dev/null || { echo "elab: synthesis tool not found"; exit 1; }
+	mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) 2>&1 | tee $(BUILD)/elab/elab.log; \
+	  exit $${PIPESTATUS[0]}
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner
+# -----------------------------------------------------------------------------
+
+include syn/asap7.mk
+
+SYN_DIR     := $(BUILD)/syn
+SYN_THREADS ?= $(shell nproc)
+SYN_ARGS     = sdc=$(SYN_SDC) "libs=$(SYN_LIBS)" "dont_use=$(SYN_DONT_USE)" \
+               "defines=$(SYN_DEFINES)" threads=$(SYN_THREADS)
+
+.PHONY: synth synth-unit synth-units syn-check
+
+syn-check:
+	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found"; exit 1; }
+	@for lib in $(SYN_LIBS); do \
+	  test -r $$lib || { echo "synth: library $$lib not found (is FLOW_HOME set?)"; exit 1; }; \
+	done
+
+# Whole design, each unit kept as its own module for the area and path tables
+synth: syn-check
+	mkdir -p $(SYN_DIR)/full
+	$(GATESYN) tools/synth.tcl top=$(TOP) out=$(SYN_DIR)/full list=$(FILELIST) \
+	  "keep=frp_rst_sync $(addprefix frp_,$(SYN_UNITS))" paths=5 $(SYN_ARGS) \
+	  2>&1 | tee $(SYN_DIR)/full/synth.log; \
+	  exit $${PIPESTATUS[0]}
+	@cat $(SYN_DIR)/full/summary.txt
+
+# One unit with the shared package and common blocks: make synth-unit UNIT=dl_rx
+synth-unit: syn-check
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "synth-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	mkdir -p $(SYN_DIR)/$(UNIT)
+	grep -v -e '^-F' -e '^rtl/top/' $(FILELIST) > $(SYN_DIR)/$(UNIT)/files.f
+	echo "-F rtl/$(UNIT)/$(UNIT).f" >> $(SYN_DIR)/$(UNIT)/files.f
+	$(GATESYN) tools/synth.tcl top=frp_$(UNIT) out=$(SYN_DIR)/$(UNIT) list=$(SYN_DIR)/$(UNIT)/files.f \
+	  paths=10 $(SYN_ARGS) \
+	  2>&1 | tee $(SYN_DIR)/$(UNIT)/synth.log; \
+	  exit $${PIPESTATUS[0]}
+	@cat $(SYN_DIR)/$(UNIT)/summary.txt
+
+# Every unit in turn; a unit that fails does not stop the others, but the
+# target fails at the end
+synth-units: syn-check
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit > /dev/null 2>&1 || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(SYN_UNITS); do \
+	  printf '%-12s ' $$unit; grep -h '^wns_ps\|^cells' $(SYN_DIR)/$$unit/summary.txt 2>/dev/null | tr '\n' ' '; echo; \
+	done; \
+	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Placement and routing of one unit, from its synthesized netlist
+# -----------------------------------------------------------------------------
+
+LAYPNR  ?= laypnr
+PNR_DIR := $(BUILD)/pnr
+
+.PHONY: pnr-unit
+
+# make synth-unit UNIT=link_ctrl, then make pnr-unit UNIT=link_ctrl
+pnr-unit:
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "pnr-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr-unit: router not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr-unit: FLOW_HOME is not set"; exit 1; }
+	@test -r $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v || { echo "pnr-unit: run make synth-unit UNIT=$(UNIT) first"; exit 1; }
+	mkdir -p $(PNR_DIR)/$(UNIT)
+	cd $(PNR_DIR)/$(UNIT) && \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
+	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYN_THREADS) \
+	    2>&1 | tee flow.log; \
+	  exit $${PIPESTATUS[0]}
