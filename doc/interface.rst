@@ -1,0 +1,318 @@
+=====================================
+frp_root_port Interface Specification
+=====================================
+
+1 Overview
+==========
+
+``frp_root_port`` is a PCI Express root port for one x8 link at 32 GT/s. It contains the transaction layer and the data link layer of virtual channel 0 and ends below at a framed-packet interface to a separate logical physical layer (LPHY). Above, it has a 1024-bit AXI4 master for inbound traffic, a 1024-bit AXI4 slave for outbound traffic, an APB4 register port and level outputs. This document gives everything that can be seen at those ports. The architecture specification describes how the block is built.
+
+The whole block runs on ``clk_i`` at 360 MHz. ``rst_ni`` is an active-low asynchronous reset that is synchronized inside the block, so its release takes effect two clock edges after ``rst_ni`` rises.
+
+The AXI slave is 1024 bits wide rather than the 256 bits first requested. The posted-write throughput target needs about 27 GB/s of outbound write data, and a 256-bit slave at 360 MHz carries 11.5 GB/s, which is 40% of that.
+
+2 Ports
+=======
+
+2.1 Clock, reset and levels
+---------------------------
+
+The following table lists the clock, reset and level signals.
+
+=====================  =====  =====  =========================================================
+Port                   Dir    Width  Meaning
+=====================  =====  =====  =========================================================
+``clk_i``              in     1      Clock, 360 MHz
+``rst_ni``             in     1      Asynchronous reset, active low
+``dl_up_o``            out    1      DL_Up, high only in DL_Active
+``intx_o``             out    4      INTA to INTD levels (bit 0 is INTA)
+``err_cor_o``          out    1      An unmasked correctable error is recorded
+``err_nonfatal_o``     out    1      An unmasked non-fatal error is recorded
+``err_fatal_o``        out    1      An unmasked fatal error is recorded
+``contain_o``          out    1      Containment is in progress
+``pme_o``              out    1      PME status (a PM_PME message was received)
+=====================  =====  =====  =========================================================
+
+2.2 LPHY transmit
+-----------------
+
+The following table lists the transmit side of the LPHY interface. A beat is transferred when ``lphy_tx_valid_o`` and ``lphy_tx_ready_i`` are both high.
+
+==========================  =====  =====  ====================================================
+Port                        Dir    Width  Meaning
+==========================  =====  =====  ====================================================
+``lphy_tx_valid_o``         out    1      Beat valid
+``lphy_tx_ready_i``         in     1      LPHY accepts the beat
+``lphy_tx_data_o``          out    1024   32 DWs, DW k in bits [32k+31:32k]
+``lphy_tx_sop_o``           out    4      Start marker valid, per slot
+``lphy_tx_sop_pos_o``       out    4x5    DW position of each start, slot i in bits [5i+4:5i]
+``lphy_tx_sop_dllp_o``      out    4      The packet starting in this slot is a DLLP
+``lphy_tx_eop_o``           out    4      End marker valid, per slot
+``lphy_tx_eop_pos_o``       out    4x5    DW position of each end (the packet's last DW)
+==========================  =====  =====  ====================================================
+
+2.3 LPHY receive
+----------------
+
+The following table lists the receive side. It has no backpressure, so the block takes a beat on every cycle in which ``lphy_rx_valid_i`` is high.
+
+==========================  =====  =====  ====================================================
+Port                        Dir    Width  Meaning
+==========================  =====  =====  ====================================================
+``lphy_rx_valid_i``         in     1      Beat valid
+``lphy_rx_data_i``          in     1024   32 DWs
+``lphy_rx_sop_i``           in     4      Start marker valid, per slot
+``lphy_rx_sop_pos_i``       in     4x5    DW position of each start
+``lphy_rx_sop_dllp_i``      in     4      The packet starting in this slot is a DLLP
+``lphy_rx_eop_i``           in     4      End marker valid, per slot
+``lphy_rx_eop_pos_i``       in     4x5    DW position of each end
+``lphy_rx_eop_err_i``       in     4      Receive-error flag of the packet ending in this slot
+==========================  =====  =====  ====================================================
+
+2.4 LPHY status and control
+---------------------------
+
+The following table lists the link status and control signals.
+
+==========================  =====  =====  ====================================================
+Port                        Dir    Width  Meaning
+==========================  =====  =====  ====================================================
+``lphy_link_up_i``          in     1      LinkUp from the LPHY (LTSSM in L0 or Recovery)
+``lphy_recovery_i``         in     1      The link is retraining, LinkUp stays high
+``lphy_retrain_o``          out    1      One-cycle request to retrain the link
+``lphy_link_disable_o``     out    1      Level: take the link down and hold it down
+==========================  =====  =====  ====================================================
+
+2.5 AXI4 master
+---------------
+
+The AXI4 master carries inbound memory writes, MSI writes and memory reads into the fabric. It has 64-bit addresses, 1024-bit data and 8-bit IDs, and its signals are the AXI4 set ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*`` and ``m_axi_r*`` with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp`` and ``rlast``. There are no QoS, region or user signals.
+
+2.6 AXI4 slave
+--------------
+
+The AXI4 slave takes outbound memory, I/O and configuration accesses. It has the same widths and the same signal set with the prefix ``s_axi_``.
+
+2.7 APB4
+--------
+
+The APB4 port has a 12-bit byte address and 32-bit data: ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``, ``apb_pready``, ``apb_prdata`` and ``apb_pslverr``. The register map is in section 8.
+
+3 LPHY Interface
+================
+
+3.1 Beats and markers
+---------------------
+
+Each direction carries 32 DWs per beat. Byte i of a packet in transmission order is in bits [8i+7:8i] of the packet's DW sequence, so the first byte of a DW is in its bits [7:0]. A TLP header's Fmt field is therefore in bits [7:5] of its first DW.
+
+A beat has up to four start markers and up to four end markers. Valid markers are packed from slot 0 and sorted by DW position. A packet may span beats, and at most one packet crosses each beat boundary. DWs outside packets carry no meaning. On transmit, packets within a beat follow each other with no idle DW between them. On receive, idle DWs may appear anywhere between packets.
+
+3.2 Packet formats
+------------------
+
+A TLP on the LPHY interface is a sequence DW, the TLP header and data, and an LCRC DW. The sequence DW holds ``{4'b0000, seq[11:8]}`` in byte 0 and ``seq[7:0]`` in byte 1, and zero in bytes 2 and 3. The LCRC is the CRC-32 of the PCI Express Base Specification (Data Link Layer, LCRC) over bytes 0 and 1 of the sequence DW and then every TLP byte. It is computed like the Ethernet frame check sequence, so the LCRC DW equals ``zlib.crc32(bytes([seq_byte0, seq_byte1]) + tlp_bytes)`` with its least significant byte in bits [7:0]. A nullified TLP carries the bitwise inverse of that value.
+
+A DLLP is two DWs. The first holds the four DLLP bytes, type in byte 0. The second holds the 16-bit DLLP CRC in bytes 0 and 1 and zero in bytes 2 and 3. The CRC is computed over the four DLLP bytes with the reflected polynomial 0xD008 from the seed 0xFFFF and sent inverted, least significant byte first.
+
+The following table gives the DLLP type codes that the block sends or acts on. The low three bits of a flow control type hold the VC number, which is always 0 here.
+
+===================  ======  ============================================
+DLLP                 Code    Use
+===================  ======  ============================================
+Ack                  0x00    Sent and received, 12-bit sequence number
+Nak                  0x10    Sent and received, 12-bit sequence number
+InitFC1-P/NP/Cpl     0x40/0x50/0x60  Sent and received during FC_INIT1
+InitFC2-P/NP/Cpl     0xC0/0xD0/0xE0  Sent and received during FC_INIT2
+UpdateFC-P/NP/Cpl    0x80/0x90/0xA0  Sent and received in DL_Active
+NOP and others       \-      Received and ignored
+===================  ======  ============================================
+
+Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the first DW in specification bit order, with both scale fields zero. The Fmt and Type encodings follow the PCI Express Base Specification (Transaction Layer, Fmt and Type fields).
+
+3.3 Link control signals
+------------------------
+
+``lphy_link_disable_o`` is raised on each of three events: leaving reset while LinkUp is high, a DL_Init timeout, and the start of containment. Once raised it stays high until LinkUp has been sampled low, and it falls only while LinkUp is low. The LPHY must take LinkUp low while link-disable is high and may bring it up again once link-disable has fallen. Because a retrain keeps LinkUp high, link-disable is the only way for this side to restart both data link layers together.
+
+``lphy_retrain_o`` is a one-cycle pulse on REPLAY_NUM rollover in DL_Active, or on a retrain request written to the control register. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
+
+4 Data Link Behaviour
+=====================
+
+4.1 States
+----------
+
+The data link control state machine follows the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). DL_Inactive is left only on a rising edge of LinkUp. In DL_Init the block sends InitFC1 sets in FC_INIT1 and InitFC2 sets in FC_INIT2, one set (P, NP, Cpl) every ``FC_RESEND`` cycles. FC_INIT1 ends when InitFC1 or InitFC2 of all three types has been received. FC_INIT2 ends, and DL_Active begins, when an InitFC2, an UpdateFC or a TLP with a good LCRC has been received and at least one InitFC2 set has been sent. DL_Up is high only in DL_Active.
+
+The following table gives the rules for packets that arrive in a state that does not expect them.
+
+=========================================  ===========================================================
+Packet and state                           Outcome
+=========================================  ===========================================================
+InitFC2 in FC_INIT1                        Recorded as the partner's initial credits, counts toward FC_INIT1
+UpdateFC in FC_INIT1                       Ignored
+TLP in FC_INIT1 or FC_INIT2                Dropped with no Ack or Nak and no error. In FC_INIT2 a TLP with a good LCRC still sets FI2
+InitFC1 or InitFC2 in DL_Active            Ignored
+Ack or Nak outside DL_Active               Ignored
+=========================================  ===========================================================
+
+DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error.
+
+4.2 Advertised credits
+----------------------
+
+The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high. It never sends an UpdateFC for completions.
+
+4.3 Receive rules
+-----------------
+
+A TLP is accepted when its LCRC is good, its receive-error flag is low, its sequence number equals NEXT_RCV_SEQ and the state is DL_Active. TLPs that end in one beat are checked in order of position. The following table gives the outcome of each other case.
+
+=====================================================  ======================================  ==================
+Case                                                   Action                                  Error
+=====================================================  ======================================  ==================
+Flag set and LCRC equal to the inverse (nullified)     Discard, no Nak, NEXT_RCV_SEQ kept      Counted only
+Bad LCRC, or flag set with any other LCRC              Discard, Nak unless NAK_SCHEDULED      Bad TLP
+Sequence number ahead of NEXT_RCV_SEQ                  Discard, Nak unless NAK_SCHEDULED      Bad TLP
+Sequence number behind NEXT_RCV_SEQ (duplicate)        Discard, Ack for NEXT_RCV_SEQ-1        Counted only
+DLLP with bad CRC or flag set                          Discard                                 Bad DLLP
+=====================================================  ======================================  ==================
+
+A Nak names NEXT_RCV_SEQ-1 and sets NAK_SCHEDULED, which clears when the next TLP is accepted. After accepting TLPs the block sends an Ack for NEXT_RCV_SEQ-1 when the AckNak latency timer (``ACK_LATENCY`` cycles from the first unacknowledged TLP) expires. An Ack or Nak that names neither ACKD_SEQ nor an outstanding sequence number is dropped and is a Data Link Protocol Error (fatal).
+
+4.4 Transmit and replay
+-----------------------
+
+Sequence numbers start at 0 in every DL_Active period. Every TLP is kept in the 32 KiB replay buffer until acknowledged, and the buffer holds up to 1,024 TLPs. A Nak, or the replay timer expiring after ``REPLAY_TIMEOUT`` cycles without an Ack that purges, starts a replay of every unacknowledged TLP in order, and new TLPs wait until it ends. A Nak that arrives during a replay purges what it acknowledges, and the replay restarts from the oldest remaining TLP at the next TLP boundary. The fourth replay without an intervening purge requests a retrain and is a correctable error. DLLPs are sent in the order Nak or Ack, InitFC, UpdateFC, and TLPs follow, replayed ones first.
+
+A TLP that has been sent and not acknowledged when the link goes down may or may not have reached the partner, so it is discarded and counted and is never sent again after the link returns.
+
+5 AXI Slave (Outbound)
+======================
+
+5.1 Windows
+-----------
+
+Every AXI slave request is decoded by its start address against three windows. A request that starts outside them gets DECERR at once.
+
+=================  =========================================  ============================================
+Window             Range                                      Request
+=================  =========================================  ============================================
+Memory             [MEM_BASE, MEM_LIMIT]                      Memory read or write at address + MEM_OFFSET
+I/O                [IO_BASE, IO_LIMIT]                        I/O read or write at address - IO_BASE
+ECAM               [ECAM_BASE, ECAM_BASE + ECAM_BUSES x 1 MiB)  Configuration read or write
+=================  =========================================  ============================================
+
+A memory request uses a 3-DW header when its PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
+
+5.2 Requests
+------------
+
+Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+
+5.3 Responses
+-------------
+
+A posted memory write gets OKAY on B when all its TLPs have been accepted into the transmit queue. An I/O or configuration write gets B when its completion arrives. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
+
+==========================================================  =====================
+Outcome                                                     Response
+==========================================================  =====================
+Successful completion                                       OKAY with data
+Completion with UR                                          DECERR
+Completion with UR for a configuration read, CFG_UR_ONES    OKAY, all ones
+Completion with CA, or poisoned completion                  SLVERR
+Completion timeout (``CPL_TIMEOUT`` ticks of 1024 cycles)   SLVERR
+DL_Up low, or containment                                   SLVERR at once
+Address outside every window                                DECERR at once
+==========================================================  =====================
+
+R data for a read is returned only after every inbound posted write received before its completion has its B response, unless the completion has Relaxed Ordering set.
+
+5.4 Limits
+----------
+
+Up to 256 non-posted TLPs are outstanding. A read is accepted only while its completion space is free in the 32 KiB completion buffer and the R beats owed by all accepted reads stay at or below 448, so containment answers all of them within 512 cycles.
+
+6 AXI Master (Inbound)
+======================
+
+6.1 Writes
+----------
+
+Posted memory writes from the link go to the AXI master in arrival order on write ID 0, as INCR bursts of 128-byte beats split at 4 KiB boundaries, with strobes from the byte enables. Up to 128 writes are outstanding. The fabric must keep writes with one ID in order to memory. A write whose address lies in the MSI window [MSI_BASE, MSI_LIMIT] is an MSI and is issued only after every earlier posted write has its B response.
+
+6.2 Reads
+---------
+
+A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The read data returns as completions on 64-byte RCB and 512-byte MPS boundaries with the Completer ID ``ROOT_ID``. Up to 128 reads are outstanding.
+
+6.3 Firewall
+------------
+
+Sixteen windows, each with a 4 KiB-granular base and limit and separate read and write enables, decide which inbound accesses reach the fabric. A posted write that touches a byte outside every enabled write window is dropped and logged as an unsupported request. A read outside every enabled read window is answered with an Unsupported Request completion.
+
+6.4 Inbound errors
+------------------
+
+The following table gives the outcome of each inbound error.
+
+==============================================  =====================================================  ======================
+Case                                            Outcome                                                Error class
+==============================================  =====================================================  ======================
+Malformed TLP                                   Dropped, header logged                                 Fatal
+ECRC error                                      Dropped, header logged                                 Non-fatal
+Poisoned posted write                           Dropped, never written to memory, header logged        Non-fatal
+Unsupported request, posted                     Dropped, header logged                                 Non-fatal
+Unsupported request, non-posted                 Completion with UR, header logged                      Non-fatal
+TLP beyond the advertised credits               Dropped                                                Fatal (Receiver Overflow)
+AXI read SLVERR or DECERR                       Completion with CA or UR                               Non-fatal
+AXI write SLVERR or DECERR                      Logged                                                 Non-fatal
+==============================================  =====================================================  ======================
+
+Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
+
+7 Messages and Interrupts
+=========================
+
+Assert_INTx and Deassert_INTx messages set and clear ``intx_o`` per pin. A message takes effect only after the posted writes received before it have their B responses. ``intx_o`` clears when DL_Up falls. ERR_COR, ERR_NONFATAL and ERR_FATAL messages set bits in the root error status register. ERR_FATAL starts containment when enabled in the control register. PM_PME sets PME status and ``pme_o`` until software clears it.
+
+8 Registers
+===========
+
+The register map is given in the register map document, and ``sw/frp_regs.h`` carries the same offsets and fields for software. Every error has a status bit, a mask, a severity for uncorrectable errors and a saturating counter. TLP errors also load the first-error header log.
+
+9 Containment
+=============
+
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards their data, answers every outstanding outbound request with SLVERR at one response beat per cycle, answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+
+10 Reset
+========
+
+``rst_ni`` resets the whole block, which has one clock domain. While the synchronized reset is active, and in the two cycles it takes to release, every valid and ready output is low: ``lphy_tx_valid_o``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``apb_pready``, and the level outputs are low. Receive beats during reset are ignored. In the first cycle after reset the AXI slave and APB accept a request, and an AXI slave request gets SLVERR because DL_Up is low. A block that leaves reset with LinkUp high raises link-disable (section 3.3).
+
+A reset of this block alone while the link is up therefore takes the link down. The partner sees LinkUp fall and both data link layers restart from DL_Inactive. Outbound requests outstanding at the reset get no response, because the AXI fabric must be reset with the block.
+
+11 Requests That Meet
+=====================
+
+The following table gives the outcome wherever two requests can meet on one address or resource.
+
+===========================================================  ==========================================================================
+Requests                                                     Outcome
+===========================================================  ==========================================================================
+Outbound write, then outbound read of the same address       The read is not sent before the write's TLPs (posted before non-posted)
+Outbound read and write on different AXI channels at once    Order free: the block orders them by acceptance
+Outbound completion and an older outbound posted write       The completion waits unless RO is set, or IDO is set and its Completer ID differs from the write's Requester ID
+Inbound write, then inbound read of the same address         The read's AR waits for the write's B
+Two inbound writes to one address                            Issued in arrival order on one ID
+Inbound write, then MSI                                      The MSI waits for the write's B
+Inbound write, then completion for an outbound read          R data waits for the write's B unless the completion has RO set
+Completion and completion timeout of one request together    Exactly one outcome: the completion stage and the timeout scan are serialized
+APB write-1-to-clear and a new error on one status bit       The bit stays set and the counter counts the new error
+Counter at its maximum and a new error                       The counter saturates at 0xFFFF
+Containment trigger during containment                       Counted only
+Software release and a new trigger in one cycle              The trigger wins and containment continues
+===========================================================  ==========================================================================

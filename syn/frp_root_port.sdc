@@ -1,0 +1,26 @@
+# =============================================================================
+# frp_root_port.sdc : timing constraints
+# =============================================================================
+
+# Clock, 360 MHz (times in ps for ASAP7)
+set clk_period 2778
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets: a third of the period outside the block on each side
+set in_max  [expr {$clk_period * 0.33}]
+set in_min  20
+set out_max [expr {$clk_period * 0.33}]
+set out_min 20
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# The reset keeps its port delays, so every port is constrained, but it is
+# not timed. It enters through the synchronizer and is released two edges
+# later, and the tree behind the synchronizer is timed once it is built.
+set_false_path -from [get_ports rst_ni]
