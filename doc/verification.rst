@@ -1,0 +1,180 @@
+======================================
+frp_root_port Verification Datasheet
+======================================
+
+1 Environment
+=============
+
+The top level ``frp_root_port`` is tested in cocotb against a Python link partner, a Python LPHY model and a transaction-level reference model that were written from the Interface Specification and the Architecture specification, without reading the RTL. Every expected value comes from the reference model, from the partner's own data link state, or from memory models that are independent of the design.
+
+The following table lists the parts of the testbench. The Python packages ``frp_env`` and ``frp_model`` are found with ``dv/env`` and ``dv/model`` on the Python path.
+
+=========================  ============================  ==========================================================
+Part                       Source                        Connects to
+=========================  ============================  ==========================================================
+LPHY model                 ``frp_env.lphy``              ``lphy_*`` ports, LinkUp, recovery, link-disable, retrain
+Link partner               ``frp_env.partner``           the LPHY model, above it the endpoint
+CRC functions              ``frp_env.crc``               zlib for the LCRC, cocotbext-pcie's CRC16 for DLLPs
+Endpoint                   cocotbext-pcie MemoryEndpoint the partner's transaction layer (bus 1, device 0)
+AXI master on ``s_axi``    cocotbext-axi AxiMaster       outbound memory, I/O and ECAM accesses
+AXI memory on ``m_axi``    cocotbext-axi AxiRam (16 MiB) inbound writes and reads, random backpressure
+APB master                 cocotbext-apb ApbMaster       ``apb_*``
+Harness and scoreboard     ``frp_env.tb``                clock, reset, monitors, cycle watchdog
+Reference model            ``frp_model``                 expected TLPs, AXI traffic and figures
+=========================  ============================  ==========================================================
+
+The clock is 2778 ps (360 MHz). Every test derives its random streams from its own fixed seed.
+
+2 Models
+========
+
+2.1 LPHY Model
+--------------
+
+The model packs the partner's packets back to back into 32-DW beats, with at most four starts and four ends per beat, sorted by position and packed from slot 0. It delivers a beat on at most 0.684 of the cycles (an accumulator at the link rate) and drives ``lphy_tx_ready_i`` high on a seeded random 0.684 of the cycles. Transmit beats are unpacked into packets. A framing fault by the block (unsorted or unpacked markers, an end with no start, a DLLP that is not two DWs) is recorded and fails the test.
+
+LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, LinkUp falls 20 to 200 cycles later and stays low while link-disable is high. LinkUp returns 20 to 200 cycles after link-disable falls. A test can drop LinkUp at any cycle for a given time. A pulse on ``lphy_retrain_o`` raises ``lphy_recovery_i`` for a programmable time (64 cycles by default), during which no beat moves in either direction and LinkUp stays high.
+
+2.2 Link Partner
+----------------
+
+The partner is a data link layer of its own, with NEXT_TRANSMIT_SEQ, ACKD_SEQ, a replay buffer, REPLAY_NUM, a replay timer (1500 cycles), NEXT_RCV_SEQ, NAK_SCHEDULED, an Ack latency timer (100 cycles) and the DL_Inactive, FC_INIT1, FC_INIT2 and DL_Active states. It advertises P (64, 512), NP (32, 32) and infinite completion credits, or P (1, 32) and NP (1, 1) when tiny credits are asked for. It returns credits 8 cycles after delivery by default and sends UpdateFC on every return, on entering DL_Active and every 2000 cycles.
+
+The partner reports a fault of the block when it sees any of the following:
+
+* a TLP or DLLP with a bad CRC that the partner did not corrupt itself,
+* a sequence gap with no bad TLP before it,
+* an Ack or Nak naming a sequence number that was never sent,
+* a TLP beyond the partner's advertised header or data credits,
+* an InitFC value other than P (64, 1024), NP (64, 64) and Cpl (0, 0), or a scale field set,
+* a TLP, or an UpdateFC, before the block has sent any InitFC2 or InitFC1,
+* an UpdateFC that moves a limit back or is nonzero for infinite credits,
+* nonzero bytes in the sequence DW or after the DLLP CRC.
+
+The following table lists the fault injection hooks.
+
+==========================  ============================================================
+Hook                        Effect
+==========================  ============================================================
+``tlp_error_rate``          one bit flipped in a TLP sent to the block (bad LCRC)
+``dllp_error_rate``         one bit flipped in a DLLP sent to the block (bad CRC)
+``dllp_drop_rate``          DLLP dropped
+``dllp_repeat_rate``        DLLP sent twice
+``rx_tlp_error_rate``       TLP from the block corrupted before the partner checks it
+``rx_dllp_error_rate``      DLLP from the block corrupted before the partner checks it
+``ack_extra_delay``         Acks held for extra cycles (late Acks)
+``nak_storm(n)``            n Naks sent at once
+``nullify_count``           next TLPs first sent nullified (inverted LCRC, error flag)
+``corrupt_next_tlps``       next TLPs sent with a bad LCRC
+``tx_filter``, ``rx_filter``  any drop, repeat or change of a packet in either direction
+``send_raw*``               any packet in any state, ahead of all others
+``drop_link`` (LPHY)        LinkUp low at the next cycle
+==========================  ============================================================
+
+The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire.
+
+2.3 Reference Model
+-------------------
+
+The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, MPS and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits) and the targets of the requirements. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than MPS, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order.
+
+2.4 Scoreboard
+--------------
+
+The scoreboard records every TLP the partner sends and delivers, and every AXI master write burst (address, length, size, data and strobes). Inbound writes are compared byte by byte, in order, with what the partner sent, so a lost, repeated, reordered or changed byte fails the test. Outbound writes are checked by the reference model, and the endpoint memory and AXI read data are compared with a mirror of the written bytes. At the end of every test the scoreboard also fails on any partner fault, LPHY framing fault, unknown value on a control output after reset, or DL_Up fault, and fails when it ran no check.
+
+A test that runs past its cycle budget fails through the watchdog, and every wait in a test has its own cycle limit.
+
+3 Running the Tests
+===================
+
+``make test`` runs ``python -m pytest dv/tests -q -p no:cacheprovider``. The pytest entry builds the top once with Verilator into ``build/dv/verilator`` (``--assert -Wno-fatal --x-assign unique --x-initial unique``, file list ``rtl/frp_root_port.f``), and rebuilds only when a source, header or option has changed. Each cocotb test then runs in its own simulator process with ``+verilator+rand+reset+2`` and a seed taken from the CRC-32 of its name, so every test starts from a fixed random state. The result of each test is read from cocotb's results file. A missing results file, a missing test, an error or a skip fails the pytest item, as does a simulator that stops on an RTL assertion.
+
+Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list.
+
+The same cocotb modules also run on the team's simulator through ``make sim-top`` (see ``tools/README.rst``), which reads each results file in the same way.
+
+4 Data Link Tests
+=================
+
+The following table lists the data link tests at the top level and what each one checks.
+
+================================  ================================================================================================
+Test                              Checks
+================================  ================================================================================================
+bringup_initfc_exchange           InitFC1 and InitFC2 from the block, its advertised credits, DL_Up only after the partner's FI2 trigger, no Ack or Nak before DL_Active, then a write and read back
+lost_initfc                       the first six InitFC DLLPs lost each way, the block resends within ``FC_RESEND`` and comes up
+repeated_initfc                   every DLLP from the partner arrives twice, link comes up and carries traffic
+partner_ahead_in_fc_init1         UpdateFC and a TLP reach the block in FC_INIT1 and are ignored (the TLP never reaches AXI), credits recorded from InitFC2
+linkup_lost_in_fc_init2           LinkUp lost while the block waits in FC_INIT2: DL_Up never rises, and the next bring-up works
+initfc2_lost_partner_active       partner DL_Active but its InitFC2 and UpdateFC lost: link-disable after ``INIT_TIMEOUT``, then both restart
+dl_up_fall_latency                LinkUp dropped at six random points, idle and under traffic, DL_Up falls within 4 cycles each time
+block_reset_mid_traffic           reset of the block alone with LinkUp held high in mid-traffic: link-disable, LinkUp cycle, both restart, traffic both ways
+access_first_cycle_after_reset    AXI read and write and APB read in the first cycle after reset: SLVERR at once while DL_Up is low, no TLP sent
+link_up_at_reset_release          LinkUp high as reset ends: the block raises link-disable and comes up again
+first_cycle_tlp_after_reset       a TLP starting on the first cycle after reset is never written to memory
+traffic_both_ways                 AXI writes and reads to the endpoint (32-bit and 64-bit BARs, unaligned, 4 B to 1 KiB), 200 DMA writes of 256 B, no replay, Acks purge
+sequence_wrap_replay              4200 TLPs each way, bad LCRC on TLP 4094 towards the block and on 4095 from it, replays across the wrap, exactly once
+bad_lcrc_and_bad_dllp             2 % bad LCRC and 2 % bad DLLP each way, 1 % dropped and 1 % repeated DLLPs, exactly once, the block Naks
+nak_mid_replay                    a second Nak reaches the block while it replays after the first, exactly once
+nullified_tlps                    eight nullified TLPs: no Nak, no delivery, the real copies delivered once
+nak_storm_and_late_acks           30 Naks at once and Acks held for three replay timeouts, exactly once, replays seen
+tiny_partner_credits              partner credits P (1, 32), NP (1, 1), returned after 40 cycles: never exceeded
+bad_dllp_crc_from_partner         three Acks with bad CRC: the block replays on its timer until a good Ack
+================================  ================================================================================================
+
+5 Cover Points
+==============
+
+The cover points below are counted by the partner and the LPHY model and printed by the tests. They are not yet collected across the suite into one report.
+
+======================================  ======================================================
+Cover point                             Reached by
+======================================  ======================================================
+Four TLP ends in one receive beat       sequence_wrap_replay (16-byte writes)
+TLP crossing a beat boundary            traffic_both_ways, bad_lcrc_and_bad_dllp
+Replay spanning sequence 4095 to 0      sequence_wrap_replay
+Nak during a replay                     nak_mid_replay
+Replay on REPLAY_TIMER expiry           nak_storm_and_late_acks, bad_dllp_crc_from_partner
+Duplicate TLP from the partner          bad_lcrc_and_bad_dllp, nak_storm_and_late_acks
+Nullified TLP                           nullified_tlps
+Block waiting on partner credits        tiny_partner_credits
+LinkUp lost in DL_Active                dl_up_fall_latency
+LinkUp lost in FC_INIT2                 linkup_lost_in_fc_init2
+DL_Init timeout                         initfc2_lost_partner_active
+Reset with LinkUp high                  block_reset_mid_traffic, link_up_at_reset_release
+======================================  ======================================================
+
+6 Requirement Targets
+=====================
+
+The following table gives the four targets of the requirements and the test that measures each one. All figures come from ``make test``.
+
+==========================================================  ==============  ==================================  ==========================================
+Target                                                      Limit           Test                                Result on the current RTL
+==========================================================  ==============  ==================================  ==========================================
+DL_Up falls after LinkUp drops                              4 cycles        dl_up_fall_latency                  2 cycles in each of 6 drops
+256 B posted writes both ways, share of the link TLP rate   at least 95 %   throughput_both_ways                fails before traffic (RTL assertion at time 0)
+Same with 1/1000 bad LCRC and 1/1000 bad DLLP each way      at least 85 %   throughput_under_errors             passes, figure kept by that test
+3-DW read, AXI AR to first DW on the LPHY                   10 cycles       none                                not measured
+Inbound write, last DW on the LPHY to AXI AW                16 cycles       none                                not measured
+256 outstanding reads get AXI errors after LinkUp loss      512 cycles      none                                not measured
+==========================================================  ==============  ==================================  ==========================================
+
+The two throughput tests belong to the transaction layer suite in the same folder and use the same environment.
+
+DL_Up latency is counted from the first clock edge that samples LinkUp low to the edge after which ``dl_up_o`` is low. The link TLP rate for the throughput targets is taken from ``frp_model.config.link_tlp_rate``: 0.684 beats of 32 DWs per cycle divided by the DWs of a TLP with its sequence DW and LCRC.
+
+Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringup_initfc_exchange, and link-disable rose 65,539 cycles after LinkUp with an ``INIT_TIMEOUT`` of 65,536 cycles in initfc2_lost_partner_active.
+
+7 Known Gaps
+============
+
+The following gaps are open.
+
+* The two latency targets and the containment target above have no test yet.
+* LinkUp loss in the middle of two-way traffic is run only with small inbound traffic (dl_up_fall_latency). The scoreboard does not yet allow for TLPs that were in a replay buffer when the link went down, so a test with heavy traffic across a LinkUp loss is not written.
+* The ``lphy_recovery_i`` path and REPLAY_NUM rollover to a retrain request are modelled but no test drives them.
+* Cover points are printed per test and are not merged into a coverage report.
+* The register map is not used: every test runs with the reset configuration.
+* On the team's simulator (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.

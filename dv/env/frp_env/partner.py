@@ -1,0 +1,670 @@
+# =============================================================================
+# partner.py : link partner data link layer with fault injection
+# =============================================================================
+
+import collections
+import random
+
+from cocotbext.pcie.core.dllp import Dllp, DllpType, FcScale
+
+from . import crc
+from .lphy import DLLP, TLP, Packet
+
+SEQ_MOD = 4096
+HDR_MOD = 256
+DATA_MOD = 4096
+
+FC_P, FC_NP, FC_CPL = 0, 1, 2
+FC_NAMES = ("P", "NP", "CPL")
+
+DL_INACTIVE = "DL_Inactive"
+DL_INIT1 = "FC_INIT1"
+DL_INIT2 = "FC_INIT2"
+DL_ACTIVE = "DL_Active"
+
+INIT1_TYPES = (DllpType.INIT_FC1_P, DllpType.INIT_FC1_NP, DllpType.INIT_FC1_CPL)
+INIT2_TYPES = (DllpType.INIT_FC2_P, DllpType.INIT_FC2_NP, DllpType.INIT_FC2_CPL)
+UPDATE_TYPES = (DllpType.UPDATE_FC_P, DllpType.UPDATE_FC_NP, DllpType.UPDATE_FC_CPL)
+
+# Advertisement of the block at reset, from the specification
+BLOCK_ADVERTISEMENT = {FC_P: (64, 1024), FC_NP: (64, 64), FC_CPL: (0, 0)}
+
+DEFAULT_CREDITS = {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (0, 0)}
+# smallest legal advertisement: one header, and data for one MPS-sized TLP
+TINY_CREDITS = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (0, 0)}
+
+
+# =============================================================================
+# TLP classification
+# =============================================================================
+
+def tlp_fc(tlp):
+    """Flow control type and (header, data) credits of a TLP."""
+    fmt = tlp[0] >> 5
+    kind = tlp[0] & 0x1F
+    length = ((tlp[2] & 0x3) << 8) | tlp[3]
+    has_data = bool(fmt & 0x2)
+    if has_data and length == 0:
+        length = 1024
+    data = (length + 3) // 4 if has_data else 0
+    if kind in (0x0A, 0x0B):
+        return FC_CPL, 1, data
+    if kind & 0x18 == 0x10:
+        return FC_P, 1, data
+    if kind == 0x00 and has_data:
+        return FC_P, 1, data
+    return FC_NP, 1, data
+
+
+def seq_after(a, b):
+    """True when sequence a is later than b in the 12-bit window."""
+    return 0 < (a - b) % SEQ_MOD < SEQ_MOD // 2
+
+
+def fc_dllp(kind_types, fc_type, hdr, data):
+    dllp = Dllp()
+    dllp.type = kind_types[fc_type]
+    dllp.vc = 0
+    dllp.hdr_scale = FcScale(0)
+    dllp.data_scale = FcScale(0)
+    dllp.hdr_fc = hdr & 0xFF
+    dllp.data_fc = data & 0xFFF
+    return dllp
+
+
+# =============================================================================
+# Partner
+# =============================================================================
+
+class LinkPartner:
+    """The far data link layer: replay, Ack/Nak, credits and FC init.
+
+    Faults are injected through rates, one-shot requests and the tx_filter
+    and rx_filter hooks. Faults of the block seen here go to violations.
+    """
+
+    def __init__(self, seed=2, name="partner", credits=None, ack_latency=100,
+                 replay_timeout=1500, fc_resend=200, updfc_interval=2000,
+                 credit_return_delay=8, check_block_init=True):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.credits = dict(credits or DEFAULT_CREDITS)
+        self.ack_latency = ack_latency
+        self.replay_timeout = replay_timeout
+        self.fc_resend = fc_resend
+        self.updfc_interval = updfc_interval
+        self.credit_return_delay = credit_return_delay
+        self.check_block_init = check_block_init
+        self.expected_block_credits = dict(BLOCK_ADVERTISEMENT)
+
+        # fault injection towards the block
+        self.tlp_error_rate = 0.0
+        self.dllp_error_rate = 0.0
+        self.dllp_drop_rate = 0.0
+        self.dllp_repeat_rate = 0.0
+        self.ack_extra_delay = 0
+        self.nullify_count = 0
+        self.corrupt_next_tlps = 0
+        self.tx_filter = None
+
+        # fault injection on what the block sends
+        self.rx_tlp_error_rate = 0.0
+        self.rx_dllp_error_rate = 0.0
+        self.rx_filter = None
+
+        # transaction layer
+        self.on_tlp = None
+        self.tl_queue = collections.deque()
+        self.tl_stamp = 0
+        self.inject = collections.deque()
+
+        self.cycle = 0
+        self.violations = []
+        self.events = []
+        self.stats = collections.Counter()
+        self.lost_tx = []
+        self.link_up = False
+        self.state = DL_INACTIVE
+        self._reset_dl()
+
+    # -------------------------------------------------------------------------
+    # State
+    # -------------------------------------------------------------------------
+
+    def _reset_dl(self):
+        self.state = DL_INACTIVE
+        self.next_transmit_seq = 0
+        self.ackd_seq = SEQ_MOD - 1
+        self.replay = collections.deque()
+        self.replay_queue = collections.deque()
+        self.replay_num = 0
+        self.replay_timer = None
+
+        self.next_rcv_seq = 0
+        self.nak_scheduled = False
+        self.ack_due = None
+        self.acknak = None
+        self.bad_since_accept = False
+
+        self.block_fc = {}
+        self.block_init2_seen = False
+        self.block_init1_sets = 0
+        self.block_init2_sets = 0
+        self.fi2_trigger_sent = None
+        self.initfc_queue = collections.deque()
+        self.initfc_sets_sent = 0
+        self.initfc_due = None
+
+        self.tx_limit = {}
+        self.tx_consumed = {t: [0, 0] for t in range(3)}
+        self.rx_allocated = {t: list(self.credits[t]) for t in range(3)}
+        self.rx_received = {t: [0, 0] for t in range(3)}
+        self.credit_returns = collections.deque()
+        self.updfc_pending = set()
+        self.updfc_due = None
+
+    def violation(self, text):
+        self.violations.append(f"cycle {self.cycle}: {text}")
+
+    def event(self, text):
+        self.events.append((self.cycle, text))
+
+    def link_changed(self, up, cycle):
+        self.cycle = cycle
+        self.link_up = up
+        if up:
+            self.event("LinkUp")
+            self._reset_dl()
+            self.state = DL_INIT1
+            self._queue_initfc()
+        else:
+            self.event("LinkDown")
+            for seq, frame, note in self.replay:
+                self.lost_tx.append((seq, note))
+            self.stats["replay_discarded"] += len(self.replay)
+            self._reset_dl()
+            self.inject.clear()
+
+    def assume_active(self):
+        """Start in DL_Active, as if the link had been up before the test."""
+        self.link_up = True
+        self._reset_dl()
+        self.block_fc = dict(self.expected_block_credits)
+        for t in range(3):
+            hdr, data = self.block_fc[t]
+            self.tx_limit[t] = [hdr or None, data or None]
+        self.block_init2_seen = True
+        self.fi2_trigger_sent = self.cycle
+        self.state = DL_ACTIVE
+        self.event("assumed DL_Active")
+
+    def enter_state(self, state):
+        self.event(f"{self.state} -> {state}")
+        self.state = state
+
+    # -------------------------------------------------------------------------
+    # Transaction layer side
+    # -------------------------------------------------------------------------
+
+    def send_tlp(self, tlp, note=None):
+        """Queue a TLP (bytes) for transmission in DL_Active."""
+        fc_type, hdr, data = tlp_fc(tlp)
+        self.tl_stamp += 1
+        self.tl_queue.append((self.tl_stamp, bytes(tlp), fc_type, hdr, data, note))
+
+    def send_raw(self, packet):
+        """Send a packet as it is, ahead of everything, in any state."""
+        self.inject.append(packet)
+
+    def send_raw_dllp(self, dllp, bad_crc=False):
+        frame = bytearray(crc.frame_dllp(dllp.pack()))
+        if bad_crc:
+            frame[4] ^= 0x01
+        self.send_raw(Packet(DLLP, bytes(frame), note=f"raw {dllp.type.name}"))
+
+    def send_raw_tlp(self, seq, tlp, nullify=False):
+        self.send_raw(Packet(TLP, crc.frame_tlp(seq, tlp, nullify), err=nullify, note="raw TLP"))
+
+    def nak_storm(self, count):
+        for _ in range(count):
+            self.send_raw_dllp(Dllp.create_nak((self.next_rcv_seq - 1) % SEQ_MOD))
+        self.stats["naks_injected"] += count
+
+    def outstanding(self):
+        return len(self.replay)
+
+    def idle(self):
+        return (not self.tl_queue and not self.replay and not self.replay_queue
+                and not self.inject and self.acknak is None and self.ack_due is None)
+
+    # -------------------------------------------------------------------------
+    # Credits
+    # -------------------------------------------------------------------------
+
+    def _tx_has_credit(self, fc_type, hdr, data):
+        limit = self.tx_limit.get(fc_type)
+        if limit is None:
+            return False
+        consumed = self.tx_consumed[fc_type]
+        hdr_ok = limit[0] is None or (limit[0] - (consumed[0] + hdr)) % HDR_MOD <= HDR_MOD // 2
+        data_ok = limit[1] is None or (limit[1] - (consumed[1] + data)) % DATA_MOD <= DATA_MOD // 2
+        return hdr_ok and data_ok
+
+    def _tx_consume(self, fc_type, hdr, data):
+        consumed = self.tx_consumed[fc_type]
+        consumed[0] = (consumed[0] + hdr) % HDR_MOD
+        consumed[1] = (consumed[1] + data) % DATA_MOD
+
+    def _rx_account(self, fc_type, hdr, data, note):
+        advertised = self.credits[fc_type]
+        received = self.rx_received[fc_type]
+        received[0] = (received[0] + hdr) % HDR_MOD
+        received[1] = (received[1] + data) % DATA_MOD
+        allocated = self.rx_allocated[fc_type]
+        if advertised[0] and (allocated[0] - received[0]) % HDR_MOD > HDR_MOD // 2:
+            self.violation(f"block exceeded {FC_NAMES[fc_type]} header credits ({note})")
+        if advertised[1] and (allocated[1] - received[1]) % DATA_MOD > DATA_MOD // 2:
+            self.violation(f"block exceeded {FC_NAMES[fc_type]} data credits ({note})")
+        self.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
+
+    def _return_credits(self):
+        while self.credit_returns and self.credit_returns[0][0] <= self.cycle:
+            _, fc_type, hdr, data = self.credit_returns.popleft()
+            if not self.credits[fc_type][0] and not self.credits[fc_type][1]:
+                continue
+            allocated = self.rx_allocated[fc_type]
+            allocated[0] = (allocated[0] + hdr) % HDR_MOD
+            allocated[1] = (allocated[1] + data) % DATA_MOD
+            self.updfc_pending.add(fc_type)
+
+    # -------------------------------------------------------------------------
+    # Receive
+    # -------------------------------------------------------------------------
+
+    def receive(self, packet, cycle):
+        self.cycle = cycle
+        packets = [packet]
+        if self.rx_filter is not None:
+            packets = self.rx_filter(packet, self)
+        for item in packets:
+            self._receive_one(item)
+
+    def _corrupt(self, data, lo, hi):
+        data = bytearray(data)
+        bit = self.rng.randrange(lo * 8, hi * 8)
+        data[bit // 8] ^= 1 << (bit % 8)
+        return bytes(data)
+
+    def _receive_one(self, packet):
+        injected = False
+        if packet.kind == DLLP:
+            if self.rx_dllp_error_rate and self.rng.random() < self.rx_dllp_error_rate:
+                packet = Packet(DLLP, self._corrupt(packet.data, 0, 6))
+                injected = True
+                self.stats["rx_dllp_corrupted"] += 1
+            self._receive_dllp(packet, injected)
+        else:
+            if self.rx_tlp_error_rate and self.rng.random() < self.rx_tlp_error_rate:
+                data = bytearray(packet.data)
+                bit = self.rng.choice(range(8, 16)) if self.rng.random() < 0.05 else \
+                    self.rng.randrange(32, len(data) * 8)
+                data[bit // 8] ^= 1 << (bit % 8)
+                packet = Packet(TLP, bytes(data))
+                injected = True
+                self.stats["rx_tlp_corrupted"] += 1
+            self._receive_tlp(packet, injected)
+
+    def _receive_dllp(self, packet, injected):
+        self.stats["rx_dllp"] += 1
+        if not crc.dllp_ok(packet.data):
+            self.stats["rx_dllp_bad"] += 1
+            if not injected:
+                self.violation(f"DLLP with bad CRC from the block: {packet.data.hex()}")
+            return
+        if packet.data[6:8] != b"\x00\x00":
+            self.violation("DLLP trailing bytes are not zero")
+        try:
+            dllp = Dllp.unpack(packet.data[:4])
+        except Exception:
+            self.stats["rx_dllp_unknown"] += 1
+            self.violation(f"undecodable DLLP {packet.data.hex()}")
+            return
+        if self.state == DL_INACTIVE:
+            return
+
+        if dllp.type in (DllpType.ACK, DllpType.NAK):
+            self._receive_acknak(dllp)
+        elif dllp.type in INIT1_TYPES or dllp.type in INIT2_TYPES:
+            self._receive_initfc(dllp)
+        elif dllp.type in UPDATE_TYPES:
+            self._receive_updatefc(dllp)
+        else:
+            self.stats[f"rx_dllp_{dllp.type.name}"] += 1
+
+    def _receive_initfc(self, dllp):
+        phase2 = dllp.type in INIT2_TYPES
+        fc_type = (INIT2_TYPES if phase2 else INIT1_TYPES).index(dllp.type)
+        self.stats["rx_initfc2" if phase2 else "rx_initfc1"] += 1
+        if dllp.vc != 0:
+            return
+        if self.state == DL_ACTIVE and not phase2:
+            self.violation("InitFC1 from the block while the partner is DL_Active")
+        if phase2:
+            self.block_init2_seen = True
+            if fc_type == FC_CPL:
+                self.block_init2_sets += 1
+        elif fc_type == FC_CPL:
+            self.block_init1_sets += 1
+        value = (dllp.hdr_fc, dllp.data_fc)
+        if dllp.hdr_scale or dllp.data_scale:
+            self.violation("InitFC from the block with a scale field set")
+        if self.check_block_init and value != self.expected_block_credits[fc_type]:
+            self.violation(f"block advertised {FC_NAMES[fc_type]} {value}, "
+                           f"expected {self.expected_block_credits[fc_type]}")
+
+        if self.state == DL_INIT1 and fc_type not in self.block_fc:
+            self.block_fc[fc_type] = value
+            if len(self.block_fc) == 3:
+                self.event("FI1")
+                for t in range(3):
+                    hdr, data = self.block_fc[t]
+                    self.tx_limit[t] = [hdr or None, data or None]
+        if self.state == DL_INIT2 and phase2:
+            self._fi2()
+
+    def _receive_updatefc(self, dllp):
+        fc_type = UPDATE_TYPES.index(dllp.type)
+        self.stats["rx_updatefc"] += 1
+        if dllp.vc != 0:
+            return
+        if self.state == DL_INIT1:
+            return
+        if self.state == DL_INIT2:
+            self._fi2()
+        if not self.block_init2_seen and self.block_init1_sets == 0:
+            self.violation("UpdateFC from the block before any InitFC")
+        limit = self.tx_limit.get(fc_type)
+        if limit is None:
+            return
+        for index, value, mod in ((0, dllp.hdr_fc, HDR_MOD), (1, dllp.data_fc, DATA_MOD)):
+            if limit[index] is None:
+                if value:
+                    self.violation(f"UpdateFC {FC_NAMES[fc_type]} nonzero for infinite credits")
+                continue
+            step = (value - limit[index]) % mod
+            if step >= mod // 2:
+                self.violation(f"UpdateFC {FC_NAMES[fc_type]} moved the limit back or too far")
+                continue
+            limit[index] = value
+
+    def _fi2(self):
+        self.event("FI2")
+        self.enter_state(DL_ACTIVE)
+        self.initfc_queue.clear()
+        self.initfc_due = None
+        self.updfc_due = self.cycle + self.updfc_interval
+        self.updfc_pending.update(t for t in range(3) if self.credits[t] != (0, 0))
+
+    def _receive_acknak(self, dllp):
+        nak = dllp.type == DllpType.NAK
+        self.stats["rx_nak" if nak else "rx_ack"] += 1
+        if self.state != DL_ACTIVE:
+            self.stats["rx_acknak_not_active"] += 1
+            return
+        seq = dllp.seq
+        outstanding = (self.next_transmit_seq - 1 - self.ackd_seq) % SEQ_MOD
+        ahead = (seq - self.ackd_seq) % SEQ_MOD
+        if ahead > outstanding:
+            self.violation(f"{'Nak' if nak else 'Ack'} {seq} names an unsent TLP "
+                           f"(AckD {self.ackd_seq}, next {self.next_transmit_seq})")
+            return
+        if ahead:
+            self._purge(seq)
+        if nak:
+            self.stats["replays_nak"] += 1
+            self._start_replay()
+
+    def _purge(self, seq):
+        while self.replay and not seq_after(self.replay[0][0], seq):
+            self.replay.popleft()
+        self.ackd_seq = seq
+        self.replay_num = 0
+        self.replay_timer = self.cycle if self.replay else None
+        if self.replay_queue:
+            self.replay_queue = collections.deque(
+                item for item in self.replay_queue if seq_after(item[0], seq))
+
+    def _start_replay(self):
+        if not self.replay:
+            return
+        self.replay_queue = collections.deque(self.replay)
+        self.replay_num = (self.replay_num + 1) % 4
+        if self.replay_num == 0:
+            self.stats["replay_num_rollover"] += 1
+        self.replay_timer = self.cycle
+
+    def _receive_tlp(self, packet, injected):
+        self.stats["rx_tlp"] += 1
+        seq, tlp, good, inverted = crc.unframe_tlp(packet.data)
+        if seq is None:
+            self.violation("TLP frame too short")
+            return
+        if packet.data[2:4] != b"\x00\x00":
+            self.violation("sequence DW bytes 2 and 3 are not zero")
+        if inverted:
+            self.stats["rx_nullified"] += 1
+            return
+        if not good:
+            self.stats["rx_tlp_bad"] += 1
+            if not injected:
+                got = int.from_bytes(packet.data[-4:], "little")
+                self.violation(f"TLP with bad LCRC from the block, seq {seq}: LCRC {got:#010x}, "
+                               f"expected {crc.lcrc(seq, tlp):#010x}, {len(tlp) // 4} DWs, "
+                               f"header {tlp[:16].hex()}")
+            self._bad_tlp()
+            return
+        if self.state == DL_INIT2:
+            self._fi2()
+        if self.state != DL_ACTIVE:
+            self.stats["rx_tlp_not_active"] += 1
+            if not self.block_init2_seen:
+                self.violation("TLP from the block before it sent InitFC2")
+            return
+        if seq == self.next_rcv_seq:
+            self.next_rcv_seq = (seq + 1) % SEQ_MOD
+            self.nak_scheduled = False
+            self.bad_since_accept = False
+            if self.ack_due is None:
+                self.ack_due = self.cycle + self.ack_latency + self.ack_extra_delay
+            self.stats["rx_tlp_accepted"] += 1
+            fc_type, hdr, data = tlp_fc(tlp)
+            self._rx_account(fc_type, hdr, data, f"seq {seq}")
+            if self.on_tlp is not None:
+                self.on_tlp(tlp, seq)
+        elif seq_after(self.next_rcv_seq, seq):
+            self.stats["rx_tlp_duplicate"] += 1
+            self.acknak = self.acknak or "ack"
+        else:
+            self.stats["rx_tlp_gap"] += 1
+            if not self.bad_since_accept:
+                self.violation(f"sequence gap from the block: got {seq}, expected {self.next_rcv_seq}")
+            self._bad_tlp()
+
+    def _bad_tlp(self):
+        self.bad_since_accept = True
+        if self.state != DL_ACTIVE:
+            return
+        if not self.nak_scheduled:
+            self.nak_scheduled = True
+            self.acknak = "nak"
+
+    # -------------------------------------------------------------------------
+    # Timers
+    # -------------------------------------------------------------------------
+
+    def tick(self, cycle):
+        self.cycle = cycle
+        if self.state == DL_INACTIVE:
+            return
+
+        if self.state in (DL_INIT1, DL_INIT2):
+            if self.initfc_due is not None and cycle >= self.initfc_due and not self.initfc_queue:
+                self._queue_initfc()
+            if self.state == DL_INIT1 and len(self.block_fc) == 3 and self.initfc_sets_sent:
+                self.enter_state(DL_INIT2)
+                self._queue_initfc()
+            return
+
+        self._return_credits()
+        if self.ack_due is not None and cycle >= self.ack_due:
+            self.acknak = self.acknak or "ack"
+        if self.replay_timer is not None and cycle - self.replay_timer >= self.replay_timeout:
+            self.stats["replays_timer"] += 1
+            self._start_replay()
+        if self.updfc_due is not None and cycle >= self.updfc_due:
+            self.updfc_pending.update(t for t in range(3) if self.credits[t] != (0, 0))
+            self.updfc_due = cycle + self.updfc_interval
+
+    def _queue_initfc(self):
+        types = INIT2_TYPES if self.state == DL_INIT2 else INIT1_TYPES
+        self.initfc_queue.clear()
+        for t in range(3):
+            hdr, data = self.credits[t]
+            self.initfc_queue.append(fc_dllp(types, t, hdr, data))
+        self.initfc_due = self.cycle + self.fc_resend
+
+    # -------------------------------------------------------------------------
+    # Transmit
+    # -------------------------------------------------------------------------
+
+    def pull_tx(self):
+        """Next packet for the LPHY, in DLLP and replay priority order."""
+        while True:
+            if self.inject:
+                return self.inject.popleft()
+            packet = self._next_packet()
+            if packet is None:
+                return None
+            packets = [packet]
+            if self.tx_filter is not None:
+                packets = self.tx_filter(packet, self)
+            elif packet.kind == DLLP:
+                packets = self._dllp_faults(packet)
+            if not packets:
+                self.stats["tx_dropped"] += 1
+                continue
+            for extra in reversed(packets[1:]):
+                self.inject.appendleft(extra)
+            return packets[0]
+
+    def _dllp_faults(self, packet):
+        if self.dllp_drop_rate and self.rng.random() < self.dllp_drop_rate:
+            return []
+        if self.dllp_error_rate and self.rng.random() < self.dllp_error_rate:
+            self.stats["tx_dllp_corrupted"] += 1
+            return [Packet(DLLP, self._corrupt(packet.data, 0, 6), note="corrupted")]
+        if self.dllp_repeat_rate and self.rng.random() < self.dllp_repeat_rate:
+            self.stats["tx_dllp_repeated"] += 1
+            return [packet, packet]
+        return [packet]
+
+    def _dllp_packet(self, dllp, note):
+        self.stats[f"tx_{dllp.type.name}"] += 1
+        return Packet(DLLP, crc.frame_dllp(dllp.pack()), note=note)
+
+    def _next_packet(self):
+        if self.inject:
+            return self.inject.popleft()
+        if self.state == DL_INACTIVE:
+            return None
+
+        if self.state in (DL_INIT1, DL_INIT2):
+            if self.initfc_queue:
+                dllp = self.initfc_queue.popleft()
+                if not self.initfc_queue:
+                    self.initfc_sets_sent += 1
+                if dllp.type in INIT2_TYPES and self.fi2_trigger_sent is None:
+                    self.fi2_trigger_sent = self.cycle
+                return self._dllp_packet(dllp, "InitFC")
+            return None
+
+        # Ack and Nak first
+        if self.acknak is not None:
+            kind = self.acknak
+            self.acknak = None
+            seq = (self.next_rcv_seq - 1) % SEQ_MOD
+            if kind == "nak":
+                dllp = Dllp.create_nak(seq)
+            else:
+                dllp = Dllp.create_ack(seq)
+                self.ack_due = None
+            return self._dllp_packet(dllp, kind)
+
+        # UpdateFC
+        if self.updfc_pending:
+            fc_type = min(self.updfc_pending)
+            self.updfc_pending.discard(fc_type)
+            hdr, data = self.rx_allocated[fc_type]
+            return self._dllp_packet(fc_dllp(UPDATE_TYPES, fc_type, hdr, data), "UpdateFC")
+
+        # replayed TLPs
+        if self.replay_queue:
+            seq, frame, note = self.replay_queue.popleft()
+            self.stats["tx_tlp_replayed"] += 1
+            return Packet(TLP, frame, note=note)
+
+        # new TLPs
+        item = self._pick_tlp()
+        if item is None:
+            return None
+        return self._transmit_new(item)
+
+    def _pick_tlp(self):
+        if (self.next_transmit_seq - self.ackd_seq - 1) % SEQ_MOD >= SEQ_MOD // 2 - 1:
+            return None
+        oldest_posted = None
+        for item in self.tl_queue:
+            if item[2] == FC_P:
+                oldest_posted = item[0]
+                break
+        for item in self.tl_queue:
+            stamp, tlp, fc_type, hdr, data, note = item
+            if fc_type != FC_P and oldest_posted is not None and oldest_posted < stamp:
+                continue
+            if self._tx_has_credit(fc_type, hdr, data):
+                self.tl_queue.remove(item)
+                return item
+            if fc_type == FC_P:
+                return None
+        return None
+
+    def _transmit_new(self, item):
+        stamp, tlp, fc_type, hdr, data, note = item
+        seq = self.next_transmit_seq
+        if self.nullify_count:
+            self.nullify_count -= 1
+            self.stats["tx_nullified"] += 1
+            self.tl_queue.appendleft(item)
+            return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
+        self._tx_consume(fc_type, hdr, data)
+        frame = crc.frame_tlp(seq, tlp)
+        self.replay.append((seq, frame, note))
+        self.next_transmit_seq = (seq + 1) % SEQ_MOD
+        if self.replay_timer is None:
+            self.replay_timer = self.cycle
+        self.stats["tx_tlp"] += 1
+        wire = frame
+        if self.corrupt_next_tlps:
+            self.corrupt_next_tlps -= 1
+            wire = self._corrupt_tlp(frame)
+        elif self.tlp_error_rate and self.rng.random() < self.tlp_error_rate:
+            wire = self._corrupt_tlp(frame)
+        return Packet(TLP, wire, note=note)
+
+    def _corrupt_tlp(self, frame):
+        self.stats["tx_tlp_corrupted"] += 1
+        data = bytearray(frame)
+        positions = [0, 1] + list(range(4, len(data)))
+        byte = self.rng.choice(positions)
+        data[byte] ^= 1 << self.rng.randrange(8)
+        return bytes(data)

@@ -1,0 +1,74 @@
+# =============================================================================
+# config.py : reset configuration and specification figures
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+FC_P, FC_NP, FC_CPL = 0, 1, 2
+
+
+@dataclass
+class Config:
+    """Configuration of the block as it leaves reset."""
+
+    # outbound windows on the AXI slave
+    mem_base: int = 0x0000_0000_0000_0000
+    mem_limit: int = 0x0000_00FF_FFFF_FFFF
+    mem_offset: int = 0
+    io_base: int = 0x0000_0200_0000_0000
+    io_limit: int = 0x0000_0200_0000_FFFF
+    ecam_base: int = 0x0000_0100_0000_0000
+    ecam_buses: int = 16
+    secondary_bus: int = 1
+
+    # inbound windows
+    msi_base: int = 0xFEE0_0000
+    msi_limit: int = 0xFEEF_FFFF
+
+    # identity and modes
+    root_id: int = 0x0000
+    tag10: bool = True
+    mrrs: int = 512
+    mps: int = 512
+    rcb: int = 64
+    auto_restart: bool = True
+
+    # data link timers, cycles
+    ack_latency: int = 128
+    replay_timeout: int = 1024
+    fc_resend: int = 256
+    init_timeout: int = 65536
+    updfc_interval: int = 4096
+
+    # transaction timers, cycles
+    cpl_timeout: int = 1024 * 1024
+
+    # advertisement of this side, (header, data); zero is infinite
+    advertised: dict = field(default_factory=lambda: {
+        FC_P: (64, 1024), FC_NP: (64, 64), FC_CPL: (0, 0)})
+
+
+# =============================================================================
+# Targets of the requirements
+# =============================================================================
+
+CLOCK_PERIOD_PS = 2778
+LINK_RATE = 0.684
+BEAT_BYTES = 128
+
+THROUGHPUT_MIN = 0.95
+THROUGHPUT_UNDER_ERRORS_MIN = 0.85
+READ_TO_PHY_MAX_CYCLES = 10
+WRITE_TO_AXI_MAX_CYCLES = 16
+DL_UP_FALL_MAX_CYCLES = 4
+CONTAINMENT_ERRORS_MAX_CYCLES = 512
+
+
+def link_tlp_rate(payload_bytes, header_dws):
+    """TLPs per clock the link carries with packets back to back.
+
+    Each TLP takes its sequence DW, header, payload and LCRC DW, and the
+    link carries LINK_RATE beats of 128 bytes per clock.
+    """
+    dws = 1 + header_dws + (payload_bytes + 3) // 4 + 1
+    return LINK_RATE * (BEAT_BYTES // 4) / dws

@@ -1,0 +1,336 @@
+# =============================================================================
+# transaction.py : transaction layer rules for the top-level tests
+# =============================================================================
+
+from . import tlp as tlpmod
+from .config import Config
+
+AXI_OKAY = 0
+AXI_EXOKAY = 1
+AXI_SLVERR = 2
+AXI_DECERR = 3
+
+PAGE = 4096
+BEAT_BYTES = 128
+
+# Error numbers of the register map
+ERR_BAD_TLP = 0
+ERR_BAD_DLLP = 1
+ERR_REPLAY_TO = 2
+ERR_REPLAY_ROLL = 3
+ERR_DUP_TLP = 4
+ERR_SURPRISE = 6
+ERR_RX_OVERFLOW = 8
+ERR_MALFORMED = 10
+ERR_POISONED = 12
+ERR_UR = 13
+ERR_UNEXP_CPL = 14
+ERR_CPL_TIMEOUT = 15
+ERR_MSG_COR = 19
+ERR_MSG_NONFATAL = 20
+ERR_MSG_FATAL = 21
+ERR_NULLIFIED = 22
+
+# Register offsets
+REG_CTRL = 0x010
+REG_ROOT_ID = 0x014
+REG_LINK_STATUS = 0x018
+REG_CTM_COUNT = 0x01C
+REG_REPLAY_TIMEOUT = 0x024
+REG_CPL_TIMEOUT = 0x034
+REG_QUARANTINE = 0x038
+REG_MSI_BASE_LO = 0x078
+REG_MSI_BASE_HI = 0x07C
+REG_MSI_LIMIT_LO = 0x080
+REG_MSI_LIMIT_HI = 0x084
+REG_ERR_STATUS = 0x100
+REG_ERR_MASK = 0x104
+REG_ROOT_STATUS = 0x10C
+REG_PME_STATUS = 0x114
+REG_INTX_STATUS = 0x118
+REG_ERR_COUNT = 0x180
+REG_FW = 0x200
+FW_STRIDE = 32
+
+CTRL_TAG10 = 1 << 0
+CTRL_FATAL_MSG_CONTAIN = 1 << 5
+CTRL_MRRS_SHIFT = 8
+CTRL_RESET = 0x0000021F
+
+TICK_CYCLES = 1024
+
+# Message codes and routing
+MSG_ROUTE_RC = 0b000
+MSG_ROUTE_LOCAL = 0b100
+MSG_PM_PME = 0x18
+MSG_ASSERT_INTA = 0x20
+MSG_DEASSERT_INTA = 0x24
+MSG_ERR_COR = 0x30
+MSG_ERR_NONFATAL = 0x31
+MSG_ERR_FATAL = 0x33
+
+ATTR_RO = 0b010
+ATTR_IDO = 0b100
+
+
+class RuleError(AssertionError):
+    pass
+
+
+# =============================================================================
+# Encoders for TLPs sent by the partner
+# =============================================================================
+
+def mem_read(address, length, requester_id=0x0100, tag=0, attr=0):
+    """A memory read of any byte range that does not cross 4 KiB."""
+    first_pad = address % 4
+    end = address + length
+    last_pad = (-end) % 4
+    dws = (first_pad + length + last_pad) // 4
+    first_be = (0xF << first_pad) & 0xF
+    last_be = 0xF >> last_pad
+    if dws == 1:
+        first_be &= last_be
+        last_be = 0
+    fmt = tlpmod.FMT_4DW if address >= 1 << 32 else tlpmod.FMT_3DW
+    return tlpmod.encode_request(fmt, tlpmod.TYPE_MEM, requester_id, tag, address & ~3,
+                                 dws & 0x3FF, first_be, last_be, attr=attr)
+
+
+def message(code, routing, requester_id=0x0100, tag=0):
+    """A message without data, 4-DW header, address fields zero."""
+    raw = bytearray(16)
+    raw[0] = (tlpmod.FMT_4DW << 5) | 0x10 | routing
+    raw[4:6] = requester_id.to_bytes(2, "big")
+    raw[6] = tag & 0xFF
+    raw[7] = code
+    return bytes(raw)
+
+
+def completion(completer_id, status, byte_count, requester_id, tag, lower_address,
+               data=b"", ep=False, attr=0):
+    """A completion in transmission byte order, with data when given."""
+    dws = len(data) // 4
+    fmt = tlpmod.FMT_3DW_DATA if data else tlpmod.FMT_3DW
+    raw = bytearray(12)
+    raw[0] = (fmt << 5) | tlpmod.TYPE_CPL
+    raw[1] = ((tag >> 9) & 1) << 7 | ((tag >> 8) & 1) << 3 | ((attr >> 2) & 1) << 2
+    raw[2] = (0x40 if ep else 0) | ((attr & 3) << 4) | ((dws >> 8) & 3)
+    raw[3] = dws & 0xFF
+    raw[4:6] = completer_id.to_bytes(2, "big")
+    raw[6] = (status << 5) | ((byte_count >> 8) & 0xF)
+    raw[7] = byte_count & 0xFF
+    raw[8:10] = requester_id.to_bytes(2, "big")
+    raw[10] = tag & 0xFF
+    raw[11] = lower_address & 0x7F
+    return bytes(raw) + bytes(data)
+
+
+def completions_for_read(head, memory, completer_id, chunk=64, ep_last=False):
+    """Completions that answer a memory read, each ending on a chunk boundary."""
+    wanted = tlpmod.requested_bytes(head)
+    address = wanted[0]
+    remaining = len(wanted)
+    out = []
+    while remaining:
+        end = min(address + remaining, (address // chunk + 1) * chunk)
+        count = end - address
+        dw_start = address & ~3
+        data = bytes(memory(dw_start, ((end + 3) & ~3) - dw_start))
+        last = count == remaining
+        out.append(completion(completer_id, tlpmod.CPL_SC, remaining % 4096, head.requester_id,
+                              head.tag, address & 0x7F, data, ep=ep_last and last))
+        address = end
+        remaining -= count
+    return out
+
+
+# =============================================================================
+# AXI bursts
+# =============================================================================
+
+def axi_read_bytes(address, beats, size=7):
+    """Byte addresses an INCR read burst transfers, in order."""
+    width = 1 << size
+    out = []
+    beat_address = address
+    for _ in range(beats):
+        lane_end = (beat_address & ~(width - 1)) + width
+        out.extend(range(beat_address, lane_end))
+        beat_address = lane_end
+    return out
+
+
+def axi_read_span(address, length, size=7):
+    """Bytes an AXI manager read of length bytes covers once rounded to whole beats."""
+    width = 1 << size
+    beats = ((address % width) + length + width - 1) // width
+    return axi_read_bytes(address, beats, size)
+
+
+def check_axi_burst(kind, address, length, size, burst):
+    """An AXI master burst must be INCR and must not cross 4 KiB."""
+    if burst != 1:
+        raise RuleError(f"{kind} burst type {burst} at {address:#x}, expected INCR")
+    width = 1 << size
+    end = (address & ~(width - 1)) + (length + 1) * width - 1
+    if address // PAGE != end // PAGE:
+        raise RuleError(f"{kind} burst at {address:#x} of {length + 1} beats crosses 4 KiB")
+
+
+# =============================================================================
+# Outbound requests
+# =============================================================================
+
+def be_legal(head):
+    """Byte enables as the PCI Express rules allow for a memory request."""
+    dws = head.dw_length
+    if dws == 1:
+        return head.last_be == 0
+    if head.first_be == 0 or head.last_be == 0:
+        return False
+    if dws == 2 and head.address % 8 == 0:
+        return True
+    return head.first_be in (0xF, 0xE, 0xC, 0x8) and head.last_be in (0xF, 0x7, 0x3, 0x1)
+
+
+def check_write_tlp(cfg: Config, head):
+    size = 4 * head.dw_length
+    if head.requester_id != cfg.root_id or head.tc or head.attr or head.ep:
+        raise RuleError(f"write header fields {head}")
+    if head.four_dw != (head.address >= 1 << 32):
+        raise RuleError(f"write at {head.address:#x} uses the wrong header size")
+    if size > cfg.mps:
+        raise RuleError(f"write at {head.address:#x} of {size} bytes exceeds MPS")
+    if head.address // PAGE != (head.address + size - 1) // PAGE:
+        raise RuleError(f"write at {head.address:#x} of {size} bytes crosses 4 KiB")
+    if not be_legal(head):
+        raise RuleError(f"write at {head.address:#x}: byte enables "
+                        f"{head.first_be:#x}/{head.last_be:#x} for {head.dw_length} DWs")
+
+
+def check_read_tlp(cfg: Config, head, mrrs=None):
+    size = 4 * head.dw_length
+    if head.requester_id != cfg.root_id or head.tc or head.attr or head.ep:
+        raise RuleError(f"read header fields {head}")
+    if head.four_dw != (head.address >= 1 << 32):
+        raise RuleError(f"read at {head.address:#x} uses the wrong header size")
+    if size > (mrrs or cfg.mrrs):
+        raise RuleError(f"read at {head.address:#x} of {size} bytes exceeds MRRS")
+    if head.address // PAGE != (head.address + size - 1) // PAGE:
+        raise RuleError(f"read at {head.address:#x} of {size} bytes crosses 4 KiB")
+    if not be_legal(head):
+        raise RuleError(f"read at {head.address:#x}: byte enables "
+                        f"{head.first_be:#x}/{head.last_be:#x} for {head.dw_length} DWs")
+
+
+class TagModel:
+    """Tag rules of outbound requests: range, generation order and reuse."""
+
+    def __init__(self, tag10):
+        self.tag10 = tag10
+        self.outstanding = set()
+        self.last_generation = {}
+        self.errors = []
+
+    def issued(self, tag):
+        if self.tag10:
+            generation, index = tag >> 8, tag & 0xFF
+            if generation == 0:
+                self.errors.append(f"10-bit tag {tag:#x} with generation 00")
+            previous = self.last_generation.get(index)
+            if previous is not None and generation != previous % 3 + 1:
+                self.errors.append(f"index {index}: generation {generation} after {previous}")
+            self.last_generation[index] = generation
+        elif tag >= 256:
+            self.errors.append(f"8-bit tag {tag:#x} out of range")
+        if tag in self.outstanding:
+            self.errors.append(f"tag {tag:#x} issued while outstanding")
+        self.outstanding.add(tag)
+
+    def retired(self, tag):
+        self.outstanding.discard(tag)
+
+
+# =============================================================================
+# Inbound reads and their completions
+# =============================================================================
+
+def check_completions(cfg: Config, request, completions, memory, rcb=64):
+    """Completions of an inbound read against the request and the memory model.
+
+    Every completion carries the root ID, status SC, the request's ID and tag,
+    Byte Count of the bytes left and Lower Address of its first byte. Every one
+    but the last ends on an RCB boundary and none exceeds MPS.
+    """
+    wanted = tlpmod.requested_bytes(request)
+    address = wanted[0]
+    remaining = len(wanted)
+    for n, raw in enumerate(completions):
+        head = tlpmod.decode(raw)
+        where = f"completion {n} of read {request.address:#x}+{len(wanted)} tag {request.tag:#x}"
+        if not head.is_cpl or head.status != tlpmod.CPL_SC:
+            raise RuleError(f"{where}: status {head.status}")
+        if head.completer_id != cfg.root_id:
+            raise RuleError(f"{where}: completer ID {head.completer_id:#06x}")
+        if head.requester_id != request.requester_id or head.tag != request.tag:
+            raise RuleError(f"{where}: requester {head.requester_id:#06x} tag {head.tag:#x}")
+        if head.byte_count != remaining % 4096:
+            raise RuleError(f"{where}: Byte Count {head.byte_count}, expected {remaining}")
+        if head.lower_address != address & 0x7F:
+            raise RuleError(f"{where}: Lower Address {head.lower_address:#x}, "
+                            f"expected {address & 0x7F:#x}")
+        size = 4 * head.dw_length
+        if size > cfg.mps:
+            raise RuleError(f"{where}: {size} bytes exceeds MPS")
+        dw_start = address & ~3
+        count = min(dw_start + size - address, remaining)
+        end = address + count
+        if count < remaining and end % rcb:
+            raise RuleError(f"{where}: ends at {end:#x}, not on the RCB")
+        if (end + 3) & ~3 != dw_start + size:
+            raise RuleError(f"{where}: Length {head.dw_length} DWs does not fit the bytes left")
+        want = bytes(memory(address, count))
+        got = head.data[address - dw_start:address - dw_start + count]
+        if got != want:
+            raise RuleError(f"{where}: data differs from memory")
+        address = end
+        remaining -= count
+    if remaining:
+        raise RuleError(f"read {request.address:#x} tag {request.tag:#x}: {remaining} bytes never completed")
+
+
+class FenceModel:
+    """Inbound ordering at the AXI master, from its handshakes.
+
+    Writes go out in order on one ID, so the n-th B answers the n-th AW. An MSI
+    AW may not be issued before every earlier AW has its B. A read AR of a
+    request received after k posted writes may not be issued before the bursts
+    of those writes all have their B.
+    """
+
+    def __init__(self):
+        self.aw = []
+        self.b_count = 0
+        self.errors = []
+
+    def aw_issued(self, cycle, address, is_msi):
+        if is_msi and self.b_count < len(self.aw):
+            self.errors.append(f"cycle {cycle}: MSI AW at {address:#x} with "
+                               f"{len(self.aw) - self.b_count} earlier writes still without B")
+        self.aw.append((cycle, address))
+
+    def b_received(self):
+        self.b_count += 1
+
+    def ar_issued(self, cycle, address, bursts_before):
+        if self.b_count < bursts_before:
+            self.errors.append(f"cycle {cycle}: AR at {address:#x} after {self.b_count} B "
+                               f"responses, {bursts_before} earlier write bursts owed")
+
+
+def write_bursts(address, length):
+    """Number of AXI write bursts an inbound write of length bytes takes."""
+    first_page = address // PAGE
+    last_page = (address + length - 1) // PAGE
+    return last_page - first_page + 1

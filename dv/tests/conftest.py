@@ -1,0 +1,196 @@
+# =============================================================================
+# conftest.py : build of the top and cocotb result parsing
+# =============================================================================
+
+import ast
+import hashlib
+import os
+import sys
+import zlib
+from pathlib import Path
+from xml.etree import ElementTree
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+DV = ROOT / "dv"
+TOP_TESTS = DV / "tests" / "top"
+FILELIST = ROOT / "rtl" / "frp_root_port.f"
+BUILD_DIR = ROOT / "build" / "dv" / "verilator"
+KNOWN_FAILURES = DV / "tests" / "known_failures.txt"
+TOPLEVEL = "frp_root_port"
+
+for folder in (DV / "env", DV / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+
+# =============================================================================
+# File list
+# =============================================================================
+
+def read_filelist(path, base, sources, includes):
+    """Expand a .f file: -f paths are relative to base, -F to the file's folder."""
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            for item in line[len("+incdir+"):].split("+"):
+                if item:
+                    includes.append(str((base / item).resolve()))
+        elif line.startswith("-F ") or line.startswith("-f "):
+            nested = (base / line[3:].strip()).resolve()
+            nested_base = nested.parent if line.startswith("-F") else base
+            read_filelist(nested, nested_base, sources, includes)
+        elif line.startswith("-"):
+            raise ValueError(f"{path}: option not handled in a file list: {line}")
+        else:
+            sources.append(str((base / line).resolve()))
+    return sources, includes
+
+
+# =============================================================================
+# Tests and known failures
+# =============================================================================
+
+def cocotb_tests(folder=TOP_TESTS):
+    """(module, test) for every function decorated with cocotb.test."""
+    found = []
+    for path in sorted(folder.glob("test_*.py")):
+        tree = ast.parse(path.read_text())
+        for node in tree.body:
+            if not isinstance(node, ast.AsyncFunctionDef):
+                continue
+            for deco in node.decorator_list:
+                target = deco.func if isinstance(deco, ast.Call) else deco
+                if isinstance(target, ast.Attribute) and target.attr == "test":
+                    found.append((path.stem, node.name))
+    names = [test for _, test in found]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        raise ValueError(f"cocotb test names must be unique: {duplicates}")
+    return found
+
+
+def known_failures():
+    table = {}
+    if not KNOWN_FAILURES.exists():
+        return table
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        table[name] = reason.strip() or "listed as a known failure"
+    return table
+
+
+def test_seed(name):
+    return zlib.crc32(name.encode()) & 0x7FFFFFFF
+
+
+BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+
+
+def build_digest(sources, includes):
+    """Hash of every source, header and option, so an unchanged tree is not rebuilt."""
+    digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+    files = list(sources)
+    for folder in includes:
+        files.extend(str(p) for p in sorted(Path(folder).glob("*.svh")))
+    for name in files:
+        digest.update(name.encode())
+        digest.update(Path(name).read_bytes())
+    return digest.hexdigest()
+
+
+# =============================================================================
+# Build once
+# =============================================================================
+
+@pytest.fixture(scope="session")
+def top_build():
+    simulator = os.environ.get("SIM", "verilator")
+    if simulator != "verilator":
+        pytest.fail(f"SIM={simulator}: this runner builds with Verilator only")
+    from cocotb_tools.runner import get_runner
+
+    sources, includes = read_filelist(FILELIST, ROOT, [], [])
+    runner = get_runner("verilator")
+    stamp = BUILD_DIR / "frp_build.stamp"
+    digest = build_digest(sources, includes)
+    if stamp.exists() and stamp.read_text() == digest and (BUILD_DIR / TOPLEVEL).exists():
+        runner.build_dir = BUILD_DIR
+        runner.hdl_toplevel = TOPLEVEL
+        return runner
+    if stamp.exists():
+        stamp.unlink()
+    runner.build(
+        sources=sources,
+        includes=includes,
+        hdl_toplevel=TOPLEVEL,
+        build_dir=BUILD_DIR,
+        build_args=BUILD_ARGS,
+        log_file=BUILD_DIR.parent / "verilator_build.log",
+    )
+    stamp.write_text(digest)
+    return runner
+
+
+def run_cocotb(runner, module, test):
+    """Run one cocotb test and return (passed, message) from its results file."""
+    results = BUILD_DIR.parent / "results" / f"{module}.{test}.xml"
+    results.parent.mkdir(parents=True, exist_ok=True)
+    if results.exists():
+        results.unlink()
+    seed = test_seed(f"{module}.{test}")
+    env = {"PYTHONPATH": os.pathsep.join([str(DV / "env"), str(DV / "model"), str(TOP_TESTS),
+                                          os.environ.get("PYTHONPATH", "")])}
+    log = BUILD_DIR.parent / "results" / f"{module}.{test}.log"
+    try:
+        run_test(runner, module, test, seed, env, results)
+    except (SystemExit, RuntimeError):
+        # The runner exits when a test fails, and raises when the simulator
+        # itself stops with an error (an RTL assertion, for one).
+        pass
+    passed, message = parse_results(results, test)
+    if not passed and log.exists():
+        tail = [line for line in log.read_text(errors="replace").splitlines()
+                if "%Error" in line or "Assertion" in line or "Error:" in line]
+        if tail:
+            message += " | " + " | ".join(tail[:3])
+    return passed, message
+
+
+def run_test(runner, module, test, seed, env, results):
+    runner.test(
+        test_module=module,
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_dir=TOP_TESTS,
+        build_dir=BUILD_DIR,
+        test_filter=f"^{module}\\.{test}$",
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
+        extra_env=env,
+        results_xml=str(results),
+        log_file=BUILD_DIR.parent / "results" / f"{module}.{test}.log",
+    )
+
+
+def parse_results(path, test):
+    if not Path(path).is_file():
+        return False, "no results file: the simulator stopped before writing it"
+    root = ElementTree.parse(path).getroot()
+    cases = [case for case in root.iter("testcase") if case.get("name") == test]
+    if not cases:
+        return False, f"{test} not in the results file"
+    for case in cases:
+        for tag in ("failure", "error"):
+            bad = case.find(tag)
+            if bad is not None:
+                return False, (bad.get("message") or bad.text or tag).strip()
+        if case.find("skipped") is not None:
+            return False, "skipped"
+    return True, ""
