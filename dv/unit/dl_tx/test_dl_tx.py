@@ -1,0 +1,625 @@
+# =============================================================================
+# test_dl_tx.py : transmit data link unit tests
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from cocotbext.pcie.core.dllp import DllpType
+
+from dl_packets import DL_ACTIVE, DL_INIT1, DL_INIT2, SEQ_MOD, tlp_body
+from frp_types import package
+from tx_model import ADVERTISED, LphyParser, ReplayModel, aligned_beats, beat_fields, expected_framing
+
+PKG = package()
+BEAT = PKG["tx_tlp_beat_t"]
+ACKNAK = PKG["dl_acknak_t"]
+CREDIT = PKG["fc_credit_t"]
+CFG = PKG["frp_cfg_t"]
+CTM = PKG["ctm_t"]
+WATCHDOG_CYCLES = 30000
+MAX_ERRORS = 12
+
+LINK_SHARE = 0.684
+POSTED_256_DWS = 70
+THROUGHPUT_TARGET = 0.95 * LINK_SHARE * 32 / POSTED_256_DWS
+
+ACKNAK_TYPES = {DllpType.ACK, DllpType.NAK}
+UPDATE_TYPES = {DllpType.UPDATE_FC_P: 0, DllpType.UPDATE_FC_NP: 1, DllpType.UPDATE_FC_CPL: 2}
+INIT_TYPES = {DllpType.INIT_FC1_P: (0, 0), DllpType.INIT_FC1_NP: (0, 1), DllpType.INIT_FC1_CPL: (0, 2),
+              DllpType.INIT_FC2_P: (1, 0), DllpType.INIT_FC2_NP: (1, 1), DllpType.INIT_FC2_CPL: (1, 2)}
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+
+class TxBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.errors = []
+        self.replay = ReplayModel(self.rng)
+        self.parser = LphyParser(self.errors)
+        self.cycle = 0
+        # transmit queue side
+        self.queue = []
+        self.bodies = []
+        self.offer = None
+        self.beats = []
+        self.tx_chance = 1.0
+        # link side
+        self.ready_at = lambda cycle: 1
+        self.state_at = lambda cycle: DL_ACTIVE
+        self.ctm_at = lambda cycle: 0
+        # DLLP requests
+        self.acknak = {"valid": 0, "nak": 0, "seq": 0}
+        self.acknak_chance = 0.0
+        self.updfc_req = [0, 0, 0]
+        self.updfc_chance = [0.0, 0.0, 0.0]
+        self.credit = [(0, 0), (0, 0), (0, 0)]
+        self.initfc_req = 0
+        self.initfc_phase2 = 0
+        self.initfc_enable = False
+        self.initfc_resend = 12
+        self.initfc_wait = 0
+        self.requests_until = None
+        self.events = []
+        self.driven = None
+        self.sample = None
+        self.on_first_drive = None
+
+    # -------------------------------------------------------------------------
+    # Start and reset
+    # -------------------------------------------------------------------------
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        dut.cfg_i.value = CFG.pack({"fc_resend": self.initfc_resend})
+        dut.ctm_i.value = 0
+        dut.dl_state_i.value = DL_ACTIVE
+        dut.tx_tlp_valid_i.value = 0
+        dut.tx_tlp_i.value = 0
+        dut.store_ready_i.value = 0
+        dut.replay_valid_i.value = 0
+        dut.replay_beat_i.value = 0
+        dut.replay_active_i.value = 0
+        dut.acknak_req_i.value = 0
+        dut.initfc_req_i.value = 0
+        dut.initfc_phase2_i.value = 0
+        dut.updfc_req_i.value = 0
+        dut.updfc_credit_i.value = 0
+        dut.lphy_tx_ready_i.value = 0
+        # Inputs come out of time zero with random values, so the clock
+        # starts only once reset is driven.
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+
+    def _account(self):
+        """Transfers made at the rising edge that ended the last cycle."""
+        s, d, cycle = self.sample, self.driven, self.cycle - 1
+        if s is None:
+            return
+        if d["tx_valid"] and s["tx_ready"]:
+            words, sop, eop, _ = self.offer
+            if sop:
+                self.bodies.append(self.pending_body)
+            self.offer = None
+        if s["store_valid"] and d["store_ready"]:
+            self.replay.take_store(s["store_beat"], cycle, self.errors)
+        if d["replay_valid"] and s["replay_ready"]:
+            self.replay.took_replay()
+        if s["lphy_valid"] and d["lphy_ready"]:
+            self.parser.beat(cycle, *s["lphy"])
+        if s["acknak_sent"]:
+            if not d["acknak"]["valid"]:
+                self.errors.append(f"cycle {cycle}: acknak_sent without a request")
+            self.events.append(("acknak", cycle, d["acknak"]["nak"], d["acknak"]["seq"]))
+            self.acknak = {"valid": 0, "nak": 0, "seq": 0}
+        for fc_type in range(3):
+            if s["updfc_sent"] >> fc_type & 1:
+                if not d["updfc_req"][fc_type]:
+                    self.errors.append(f"cycle {cycle}: updfc_sent[{fc_type}] without a request")
+                self.events.append(("updfc", cycle, fc_type, d["credit"][fc_type]))
+                self.updfc_req[fc_type] = 0
+        if s["initfc_sent"]:
+            if not d["initfc_req"]:
+                self.errors.append(f"cycle {cycle}: initfc_sent without a request")
+            self.events.append(("initfc", cycle, d["initfc_phase2"]))
+            self.initfc_req = 0
+            self.initfc_wait = self.initfc_resend
+
+    def _next_offer(self):
+        if self.offer is not None:
+            return
+        if not self.beats and self.queue and self.rng.random() < self.tx_chance:
+            self.pending_body = self.queue.pop(0)
+            self.beats = aligned_beats(self.pending_body)
+        if self.beats and self.rng.random() < self.tx_chance:
+            self.offer = self.beats.pop(0)
+
+    def _requests(self, cycle):
+        allowed = self.requests_until is None or cycle < self.requests_until
+        if self.acknak["valid"]:
+            if self.rng.random() < 0.1:
+                self.acknak["seq"] = (self.acknak["seq"] + 1) % SEQ_MOD
+            if self.rng.random() < 0.05:
+                self.acknak["nak"] = 1
+        elif allowed and self.rng.random() < self.acknak_chance:
+            self.acknak = {"valid": 1, "nak": int(self.rng.random() < 0.3), "seq": self.rng.getrandbits(12)}
+        self.credit = [(self.rng.getrandbits(8), self.rng.getrandbits(12)) for _ in range(3)]
+        for fc_type in range(3):
+            if not self.updfc_req[fc_type] and allowed and self.rng.random() < self.updfc_chance[fc_type]:
+                self.updfc_req[fc_type] = 1
+        if self.initfc_enable and not self.initfc_req and allowed:
+            if self.initfc_wait > 0:
+                self.initfc_wait -= 1
+            else:
+                self.initfc_req = 1
+        # The phase moves only between requests. What a set that straddles
+        # FC_INIT1 and FC_INIT2 should carry is left open by the specification.
+        if not self.initfc_req or not self.initfc_enable:
+            self.initfc_phase2 = int(self.state_at(cycle) == DL_INIT2)
+
+    def _drive(self, cycle):
+        dut = self.dut
+        if self.on_first_drive is not None:
+            self.on_first_drive()
+            self.on_first_drive = None
+        self._next_offer()
+        self._requests(cycle)
+        replay_beat = self.replay.replay_beat()
+        d = {
+            "tx_valid": int(self.offer is not None),
+            "store_ready": self.replay.store_ready(),
+            "replay_valid": int(replay_beat is not None),
+            "replay_active": int(self.replay.active),
+            "lphy_ready": self.ready_at(cycle),
+            "acknak": dict(self.acknak),
+            "updfc_req": list(self.updfc_req),
+            "credit": list(self.credit),
+            "initfc_req": self.initfc_req,
+            "initfc_phase2": self.initfc_phase2,
+        }
+        dut.dl_state_i.value = self.state_at(cycle)
+        ctm = self.ctm_at(cycle)
+        dut.ctm_i.value = CTM.pack({"active": ctm & 1, "clear": ctm >> 1 & 1})
+        dut.tx_tlp_valid_i.value = d["tx_valid"]
+        if self.offer is not None:
+            dut.tx_tlp_i.value = BEAT.pack(beat_fields(*self.offer))
+        else:
+            dut.tx_tlp_i.value = BEAT.pack({"data": self.rng.getrandbits(1024)})
+        dut.store_ready_i.value = d["store_ready"]
+        dut.replay_valid_i.value = d["replay_valid"]
+        if replay_beat is not None:
+            dut.replay_beat_i.value = BEAT.pack(beat_fields(*replay_beat))
+        dut.replay_active_i.value = d["replay_active"]
+        dut.acknak_req_i.value = ACKNAK.pack(self.acknak)
+        dut.updfc_req_i.value = sum(bit << i for i, bit in enumerate(self.updfc_req))
+        dut.updfc_credit_i.value = sum(CREDIT.pack({"hdr": hdr, "data": data}) << (CREDIT.width * i)
+                                       for i, (hdr, data) in enumerate(self.credit))
+        dut.initfc_req_i.value = self.initfc_req
+        dut.initfc_phase2_i.value = self.initfc_phase2
+        dut.lphy_tx_ready_i.value = d["lphy_ready"]
+        self.driven = d
+
+    def _sample(self):
+        dut = self.dut
+        s = {
+            "tx_ready": int(dut.tx_tlp_ready_o.value),
+            "store_valid": int(dut.store_valid_o.value),
+            "replay_ready": int(dut.replay_ready_o.value),
+            "acknak_sent": int(dut.acknak_sent_o.value),
+            "initfc_sent": int(dut.initfc_sent_o.value),
+            "updfc_sent": dut.updfc_sent_o.value.to_unsigned(),
+            "lphy_valid": int(dut.lphy_tx_valid_o.value),
+        }
+        if s["store_valid"]:
+            s["store_beat"] = BEAT.unpack(dut.store_beat_o.value.to_unsigned())
+        if s["lphy_valid"]:
+            s["lphy"] = (dut.lphy_tx_data_o.value.to_unsigned(), dut.lphy_tx_sop_o.value.to_unsigned(),
+                         dut.lphy_tx_sop_pos_o.value.to_unsigned(), dut.lphy_tx_sop_dllp_o.value.to_unsigned(),
+                         dut.lphy_tx_eop_o.value.to_unsigned(), dut.lphy_tx_eop_pos_o.value.to_unsigned())
+        return s
+
+    async def step(self):
+        await FallingEdge(self.dut.clk_i)
+        self._account()
+        self._drive(self.cycle)
+        await ReadOnly()
+        self.sample = self._sample()
+        self.cycle += 1
+
+    async def run(self, cycles=None, drain=True, quiet=20):
+        """Run a number of cycles, or until everything queued has left."""
+        calm = 0
+        start = self.cycle
+        while True:
+            assert self.cycle < WATCHDOG_CYCLES, \
+                f"cycle watchdog: {len(self.bodies)} TLPs taken, {len(self.parser.packets)} packets out"
+            await self.step()
+            if cycles is not None and self.cycle - start >= cycles:
+                return
+            if cycles is None and drain:
+                calm = calm + 1 if self.idle_now() else 0
+                if calm >= quiet:
+                    return
+
+    def idle_now(self):
+        tlps = [p for p in self.parser.packets if not p["dllp"]]
+        seqs = {p["seq"] for p in tlps}
+        sent_all = all((i % SEQ_MOD) in seqs for i in range(max(0, len(self.bodies) - 8), len(self.bodies)))
+        return (not self.queue and not self.beats and self.offer is None and not self.replay.active
+                and self.parser.open is None and not self.acknak["valid"] and not any(self.updfc_req)
+                and not self.initfc_req and sent_all)
+
+    # -------------------------------------------------------------------------
+    # Checks
+    # -------------------------------------------------------------------------
+
+    def check(self, drained=True):
+        errors = self.errors
+        bodies = self.bodies
+        history = self.replay.history
+        for index, item in enumerate(history):
+            if index >= len(bodies):
+                errors.append(f"store TLP {index} with no TLP taken on tx_tlp")
+                break
+            want = expected_framing(index, bodies[index])
+            if item["dws"] != want:
+                errors.append(f"store TLP {index} (seq {index % SEQ_MOD}) differs from the expected framing: "
+                              f"first DWs {[hex(d) for d in item['dws'][:3]]}, expected "
+                              f"{[hex(d) for d in want[:3]]}, length {len(item['dws'])} vs {len(want)}")
+                break
+        if drained and len(history) != len(bodies):
+            errors.append(f"{len(history)} TLPs stored, {len(bodies)} taken")
+        self.tlp_order = []
+        new_index = 0
+        for packet in self.parser.packets:
+            if packet["dllp"]:
+                continue
+            if (new_index < len(bodies) and packet["seq"] == new_index % SEQ_MOD
+                    and packet["body"] == bodies[new_index]):
+                if new_index < len(history) and packet["cycle"] < history[new_index]["cycle"]:
+                    errors.append(f"cycle {packet['cycle']}: TLP seq {packet['seq']} on the LPHY before "
+                                  f"it was stored in cycle {history[new_index]['cycle']}")
+                self.tlp_order.append(("new", new_index, packet))
+                new_index += 1
+                continue
+            match = [item for item in history[:new_index]
+                     if item["seq"] == packet["seq"] and item["dws"][1:-1] == packet["body"]]
+            if not match:
+                errors.append(f"cycle {packet['cycle']}: TLP seq {packet['seq']} is neither the next new TLP "
+                              f"(seq {new_index % SEQ_MOD}) nor a stored one")
+            self.tlp_order.append(("replay", packet["seq"], packet))
+        if drained and new_index != len(bodies):
+            errors.append(f"{new_index} of {len(bodies)} TLPs reached the LPHY")
+        self._check_dllps()
+        assert not errors, "\n".join(errors[:MAX_ERRORS])
+
+    def _check_dllps(self):
+        errors = self.errors
+        acknaks, updates, inits = [], [], []
+        for packet in self.parser.packets:
+            if not packet["dllp"] or "value" not in packet:
+                continue
+            dllp = packet["value"]
+            if dllp.type in ACKNAK_TYPES:
+                acknaks.append((int(dllp.type == DllpType.NAK), dllp.seq, packet["cycle"]))
+            elif dllp.type in UPDATE_TYPES:
+                updates.append((UPDATE_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc), dllp.vc, packet))
+            elif dllp.type in INIT_TYPES:
+                inits.append((INIT_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc), dllp.vc, packet))
+            else:
+                errors.append(f"cycle {packet['cycle']}: unexpected DLLP {dllp}")
+        sent = [(e[2], e[3]) for e in self.events if e[0] == "acknak"]
+        if [(a[0], a[1]) for a in acknaks] != sent:
+            errors.append(f"Ack/Nak DLLPs {[(a[0], a[1]) for a in acknaks][:8]} differ from the requests "
+                          f"sent {sent[:8]} ({len(acknaks)} vs {len(sent)})")
+        groups = {}
+        for event in self.events:
+            if event[0] == "updfc":
+                groups.setdefault(event[1], []).append((event[2], event[3]))
+        position = 0
+        for cycle in sorted(groups):
+            want = sorted(groups[cycle])
+            got = sorted((u[0], u[1]) for u in updates[position:position + len(want)])
+            if got != want:
+                errors.append(f"UpdateFC built in cycle {cycle}: {want}, LPHY carries {got}")
+                break
+            position += len(want)
+        if position != len(updates):
+            errors.append(f"{len(updates)} UpdateFC DLLPs for {position} updfc_sent pulses")
+        for update in updates:
+            if update[2] != 0:
+                errors.append(f"UpdateFC for VC {update[2]}")
+        want = []
+        for event in self.events:
+            if event[0] == "initfc":
+                for fc_type in range(3):
+                    want.append(((event[2], fc_type), ADVERTISED[fc_type], 0))
+        got = [(i[0], i[1], i[2]) for i in inits]
+        if got != want:
+            first = next((i for i, pair in enumerate(zip(got, want)) if pair[0] != pair[1]), min(len(got), len(want)))
+            errors.append(f"InitFC DLLP {first} in cycle {inits[first][3]['cycle'] if first < len(inits) else '-'}: "
+                          f"{got[first:first + 3]}, expected {want[first:first + 3]} "
+                          f"({len(got)} InitFC DLLPs, {len(want)} expected)")
+
+
+def posted_writes(rng, count, payload=64):
+    return [tlp_body(rng, payload_dws=payload, kind=rng.choice(["mwr32", "mwr64"])) for _ in range(count)]
+
+
+def mixed_tlps(rng, count):
+    bodies = []
+    for _ in range(count):
+        kind = rng.choice(["mrd32", "mrd64", "mwr32", "mwr64", "cpl", "cpld", "msg"])
+        payload = rng.choice([1, 2, rng.randint(1, 30), 25, 26, 27, 28, 29, 60, 61, 62, rng.randint(1, 128)])
+        bodies.append(tlp_body(rng, payload_dws=payload, kind=kind))
+    return bodies
+
+
+def random_ready(rng, share):
+    return lambda cycle: int(rng.random() < share)
+
+
+def regular_ready(share):
+    return lambda cycle: int(int((cycle + 1) * share) != int(cycle * share))
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def test_dl_tx_random_traffic(dut):
+    """Mixed TLP sizes, DLLP requests and LPHY and store backpressure."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 300)
+    bench.tx_chance = 0.8
+    bench.ready_at = random_ready(bench.rng, LINK_SHARE)
+    bench.replay = ReplayModel(bench.rng, capacity=24, ready_chance=0.8)
+    bench.acknak_chance = 0.05
+    bench.updfc_chance = [0.03, 0.03, 0.01]
+    purge_every = 40
+    while bench.queue or bench.beats or bench.offer is not None:
+        await bench.run(cycles=purge_every)
+        bench.replay.purge(bench.rng.randint(0, len(bench.replay.stored)))
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    kinds = {e[0] for e in bench.events}
+    assert {"acknak", "updfc"} <= kinds, f"DLLP classes seen: {kinds}"
+
+
+@cocotb.test()
+async def test_dl_tx_dense_packing(dut):
+    """Short TLPs and DLLPs, so beats fill with four starts and four ends."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = [tlp_body(bench.rng, kind=bench.rng.choice(["mrd32", "cpl", "mrd64"])) for _ in range(400)]
+    bench.replay = ReplayModel(bench.rng, capacity=2000)
+    bench.ready_at = random_ready(bench.rng, 0.5)
+    bench.acknak_chance = 0.3
+    bench.updfc_chance = [0.2, 0.2, 0.1]
+    await bench.run(cycles=300)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    starts = {}
+    for packet in bench.parser.packets:
+        starts[packet["cycle"]] = starts.get(packet["cycle"], 0) + 1
+    full = sum(1 for count in starts.values() if count == 4)
+    assert full > 10, f"only {full} beats with four starts"
+
+
+@cocotb.test()
+async def test_dl_tx_initfc(dut):
+    """InitFC1 then InitFC2 sets with this side's advertised credits."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    bench.initfc_resend = 9
+    await bench.start()
+    phases = {0: DL_INIT1, 200: DL_INIT2, 400: DL_ACTIVE}
+    bench.state_at = lambda cycle: phases[max(k for k in phases if k <= cycle)]
+    bench.initfc_enable = True
+    bench.ready_at = random_ready(bench.rng, 0.8)
+    bench.queue = mixed_tlps(bench.rng, 20)
+    bench.updfc_chance = [0.0, 0.0, 0.0]
+    bench.acknak_chance = 0.02
+    # InitFC stops with DL_Active, the other DLLPs and TLPs go on
+    await bench.run(cycles=395)
+    bench.initfc_enable = False
+    await bench.run(cycles=150)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    sets = [e for e in bench.events if e[0] == "initfc"]
+    assert sum(1 for e in sets if e[2] == 0) >= 5 and sum(1 for e in sets if e[2] == 1) >= 5, \
+        f"InitFC sets: {len(sets)}"
+    early = [p for p in bench.parser.packets if not p["dllp"] and p["cycle"] < 400]
+    assert not early, f"TLP on the LPHY in cycle {early[0]['cycle']} before DL_Active"
+    late_acks = [e for e in bench.events if e[0] == "acknak" and e[1] < 400]
+    assert not late_acks, f"Ack/Nak built outside DL_Active in cycle {late_acks[0][1]}"
+
+
+@cocotb.test()
+async def test_dl_tx_dllp_priority(dut):
+    """Ack/Nak before UpdateFC before TLPs, UpdateFC within a bound under load."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = posted_writes(bench.rng, 400)
+    bench.replay = ReplayModel(bench.rng, capacity=2000)
+    await bench.run(cycles=30)
+    # Ack and UpdateFC raised together: the Ack leaves first
+    for round_number in range(20):
+        bench.acknak = {"valid": 1, "nak": round_number % 2, "seq": round_number}
+        bench.updfc_req[round_number % 2] = 1
+        raised = bench.cycle
+        for _ in range(40):
+            await bench.run(cycles=1)
+            if not bench.acknak["valid"] and not any(bench.updfc_req):
+                break
+        acknak = [e for e in bench.events if e[0] == "acknak" and e[1] >= raised]
+        update = [e for e in bench.events if e[0] == "updfc" and e[1] >= raised]
+        assert acknak and update, f"round {round_number}: Ack or UpdateFC not built within 40 cycles"
+        assert acknak[0][1] <= update[0][1], \
+            f"round {round_number}: UpdateFC built in cycle {update[0][1]} before the Ack in {acknak[0][1]}"
+        assert acknak[0][1] - raised <= 8, \
+            f"round {round_number}: Ack built {acknak[0][1] - raised} cycles after the request under TLP load"
+        await bench.run(cycles=bench.rng.randint(1, 7))
+    # Ack requests back to back must not starve an UpdateFC
+    bench.acknak_chance = 1.0
+    for round_number in range(10):
+        bench.updfc_req[0] = 1
+        raised = bench.cycle
+        await bench.run(cycles=30)
+        update = [e for e in bench.events if e[0] == "updfc" and e[1] >= raised]
+        assert update and update[0][1] - raised <= 16, \
+            f"UpdateFC waited {update[0][1] - raised if update else 'over 30'} cycles under Ack load and TLPs"
+    bench.acknak_chance = 0.0
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+
+
+@cocotb.test()
+async def test_dl_tx_replay(dut):
+    """Replays go out unchanged and before any new TLP."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.queue = mixed_tlps(rng, 400)
+    bench.replay = ReplayModel(rng, capacity=40, ready_chance=0.9)
+    bench.ready_at = random_ready(rng, 0.85)
+    bench.acknak_chance = 0.03
+    windows = []
+    for _ in range(12):
+        await bench.run(cycles=rng.randint(20, 60))
+        if not bench.replay.stored:
+            continue
+        bench.replay.start()
+        start = bench.cycle
+        snapshot = list(bench.replay.snapshot)
+        # hold replay_active a while before the first beat is offered
+        while bench.replay.active:
+            await bench.run(cycles=1)
+        windows.append((start, bench.cycle, snapshot))
+        bench.replay.purge(rng.randint(0, len(bench.replay.stored)))
+    bench.requests_until = bench.cycle
+    while bench.queue or bench.beats or bench.offer is not None:
+        await bench.run(cycles=40)
+        bench.replay.purge(len(bench.replay.stored))
+    await bench.run()
+    bench.check()
+    _check_replay_windows(bench, windows)
+
+
+def _check_replay_windows(bench, windows, margin=16):
+    order = bench.tlp_order
+    for start, end, snapshot in windows:
+        seqs = [(kind, ident, packet) for kind, ident, packet in order if packet["cycle"] >= start]
+        first = next((i for i, item in enumerate(seqs) if item[2]["seq"] == snapshot[0]), None)
+        assert first is not None, f"replay from cycle {start}: seq {snapshot[0]} never went out again"
+        got = [item[2]["seq"] for item in seqs[first:first + len(snapshot)]]
+        assert got == snapshot, f"replay from cycle {start}: LPHY order {got}, expected {snapshot}"
+        for _, _, packet in seqs[:first]:
+            assert packet["cycle"] < start + margin, \
+                f"replay from cycle {start}: TLP seq {packet['seq']} started in cycle {packet['cycle']} " \
+                f"ahead of the replay"
+
+
+@cocotb.test()
+async def test_dl_tx_sequence_wrap(dut):
+    """Sequence numbers run through 4095 to 0 and the LCRC follows."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = [tlp_body(bench.rng, kind="mrd32") for _ in range(4200)]
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = lambda cycle: 1
+    await bench.run()
+    bench.check()
+    seqs = [p["seq"] for p in bench.parser.packets if not p["dllp"]]
+    assert 4095 in seqs and seqs[seqs.index(4095) + 1] == 0, "the sequence did not wrap to 0"
+
+
+@cocotb.test()
+async def test_dl_tx_throughput_regular_ready(dut):
+    """256-byte posted writes with the LPHY ready in a regular 0.684 pattern."""
+    await _throughput(dut, regular=True)
+
+
+@cocotb.test()
+async def test_dl_tx_throughput_random_ready(dut):
+    """256-byte posted writes with the LPHY ready at random, 0.684 on average."""
+    await _throughput(dut, regular=False)
+
+
+async def _throughput(dut, regular):
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = posted_writes(bench.rng, 700)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = regular_ready(LINK_SHARE) if regular else random_ready(bench.rng, LINK_SHARE)
+    warmup, window = 100, 1500
+    await bench.run(cycles=warmup + window)
+    ends = [p["end_cycle"] for p in bench.parser.packets if not p["dllp"] and "end_cycle" in p]
+    done = sum(1 for cycle in ends if warmup <= cycle < warmup + window)
+    rate = done / window
+    dut._log.info(f"{done} TLPs in {window} cycles: {rate:.4f} per cycle, target {THROUGHPUT_TARGET:.4f}")
+    bench.queue = []
+    await bench.run()
+    bench.check()
+    assert rate >= THROUGHPUT_TARGET, \
+        f"{rate:.4f} TLPs per cycle, below 95% of the link rate ({THROUGHPUT_TARGET:.4f})"
+
+
+@cocotb.test()
+async def test_dl_tx_random_initial_state(dut):
+    """From random initial values, reset then mixed traffic with DLLP requests."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 80)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = random_ready(bench.rng, LINK_SHARE)
+    bench.acknak_chance = 0.05
+    bench.updfc_chance = [0.03, 0.03, 0.0]
+    await bench.run(cycles=200)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+
+
+@cocotb.test()
+async def test_dl_tx_reset_mid_traffic(dut):
+    """Reset with TLPs in flight, then a TLP in the first cycle after reset gets seq 0."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 40)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    await bench.run(cycles=37)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await FallingEdge(dut.clk_i)
+    fresh = TxBench(dut, cocotb.RANDOM_SEED + 1)
+    fresh.cycle = bench.cycle + 2
+    fresh.queue = mixed_tlps(fresh.rng, 30)
+    fresh.replay = ReplayModel(fresh.rng, capacity=5000)
+    # reset is released together with the first beat
+    fresh.on_first_drive = lambda: setattr(dut.rst_ni, "value", 1)
+    await fresh.run()
+    fresh.check()
+    first = fresh.replay.history[0]
+    assert first["seq"] == 0 and first["cycle"] <= fresh.cycle, "first TLP after reset is not seq 0"
