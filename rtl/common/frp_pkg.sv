@@ -8,54 +8,54 @@ package frp_pkg;
   // Datapath and link sizes
   // ===========================================================================
 
-  localparam int unsigned DW_W       = 32;
-  localparam int unsigned BEAT_DWS   = 32;
-  localparam int unsigned BEAT_W     = BEAT_DWS * DW_W;
+  localparam int unsigned DW_W = 32;
+  localparam int unsigned BEAT_DWS = 32;
+  localparam int unsigned BEAT_W = BEAT_DWS * DW_W;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
-  localparam int unsigned POS_W      = $clog2(BEAT_DWS);
-  localparam int unsigned SLOTS      = 4;
-  localparam int unsigned RX_SLOTS   = SLOTS + 1;
-  localparam int unsigned SEQ_W      = 12;
-  localparam int unsigned HDR_DWS    = 4;
-  localparam int unsigned HDR_W      = HDR_DWS * DW_W;
-  localparam int unsigned LEN_W      = 10;
-  localparam int unsigned BCNT_W     = 12;
+  localparam int unsigned POS_W = $clog2(BEAT_DWS);
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned RX_SLOTS = SLOTS + 1;
+  localparam int unsigned SEQ_W = 12;
+  localparam int unsigned HDR_DWS = 4;
+  localparam int unsigned HDR_W = HDR_DWS * DW_W;
+  localparam int unsigned LEN_W = 10;
+  localparam int unsigned BCNT_W = 12;
 
   // ===========================================================================
   // Block sizes
   // ===========================================================================
 
-  localparam int unsigned REPLAY_BYTES   = 32768;
-  localparam int unsigned REPLAY_TLPS    = 1024;
-  localparam int unsigned TAGS           = 256;
-  localparam int unsigned TAG_IDX_W      = $clog2(TAGS);
-  localparam int unsigned TAG_W          = 10;
-  localparam int unsigned PQ_HDRS        = 64;
-  localparam int unsigned PQ_BYTES       = 16384;
-  localparam int unsigned NPQ_HDRS       = 64;
-  localparam int unsigned CPLQ_HDRS      = 512;
+  localparam int unsigned REPLAY_BYTES = 32768;
+  localparam int unsigned REPLAY_TLPS = 1024;
+  localparam int unsigned TAGS = 256;
+  localparam int unsigned TAG_IDX_W = $clog2(TAGS);
+  localparam int unsigned TAG_W = 10;
+  localparam int unsigned PQ_HDRS = 64;
+  localparam int unsigned PQ_BYTES = 16384;
+  localparam int unsigned NPQ_HDRS = 64;
+  localparam int unsigned CPLQ_HDRS = 512;
   localparam int unsigned CPL_RING_BYTES = 32768;
-  localparam int unsigned GRANULE_BYTES  = 16;
-  localparam int unsigned RING_GRANULES  = CPL_RING_BYTES / GRANULE_BYTES;
-  localparam int unsigned RING_PTR_W     = $clog2(RING_GRANULES) + 1;
-  localparam int unsigned FW_WINDOWS     = 16;
-  localparam int unsigned M_RD_OUT       = 128;
-  localparam int unsigned M_WR_OUT       = 128;
-  localparam int unsigned MPS_BYTES      = 512;
-  localparam int unsigned RCB_BYTES      = 64;
-  localparam int unsigned R_BEATS_MAX    = 448;
-  localparam int unsigned STAMP_W        = 12;
+  localparam int unsigned GRANULE_BYTES = 16;
+  localparam int unsigned RING_GRANULES = CPL_RING_BYTES / GRANULE_BYTES;
+  localparam int unsigned RING_PTR_W = $clog2(RING_GRANULES) + 1;
+  localparam int unsigned FW_WINDOWS = 16;
+  localparam int unsigned M_RD_OUT = 128;
+  localparam int unsigned M_WR_OUT = 128;
+  localparam int unsigned MPS_BYTES = 512;
+  localparam int unsigned RCB_BYTES = 64;
+  localparam int unsigned R_BEATS_MAX = 448;
+  localparam int unsigned STAMP_W = 12;
 
   // ===========================================================================
   // Advertised credits
   // ===========================================================================
 
-  localparam int unsigned FC_HDR_W  = 8;
+  localparam int unsigned FC_HDR_W = 8;
   localparam int unsigned FC_DATA_W = 12;
-  localparam int unsigned ADV_PH    = 64;
-  localparam int unsigned ADV_PD    = 1024;
-  localparam int unsigned ADV_NPH   = 64;
-  localparam int unsigned ADV_NPD   = 64;
+  localparam int unsigned ADV_PH = 64;
+  localparam int unsigned ADV_PD = 1024;
+  localparam int unsigned ADV_NPH = 64;
+  localparam int unsigned ADV_NPD = 64;
 
   // ===========================================================================
   // Bus widths
@@ -64,7 +64,7 @@ package frp_pkg;
   localparam int unsigned AXI_ADDR_W = 64;
   localparam int unsigned AXI_DATA_W = BEAT_W;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
-  localparam int unsigned AXI_ID_W   = 8;
+  localparam int unsigned AXI_ID_W = 8;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -133,8 +133,8 @@ package frp_pkg;
   } cpl_status_e;
 
   // Attr bits in the order {IDO, RO, NS}
-  localparam int unsigned ATTR_NS  = 0;
-  localparam int unsigned ATTR_RO  = 1;
+  localparam int unsigned ATTR_NS = 0;
+  localparam int unsigned ATTR_RO = 1;
   localparam int unsigned ATTR_IDO = 2;
 
   // ===========================================================================
@@ -146,19 +146,19 @@ package frp_pkg;
   // diagrams number it.
 
   typedef struct packed {
-    tlp_fmt_e    fmt;
-    logic [4:0]  kind;
-    logic        tag9;
-    logic [2:0]  tc;
-    logic        tag8;
-    logic        attr_ido;
-    logic        ln;
-    logic        th;
-    logic        td;
-    logic        ep;
-    logic [1:0]  attr;
-    logic [1:0]  at;
-    logic [9:0]  length;
+    tlp_fmt_e   fmt;
+    logic [4:0] kind;
+    logic       tag9;
+    logic [2:0] tc;
+    logic       tag8;
+    logic       attr_ido;
+    logic       ln;
+    logic       th;
+    logic       td;
+    logic       ep;
+    logic [1:0] attr;
+    logic [1:0] at;
+    logic [9:0] length;
   } hdr_dw0_t;
 
   typedef struct packed {
@@ -200,37 +200,37 @@ package frp_pkg;
   // ===========================================================================
 
   typedef enum logic [7:0] {
-    DLLP_ACK         = 8'h00,
-    DLLP_MR_INIT     = 8'h01,
-    DLLP_DL_FEATURE  = 8'h02,
-    DLLP_NAK         = 8'h10,
-    DLLP_PM_ENTER_L1 = 8'h20,
+    DLLP_ACK          = 8'h00,
+    DLLP_MR_INIT      = 8'h01,
+    DLLP_DL_FEATURE   = 8'h02,
+    DLLP_NAK          = 8'h10,
+    DLLP_PM_ENTER_L1  = 8'h20,
     DLLP_PM_ENTER_L23 = 8'h21,
     DLLP_PM_AS_REQ_L1 = 8'h23,
-    DLLP_PM_REQ_ACK  = 8'h24,
-    DLLP_VENDOR      = 8'h30,
-    DLLP_NOP         = 8'h31,
-    DLLP_INITFC1_P   = 8'h40,
-    DLLP_INITFC1_NP  = 8'h50,
-    DLLP_INITFC1_CPL = 8'h60,
-    DLLP_INITFC2_P   = 8'hC0,
-    DLLP_INITFC2_NP  = 8'hD0,
-    DLLP_INITFC2_CPL = 8'hE0,
-    DLLP_UPDFC_P     = 8'h80,
-    DLLP_UPDFC_NP    = 8'h90,
-    DLLP_UPDFC_CPL   = 8'hA0
+    DLLP_PM_REQ_ACK   = 8'h24,
+    DLLP_VENDOR       = 8'h30,
+    DLLP_NOP          = 8'h31,
+    DLLP_INITFC1_P    = 8'h40,
+    DLLP_INITFC1_NP   = 8'h50,
+    DLLP_INITFC1_CPL  = 8'h60,
+    DLLP_INITFC2_P    = 8'hC0,
+    DLLP_INITFC2_NP   = 8'hD0,
+    DLLP_INITFC2_CPL  = 8'hE0,
+    DLLP_UPDFC_P      = 8'h80,
+    DLLP_UPDFC_NP     = 8'h90,
+    DLLP_UPDFC_CPL    = 8'hA0
   } dllp_type_e;
 
   // Type byte of a flow control DLLP: {kind[7:6], fc_type[5:4], 1'b0, vc[2:0]}
   localparam logic [7:0] DLLP_FC_TYPE_MASK = 8'hF8;
-  localparam logic [7:0] DLLP_FC_VC_MASK   = 8'h07;
+  localparam logic [7:0] DLLP_FC_VC_MASK = 8'h07;
 
   // CRC16 of a DLLP: reflected 0xD008, seed 0xFFFF, sent inverted, low byte first
   localparam logic [15:0] DLLP_CRC_POLY = 16'hD008;
   localparam logic [15:0] DLLP_CRC_SEED = 16'hFFFF;
   // LCRC: reflected CRC-32 (0xEDB88320, seed 0xFFFFFFFF, inverted), low byte first
-  localparam logic [31:0] LCRC_POLY    = 32'hEDB88320;
-  localparam logic [31:0] LCRC_SEED    = 32'hFFFFFFFF;
+  localparam logic [31:0] LCRC_POLY = 32'hEDB88320;
+  localparam logic [31:0] LCRC_SEED = 32'hFFFFFFFF;
 
   typedef enum logic [1:0] {
     FC_P   = 2'd0,
@@ -276,14 +276,14 @@ package frp_pkg;
   // Moving the markers off the sequence and LCRC DWs can put a fifth start or
   // end into one beat, so the stream has RX_SLOTS of each.
   typedef struct packed {
-    logic                             valid;
-    logic [BEAT_W-1:0]                data;
-    logic [RX_SLOTS-1:0]                 sop;
-    logic [RX_SLOTS-1:0][POS_W-1:0]      sop_pos;
-    logic [RX_SLOTS-1:0]                 eop;
-    logic [RX_SLOTS-1:0][POS_W-1:0]      eop_pos;
-    logic [RX_SLOTS-1:0]                 eop_ok;
-    logic [RX_SLOTS-1:0][HDR_W-1:0]      eop_hdr;
+    logic                           valid;
+    logic [BEAT_W-1:0]              data;
+    logic [RX_SLOTS-1:0]            sop;
+    logic [RX_SLOTS-1:0][POS_W-1:0] sop_pos;
+    logic [RX_SLOTS-1:0]            eop;
+    logic [RX_SLOTS-1:0][POS_W-1:0] eop_pos;
+    logic [RX_SLOTS-1:0]            eop_ok;
+    logic [RX_SLOTS-1:0][HDR_W-1:0] eop_hdr;
   } rx_tlp_beat_t;
 
   typedef enum logic [1:0] {
@@ -295,69 +295,69 @@ package frp_pkg;
 
   // Receive TLP stream out of the checker, one cycle behind its input
   typedef struct packed {
-    rx_tlp_beat_t                     beat;
-    logic [RX_SLOTS-1:0][1:0]            sop_queue;
-    logic [RX_SLOTS-1:0][1:0]            eop_queue;
-    logic [RX_SLOTS-1:0]                 eop_drop;
-    logic [RX_SLOTS-1:0]                 eop_ur;
+    rx_tlp_beat_t             beat;
+    logic [RX_SLOTS-1:0][1:0] sop_queue;
+    logic [RX_SLOTS-1:0][1:0] eop_queue;
+    logic [RX_SLOTS-1:0]      eop_drop;
+    logic [RX_SLOTS-1:0]      eop_ur;
   } rx_chk_beat_t;
 
   // Posted and non-posted queue entry towards the inbound bridge
   typedef struct packed {
-    tlp_hdr_t                         hdr;
-    logic                             ur;
-    logic [STAMP_W-1:0]               stamp;
+    tlp_hdr_t           hdr;
+    logic               ur;
+    logic [STAMP_W-1:0] stamp;
   } rx_req_t;
 
   // Completion header queue entry towards the tracker
   typedef struct packed {
-    tlp_hdr_t                         hdr;
-    logic [RING_PTR_W-2:0]            granule;
-    logic [STAMP_W-1:0]               stamp;
+    tlp_hdr_t              hdr;
+    logic [RING_PTR_W-2:0] granule;
+    logic [STAMP_W-1:0]    stamp;
   } rx_cpl_t;
 
   // Partner flow control DLLP, one per type per beat (the last one wins)
   typedef struct packed {
-    logic                             valid;
-    logic [1:0]                       kind;
-    logic [FC_HDR_W-1:0]              hdr;
-    logic [FC_DATA_W-1:0]             data;
+    logic                 valid;
+    logic [1:0]           kind;
+    logic [FC_HDR_W-1:0]  hdr;
+    logic [FC_DATA_W-1:0] data;
   } dl_fc_t;
 
   // Partner Ack or Nak, one per beat: the last one, nak set if any was a Nak
   typedef struct packed {
-    logic                             valid;
-    logic                             nak;
-    logic [SEQ_W-1:0]                 seq;
+    logic             valid;
+    logic             nak;
+    logic [SEQ_W-1:0] seq;
   } dl_acknak_t;
 
   // Credit values for InitFC and UpdateFC
   typedef struct packed {
-    logic [FC_HDR_W-1:0]              hdr;
-    logic [FC_DATA_W-1:0]             data;
+    logic [FC_HDR_W-1:0]  hdr;
+    logic [FC_DATA_W-1:0] data;
   } fc_credit_t;
 
   // Aligned transmit stream: every TLP starts at DW 0 of a beat
   typedef struct packed {
-    logic [BEAT_W-1:0]                data;
-    logic                             sop;
-    logic                             eop;
-    logic [POS_W-1:0]                 eop_pos;
+    logic [BEAT_W-1:0] data;
+    logic              sop;
+    logic              eop;
+    logic [POS_W-1:0]  eop_pos;
   } tx_tlp_beat_t;
 
   // Outbound request or completion header into the transmit queues. A
   // non-posted request with data (I/O or configuration write) carries its one
   // DW in np_data; posted and completion data follow on a payload stream.
   typedef struct packed {
-    tlp_hdr_t                         hdr;
-    logic [DW_W-1:0]                  np_data;
-    logic [TAG_IDX_W-1:0]             index;
+    tlp_hdr_t             hdr;
+    logic [DW_W-1:0]      np_data;
+    logic [TAG_IDX_W-1:0] index;
   } tx_req_t;
 
   // Payload stream between units, payload DW 0 in bits [31:0] of its first beat
   typedef struct packed {
-    logic [BEAT_W-1:0]                data;
-    logic                             last;
+    logic [BEAT_W-1:0] data;
+    logic              last;
   } payload_beat_t;
 
   // ===========================================================================
@@ -396,9 +396,9 @@ package frp_pkg;
 
   // First-error header log capture
   typedef struct packed {
-    logic                             valid;
-    err_e                             err;
-    tlp_hdr_t                         hdr;
+    logic     valid;
+    err_e     err;
+    tlp_hdr_t hdr;
   } hdr_log_t;
 
   // ===========================================================================
@@ -406,51 +406,51 @@ package frp_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                             enable;
-    logic                             read_en;
-    logic                             write_en;
-    logic [AXI_ADDR_W-1:12]           base;
-    logic [AXI_ADDR_W-1:12]           limit;
+    logic                   enable;
+    logic                   read_en;
+    logic                   write_en;
+    logic [AXI_ADDR_W-1:12] base;
+    logic [AXI_ADDR_W-1:12] limit;
   } fw_window_t;
 
   typedef struct packed {
     // identity and modes
-    logic [15:0]                      root_id;
-    logic                             tag10_en;
-    logic                             ro_en;
-    logic                             ido_en;
-    logic                             cfg_ur_ones;
-    logic                             auto_restart;
-    logic [2:0]                       mrrs;
+    logic [15:0]                 root_id;
+    logic                        tag10_en;
+    logic                        ro_en;
+    logic                        ido_en;
+    logic                        cfg_ur_ones;
+    logic                        auto_restart;
+    logic [2:0]                  mrrs;
     // data link timers, in cycles
-    logic [15:0]                      ack_latency;
-    logic [15:0]                      replay_timeout;
-    logic [15:0]                      fc_resend;
-    logic [23:0]                      init_timeout;
-    logic [15:0]                      updfc_interval;
+    logic [15:0]                 ack_latency;
+    logic [15:0]                 replay_timeout;
+    logic [15:0]                 fc_resend;
+    logic [23:0]                 init_timeout;
+    logic [15:0]                 updfc_interval;
     // transaction timers, in 1024-cycle ticks
-    logic [15:0]                      cpl_timeout;
-    logic [15:0]                      quarantine;
-    logic [23:0]                      starve_limit;
+    logic [15:0]                 cpl_timeout;
+    logic [15:0]                 quarantine;
+    logic [23:0]                 starve_limit;
     // outbound windows on the AXI slave
-    logic [AXI_ADDR_W-1:0]            mem_base;
-    logic [AXI_ADDR_W-1:0]            mem_limit;
-    logic [AXI_ADDR_W-1:0]            mem_offset;
-    logic [AXI_ADDR_W-1:0]            io_base;
-    logic [AXI_ADDR_W-1:0]            io_limit;
-    logic [AXI_ADDR_W-1:0]            ecam_base;
-    logic [7:0]                       ecam_buses;
-    logic [7:0]                       secondary_bus;
+    logic [AXI_ADDR_W-1:0]       mem_base;
+    logic [AXI_ADDR_W-1:0]       mem_limit;
+    logic [AXI_ADDR_W-1:0]       mem_offset;
+    logic [AXI_ADDR_W-1:0]       io_base;
+    logic [AXI_ADDR_W-1:0]       io_limit;
+    logic [AXI_ADDR_W-1:0]       ecam_base;
+    logic [7:0]                  ecam_buses;
+    logic [7:0]                  secondary_bus;
     // inbound windows
-    logic [AXI_ADDR_W-1:0]            msi_base;
-    logic [AXI_ADDR_W-1:0]            msi_limit;
-    fw_window_t [FW_WINDOWS-1:0]      fw;
+    logic [AXI_ADDR_W-1:0]       msi_base;
+    logic [AXI_ADDR_W-1:0]       msi_limit;
+    fw_window_t [FW_WINDOWS-1:0] fw;
   } frp_cfg_t;
 
   // Containment towards the units
   typedef struct packed {
-    logic                             active;
-    logic                             clear;
+    logic active;
+    logic clear;
   } ctm_t;
 
   // ===========================================================================

@@ -16,22 +16,22 @@ module frp_ram_1r1w #(
     input  logic              rst_ni,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] waddr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
+    input  logic [ WIDTH-1:0] wdata_i,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
-    output logic [WIDTH-1:0]  rdata_o
+    output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef FRP_ASAP7_MACROS
   localparam int unsigned TILE_W = 64;
   localparam int unsigned TILE_D = 128;
-  localparam int unsigned COLS   = (WIDTH + TILE_W - 1) / TILE_W;
-  localparam int unsigned ROWS   = DEPTH / TILE_D;
-  localparam int unsigned ROW_W  = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam int unsigned ROWS = DEPTH / TILE_D;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [COLS*TILE_W-1:0]            wdata_wide;
-  logic [ROWS-1:0][COLS*TILE_W-1:0]  rdata_rows;
-  logic [ROW_W-1:0]                  rrow_q;
+  logic [COLS*TILE_W-1:0]                  wdata_wide;
+  logic [       ROWS-1:0][COLS*TILE_W-1:0] rdata_rows;
+  logic [      ROW_W-1:0]                  rrow_q;
 
   assign wdata_wide = (COLS * TILE_W)'(wdata_i);
 

@@ -16,13 +16,13 @@ module frp_ram_sp #(
     input  logic              req_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
-    output logic [WIDTH-1:0]  rdata_o
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef FRP_ASAP7_MACROS
   localparam int unsigned TILE_W = 256;
-  localparam int unsigned TILES  = WIDTH / TILE_W;
+  localparam int unsigned TILES = WIDTH / TILE_W;
 
   if ((DEPTH != 256) || (WIDTH % TILE_W != 0)) begin : g_bad_shape
     $error("frp_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);

@@ -7,143 +7,143 @@
 module frp_root_port
   import frp_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // =========================================================================
     // LPHY transmit
     // =========================================================================
-    output logic                              lphy_tx_valid_o,
-    input  logic                              lphy_tx_ready_i,
-    output logic [BEAT_W-1:0]                 lphy_tx_data_o,
-    output logic [SLOTS-1:0]                  lphy_tx_sop_o,
-    output logic [SLOTS-1:0][POS_W-1:0]       lphy_tx_sop_pos_o,
-    output logic [SLOTS-1:0]                  lphy_tx_sop_dllp_o,
-    output logic [SLOTS-1:0]                  lphy_tx_eop_o,
-    output logic [SLOTS-1:0][POS_W-1:0]       lphy_tx_eop_pos_o,
+    output logic                         lphy_tx_valid_o,
+    input  logic                         lphy_tx_ready_i,
+    output logic [BEAT_W-1:0]            lphy_tx_data_o,
+    output logic [ SLOTS-1:0]            lphy_tx_sop_o,
+    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_sop_pos_o,
+    output logic [ SLOTS-1:0]            lphy_tx_sop_dllp_o,
+    output logic [ SLOTS-1:0]            lphy_tx_eop_o,
+    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_eop_pos_o,
 
     // =========================================================================
     // LPHY receive
     // =========================================================================
-    input  logic                              lphy_rx_valid_i,
-    input  logic [BEAT_W-1:0]                 lphy_rx_data_i,
-    input  logic [SLOTS-1:0]                  lphy_rx_sop_i,
-    input  logic [SLOTS-1:0][POS_W-1:0]       lphy_rx_sop_pos_i,
-    input  logic [SLOTS-1:0]                  lphy_rx_sop_dllp_i,
-    input  logic [SLOTS-1:0]                  lphy_rx_eop_i,
-    input  logic [SLOTS-1:0][POS_W-1:0]       lphy_rx_eop_pos_i,
-    input  logic [SLOTS-1:0]                  lphy_rx_eop_err_i,
+    input logic                         lphy_rx_valid_i,
+    input logic [BEAT_W-1:0]            lphy_rx_data_i,
+    input logic [ SLOTS-1:0]            lphy_rx_sop_i,
+    input logic [ SLOTS-1:0][POS_W-1:0] lphy_rx_sop_pos_i,
+    input logic [ SLOTS-1:0]            lphy_rx_sop_dllp_i,
+    input logic [ SLOTS-1:0]            lphy_rx_eop_i,
+    input logic [ SLOTS-1:0][POS_W-1:0] lphy_rx_eop_pos_i,
+    input logic [ SLOTS-1:0]            lphy_rx_eop_err_i,
 
     // =========================================================================
     // LPHY status and control
     // =========================================================================
-    input  logic                              lphy_link_up_i,
-    input  logic                              lphy_recovery_i,
-    output logic                              lphy_retrain_o,
-    output logic                              lphy_link_disable_o,
+    input  logic lphy_link_up_i,
+    input  logic lphy_recovery_i,
+    output logic lphy_retrain_o,
+    output logic lphy_link_disable_o,
 
     // =========================================================================
     // AXI4 master, inbound traffic
     // =========================================================================
-    output logic [AXI_ID_W-1:0]               m_axi_awid,
-    output logic [AXI_ADDR_W-1:0]             m_axi_awaddr,
-    output logic [7:0]                        m_axi_awlen,
-    output logic [2:0]                        m_axi_awsize,
-    output logic [1:0]                        m_axi_awburst,
-    output logic                              m_axi_awlock,
-    output logic [3:0]                        m_axi_awcache,
-    output logic [2:0]                        m_axi_awprot,
-    output logic                              m_axi_awvalid,
-    input  logic                              m_axi_awready,
-    output logic [AXI_DATA_W-1:0]             m_axi_wdata,
-    output logic [AXI_STRB_W-1:0]             m_axi_wstrb,
-    output logic                              m_axi_wlast,
-    output logic                              m_axi_wvalid,
-    input  logic                              m_axi_wready,
-    input  logic [AXI_ID_W-1:0]               m_axi_bid,
-    input  logic [1:0]                        m_axi_bresp,
-    input  logic                              m_axi_bvalid,
-    output logic                              m_axi_bready,
-    output logic [AXI_ID_W-1:0]               m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]             m_axi_araddr,
-    output logic [7:0]                        m_axi_arlen,
-    output logic [2:0]                        m_axi_arsize,
-    output logic [1:0]                        m_axi_arburst,
-    output logic                              m_axi_arlock,
-    output logic [3:0]                        m_axi_arcache,
-    output logic [2:0]                        m_axi_arprot,
-    output logic                              m_axi_arvalid,
-    input  logic                              m_axi_arready,
-    input  logic [AXI_ID_W-1:0]               m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]             m_axi_rdata,
-    input  logic [1:0]                        m_axi_rresp,
-    input  logic                              m_axi_rlast,
-    input  logic                              m_axi_rvalid,
-    output logic                              m_axi_rready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
 
     // =========================================================================
     // AXI4 slave, outbound traffic
     // =========================================================================
-    input  logic [AXI_ID_W-1:0]               s_axi_awid,
-    input  logic [AXI_ADDR_W-1:0]             s_axi_awaddr,
-    input  logic [7:0]                        s_axi_awlen,
-    input  logic [2:0]                        s_axi_awsize,
-    input  logic [1:0]                        s_axi_awburst,
-    input  logic                              s_axi_awlock,
-    input  logic [3:0]                        s_axi_awcache,
-    input  logic [2:0]                        s_axi_awprot,
-    input  logic                              s_axi_awvalid,
-    output logic                              s_axi_awready,
-    input  logic [AXI_DATA_W-1:0]             s_axi_wdata,
-    input  logic [AXI_STRB_W-1:0]             s_axi_wstrb,
-    input  logic                              s_axi_wlast,
-    input  logic                              s_axi_wvalid,
-    output logic                              s_axi_wready,
-    output logic [AXI_ID_W-1:0]               s_axi_bid,
-    output logic [1:0]                        s_axi_bresp,
-    output logic                              s_axi_bvalid,
-    input  logic                              s_axi_bready,
-    input  logic [AXI_ID_W-1:0]               s_axi_arid,
-    input  logic [AXI_ADDR_W-1:0]             s_axi_araddr,
-    input  logic [7:0]                        s_axi_arlen,
-    input  logic [2:0]                        s_axi_arsize,
-    input  logic [1:0]                        s_axi_arburst,
-    input  logic                              s_axi_arlock,
-    input  logic [3:0]                        s_axi_arcache,
-    input  logic [2:0]                        s_axi_arprot,
-    input  logic                              s_axi_arvalid,
-    output logic                              s_axi_arready,
-    output logic [AXI_ID_W-1:0]               s_axi_rid,
-    output logic [AXI_DATA_W-1:0]             s_axi_rdata,
-    output logic [1:0]                        s_axi_rresp,
-    output logic                              s_axi_rlast,
-    output logic                              s_axi_rvalid,
-    input  logic                              s_axi_rready,
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic [           3:0] s_axi_awcache,
+    input  logic [           2:0] s_axi_awprot,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    output logic [  AXI_ID_W-1:0] s_axi_bid,
+    output logic [           1:0] s_axi_bresp,
+    output logic                  s_axi_bvalid,
+    input  logic                  s_axi_bready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arlock,
+    input  logic [           3:0] s_axi_arcache,
+    input  logic [           2:0] s_axi_arprot,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
 
     // =========================================================================
     // APB4 registers
     // =========================================================================
-    input  logic                              apb_psel,
-    input  logic                              apb_penable,
-    input  logic                              apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]             apb_paddr,
-    input  logic [APB_DATA_W-1:0]             apb_pwdata,
-    input  logic [APB_DATA_W/8-1:0]           apb_pstrb,
-    input  logic [2:0]                        apb_pprot,
-    output logic                              apb_pready,
-    output logic [APB_DATA_W-1:0]             apb_prdata,
-    output logic                              apb_pslverr,
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic                    apb_pready,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pslverr,
 
     // =========================================================================
     // Levels
     // =========================================================================
-    output logic [3:0]                        intx_o,
-    output logic                              err_cor_o,
-    output logic                              err_nonfatal_o,
-    output logic                              err_fatal_o,
-    output logic                              contain_o,
-    output logic                              pme_o,
-    output logic                              dl_up_o
+    output logic [3:0] intx_o,
+    output logic       err_cor_o,
+    output logic       err_nonfatal_o,
+    output logic       err_fatal_o,
+    output logic       contain_o,
+    output logic       pme_o,
+    output logic       dl_up_o
 );
 
   // ===========================================================================
@@ -162,122 +162,122 @@ module frp_root_port
   // Shared state
   // ===========================================================================
 
-  frp_cfg_t  cfg;
-  ctm_t      ctm;
-  dl_state_e dl_state;
-  logic      dl_up;
-  logic      link_idle;
+  frp_cfg_t                       cfg;
+  ctm_t                           ctm;
+  dl_state_e                      dl_state;
+  logic                           dl_up;
+  logic                           link_idle;
 
   // ===========================================================================
   // Data link wires
   // ===========================================================================
 
-  rx_tlp_beat_t                rx_tlp;
-  dl_fc_t [FC_TYPES-1:0]       rx_fc;
-  dl_acknak_t                  rx_acknak;
-  logic                        rx_tlp_seen;
-  dl_acknak_t                  acknak_req;
-  logic                        acknak_sent;
-  logic                        initfc_req;
-  logic                        initfc_phase2;
-  logic                        initfc_sent;
-  logic                        partner_fc_valid;
-  fc_credit_t [FC_TYPES-1:0]   partner_fc;
-  logic                        retrain_req;
-  logic                        retrain_sw;
+  rx_tlp_beat_t                   rx_tlp;
+  dl_fc_t        [  FC_TYPES-1:0] rx_fc;
+  dl_acknak_t                     rx_acknak;
+  logic                           rx_tlp_seen;
+  dl_acknak_t                     acknak_req;
+  logic                           acknak_sent;
+  logic                           initfc_req;
+  logic                           initfc_phase2;
+  logic                           initfc_sent;
+  logic                           partner_fc_valid;
+  fc_credit_t    [  FC_TYPES-1:0] partner_fc;
+  logic                           retrain_req;
+  logic                           retrain_sw;
 
-  logic                        tx_tlp_valid;
-  logic                        tx_tlp_ready;
-  tx_tlp_beat_t                tx_tlp;
+  logic                           tx_tlp_valid;
+  logic                           tx_tlp_ready;
+  tx_tlp_beat_t                   tx_tlp;
 
-  logic                        store_valid;
-  logic                        store_ready;
-  tx_tlp_beat_t                store_beat;
-  logic                        replay_valid;
-  logic                        replay_ready;
-  tx_tlp_beat_t                replay_beat;
-  logic                        replay_active;
+  logic                           store_valid;
+  logic                           store_ready;
+  tx_tlp_beat_t                   store_beat;
+  logic                           replay_valid;
+  logic                           replay_ready;
+  tx_tlp_beat_t                   replay_beat;
+  logic                           replay_active;
 
-  logic [FC_TYPES-1:0]         updfc_req;
-  fc_credit_t [FC_TYPES-1:0]   updfc_credit;
-  logic [FC_TYPES-1:0]         updfc_sent;
+  logic          [  FC_TYPES-1:0] updfc_req;
+  fc_credit_t    [  FC_TYPES-1:0] updfc_credit;
+  logic          [  FC_TYPES-1:0] updfc_sent;
 
   // ===========================================================================
   // Transaction layer wires
   // ===========================================================================
 
-  rx_chk_beat_t                rx_chk;
+  rx_chk_beat_t                   rx_chk;
 
-  logic                        pq_valid;
-  logic                        pq_ready;
-  rx_req_t                     pq;
-  logic                        pqd_valid;
-  logic                        pqd_ready;
-  payload_beat_t               pqd;
-  logic                        npq_valid;
-  logic                        npq_ready;
-  rx_req_t                     npq;
-  logic                        cq_valid;
-  logic                        cq_ready;
-  rx_cpl_t                     cq;
-  logic                        ring_rd;
-  logic [RING_PTR_W-2:0]       ring_rd_granule;
-  logic [BEAT_W-1:0]           ring_rd_data;
-  logic [RING_PTR_W-1:0]       ring_release;
+  logic                           pq_valid;
+  logic                           pq_ready;
+  rx_req_t                        pq;
+  logic                           pqd_valid;
+  logic                           pqd_ready;
+  payload_beat_t                  pqd;
+  logic                           npq_valid;
+  logic                           npq_ready;
+  rx_req_t                        npq;
+  logic                           cq_valid;
+  logic                           cq_ready;
+  rx_cpl_t                        cq;
+  logic                           ring_rd;
+  logic          [RING_PTR_W-2:0] ring_rd_granule;
+  logic          [    BEAT_W-1:0] ring_rd_data;
+  logic          [RING_PTR_W-1:0] ring_release;
 
-  logic                        ob_p_valid;
-  logic                        ob_p_ready;
-  tx_req_t                     ob_p;
-  logic                        ob_pd_valid;
-  logic                        ob_pd_ready;
-  payload_beat_t               ob_pd;
-  logic                        ob_np_valid;
-  logic                        ob_np_ready;
-  tx_req_t                     ob_np;
-  logic                        ib_cpl_valid;
-  logic                        ib_cpl_ready;
-  tx_req_t                     ib_cpl;
-  logic                        ib_cd_valid;
-  logic                        ib_cd_ready;
-  payload_beat_t               ib_cd;
+  logic                           ob_p_valid;
+  logic                           ob_p_ready;
+  tx_req_t                        ob_p;
+  logic                           ob_pd_valid;
+  logic                           ob_pd_ready;
+  payload_beat_t                  ob_pd;
+  logic                           ob_np_valid;
+  logic                           ob_np_ready;
+  tx_req_t                        ob_np;
+  logic                           ib_cpl_valid;
+  logic                           ib_cpl_ready;
+  tx_req_t                        ib_cpl;
+  logic                           ib_cd_valid;
+  logic                           ib_cd_ready;
+  payload_beat_t                  ib_cd;
 
-  logic                        np_cancel_valid;
-  logic [TAG_IDX_W-1:0]        np_cancel_index;
-  logic                        np_done_valid;
-  logic [TAG_IDX_W-1:0]        np_done_index;
-  logic                        np_done_discard;
+  logic                           np_cancel_valid;
+  logic          [ TAG_IDX_W-1:0] np_cancel_index;
+  logic                           np_done_valid;
+  logic          [ TAG_IDX_W-1:0] np_done_index;
+  logic                           np_done_discard;
 
-  logic [STAMP_W-1:0]          p_retired;
-  logic                        msg_valid;
-  tlp_hdr_t                    msg;
-  logic                        pme_status;
-  logic                        pme_clear;
+  logic          [   STAMP_W-1:0] p_retired;
+  logic                           msg_valid;
+  tlp_hdr_t                       msg;
+  logic                           pme_status;
+  logic                           pme_clear;
 
   // ===========================================================================
   // Errors and drain
   // ===========================================================================
 
-  err_vec_t err_link_ctrl;
-  err_vec_t err_dl_rx;
-  err_vec_t err_replay;
-  err_vec_t err_tx_queue;
-  err_vec_t err_tlp_check;
-  err_vec_t err_rx_buf;
-  err_vec_t err_ob_tracker;
-  err_vec_t err_ib_bridge;
-  err_vec_t err_msg;
-  err_vec_t err_all;
+  err_vec_t                       err_link_ctrl;
+  err_vec_t                       err_dl_rx;
+  err_vec_t                       err_replay;
+  err_vec_t                       err_tx_queue;
+  err_vec_t                       err_tlp_check;
+  err_vec_t                       err_rx_buf;
+  err_vec_t                       err_ob_tracker;
+  err_vec_t                       err_ib_bridge;
+  err_vec_t                       err_msg;
+  err_vec_t                       err_all;
 
-  hdr_log_t hdr_log_check;
-  hdr_log_t hdr_log_tracker;
-  hdr_log_t hdr_log_bridge;
+  hdr_log_t                       hdr_log_check;
+  hdr_log_t                       hdr_log_tracker;
+  hdr_log_t                       hdr_log_bridge;
 
-  logic drained_tx_queue;
-  logic drained_rx_buf;
-  logic drained_ob_tracker;
-  logic drained_ib_bridge;
-  logic drained_replay;
-  logic drained_all;
+  logic                           drained_tx_queue;
+  logic                           drained_rx_buf;
+  logic                           drained_ob_tracker;
+  logic                           drained_ib_bridge;
+  logic                           drained_replay;
+  logic                           drained_all;
 
   assign err_all = err_link_ctrl | err_dl_rx | err_replay | err_tx_queue | err_tlp_check
                  | err_rx_buf | err_ob_tracker | err_ib_bridge | err_msg;
@@ -318,26 +318,26 @@ module frp_root_port
   // ===========================================================================
 
   frp_dl_rx u_dl_rx (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .cfg_i            (cfg),
-      .ctm_i            (ctm),
-      .dl_state_i       (dl_state),
-      .lphy_rx_valid_i  (lphy_rx_valid_i),
-      .lphy_rx_data_i   (lphy_rx_data_i),
-      .lphy_rx_sop_i    (lphy_rx_sop_i),
-      .lphy_rx_sop_pos_i(lphy_rx_sop_pos_i),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .ctm_i             (ctm),
+      .dl_state_i        (dl_state),
+      .lphy_rx_valid_i   (lphy_rx_valid_i),
+      .lphy_rx_data_i    (lphy_rx_data_i),
+      .lphy_rx_sop_i     (lphy_rx_sop_i),
+      .lphy_rx_sop_pos_i (lphy_rx_sop_pos_i),
       .lphy_rx_sop_dllp_i(lphy_rx_sop_dllp_i),
-      .lphy_rx_eop_i    (lphy_rx_eop_i),
-      .lphy_rx_eop_pos_i(lphy_rx_eop_pos_i),
-      .lphy_rx_eop_err_i(lphy_rx_eop_err_i),
-      .rx_tlp_o         (rx_tlp),
-      .rx_fc_o          (rx_fc),
-      .rx_acknak_o      (rx_acknak),
-      .rx_tlp_seen_o    (rx_tlp_seen),
-      .acknak_req_o     (acknak_req),
-      .acknak_sent_i    (acknak_sent),
-      .err_o            (err_dl_rx)
+      .lphy_rx_eop_i     (lphy_rx_eop_i),
+      .lphy_rx_eop_pos_i (lphy_rx_eop_pos_i),
+      .lphy_rx_eop_err_i (lphy_rx_eop_err_i),
+      .rx_tlp_o          (rx_tlp),
+      .rx_fc_o           (rx_fc),
+      .rx_acknak_o       (rx_acknak),
+      .rx_tlp_seen_o     (rx_tlp_seen),
+      .acknak_req_o      (acknak_req),
+      .acknak_sent_i     (acknak_sent),
+      .err_o             (err_dl_rx)
   );
 
   // ===========================================================================
