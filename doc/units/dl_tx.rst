@@ -8,7 +8,9 @@ Transmit data link (``frp_dl_tx``)
 The transmit data link takes the aligned TLP stream from the transmit queues,
 gives each TLP the next sequence number, prepends the sequence DW, appends the
 LCRC, writes the framed TLP to the replay buffer and packs it with replayed
-TLPs and DLLPs into LPHY beats. The unit is split into four modules.
+TLPs and DLLPs into LPHY beats. Packed beats wait in a queue in front of the
+LPHY output register, so the LPHY can take a beat in every cycle it is ready
+while TLPs are waiting.
 
 The following table lists the modules.
 
@@ -16,10 +18,13 @@ The following table lists the modules.
 Module                  Function
 ======================= =========================================================
 ``frp_dl_tx_lcrc``      NEXT_TRANSMIT_SEQ, framing, LCRC 1 and LCRC 2 stages,
-                        store hand-off
+                        store hand-off, drop of a TLP the replay has sent
 ``frp_dl_tx_dllp``      Ack, Nak, InitFC and UpdateFC DLLP build with CRC16,
                         priority
-``frp_dl_tx_pack``      Packing ring of four beats and the LPHY output register
+``frp_dl_tx_pack``      Packing ring of four beats
+``frp_dl_tx_outq``      Packed-beat queue, skid register and LPHY output
+                        register
+``frp_dl_tx_pkg``       Packed-beat type and queue sizes
 ``frp_dl_tx_crc_pkg``   Constant LCRC and CRC16 tables, written by
                         ``gen_crc_pkg.py``
 ======================= =========================================================
@@ -29,8 +34,8 @@ Module                  Function
 
 A TLP beat passes four registers between its acceptance on ``tx_tlp`` and its
 first DW on the LPHY. A 3-DW read accepted on a clock edge is therefore driven
-on ``lphy_tx_data_o`` after the third following edge, when the LPHY is ready
-and nothing of higher priority is waiting.
+on ``lphy_tx_data_o`` after the third following edge, when the LPHY is ready,
+the beat queue is empty and nothing of higher priority is waiting.
 
 The following table gives the stages.
 
@@ -44,8 +49,8 @@ LCRC 2     Partial CRC and running CRC combined through one of 33 matrix
            pairs chosen by the DW count, LCRC written into its DW
 Pack       Fragment rotated to the ring's write position and written with at
            most one DLLP in front of it, markers kept per ring region
-Output     One ring region copied to the LPHY output register, held until
-           ``lphy_tx_ready_i``
+Output     A ring region goes straight to the LPHY output register when the
+           queue is empty, else it is written to the queue RAM
 ========== ==================================================================
 
 Every TLP beat yields one framed beat, except that a TLP whose last input beat
@@ -68,6 +73,16 @@ depend on the packer, so the store handshake is kept under LPHY backpressure.
 The replay unit holds ``store_ready_i`` high for every beat of a TLP once its
 first beat was accepted.
 
+A TLP can therefore be in the replay buffer before the packer has taken its
+first beat. Only a one-beat TLP can be stored whole in that state, because
+the LCRC 2 register holds one beat. If a replay reaches such a TLP, the
+packer takes the replayed copy and compares its sequence number with the TLP
+waiting in the LCRC 2 register. On a match the waiting copy is marked sent
+and is dropped in the next cycle, without going to the packer. The TLP then
+goes out once in that replay and not again as a new TLP. A TLP whose first
+beat the packer has taken is sent whole as a new TLP and may also be sent by
+a replay that starts later, which is the normal case of a replay.
+
 4. Packing
 ==========
 
@@ -75,13 +90,16 @@ The ring holds four beats of 32 DWs (4,096 bits). Each cycle the packer may
 append one TLP fragment (one framed beat, new or replayed) and, between
 packets, one DLLP ahead of it. A packet in progress is finished from its own
 source before any other packet starts, and a DLLP never enters a TLP.
+Appends stop while more than 94 DWs are held, which leaves room for one DLLP
+and one whole fragment.
 
-A region is emitted to the output register when it is full, or when it is
-partly filled, no packet is open, nothing is appended in that cycle and the
-output register is free. The rest of a region emitted early is idle, so idle
-DWs only ever follow the last packet of a beat. A region that already holds
-four starts, or that would get a fifth end, is closed in the same way and the
-packet begins at DW 0 of the next beat.
+A full region is passed to the beat queue whenever the queue can take it. A
+partly filled region is passed on only when no packet is open, no packet is
+offered in that cycle and the queue holds nothing behind the output register.
+The rest of such a region is idle, so idle DWs only ever follow the last
+packet of a beat, and a beat with idle DWs is never queued behind others. A
+region that already holds four starts, or that would get a fifth end, is
+closed in the same way and the packet begins at DW 0 of the next beat.
 
 The following table gives the order in which packets are taken at a packet
 boundary.
@@ -96,10 +114,44 @@ Order Packet
 ===== ====================================================================
 
 A flow control DLLP that has been passed over once by an Ack or Nak goes
-ahead of the next one, so an owed UpdateFC leaves within two DLLP slots of
-the next packet boundary, whatever the TLP load.
+ahead of the next one, so an owed UpdateFC enters the ring within two DLLP
+slots of the next packet boundary, whatever the TLP load.
 
-5. DLLPs
+5. Beat queue
+=============
+
+The queue sits between the ring and the LPHY. It holds up to 16 packed beats
+with their markers in a one-read one-write RAM, followed by a skid register
+and the LPHY output register. A beat is written to the RAM unless the RAM is
+empty, no read is under way and the skid register is empty. In that case it
+bypasses the RAM and enters the output register, or the skid register when
+the output register keeps a beat that the LPHY has not taken. A RAM read is
+issued only when the output and skid registers can hold its data in the next
+cycle whatever the LPHY does then, so the output runs at one beat per ready
+cycle while beats are queued.
+
+The following table gives the storage.
+
+=================== ================= ========================================
+Storage             Size              Use
+=================== ================= ========================================
+Ring                4 x 1024 bits,    Packing, markers per region
+                    flops
+Queue RAM           128 x 1076,       16 packed beats with their start and
+                    ``frp_ram_1r1w``  end markers. The rest of the macro's
+                                      depth is unused
+Skid register       1076 bits         RAM data or a bypassed beat while the
+                                      output register is held
+Output register     1076 bits         ``lphy_tx_*``
+=================== ================= ========================================
+
+The queue is kept at 16 beats, well below the RAM depth, because every DLLP
+waits behind the beats queued ahead of it. A DLLP that enters the ring has at
+most 20 beats ahead of it (two in the ring, 16 in the RAM, the skid and
+output registers), and these leave at one beat per cycle in which the LPHY is
+ready.
+
+6. DLLPs
 ========
 
 Each DLLP class has a one-entry slot that is filled when empty. The value is
@@ -124,16 +176,22 @@ UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that type
 The second DW holds the inverted CRC16 (reflected polynomial D008h, seed
 FFFFh, over the four DLLP bytes) in bits [15:0] and zero in bits [31:16].
 
-6. Containment and reset
+7. Containment and reset
 ========================
 
 While ``ctm_i.active`` is high no TLP beat is accepted, started or continued
-in the packer, and DLLPs still go out. ``ctm_i.clear`` returns the sequence
-number to 0 and empties the pipeline, the DLLP slots, the ring and the output
-register. A beat in the output register that the LPHY has not taken is
-dropped at the clear.
+in the packer, and DLLPs still go out. A beat that the LPHY has not taken
+stays in the output register, unchanged, through containment.
 
-7. Decisions where the plan is silent
+``ctm_i.clear`` returns the sequence number to 0 and empties the pipeline,
+the DLLP slots, the ring, the beat queue and the output register. A beat in
+the output register that the LPHY has not taken is dropped at the clear, so
+``lphy_tx_valid_o`` falls while ``lphy_tx_ready_i`` is low. This is the only
+case in which it does. It is acceptable because containment holds the link
+down through link-disable and does not end before LinkUp has been sampled
+low, so the LPHY has no link on which to send the beat.
+
+8. Decisions where the plan is silent
 =====================================
 
 The following table lists them.
@@ -149,14 +207,15 @@ First packet of a beat                  Always starts at DW 0
 Ack or Nak outside DL_Active            Not built. The request stays owed
 InitFC in DL_Active                     Not built. A DLLP already in its slot
                                         is still sent
+Stored TLP not yet taken by the packer  Its new copy is dropped when a replay
+when a replay sends it                  sends it (section 3)
+Depth of the beat queue                 16 beats, to bound the DLLP wait
+                                        (section 5)
 ======================================= =====================================
 
-8. Known limits
+9. Measurements
 ===============
 
-The ring absorbs about three beats of LPHY backpressure. When the LPHY accepts
-beats at random rather than in a regular pattern, a run of ready cycles
-drains the ring faster than one fragment per cycle refills it, and some
-accepted slots go out empty. Under that pattern the posted-write throughput
-target of the requirements is at risk. A larger buffer of packed beats behind
-a RAM wrapper would remove the loss. No make target measures this yet.
+The posted-write throughput with random LPHY acceptance is measured by the
+transmit data link unit tests that ``make test`` runs. The unit's timing at
+the slow corner is reported by ``make synth-unit UNIT=dl_tx``.

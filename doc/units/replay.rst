@@ -98,10 +98,12 @@ stream carries the TLPs unchanged with ``sop`` at DW 0 of each first beat and
 ``eop_pos`` at its LCRC.
 
 The replay covers every TLP that is completely stored when the reader reaches
-it. A TLP that dl_tx had stored but not yet sent when the replay started can
-therefore go out twice, once replayed and once new, which the partner
-discards as a duplicate. ``replay_active_o`` falls when the last TLP has been
-taken and no complete TLP is left to read.
+it, including one that the transmit data link has stored but not yet handed
+to its packer. The transmit data link drops its own copy of such a TLP when
+the replayed one is taken (see the transmit data link description, section
+3), so the TLP goes out once in the replay and not again as new.
+``replay_active_o`` falls when the last TLP has been taken and no complete
+TLP is left to read.
 
 A Nak or an expiry during a replay restarts it from the new tail at the next
 TLP boundary. The TLP being handed over is finished first and no other starts

@@ -6,6 +6,7 @@
 
 module frp_dl_tx
   import frp_pkg::*;
+  import frp_dl_tx_pkg::*;
 (
     input logic      clk_i,
     input logic      rst_ni,
@@ -55,29 +56,42 @@ module frp_dl_tx
   logic                      dllp_valid;
   logic                      dllp_take;
   logic         [2*DW_W-1:0] dllp;
+  logic                      replayed_valid;
+  logic         [ SEQ_W-1:0] replayed_seq;
+  logic                      beat_valid;
+  logic                      beat_ready;
+  logic                      beat_idle;
+  lphy_beat_t                beat;
+  lphy_beat_t                lphy_beat;
 
   // TLPs start only in DL_Active and outside containment
   assign start_en = (dl_state_i == DL_ACTIVE) && !ctm_i.active;
+
+  // First beat of each replayed TLP as the packer takes it
+  assign replayed_valid = replay_valid_i && replay_ready_o && replay_beat_i.sop;
+  assign replayed_seq = frp_seq_of_dw(replay_beat_i.data[DW_W-1:0]);
 
   // ===========================================================================
   // Sequence number and LCRC
   // ===========================================================================
 
   frp_dl_tx_lcrc u_lcrc (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (ctm_i.clear),
-      .hold_i        (ctm_i.active),
-      .start_en_i    (start_en),
-      .tx_tlp_valid_i(tx_tlp_valid_i),
-      .tx_tlp_ready_o(tx_tlp_ready_o),
-      .tx_tlp_i      (tx_tlp_i),
-      .store_valid_o (store_valid_o),
-      .store_ready_i (store_ready_i),
-      .store_beat_o  (store_beat_o),
-      .new_valid_o   (new_valid),
-      .new_take_i    (new_take),
-      .new_beat_o    (new_beat)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (ctm_i.clear),
+      .hold_i          (ctm_i.active),
+      .start_en_i      (start_en),
+      .tx_tlp_valid_i  (tx_tlp_valid_i),
+      .tx_tlp_ready_o  (tx_tlp_ready_o),
+      .tx_tlp_i        (tx_tlp_i),
+      .store_valid_o   (store_valid_o),
+      .store_ready_i   (store_ready_i),
+      .store_beat_o    (store_beat_o),
+      .new_valid_o     (new_valid),
+      .new_take_i      (new_take),
+      .new_beat_o      (new_beat),
+      .replayed_valid_i(replayed_valid),
+      .replayed_seq_i  (replayed_seq)
   );
 
   // ===========================================================================
@@ -107,30 +121,50 @@ module frp_dl_tx
   // ===========================================================================
 
   frp_dl_tx_pack u_pack (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (ctm_i.clear),
-      .start_en_i        (start_en),
-      .tlp_en_i          (!ctm_i.active),
-      .dllp_valid_i      (dllp_valid),
-      .dllp_i            (dllp),
-      .dllp_take_o       (dllp_take),
-      .replay_valid_i    (replay_valid_i),
-      .replay_ready_o    (replay_ready_o),
-      .replay_beat_i     (replay_beat_i),
-      .replay_active_i   (replay_active_i),
-      .new_valid_i       (new_valid),
-      .new_take_o        (new_take),
-      .new_beat_i        (new_beat),
-      .lphy_tx_valid_o   (lphy_tx_valid_o),
-      .lphy_tx_ready_i   (lphy_tx_ready_i),
-      .lphy_tx_data_o    (lphy_tx_data_o),
-      .lphy_tx_sop_o     (lphy_tx_sop_o),
-      .lphy_tx_sop_pos_o (lphy_tx_sop_pos_o),
-      .lphy_tx_sop_dllp_o(lphy_tx_sop_dllp_o),
-      .lphy_tx_eop_o     (lphy_tx_eop_o),
-      .lphy_tx_eop_pos_o (lphy_tx_eop_pos_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (ctm_i.clear),
+      .start_en_i     (start_en),
+      .tlp_en_i       (!ctm_i.active),
+      .dllp_valid_i   (dllp_valid),
+      .dllp_i         (dllp),
+      .dllp_take_o    (dllp_take),
+      .replay_valid_i (replay_valid_i),
+      .replay_ready_o (replay_ready_o),
+      .replay_beat_i  (replay_beat_i),
+      .replay_active_i(replay_active_i),
+      .new_valid_i    (new_valid),
+      .new_take_o     (new_take),
+      .new_beat_i     (new_beat),
+      .beat_valid_o   (beat_valid),
+      .beat_ready_i   (beat_ready),
+      .beat_idle_i    (beat_idle),
+      .beat_o         (beat)
   );
+
+  // ===========================================================================
+  // Beat queue and LPHY output
+  // ===========================================================================
+
+  frp_dl_tx_outq u_outq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (ctm_i.clear),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_idle_o    (beat_idle),
+      .beat_i         (beat),
+      .lphy_tx_valid_o(lphy_tx_valid_o),
+      .lphy_tx_ready_i(lphy_tx_ready_i),
+      .lphy_beat_o    (lphy_beat)
+  );
+
+  assign lphy_tx_data_o     = lphy_beat.data;
+  assign lphy_tx_sop_o      = lphy_beat.marks.sop;
+  assign lphy_tx_sop_pos_o  = lphy_beat.marks.sop_pos;
+  assign lphy_tx_sop_dllp_o = lphy_beat.marks.sop_dllp;
+  assign lphy_tx_eop_o      = lphy_beat.marks.eop;
+  assign lphy_tx_eop_pos_o  = lphy_beat.marks.eop_pos;
 
   // ===========================================================================
   // Assertions
@@ -141,5 +175,14 @@ module frp_dl_tx
   `FRP_ASSERT(a_tlp_only_active,
               (tx_tlp_valid_i && tx_tlp_ready_o && tx_tlp_i.sop) |-> (dl_state_i == DL_ACTIVE))
   `FRP_ASSERT_KNOWN(a_ready_known, {tx_tlp_ready_o, replay_ready_o})
+
+  // A beat the LPHY has not taken is dropped only by the containment clear
+  `FRP_ASSERT_HANDSHAKE(a_lphy_hold, lphy_tx_valid_o, lphy_tx_ready_i, {
+                        lphy_tx_data_o, lphy_tx_sop_o, lphy_tx_sop_pos_o, lphy_tx_sop_dllp_o,
+                        lphy_tx_eop_o, lphy_tx_eop_pos_o}, clk_i, rst_ni && !ctm_i.clear)
+  `FRP_ASSERT_KNOWN(a_lphy_valid_known, lphy_tx_valid_o)
+  `FRP_ASSERT_KNOWN(
+      a_lphy_marks_known,
+      lphy_tx_valid_o ? {lphy_tx_sop_o, lphy_tx_sop_pos_o, lphy_tx_eop_o, lphy_tx_eop_pos_o} : '0)
 
 endmodule

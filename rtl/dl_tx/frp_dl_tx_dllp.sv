@@ -80,6 +80,7 @@ module frp_dl_tx_dllp
   logic       [TYPE_W-1:0] upd_type;
   logic                    upd_found;
   fc_credit_t              init_credit;
+  fc_credit_t              upd_credit;
   logic       [  DW_W-1:0] fc_spec;
 
   assign in_init    = (dl_state_i == DL_INIT1) || (dl_state_i == DL_INIT2);
@@ -95,9 +96,11 @@ module frp_dl_tx_dllp
       if (candidate >= (TYPE_W + 1)'(FC_TYPES)) begin
         candidate = candidate - (TYPE_W + 1)'(FC_TYPES);
       end
-      if (updfc_req_i[candidate[TYPE_W-1:0]]) begin
-        upd_type  = candidate[TYPE_W-1:0];
-        upd_found = 1'b1;
+      for (int kind = 0; kind < FC_TYPES; kind++) begin
+        if ((candidate == (TYPE_W + 1)'(kind)) && updfc_req_i[kind]) begin
+          upd_type  = TYPE_W'(kind);
+          upd_found = 1'b1;
+        end
       end
     end
   end
@@ -106,8 +109,12 @@ module frp_dl_tx_dllp
 
   always_comb begin
     updfc_sent_o = '0;
-    if (upd_build) begin
-      updfc_sent_o[upd_type] = 1'b1;
+    upd_credit   = '0;
+    for (int kind = 0; kind < FC_TYPES; kind++) begin
+      if (upd_type == TYPE_W'(kind)) begin
+        updfc_sent_o[kind] = upd_build;
+        upd_credit         = updfc_credit_i[kind];
+      end
     end
   end
 
@@ -132,7 +139,7 @@ module frp_dl_tx_dllp
       fc_spec =
           fc_spec_dw(initfc_phase2_i ? FC_KIND_INIT2 : FC_KIND_INIT1, init_index_q, init_credit);
     end else begin
-      fc_spec = fc_spec_dw(FC_KIND_UPDATE, upd_type, updfc_credit_i[upd_type]);
+      fc_spec = fc_spec_dw(FC_KIND_UPDATE, upd_type, upd_credit);
     end
   end
 

@@ -24,7 +24,10 @@ module frp_dl_tx_lcrc
 
     output logic         new_valid_o,
     input  logic         new_take_i,
-    output tx_tlp_beat_t new_beat_o
+    output tx_tlp_beat_t new_beat_o,
+
+    input logic             replayed_valid_i,
+    input logic [SEQ_W-1:0] replayed_seq_i
 );
 
   // ===========================================================================
@@ -53,6 +56,7 @@ module frp_dl_tx_lcrc
   logic                          s1_adv;
   logic                          s2_valid_q;
   logic                          s2_stored_q;
+  logic                          s2_sent_q;
   logic                          s2_free;
 
   logic [   SEQ_W-1:0]           seq_q;
@@ -222,7 +226,12 @@ module frp_dl_tx_lcrc
       data_terms[count]  = mat_apply(LCRC_DATA_MATS[count], s1_x_q);
       state_terms[count] = mat_apply(LCRC_STATE_MATS[count], crc_in);
     end
-    crc_next = data_terms[s1_count_q] ^ state_terms[s1_count_q];
+    crc_next = '0;
+    for (int count = 0; count < COUNTS; count++) begin
+      if (s1_count_q == CNT_W'(count)) begin
+        crc_next = data_terms[count] ^ state_terms[count];
+      end
+    end
   end
 
   // LCRC into its slot
@@ -235,31 +244,47 @@ module frp_dl_tx_lcrc
     end
   end
 
-  assign s2_free = !s2_valid_q || new_take_i;
+  // A replay that reaches the TLP waiting here has sent it, so its new copy
+  // is dropped. Only a one-beat TLP can be stored whole while it waits.
+  logic [SEQ_W-1:0] s2_seq;
+  logic             replayed_here;
+
+  assign s2_seq = frp_seq_of_dw(s2_data_q[0]);
+  assign replayed_here = replayed_valid_i && s2_valid_q && s2_sop_q && !s2_sent_q
+                      && (replayed_seq_i == s2_seq);
+  assign s2_free = !s2_valid_q || new_take_i || s2_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
       s2_stored_q <= 1'b0;
+      s2_sent_q   <= 1'b0;
       s2_sop_q    <= 1'b0;
       s2_last_q   <= 1'b0;
       s2_pos_q    <= '0;
     end else if (clear_i) begin
       s2_valid_q  <= 1'b0;
       s2_stored_q <= 1'b0;
+      s2_sent_q   <= 1'b0;
       s2_sop_q    <= 1'b0;
       s2_last_q   <= 1'b0;
       s2_pos_q    <= '0;
     end else if (s2_free) begin
       s2_valid_q  <= s1_valid_q;
       s2_stored_q <= 1'b0;
+      s2_sent_q   <= 1'b0;
       if (s1_valid_q) begin
         s2_sop_q  <= s1_sop_q;
         s2_last_q <= s1_last_q;
         s2_pos_q  <= s1_last_q ? POS_W'(s1_count_q) : POS_W'(BEAT_DWS - 1);
       end
-    end else if (store_valid_o && store_ready_i) begin
-      s2_stored_q <= 1'b1;
+    end else begin
+      if (store_valid_o && store_ready_i) begin
+        s2_stored_q <= 1'b1;
+      end
+      if (replayed_here) begin
+        s2_sent_q <= 1'b1;
+      end
     end
   end
 
@@ -282,7 +307,7 @@ module frp_dl_tx_lcrc
   assign store_beat_o.eop     = s2_last_q;
   assign store_beat_o.eop_pos = s2_pos_q;
 
-  assign new_valid_o          = s2_valid_q && (s2_stored_q || store_ready_i);
+  assign new_valid_o          = s2_valid_q && !s2_sent_q && (s2_stored_q || store_ready_i);
   assign new_beat_o           = store_beat_o;
 
   // ===========================================================================
@@ -292,6 +317,8 @@ module frp_dl_tx_lcrc
   `FRP_ASSERT_HANDSHAKE(a_store_hold, store_valid_o, store_ready_i, store_beat_o, clk_i,
                         rst_ni && !clear_i)
   `FRP_ASSERT(a_take_valid, new_take_i |-> new_valid_o)
+  `FRP_ASSERT(a_replayed_was_stored, replayed_here |-> (s2_stored_q && s2_last_q))
+  `FRP_ASSERT(a_replayed_not_taken, replayed_here |-> !new_take_i)
   `FRP_ASSERT(a_no_stray_beat, in_fire |-> (tx_tlp_i.sop || in_tlp_q))
   `FRP_ASSERT(a_one_tlp_per_beat, (in_fire && tx_tlp_i.sop) |-> !in_tlp_q)
   `FRP_ASSERT_KNOWN(a_store_valid_known, store_valid_o)

@@ -6,6 +6,7 @@
 
 module frp_dl_tx_pack
   import frp_pkg::*;
+  import frp_dl_tx_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -26,14 +27,10 @@ module frp_dl_tx_pack
     output logic         new_take_o,
     input  tx_tlp_beat_t new_beat_i,
 
-    output logic                         lphy_tx_valid_o,
-    input  logic                         lphy_tx_ready_i,
-    output logic [BEAT_W-1:0]            lphy_tx_data_o,
-    output logic [ SLOTS-1:0]            lphy_tx_sop_o,
-    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_sop_pos_o,
-    output logic [ SLOTS-1:0]            lphy_tx_sop_dllp_o,
-    output logic [ SLOTS-1:0]            lphy_tx_eop_o,
-    output logic [ SLOTS-1:0][POS_W-1:0] lphy_tx_eop_pos_o
+    output logic       beat_valid_o,
+    input  logic       beat_ready_i,
+    input  logic       beat_idle_i,
+    output lphy_beat_t beat_o
 );
 
   // ===========================================================================
@@ -79,14 +76,6 @@ module frp_dl_tx_pack
   logic         [ REGIONS-1:0][ SLOTS-1:0][POS_W-1:0] eop_pos_q;
   logic                                               open_q;
   logic                                               open_replay_q;
-
-  logic                                               out_valid_q;
-  logic         [  BEAT_W-1:0]                        out_data_q;
-  logic         [   SLOTS-1:0]                        out_sop_q;
-  logic         [   SLOTS-1:0][ POS_W-1:0]            out_sop_pos_q;
-  logic         [   SLOTS-1:0]                        out_sop_dllp_q;
-  logic         [   SLOTS-1:0]                        out_eop_q;
-  logic         [   SLOTS-1:0][ POS_W-1:0]            out_eop_pos_q;
 
   // ===========================================================================
   // Source select
@@ -162,7 +151,6 @@ module frp_dl_tx_pack
   logic do_dllp;
   logic do_tlp;
   logic pad;
-  logic out_free;
   logic flush;
   logic emit;
   logic close;
@@ -195,12 +183,14 @@ module frp_dl_tx_pack
     end
   end
 
-  // A part-filled beat goes out only between packets and when nothing is
-  // appended, so a packet is never split by idle DWs.
-  assign out_free = !out_valid_q || lphy_tx_ready_i;
-  assign flush    = out_free && !open_q && (fill_q != '0) && (fill_q < FILL_W'(BEAT_DWS))
-                 && !do_dllp && !do_tlp && !pad;
-  assign emit = out_free && ((fill_q >= FILL_W'(BEAT_DWS)) || flush);
+  // A part-filled beat goes out only between packets, when no packet is
+  // offered and nothing is queued behind the output register. While beats
+  // are queued it waits for more packets, so no queued beat carries idle DWs.
+  // The offer is tested instead of the append decision, which is equivalent
+  // below one beat of fill and keeps the packet length off this path.
+  assign flush = beat_idle_i && !open_q && (fill_q != '0) && (fill_q < FILL_W'(BEAT_DWS))
+              && !dllp_avail && !frag_avail;
+  assign emit = flush || (beat_ready_i && (fill_q >= FILL_W'(BEAT_DWS)));
   assign close = pad || flush;
 
   assign dllp_take_o = do_dllp;
@@ -245,13 +235,26 @@ module frp_dl_tx_pack
   // ===========================================================================
 
   logic [RING_DWS-1:0][DW_W-1:0] ring_d;
+  logic [RING_DWS-1:0]           span_plain;
+  logic [RING_DWS-1:0]           span_after_dllp;
+
+  // DWs the fragment covers, worked out for both placements before the
+  // append decision, which then only selects
+  always_comb begin
+    for (int dw = 0; dw < RING_DWS; dw++) begin
+      logic [RING_W-1:0] offset_plain;
+      logic [RING_W-1:0] offset_after;
+      offset_plain        = RING_W'(dw) - wr_q;
+      offset_after        = offset_plain - RING_W'(DLLP_DWS);
+      span_plain[dw]      = FILL_W'(offset_plain) < FILL_W'(frag_len);
+      span_after_dllp[dw] = FILL_W'(offset_after) < FILL_W'(frag_len);
+    end
+  end
 
   always_comb begin
     for (int dw = 0; dw < RING_DWS; dw++) begin
-      logic [RING_W-1:0] offset;
-      offset     = RING_W'(dw) - tlp_at;
       ring_d[dw] = ring_q[dw];
-      if (do_tlp && (FILL_W'(offset) < FILL_W'(frag_len))) begin
+      if (do_tlp && (do_dllp ? span_after_dllp[dw] : span_plain[dw])) begin
         ring_d[dw] = rotated[dw%BEAT_DWS];
       end
       if (do_dllp && (RING_W'(dw) == wr_q)) begin
@@ -349,59 +352,26 @@ module frp_dl_tx_pack
   end
 
   // ===========================================================================
-  // Output register
+  // Beat out
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q    <= 1'b0;
-      out_sop_q      <= '0;
-      out_sop_pos_q  <= '0;
-      out_sop_dllp_q <= '0;
-      out_eop_q      <= '0;
-      out_eop_pos_q  <= '0;
-    end else if (clear_i) begin
-      out_valid_q    <= 1'b0;
-      out_sop_q      <= '0;
-      out_sop_pos_q  <= '0;
-      out_sop_dllp_q <= '0;
-      out_eop_q      <= '0;
-      out_eop_pos_q  <= '0;
-    end else if (out_free) begin
-      out_valid_q <= emit;
-      if (emit) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          out_sop_q[slot]      <= MARK_W'(slot) < sop_count_q[rd_q];
-          out_sop_dllp_q[slot] <= (MARK_W'(slot) < sop_count_q[rd_q]) && sop_dllp_q[rd_q][slot];
-          out_eop_q[slot]      <= MARK_W'(slot) < eop_count_q[rd_q];
-        end
-        out_sop_pos_q <= sop_pos_q[rd_q];
-        out_eop_pos_q <= eop_pos_q[rd_q];
-      end
+  assign beat_valid_o = emit;
+
+  always_comb begin
+    beat_o.data    = ring_q[rd_q*BEAT_DWS+:BEAT_DWS];
+    beat_o.marks.sop_pos = sop_pos_q[rd_q];
+    beat_o.marks.eop_pos = eop_pos_q[rd_q];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      beat_o.marks.sop[slot]      = MARK_W'(slot) < sop_count_q[rd_q];
+      beat_o.marks.sop_dllp[slot] = (MARK_W'(slot) < sop_count_q[rd_q]) && sop_dllp_q[rd_q][slot];
+      beat_o.marks.eop[slot]      = MARK_W'(slot) < eop_count_q[rd_q];
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (emit) begin
-      out_data_q <= ring_q[rd_q*BEAT_DWS+:BEAT_DWS];
-    end
-  end
-
-  assign lphy_tx_valid_o    = out_valid_q;
-  assign lphy_tx_data_o     = out_data_q;
-  assign lphy_tx_sop_o      = out_sop_q;
-  assign lphy_tx_sop_pos_o  = out_sop_pos_q;
-  assign lphy_tx_sop_dllp_o = out_sop_dllp_q;
-  assign lphy_tx_eop_o      = out_eop_q;
-  assign lphy_tx_eop_pos_o  = out_eop_pos_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_lphy_hold, lphy_tx_valid_o, lphy_tx_ready_i, {
-                        lphy_tx_data_o, lphy_tx_sop_o, lphy_tx_sop_pos_o, lphy_tx_eop_o,
-                        lphy_tx_eop_pos_o}, clk_i, rst_ni && !clear_i)
   `FRP_ASSERT(a_fill_range, fill_q <= FILL_W'(RING_DWS))
   `FRP_ASSERT(
       a_marks_range,
@@ -410,9 +380,9 @@ module frp_dl_tx_pack
   `FRP_ASSERT(a_middle_no_sop, (do_tlp && open_q) |-> !frag.sop)
   `FRP_ASSERT(a_pad_mid_region, pad |-> (wr_pos != '0))
   `FRP_ASSERT(a_flush_in_read_region, flush |-> (wr_region == rd_q))
-  `FRP_ASSERT_KNOWN(a_lphy_valid_known, lphy_tx_valid_o)
-  `FRP_ASSERT_KNOWN(
-      a_lphy_marks_known,
-      lphy_tx_valid_o ? {lphy_tx_sop_o, lphy_tx_sop_pos_o, lphy_tx_eop_o, lphy_tx_eop_pos_o} : '0)
+  `FRP_ASSERT(a_emit_whole_or_flush, (emit && (fill_q < FILL_W'(BEAT_DWS))) |-> flush)
+  `FRP_ASSERT(a_flush_appends_nothing, flush |-> !(do_dllp || do_tlp || pad))
+  `FRP_ASSERT_KNOWN(a_beat_valid_known, beat_valid_o)
+  `FRP_ASSERT_KNOWN(a_beat_marks_known, beat_valid_o ? beat_o.marks : '0)
 
 endmodule

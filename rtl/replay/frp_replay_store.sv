@@ -141,7 +141,10 @@ module frp_replay_store
 
   assign index_we_o  = fire && store_beat_i.eop;
   assign index_addr_o = next_seq_q[INDEX_W-1:0];
-  assign index_end_o = write_ptr_next;
+  // The index is written only on a TLP's last beat, so its end needs no
+  // length select. A separate adder also keeps the eight index tiles off the
+  // write pointer's net.
+  assign index_end_o = write_ptr_q + PTR_W'(store_beat_i.eop_pos) + 1'b1;
 
   assign write_ptr_o  = write_ptr_q;
   assign stored_end_o = stored_end_q;
@@ -155,6 +158,7 @@ module frp_replay_store
 
   // Row writes win the port, so the write register always drains at once
   `FRP_ASSERT(a_pend_drains, pend_valid_q |-> write_grant_i)
+  `FRP_ASSERT(a_index_end_same, index_we_o |-> (index_end_o == write_ptr_next))
   `FRP_ASSERT(a_sop_first, fire |-> (store_beat_i.sop == !mid_tlp_q))
   `FRP_ASSERT(a_seq_in_order, (fire && store_beat_i.sop) |-> (frp_seq_of_dw(
                               store_beat_i.data[DW_W-1:0]) == next_seq_q))
