@@ -135,25 +135,28 @@ Replay buffer                  32 KiB     256 x 1024, single port, whole-row wri
 Replay index                   1,024      one read one write                          fakeregfile_128x64 tiles
 Posted receive data            16 KiB     16-byte granules, one read one write        fakeregfile_128x64 tiles
 Completion ring                32 KiB     8 granule banks, one read one write         fakeregfile_128x64 tiles
-Completion header queue        512        banked, up to four writes per beat          fakeregfile_128x64 tiles
-Outbound posted data           8 KiB      one read one write                          fakeregfile_128x64 tiles
-Outbound completion data       16 KiB     one read one write                          fakeregfile_128x64 tiles
+Completion header queue        512        8 banks of 128, five writes per beat         fakeregfile_128x64 tiles
+Outbound posted data           16 KiB     128 x 1024, one read one write              fakeregfile_128x64 tiles
+Outbound completion data       16 KiB     128 x 1024, one read one write              fakeregfile_128x64 tiles
+Transmit beat queue            16 beats   128 x 1076, one read one write              fakeregfile_128x64 tiles
 =============================  =========  ==========================================  ==========================
+
+The outbound posted data store is 16 KiB rather than the 8 KiB first planned, because sustaining the posted-write rate needs one whole 1024-bit row a cycle and the smallest macro arrangement that gives it holds 128 rows. The completion header queue has eight banks because five completions can end in one beat, so half of its 1,024 slots are unused. The transmit beat queue absorbs LPHY backpressure behind the packer.
 
 Receive headers of the posted and non-posted queues are in flops in four banks so that four can be written per beat. The tracker's entry fields used by the completion stage and the timeout scan are in flops because they are read and written every cycle from several places.
 
 8 Latency Budgets
 =================
 
-The following table gives the stage budgets for the three latency targets.
+The following table gives the stage budgets for the three latency targets. The checker takes two stages, because an ECRC check over a 1024-bit beat does not fit in one, and the receive data link holds a beat whose last TLP ends in the next beat, so the inbound write path uses more of its budget than first planned.
 
 ===========================================  ==========================================================================  ===============
 Path                                         Stages                                                                      Budget
 ===========================================  ==========================================================================  ===============
 3-DW read, AR handshake to first LPHY DW     AR register, decode and tag, queue bypass, arbitration and credit, format,  9 of 10 cycles
                                              LCRC 1, LCRC 2, pack, output register
-Inbound write, last LPHY DW to AWVALID       input register, locate, CRC 1, CRC 2, sequence, checker, queue commit,      10 to 13 of 16
-                                             header read, firewall, AW register
+Inbound write, last LPHY DW to AWVALID       input register, locate, CRC 1, CRC 2, sequence, output alignment, checker   12 to 15 of 16
+                                             (two stages), queue commit, header read, firewall, AW register
 LinkUp falling to DL_Up falling             input register, state, output register                                      3 of 4 cycles
 256 outstanding requests to AXI errors       one response beat per cycle, at most 448 R beats owed                      under 512 cycles
 ===========================================  ==========================================================================  ===============

@@ -184,7 +184,7 @@ A Nak names NEXT_RCV_SEQ-1 and sets NAK_SCHEDULED, which clears when the next TL
 4.4 Transmit and replay
 -----------------------
 
-Sequence numbers start at 0 in every DL_Active period. Every TLP is kept in the 32 KiB replay buffer until acknowledged, and the buffer holds up to 1,024 TLPs. A Nak, or the replay timer expiring after ``REPLAY_TIMEOUT`` cycles without an Ack that purges, starts a replay of every unacknowledged TLP in order, and new TLPs wait until it ends. A Nak that arrives during a replay purges what it acknowledges, and the replay restarts from the oldest remaining TLP at the next TLP boundary. The fourth replay without an intervening purge requests a retrain and is a correctable error. DLLPs are sent in the order Nak or Ack, InitFC, UpdateFC, and TLPs follow, replayed ones first.
+Sequence numbers start at 0 in every DL_Active period. Every TLP is kept in the 32 KiB replay buffer until acknowledged, and the buffer holds up to 1,024 TLPs. A Nak, or the replay timer expiring after ``REPLAY_TIMEOUT`` cycles without an Ack that purges, starts a replay of every unacknowledged TLP in order, and new TLPs wait until it ends. A Nak that arrives during a replay purges what it acknowledges, and the replay restarts from the oldest remaining TLP at the next TLP boundary. The fourth replay without an intervening purge requests a retrain and is a correctable error. Only an Ack or Nak that purges resets REPLAY_NUM and restarts the replay timer. The timer is held while a replay is in progress and while ``lphy_recovery_i`` is high, and a ``REPLAY_TIMEOUT`` of 0 disables it. The protocol models of the model-checking document let the timer expire during a replay as well, so their proofs cover this narrower behaviour. The remaining Ack, Nak and replay rules are those of that document, section 3. DLLPs are sent in the order Nak or Ack, InitFC, UpdateFC, and TLPs follow, replayed ones first.
 
 A TLP that has been sent and not acknowledged when the link goes down may or may not have reached the partner, so it is discarded and counted and is never sent again after the link returns.
 
@@ -204,7 +204,7 @@ I/O                [IO_BASE, IO_LIMIT]                        I/O read or write 
 ECAM               [ECAM_BASE, ECAM_BASE + ECAM_BUSES x 1 MiB)  Configuration read or write
 =================  =========================================  ============================================
 
-A memory request uses a 3-DW header when its PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
+A memory request goes to the AXI address plus MEM_OFFSET, whose bits [11:0] always read as zero, and uses a 3-DW header when that PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
 
 5.2 Requests
 ------------
@@ -241,12 +241,12 @@ Up to 256 non-posted TLPs are outstanding. A read is accepted only while its com
 6.1 Writes
 ----------
 
-Posted memory writes from the link go to the AXI master in arrival order on write ID 0, as INCR bursts of 128-byte beats split at 4 KiB boundaries, with strobes from the byte enables. Up to 128 writes are outstanding. The fabric must keep writes with one ID in order to memory. A write whose address lies in the MSI window [MSI_BASE, MSI_LIMIT] is an MSI and is issued only after every earlier posted write has its B response.
+Posted memory writes from the link go to the AXI master in arrival order on write ID 0, with AxCACHE 0b0010 so that a B response means the data has landed, as INCR bursts of 128-byte beats split at 4 KiB boundaries, with strobes from the byte enables. Up to 128 writes are outstanding. The fabric must keep writes with one ID in order to memory. A write whose address lies in the MSI window [MSI_BASE, MSI_LIMIT] is an MSI and is issued only after every earlier posted write has its B response.
 
 6.2 Reads
 ---------
 
-A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The read data returns as completions on 64-byte RCB and 512-byte MPS boundaries with the Completer ID ``ROOT_ID``. Up to 128 reads are outstanding.
+A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The read data returns as completions on 64-byte RCB and 512-byte MPS boundaries with the Completer ID ``ROOT_ID``. Up to 128 reads are outstanding.
 
 6.3 Firewall
 ------------
@@ -271,7 +271,7 @@ AXI read SLVERR or DECERR                       Completion with CA or UR        
 AXI write SLVERR or DECERR                      Logged                                                 Non-fatal
 ==============================================  =====================================================  ======================
 
-Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
+The ECRC of a TLP with TD set is the LCRC's CRC-32 over the header and data with Type bit 0 and EP taken as 1, placed after the data with its least significant byte first, so it equals ``zlib.crc32`` of those bytes. Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
 
 7 Messages and Interrupts
 =========================
