@@ -16,7 +16,9 @@ elab:
 # Synthesis and timing at the slow corner
 # -----------------------------------------------------------------------------
 
-include syn/asap7.mk
+# Optional here so that lint and test run without it; syn-check refuses an
+# empty library list
+-include syn/asap7.mk
 
 SYN_DIR     := $(BUILD)/syn
 SYN_THREADS ?= $(shell nproc)
@@ -27,6 +29,7 @@ SYN_ARGS     = sdc=$(SYN_SDC) "libs=$(SYN_LIBS)" "dont_use=$(SYN_DONT_USE)" \
 
 syn-check:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found"; exit 1; }
+	@test -n "$(strip $(SYN_LIBS))" || { echo "synth: no libraries, syn/asap7.mk is missing"; exit 1; }
 	@for lib in $(SYN_LIBS); do \
 	  test -r $$lib || { echo "synth: library $$lib not found (is FLOW_HOME set?)"; exit 1; }; \
 	done
