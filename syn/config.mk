@@ -1,0 +1,41 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for one unit
+# =============================================================================
+
+FRP_UNIT ?= dl_rx
+FRP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = frp_$(FRP_UNIT)
+
+# The netlist comes from the slow-corner synthesis of the unit
+export SYNTH_NETLIST_FILES = $(FRP_ROOT)/build/syn/$(FRP_UNIT)/frp_$(FRP_UNIT).v
+export SDC_FILE            = $(FRP_ROOT)/syn/frp_root_port.sdc
+
+# Slow and fast corners, with the RAM macros in both
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+export GDS_ALLOW_EMPTY = fake.*
+
+# Link control has 2,577 port bits around 75 um2 of logic, so its die is
+# sized for the pins. The receive data link has 5,347 port bits, which need
+# a lower utilization than the others.
+ifeq ($(FRP_UNIT),link_ctrl)
+  export DIE_AREA  = 0 0 70 70
+  export CORE_AREA = 2 2 68 68
+else
+  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN       = 2
+endif
