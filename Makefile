@@ -43,6 +43,7 @@ include tools/sim.mk
 # -----------------------------------------------------------------------------
 
 include dv/murphi/model.mk
+include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

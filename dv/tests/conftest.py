@@ -16,9 +16,21 @@ ROOT = Path(__file__).resolve().parents[2]
 DV = ROOT / "dv"
 TOP_TESTS = DV / "tests" / "top"
 FILELIST = ROOT / "rtl" / "frp_root_port.f"
-BUILD_DIR = ROOT / "build" / "dv" / "verilator"
 KNOWN_FAILURES = DV / "tests" / "known_failures.txt"
 TOPLEVEL = "frp_root_port"
+
+
+def _root_path(text):
+    path = Path(text)
+    return path if path.is_absolute() else ROOT / path
+
+
+# A separate build folder (FRP_BUILD_DIR) keeps private builds away from the
+# shared one. FRP_COVERAGE_DIR builds with line and user coverage and writes
+# one coverage file per test into that folder.
+BUILD_DIR = _root_path(os.environ.get("FRP_BUILD_DIR", "build/dv/verilator"))
+COVERAGE_DIR = (_root_path(os.environ["FRP_COVERAGE_DIR"])
+                if os.environ.get("FRP_COVERAGE_DIR") else None)
 
 for folder in (DV / "env", DV / "model"):
     if str(folder) not in sys.path:
@@ -91,6 +103,9 @@ def test_seed(name):
 
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+if COVERAGE_DIR is not None:
+    BUILD_ARGS = BUILD_ARGS + COVERAGE_ARGS
 
 
 def build_digest(sources, includes):
@@ -172,11 +187,22 @@ def run_test(runner, module, test, seed, env, results):
         build_dir=BUILD_DIR,
         test_filter=f"^{module}\\.{test}$",
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
+        plusargs=plusargs(module, test, seed),
         extra_env=env,
         results_xml=str(results),
         log_file=BUILD_DIR.parent / "results" / f"{module}.{test}.log",
     )
+
+
+def plusargs(module, test, seed):
+    args = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"]
+    if COVERAGE_DIR is not None:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        data = COVERAGE_DIR / f"{module}.{test}.dat"
+        if data.exists():
+            data.unlink()
+        args.append(f"+verilator+coverage+file+{data}")
+    return args
 
 
 def parse_results(path, test):
