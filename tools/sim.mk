@@ -31,3 +31,15 @@ sim-top:
 	  $(PYTHON) dv/tests/results.py $(POPPY_BUILD)/$$module.xml || status=1; \
 	done; \
 	exit $$status
+
+# Random simulation of the formal harnesses, whose properties are also
+# concurrent assertions. The simulator exits 1 on a failed assertion.
+FORMAL_SIM_SEEDS ?= 1 2
+
+.PHONY: formal-sim-tool
+formal-sim-tool:
+	@command -v $(POPPY) >/dev/null || { echo "formal-sim-tool: $(POPPY) not found"; exit 1; }
+	@set -e; for seed in $(FORMAL_SIM_SEEDS); do \
+	  $(POPPY) sim -f dv/formal/credit_sim.f --top frp_formal_credit_tb --seed $$seed; \
+	  $(POPPY) sim -f dv/formal/replay_sim.f --top frp_formal_replay_tb --seed $$seed; \
+	done
