@@ -44,6 +44,7 @@ include tools/sim.mk
 
 include dv/murphi/model.mk
 include dv/coverage.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

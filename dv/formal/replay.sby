@@ -1,0 +1,37 @@
+# =============================================================================
+# replay.sby : replay window, Ack/Nak rule and tail proofs
+# =============================================================================
+
+# window: unbounded, both RAMs give free read data
+# tail:   bounded, the index is the behavioural array of the RAM wrapper
+
+[tasks]
+window
+tail
+
+[options]
+window: mode  prove
+window: depth 3
+tail:   mode  bmc
+tail:   depth 12
+timeout 1500
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+window: read_slang -DFORMAL -DFRP_NO_ASSERT --top frp_formal_replay frp_pkg.sv frp_fifo.sv frp_ram_sp.sv frp_ram_1r1w.sv frp_replay_store.sv frp_replay_read.sv frp_replay.sv frp_formal_replay.sv
+tail:   read_slang -DFORMAL -DFRP_NO_ASSERT -DFRP_FORMAL_INDEX --top frp_formal_replay frp_pkg.sv frp_fifo.sv frp_ram_sp.sv frp_ram_1r1w.sv frp_replay_store.sv frp_replay_read.sv frp_replay.sv frp_formal_replay.sv
+prep -top frp_formal_replay
+
+[files]
+rtl/common/frp_pkg.sv
+rtl/common/frp_assert.svh
+rtl/common/frp_fifo.sv
+dv/formal/ram/frp_ram_sp.sv
+window: dv/formal/ram/frp_ram_1r1w.sv
+tail:   rtl/common/frp_ram_1r1w.sv
+rtl/replay/frp_replay_store.sv
+rtl/replay/frp_replay_read.sv
+rtl/replay/frp_replay.sv
+dv/formal/frp_formal_replay.sv
