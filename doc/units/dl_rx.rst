@@ -29,6 +29,8 @@ The input markers must be packed from slot 0 and sorted by position (Interface S
 
 For each end the locate stage also selects the sequence number of its TLP (from its sequence DW, or carried), the DLLP body DW (the DW before the end, or the last DW of the previous beat) and the DLLP CRC DW.
 
+Two cases break the pairing, and both are resolved here. An end in slot 0 that lies ahead of the first start while no packet is carried has lost its start, either to reset (the LPHY cannot see when the block's synchronized reset releases) or to ``ctm_i.clear``. Such an orphan end is dropped with no error, no Ack or Nak and no marker on ``rx_tlp_o``, because its packet type is unknown and framing faults are the LPHY's to report. A carried packet whose end never came is abandoned when the next beat opens with a start ahead of its first end. If it was a TLP, it is closed on ``rx_tlp_o`` as described in section 6.
+
 3 CRC Check
 ===========
 
@@ -83,6 +85,8 @@ Every DLLP with a good CRC and a clear receive-error flag is decoded in any data
 
 On ``rx_tlp_o`` a TLP's start marker is on its first header DW and its end marker on its last DW before the LCRC. A TLP whose sequence DW is DW 31 therefore starts at DW 0 of the next beat, and one whose LCRC is DW 0 ends at DW 31 of the beat before. To place such an end, a beat that ends with a TLP open is held in stage 5 until the next valid beat has been through the sequence check, and it leaves together with that beat's first end decision. A beat with no TLP open at its end leaves in the next cycle. Because markers move by one DW, an output beat can carry five starts or five ends, which the stream record provides for.
 
+A TLP abandoned by the next beat (section 2) gets an end marker on DW 31 of the held beat with ``eop_ok`` low, so the checker and the receive buffers always see starts and ends in pairs. If only its sequence DW was in the held beat, its start has not been emitted yet and is dropped instead.
+
 ``eop_hdr`` is taken from the held beat and the first three DWs of the next one, or from the saved header of a TLP that started in an earlier output beat. DW 3 is zeroed for a 3-DW header. DLLPs do not appear on ``rx_tlp_o``.
 
 7 Decisions and Limits
@@ -94,7 +98,8 @@ The following table lists the choices made where the architecture specification 
 Item                                    Behaviour
 ======================================  ==================================================================================
 Several errors of one kind in a beat    One pulse of ``err_o`` per kind per beat, so error counters count beats
-Carried packet never ended              Abandoned when the next beat opens with a start; its start marker has no end marker
+Carried packet never ended              Abandoned at the next start, closed on ``rx_tlp_o`` with ``eop_ok`` low, no error
+End marker whose start was not seen     Dropped silently, no error pulse, nothing on ``rx_tlp_o``
 TLP shorter than three DWs              Not supported, the markers of such a TLP are not meaningful
 Beat held for the next beat             A beat with an open TLP waits for the next valid beat, however long that takes
 Sequence state on containment           Cleared while ``ctm_i.active`` is high, so no TLP is accepted during containment
@@ -103,4 +108,4 @@ Sequence state on containment           Cleared while ``ctm_i.active`` is high, 
 8 Assertions
 ============
 
-The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request.
+The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request.

@@ -62,11 +62,27 @@ module frp_dl_rx_align
   // ===========================================================================
 
   logic                        sop_carry_q;
+  logic                        held_last_start;
+  logic                        abandon;
   logic [CANDS-1:0]            sop_cand;
   logic [CANDS-1:0][POS_W-1:0] sop_cand_pos;
   logic [CANDS-1:0]            eop_cand;
   logic [CANDS-1:0][POS_W-1:0] eop_cand_pos;
   logic [CANDS-1:0]            eop_cand_ok;
+
+  // A TLP left open by the held beat and abandoned by the next one is closed
+  // on DW 31 with its accept low, so the checker and buffers stay paired. If
+  // only its sequence DW was in the held beat, its start is never emitted.
+  assign abandon = seq_i.valid && seq_i.abandon_tlp;
+
+  always_comb begin
+    held_last_start = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (held_q.start_tlp[s] && (held_q.start_pos[s] == LAST_POS)) begin
+        held_last_start = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     sop_cand[0]     = sop_carry_q;
@@ -84,6 +100,10 @@ module frp_dl_rx_align
     eop_cand[SLOTS]     = seq_i.valid && seq_i.end_tlp[0] && (seq_i.end_pos[0] == '0);
     eop_cand_pos[SLOTS] = LAST_POS;
     eop_cand_ok[SLOTS]  = seq_i.end_ok[0];
+    if (abandon) begin
+      eop_cand[SLOTS]    = !held_last_start;
+      eop_cand_ok[SLOTS] = 1'b0;
+    end
   end
 
   // ===========================================================================
@@ -189,13 +209,8 @@ module frp_dl_rx_align
     end else begin
       out_valid_q <= emit;
       if (emit) begin
-        sop_carry_q <= 1'b0;
-        for (int s = 0; s < SLOTS; s++) begin
-          if (held_q.start_tlp[s] && (held_q.start_pos[s] == LAST_POS)) begin
-            sop_carry_q <= 1'b1;
-          end
-        end
-        open_q <= open_d;
+        sop_carry_q <= held_last_start && !abandon;
+        open_q      <= open_d;
       end
     end
   end
@@ -210,10 +225,11 @@ module frp_dl_rx_align
       out_q.eop_pos <= eop_out_pos;
       out_q.eop_ok  <= eop_out_ok;
       out_q.eop_hdr <= eop_hdr;
-      if (sop_count > CAND_W'(OUT_SLOTS)) begin
-        open_hdr_q <= sop_hdr[OUT_SLOTS-1];
-      end else if (sop_count != '0) begin
-        open_hdr_q <= sop_hdr[sop_count-1'b1];
+      for (int o = 0; o < OUT_SLOTS; o++) begin
+        if ((sop_count == CAND_W'(o + 1))
+            || ((o == OUT_SLOTS - 1) && (sop_count > CAND_W'(OUT_SLOTS)))) begin
+          open_hdr_q <= sop_hdr[o];
+        end
       end
     end
   end
@@ -235,6 +251,7 @@ module frp_dl_rx_align
   `FRP_ASSERT(a_out_eop_fit, emit |-> (eop_count <= CAND_W'(OUT_SLOTS)))
   `FRP_ASSERT(a_eop_after_sop, emit |-> (eop_count <= CAND_W'(sop_count) + CAND_W'(open_q)))
   `FRP_ASSERT(a_one_open_tlp, emit |-> (CAND_W'(sop_count) + CAND_W'(open_q) <= eop_count + 1'b1))
+  `FRP_ASSERT(a_abandon_held_open, emit && abandon |-> held_q.open_tlp)
   `FRP_ASSERT_KNOWN(a_out_valid_known, out_valid_q)
 
 endmodule

@@ -75,6 +75,8 @@ module frp_dl_rx_locate
   logic [   CNT_W-1:0]            ends;
   logic                           carried;
   logic                           abandoned;
+  logic                           orphan;
+  logic                           paired;
   logic                           open_out;
   logic [   POS_W-1:0]            open_lo;
 
@@ -95,7 +97,13 @@ module frp_dl_rx_locate
   // a LinkUp loss in mid-packet.
   assign abandoned = open_q && in_sop_q[0] && (!in_eop_q[0] || (in_sop_pos_q[0] < in_eop_pos_q[0]));
   assign carried = open_q && !abandoned;
-  assign open_out = (CNT_W'(starts) + CNT_W'(carried)) > ends;
+
+  // An end ahead of every start with nothing carried lost its start to reset
+  // or to a containment clear. It is dropped here without an error, because
+  // framing belongs to the LPHY and the packet type is unknown.
+  assign orphan = !carried && in_eop_q[0] && (!in_sop_q[0] || (in_eop_pos_q[0] < in_sop_pos_q[0]));
+  assign paired = carried || orphan;
+  assign open_out = (CNT_W'(starts) + CNT_W'(paired)) > ends;
   assign open_lo = (starts == '0) ? '0 : in_sop_pos_q[SLOT_W'(starts-1'b1)];
 
   // ===========================================================================
@@ -111,6 +119,7 @@ module frp_dl_rx_locate
     loc_d.marks.carried_end = carried && in_eop_q[0];
     loc_d.marks.open_carried = carried && (starts == '0) && (ends == '0);
     loc_d.marks.open_tlp     = open_out && ((starts == '0) ? !open_dllp_q : !in_sop_dllp_q[SLOT_W'(starts-1'b1)]);
+    loc_d.marks.abandon_tlp = abandoned && !open_dllp_q;
 
     for (int s = 0; s < SLOTS; s++) begin
       loc_d.marks.start_tlp[s] = in_sop_q[s] && !in_sop_dllp_q[s];
@@ -118,14 +127,14 @@ module frp_dl_rx_locate
     end
 
     for (int e = 0; e < SLOTS; e++) begin
-      logic [POS_W-1:0] lo;
-      int               slot;
-      slot = e - int'(carried);
+      logic [ POS_W-1:0] lo;
+      logic [SLOT_W-1:0] slot;
+      slot = SLOT_W'(e) - SLOT_W'(paired);
       lo = '0;
-      loc_d.marks.end_valid[e] = in_eop_q[e];
+      loc_d.marks.end_valid[e] = in_eop_q[e] && !((e == 0) && orphan);
       loc_d.marks.end_pos[e] = in_eop_pos_q[e];
       loc_d.marks.end_err[e] = in_eop_err_q[e];
-      if (slot < 0) begin
+      if ((e == 0) && paired) begin
         loc_d.marks.end_dllp[e] = open_dllp_q;
         loc_d.marks.end_seq[e]  = open_seq_q;
       end else begin
@@ -139,7 +148,8 @@ module frp_dl_rx_locate
       loc_d.marks.dllp_crc[e]  = dws[in_eop_pos_q[e]][CRC16_W-1:0];
 
       for (int i = 0; i < BEAT_DWS; i++) begin
-        loc_d.own[e][i] = in_eop_q[e] && (POS_W'(i) >= lo) && (POS_W'(i) <= in_eop_pos_q[e]);
+        loc_d.own[e][i] = loc_d.marks.end_valid[e] && (POS_W'(i) >= lo)
+                        && (POS_W'(i) <= in_eop_pos_q[e]);
       end
     end
 
@@ -213,8 +223,8 @@ module frp_dl_rx_locate
                 in_eop_q[s] |-> in_eop_q[s-1] && (in_eop_pos_q[s] > in_eop_pos_q[s-1]))
   end
 
-  `FRP_ASSERT(a_ends_paired, in_valid_q |-> (ends <= CNT_W'(starts) + CNT_W'(carried)))
-  `FRP_ASSERT(a_one_open, in_valid_q |-> (CNT_W'(starts) + CNT_W'(carried) <= ends + 1'b1))
+  `FRP_ASSERT(a_ends_paired, in_valid_q |-> (ends <= CNT_W'(starts) + CNT_W'(paired)))
+  `FRP_ASSERT(a_one_open, in_valid_q |-> (CNT_W'(starts) + CNT_W'(paired) <= ends + 1'b1))
   `FRP_ASSERT_KNOWN(a_in_valid_known, in_valid_q)
 
 endmodule

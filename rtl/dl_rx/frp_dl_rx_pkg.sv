@@ -37,6 +37,7 @@ package frp_dl_rx_pkg;
     logic                          carried_end;
     logic                          open_carried;
     logic                          open_tlp;
+    logic                          abandon_tlp;
   } beat_marks_t;
 
   // Locate output: marks plus DW ownership for the LCRC sums
@@ -72,6 +73,7 @@ package frp_dl_rx_pkg;
     logic [SLOTS-1:0][POS_W-1:0] end_pos;
     logic [SLOTS-1:0]            end_ok;
     logic                        open_tlp;
+    logic                        abandon_tlp;
   } seq_beat_t;
 
   // ===========================================================================

@@ -256,15 +256,16 @@ module frp_dl_rx_seq
   // ===========================================================================
 
   always_comb begin
-    seq_o           = '0;
-    seq_o.valid     = crc_i.marks.valid;
-    seq_o.data      = crc_i.marks.data;
-    seq_o.start_tlp = crc_i.marks.valid ? crc_i.marks.start_tlp : '0;
-    seq_o.start_pos = crc_i.marks.start_pos;
-    seq_o.end_tlp   = tlp_end;
-    seq_o.end_pos   = crc_i.marks.end_pos;
-    seq_o.end_ok    = accept;
-    seq_o.open_tlp  = crc_i.marks.valid && crc_i.marks.open_tlp;
+    seq_o             = '0;
+    seq_o.valid       = crc_i.marks.valid;
+    seq_o.data        = crc_i.marks.data;
+    seq_o.start_tlp   = crc_i.marks.valid ? crc_i.marks.start_tlp : '0;
+    seq_o.start_pos   = crc_i.marks.start_pos;
+    seq_o.end_tlp     = tlp_end;
+    seq_o.end_pos     = crc_i.marks.end_pos;
+    seq_o.end_ok      = accept;
+    seq_o.open_tlp    = crc_i.marks.valid && crc_i.marks.open_tlp;
+    seq_o.abandon_tlp = crc_i.marks.valid && crc_i.marks.abandon_tlp;
   end
 
   // ===========================================================================
