@@ -41,10 +41,12 @@ The following table lists the pipeline stages after ``rx_chk_i``.
    * - B
      - ``frp_rx_buf_front``
      - start and end pairing, TLP left open, ring allocation from the end of
-       every kept TLP ahead, payload run (DWs lo to hi) and its DW address
+       every kept TLP ahead, payload run (DWs lo to hi), its DW address and
+       end pointer, credits received in the beat, each ending TLP's running
+       credit sum of its own type, its place in its queue and its stamp
    * - C
      - ``frp_rx_buf``
-     - free-space and credit checks, ring writes, commit, queue writes,
+     - free-space and credit compares, ring writes, commit, queue writes,
        credit counts and returns
 
 A header and its payload are written at the end of stage C and can be popped
@@ -86,8 +88,15 @@ The payload rings have one bank per DW, so every DW of a beat is written
 without a write mask and without holding partial granules. The payload runs
 of one beat are in DW order, and the DWs between two runs (LCRC, sequence DW
 and header, at least five) outnumber the at most three DWs of granule padding,
-so no two runs meet in one bank. A read takes 32 consecutive DWs from any
-granule and rotates them, and the data is valid two cycles after the request.
+so no two runs meet in one bank. A TLP that ends unkept writes nothing in
+that beat, because the TLP after it takes the same place. A read takes 32
+consecutive DWs from any granule and rotates them, and the data is valid two
+cycles after the request.
+
+The flop header queues write all five entries of a beat into the next free
+entries, valid or not, and advance their write pointer by the number
+committed. An entry written past that number stays free and is written again
+before it is used, so the writes do not wait for the commit decision.
 
 The completion header queue needs eight banks because five completions can
 end in one beat. The smallest RAM depth is 128, so the queue has 1,024 slots
@@ -139,8 +148,8 @@ The following table gives when credits move.
      -
    * - Accepted TLP not queued (checker drop, overflow)
      -
-     - same amounts at once
-   * - Posted header popped
+     - same amounts, two cycles later
+   * - Posted header popped, and for a TLP with data its payload read
      -
      - 1 PH
    * - Posted payload read to its last beat
@@ -151,7 +160,11 @@ The following table gives when credits move.
      - 1 NPH, ceil(Length / 4) NPD
 
 An accepted TLP that takes CREDITS_RECEIVED past CREDITS_ALLOCATED is
-dropped as a receiver overflow. An UpdateFC is requested for a type whenever
+dropped as a receiver overflow. The check compares each TLP's running sum
+from stage B with a register that holds CREDITS_ALLOCATED minus
+CREDITS_RECEIVED. Returned credits reach the counters one cycle after the pop or the last
+payload read, and two cycles after the commit stage for an accepted TLP that
+is not queued. This only delays the UpdateFC that advertises them. An UpdateFC is requested for a type whenever
 its credits are returned and at least every ``cfg_i.updfc_interval`` cycles
 while DL_Up is high. The request is raised only while DL_Up is high, and the
 completion request stays low.
@@ -177,8 +190,11 @@ payload is being read.
 The following choices were made where the architecture specification is
 silent:
 
-* Posted header credits return when the header is popped and data credits when
-  the payload has been read, because the two are freed separately.
+* A posted header credit returns only when the TLP has been consumed on both
+  sides: its header popped and, if it has data, its payload read to the last
+  beat. The two streams run independently, and the payload job queue is no
+  deeper than the header queue, so this keeps both queues within the 64
+  advertised headers. Data credits return as the payload is read.
 * Non-posted data credits are returned as ceil(Length / 4), the amount
   counted on receipt, so AtomicOps of more than 16 bytes keep the counters
   balanced.
@@ -186,3 +202,17 @@ silent:
   pointer, so TLPs behind it in the same beat keep their places. The gap
   this leaves is freed as later payload is read and occurs only with a
   receiver overflow, which is fatal.
+* A kept TLP that fails the commit (a receiver overflow, or a completion
+  without ring or header space) stops the kept TLPs of its own queue behind
+  it in the same beat, and a posted one stops all of them. Those are dropped
+  as well, and are receiver overflows with their credits returned when the
+  data link accepted them. The TLPs committed to each queue in a beat are
+  then always the first kept ones, so their queue places and stamps can be
+  formed in stage B, before the commit is known.
+* Containment does not enter the allocation. During containment a TLP that
+  would have been kept still takes its place and is written where it fits,
+  but it is never committed, and ``ctm_i.clear`` resets every pointer.
+* ``ring_release_i`` is registered before the free-space check. The release
+  pointer only advances, and a completion's space is reserved when its read
+  is issued, many cycles before it arrives, so the one-cycle-old value never
+  refuses a completion that follows the rules.

@@ -64,7 +64,12 @@ module frp_ram_1r1w #(
     end
   end
 
-  assign rdata_o = rdata_rows[rrow_q][WIDTH-1:0];
+  // A single row has no select, so the index never passes the array end
+  if (ROWS == 1) begin : g_one_row
+    assign rdata_o = rdata_rows[0][WIDTH-1:0];
+  end else begin : g_rows
+    assign rdata_o = rdata_rows[rrow_q][WIDTH-1:0];
+  end
 `else
   logic [WIDTH-1:0] mem_q[DEPTH];
 

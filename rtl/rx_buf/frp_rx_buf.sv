@@ -51,12 +51,13 @@ module frp_rx_buf
   // Framing, payload runs and allocation
   // ===========================================================================
 
-  logic                    beat_valid;
-  logic     [  BEAT_W-1:0] beat_data;
-  seg_t     [    SEGS-1:0] seg;
-  tlp_end_t [RX_SLOTS-1:0] tlp_end;
-  logic                    open_start;
-  logic     [   SEG_W-1:0] open_seg;
+  logic                       beat_valid;
+  logic        [  BEAT_W-1:0] beat_data;
+  seg_t        [    SEGS-1:0] seg;
+  tlp_end_t    [RX_SLOTS-1:0] tlp_end;
+  logic                       open_start;
+  logic        [   SEG_W-1:0] open_seg;
+  rcv_credit_t                rcv;
 
   frp_rx_buf_front u_front (
       .clk_i       (clk_i),
@@ -69,7 +70,8 @@ module frp_rx_buf
       .seg_o       (seg),
       .end_o       (tlp_end),
       .open_start_o(open_start),
-      .open_seg_o  (open_seg)
+      .open_seg_o  (open_seg),
+      .rcv_o       (rcv)
   );
 
   // ===========================================================================
@@ -79,15 +81,28 @@ module frp_rx_buf
   // A TLP is written only if all of its payload fits below the oldest unread
   // granule, so a duplicate or a bad TLP never overwrites queued data.
   logic [P_PTR_W-1:0] p_free_ptr_q;
+  logic [C_PTR_W-1:0] release_q;
   logic [   SEGS-1:0] seg_fit;
   logic               open_fit_q;
+
+  // The release pointer is registered to keep the tracker's logic off the
+  // commit path. It only advances, and the space of any completion was
+  // reserved many cycles before it arrives, so the old value never refuses
+  // a completion that follows the rules.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= ring_release_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned index = 0; index < SEGS; index++) begin
       logic [P_PTR_W-1:0] p_used;
       logic [C_PTR_W-1:0] c_used;
-      p_used = P_PTR_W'(seg[index].base) + P_PTR_W'(seg[index].granules) - p_free_ptr_q;
-      c_used = seg[index].base + C_PTR_W'(seg[index].granules) - ring_release_i;
+      p_used = P_PTR_W'(seg[index].tail) - p_free_ptr_q;
+      c_used = seg[index].tail - release_q;
       unique case (seg[index].ring)
         RING_P:   seg_fit[index] = (p_used <= P_PTR_W'(P_GRANULES));
         RING_CPL: seg_fit[index] = (c_used <= C_PTR_W'(RING_GRANULES));
@@ -105,7 +120,29 @@ module frp_rx_buf
     end else if (clear) begin
       open_fit_q <= 1'b1;
     end else if (open_start) begin
-      open_fit_q <= seg_fit[open_seg];
+      for (int unsigned index = 0; index < SEGS; index++) begin
+        if (open_seg == SEG_W'(index)) begin
+          open_fit_q <= seg_fit[index];
+        end
+      end
+    end
+  end
+
+  // The same checks per ending TLP, from the end pointer that stage B passes
+  // with each end, so the commit needs no select by segment. The two rings
+  // are kept apart so that neither pointer reaches the other queue's commit.
+  // A TLP carried in from an earlier beat keeps the decision made at its start.
+  logic [RX_SLOTS-1:0] p_fit;
+  logic [RX_SLOTS-1:0] c_fit;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic [P_PTR_W-1:0] p_used;
+      logic [C_PTR_W-1:0] c_used;
+      p_used      = P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q;
+      c_used      = tlp_end[slot].tail - release_q;
+      p_fit[slot] = tlp_end[slot].carried ? open_fit_q : (p_used <= P_PTR_W'(P_GRANULES));
+      c_fit[slot] = tlp_end[slot].carried ? open_fit_q : (c_used <= C_PTR_W'(RING_GRANULES));
     end
   end
 
@@ -174,8 +211,7 @@ module frp_rx_buf
   logic       [HQ_CNT_W-1:0]                pq_count;
   logic       [HQ_CNT_W-1:0]                npq_count;
   logic       [CQ_CNT_W-1:0]                cq_count;
-  fc_credit_t [         1:0]                received;
-  fc_credit_t [         1:0]                allocated;
+  fc_credit_t [         1:0]                available;
   logic       [ STAMP_W-1:0]                p_count_q;
 
   logic       [RX_SLOTS-1:0]                commit;
@@ -185,29 +221,33 @@ module frp_rx_buf
   logic       [RX_SLOTS-1:0][  STAMP_W-1:0] stamp;
   logic       [         1:0][    RET_W-1:0] rcv_hdr;
   logic       [         1:0][FC_DATA_W-1:0] rcv_data;
-  logic       [         1:0][    RET_W-1:0] drop_hdr;
-  logic       [         1:0][FC_DATA_W-1:0] drop_data;
+  logic       [RX_SLOTS-1:0]                drop;
   logic       [  PUSH_W-1:0]                p_posted;
 
+  // A kept TLP that fails its checks stops the kept TLPs of its queue behind
+  // it in the beat, and a posted one stops all of them, so the TLPs taken are
+  // a prefix of the kept ones of each queue and their places and stamps come
+  // from stage B. The failure is a receiver overflow, which is fatal, or a
+  // completion without space. The three queues are decided apart, so that a
+  // completion's ring check never reaches a posted commit.
   always_comb begin
-    fc_credit_t [1:0] running;
-    logic [PUSH_W-1:0] p_seen;
-    logic [PUSH_W-1:0] np_seen;
-    logic [PUSH_W-1:0] c_seen;
+    logic stop_p;
+    logic stop_np;
+    logic stop_c;
 
-    running   = received;
-    p_seen    = '0;
-    np_seen   = '0;
-    c_seen    = '0;
-    p_posted  = '0;
-    rcv_hdr   = '0;
-    rcv_data  = '0;
-    drop_hdr  = '0;
-    drop_data = '0;
+    stop_p  = 1'b0;
+    stop_np = 1'b0;
+    stop_c  = 1'b0;
 
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       logic credit_bad;
-      logic space_ok;
+      logic kept;
+      logic ok_p;
+      logic ok_np;
+      logic ok_c;
+      logic commit_p;
+      logic commit_np;
+      logic commit_c;
       /* verilator lint_off UNUSEDSIGNAL */
       // Local copy of the record, read field by field
       tlp_end_t tlp;
@@ -217,49 +257,37 @@ module frp_rx_buf
       fc_index[slot] = (tlp.dest == RXQ_NP) ? 2'(FC_NP) : 2'(FC_P);
       counted[slot] = tlp.valid && tlp.ok && (tlp.dest inside {RXQ_P, RXQ_NP});
 
-      // Receiver overflow against what this side advertised
+      // Receiver overflow against what this side advertised, with the
+      // running sum of this type in the beat formed a stage earlier
       credit_bad = 1'b0;
-      if (counted[slot]) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
         fc_credit_t limit;
-        running[fc_index[slot]].hdr = running[fc_index[slot]].hdr + FC_HDR_W'(1);
-        running[fc_index[slot]].data = running[fc_index[slot]].data + FC_DATA_W'(tlp.granules);
-        limit.hdr = allocated[fc_index[slot]].hdr - running[fc_index[slot]].hdr;
-        limit.data = allocated[fc_index[slot]].data - running[fc_index[slot]].data;
-        credit_bad = limit.hdr[FC_HDR_W-1] || limit.data[FC_DATA_W-1];
-        rcv_hdr[fc_index[slot]] = rcv_hdr[fc_index[slot]] + RET_W'(1);
-        rcv_data[fc_index[slot]] = rcv_data[fc_index[slot]] + FC_DATA_W'(tlp.granules);
+        limit.hdr  = available[kind].hdr - FC_HDR_W'(tlp.cum_hdr);
+        limit.data = available[kind].data - tlp.cum_data;
+        if (counted[slot] && (fc_index[slot] == 2'(kind))) begin
+          credit_bad = limit.hdr[FC_HDR_W-1] || limit.data[FC_DATA_W-1];
+        end
       end
 
       // Header slots, counted against every kept TLP ahead in the beat
-      unique case (tlp.dest)
-        RXQ_P:   space_ok = (pq_count + HQ_CNT_W'(p_seen)) < HQ_CNT_W'(PQ_HDRS);
-        RXQ_NP:  space_ok = (npq_count + HQ_CNT_W'(np_seen)) < HQ_CNT_W'(NPQ_HDRS);
-        RXQ_CPL: space_ok = (cq_count + CQ_CNT_W'(c_seen)) < CQ_CNT_W'(CPLQ_HDRS);
-        default: space_ok = 1'b0;
-      endcase
-      space_ok = space_ok && seg_fit[tlp.seg];
+      kept = tlp.valid && tlp.keep;
+      ok_p = ((pq_count + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(PQ_HDRS)) && p_fit[slot] && !credit_bad;
+      ok_np = ((npq_count + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(NPQ_HDRS)) && !credit_bad;
+      ok_c = ((cq_count + CQ_CNT_W'(tlp.pos)) < CQ_CNT_W'(CPLQ_HDRS)) && c_fit[slot];
 
-      if (tlp.valid && tlp.keep) begin
-        unique case (tlp.dest)
-          RXQ_P:   p_seen = p_seen + PUSH_W'(1);
-          RXQ_NP:  np_seen = np_seen + PUSH_W'(1);
-          RXQ_CPL: c_seen = c_seen + PUSH_W'(1);
-          default: c_seen = c_seen;
-        endcase
-      end
+      commit_p = kept && (tlp.dest == RXQ_P) && ok_p && !stop_p;
+      commit_np = kept && (tlp.dest == RXQ_NP) && ok_np && !stop_p && !stop_np;
+      commit_c = kept && (tlp.dest == RXQ_CPL) && ok_c && !stop_p && !stop_c;
+      stop_p = stop_p || (kept && (tlp.dest == RXQ_P) && !ok_p);
+      stop_np = stop_np || (kept && (tlp.dest == RXQ_NP) && !ok_np);
+      stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
+      commit[slot] = commit_p || commit_np || commit_c;
 
-      commit[slot]   = tlp.valid && tlp.keep && space_ok && !credit_bad;
-      overflow[slot] = counted[slot] && (credit_bad || (tlp.keep && !space_ok));
-      stamp[slot]    = p_count_q + STAMP_W'(p_posted);
-      if (commit[slot] && tlp.dest == RXQ_P) begin
-        p_posted = p_posted + PUSH_W'(1);
-      end
+      overflow[slot] = counted[slot] && (credit_bad || (tlp.keep && !(commit_p || commit_np)));
+      stamp[slot] = p_count_q + STAMP_W'(tlp.posted_before);
 
-      // Credits of an accepted TLP that is not queued come back at once
-      if (counted[slot] && !commit[slot]) begin
-        drop_hdr[fc_index[slot]]  = drop_hdr[fc_index[slot]] + RET_W'(1);
-        drop_data[fc_index[slot]] = drop_data[fc_index[slot]] + FC_DATA_W'(tlp.granules);
-      end
+      // Credits of an accepted TLP that is not queued are returned
+      drop[slot] = counted[slot] && !(commit_p || commit_np);
     end
   end
 
@@ -267,55 +295,79 @@ module frp_rx_buf
   // Queue entries, packed in arrival order
   // ===========================================================================
 
-  logic    [  PUSH_W-1:0] pq_push;
-  logic    [  PUSH_W-1:0] npq_push;
+  // Entry data is placed by the stage B positions alone, and only the push
+  // counts depend on the commit decisions.
+  logic    [RX_SLOTS-1:0] pq_take;
+  logic    [RX_SLOTS-1:0] npq_take;
+  logic    [RX_SLOTS-1:0] job_take;
   logic    [  PUSH_W-1:0] cq_push;
-  logic    [  PUSH_W-1:0] job_push;
   rx_req_t [RX_SLOTS-1:0] pq_entry;
   rx_req_t [RX_SLOTS-1:0] npq_entry;
   rx_cpl_t [RX_SLOTS-1:0] cq_entry;
   job_t    [RX_SLOTS-1:0] job_entry;
 
   always_comb begin
-    pq_push   = '0;
-    npq_push  = '0;
-    cq_push   = '0;
-    job_push  = '0;
     pq_entry  = '0;
     npq_entry = '0;
     cq_entry  = '0;
     job_entry = '0;
-    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      // Local copy of the record, read field by field
-      tlp_end_t tlp;
-      /* verilator lint_on UNUSEDSIGNAL */
-      tlp = tlp_end[slot];
-      if (commit[slot]) begin
-        unique case (tlp.dest)
-          RXQ_P: begin
-            pq_entry[pq_push] = '{hdr: tlp.hdr, ur: 1'b0, stamp: stamp[slot]};
-            pq_push           = pq_push + PUSH_W'(1);
-            if (tlp.granules != '0) begin
-              job_entry[job_push] = '{base: P_PTR_W'(tlp.base), granules: tlp.granules};
-              job_push            = job_push + PUSH_W'(1);
+    for (int unsigned place = 0; place < RX_SLOTS; place++) begin
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        // Local copy of the record, read field by field
+        tlp_end_t tlp;
+        /* verilator lint_on UNUSEDSIGNAL */
+        tlp = tlp_end[slot];
+        if (tlp.valid && tlp.keep && (tlp.pos == PUSH_W'(place))) begin
+          unique case (tlp.dest)
+            RXQ_P:   pq_entry[place] = '{hdr: tlp.hdr, ur: 1'b0, stamp: stamp[slot]};
+            RXQ_NP:  npq_entry[place] = '{hdr: tlp.hdr, ur: tlp.ur, stamp: stamp[slot]};
+            RXQ_CPL: begin
+              cq_entry[place] = '{
+                  hdr: tlp.hdr,
+                  granule: tlp.base[C_PTR_W-2:0],
+                  stamp: stamp[slot]
+              };
             end
-          end
-          RXQ_NP: begin
-            npq_entry[npq_push] = '{hdr: tlp.hdr, ur: tlp.ur, stamp: stamp[slot]};
-            npq_push            = npq_push + PUSH_W'(1);
-          end
-          RXQ_CPL: begin
-            cq_entry[cq_push] = '{
-                hdr: tlp.hdr,
-                granule: tlp.base[C_PTR_W-2:0],
-                stamp: stamp[slot]
-            };
-            cq_push = cq_push + PUSH_W'(1);
-          end
-          default: cq_push = cq_push;
-        endcase
+            default: cq_entry[place] = cq_entry[place];
+          endcase
+        end
+        if (tlp.valid && tlp.keep && (tlp.dest == RXQ_P) && (tlp.granules != '0)
+            && (tlp.job_pos == PUSH_W'(place))) begin
+          job_entry[place] = '{base: P_PTR_W'(tlp.base), granules: tlp.granules};
+        end
       end
+    end
+  end
+
+  always_comb begin
+    pq_take  = '0;
+    npq_take = '0;
+    job_take = '0;
+    cq_push  = '0;
+    p_posted = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic is_p;
+      is_p     = (tlp_end[slot].dest == RXQ_P);
+      p_posted = p_posted + PUSH_W'(commit[slot] && is_p);
+      cq_push  = cq_push + PUSH_W'(commit[slot] && (tlp_end[slot].dest == RXQ_CPL));
+      for (int unsigned place = 0; place < RX_SLOTS; place++) begin
+        if (commit[slot] && (tlp_end[slot].pos == PUSH_W'(place))) begin
+          pq_take[place]  = pq_take[place] || is_p;
+          npq_take[place] = npq_take[place] || (tlp_end[slot].dest == RXQ_NP);
+        end
+        if (commit[slot] && is_p && (tlp_end[slot].granules != '0)
+            && (tlp_end[slot].job_pos == PUSH_W'(place))) begin
+          job_take[place] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      rcv_hdr[kind]  = RET_W'(rcv.hdr[kind]);
+      rcv_data[kind] = rcv.data[kind];
     end
   end
 
@@ -350,7 +402,7 @@ module frp_rx_buf
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .flush_i     (ctm_i.active),
-      .push_count_i(pq_push),
+      .push_valid_i(pq_take),
       .push_data_i (pq_entry),
       .out_valid_o (pq_head_valid),
       .out_ready_i (pq_ready_i && !ctm_i.active),
@@ -368,7 +420,7 @@ module frp_rx_buf
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .flush_i     (ctm_i.active),
-      .push_count_i(job_push),
+      .push_valid_i(job_take),
       .push_data_i (job_entry),
       .out_valid_o (job_valid),
       .out_ready_i (job_ready && !ctm_i.active),
@@ -416,7 +468,7 @@ module frp_rx_buf
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .flush_i     (1'b0),
-      .push_count_i(npq_push),
+      .push_valid_i(npq_take),
       .push_data_i (npq_entry),
       .out_valid_o (npq_valid_o),
       .out_ready_i (npq_ready_i),
@@ -440,21 +492,114 @@ module frp_rx_buf
   // Credits
   // ===========================================================================
 
-  logic [1:0][    RET_W-1:0] ret_hdr;
-  logic [1:0][FC_DATA_W-1:0] ret_data;
-  logic                      pq_pop;
-  logic                      npq_pop;
+  logic [         1:0][    RET_W-1:0] ret_hdr;
+  logic [         1:0][FC_DATA_W-1:0] ret_data;
+  logic [         1:0][    RET_W-1:0] ret_hdr_q;
+  logic [         1:0][FC_DATA_W-1:0] ret_data_q;
+  logic [RX_SLOTS-1:0]                drop_q;
+  logic [RX_SLOTS-1:0]                drop_np_q;
+  logic [RX_SLOTS-1:0][   GCNT_W-1:0] drop_gran_q;
+  logic [         1:0][    RET_W-1:0] drop_hdr;
+  logic [         1:0][FC_DATA_W-1:0] drop_data;
+  logic                               pq_pop;
+  logic                               npq_pop;
 
   assign pq_pop  = pq_valid_o && pq_ready_i;
   assign npq_pop = npq_valid_o && npq_ready_i;
 
+  // The dropped TLPs are registered before their credits are summed, which
+  // keeps the sums off the commit decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+    end else if (clear) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      drop_np_q[slot]   <= (fc_index[slot] == 2'(FC_NP));
+      drop_gran_q[slot] <= tlp_end[slot].granules;
+    end
+  end
+
+  always_comb begin
+    drop_hdr  = '0;
+    drop_data = '0;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        logic same;
+        same            = drop_q[slot] && (drop_np_q[slot] == kind[0]);
+        drop_hdr[kind]  = drop_hdr[kind] + RET_W'(same);
+        drop_data[kind] = drop_data[kind] + (same ? FC_DATA_W'(drop_gran_q[slot]) : '0);
+      end
+    end
+  end
+
+  // Posted header credits
+  //
+  // A posted TLP with data returns its header credit only once its header has
+  // been popped and its payload read, whichever comes last. Either side may
+  // lead, and the payload job queue is no deeper than the header queue, so
+  // this keeps both within the advertised 64 headers. lead_q counts payloads
+  // read minus headers with data popped, and the header credit comes back
+  // from the side that closes a TLP.
+  localparam int unsigned LEAD_W = $clog2(PQ_HDRS) + 2;
+  localparam logic signed [LEAD_W-1:0] LEAD_MAX = LEAD_W'(PQ_HDRS);
+  localparam logic signed [LEAD_W-1:0] LEAD_MIN = -LEAD_W'(PQ_HDRS + 1);
+
+  logic signed [LEAD_W-1:0] lead_q;
+  logic                     pq_pop_data;
+  logic                     ph_back;
+
+  assign pq_pop_data = pq_pop && (tlp_granules(pq_o.hdr) != '0);
+
+  always_comb begin
+    if (lead_q > 0) begin
+      ph_back = pq_pop_data;
+    end else if (lead_q < 0) begin
+      ph_back = p_done;
+    end else begin
+      ph_back = pq_pop_data && p_done;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q <= '0;
+    end else if (clear) begin
+      lead_q <= '0;
+    end else begin
+      lead_q <= lead_q + LEAD_W'(p_done) - LEAD_W'(pq_pop_data);
+    end
+  end
+
   always_comb begin
     ret_hdr         = drop_hdr;
     ret_data        = drop_data;
-    ret_hdr[FC_P]   = ret_hdr[FC_P] + RET_W'(pq_pop);
+    ret_hdr[FC_P]   = ret_hdr[FC_P] + RET_W'(pq_pop && !pq_pop_data) + RET_W'(ph_back);
     ret_data[FC_P]  = ret_data[FC_P] + (p_done ? FC_DATA_W'(p_done_job.granules) : '0);
     ret_hdr[FC_NP]  = ret_hdr[FC_NP] + RET_W'(npq_pop);
     ret_data[FC_NP] = ret_data[FC_NP] + (npq_pop ? FC_DATA_W'(tlp_granules(npq_o.hdr)) : '0);
+  end
+
+  // Returned credits reach the counters one cycle late, which keeps the
+  // commit and the pops off the counter adders. A later return only delays
+  // the UpdateFC that advertises it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_hdr_q  <= '0;
+      ret_data_q <= '0;
+    end else if (clear) begin
+      ret_hdr_q  <= '0;
+      ret_data_q <= '0;
+    end else begin
+      ret_hdr_q  <= ret_hdr;
+      ret_data_q <= ret_data;
+    end
   end
 
   frp_rx_buf_fc #(
@@ -467,10 +612,9 @@ module frp_rx_buf
       .interval_i    (cfg_i.updfc_interval),
       .rcv_hdr_i     (rcv_hdr),
       .rcv_data_i    (rcv_data),
-      .ret_hdr_i     (ret_hdr),
-      .ret_data_i    (ret_data),
-      .received_o    (received),
-      .allocated_o   (allocated),
+      .ret_hdr_i     (ret_hdr_q),
+      .ret_data_i    (ret_data_q),
+      .available_o   (available),
       .updfc_req_o   (updfc_req_o),
       .updfc_credit_o(updfc_credit_o),
       .updfc_sent_i  (updfc_sent_i)
@@ -499,7 +643,8 @@ module frp_rx_buf
 
   `FRP_ASSERT(a_rxb_pq_stamp_order, pq_valid_o |-> !$isunknown(pq_o.stamp))
   `FRP_ASSERT(a_rxb_open_fit_known, !$isunknown(open_fit_q))
-  `FRP_ASSERT(a_rxb_push_limits, (pq_push <= PUSH_W'(RX_SLOTS)) && (npq_push <= PUSH_W'(RX_SLOTS)))
+  `FRP_ASSERT(a_rxb_places_match, $countones(pq_take) == int'(p_posted))
+  `FRP_ASSERT(a_rxb_lead_range, (lead_q <= LEAD_MAX) && (lead_q >= LEAD_MIN))
   `FRP_ASSERT(a_rxb_front_idle_when_clear, clear |=> !beat_valid)
   `FRP_ASSERT_KNOWN(a_rxb_updfc_known, updfc_req_o)
 

@@ -18,8 +18,7 @@ module frp_rx_buf_fc
     input  logic       [         1:0][FC_DATA_W-1:0] rcv_data_i,
     input  logic       [         1:0][    RET_W-1:0] ret_hdr_i,
     input  logic       [         1:0][FC_DATA_W-1:0] ret_data_i,
-    output fc_credit_t [         1:0]                received_o,
-    output fc_credit_t [         1:0]                allocated_o,
+    output fc_credit_t [         1:0]                available_o,
     output logic       [FC_TYPES-1:0]                updfc_req_o,
     output fc_credit_t [FC_TYPES-1:0]                updfc_credit_o,
     input  logic       [FC_TYPES-1:0]                updfc_sent_i
@@ -32,6 +31,7 @@ module frp_rx_buf_fc
 
   fc_credit_t [ 1:0] received_q;
   fc_credit_t [ 1:0] allocated_q;
+  fc_credit_t [ 1:0] available_q;
   logic       [ 1:0] pending_q;
   logic       [15:0] timer_q;
   logic              timer_due;
@@ -42,19 +42,26 @@ module frp_rx_buf_fc
   // CREDITS_RECEIVED and CREDITS_ALLOCATED, modular
   // ===========================================================================
 
+  // CREDITS_ALLOCATED - CREDITS_RECEIVED is kept in a register of its own,
+  // so the overflow check needs no subtraction before its compare.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       received_q  <= '0;
       allocated_q <= ADVERTISED;
+      available_q <= ADVERTISED;
     end else if (clear_i) begin
       received_q  <= '0;
       allocated_q <= ADVERTISED;
+      available_q <= ADVERTISED;
     end else begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
-        received_q[kind].hdr   <= received_q[kind].hdr + FC_HDR_W'(rcv_hdr_i[kind]);
-        received_q[kind].data  <= received_q[kind].data + rcv_data_i[kind];
-        allocated_q[kind].hdr  <= allocated_q[kind].hdr + FC_HDR_W'(ret_hdr_i[kind]);
+        received_q[kind].hdr <= received_q[kind].hdr + FC_HDR_W'(rcv_hdr_i[kind]);
+        received_q[kind].data <= received_q[kind].data + rcv_data_i[kind];
+        allocated_q[kind].hdr <= allocated_q[kind].hdr + FC_HDR_W'(ret_hdr_i[kind]);
         allocated_q[kind].data <= allocated_q[kind].data + ret_data_i[kind];
+        available_q[kind].hdr  <= available_q[kind].hdr + FC_HDR_W'(ret_hdr_i[kind])
+                                - FC_HDR_W'(rcv_hdr_i[kind]);
+        available_q[kind].data <= available_q[kind].data + ret_data_i[kind] - rcv_data_i[kind];
       end
     end
   end
@@ -84,8 +91,7 @@ module frp_rx_buf_fc
     end
   end
 
-  assign received_o  = received_q;
-  assign allocated_o = allocated_q;
+  assign available_o = available_q;
 
   always_comb begin
     updfc_req_o    = '0;
@@ -94,6 +100,12 @@ module frp_rx_buf_fc
       updfc_req_o[kind]    = pending_q[kind] && dl_up_i;
       updfc_credit_o[kind] = allocated_q[kind];
     end
+  end
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_check
+    `FRP_ASSERT(a_fc_available,
+                (available_q[kind].hdr == allocated_q[kind].hdr - received_q[kind].hdr)
+                && (available_q[kind].data == allocated_q[kind].data - received_q[kind].data))
   end
 
   `FRP_ASSERT(a_fc_cpl_never, !updfc_req_o[FC_CPL])

@@ -18,7 +18,8 @@ module frp_rx_buf_front
     output seg_t         [    SEGS-1:0] seg_o,
     output tlp_end_t     [RX_SLOTS-1:0] end_o,
     output logic                        open_start_o,
-    output logic         [   SEG_W-1:0] open_seg_o
+    output logic         [   SEG_W-1:0] open_seg_o,
+    output rcv_credit_t                 rcv_o
 );
 
   localparam int unsigned COUNT_W = $clog2(RX_SLOTS + 1);
@@ -44,6 +45,7 @@ module frp_rx_buf_front
   logic      [RX_SLOTS-1:0]                a_ur_q;
   rx_queue_e [RX_SLOTS-1:0]                a_eop_queue_q;
   logic      [RX_SLOTS-1:0][    HDR_W-1:0] a_hdr_q;
+  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] a_end_gran_q;
   logic      [  BEAT_W-1:0]                a_data_q;
 
   logic      [RX_SLOTS-1:0]                sop;
@@ -98,7 +100,10 @@ module frp_rx_buf_front
     a_keep_q    <= ~rx_chk_i.eop_drop;
     a_ur_q      <= rx_chk_i.eop_ur;
     a_hdr_q     <= rx_chk_i.beat.eop_hdr;
-    a_data_q    <= rx_chk_i.beat.data;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      a_end_gran_q[slot] <= tlp_granules(rx_chk_i.beat.eop_hdr[slot]);
+    end
+    a_data_q <= rx_chk_i.beat.data;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       a_queue_q[slot]     <= rx_queue_e'(rx_chk_i.sop_queue[slot]);
       a_eop_queue_q[slot] <= rx_queue_e'(rx_chk_i.eop_queue[slot]);
@@ -125,6 +130,8 @@ module frp_rx_buf_front
   logic                                       open_d;
   logic                                       last_start_open;
   logic        [   SLOT_W-1:0]                last_start;
+  logic        [    POS_W-1:0]                last_pos;
+  logic                                       last_hdr4;
   logic        [     SEGS-1:0]                seg_live;
   logic        [     SEGS-1:0]                seg_ended;
   logic        [     SEGS-1:0][    POS_W-1:0] seg_end_pos;
@@ -180,8 +187,7 @@ module frp_rx_buf_front
       if (a_eop_q[slot]) begin
         seg_ended[seg] = 1'b1;
         seg_end_pos[seg] = a_eop_pos_q[slot];
-        seg_keep[seg]    = a_ok_q[slot] && a_keep_q[slot] && !block_i
-                         && (a_eop_queue_q[slot] != RXQ_NONE);
+        seg_keep[seg]    = a_ok_q[slot] && a_keep_q[slot] && (a_eop_queue_q[slot] != RXQ_NONE);
       end
     end
   end
@@ -191,33 +197,46 @@ module frp_rx_buf_front
   // ===========================================================================
 
   // A TLP takes its place from the end of every kept TLP before it. The ones
-  // ahead have all ended by its start, so no space is left between TLPs.
+  // ahead have all ended by its start, so no space is left between TLPs. Each
+  // place is one sum of masked lengths, which maps to an adder tree.
+  //
+  // Containment is left out to keep it off these sums. A TLP that would have
+  // been kept still takes its place and is written if it fits, but it is never
+  // committed, and the clear at the end of containment resets every pointer.
+  logic [   SEGS-1:0]              taken_p;
+  logic [   SEGS-1:0]              taken_c;
   logic [   SEGS-1:0][C_PTR_W-1:0] seg_base;
   logic [P_PTR_W-1:0]              alloc_p_d;
   logic [C_PTR_W-1:0]              alloc_c_d;
 
   always_comb begin
-    logic [P_PTR_W-1:0] next_p;
-    logic [C_PTR_W-1:0] next_c;
-    next_p      = alloc_p_q;
-    next_c      = alloc_c_q;
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      logic taken;
+      taken        = seg_ended[seg] && seg_keep[seg] && seg_live[seg];
+      taken_p[seg] = taken && (seg_ring[seg] == RING_P);
+      taken_c[seg] = taken && (seg_ring[seg] == RING_CPL);
+    end
+
     seg_base    = '0;
     seg_base[0] = open_base_q;
-    for (int unsigned seg = 0; seg < SEGS; seg++) begin
-      if (seg > 0) begin
-        seg_base[seg] = (seg_ring[seg] == RING_CPL) ? next_c : C_PTR_W'(next_p);
+    for (int unsigned seg = 1; seg < SEGS; seg++) begin
+      logic [P_PTR_W-1:0] sum_p;
+      logic [C_PTR_W-1:0] sum_c;
+      sum_p = alloc_p_q;
+      sum_c = alloc_c_q;
+      for (int unsigned ahead = 0; ahead < seg; ahead++) begin
+        sum_p = sum_p + (taken_p[ahead] ? P_PTR_W'(seg_gran[ahead]) : '0);
+        sum_c = sum_c + (taken_c[ahead] ? C_PTR_W'(seg_gran[ahead]) : '0);
       end
-      if (seg_ended[seg] && seg_keep[seg] && seg_live[seg]) begin
-        if (seg_ring[seg] == RING_P) begin
-          next_p = next_p + P_PTR_W'(seg_gran[seg]);
-        end
-        if (seg_ring[seg] == RING_CPL) begin
-          next_c = next_c + C_PTR_W'(seg_gran[seg]);
-        end
-      end
+      seg_base[seg] = (seg_ring[seg] == RING_CPL) ? sum_c : C_PTR_W'(sum_p);
     end
-    alloc_p_d = next_p;
-    alloc_c_d = next_c;
+
+    alloc_p_d = alloc_p_q;
+    alloc_c_d = alloc_c_q;
+    for (int unsigned seg = 0; seg < SEGS; seg++) begin
+      alloc_p_d = alloc_p_d + (taken_p[seg] ? P_PTR_W'(seg_gran[seg]) : '0);
+      alloc_c_d = alloc_c_d + (taken_c[seg] ? C_PTR_W'(seg_gran[seg]) : '0);
+    end
   end
 
   // ===========================================================================
@@ -244,7 +263,10 @@ module frp_rx_buf_front
       if (hi_len < hi) begin
         hi = hi_len;
       end
+      // A TLP that ends here unkept writes nothing, because the next TLP
+      // takes the same place and may be written in this beat too.
       seg_d[seg].valid    = seg_live[seg] && (seg_ring[seg] != RING_NONE) && (seg_gran[seg] != '0)
+                          && !(seg_ended[seg] && !seg_keep[seg])
                           && (lo <= OFFSET_W'(BEAT_DWS - 1)) && (lo <= hi);
       seg_d[seg].ring = seg_ring[seg];
       seg_d[seg].lo = POS_W'(lo);
@@ -252,7 +274,20 @@ module frp_rx_buf_front
       seg_d[seg].dst = {seg_base[seg][C_PTR_W-2:0], 2'b00} + DWA_W'(lo + offset);
       seg_d[seg].start = (seg > 0);
       seg_d[seg].base = seg_base[seg];
+      seg_d[seg].tail = seg_base[seg] + C_PTR_W'(seg_gran[seg]);
       seg_d[seg].granules = seg_gran[seg];
+    end
+  end
+
+  // Last start of the beat, by constant indices
+  always_comb begin
+    last_pos  = '0;
+    last_hdr4 = 1'b0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (last_start == SLOT_W'(slot)) begin
+        last_pos  = a_sop_pos_q[slot];
+        last_hdr4 = a_hdr4_q[slot];
+      end
     end
   end
 
@@ -260,8 +295,8 @@ module frp_rx_buf_front
   always_comb begin
     open_offset_d = open_offset_q;
     if (last_start_open) begin
-      open_offset_d = OFFSET_W'(BEAT_DWS) - OFFSET_W'(a_sop_pos_q[last_start])
-                    - (a_hdr4_q[last_start] ? OFFSET_W'(4) : OFFSET_W'(3));
+      open_offset_d = OFFSET_W'(BEAT_DWS) - OFFSET_W'(last_pos)
+                    - (last_hdr4 ? OFFSET_W'(4) : OFFSET_W'(3));
     end else if (open_q && (open_offset_q < $signed(OFFSET_W'(OFFSET_MAX)))) begin
       open_offset_d = open_offset_q + OFFSET_W'(BEAT_DWS);
     end
@@ -291,11 +326,94 @@ module frp_rx_buf_front
       open_offset_q <= open_offset_d;
       alloc_p_q     <= alloc_p_d;
       alloc_c_q     <= alloc_c_d;
-      if (last_start_open) begin
-        open_ring_q <= seg_ring[last_start+1];
-        open_len_q  <= seg_len[last_start+1];
-        open_gran_q <= seg_gran[last_start+1];
-        open_base_q <= seg_base[last_start+1];
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        if (last_start_open && (last_start == SLOT_W'(slot))) begin
+          open_ring_q <= seg_ring[slot+1];
+          open_len_q  <= seg_len[slot+1];
+          open_gran_q <= seg_gran[slot+1];
+          open_base_q <= seg_base[slot+1];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: credits received
+  // ===========================================================================
+
+  // Each ending TLP that the data link accepted counts against its type. The
+  // running sum of its own type up to and including it is formed here as
+  // one sum of masked terms per slot, so the commit stage only compares.
+  logic        [RX_SLOTS-1:0]                counted;
+  logic        [RX_SLOTS-1:0]                counted_np;
+  logic        [RX_SLOTS-1:0][   PUSH_W-1:0] cum_hdr;
+  logic        [RX_SLOTS-1:0][FC_DATA_W-1:0] cum_data;
+  rcv_credit_t                               rcv_d;
+
+  // Containment only masks the totals. The running sums are read only for a
+  // TLP that counts, and none does while it is active.
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      counted[slot] = a_valid_q && a_eop_q[slot] && a_ok_q[slot]
+                    && (a_eop_queue_q[slot] inside {RXQ_P, RXQ_NP});
+      counted_np[slot] = (a_eop_queue_q[slot] == RXQ_NP);
+    end
+
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      cum_hdr[slot]  = '0;
+      cum_data[slot] = '0;
+      for (int unsigned ahead = 0; ahead <= slot; ahead++) begin
+        logic same;
+        same           = counted[ahead] && (counted_np[ahead] == counted_np[slot]);
+        cum_hdr[slot]  = cum_hdr[slot] + PUSH_W'(same);
+        cum_data[slot] = cum_data[slot] + (same ? FC_DATA_W'(a_end_gran_q[ahead]) : '0);
+      end
+    end
+
+    rcv_d = '0;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        logic same;
+        same             = counted[slot] && (counted_np[slot] == kind[0]);
+        rcv_d.hdr[kind]  = rcv_d.hdr[kind] + PUSH_W'(same);
+        rcv_d.data[kind] = rcv_d.data[kind] + (same ? FC_DATA_W'(a_end_gran_q[slot]) : '0);
+      end
+    end
+    if (block_i) begin
+      rcv_d = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: queue positions
+  // ===========================================================================
+
+  // Place of each kept TLP among the kept TLPs of its queue ahead of it in the
+  // beat, and the posted TLPs ahead of it for its stamp. The commit stage
+  // takes only a prefix of the kept TLPs, so these hold for all it takes.
+  logic [RX_SLOTS-1:0]             kept;
+  logic [RX_SLOTS-1:0]             kept_job;
+  logic [RX_SLOTS-1:0][PUSH_W-1:0] pos;
+  logic [RX_SLOTS-1:0][PUSH_W-1:0] job_pos;
+  logic [RX_SLOTS-1:0][PUSH_W-1:0] posted_before;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      kept[slot] = a_eop_q[slot] && a_ok_q[slot] && a_keep_q[slot] && !block_i
+                 && (a_eop_queue_q[slot] != RXQ_NONE);
+      kept_job[slot] = kept[slot] && (a_eop_queue_q[slot] == RXQ_P) && (a_end_gran_q[slot] != '0);
+    end
+
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      pos[slot]           = '0;
+      job_pos[slot]       = '0;
+      posted_before[slot] = '0;
+      for (int unsigned ahead = 0; ahead < slot; ahead++) begin
+        pos[slot] = pos[slot]
+                  + PUSH_W'(kept[ahead] && (a_eop_queue_q[ahead] == a_eop_queue_q[slot]));
+        job_pos[slot] = job_pos[slot] + PUSH_W'(kept_job[ahead]);
+        posted_before[slot] = posted_before[slot]
+                            + PUSH_W'(kept[ahead] && (a_eop_queue_q[ahead] == RXQ_P));
       end
     end
   end
@@ -304,31 +422,39 @@ module frp_rx_buf_front
   // Stage B register
   // ===========================================================================
 
-  logic                    b_valid_q;
-  logic     [    SEGS-1:0] b_seg_valid_q;
-  logic     [RX_SLOTS-1:0] b_end_valid_q;
-  seg_t     [    SEGS-1:0] b_seg_data_q;
-  tlp_end_t [RX_SLOTS-1:0] b_end_data_q;
-  logic     [  BEAT_W-1:0] b_data_q;
-  seg_t     [    SEGS-1:0] b_seg_q;
-  tlp_end_t [RX_SLOTS-1:0] b_end_q;
-  logic                    b_open_start_q;
-  logic     [   SEG_W-1:0] b_open_seg_q;
-  tlp_end_t [RX_SLOTS-1:0] end_d;
+  logic                       b_valid_q;
+  logic        [    SEGS-1:0] b_seg_valid_q;
+  logic        [RX_SLOTS-1:0] b_end_valid_q;
+  seg_t        [    SEGS-1:0] b_seg_data_q;
+  tlp_end_t    [RX_SLOTS-1:0] b_end_data_q;
+  logic        [  BEAT_W-1:0] b_data_q;
+  seg_t        [    SEGS-1:0] b_seg_q;
+  tlp_end_t    [RX_SLOTS-1:0] b_end_q;
+  logic                       b_open_start_q;
+  logic        [   SEG_W-1:0] b_open_seg_q;
+  rcv_credit_t                b_rcv_q;
+  tlp_end_t    [RX_SLOTS-1:0] end_d;
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       logic [SEG_W-1:0] seg;
-      seg                  = SEG_W'(slot) + SEG_W'(!open_q);
-      end_d[slot].valid    = a_eop_q[slot];
-      end_d[slot].ok       = a_ok_q[slot] && !block_i;
-      end_d[slot].keep     = seg_keep[seg];
-      end_d[slot].ur       = a_ur_q[slot];
-      end_d[slot].dest     = a_eop_queue_q[slot];
-      end_d[slot].seg      = seg;
-      end_d[slot].base     = seg_base[seg];
-      end_d[slot].granules = tlp_granules(a_hdr_q[slot]);
-      end_d[slot].hdr      = a_hdr_q[slot];
+      seg                       = SEG_W'(slot) + SEG_W'(!open_q);
+      end_d[slot].valid         = a_eop_q[slot];
+      end_d[slot].ok            = a_ok_q[slot] && !block_i;
+      end_d[slot].keep          = seg_keep[seg] && !block_i;
+      end_d[slot].ur            = a_ur_q[slot];
+      end_d[slot].dest          = a_eop_queue_q[slot];
+      end_d[slot].carried       = (slot == 0) && open_q;
+      end_d[slot].ring          = seg_ring[seg];
+      end_d[slot].base          = seg_base[seg];
+      end_d[slot].tail          = seg_d[seg].tail;
+      end_d[slot].granules      = a_end_gran_q[slot];
+      end_d[slot].cum_hdr       = cum_hdr[slot];
+      end_d[slot].cum_data      = cum_data[slot];
+      end_d[slot].pos           = pos[slot];
+      end_d[slot].job_pos       = job_pos[slot];
+      end_d[slot].posted_before = posted_before[slot];
+      end_d[slot].hdr           = a_hdr_q[slot];
     end
   end
 
@@ -336,6 +462,7 @@ module frp_rx_buf_front
     if (!rst_ni) begin
       b_valid_q      <= 1'b0;
       b_open_start_q <= 1'b0;
+      b_rcv_q        <= '0;
       for (int unsigned seg = 0; seg < SEGS; seg++) begin
         b_seg_valid_q[seg] <= 1'b0;
       end
@@ -345,6 +472,7 @@ module frp_rx_buf_front
     end else if (clear_i) begin
       b_valid_q      <= 1'b0;
       b_open_start_q <= 1'b0;
+      b_rcv_q        <= '0;
       for (int unsigned seg = 0; seg < SEGS; seg++) begin
         b_seg_valid_q[seg] <= 1'b0;
       end
@@ -354,6 +482,7 @@ module frp_rx_buf_front
     end else begin
       b_valid_q      <= a_valid_q;
       b_open_start_q <= a_valid_q && last_start_open;
+      b_rcv_q        <= rcv_d;
       for (int unsigned seg = 0; seg < SEGS; seg++) begin
         b_seg_valid_q[seg] <= a_valid_q && seg_d[seg].valid;
       end
@@ -387,6 +516,7 @@ module frp_rx_buf_front
   assign end_o        = b_end_q;
   assign open_start_o = b_open_start_q;
   assign open_seg_o   = b_open_seg_q;
+  assign rcv_o        = b_rcv_q;
 
   `FRP_ASSERT(a_front_ends_paired, a_valid_q |-> (eop_count <= sop_count + COUNT_W'(open_q)))
   `FRP_ASSERT(a_front_open_ring_known, open_q |-> !$isunknown(open_ring_q))

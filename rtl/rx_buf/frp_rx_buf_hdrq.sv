@@ -17,7 +17,7 @@ module frp_rx_buf_hdrq
     input  logic                           rst_ni,
     input  logic                           clear_i,
     input  logic                           flush_i,
-    input  logic [  PUSH_W-1:0]            push_count_i,
+    input  logic [RX_SLOTS-1:0]            push_valid_i,
     input  logic [RX_SLOTS-1:0][WIDTH-1:0] push_data_i,
     output logic                           out_valid_o,
     input  logic                           out_ready_i,
@@ -30,11 +30,23 @@ module frp_rx_buf_hdrq
   localparam int unsigned ROWS = DEPTH / BANKS;
   localparam int unsigned ROW_W = $clog2(ROWS);
 
-  logic [BANKS-1:0][ROWS-1:0][WIDTH-1:0] mem_q;
-  logic [PTR_W-1:0]                      wr_ptr_q;
-  logic [PTR_W-1:0]                      rd_ptr_q;
-  logic [CNT_W-1:0]                      count_q;
-  logic                                  pop;
+  logic [ BANKS-1:0][ROWS-1:0][WIDTH-1:0] mem_q;
+  logic [ PTR_W-1:0]                      wr_ptr_q;
+  logic [ PTR_W-1:0]                      rd_ptr_q;
+  logic [ CNT_W-1:0]                      count_q;
+  logic                                   pop;
+  logic [PUSH_W-1:0]                      push_count;
+
+  // Valid entries are packed from slot 0. Every slot that lands on a free
+  // entry is written whether valid or not, so the writes wait for no push
+  // decision and only the pointers need the count. An entry written past the
+  // count stays free and is written again before it is used.
+  always_comb begin
+    push_count = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      push_count = push_count + PUSH_W'(push_valid_i[slot]);
+    end
+  end
 
   assign out_valid_o = (count_q != '0);
   assign out_data_o  = mem_q[rd_ptr_q[BANK_W-1:0]][rd_ptr_q[PTR_W-1:BANK_W]];
@@ -52,13 +64,13 @@ module frp_rx_buf_hdrq
       rd_ptr_q <= '0;
       count_q  <= '0;
     end else if (flush_i) begin
-      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
-      rd_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
+      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count);
+      rd_ptr_q <= wr_ptr_q + PTR_W'(push_count);
       count_q  <= '0;
     end else begin
-      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count_i);
+      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count);
       rd_ptr_q <= rd_ptr_q + PTR_W'(pop);
-      count_q  <= count_q + CNT_W'(push_count_i) - CNT_W'(pop);
+      count_q  <= count_q + CNT_W'(push_count) - CNT_W'(pop);
     end
   end
 
@@ -66,7 +78,7 @@ module frp_rx_buf_hdrq
   // at most one write.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      if (PUSH_W'(slot) < push_count_i) begin
+      if (count_q + CNT_W'(slot) < CNT_W'(DEPTH)) begin
         logic [PTR_W-1:0] index;
         index = wr_ptr_q + PTR_W'(slot);
         mem_q[index[BANK_W-1:0]][index[PTR_W-1:BANK_W]] <= push_data_i[slot];
@@ -74,9 +86,9 @@ module frp_rx_buf_hdrq
     end
   end
 
-  `FRP_ASSERT(a_hdrq_no_overflow, CNT_W'(push_count_i) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
+  `FRP_ASSERT(a_hdrq_no_overflow, CNT_W'(push_count) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
   `FRP_ASSERT(a_hdrq_count_range, count_q <= CNT_W'(DEPTH))
-  `FRP_ASSERT(a_hdrq_push_range, push_count_i <= PUSH_W'(RX_SLOTS))
+  `FRP_ASSERT(a_hdrq_push_packed, (push_valid_i & (push_valid_i + 1'b1)) == '0)
   // A flush during containment may withdraw the head entry
   `FRP_ASSERT(a_hdrq_out_hold,
               (out_valid_o && !out_ready_i && !flush_i && !clear_i) |=> (out_valid_o && $stable

@@ -41,21 +41,35 @@ package frp_rx_buf_pkg;
     logic [DWA_W-1:0]   dst;
     logic               start;
     logic [C_PTR_W-1:0] base;
+    logic [C_PTR_W-1:0] tail;
     logic [GCNT_W-1:0]  granules;
   } seg_t;
 
   // TLP ending in the beat
   typedef struct packed {
-    logic               valid;
-    logic               ok;
-    logic               keep;
-    logic               ur;
-    rx_queue_e          dest;
-    logic [SEG_W-1:0]   seg;
-    logic [C_PTR_W-1:0] base;
-    logic [GCNT_W-1:0]  granules;
-    tlp_hdr_t           hdr;
+    logic                 valid;
+    logic                 ok;
+    logic                 keep;
+    logic                 ur;
+    rx_queue_e            dest;
+    logic                 carried;
+    ring_e                ring;
+    logic [C_PTR_W-1:0]   base;
+    logic [C_PTR_W-1:0]   tail;
+    logic [GCNT_W-1:0]    granules;
+    logic [PUSH_W-1:0]    cum_hdr;
+    logic [FC_DATA_W-1:0] cum_data;
+    logic [PUSH_W-1:0]    pos;
+    logic [PUSH_W-1:0]    job_pos;
+    logic [PUSH_W-1:0]    posted_before;
+    tlp_hdr_t             hdr;
   } tlp_end_t;
+
+  // Credits received in one beat, per type (P, NP)
+  typedef struct packed {
+    logic [1:0][PUSH_W-1:0]    hdr;
+    logic [1:0][FC_DATA_W-1:0] data;
+  } rcv_credit_t;
 
   // Posted payload job
   typedef struct packed {

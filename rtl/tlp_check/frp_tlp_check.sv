@@ -43,6 +43,7 @@ module frp_tlp_check
   logic [RX_SLOTS-1:0]            end_carry;
   logic                           last_start_open;
   logic [  SLOT_W-1:0]            last_start;
+  logic [   POS_W-1:0]            last_start_pos;
   logic [   POS_W-1:0]            open_lo;
 
   assign beat_valid = rx_tlp_i.valid;
@@ -80,12 +81,21 @@ module frp_tlp_check
   assign last_start      = SLOT_W'(sop_count - COUNT_W'(1));
   assign last_start_open = (sop_count != '0) && (eop_count <= sop_count - COUNT_W'(!open_q));
   assign open_d          = (COUNT_W'(open_q) + sop_count) > eop_count;
-  assign open_lo         = last_start_open ? rx_tlp_i.sop_pos[last_start] : '0;
+  assign open_lo         = last_start_open ? last_start_pos : '0;
+
+  always_comb begin
+    last_start_pos = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (last_start == SLOT_W'(slot)) begin
+        last_start_pos = rx_tlp_i.sop_pos[slot];
+      end
+    end
+  end
 
   always_comb begin
     count_d = count_q;
     if (last_start_open) begin
-      count_d = CNT_W'(BEAT_DWS) - CNT_W'(rx_tlp_i.sop_pos[last_start]);
+      count_d = CNT_W'(BEAT_DWS) - CNT_W'(last_start_pos);
     end else if (open_d) begin
       count_d = (count_q > CNT_W'((1 << CNT_W) - 1 - BEAT_DWS)) ? '1 : count_q + CNT_W'(BEAT_DWS);
     end
