@@ -97,6 +97,14 @@ copied from there. A row in the write register is read after its write. The
 stream carries the TLPs unchanged with ``sop`` at DW 0 of each first beat and
 ``eop_pos`` at its LCRC.
 
+A row copied from the staging register is only part full, and TLPs stored
+after the copy land in the same row. The slot that holds such a row is kept
+live: it copies the staging register in every cycle while the row is staged,
+and takes the whole row from the row write register in the cycle the row
+moves there. Without this, a TLP stored during a replay into a row the reader
+had already copied would be replayed from stale DWs, with the right length
+but a wrong sequence DW, header and LCRC.
+
 The replay covers every TLP that is completely stored when the reader reaches
 it, including one that the transmit data link has stored but not yet handed
 to its packer. The transmit data link drops its own copy of such a TLP when
@@ -104,6 +112,13 @@ the replayed one is taken (see the transmit data link description, section
 3), so the TLP goes out once in the replay and not again as new.
 ``replay_active_o`` falls when the last TLP has been taken and no complete
 TLP is left to read.
+
+A start or stop resets the reader with priority over every other update, so
+the reader's fetch, index and hand-over enables leave it out. This keeps the
+sequence subtract and the Ack window compare off the slot count path, at the
+cost of a spare buffer or index read in that cycle whose data is dropped.
+With it the unit's worst slack in the whole design is +239 ps at the slow
+corner (``make synth``).
 
 A Nak or an expiry during a replay restarts it from the new tail at the next
 TLP boundary. The TLP being handed over is finished first and no other starts
@@ -121,10 +136,16 @@ restart            it rolls over to 0, pulses ``retrain_req_o`` and
                    ERR_REPLAY_ROLL, and the replay still runs
 Purge              REPLAY_NUM and REPLAY_TIMER to 0
 Timer counting     While TLPs are unacknowledged, no replay is active,
-                   ``lphy_recovery_i`` is low and the state is DL_Active
+                   ``lphy_recovery_i`` is low and the state is DL_Active.
+                   It is held, not cleared, in every other cycle
 Timer expiry       After ``cfg_i.replay_timeout`` counting cycles. Pulses
-                   ERR_REPLAY_TO and requests a replay
+                   ERR_REPLAY_TO, requests a replay and starts the next
+                   interval from 0
 ================== =========================================================
+
+A replay start does not touch REPLAY_TIMER. After a Nak that purges nothing,
+the count therefore resumes where it stood once the replay ends. A
+``cfg_i.replay_timeout`` of 0 stops the count and no expiry occurs.
 
 6. Errors and status
 ====================
@@ -158,8 +179,39 @@ The following table lists them.
 Case                           Decision
 ============================== ===============================================
 ``cfg_i.replay_timeout`` of 0  Timer disabled
-REPLAY_TIMER during a replay   Held at 0, so it restarts when the replay ends
+REPLAY_TIMER during a replay   Held at its value and resumed when the
+                               replay ends
+Ack and expiry in one cycle    The expiry still occurs and the purge clears
+                               the count
 Nak that acknowledges every    No replay. A replay in progress stops at the
 stored TLP                     next TLP boundary
 Several Naks before a restart  One restart and one REPLAY_NUM step
 ============================== ===============================================
+
+9. Testbench
+============
+
+The self-checking testbench ``dv/unit/replay/tb_replay.sv`` runs under
+Verilator (``verilator --binary --timing --assert``, seed by
+``+verilator+seed+N``) for 200,000 cycles. It stores random TLPs of 5 to 134
+DWs, mostly short ones so that rows are staged part full, keeps storing while
+replays run, and sends random Acks and Naks with pauses that let the timer
+expire. Its own model holds every stored TLP by sequence number. The
+following table gives the checks.
+
+=============================== ==============================================
+Check                           Expected value from the model
+=============================== ==============================================
+Every replayed TLP              Same DWs and length as stored under its
+                                sequence DW
+Order                           Consecutive, except a restart after a Nak to
+                                a TLP left unacknowledged by that Nak
+End of a replay                 Every stored TLP sent, or all acknowledged
+ERR_REPLAY_TO                   Pulses exactly when the timer model of
+                                section 5 expires, with ``lphy_recovery_i``
+                                driven high now and then
+=============================== ==============================================
+
+Seeds 1 to 12 pass on the current RTL. On the RTL before the live slot copy
+the first seed reports replayed TLPs with an all-zero sequence DW and header.
+The testbench is not yet run by a make target or by CI.

@@ -203,7 +203,9 @@ module frp_replay
         replay_num_q <= replay_num_q + 1'b1;
       end
 
-      if (purge || start || active_q || (unacked == '0) || expire) begin
+      // A purge restarts the count and an expiry begins the next interval.
+      // A replay start leaves it as it is, held until the replay ends.
+      if (purge || expire || (unacked == '0)) begin
         timer_q <= '0;
       end else if (timer_run) begin
         timer_q <= timer_q + 1'b1;
@@ -262,6 +264,7 @@ module frp_replay
       .stage_data_i  (stage_data),
       .pend_valid_i  (write_valid),
       .pend_row_i    (write_row),
+      .pend_data_i   (write_data),
       .index_req_o   (reader_index_req),
       .index_addr_o  (reader_index_addr),
       .index_grant_i (!purge),

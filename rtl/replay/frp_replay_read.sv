@@ -29,6 +29,7 @@ module frp_replay_read
     input logic [BEAT_W-1:0] stage_data_i,
     input logic              pend_valid_i,
     input logic [ ROW_W-1:0] pend_row_i,
+    input logic [BEAT_W-1:0] pend_data_i,
 
     output logic               index_req_o,
     output logic [INDEX_W-1:0] index_addr_o,
@@ -58,7 +59,11 @@ module frp_replay_read
 
   logic run;
 
-  assign run = active_i && !clear_i && !start_i && !stop_i;
+  // A start or stop takes priority in every register below, so the enables
+  // need not see it. Keeping it out takes the Ack compare and the sequence
+  // subtract off the fetch and slot count paths. The only effect is a spare
+  // index or buffer read in that cycle, whose data is dropped.
+  assign run = active_i && !clear_i;
 
   // ===========================================================================
   // End pointers from the index
@@ -126,6 +131,9 @@ module frp_replay_read
   logic [ ROWPTR_W-1:0]             fetch_row_q;
   logic                             read_wait_q;
   logic [   SLOT_W-1:0]             read_slot_q;
+  logic                             live_q;
+  logic [   SLOT_W-1:0]             live_slot_q;
+  logic [    ROW_W-1:0]             live_row_q;
 
   logic [    PTR_W-1:0]             fetch_gap;
   logic                             fetch_due;
@@ -134,6 +142,8 @@ module frp_replay_read
   logic                             fetch_go;
   logic                             fetch_fire;
   logic                             retire;
+  logic                             live_stage;
+  logic                             live_pend;
 
   // A row is due while it still holds DWs of complete stored TLPs
   assign fetch_gap = stored_end_i - {fetch_row_q, POS_W'(0)};
@@ -146,6 +156,12 @@ module frp_replay_read
 
   assign fetch_fire = fetch_go && (fetch_stage || ram_grant_i);
 
+  // A row copied from the staging register can still gain TLPs, for one the
+  // transmit data link stores while the replay runs. Its slot follows the
+  // staging register, then takes the whole row from the write register.
+  assign live_stage = live_q && (live_row_q == write_row_i);
+  assign live_pend = live_q && !live_stage && pend_valid_i && (live_row_q == pend_row_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
@@ -154,6 +170,9 @@ module frp_replay_read
       fetch_row_q  <= '0;
       read_wait_q  <= 1'b0;
       read_slot_q  <= '0;
+      live_q       <= 1'b0;
+      live_slot_q  <= '0;
+      live_row_q   <= '0;
     end else if (clear_i) begin
       slot_valid_q <= '0;
       slots_used_q <= '0;
@@ -161,6 +180,9 @@ module frp_replay_read
       fetch_row_q  <= '0;
       read_wait_q  <= 1'b0;
       read_slot_q  <= '0;
+      live_q       <= 1'b0;
+      live_slot_q  <= '0;
+      live_row_q   <= '0;
     end else if (start_i || stop_i) begin
       slot_valid_q <= '0;
       slots_used_q <= '0;
@@ -168,8 +190,19 @@ module frp_replay_read
       fetch_row_q  <= start_ptr_i[PTR_W-1:POS_W];
       read_wait_q  <= 1'b0;
       read_slot_q  <= '0;
+      live_q       <= 1'b0;
     end else begin
       read_wait_q <= fetch_fire && !fetch_stage;
+
+      // Staged row copy
+      if (fetch_fire && fetch_stage) begin
+        live_q      <= 1'b1;
+        live_slot_q <= fill_slot_q;
+        live_row_q  <= fetch_row_q[ROW_W-1:0];
+      end else if (!live_stage) begin
+        live_q <= 1'b0;
+      end
+
       if (fetch_fire) begin
         fetch_row_q <= fetch_row_q + 1'b1;
         fill_slot_q <= fill_slot_q + 1'b1;
@@ -188,14 +221,18 @@ module frp_replay_read
     end
   end
 
-  // The staged row is copied as it stands. Its DWs past the stored end are
-  // never read, so a store in the same cycle does no harm.
+  // Slot data
   always_ff @(posedge clk_i) begin
     if (fetch_fire && fetch_stage) begin
       slot_q[fill_slot_q] <= stage_data_i;
     end
     if (read_wait_q) begin
       slot_q[read_slot_q] <= ram_data_i;
+    end
+    if (live_stage) begin
+      slot_q[live_slot_q] <= stage_data_i;
+    end else if (live_pend) begin
+      slot_q[live_slot_q] <= pend_data_i;
     end
   end
 
@@ -315,6 +352,10 @@ module frp_replay_read
   `FRP_ASSERT(a_slots_range, slots_used_q <= (SLOT_W + 1)'(SLOTS_ROW))
   `FRP_ASSERT(a_tlp_length, (advance && at_start_q) |-> (remain > PTR_W'(2)))
   `FRP_ASSERT(a_slot_free, (fetch_fire && fetch_stage) |-> !slot_valid_q[fill_slot_q])
+  // A staged row leaves the staging register only through the write register
+  `FRP_ASSERT(a_live_to_pend, (live_q && !live_stage) |-> live_pend)
+  `FRP_ASSERT(a_live_held, live_q |-> slot_valid_q[live_slot_q])
+  `FRP_ASSERT(a_live_one_writer, live_q |-> !(read_wait_q && (read_slot_q == live_slot_q)))
   `FRP_ASSERT_KNOWN(a_replay_valid_known, replay_valid_o)
   `FRP_ASSERT_KNOWN(
       a_replay_ctrl_known,
