@@ -67,15 +67,41 @@ the following.
      - ``ecam_base`` plus ``ecam_buses`` MiB
      - CfgRd or CfgWr, Type 0 when the bus equals ``secondary_bus``, one DW each
 
-Bits [11:0] of ``mem_offset`` are ignored, so that 4 KiB, MRRS and
-512-byte boundaries fall at the same place on both sides. The ECAM offset
+Bits [11:0] of ``mem_offset`` are ignored and the offset is added in whole
+4 KiB pages, so 4 KiB, MRRS and 512-byte boundaries fall at the same place
+on both sides. The ECAM offset
 gives the bus in bits [27:20], device [19:15], function [14:12] and register
 [11:2]. FIXED and WRAP bursts are answered with SLVERR. While DL_Up is low or
 containment is active, every new burst is answered at once with SLVERR and
 its write data is taken and dropped.
 
+The windows, the offset and every other configuration field are read from
+a registered copy of ``cfg_i`` inside the tracker, so a register write takes
+effect one cycle after it reaches ``cfg_i``.
+
+``s_axi_arready`` and ``s_axi_awready`` are low during reset and are gated by
+a flop that sets in the first clock after the synchronized reset releases. A
+request presented in the first cycle after reset is therefore taken one
+cycle later, and never by a register that is still held in reset.
+
 2.2 Reads
 ---------
+
+The AR register also takes the window of the start address and the low
+16 bits of the last byte of the burst, formed as the address with its size
+mask set plus ``arlen`` shifted by ``arsize``. The upper bits of the last
+byte are those of the start address unless the low sum carries, which
+happens only for a burst that crosses a 64 KiB boundary and therefore
+breaks the AXI 4 KiB rule. Such a burst waits one cycle before its decode
+while the upper bits are stepped. The write side forms the end of a write
+burst the same way.
+
+The PCIe page of the first TLP is summed from the AR register in the
+decode stage, and later TLPs of the burst take it from a register that
+steps when a TLP crosses 4 KiB. The page sum, the window compares and the
+address increments are written as parallel-prefix logic, because synthesis
+builds a plain add or compare of that width as a ripple chain that does not
+fit in the decode stage.
 
 The AR register is followed by one decode stage that compares the windows,
 adds the memory offset, cuts the first TLP, takes a tag and builds the
@@ -92,6 +118,13 @@ all admitted bursts, its own included, stay at or below 448.
 2.3 Writes
 ----------
 
+A write burst is taken into an AW register, where its window is decoded in
+the next cycle. The decoded burst then waits in a two-entry queue and moves
+up to the current burst when the burst before it ends. ``s_axi_awready`` is
+formed from registers only, and the AW register refills in the cycle its
+burst moves to the queue, so one burst can be taken every cycle and a burst
+of two W beats follows the previous one with no idle cycle.
+
 Write data is taken one W beat a cycle into a register and cut into TLP
 pieces. A posted memory write TLP ends before an empty DW, before a partial
 DW that cannot end it, after a partial DW that is not its first, at a
@@ -103,10 +136,14 @@ end of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
 beats give one TLP per beat.
 
 The payload of each TLP is aligned to DW 0 by the realigner, which holds a
-full beat until it knows whether the TLP continues. A 256-byte TLP therefore
-takes three cycles for two W beats, which gives 0.333 TLP per cycle against
-0.297 needed for the posted-write target. I/O and configuration writes send
-one request per DW with nonzero strobes, with the DW in ``np_data``.
+full beat until it knows whether the TLP continues. When the last segment of
+a TLP overflows that beat, the realigner sends the remainder in the next
+cycle and takes a segment that opens the next TLP in the same cycle, so the
+W side runs at one beat per cycle. A 256-byte TLP therefore takes two
+cycles when it is aligned to 128 bytes and three when it is not, against
+0.297 TLP per cycle needed for the posted-write target.
+I/O and configuration writes send one request per DW with nonzero strobes,
+with the DW in ``np_data``.
 
 Posted writes get B OKAY once every TLP header of the burst has been
 accepted on ``ob_p``. I/O and configuration writes get B when the
@@ -169,8 +206,12 @@ that first visit.
 ==================
 
 Completions are taken from ``cq`` one per cycle into a register and then
-handled by a single read-modify-write of the entry. The checks and their
-actions are listed below. Only one error bit is raised per completion.
+handled by a single read-modify-write of the entry. The sizes that depend
+on the header alone (length in DWs, granules, byte count, bytes carried,
+final flag and end lower address) are formed from ``cq`` before that
+register, so the stage itself starts its entry checks from flops. The
+checks and their actions are listed below. Only one error bit is raised
+per completion.
 
 .. list-table::
    :header-rows: 1
@@ -221,11 +262,21 @@ The receive buffers write completion data into the 32 KiB ring in arrival
 order, each completion from a new 16-byte granule. The completion stage
 gives every completion with data a chunk slot in arrival order (1,024
 slots). A chunk that belongs to a live entry is linked to that entry's list
-of chunks, and any other chunk is marked consumed at once. The R side marks
-a chunk consumed when it has issued its last ring read. The release pointer
-advances over consumed chunks in arrival order, one chunk per cycle, and
+of chunks, and any other chunk is marked consumed two cycles later. The R
+side marks a chunk consumed when it has issued its last ring read. The
+release pointer advances over consumed chunks in arrival order, one chunk
+per cycle, and
 ``ring_release_o`` is the end of the last released chunk. Chunk records,
 links and ends are kept in three 1,024-deep one-read one-write RAMs.
+
+The slot, the record and the link are written in the push cycle. The end
+granule of a chunk and its credit charge are formed one cycle later from
+registers, and the end is written to the end RAM, together with the
+consumed mark of a chunk that is not linked, one cycle after that from
+flops. The completion checks take most of the push cycle, and the end add
+with the load of the end RAM inputs does not fit behind them at 360 MHz. A
+chunk is released only after it is marked consumed, so its end is always
+written before it is read.
 
 A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
 not start on a 16-byte boundary, because only its first completion can
@@ -233,7 +284,9 @@ start inside a granule. Ring space is a signed credit that starts at 2,048
 granules. It is reduced by each reservation and by the granules of every
 chunk that is not charged to a reservation, and it is increased by each
 release and by the unused reservation when an entry reaches its outcome. A
-read is admitted only while the credit covers its reservation.
+read is admitted only while the credit covers its reservation. Because a
+charge lands one cycle after its chunk, the credit reads as zero in that
+cycle, so no read is admitted against space the charge is about to take.
 
 A completion with a stale or unknown tag still takes ring space behind
 valid data, because the receive buffers commit it before the tag is known.
@@ -262,8 +315,13 @@ line for every narrow beat that falls in it. An entry in error skips its
 ring reads and walks its chunk list only to mark the chunks consumed.
 
 Each R beat carries the response of the last entry in error that supplied
-its line, or OKAY. A request split into several TLPs can therefore have
-OKAY beats followed by error beats.
+its line, or OKAY. A burst split into several TLPs can therefore return
+OKAY beats with good data ahead of its error beats. AXI allows a different
+response on every beat of a burst, and giving the whole burst the error
+would hold its first beat until every TLP of the burst has its outcome,
+which adds the time of the slowest completion to every split read. The
+response is therefore kept per beat, and a master that needs one status per
+burst must combine the beat responses itself.
 
 7 Timeout and containment
 =========================
@@ -302,8 +360,8 @@ set by construction where marked.
    * - read TLPs issued
      - 1 per cycle
      - construction
-   * - posted 256-byte write TLPs
-     - 0.333 per cycle
+   * - posted 256-byte write TLPs, aligned to 128 bytes
+     - 0.5 per cycle
      - construction
    * - completions handled
      - 1 per cycle
@@ -361,7 +419,13 @@ Byte Count, Lower Address and Tag, four one-DW completions per beat,
 poisoned completions, the race of a poisoned last completion with its
 timeout (covered only by the assertion that forbids two outcomes), NP
 credits withheld past the timeout with cancel and reuse, and the inbound
-ordering stamp. Synthesis and timing have not been run. The decode stage of
-the read path (64-bit window compares, offset add and split in one cycle)
-and the completion stage (256-way entry read and checks) are the paths
-most likely to need work at 360 MHz.
+ordering stamp.
+
+Synthesis of the unit alone at the slow corner (``make synth-unit
+UNIT=ob_tracker``) misses the 2.78 ns clock by 17 ps at two endpoints of the
+read header build, and meets it with 50 ps to spare by the layout estimate.
+The results of this target moved by up to 120 ps between runs on small RTL
+changes. In the last whole-design run (``make synth``) the worst tracker
+path was the timeout scan, which reads an entry, compares its age with
+``cpl_timeout`` and ``quarantine`` and writes the entry in one cycle. It
+missed by 24 ps at 16 endpoints. Placement and routing have not been run.

@@ -84,6 +84,23 @@ module frp_ob_tracker
 );
 
   // ===========================================================================
+  // Configuration copy
+  // ===========================================================================
+
+  // The window decode, offset add and completion checks start from this
+  // local copy, so their paths do not depend on where the configuration is
+  // driven. A register write reaches the tracker one cycle later.
+  frp_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
+  // ===========================================================================
   // Coarse timer
   // ===========================================================================
 
@@ -220,7 +237,7 @@ module frp_ob_tracker
   frp_ob_tracker_rd_req u_rd_req (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .clear_i         (clear),
       .contain_i       (contain),
       .dl_up_i         (dl_up_i),
@@ -261,7 +278,7 @@ module frp_ob_tracker
   frp_ob_tracker_wr_req u_wr_req (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
+      .cfg_i        (cfg_q),
       .clear_i      (clear),
       .contain_i    (contain),
       .dl_up_i      (dl_up_i),
@@ -342,7 +359,7 @@ module frp_ob_tracker
   frp_ob_tracker_table u_table (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
+      .cfg_i            (cfg_q),
       .clear_i          (clear),
       .contain_i        (contain),
       .tick_i           (tick_q),

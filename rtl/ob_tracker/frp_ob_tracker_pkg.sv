@@ -25,6 +25,8 @@ package frp_ob_tracker_pkg;
   localparam int unsigned WBURSTS = 64;
   localparam int unsigned MPS_DWS = MPS_BYTES / 4;
   localparam int unsigned GRAN_DWS = GRANULE_BYTES / 4;
+  // Low address bits that hold the span of any burst (256 beats of 128 bytes)
+  localparam int unsigned SPAN_W = 16;
 
   // ===========================================================================
   // AXI encodings
@@ -130,12 +132,28 @@ package frp_ob_tracker_pkg;
     logic [AXI_ADDR_W-1:0] ecam_end;
   } windows_t;
 
+  // a >= b as a tree over the bits, for the same reason as the page adder
+  function automatic logic frp_ob_at_least(input logic [AXI_ADDR_W-1:0] a,
+                                           input logic [AXI_ADDR_W-1:0] b);
+    logic [AXI_ADDR_W-1:0] greater;
+    logic [AXI_ADDR_W-1:0] equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int unsigned width = AXI_ADDR_W; width > 1; width = width >> 1) begin
+      for (int unsigned pair = 0; pair < width / 2; pair++) begin
+        greater[pair] = greater[2*pair+1] | (equal[2*pair+1] & greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] & equal[2*pair];
+      end
+    end
+    return greater[0] | equal[0];
+  endfunction
+
   function automatic win_e frp_ob_window(input windows_t win, input logic [AXI_ADDR_W-1:0] addr);
-    if ((addr >= win.mem_base) && (addr <= win.mem_limit)) begin
+    if (frp_ob_at_least(addr, win.mem_base) && frp_ob_at_least(win.mem_limit, addr)) begin
       return WIN_MEM;
-    end else if ((addr >= win.io_base) && (addr <= win.io_limit)) begin
+    end else if (frp_ob_at_least(addr, win.io_base) && frp_ob_at_least(win.io_limit, addr)) begin
       return WIN_IO;
-    end else if ((addr >= win.ecam_base) && (addr < win.ecam_end)) begin
+    end else if (frp_ob_at_least(addr, win.ecam_base) && !frp_ob_at_least(addr, win.ecam_end)) begin
       return WIN_CFG;
     end
     return WIN_NONE;
@@ -172,6 +190,55 @@ package frp_ob_tracker_pkg;
 
   function automatic logic [3:0] frp_ob_last_be(input logic [1:0] last);
     return 4'b1111 >> (2'd3 - last);
+  endfunction
+
+  // Sum of two page numbers as a parallel-prefix adder. Synthesis maps a
+  // plain add of this width to a ripple adder, which leaves no time for the
+  // header build behind the memory offset add.
+  localparam int unsigned PAGE_W = AXI_ADDR_W - 12;
+
+  function automatic logic [PAGE_W-1:0] frp_ob_page_add(input logic [PAGE_W-1:0] a,
+                                                        input logic [PAGE_W-1:0] b);
+    logic [PAGE_W-1:0] generate_q;
+    logic [PAGE_W-1:0] propagate_q;
+    logic [PAGE_W-1:0] generate_d;
+    logic [PAGE_W-1:0] propagate_d;
+    generate_q  = a & b;
+    propagate_q = a ^ b;
+    for (int unsigned span = 1; span < PAGE_W; span = span << 1) begin
+      generate_d  = generate_q;
+      propagate_d = propagate_q;
+      for (int unsigned bit_index = span; bit_index < PAGE_W; bit_index++) begin
+        generate_d[bit_index] = generate_q[bit_index]
+                              | (propagate_q[bit_index] & generate_q[bit_index-span]);
+        propagate_d[bit_index] = propagate_q[bit_index] & propagate_q[bit_index-span];
+      end
+      generate_q  = generate_d;
+      propagate_q = propagate_d;
+    end
+    return (a ^ b) ^ {generate_q[PAGE_W-2:0], 1'b0};
+  endfunction
+
+  // x + 1 with the carries formed as prefix ANDs
+  function automatic logic [AXI_ADDR_W-1:0] frp_ob_increment(input logic [AXI_ADDR_W-1:0] x);
+    logic [AXI_ADDR_W-1:0] ones_q;
+    logic [AXI_ADDR_W-1:0] ones_d;
+    ones_q = x;
+    for (int unsigned span = 1; span < AXI_ADDR_W; span = span << 1) begin
+      ones_d = ones_q;
+      for (int unsigned bit_index = span; bit_index < AXI_ADDR_W; bit_index++) begin
+        ones_d[bit_index] = ones_q[bit_index] & ones_q[bit_index-span];
+      end
+      ones_q = ones_d;
+    end
+    return x ^ {ones_q[AXI_ADDR_W-2:0], 1'b1};
+  endfunction
+
+  // Low bits of the last byte of an INCR burst, (address | size mask) +
+  // (len << size), with the carry into the upper bits on top
+  function automatic logic [SPAN_W:0] frp_ob_burst_low(
+      input logic [SPAN_W-1:0] addr, input logic [7:0] len, input logic [2:0] size);
+    return {1'b0, addr | SPAN_W'((SPAN_W'(1) << size) - 1'b1)} + ((SPAN_W + 1)'(len) << size);
   endfunction
 
 endpackage

@@ -52,27 +52,55 @@ module frp_ob_tracker_rd_req
 );
 
   // ===========================================================================
+  // Windows
+  // ===========================================================================
+
+  windows_t windows;
+
+  assign windows.mem_base = cfg_i.mem_base;
+  assign windows.mem_limit = cfg_i.mem_limit;
+  assign windows.io_base = cfg_i.io_base;
+  assign windows.io_limit = cfg_i.io_limit;
+  assign windows.ecam_base = cfg_i.ecam_base;
+  assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+
+  // ===========================================================================
   // AR register
   // ===========================================================================
 
-  logic                  ar_valid_q;
-  logic [  AXI_ID_W-1:0] ar_id_q;
-  logic [AXI_ADDR_W-1:0] ar_addr_q;
-  logic [AXI_ADDR_W-1:0] ar_end_q;
-  logic [           7:0] ar_len_q;
-  logic [           2:0] ar_size_q;
-  logic                  ar_incr_q;
-  logic [    TICK_W-1:0] ar_tick_q;
-  logic [AXI_ADDR_W-1:0] in_aligned;
-  logic [AXI_ADDR_W-1:0] in_end;
-  logic                  ar_take;
-  logic                  burst_done;
+  logic                         ar_valid_q;
+  logic [         AXI_ID_W-1:0] ar_id_q;
+  logic [       AXI_ADDR_W-1:0] ar_addr_q;
+  logic [           SPAN_W-1:0] ar_low_q;
+  logic [AXI_ADDR_W-SPAN_W-1:0] ar_high_q;
+  logic                         ar_end_ok_q;
+  logic [             SPAN_W:0] ar_low_next;
+  logic [       AXI_ADDR_W-1:0] ar_end;
+  logic [                  7:0] ar_len_q;
+  logic [                  2:0] ar_size_q;
+  logic                         ar_incr_q;
+  logic [           TICK_W-1:0] ar_tick_q;
+  win_e                         ar_win_q;
+  logic [      AXI_ADDR_W-13:0] cur_page_q;
+  logic [      AXI_ADDR_W-13:0] page_cur;
+  logic                         ar_take;
+  logic                         burst_done;
 
-  // Last byte of the burst, from the aligned start
-  assign in_aligned    = s_axi_araddr & ~((AXI_ADDR_W'(1) << s_axi_arsize) - 1'b1);
-  assign in_end        = in_aligned + ((AXI_ADDR_W'(s_axi_arlen) + 1'b1) << s_axi_arsize) - 1'b1;
+  assign ar_low_next = frp_ob_burst_low(s_axi_araddr[SPAN_W-1:0], s_axi_arlen, s_axi_arsize);
 
-  assign s_axi_arready = !ar_valid_q || burst_done;
+  // Ready waits for the cycle after reset releases, so that no address is
+  // taken while the register behind it is still held in reset.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign s_axi_arready = live_q && (!ar_valid_q || burst_done);
   assign ar_take       = s_axi_arvalid && s_axi_arready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,7 +119,8 @@ module frp_ob_tracker_rd_req
     if (ar_take) begin
       ar_id_q   <= s_axi_arid;
       ar_addr_q <= s_axi_araddr;
-      ar_end_q  <= in_end;
+      ar_win_q  <= frp_ob_window(windows, s_axi_araddr);
+      ar_low_q  <= ar_low_next[SPAN_W-1:0];
       ar_len_q  <= s_axi_arlen;
       ar_size_q <= s_axi_arsize;
       ar_incr_q <= (s_axi_arburst == AXI_INCR);
@@ -99,18 +128,35 @@ module frp_ob_tracker_rd_req
     end
   end
 
+  // Last byte of the burst. Only its low bits are summed from the AXI
+  // inputs. A carry out of them means the burst crosses a 64 KiB boundary,
+  // which AXI does not allow, and the decode then waits one cycle while the
+  // upper bits are stepped from registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_end_ok_q <= 1'b1;
+    end else if (clear_i) begin
+      ar_end_ok_q <= 1'b1;
+    end else if (ar_take) begin
+      ar_end_ok_q <= !ar_low_next[SPAN_W];
+    end else begin
+      ar_end_ok_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take) begin
+      ar_high_q <= s_axi_araddr[AXI_ADDR_W-1:SPAN_W];
+    end else if (!ar_end_ok_q) begin
+      ar_high_q <= ar_high_q + 1'b1;
+    end
+  end
+
+  assign ar_end = {ar_high_q, ar_low_q};
+
   // ===========================================================================
   // Decode
   // ===========================================================================
-
-  windows_t windows;
-
-  assign windows.mem_base = cfg_i.mem_base;
-  assign windows.mem_limit = cfg_i.mem_limit;
-  assign windows.io_base = cfg_i.io_base;
-  assign windows.io_limit = cfg_i.io_limit;
-  assign windows.ecam_base = cfg_i.ecam_base;
-  assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
 
   win_e                       win_start;
   win_e                       win_end;
@@ -122,8 +168,9 @@ module frp_ob_tracker_rd_req
   logic      [AXI_ADDR_W-1:0] cur_q;
   logic      [AXI_ADDR_W-1:0] cur;
 
-  assign win_start = frp_ob_window(windows, ar_addr_q);
-  assign win_end = frp_ob_window(windows, ar_end_q);
+  // The start window is decoded from the AXI inputs into the AR register
+  assign win_start = ar_win_q;
+  assign win_end = frp_ob_window(windows, ar_end);
   assign link_ok   = dl_up_i && !contain_i && ar_incr_q && (win_start != WIN_NONE)
                   && (win_start == win_end);
   assign imm_resp = (!dl_up_i || contain_i || !ar_incr_q) ? AXI_SLVERR : AXI_DECERR;
@@ -150,8 +197,8 @@ module frp_ob_tracker_rd_req
   assign is_mem = (win_start == WIN_MEM);
   assign block_mask = !is_mem ? 12'h003 :
                       (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
-  assign same_block = ((ar_end_q ^ cur) & ~AXI_ADDR_W'(block_mask)) == '0;
-  assign tlp_end = same_block ? ar_end_q : (cur | AXI_ADDR_W'(block_mask));
+  assign same_block = ((ar_end ^ cur) & ~AXI_ADDR_W'(block_mask)) == '0;
+  assign tlp_end = same_block ? ar_end : (cur | AXI_ADDR_W'(block_mask));
   assign last_tlp = same_block;
   assign dw_count = DWCNT_W'(tlp_end[11:2] - cur[11:2]) + 1'b1;
   assign tlp_bytes = BYTES_W'(tlp_end[11:0] - cur[11:0]) + 1'b1;
@@ -181,11 +228,17 @@ module frp_ob_tracker_rd_req
 
   // The memory window offset is taken in 4 KiB units so that page and
   // MRRS boundaries are the same on both sides.
-  assign pcie_addr = {cur[AXI_ADDR_W-1:12] + cfg_i.mem_offset[AXI_ADDR_W-1:12], cur[11:0]};
-  assign addr64    = (pcie_addr[AXI_ADDR_W-1:32] != '0);
-  assign io_addr   = cur[31:0] - cfg_i.io_base[31:0];
-  assign ecam_off  = cur[27:0] - cfg_i.ecam_base[27:0];
-  assign gen       = cfg_i.tag10_en ? tag_gen_i : 2'b00;
+  // The PCIe page of the first TLP is summed from the AR register. Later
+  // TLPs take it from a register that steps when a TLP crosses 4 KiB, so
+  // the first-TLP select is not in front of the adder.
+  assign page_cur = first_q ? frp_ob_page_add(
+      ar_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
+  ) : cur_page_q;
+  assign pcie_addr = {page_cur, cur[11:0]};
+  assign addr64 = (pcie_addr[AXI_ADDR_W-1:32] != '0);
+  assign io_addr = cur[31:0] - cfg_i.io_base[31:0];
+  assign ecam_off = cur[27:0] - cfg_i.ecam_base[27:0];
+  assign gen = cfg_i.tag10_en ? tag_gen_i : 2'b00;
 
   always_comb begin
     cfg_dw2         = '0;
@@ -232,15 +285,18 @@ module frp_ob_tracker_rd_req
   logic imm_go;
   logic cut_go;
   logic credit_ok;
+  logic decode_valid;
 
   assign need_burst = first_q;
   assign credit_ok = (credit_i >= $signed(CREDIT_W'(worst)));
 
+  assign decode_valid = ar_valid_q && ar_end_ok_q;
+
   // Error burst with no entries
-  assign imm_go = ar_valid_q && first_q && !link_ok && burst_ready_i && owed_ok;
+  assign imm_go = decode_valid && first_q && !link_ok && burst_ready_i && owed_ok;
   // Link lost after part of a burst was issued: close its entry list
-  assign cut_go = ar_valid_q && !first_q && (!dl_up_i || contain_i) && entry_ready_i;
-  assign tag_req_o = ar_valid_q && link_ok && out_ready && entry_ready_i && credit_ok
+  assign cut_go = decode_valid && !first_q && (!dl_up_i || contain_i) && entry_ready_i;
+  assign tag_req_o = decode_valid && link_ok && out_ready && entry_ready_i && credit_ok
                   && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
   assign tlp_go = tag_req_o && tag_grant_i;
 
@@ -256,8 +312,15 @@ module frp_ob_tracker_rd_req
     end else if (burst_done) begin
       first_q <= 1'b1;
     end else if (tlp_go) begin
+      // Not the last TLP, so it ends at the block boundary
       first_q <= 1'b0;
-      cur_q   <= tlp_end + 1'b1;
+      cur_q   <= frp_ob_increment(cur | AXI_ADDR_W'(block_mask));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tlp_go) begin
+      cur_page_q <= frp_ob_page_add(page_cur, PAGE_W'(&(cur[11:0] | block_mask)));
     end
   end
 
@@ -282,7 +345,7 @@ module frp_ob_tracker_rd_req
   assign burst_o.size            = ar_size_q;
   assign burst_o.addr            = ar_addr_q[LINE_W-1:0];
   assign burst_o.len             = ar_len_q;
-  assign burst_o.lines           = 9'(ar_end_q[15:LINE_W] - ar_addr_q[15:LINE_W]) + 1'b1;
+  assign burst_o.lines           = 9'(ar_end[15:LINE_W] - ar_addr_q[15:LINE_W]) + 1'b1;
   assign burst_o.link            = link_ok;
   assign burst_o.resp            = imm_resp;
 

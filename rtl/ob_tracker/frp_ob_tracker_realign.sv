@@ -23,6 +23,7 @@ module frp_ob_tracker_realign
 
   logic          [  BEAT_W-1:0] acc_q;
   logic          [    LANE_W:0] fill_q;
+  logic          [    LANE_W:0] fill;
   logic                         flush_q;
   logic          [  LANE_W-1:0] shift;
   logic          [2*BEAT_W-1:0] rot_wide;
@@ -39,17 +40,20 @@ module frp_ob_tracker_realign
 
   assign rot_unused = ^rot_wide[BEAT_W-1:0];
 
+  // A flush leaves the accumulator empty for the segment taken with it
+  assign fill       = flush_q ? '0 : fill_q;
+
   // Segment DW lane+j goes to position fill+j
-  assign shift      = LANE_W'(fill_q) - seg_i.lane;
+  assign shift      = LANE_W'(fill) - seg_i.lane;
   assign rot_wide   = {seg_i.data, seg_i.data} << (32'(shift) * DW_W);
   assign rotated    = rot_wide[2*BEAT_W-1:BEAT_W];
-  assign total      = (LANE_W + 2)'(fill_q) + (LANE_W + 2)'(seg_i.count);
+  assign total      = (LANE_W + 2)'(fill) + (LANE_W + 2)'(seg_i.count);
   assign over       = (total > (LANE_W + 2)'(BEAT_DWS));
 
   always_comb begin
     merged = rotated;
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      if (dw < 32'(fill_q)) begin
+      if (dw < 32'(fill)) begin
         merged[dw*DW_W+:DW_W] = acc_q[dw*DW_W+:DW_W];
       end
     end
@@ -57,8 +61,9 @@ module frp_ob_tracker_realign
 
   // A beat leaves once more data is known to follow, or on the last
   // segment. A full beat waits so that a TLP ending on it can still be
-  // marked last.
-  assign seg_ready_o   = out_ready && !flush_q;
+  // marked last. During a flush only a segment that opens the next TLP
+  // without ending it is taken, because it adds no output beat.
+  assign seg_ready_o   = out_ready && !(flush_q && seg_i.last);
   assign take          = seg_valid_i && seg_ready_o;
   assign out_valid     = flush_q || (take && (over || seg_i.last));
   assign out_beat.data = flush_q ? acc_q : merged;
@@ -74,7 +79,7 @@ module frp_ob_tracker_realign
     end else if (flush_q) begin
       if (out_ready) begin
         flush_q <= 1'b0;
-        fill_q  <= '0;
+        fill_q  <= take ? (LANE_W + 1)'(total) : '0;
       end
     end else if (take) begin
       if (over) begin
@@ -89,7 +94,7 @@ module frp_ob_tracker_realign
   end
 
   always_ff @(posedge clk_i) begin
-    if (!flush_q && take) begin
+    if (take) begin
       acc_q <= over ? rotated : merged;
     end
   end
@@ -114,6 +119,7 @@ module frp_ob_tracker_realign
   `FRP_ASSERT(a_seg_fits,
               (seg_valid_i && seg_ready_o) |-> ((32'(seg_i.lane) + 32'(seg_i.count)) <= BEAT_DWS))
   `FRP_ASSERT(a_no_empty_last, (take && seg_i.last) |-> (total != '0))
+  `FRP_ASSERT(a_flush_take_quiet, (flush_q && take) |-> (!over && !seg_i.last))
   `FRP_ASSERT_HANDSHAKE(a_pd_hs, pd_valid_o, pd_ready_i, pd_o)
 
 endmodule

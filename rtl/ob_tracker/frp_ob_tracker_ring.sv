@@ -62,10 +62,66 @@ module frp_ob_tracker_ring
   assign full_o = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
   assign pop = (used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]];
 
+  // ===========================================================================
+  // Chunk end stage
+  // ===========================================================================
+
+  // The slot is given out and the record written in the push cycle. The end
+  // granule and the charge follow one cycle later from registers, because
+  // the completion checks leave no time for the end add. The end RAM write
+  // and the consumed mark of a garbage chunk wait one more cycle, so the RAM
+  // inputs hang on flops. A chunk cannot be released before its end is
+  // written, since it is marked consumed in that cycle at the earliest.
+  logic                 push_q;
+  logic                 garbage_q;
+  logic   [CHUNK_W-1:0] slot_q;
+  chunk_t               chunk_q;
+  logic   [ RESV_W-1:0] charge_q;
+  logic                 charge_hold_q;
+
+  logic                 end_we_q;
+  logic                 end_garbage_q;
+  logic   [CHUNK_W-1:0] end_slot_q;
+  logic   [  END_W-1:0] end_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q        <= 1'b0;
+      garbage_q     <= 1'b0;
+      charge_hold_q <= 1'b0;
+      end_we_q      <= 1'b0;
+      end_garbage_q <= 1'b0;
+    end else if (clear_i) begin
+      push_q        <= 1'b0;
+      garbage_q     <= 1'b0;
+      charge_hold_q <= 1'b0;
+      end_we_q      <= 1'b0;
+      end_garbage_q <= 1'b0;
+    end else begin
+      push_q        <= push_i;
+      garbage_q     <= push_i && garbage_i;
+      charge_hold_q <= push_i && (charge_i != '0);
+      end_we_q      <= push_q;
+      end_garbage_q <= garbage_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      slot_q   <= slot_o;
+      chunk_q  <= chunk_i;
+      charge_q <= charge_i;
+    end
+    if (push_q) begin
+      end_slot_q  <= slot_q;
+      end_wdata_q <= {chunk_end, chunk_granules};
+    end
+  end
+
   // Wrap bit of the start granule follows the last end seen
-  assign chunk_granules = RESV_W'((chunk_i.dw_count + DWCNT_W'(GRAN_DWS - 1)) >> 2);
+  assign chunk_granules = RESV_W'((chunk_q.dw_count + DWCNT_W'(GRAN_DWS - 1)) >> 2);
   assign chunk_start = {
-    arrive_q[RING_PTR_W-1] ^ (chunk_i.granule < arrive_q[RING_PTR_W-2:0]), chunk_i.granule
+    arrive_q[RING_PTR_W-1] ^ (chunk_q.granule < arrive_q[RING_PTR_W-2:0]), chunk_q.granule
   };
   assign chunk_end = chunk_start + RING_PTR_W'(chunk_granules);
 
@@ -85,7 +141,9 @@ module frp_ob_tracker_ring
     end else begin
       if (push_i) begin
         wr_slot_q <= wr_slot_q + 1'b1;
-        arrive_q  <= chunk_end;
+      end
+      if (push_q) begin
+        arrive_q <= chunk_end;
       end
       if (pop) begin
         rel_slot_q <= rel_slot_q + 1'b1;
@@ -108,7 +166,7 @@ module frp_ob_tracker_ring
         if (pop && (rel_slot_q[CHUNK_W-1:0] == CHUNK_W'(slot))) begin
           consumed_q[slot] <= 1'b0;
         end
-        if (push_i && garbage_i && (slot_o == CHUNK_W'(slot))) begin
+        if (end_garbage_q && (end_slot_q == CHUNK_W'(slot))) begin
           consumed_q[slot] <= 1'b1;
         end
         if (consume_i && (consume_slot_i == CHUNK_W'(slot))) begin
@@ -156,9 +214,9 @@ module frp_ob_tracker_ring
   ) u_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (push_i),
-      .waddr_i(slot_o),
-      .wdata_i({chunk_end, chunk_granules}),
+      .we_i   (end_we_q),
+      .waddr_i(end_slot_q),
+      .wdata_i(end_wdata_q),
       .re_i   (pop),
       .raddr_i(rel_slot_q[CHUNK_W-1:0]),
       .rdata_o(end_rdata)
@@ -172,9 +230,24 @@ module frp_ob_tracker_ring
   logic        [  RESV_W-1:0] freed;
   logic        [  RESV_W-1:0] charge;
 
+  // A charge lands one cycle after its push, so no read is admitted in that
+  // cycle against space the charge is about to take. Returned reservations
+  // are also registered first, which only delays a credit increase.
+  logic        [  RESV_W-1:0] resv_return_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_return_q <= '0;
+    end else if (clear_i) begin
+      resv_return_q <= '0;
+    end else begin
+      resv_return_q <= resv_return_i;
+    end
+  end
+
   assign freed    = pop_q ? end_rdata[RESV_W-1:0] : '0;
-  assign charge   = push_i ? charge_i : '0;
-  assign credit_o = credit_q;
+  assign charge   = push_q ? charge_q : '0;
+  assign credit_o = charge_hold_q ? '0 : credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +255,7 @@ module frp_ob_tracker_ring
     end else if (clear_i) begin
       credit_q <= CREDIT_W'(RING_GRANULES);
     end else begin
-      credit_q <= credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_i)) -
+      credit_q <= credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_q)) -
           $signed(CREDIT_W'(charge)) - $signed(CREDIT_W'(admit_i ? admit_granules_i : '0));
     end
   end
@@ -193,7 +266,10 @@ module frp_ob_tracker_ring
 
   `FRP_ASSERT(a_ring_slots_fit, used <= (CHUNK_W + 1)'(CHUNKS))
   `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_W + 1)'(CHUNKS)))
-  `FRP_ASSERT(a_ring_credit_range, credit_q <= CREDIT_W'(RING_GRANULES))
+  `FRP_ASSERT(a_ring_credit_range, credit_q <= $signed(CREDIT_W'(RING_GRANULES)))
+  `FRP_ASSERT(
+      a_ring_end_before_release,
+      pop |-> !((push_q && (slot_q == rel_slot_q[CHUNK_W-1:0])) || (end_we_q && (end_slot_q == rel_slot_q[CHUNK_W-1:0]))))
   `FRP_ASSERT(
       a_ring_consume_live,
       consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))

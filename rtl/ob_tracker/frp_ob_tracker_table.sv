@@ -159,9 +159,52 @@ module frp_ob_tracker_table
     end
   end
 
+  // Sizes that depend on the header alone are formed before the input
+  // register, so the completion stage starts its entry checks from flops.
+  hdr_dw0_t                   in_dw0;
+  hdr_cpl_dw1_t               in_dw1;
+  hdr_cpl_dw2_t               in_dw2;
+  logic                       in_has_data;
+  logic         [DWCNT_W-1:0] in_len;
+  logic         [ RESV_W-1:0] in_granules;
+  logic         [BYTES_W-1:0] in_bcount;
+  logic         [BYTES_W-1:0] in_avail;
+  logic                       in_final;
+  logic         [BYTES_W-1:0] in_bytes;
+  logic         [        7:0] in_end_la;
+  logic                       c_has_data_q;
+  logic         [DWCNT_W-1:0] c_len_q;
+  logic         [ RESV_W-1:0] c_granules_q;
+  logic         [BYTES_W-1:0] c_bcount_q;
+  logic                       c_final_q;
+  logic         [        7:0] c_end_la_q;
+  logic         [BYTES_W-1:0] c_bytes_q;
+  logic                       c_len_match_q;
+
+  assign in_dw0 = hdr_dw0_t'(frp_bswap(cq_i.hdr[0]));
+  assign in_dw1 = hdr_cpl_dw1_t'(frp_bswap(cq_i.hdr[1]));
+  assign in_dw2 = hdr_cpl_dw2_t'(frp_bswap(cq_i.hdr[2]));
+  assign in_has_data = frp_fmt_has_data(in_dw0.fmt);
+  assign in_len = (in_dw0.length == '0) ? DWCNT_W'(1024) : DWCNT_W'(in_dw0.length);
+  assign in_granules = in_has_data ? RESV_W'((in_len + DWCNT_W'(GRAN_DWS - 1)) >> 2) : '0;
+  assign in_bcount = (in_dw1.byte_count == '0) ? BYTES_W'(4096) : BYTES_W'(in_dw1.byte_count);
+  assign in_avail = BYTES_W'({in_len, 2'b00}) - BYTES_W'(in_dw2.lower_addr[1:0]);
+  assign in_final = (in_bcount <= in_avail);
+  assign in_bytes = in_final ? in_bcount : in_avail;
+  assign in_end_la = 8'(in_dw2.lower_addr) + 8'(in_bytes[6:0]);
+
   always_ff @(posedge clk_i) begin
     if (cq_valid_i && cq_ready_o) begin
       cpl_q <= cq_i;
+      c_has_data_q <= in_has_data;
+      c_len_q <= in_len;
+      c_granules_q <= in_granules;
+      c_bcount_q <= in_bcount;
+      c_final_q <= in_final;
+      c_end_la_q <= in_end_la;
+      c_bytes_q <= in_bytes;
+      c_len_match_q <= ((BYTES_W'(in_dw2.lower_addr[1:0]) + in_bcount + BYTES_W'(3)) >> 2)
+                       == BYTES_W'(in_len);
     end
   end
 
@@ -178,9 +221,7 @@ module frp_ob_tracker_table
   logic         [  DWCNT_W-1:0] c_len;
   logic         [   RESV_W-1:0] c_granules;
   logic         [  BYTES_W-1:0] c_bcount;
-  logic         [  BYTES_W-1:0] c_avail;
   logic                         c_final;
-  logic         [  BYTES_W-1:0] c_bytes;
   logic         [          7:0] c_end_la;
   logic                         c_match;
   logic                         c_sc;
@@ -207,14 +248,12 @@ module frp_ob_tracker_table
   assign cpl_dw2 = hdr_cpl_dw2_t'(frp_bswap(cpl_q.hdr[2]));
   assign c_index = cpl_dw2.tag;
   assign c_active = cpl_valid_q && !contain_i;
-  assign c_has_data = frp_fmt_has_data(cpl_dw0.fmt);
-  assign c_len = (cpl_dw0.length == '0) ? DWCNT_W'(1024) : DWCNT_W'(cpl_dw0.length);
-  assign c_granules = c_has_data ? RESV_W'((c_len + DWCNT_W'(GRAN_DWS - 1)) >> 2) : '0;
-  assign c_bcount = (cpl_dw1.byte_count == '0) ? BYTES_W'(4096) : BYTES_W'(cpl_dw1.byte_count);
-  assign c_avail = BYTES_W'({c_len, 2'b00}) - BYTES_W'(cpl_dw2.lower_addr[1:0]);
-  assign c_final = (c_bcount <= c_avail);
-  assign c_bytes = c_final ? c_bcount : c_avail;
-  assign c_end_la = 8'(cpl_dw2.lower_addr) + 8'(c_bytes[6:0]);
+  assign c_has_data = c_has_data_q;
+  assign c_len = c_len_q;
+  assign c_granules = c_granules_q;
+  assign c_bcount = c_bcount_q;
+  assign c_final = c_final_q;
+  assign c_end_la = c_end_la_q;
   assign c_ro = cfg_i.ro_en && cpl_dw0.attr[ATTR_RO];
 
   // Tag, generation and requester ID
@@ -238,9 +277,7 @@ module frp_ob_tracker_table
         c_ok_shape = c_has_data
                   && (c_bcount == remaining_q[c_index])
                   && (cpl_dw2.lower_addr == next_la_q[c_index])
-                  && (c_final ? ((BYTES_W'(cpl_dw2.lower_addr[1:0]) + c_bcount + BYTES_W'(3)) >> 2)
-                                  == BYTES_W'(c_len)
-                              : (c_end_la[5:0] == 6'h00));
+                  && (c_final ? c_len_match_q : (c_end_la[5:0] == 6'h00));
       end
       KIND_DW_RD: c_ok_shape = c_has_data && (c_len == DWCNT_W'(1));
       KIND_DW_WR: c_ok_shape = !c_has_data;
@@ -439,7 +476,7 @@ module frp_ob_tracker_table
         end
         if (c_hit) begin
           fail_q[i]      <= c_fail;
-          remaining_q[i] <= remaining_q[i] - c_bytes;
+          remaining_q[i] <= remaining_q[i] - c_bytes_q;
           next_la_q[i]   <= c_end_la[6:0];
           resv_q[i]      <= c_outcome ? '0 : c_resv_left;
           if (c_append) begin
@@ -520,7 +557,8 @@ module frp_ob_tracker_table
 
   logic fields_unused;
 
-  assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, cpl_dw0, cpl_dw1, cpl_dw2, c_end_la[7]};
+  assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, cpl_dw0, cpl_dw1, cpl_dw2, c_end_la[7], in_dw0,
+                          in_dw1, in_dw2};
 
   // ===========================================================================
   // Errors and header log

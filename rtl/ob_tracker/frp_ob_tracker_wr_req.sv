@@ -64,55 +64,111 @@ module frp_ob_tracker_wr_req
   // AW register and decode
   // ===========================================================================
 
-  logic                  aw_valid_q;
-  logic [  AXI_ID_W-1:0] aw_id_q;
-  logic [AXI_ADDR_W-1:0] aw_addr_q;
-  logic [AXI_ADDR_W-1:0] aw_end_q;
-  logic [           2:0] aw_size_q;
-  logic                  aw_incr_q;
-  logic [    TICK_W-1:0] aw_tick_q;
-  logic [AXI_ADDR_W-1:0] in_aligned;
-  logic [AXI_ADDR_W-1:0] in_end;
-  logic                  aw_take;
-  logic                  burst_end;
+  // Classified burst, queued between the decode and the current burst
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [2:0]            size;
+    logic [TICK_W-1:0]     tick;
+    logic                  link;
+    axi_resp_e             imm_resp;
+    win_e                  win;
+  } wr_cmd_t;
 
-  assign in_aligned    = s_axi_awaddr & ~((AXI_ADDR_W'(1) << s_axi_awsize) - 1'b1);
-  assign in_end        = in_aligned + ((AXI_ADDR_W'(s_axi_awlen) + 1'b1) << s_axi_awsize) - 1'b1;
+  logic                            nx_valid_q;
+  logic    [         AXI_ID_W-1:0] nx_id_q;
+  logic    [       AXI_ADDR_W-1:0] nx_addr_q;
+  logic    [           SPAN_W-1:0] nx_low_q;
+  logic    [AXI_ADDR_W-SPAN_W-1:0] nx_high_q;
+  logic                            nx_end_ok_q;
+  logic    [             SPAN_W:0] nx_low_next;
+  logic    [       AXI_ADDR_W-1:0] nx_end;
+  logic    [                  2:0] nx_size_q;
+  logic                            nx_incr_q;
+  logic    [           TICK_W-1:0] nx_tick_q;
+  logic                            aw_take;
+  logic                            cmd_push;
+  logic                            cmd_room;
+  logic                            cmd_valid;
+  wr_cmd_t                         cmd_in;
+  wr_cmd_t                         cmd;
+  logic                            promote;
+  logic                            burst_end;
 
-  assign s_axi_awready = !aw_valid_q;
+  assign nx_low_next = frp_ob_burst_low(s_axi_awaddr[SPAN_W-1:0], s_axi_awlen, s_axi_awsize);
+
+  // Ready waits for the cycle after reset releases, so that no address is
+  // taken while the register behind it is still held in reset.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // The decode register refills in the cycle its burst moves to the queue.
+  // Ready is built from registers only, so it does not wait on the beat
+  // search of the current burst.
+  assign cmd_push      = nx_valid_q && nx_end_ok_q && cmd_room;
+  assign s_axi_awready = live_q && (!nx_valid_q || cmd_push);
   assign aw_take       = s_axi_awvalid && s_axi_awready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
+      nx_valid_q <= 1'b0;
     end else if (clear_i) begin
-      aw_valid_q <= 1'b0;
+      nx_valid_q <= 1'b0;
     end else if (aw_take) begin
-      aw_valid_q <= 1'b1;
-    end else if (burst_end) begin
-      aw_valid_q <= 1'b0;
+      nx_valid_q <= 1'b1;
+    end else if (cmd_push) begin
+      nx_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (aw_take) begin
-      aw_id_q   <= s_axi_awid;
-      aw_addr_q <= s_axi_awaddr;
-      aw_end_q  <= in_end;
-      aw_size_q <= s_axi_awsize;
-      aw_incr_q <= (s_axi_awburst == AXI_INCR);
-      aw_tick_q <= tick_i;
+      nx_id_q   <= s_axi_awid;
+      nx_addr_q <= s_axi_awaddr;
+      nx_low_q  <= nx_low_next[SPAN_W-1:0];
+      nx_size_q <= s_axi_awsize;
+      nx_incr_q <= (s_axi_awburst == AXI_INCR);
+      nx_tick_q <= tick_i;
     end
   end
+
+  // Last byte of the burst. Only its low bits are summed from the AXI
+  // inputs. A carry out of them means the burst crosses a 64 KiB boundary,
+  // which AXI does not allow, and the decode then waits one cycle while the
+  // upper bits are stepped from registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nx_end_ok_q <= 1'b1;
+    end else if (clear_i) begin
+      nx_end_ok_q <= 1'b1;
+    end else if (aw_take) begin
+      nx_end_ok_q <= !nx_low_next[SPAN_W];
+    end else begin
+      nx_end_ok_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      nx_high_q <= s_axi_awaddr[AXI_ADDR_W-1:SPAN_W];
+    end else if (!nx_end_ok_q) begin
+      nx_high_q <= nx_high_q + 1'b1;
+    end
+  end
+
+  assign nx_end = {nx_high_q, nx_low_q};
 
   windows_t  windows;
   win_e      win;
   logic      link_ok;
   axi_resp_e imm_resp;
-  logic      mode_q;
-  logic      link_q;
-  axi_resp_e imm_resp_q;
-  win_e      win_q;
 
   assign windows.mem_base = cfg_i.mem_base;
   assign windows.mem_limit = cfg_i.mem_limit;
@@ -120,31 +176,80 @@ module frp_ob_tracker_wr_req
   assign windows.io_limit = cfg_i.io_limit;
   assign windows.ecam_base = cfg_i.ecam_base;
   assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
-  assign win = frp_ob_window(windows, aw_addr_q);
-  assign link_ok = dl_up_i && !contain_i && aw_incr_q && (win != WIN_NONE) && (win == frp_ob_window(
-      windows, aw_end_q
+  assign win = frp_ob_window(windows, nx_addr_q);
+  assign link_ok = dl_up_i && !contain_i && nx_incr_q && (win != WIN_NONE) && (win == frp_ob_window(
+      windows, nx_end
   ));
-  assign imm_resp = (!dl_up_i || contain_i || !aw_incr_q) ? AXI_SLVERR : AXI_DECERR;
+  assign imm_resp = (!dl_up_i || contain_i || !nx_incr_q) ? AXI_SLVERR : AXI_DECERR;
 
-  // The burst is classified once, in the cycle after AW
+  // Burst queue
+  assign cmd_in.id = nx_id_q;
+  assign cmd_in.addr = nx_addr_q;
+  assign cmd_in.size = nx_size_q;
+  assign cmd_in.tick = nx_tick_q;
+  assign cmd_in.link = link_ok;
+  assign cmd_in.imm_resp = imm_resp;
+  assign cmd_in.win = win;
+
+  logic [1:0] cmd_count_unused;
+
+  frp_fifo #(
+      .WIDTH($bits(wr_cmd_t)),
+      .DEPTH(2)
+  ) u_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (nx_valid_q && nx_end_ok_q),
+      .in_ready_o (cmd_room),
+      .in_data_i  (cmd_in),
+      .out_valid_o(cmd_valid),
+      .out_ready_i(promote),
+      .out_data_o (cmd),
+      .count_o    (cmd_count_unused)
+  );
+
+  // ===========================================================================
+  // Current burst
+  // ===========================================================================
+
+  logic                     aw_valid_q;
+  logic      [AXI_ID_W-1:0] aw_id_q;
+  logic      [         2:0] aw_size_q;
+  logic      [  TICK_W-1:0] aw_tick_q;
+  logic                     link_q;
+  axi_resp_e                imm_resp_q;
+  win_e                     win_q;
+
+  // A queued burst moves up when the current one ends, or at once
+  assign promote = cmd_valid && (!aw_valid_q || burst_end);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q     <= 1'b0;
+      aw_valid_q <= 1'b0;
       link_q     <= 1'b0;
       imm_resp_q <= AXI_OKAY;
       win_q      <= WIN_NONE;
     end else if (clear_i) begin
-      mode_q     <= 1'b0;
+      aw_valid_q <= 1'b0;
       link_q     <= 1'b0;
       imm_resp_q <= AXI_OKAY;
       win_q      <= WIN_NONE;
-    end else if (aw_take) begin
-      mode_q <= 1'b0;
-    end else if (aw_valid_q && !mode_q) begin
-      mode_q     <= 1'b1;
-      link_q     <= link_ok;
-      imm_resp_q <= imm_resp;
-      win_q      <= win;
+    end else if (promote) begin
+      aw_valid_q <= 1'b1;
+      link_q     <= cmd.link;
+      imm_resp_q <= cmd.imm_resp;
+      win_q      <= cmd.win;
+    end else if (burst_end) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (promote) begin
+      aw_id_q   <= cmd.id;
+      aw_size_q <= cmd.size;
+      aw_tick_q <= cmd.tick;
     end
   end
 
@@ -159,7 +264,7 @@ module frp_ob_tracker_wr_req
   logic                  beat_end;
   logic [AXI_ADDR_W-1:0] beat_addr_q;
 
-  assign s_axi_wready = aw_valid_q && mode_q && (!w_valid_q || beat_end);
+  assign s_axi_wready = aw_valid_q && (!w_valid_q || beat_end);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,7 +290,7 @@ module frp_ob_tracker_wr_req
   // Beat window and DW classes
   // ===========================================================================
 
-  logic [AXI_ADDR_W-1:0] beat_aligned;
+  logic [AXI_ADDR_W-1:0] size_mask;
   logic [    LANE_W-1:0] lo;
   logic [    LANE_W-1:0] hi;
   logic [  BEAT_DWS-1:0] nz;
@@ -196,11 +301,12 @@ module frp_ob_tracker_wr_req
   logic                  narrow;
   logic                  mps_after_hi;
 
-  assign beat_aligned = beat_addr_q & ~((AXI_ADDR_W'(1) << aw_size_q) - 1'b1);
+  assign size_mask = (AXI_ADDR_W'(1) << aw_size_q) - 1'b1;
   assign narrow = (aw_size_q < 3'd2);
   assign lo = beat_addr_q[LINE_W-1:2];
-  assign hi           = narrow ? lo : LANE_W'((beat_aligned[LINE_W-1:0] + ((LINE_W + 1)'(1) << aw_size_q)
-                                               - 1'b1) >> 2);
+  // Last DW of the beat window, the address with its size mask set. For
+  // beats narrower than a DW this is the DW of the address itself.
+  assign hi = LANE_W'((beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]) >> 2);
   // A 512-byte boundary follows the window only at the end of a line
   assign mps_after_hi = (hi == LANE_W'(BEAT_DWS - 1)) && (beat_addr_q[8:7] == 2'b11);
 
@@ -274,34 +380,33 @@ module frp_ob_tracker_wr_req
   // Issue
   // ===========================================================================
 
-  logic [      LANE_W:0] seg_count;
-  logic                  hdr_ready;
-  logic                  seg_ready;
-  logic                  np_ready;
-  logic                  go_p;
-  logic                  go_np;
-  logic                  go_zero;
-  logic                  go_skip;
-  logic                  beat_done_p;
-  logic [   DWCNT_W-1:0] tlp_dw_q;
-  logic [           3:0] tlp_first_be_q;
-  logic [AXI_ADDR_W-1:0] tlp_addr_q;
-  logic [   DWCNT_W-1:0] tlp_dw;
-  logic [           3:0] tlp_first_be;
-  logic [           3:0] tlp_last_be;
-  logic [AXI_ADDR_W-1:0] tlp_addr;
-  logic [AXI_ADDR_W-1:0] seg_addr;
-  logic                  pend_valid_q;
-  logic [ TAG_IDX_W-1:0] pend_index_q;
-  logic [  POSTED_W-1:0] posted_q;
-  logic                  wdone_push;
-  logic                  active;
+  logic [     LANE_W:0] seg_count;
+  logic                 hdr_ready;
+  logic                 seg_ready;
+  logic                 np_ready;
+  logic                 go_p;
+  logic                 go_np;
+  logic                 go_zero;
+  logic                 go_skip;
+  logic                 beat_done_p;
+  logic [  DWCNT_W-1:0] tlp_dw_q;
+  logic [          3:0] tlp_first_be_q;
+  logic [         11:0] tlp_addr_q;
+  logic [  DWCNT_W-1:0] tlp_dw;
+  logic [          3:0] tlp_first_be;
+  logic [          3:0] tlp_last_be;
+  logic [         11:0] tlp_addr;
+  logic [         31:0] seg_addr;
+  logic                 pend_valid_q;
+  logic [TAG_IDX_W-1:0] pend_index_q;
+  logic [ POSTED_W-1:0] posted_q;
+  logic                 wdone_push;
+  logic                 active;
 
   // The last beat waits for room for its burst record and last entry
-  assign active    = aw_valid_q && mode_q && w_valid_q
-                  && (!w_last_q || (wdone_ready_i && entry_ready_i));
+  assign active = aw_valid_q && w_valid_q && (!w_last_q || (wdone_ready_i && entry_ready_i));
   assign seg_count = (LANE_W + 1)'(seg_stop) - (LANE_W + 1)'(seg_start) + 1'b1;
-  assign seg_addr = {beat_addr_q[AXI_ADDR_W-1:LINE_W], seg_start, 2'b00};
+  assign seg_addr = {beat_addr_q[31:LINE_W], seg_start, 2'b00};
 
   // Posted memory write pieces
   assign go_zero = active && link_q && !contain_i && !np_mode && zero_close && hdr_ready && seg_ready;
@@ -333,13 +438,11 @@ module frp_ob_tracker_wr_req
       pend_valid_q <= 1'b0;
       posted_q     <= '0;
     end else begin
-      if (aw_take) begin
-        beat_addr_q <= s_axi_awaddr;
+      if (promote) begin
+        beat_addr_q <= cmd.addr;
         pos_q       <= '0;
-        open_q      <= 1'b0;
-        posted_q    <= '0;
       end else if (beat_end) begin
-        beat_addr_q <= beat_aligned + (AXI_ADDR_W'(1) << aw_size_q);
+        beat_addr_q <= frp_ob_increment(beat_addr_q | size_mask);
         pos_q       <= '0;
       end else if (go_p) begin
         pos_q <= (LANE_W + 1)'(seg_stop) + 1'b1;
@@ -347,13 +450,19 @@ module frp_ob_tracker_wr_req
         pos_q <= (LANE_W + 1)'(seg_start) + 1'b1;
       end
 
-      if (go_p) begin
+      // A promoted burst starts with no open TLP and no posted count, even
+      // when the burst before it closes its last TLP in the same cycle.
+      if (promote) begin
+        open_q <= 1'b0;
+      end else if (go_p) begin
         open_q <= !close;
       end else if (go_zero) begin
         open_q <= 1'b0;
       end
 
-      if ((go_p && close) || go_zero) begin
+      if (promote) begin
+        posted_q <= '0;
+      end else if ((go_p && close) || go_zero) begin
         posted_q <= posted_q + 1'b1;
       end
 
@@ -366,14 +475,27 @@ module frp_ob_tracker_wr_req
   end
 
   // Open TLP
-  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr;
+  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr[11:0];
   assign tlp_first_be = open_q ? tlp_first_be_q : w_strb_q[seg_start*4+:4];
   assign tlp_dw       = (open_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
   assign tlp_last_be  = zero_close ? 4'hF : w_strb_q[seg_stop*4+:4];
 
+  // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
+  // offset add starts from the beat address and is kept for an open TLP
+  // rather than redone behind the open select.
+  logic [AXI_ADDR_W-13:0] seg_page;
+  logic [AXI_ADDR_W-13:0] tlp_page_q;
+  logic [AXI_ADDR_W-13:0] tlp_page;
+
+  assign seg_page = frp_ob_page_add(
+      beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
+  );
+  assign tlp_page = open_q ? tlp_page_q : seg_page;
+
   always_ff @(posedge clk_i) begin
     if (go_p && !open_q) begin
-      tlp_addr_q     <= seg_addr;
+      tlp_addr_q     <= seg_addr[11:0];
+      tlp_page_q     <= seg_page;
       tlp_first_be_q <= w_strb_q[seg_start*4+:4];
     end
     if (go_p) begin
@@ -397,9 +519,7 @@ module frp_ob_tracker_wr_req
   hdr_cfg_dw2_t                  cfg_dw2;
   logic         [           1:0] gen;
 
-  assign pcie_addr = {
-    tlp_addr[AXI_ADDR_W-1:12] + cfg_i.mem_offset[AXI_ADDR_W-1:12], tlp_addr[11:0]
-  };
+  assign pcie_addr = {tlp_page, tlp_addr};
   assign addr64 = (pcie_addr[AXI_ADDR_W-1:32] != '0);
 
   always_comb begin
@@ -415,7 +535,7 @@ module frp_ob_tracker_wr_req
     end
   end
 
-  assign io_addr  = seg_addr[31:0] - cfg_i.io_base[31:0];
+  assign io_addr  = seg_addr - cfg_i.io_base[31:0];
   assign ecam_off = seg_addr[27:0] - cfg_i.ecam_base[27:0];
   assign gen      = cfg_i.tag10_en ? tag_gen_i : 2'b00;
 
@@ -542,7 +662,7 @@ module frp_ob_tracker_wr_req
 
   assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i};
 
-  assign idle_o = !aw_valid_q && !w_valid_q && !p_valid_o && !pd_valid_o && !np_valid_o;
+  assign idle_o = !nx_valid_q && !cmd_valid && !aw_valid_q && !w_valid_q && !p_valid_o && !pd_valid_o && !np_valid_o;
 
   // ===========================================================================
   // Checks
@@ -554,6 +674,8 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT_HANDSHAKE(a_p_hs, p_valid_o, p_ready_i, p_o)
   `FRP_ASSERT_HANDSHAKE(a_np_hs, np_valid_o, np_ready_i, np_o)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
+  `FRP_ASSERT(a_nx_no_overwrite, aw_take |-> (!nx_valid_q || cmd_push))
+  `FRP_ASSERT(a_promote_valid, promote |-> cmd_valid)
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> ((LANE_W + 1)'(seg_start) >= pos_q))
   `FRP_ASSERT(a_tlp_mps, ((go_p && close) || go_zero) |-> (tlp_dw <= DWCNT_W'(MPS_DWS)))
 
