@@ -204,7 +204,7 @@ I/O                [IO_BASE, IO_LIMIT]                        I/O read or write 
 ECAM               [ECAM_BASE, ECAM_BASE + ECAM_BUSES x 1 MiB)  Configuration read or write
 =================  =========================================  ============================================
 
-A memory request goes to the AXI address plus MEM_OFFSET, whose bits [11:0] always read as zero, and uses a 3-DW header when that PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
+A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM_OFFSET ignored, and uses a 3-DW header when that PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
 
 5.2 Requests
 ------------

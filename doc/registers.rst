@@ -223,7 +223,9 @@ All timer fields are RW.
 ==================
 
 Every window register of the following table is RW over all 32 bits. A
-window is inclusive of its base and of its limit byte.
+window is inclusive of its base and of its limit byte. Bits [11:0] of
+``MEM_OFFSET`` are stored but not used, because the offset is applied in
+whole 4 KiB pages.
 
 ======  =================  ======================  ==============================================
 Offset  Register           Reset (64-bit value)    Meaning

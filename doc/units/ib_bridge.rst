@@ -100,7 +100,9 @@ Firewall miss, page crossing, other type   dropped, UR   descriptor space
 =========================================  ============  ================================
 
 A write is outstanding from the cycle its AW is loaded until its B response.
-The MSI window is tested on the address of the first DW.
+The MSI window is tested on the address of the first DW. The firewall and
+MSI windows are read from a registered copy of ``cfg_i`` inside the bridge,
+so a register write takes effect one cycle after it reaches ``cfg_i``.
 
 2.4 Retirement
 --------------
@@ -199,12 +201,19 @@ header is logged when both log in one cycle.
 While ``ctm_i.active`` is high the queues are not read and the header stages
 are emptied. An AW or AR already loaded is completed. W beats still owed for
 issued writes are sent with all strobes clear and no payload is read, because
-the receive buffers discard their contents. R beats of issued reads are taken
+the receive buffers discard their contents. AXI allows a beat with no strobe
+set, so such a write ends with its B response and leaves memory unchanged in
+the bytes it had not yet written. The bytes of its earlier beats stay
+written. R beats of issued reads are taken
 and dropped, completions waiting on the transmit queue are withdrawn, and no
 new completion or message is formed. ``drained_o`` is high when no header,
 descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``
 returns every register to its reset value, the retired count included. While
 ``dl_up_i`` is low the queues are not read, and work already taken finishes.
+
+``m_axi_bready`` and ``m_axi_rready`` are low during reset. Each is gated by a
+flop that sets in the first clock after the synchronized reset releases, so
+the bridge takes no response while its state is held in reset.
 
 6. State and Storage
 ====================

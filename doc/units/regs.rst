@@ -27,9 +27,12 @@ Module                 Function
 2. Register Access
 ==================
 
-``apb_pready`` is tied high, so every transfer completes in its access phase.
-Read data and ``apb_pslverr`` are registered in the setup phase and held for
-the access phase, which keeps the read mux off the output path. Writes take
+``apb_pready`` is low during reset and is high from the first clock after
+the synchronized reset releases, so every later transfer completes in its
+access phase. Read data and ``apb_pslverr`` are registered in the setup
+phase and held for the access phase, which keeps the read mux off the output
+path. A transfer whose setup phase fell in reset waits one access cycle with
+``apb_pready`` low and takes its read data in that cycle. Writes take
 effect on the clock edge that ends the access phase, and a unit sees the new
 value of ``cfg_o`` from the following cycle. ``apb_pslverr`` is raised for an
 unmapped or unaligned address. ``apb_pprot`` is not checked.

@@ -121,7 +121,7 @@ ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  
 
 ``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
 
-While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-posted head is still discarded. While ``ctm_i.active`` is high, ``tx_tlp_valid_o`` is held low, even in the middle of a TLP, and every queue is emptied at one entry per cycle per queue. The output FIFO and the formatter are emptied without the transmit data link, and every non-posted request so dropped is reported with discard set. Inputs are still accepted and dropped. On ``ctm_i.clear`` every pointer, counter, credit gate and cancel bit returns to its reset value, and no input transfer is taken in that cycle. ``drained_o`` is high when every queue, the formatter and the output FIFO are empty.
+While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-posted head is still discarded. While ``ctm_i.active`` is high, ``tx_tlp_valid_o`` is held low, even in the middle of a TLP, and every queue is emptied at one entry per cycle per queue. The transmit data link holds its ready low for the whole of containment and drops a partly taken TLP on ``ctm_i.clear``, so a TLP cut short here is never completed on the link. The output FIFO and the formatter are emptied without the transmit data link, and every non-posted request so dropped is reported with discard set. Inputs are still accepted and dropped. On ``ctm_i.clear`` every pointer, counter, credit gate and cancel bit returns to its reset value, and no input transfer is taken in that cycle. ``drained_o`` is high when every queue, the formatter and the output FIFO are empty.
 
 8 Checks
 ========

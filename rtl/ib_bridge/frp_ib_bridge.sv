@@ -95,6 +95,23 @@ module frp_ib_bridge
   assign block = ctm_i.active;
 
   // ===========================================================================
+  // Configuration copy
+  // ===========================================================================
+
+  // The firewall and MSI compares start from this local copy, so their paths
+  // do not depend on where the configuration is driven. A register write
+  // reaches the bridge one cycle later.
+  frp_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
+  // ===========================================================================
   // Fixed AXI attributes
   // ===========================================================================
 
@@ -130,7 +147,7 @@ module frp_ib_bridge
       .flush_i      (flush),
       .block_i      (block),
       .dl_up_i      (dl_up_i),
-      .cfg_i        (cfg_i),
+      .cfg_i        (cfg_q),
       .pq_valid_i   (pq_valid_i),
       .pq_ready_o   (pq_ready_o),
       .pq_i         (pq_i),
@@ -196,7 +213,7 @@ module frp_ib_bridge
       .flush_i     (flush),
       .block_i     (block),
       .dl_up_i     (dl_up_i),
-      .cfg_i       (cfg_i),
+      .cfg_i       (cfg_q),
       .p_retired_i (p_retired_o),
       .npq_valid_i (npq_valid_i),
       .npq_ready_o (npq_ready_o),
@@ -234,7 +251,7 @@ module frp_ib_bridge
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .block_i     (block),
-      .root_id_i   (cfg_i.root_id),
+      .root_id_i   (cfg_q.root_id),
       .desc_valid_i(head_valid),
       .desc_ready_o(head_ready),
       .desc_i      (head),

@@ -68,7 +68,18 @@ module frp_ib_bridge_cpl
   logic                           buf_push;
   logic [        1:0]             buf_pop;
 
-  assign rready_o = (buf_count_q != RCNT_W'(SLOTS_R));
+  // rready also waits for the cycle after reset releases
+  logic                           live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign rready_o = live_q && (buf_count_q != RCNT_W'(SLOTS_R));
   assign buf_push = rvalid_i && rready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

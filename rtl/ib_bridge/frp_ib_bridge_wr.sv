@@ -264,8 +264,19 @@ module frp_ib_bridge_wr
   logic                          b_pop;
   logic [$clog2(M_WR_OUT+1)-1:0] out_count;
 
-  assign bready_o = 1'b1;
-  assign b_pop    = bvalid_i;
+  // Responses are always taken, but only from the cycle after reset releases
+  logic                          live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign bready_o = live_q;
+  assign b_pop    = bvalid_i && bready_o;
 
   frp_fifo #(
       .WIDTH(STAMP_W),
@@ -326,7 +337,7 @@ module frp_ib_bridge_wr
     end else begin
       msg_valid_q <= b_issue && (b_kind_q == P_MSG);
       ur_q        <= b_issue && (b_kind_q == P_DROP_UR);
-      axi_err_q   <= bvalid_i && bresp_i[1];
+      axi_err_q   <= b_pop && bresp_i[1];
       log_q.valid <= b_issue && (b_kind_q == P_DROP_UR);
       log_q.err   <= ERR_UR;
       log_q.hdr   <= b_hdr_q;

@@ -105,10 +105,24 @@ module frp_regs
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  pslverr_q;
 
+  // pready waits for the cycle after reset releases. A transfer whose setup
+  // phase fell in reset takes its read data in that waiting access cycle.
+  logic                  live_q;
+  logic                  done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   assign setup  = apb_psel && !apb_penable;
   assign access = apb_psel && apb_penable;
+  assign done   = access && live_q;
   assign hit    = (apb_paddr[1:0] == 2'b00) && (hit_local || hit_err);
-  assign wr     = access && apb_pwrite && hit;
+  assign wr     = done && apb_pwrite && hit;
   assign rdata  = hit_err ? rdata_err : rdata_local;
 
   for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_wmask
@@ -119,15 +133,15 @@ module frp_regs
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (apb_psel && !done) begin
       prdata_q  <= (hit && !apb_pwrite) ? rdata : '0;
       pslverr_q <= !hit;
     end
   end
 
-  assign apb_pready  = 1'b1;
+  assign apb_pready  = live_q;
   assign apb_prdata  = prdata_q;
-  assign apb_pslverr = access && pslverr_q;
+  assign apb_pslverr = done && pslverr_q;
 
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old,
                                                   input logic [APB_DATA_W-1:0] data,

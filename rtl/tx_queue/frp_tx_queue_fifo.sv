@@ -55,9 +55,19 @@ module frp_tx_queue_fifo #(
   assign push_ready_o = (ram_count_q != CNT_W'(DEPTH));
   assign push = push_valid_i && push_ready_o;
   assign pop_valid_o = (buf_count_q != '0);
-  assign pop_data_o = buf_q[buf_rd_q];
   assign pop = pop_valid_o && pop_ready_i;
   assign empty_o = (ram_count_q == '0) && !inflight_q && (buf_count_q == '0);
+
+  // Head select over the PREFETCH entries only, because the read pointer has
+  // spare codes when PREFETCH is not a power of two
+  always_comb begin
+    pop_data_o = buf_q[0];
+    for (int n = 1; n < PREFETCH; n++) begin
+      if (buf_rd_q == BUF_PTR_W'(n)) begin
+        pop_data_o = buf_q[n];
+      end
+    end
+  end
 
   // An entry skips the RAM while nothing older is stored or being read, so
   // an idle queue adds one cycle only.
@@ -142,6 +152,7 @@ module frp_tx_queue_fifo #(
   // ===========================================================================
 
   `FRP_ASSERT(a_txq_fifo_ram_range, ram_count_q <= CNT_W'(DEPTH))
+  `FRP_ASSERT(a_txq_fifo_buf_ptr_range, (32'(buf_rd_q) < PREFETCH) && (32'(buf_wr_q) < PREFETCH))
   `FRP_ASSERT(a_txq_fifo_buf_room, buf_write |-> (buf_count_q < BUF_CNT_W'(PREFETCH)) || pop)
   `FRP_ASSERT(a_txq_fifo_read_stored, ram_read |-> (ram_count_q != '0))
   `FRP_ASSERT(a_txq_fifo_order, (push && bypass) |-> !inflight_q && (ram_count_q == '0))
