@@ -8,7 +8,7 @@ BUILD     := build
 PYTHON    ?= python3
 SHELL     := /bin/bash
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth clean
+.PHONY: all lint lint-verilator lint-slang test mutants elab model synth clean
 
 all: lint test elab
 
@@ -30,6 +30,12 @@ lint-slang:
 
 test:
 	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
+
+# Deliberate test bugs of the units whose own tests pass, each on a copy
+MUTANT_UNITS := $(shell grep -v '^\#' dv/mutants/enabled.txt)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(addprefix --unit ,$(MUTANT_UNITS))
 
 # -----------------------------------------------------------------------------
 # Tool-specific targets (elab, synth, simulator runs)

@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : applies each mutant to a copy and runs its test
+# =============================================================================
+"""Run the deliberate test bugs of mutants.csv.
+
+Every row is applied to its own copy of rtl/ under build/mutants/<id>/ and
+the row's test is run on that copy. The outcome is one of:
+
+  killed       the test failed (its cycle watchdog included)
+  survived     the test passed
+  build error  the copy did not build, which is no kill
+  time-out     the wall-clock limit ran out, which is no kill
+  line gone    the old text is no longer at its line
+
+The exit status is non-zero when any row of a unit listed in enabled.txt
+ends other than killed.
+
+Usage: run.py [ID ...] [--unit UNIT] [--timeout SECONDS]
+"""
+
+import argparse
+import csv
+import json
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "mutants.csv"
+ENABLED = HERE / "enabled.txt"
+WORK = ROOT / "build" / "mutants"
+TOP_TESTS = ROOT / "dv" / "tests" / "top"
+TIMEOUT = 1200
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+def read_table():
+    rows = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(rows))
+
+
+def enabled_units():
+    if not ENABLED.exists():
+        return set()
+    units = set()
+    for line in ENABLED.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+# =============================================================================
+# One mutant, run in a child process
+# =============================================================================
+
+def prepare(row):
+    """Copy rtl/ and apply the row. Returns the copy, or None if the line is gone."""
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old_text"]:
+        return None
+    lines[index] = row["new_text"]
+    target.write_text("\n".join(lines))
+    return copy
+
+
+def child(row_id):
+    """Build the mutated copy and run the row's test; prints one JSON line."""
+    row = next(r for r in read_table() if r["id"] == row_id)
+    copy = WORK / row_id
+    scope, _, rest = row["test"].partition("::")
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "dl_common"))
+    try:
+        if scope == "top":
+            passed, message = run_top(copy, rest)
+        else:
+            passed, message = run_unit(copy, scope, rest)
+    except BuildFailed as exc:
+        print(json.dumps({"outcome": "build error", "message": str(exc)[-400:]}))
+        return
+    outcome = "survived" if passed else "killed"
+    print(json.dumps({"outcome": outcome, "message": message[:400]}))
+
+
+class BuildFailed(Exception):
+    pass
+
+
+def run_unit(copy, unit, test):
+    import unit_runner
+
+    build_dir = copy / "sim"
+    try:
+        runner = unit_runner.build(unit, rtl_root=copy, build_dir=build_dir)
+    except (SystemExit, Exception) as exc:
+        raise BuildFailed(f"{type(exc).__name__}: {exc}") from exc
+    return unit_runner.run(runner, unit, test, build_dir=build_dir)
+
+
+def run_top(copy, test_id):
+    import conftest
+    from cocotb_tools.runner import get_runner
+
+    module, _, test = test_id.partition("::")
+    build_dir = copy / "sim"
+    sources, includes = conftest.read_filelist(copy / "rtl" / "frp_root_port.f", copy, [], [])
+    runner = get_runner("verilator")
+    try:
+        runner.build(sources=sources, includes=includes, hdl_toplevel=conftest.TOPLEVEL,
+                     build_dir=build_dir, build_args=conftest.BUILD_ARGS, log_file=build_dir / "build.log")
+    except (SystemExit, Exception) as exc:
+        raise BuildFailed(f"{type(exc).__name__}: {exc}") from exc
+    for folder in (ROOT / "dv" / "env", ROOT / "dv" / "model", TOP_TESTS):
+        if str(folder) not in sys.path:
+            sys.path.insert(0, str(folder))
+    results = build_dir / "results.xml"
+    seed = conftest.test_seed(f"{module}.{test}")
+    try:
+        runner.test(test_module=module, hdl_toplevel=conftest.TOPLEVEL, hdl_toplevel_lang="verilog",
+                    test_dir=TOP_TESTS, build_dir=build_dir, test_filter=f"^{module}\\.{test}$", seed=seed,
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
+                    results_xml=str(results), log_file=build_dir / "test.log")
+    except (SystemExit, RuntimeError):
+        pass
+    return conftest.parse_results(results, test)
+
+
+# =============================================================================
+# Driver
+# =============================================================================
+
+def run_row(row, timeout):
+    if prepare(row) is None:
+        return "line gone", "old text not found at its line"
+    command = [sys.executable, str(Path(__file__).resolve()), "--child", row["id"]]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=ROOT)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"no result within {timeout} s"
+    for line in reversed(result.stdout.splitlines()):
+        if line.startswith("{"):
+            report = json.loads(line)
+            return report["outcome"], report["message"]
+    # A child that died without a verdict ran nothing that counts
+    return "build error", (result.stderr or result.stdout)[-400:]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="*", help="rows to run (all when none is named)")
+    parser.add_argument("--unit", action="append", help="run the rows of this unit only")
+    parser.add_argument("--timeout", type=int, default=TIMEOUT, help="wall-clock limit per row, seconds")
+    parser.add_argument("--child", help=argparse.SUPPRESS)
+    args = parser.parse_args()
+    if args.child:
+        child(args.child)
+        return 0
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    if not rows:
+        print("no mutant selected")
+        return 1
+    enabled = enabled_units()
+    WORK.mkdir(parents=True, exist_ok=True)
+    results = []
+    for row in rows:
+        outcome, message = run_row(row, args.timeout)
+        results.append((row, outcome, message))
+        print(f"{row['id']}  {row['unit']:<10}  {outcome:<11}  {row['test']}", flush=True)
+    print()
+    print(f"{'id':<4}  {'unit':<10}  {'operator':<19}  {'class':<8}  {'outcome':<11}  test")
+    failing = []
+    for row, outcome, message in results:
+        print(f"{row['id']:<4}  {row['unit']:<10}  {row['operator']:<19}  {row['class']:<8}  {outcome:<11}  "
+              f"{row['test']}")
+        if row["unit"] in enabled and outcome != "killed":
+            failing.append((row, outcome, message))
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
+    print(f"\n{killed} of {len(results)} killed")
+    for row, outcome, message in failing:
+        print(f"{row['id']} ({row['unit']}, enabled): {outcome}: {message}")
+    summary = WORK / "summary.json"
+    summary.write_text(json.dumps([{"id": r["id"], "unit": r["unit"], "outcome": o, "message": m}
+                                   for r, o, m in results], indent=1))
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
