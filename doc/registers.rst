@@ -222,10 +222,10 @@ All timer fields are RW.
 5. Address Windows
 ==================
 
-Every window register of the following table is RW over all 32 bits. A
-window is inclusive of its base and of its limit byte. Bits [11:0] of
-``MEM_OFFSET`` are stored but not used, because the offset is applied in
-whole 4 KiB pages.
+Every window register of the following table is RW over all 32 bits, but
+for bits [11:0] of ``MEM_OFFSET``, which read as zero because the offset is
+applied in whole 4 KiB pages. A window is inclusive of its base and of its
+limit byte.
 
 ======  =================  ======================  ==============================================
 Offset  Register           Reset (64-bit value)    Meaning

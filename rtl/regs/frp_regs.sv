@@ -318,7 +318,8 @@ module frp_regs
           cfg_q.mem_limit <= wr64(cfg_q.mem_limit, half, apb_pwdata, wmask);
         end
         sel_mem_offset: begin
-          cfg_q.mem_offset <= wr64(cfg_q.mem_offset, half, apb_pwdata, wmask);
+          // Whole 4 KiB pages only, so bits [11:0] read as zero
+          cfg_q.mem_offset <= wr64(cfg_q.mem_offset, half, apb_pwdata, wmask) & ~64'hFFF;
         end
         sel_io_base: begin
           cfg_q.io_base <= wr64(cfg_q.io_base, half, apb_pwdata, wmask);
