@@ -156,6 +156,7 @@ class FrpTb:
         self.link_fell_at = None
         self.aw_queue = []
         self.w_beats = []
+        self.w_bursts = []
         self.in_reset = True
         cocotb.start_soon(self._run())
 
@@ -273,18 +274,20 @@ class FrpTb:
             data = read_data(dut.m_axi_wdata).to_bytes(128, "little")
             self.w_beats.append((data, control(dut.m_axi_wstrb)))
             if control(dut.m_axi_wlast):
-                if not self.aw_queue:
-                    self.scoreboard.error("W burst with no AW")
-                    self.w_beats = []
-                    return
-                address, length, size = self.aw_queue.pop(0)
-                if length + 1 != len(self.w_beats):
-                    self.scoreboard.error(f"AW len {length} with {len(self.w_beats)} W beats")
-                beats = [b for b, _ in self.w_beats]
-                strobes = [s for _, s in self.w_beats]
-                pairs = outbound.axi_write_bytes(address, beats, strobes, size)
-                self.scoreboard.axi_master_write(pairs)
+                self.w_bursts.append(self.w_beats)
                 self.w_beats = []
+
+        # AXI lets a W burst complete before its AW, so bursts wait for their
+        # address and pair with AWs in order.
+        while self.aw_queue and self.w_bursts:
+            address, length, size = self.aw_queue.pop(0)
+            burst = self.w_bursts.pop(0)
+            if length + 1 != len(burst):
+                self.scoreboard.error(f"AW len {length} with {len(burst)} W beats")
+            beats = [b for b, _ in burst]
+            strobes = [s for _, s in burst]
+            pairs = outbound.axi_write_bytes(address, beats, strobes, size)
+            self.scoreboard.axi_master_write(pairs)
 
     # -------------------------------------------------------------------------
     # Steps for tests
@@ -298,6 +301,7 @@ class FrpTb:
         self.in_reset = False
         self.aw_queue = []
         self.w_beats = []
+        self.w_bursts = []
 
     async def cycles(self, count):
         for _ in range(count):

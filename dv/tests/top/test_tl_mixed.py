@@ -111,6 +111,7 @@ async def reset_mid_traffic(dut):
     tb.in_reset = False
     tb.aw_queue = []
     tb.w_beats = []
+    tb.w_bursts = []
 
     # an access in the first cycle after reset: DL_Up is low, so errors
     read = cocotb.start_soon(tb.axi.read(EP_BAR32, 64))

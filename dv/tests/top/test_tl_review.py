@@ -454,10 +454,6 @@ async def slow_b_msi_and_read_fence(dut):
         assert tb.ram.read(0x00F0_0000 + 4 * n, 4) == n.to_bytes(4, "little"), f"MSI {n} differs"
     assert len(tb.m_aw) == bursts, f"{len(tb.m_aw)} AW bursts for {bursts} expected"
 
-    # AXI lets W lead AW, which the harness's own burst pairing does not
-    # follow, so its pairing faults are dropped here
-    tb.scoreboard.errors = [text for text in tb.scoreboard.errors
-                            if "with no AW" not in text and " W beats" not in text]
     await tb.quiesce()
     tb.scoreboard.checks += 1
     tb.final_check()
