@@ -9,21 +9,21 @@ The root port is built as eleven units around two streams. The transmit stream r
 
 The following table lists the units. Each is a directory under ``rtl/`` with its own file list, and its microarchitecture is described in the unit documents under ``doc/units``.
 
-=================  =============  ==========================================================================
-Unit               Directory      Function
-=================  =============  ==========================================================================
-Link control       link_ctrl      Data link state machine, InitFC exchange, init timeout, link-disable, DL_Up
-Receive data link  dl_rx          Packet location, LCRC and DLLP CRC, sequence check, Ack and Nak scheduling
-Transmit data link dl_tx          Sequence numbers, LCRC, DLLP generation, packing into LPHY beats
-Replay             replay         32 KiB replay buffer, index of 1,024 TLPs, purge, replay, replay timer
-Transmit queues    tx_queue       P, NP and Cpl queues, partner credit gates, ordering arbiter, formatter
-TLP checker        tlp_check      Header rules, ECRC, routing to the receive queues, header log capture
-Receive buffers    rx_buf         Posted, non-posted and completion queues, completion ring, credits
-Outbound tracker   ob_tracker     AXI slave, request building, tags, completion checks, timeouts
-Inbound bridge     ib_bridge      AXI master, firewall, posted retirement, completions for inbound reads
-Messages           msg            INTx, error messages, PME
-Registers          regs           APB register map, error status and counters, containment sequencer
-=================  =============  ==========================================================================
+========================  =============  ===========================================================================
+Unit                      Directory      Function
+========================  =============  ===========================================================================
+Link control              link_ctrl      Data link state machine, InitFC exchange, init timeout, link-disable, DL_Up
+Receive data link         dl_rx          Packet location, LCRC and DLLP CRC, sequence check, Ack and Nak scheduling
+Transmit data link dl_tx                 Sequence numbers, LCRC, DLLP generation, packing into LPHY beats
+Replay                    replay         32 KiB replay buffer, index of 1,024 TLPs, purge, replay, replay timer
+Transmit queues           tx_queue       P, NP and Cpl queues, partner credit gates, ordering arbiter, formatter
+TLP checker               tlp_check      Header rules, ECRC, routing to the receive queues, header log capture
+Receive buffers           rx_buf         Posted, non-posted and completion queues, completion ring, credits
+Outbound tracker          ob_tracker     AXI slave, request building, tags, completion checks, timeouts
+Inbound bridge            ib_bridge      AXI master, firewall, posted retirement, completions for inbound reads
+Messages                  msg            INTx, error messages, PME
+Registers                 regs           APB register map, error status and counters, containment sequencer
+========================  =============  ===========================================================================
 
 Shared definitions are in ``rtl/common``: the package ``frp_pkg`` (encodings, sizes, interface structs, error identifiers, configuration), the assertion macros, the reset synchronizer, a flop FIFO and the two RAM wrappers.
 
@@ -40,21 +40,21 @@ A DW on every datapath holds transmission byte 0 in bits [7:0]. ``frp_bswap`` tu
 
 The following table lists the data link interfaces.
 
-========================  ====================  ==================  ==================================================================
-Signal group              From                  To                  Content
-========================  ====================  ==================  ==================================================================
-``rx_tlp``                dl_rx                 tlp_check           Beat, TLP start and end markers, accept per end, first four header DWs
+========================  ====================  ============================================================================  ========================================================================
+Signal group              From                  To                                                                            Content
+========================  ====================  ============================================================================  ========================================================================
+``rx_tlp``                dl_rx                 tlp_check                                                                     Beat, TLP start and end markers, accept per end, first four header DWs
 ``rx_fc``                 dl_rx                 link_ctrl, tx_queue Last InitFC1, InitFC2 or UpdateFC of each type in a beat
-``rx_acknak``             dl_rx                 replay              Last Ack or Nak in a beat, Nak flag if any was a Nak
-``acknak_req``            dl_rx                 dl_tx               Level request for an Ack or Nak, answered by ``acknak_sent``
-``initfc_req``            link_ctrl             dl_tx               Level request for an InitFC1 or InitFC2 set, answered by ``initfc_sent``
-``partner_fc``            link_ctrl             tx_queue            Partner's initial credits, given on entry to DL_Active
-``updfc_req``             rx_buf                dl_tx               Per type, a request for an UpdateFC with the current credits allocated
-``tx_tlp``                tx_queue              dl_tx               Aligned TLP stream, every TLP at DW 0 of a beat
-``store``                 dl_tx                 replay              TLP with sequence DW and LCRC, written to the replay buffer
-``replay``                replay                dl_tx               TLPs to resend, unchanged, with ``replay_active`` holding new TLPs
-``retrain_req``           replay                link_ctrl           REPLAY_NUM rollover
-========================  ====================  ==================  ==================================================================
+``rx_acknak``             dl_rx                 replay                                                                        Last Ack or Nak in a beat, Nak flag if any was a Nak
+``acknak_req``            dl_rx                 dl_tx                                                                         Level request for an Ack or Nak, answered by ``acknak_sent``
+``initfc_req``            link_ctrl             dl_tx                                                                         Level request for an InitFC1 or InitFC2 set, answered by ``initfc_sent``
+``partner_fc``            link_ctrl             tx_queue                                                                      Partner's initial credits, given on entry to DL_Active
+``updfc_req``             rx_buf                dl_tx                                                                         Per type, a request for an UpdateFC with the current credits allocated
+``tx_tlp``                tx_queue              dl_tx                                                                         Aligned TLP stream, every TLP at DW 0 of a beat
+``store``                 dl_tx                 replay                                                                        TLP with sequence DW and LCRC, written to the replay buffer
+``replay``                replay                dl_tx                                                                         TLPs to resend, unchanged, with ``replay_active`` holding new TLPs
+``retrain_req``           replay                link_ctrl                                                                     REPLAY_NUM rollover
+========================  ====================  ============================================================================  ========================================================================
 
 2.3 Transaction layer
 ---------------------
@@ -86,9 +86,9 @@ The completion ring is placed in the receive buffers beside the other receive st
 
 Each boundary sustains the following rate. A unit that cannot keep up buffers, and no buffer overflows while the partner keeps to its credits.
 
-=========================================================  =================================================
+=========================================================  =======================================================
 Boundary                                                   Sustained rate
-=========================================================  =================================================
+=========================================================  =======================================================
 LPHY receive to receive data link                          Every beat, up to four packets per beat
 Receive data link to checker and receive buffers           Up to four TLPs per beat
 Receive buffers to inbound bridge, messages and tracker    One header per cycle per queue, one data beat per cycle
@@ -96,7 +96,7 @@ Tracker completion processing                              One completion per cy
 Transmit queues to formatter                               One TLP start per beat, one data beat per cycle
 Formatter to transmit data link                            One beat per cycle
 Packer to LPHY                                             One beat per accepted cycle, up to four starts and ends
-=========================================================  =================================================
+=========================================================  =======================================================
 
 The aligned transmit stream carries at most one TLP start per beat, so a 256-byte write with a 4-DW header takes three beats, or 0.333 TLP per cycle, above the 0.313 TLP per cycle that the link allows. On the LPHY such a TLP takes 70 DWs against 21.9 DWs per cycle of LPHY acceptance.
 
@@ -135,7 +135,7 @@ Replay buffer                  32 KiB     256 x 1024, single port, whole-row wri
 Replay index                   1,024      one read one write                          fakeregfile_128x64 tiles
 Posted receive data            16 KiB     16-byte granules, one read one write        fakeregfile_128x64 tiles
 Completion ring                32 KiB     8 granule banks, one read one write         fakeregfile_128x64 tiles
-Completion header queue        512        8 banks of 128, five writes per beat         fakeregfile_128x64 tiles
+Completion header queue        512        8 banks of 128, five writes per beat        fakeregfile_128x64 tiles
 Outbound posted data           16 KiB     128 x 1024, one read one write              fakeregfile_128x64 tiles
 Outbound completion data       16 KiB     128 x 1024, one read one write              fakeregfile_128x64 tiles
 Transmit beat queue            16 beats   128 x 1076, one read one write              fakeregfile_128x64 tiles
@@ -150,16 +150,16 @@ Receive headers of the posted and non-posted queues are in flops in four banks s
 
 The following table gives the stage budgets for the three latency targets. The checker takes two stages, because an ECRC check over a 1024-bit beat does not fit in one, and the receive data link holds a beat whose last TLP ends in the next beat, so the inbound write path uses more of its budget than first planned.
 
-===========================================  ==========================================================================  ===============
-Path                                         Stages                                                                      Budget
-===========================================  ==========================================================================  ===============
-3-DW read, AR handshake to first LPHY DW     AR register, decode and tag, queue bypass, arbitration and credit, format,  9 of 10 cycles
-                                             LCRC 1, LCRC 2, pack, output register
-Inbound write, last LPHY DW to AWVALID       input register, locate, CRC 1, CRC 2, sequence, output alignment, checker   12 to 15 of 16
-                                             (two stages), queue commit, header read, firewall, AW register
-LinkUp falling to DL_Up falling             input register, state, output register                                      3 of 4 cycles
-256 outstanding requests to AXI errors       one response beat per cycle, at most 448 R beats owed                      under 512 cycles
-===========================================  ==========================================================================  ===============
+=========================================  ==========================================================================  ===============
+Path                                       Stages                                                                      Budget
+=========================================  ==========================================================================  ===============
+3-DW read, AR handshake to first LPHY DW   AR register, decode and tag, queue bypass, arbitration and credit, format,  9 of 10 cycles
+                                           LCRC 1, LCRC 2, pack, output register
+Inbound write, last LPHY DW to AWVALID     input register, locate, CRC 1, CRC 2, sequence, output alignment, checker   12 to 15 of 16
+                                           (two stages), queue commit, header read, firewall, AW register
+LinkUp falling to DL_Up falling            input register, state, output register                                      3 of 4 cycles
+256 outstanding requests to AXI errors     one response beat per cycle, at most 448 R beats owed                       under 512 cycles
+=========================================  ==========================================================================  ===============
 
 9 Errors and Containment
 ========================

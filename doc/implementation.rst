@@ -76,53 +76,53 @@ Every run also checks the netlist for latches, for cells that no library defines
 2.1 Whole Design
 ----------------
 
-The following table gives the whole design, measured by ``make synth``.
+The whole design was synthesized twice, by ``make synth``. The first run found the paths of section 3, and the units were retimed. The following table gives both runs.
 
-=============================  ===============
-Figure                         Value
-=============================  ===============
-Cells                          758,989
-Registers                      136,745
-Area, cells and macros         181,883 um2
-Macros                         229
-Netlist slack (WNS)            -415 ps
-Total negative slack           -9,053 ps
-Failing endpoints              115
-Layout slack                   +32 ps
-Latches                        0
-Cells without a library cell   0
-Combinational loops            0
-Run time, 8 threads            about 3 minutes
-=============================  ===============
+=============================  ===============  ===============
+Figure                         First run        Second run
+=============================  ===============  ===============
+Cells                          758,989          762,703
+Registers                      136,745          139,785
+Area, cells and macros         181,883 um2      182,452 um2
+Macros                         229              229
+Netlist slack (WNS)            -415 ps          -43.6 ps
+Total negative slack           -9,053 ps        -50.1 ps
+Failing endpoints              115              3
+Layout slack                   +32 ps           +23.9 ps
+Latches                        0                0
+Cells without a library cell   0                0
+Combinational loops            0                0
+Run time, 8 threads            about 3 minutes  about 3 minutes
+=============================  ===============  ===============
 
-The following table gives cells and area of each kept module in the same run, with the worst netlist slack of the paths that end in it.
+In the second run the three failing endpoints are in the outbound tracker's write path: from the write beat address (``u_wr_req.beat_addr_q``) to the count of the B response queue, 56 levels and -44 ps, and from the burst size to the non-posted output queue, -1 ps. 360 MHz is therefore not met by synthesis after two attempts, and the miss is listed among the known issues.
 
-=================  =========  ==============  =============
-Module             Cells      Area (um2)      Slack (ps)
-=================  =========  ==============  =============
-frp_link_ctrl      451        73.7            +800
-frp_dl_rx          58,151     8,246.6         +481
-frp_dl_tx          60,002     13,199.9        +315
-frp_replay         38,270     18,703.3        -9
-frp_tx_queue       44,572     20,329.2        +152
-frp_tlp_check      31,924     4,686.9         +633
-frp_rx_buf         223,131    63,583.9        -171
-frp_ob_tracker     229,232    42,049.3        -415
-frp_ib_bridge      59,133     8,849.2         +364
-frp_msg            55         6.5             +2,295
-frp_regs           13,981     2,147.6         +147
-frp_rst_sync       4          0.9             +2,586
-Top-level glue     83         5.9
-=================  =========  ==============  =============
+The following table gives cells and area of each kept module in the second run.
 
-The area of each module includes its macros. The worst path to an output port of the design (``s_axi_wready``) has +250 ps.
+=================  =========  ==============
+Module             Cells      Area (um2)
+=================  =========  ==============
+frp_link_ctrl      452        74.0
+frp_dl_rx          57,861     8,207.9
+frp_dl_tx          59,764     13,190.3
+frp_replay         42,053     19,107.8
+frp_tx_queue       44,703     20,329.9
+frp_tlp_check      32,048     4,689.8
+frp_rx_buf         216,016    62,378.7
+frp_ob_tracker     234,110    42,705.3
+frp_ib_bridge      61,672     9,611.2
+frp_msg            56         6.5
+frp_regs           13,893     2,144.1
+frp_rst_sync       4          0.9
+Top-level glue     71         5.3
+=================  =========  ==============
 
-The netlist holds 6,932 nets over the cells' slew limit and 151 over their load limit. The worst of them is the reset net behind the synchronizer, which synthesis leaves to the layout's reset tree.
+The area of each module includes its macros.
 
 2.2 Units
 ---------
 
-The following table gives each unit built alone, measured by ``make synth-unit UNIT=<unit>`` (all of them by ``make synth-units``, about three minutes for the eleven).
+The unit figures below are from the first run, before the retiming. After it, unit runs gave +29.7 ps for the receive buffers, +77.5 ps for replay, +86 ps for the inbound bridge and -17 ps at 2 endpoints for the outbound tracker. The following table gives each unit built alone, measured by ``make synth-unit UNIT=<unit>`` (all of them by ``make synth-units``, about three minutes for the eleven).
 
 ==========  ========  ===========  ==========  ===========  ===========  ========  ===================
 Unit        Cells     Area (um2)   Registers   Netlist      Layout       Failing   Status
@@ -148,7 +148,7 @@ The second stage of the LCRC and DLLP CRC check in the receive data link has abo
 3 Paths That Miss 2.778 ns
 ==========================
 
-The following table lists the path families with negative netlist slack, the worst path of each, from ``make synth`` (design) and ``make synth-unit`` (unit). A family is one pair of start and end registers. "Unit only" marks paths that start at a port driven by a register of another unit and pass in the whole design.
+The following table lists the path families with negative netlist slack in the first run, the worst path of each, from ``make synth`` (design) and ``make synth-unit`` (unit). All but the outbound tracker's write path were met in the second run. A family is one pair of start and end registers. "Unit only" marks paths that start at a port driven by a register of another unit and pass in the whole design.
 
 ==========  ======  ====================================  =======================================  ======  ==========  =========================================================
 Unit        Run     Start                                 End                                      Levels  Slack (ps)  Construct

@@ -117,16 +117,16 @@ A DLLP is two DWs. The first holds the four DLLP bytes, type in byte 0. The seco
 
 The following table gives the DLLP type codes that the block sends or acts on. The low three bits of a flow control type hold the VC number, which is always 0 here.
 
-===================  ======  ============================================
-DLLP                 Code    Use
-===================  ======  ============================================
-Ack                  0x00    Sent and received, 12-bit sequence number
-Nak                  0x10    Sent and received, 12-bit sequence number
+===================  ==============  ============================================
+DLLP                 Code            Use
+===================  ==============  ============================================
+Ack                  0x00            Sent and received, 12-bit sequence number
+Nak                  0x10            Sent and received, 12-bit sequence number
 InitFC1-P/NP/Cpl     0x40/0x50/0x60  Sent and received during FC_INIT1
 InitFC2-P/NP/Cpl     0xC0/0xD0/0xE0  Sent and received during FC_INIT2
 UpdateFC-P/NP/Cpl    0x80/0x90/0xA0  Sent and received in DL_Active
-NOP and others       \-      Received and ignored
-===================  ======  ============================================
+NOP and others       \-              Received and ignored
+===================  ==============  ============================================
 
 Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the first DW in specification bit order, with both scale fields zero. The Fmt and Type encodings follow the PCI Express Base Specification (Transaction Layer, Fmt and Type fields).
 
@@ -147,15 +147,15 @@ The data link control state machine follows the PCI Express Base Specification (
 
 The following table gives the rules for packets that arrive in a state that does not expect them.
 
-=========================================  ===========================================================
+=========================================  ==========================================================================================
 Packet and state                           Outcome
-=========================================  ===========================================================
+=========================================  ==========================================================================================
 InitFC2 in FC_INIT1                        Recorded as the partner's initial credits, counts toward FC_INIT1
 UpdateFC in FC_INIT1                       Ignored
 TLP in FC_INIT1 or FC_INIT2                Dropped with no Ack or Nak and no error. In FC_INIT2 a TLP with a good LCRC still sets FI2
 InitFC1 or InitFC2 in DL_Active            Ignored
 Ack or Nak outside DL_Active               Ignored
-=========================================  ===========================================================
+=========================================  ==========================================================================================
 
 DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error.
 
@@ -169,15 +169,15 @@ The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 no
 
 A TLP is accepted when its LCRC is good, its receive-error flag is low, its sequence number equals NEXT_RCV_SEQ and the state is DL_Active. TLPs that end in one beat are checked in order of position. The following table gives the outcome of each other case.
 
-=====================================================  ======================================  ==================
-Case                                                   Action                                  Error
-=====================================================  ======================================  ==================
-Flag set and LCRC equal to the inverse (nullified)     Discard, no Nak, NEXT_RCV_SEQ kept      Counted only
-Bad LCRC, or flag set with any other LCRC              Discard, Nak unless NAK_SCHEDULED      Bad TLP
-Sequence number ahead of NEXT_RCV_SEQ                  Discard, Nak unless NAK_SCHEDULED      Bad TLP
-Sequence number behind NEXT_RCV_SEQ (duplicate)        Discard, Ack for NEXT_RCV_SEQ-1        Counted only
-DLLP with bad CRC or flag set                          Discard                                 Bad DLLP
-=====================================================  ======================================  ==================
+=====================================================  ============================================  ==================
+Case                                                   Action                                        Error
+=====================================================  ============================================  ==================
+Flag set and LCRC equal to the inverse (nullified)     Discard, no Nak, NEXT_RCV_SEQ kept            Counted only
+Bad LCRC, or flag set with any other LCRC              Discard, Nak unless NAK_SCHEDULED             Bad TLP
+Sequence number ahead of NEXT_RCV_SEQ                  Discard, Nak unless NAK_SCHEDULED             Bad TLP
+Sequence number behind NEXT_RCV_SEQ (duplicate)        Discard, Ack for NEXT_RCV_SEQ-1               Counted only
+DLLP with bad CRC or flag set                          Discard                                       Bad DLLP
+=====================================================  ============================================  ==================
 
 A Nak names NEXT_RCV_SEQ-1 and sets NAK_SCHEDULED, which clears when the next TLP is accepted. After accepting TLPs the block sends an Ack for NEXT_RCV_SEQ-1 when the AckNak latency timer (``ACK_LATENCY`` cycles from the first unacknowledged TLP) expires. An Ack or Nak that names neither ACKD_SEQ nor an outstanding sequence number is dropped and is a Data Link Protocol Error (fatal).
 
@@ -196,13 +196,13 @@ A TLP that has been sent and not acknowledged when the link goes down may or may
 
 Every AXI slave request is decoded by its start address against three windows. A request that starts outside them gets DECERR at once.
 
-=================  =========================================  ============================================
-Window             Range                                      Request
-=================  =========================================  ============================================
-Memory             [MEM_BASE, MEM_LIMIT]                      Memory read or write at address + MEM_OFFSET
-I/O                [IO_BASE, IO_LIMIT]                        I/O read or write at address - IO_BASE
+=================  ===========================================  ============================================
+Window             Range                                        Request
+=================  ===========================================  ============================================
+Memory             [MEM_BASE, MEM_LIMIT]                        Memory read or write at address + MEM_OFFSET
+I/O                [IO_BASE, IO_LIMIT]                          I/O read or write at address - IO_BASE
 ECAM               [ECAM_BASE, ECAM_BASE + ECAM_BUSES x 1 MiB)  Configuration read or write
-=================  =========================================  ============================================
+=================  ===========================================  ============================================
 
 A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM_OFFSET ignored, and uses a 3-DW header when that PCIe address is below 4 GiB and a 4-DW header otherwise. For ECAM the offset holds the bus in bits [27:20], device in [19:15], function in [14:12] and register in [11:2]. The request is Type 0 when the bus equals ``SECONDARY_BUS`` and Type 1 otherwise. I/O and configuration requests carry one DW. Only INCR bursts are accepted, and a FIXED or WRAP burst gets SLVERR.
 
@@ -258,9 +258,9 @@ Sixteen windows, each with a 4 KiB-granular base and limit and separate read and
 
 The following table gives the outcome of each inbound error.
 
-==============================================  =====================================================  ======================
+==============================================  =====================================================  =========================
 Case                                            Outcome                                                Error class
-==============================================  =====================================================  ======================
+==============================================  =====================================================  =========================
 Malformed TLP                                   Dropped, header logged                                 Fatal
 ECRC error                                      Dropped, header logged                                 Non-fatal
 Poisoned posted write                           Dropped, never written to memory, header logged        Non-fatal
@@ -269,7 +269,7 @@ Unsupported request, non-posted                 Completion with UR, header logge
 TLP beyond the advertised credits               Dropped                                                Fatal (Receiver Overflow)
 AXI read SLVERR or DECERR                       Completion with CA or UR                               Non-fatal
 AXI write SLVERR or DECERR                      Logged                                                 Non-fatal
-==============================================  =====================================================  ======================
+==============================================  =====================================================  =========================
 
 The ECRC of a TLP with TD set is the LCRC's CRC-32 over the header and data with Type bit 0 and EP taken as 1, placed after the data with its least significant byte first, so it equals ``zlib.crc32`` of those bytes. Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
 
@@ -300,9 +300,9 @@ A reset of this block alone while the link is up therefore takes the link down. 
 
 The following table gives the outcome wherever two requests can meet on one address or resource.
 
-===========================================================  ==========================================================================
+===========================================================  ===============================================================================================================
 Requests                                                     Outcome
-===========================================================  ==========================================================================
+===========================================================  ===============================================================================================================
 Outbound write, then outbound read of the same address       The read is not sent before the write's TLPs (posted before non-posted)
 Outbound read and write on different AXI channels at once    Order free: the block orders them by acceptance
 Outbound completion and an older outbound posted write       The completion waits unless RO is set, or IDO is set and its Completer ID differs from the write's Requester ID
@@ -315,4 +315,4 @@ APB write-1-to-clear and a new error on one status bit       The bit stays set a
 Counter at its maximum and a new error                       The counter saturates at 0xFFFF
 Containment trigger during containment                       Counted only
 Software release and a new trigger in one cycle              The trigger wins and containment continues
-===========================================================  ==========================================================================
+===========================================================  ===============================================================================================================

@@ -9,19 +9,19 @@ The top level ``frp_root_port`` is tested in cocotb against a Python link partne
 
 The following table lists the parts of the testbench. The Python packages ``frp_env`` and ``frp_model`` are found with ``dv/env`` and ``dv/model`` on the Python path.
 
-=========================  ============================  ==========================================================
-Part                       Source                        Connects to
-=========================  ============================  ==========================================================
-LPHY model                 ``frp_env.lphy``              ``lphy_*`` ports, LinkUp, recovery, link-disable, retrain
-Link partner               ``frp_env.partner``           the LPHY model, above it the endpoint
-CRC functions              ``frp_env.crc``               zlib for the LCRC, cocotbext-pcie's CRC16 for DLLPs
+=========================  ===============================================================================  ==========================================================
+Part                       Source                                                                           Connects to
+=========================  ===============================================================================  ==========================================================
+LPHY model                 ``frp_env.lphy``                                                                 ``lphy_*`` ports, LinkUp, recovery, link-disable, retrain
+Link partner               ``frp_env.partner``                                                              the LPHY model, above it the endpoint
+CRC functions              ``frp_env.crc``                                                                  zlib for the LCRC, cocotbext-pcie's CRC16 for DLLPs
 Endpoint                   cocotbext-pcie MemoryEndpoint the partner's transaction layer (bus 1, device 0)
-AXI master on ``s_axi``    cocotbext-axi AxiMaster       outbound memory, I/O and ECAM accesses
+AXI master on ``s_axi``    cocotbext-axi AxiMaster                                                          outbound memory, I/O and ECAM accesses
 AXI memory on ``m_axi``    cocotbext-axi AxiRam (16 MiB) inbound writes and reads, random backpressure
-APB master                 cocotbext-apb ApbMaster       ``apb_*``
-Harness and scoreboard     ``frp_env.tb``                clock, reset, monitors, cycle watchdog
-Reference model            ``frp_model``                 expected TLPs, AXI traffic and figures
-=========================  ============================  ==========================================================
+APB master                 cocotbext-apb ApbMaster                                                          ``apb_*``
+Harness and scoreboard     ``frp_env.tb``                                                                   clock, reset, monitors, cycle watchdog
+Reference model            ``frp_model``                                                                    expected TLPs, AXI traffic and figures
+=========================  ===============================================================================  ==========================================================
 
 The clock is 2778 ps (360 MHz). Every test derives its random streams from its own fixed seed.
 
@@ -53,23 +53,23 @@ The partner reports a fault of the block when it sees any of the following:
 
 The following table lists the fault injection hooks.
 
-==========================  ============================================================
-Hook                        Effect
-==========================  ============================================================
-``tlp_error_rate``          one bit flipped in a TLP sent to the block (bad LCRC)
-``dllp_error_rate``         one bit flipped in a DLLP sent to the block (bad CRC)
-``dllp_drop_rate``          DLLP dropped
-``dllp_repeat_rate``        DLLP sent twice
-``rx_tlp_error_rate``       TLP from the block corrupted before the partner checks it
-``rx_dllp_error_rate``      DLLP from the block corrupted before the partner checks it
-``ack_extra_delay``         Acks held for extra cycles (late Acks)
-``nak_storm(n)``            n Naks sent at once
-``nullify_count``           next TLPs first sent nullified (inverted LCRC, error flag)
-``corrupt_next_tlps``       next TLPs sent with a bad LCRC
+============================  ============================================================
+Hook                          Effect
+============================  ============================================================
+``tlp_error_rate``            one bit flipped in a TLP sent to the block (bad LCRC)
+``dllp_error_rate``           one bit flipped in a DLLP sent to the block (bad CRC)
+``dllp_drop_rate``            DLLP dropped
+``dllp_repeat_rate``          DLLP sent twice
+``rx_tlp_error_rate``         TLP from the block corrupted before the partner checks it
+``rx_dllp_error_rate``        DLLP from the block corrupted before the partner checks it
+``ack_extra_delay``           Acks held for extra cycles (late Acks)
+``nak_storm(n)``              n Naks sent at once
+``nullify_count``             next TLPs first sent nullified (inverted LCRC, error flag)
+``corrupt_next_tlps``         next TLPs sent with a bad LCRC
 ``tx_filter``, ``rx_filter``  any drop, repeat or change of a packet in either direction
-``send_raw*``               any packet in any state, ahead of all others
-``drop_link`` (LPHY)        LinkUp low at the next cycle
-==========================  ============================================================
+``send_raw*``                 any packet in any state, ahead of all others
+``drop_link`` (LPHY)          LinkUp low at the next cycle
+============================  ============================================================
 
 The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire.
 
@@ -99,9 +99,9 @@ The same cocotb modules also run on the team's simulator through ``make sim-top`
 
 The following table lists the data link tests at the top level and what each one checks.
 
-================================  ================================================================================================
+================================  ==================================================================================================================================================================
 Test                              Checks
-================================  ================================================================================================
+================================  ==================================================================================================================================================================
 bringup_initfc_exchange           InitFC1 and InitFC2 from the block, its advertised credits, DL_Up only after the partner's FI2 trigger, no Ack or Nak before DL_Active, then a write and read back
 lost_initfc                       the first six InitFC DLLPs lost each way, the block resends within ``FC_RESEND`` and comes up
 repeated_initfc                   every DLLP from the partner arrives twice, link comes up and carries traffic
@@ -121,7 +121,7 @@ nullified_tlps                    eight nullified TLPs: no Nak, no delivery, the
 nak_storm_and_late_acks           30 Naks at once and Acks held for three replay timeouts, exactly once, replays seen
 tiny_partner_credits              partner credits P (1, 32), NP (1, 1), returned after 40 cycles: never exceeded
 bad_dllp_crc_from_partner         three Acks with bad CRC: the block replays on its timer until a good Ack
-================================  ================================================================================================
+================================  ==================================================================================================================================================================
 
 5 Cover Points
 ==============
@@ -148,20 +148,20 @@ Reset with LinkUp high                  block_reset_mid_traffic, link_up_at_rese
 6 Requirement Targets
 =====================
 
-The following table gives the four targets of the requirements and the test that measures each one. All figures come from ``make test``.
+The following table gives the targets of the requirements, the test that measures each one and the figure on the current design. All figures come from ``make test``.
 
-==========================================================  ==============  ==================================  ==========================================
-Target                                                      Limit           Test                                Result on the current RTL
-==========================================================  ==============  ==================================  ==========================================
-DL_Up falls after LinkUp drops                              4 cycles        dl_up_fall_latency                  2 cycles in each of 6 drops
-256 B posted writes both ways, share of the link TLP rate   at least 95 %   throughput_both_ways                fails before traffic (RTL assertion at time 0)
-Same with 1/1000 bad LCRC and 1/1000 bad DLLP each way      at least 85 %   throughput_under_errors             passes, figure kept by that test
-3-DW read, AXI AR to first DW on the LPHY                   10 cycles       none                                not measured
-Inbound write, last DW on the LPHY to AXI AW                16 cycles       none                                not measured
-256 outstanding reads get AXI errors after LinkUp loss      512 cycles      none                                not measured
-==========================================================  ==============  ==================================  ==========================================
+==========================================================  ==============  =======================================  ==========================================
+Target                                                      Limit           Test                                     Result on the current design
+==========================================================  ==============  =======================================  ==========================================
+DL_Up falls after LinkUp drops                              4 cycles        ``dl_up_fall_latency``                   2 cycles in each of 6 drops
+256 B posted writes both ways, share of the link TLP rate   at least 95 %   ``throughput_both_ways``                 97.2 % outbound, 99.6 % inbound
+Same with 1/1000 bad LCRC and 1/1000 bad DLLP each way      at least 85 %   ``throughput_under_errors``              98.4 % of the error-free rate
+3-DW read, AXI AR to first DW on the LPHY                   10 cycles       ``read_latency``                         9 cycles
+Inbound write, last DW on the LPHY to AXI AW                16 cycles       ``inbound_write_latency``                14 cycles
+256 outstanding reads get AXI errors after LinkUp loss      512 cycles      ``containment_256_reads``                455 cycles
+==========================================================  ==============  =======================================  ==========================================
 
-The two throughput tests belong to the transaction layer suite in the same folder and use the same environment.
+The throughput, latency and containment tests belong to the transaction layer suite in the same folder and use the same environment. The transaction layer test plan gives their measurement points.
 
 DL_Up latency is counted from the first clock edge that samples LinkUp low to the edge after which ``dl_up_o`` is low. The link TLP rate for the throughput targets is taken from ``frp_model.config.link_tlp_rate``: 0.684 beats of 32 DWs per cycle divided by the DWs of a TLP with its sequence DW and LCRC.
 
@@ -172,9 +172,7 @@ Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringu
 
 The following gaps are open.
 
-* The two latency targets and the containment target above have no test yet.
 * LinkUp loss in the middle of two-way traffic is run only with small inbound traffic (dl_up_fall_latency). The scoreboard does not yet allow for TLPs that were in a replay buffer when the link went down, so a test with heavy traffic across a LinkUp loss is not written.
-* The ``lphy_recovery_i`` path and REPLAY_NUM rollover to a retrain request are modelled but no test drives them.
-* Cover points are printed per test and are not merged into a coverage report.
-* The register map is not used: every test runs with the reset configuration.
-* On the team's simulator (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.
+* The ``lphy_recovery_i`` path is driven by ``long_retrain``, but no test drives a REPLAY_NUM rollover to a retrain request.
+* Cover points are printed per test and are not merged into a coverage report, and the RTL has no cover properties.
+* On the simulator named in ``tools/`` (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.

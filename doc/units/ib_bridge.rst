@@ -234,12 +234,5 @@ Previous payload beat               1024 bits            flops
 7. Verification
 ===============
 
-The unit testbench in ``dv/unit/ib_bridge`` drives the queues and an AXI
-slave model with random backpressure and B and R delays, and compares against
-a Python model written from the specification (memory contents, completion
-headers and payloads, MSI and read fences, retired count bounds). It has nine
-tests: random posted writes with MSI writes and messages, 260 reads of assorted
-lengths, alignments and byte enables with 3-DW and 4-DW headers, 200 reads
-against a slow fabric (128 in flight reached), read after write, firewall,
-AXI errors on whole reads, errors in a later part of a read, containment, and
-the header to AWVALID latency (3 cycles against the budget of 3).
+The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
+

@@ -45,4 +45,4 @@ The INTx levels are held at zero for as long as DL_Up is low, not only cleared w
 4 Checks
 ========
 
-Assertions check that the levels are zero after a cycle with DL_Up low, that a level changes only on a message, DL_Up low or a clear, that PME status holds until cleared, and that the unit drives no other ``err_o`` bit. The unit test in ``dv/unit/msg`` runs 4,000 random messages with DL_Up changes, clears and PME clears on the simulator against a Python model of the table in section 2, and it passed.
+Assertions check that the levels are zero after a cycle with DL_Up low, that a level changes only on a message, DL_Up low or a clear, that PME status holds until cleared, and that the unit drives no other ``err_o`` bit.

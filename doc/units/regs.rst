@@ -133,10 +133,5 @@ The following decisions were taken where the plan was silent.
 7. Verification
 ===============
 
-The unit testbench in ``dv/unit/regs`` takes its expected values from the
-software header and the register map. It checks the reset value of every
-register, random writes under random byte strobes, unmapped and unaligned
-addresses, error status, counters with saturation, masks and severities, the
-header log priority and re-arm, PME and INTx status, and the containment
-sequencer with automatic and manual restart, masked triggers, surprise down
-and fatal messages.
+The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
+

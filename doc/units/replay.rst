@@ -188,30 +188,3 @@ stored TLP                     next TLP boundary
 Several Naks before a restart  One restart and one REPLAY_NUM step
 ============================== ===============================================
 
-9. Testbench
-============
-
-The self-checking testbench ``dv/unit/replay/tb_replay.sv`` runs under
-Verilator (``verilator --binary --timing --assert``, seed by
-``+verilator+seed+N``) for 200,000 cycles. It stores random TLPs of 5 to 134
-DWs, mostly short ones so that rows are staged part full, keeps storing while
-replays run, and sends random Acks and Naks with pauses that let the timer
-expire. Its own model holds every stored TLP by sequence number. The
-following table gives the checks.
-
-=============================== ==============================================
-Check                           Expected value from the model
-=============================== ==============================================
-Every replayed TLP              Same DWs and length as stored under its
-                                sequence DW
-Order                           Consecutive, except a restart after a Nak to
-                                a TLP left unacknowledged by that Nak
-End of a replay                 Every stored TLP sent, or all acknowledged
-ERR_REPLAY_TO                   Pulses exactly when the timer model of
-                                section 5 expires, with ``lphy_recovery_i``
-                                driven high now and then
-=============================== ==============================================
-
-Seeds 1 to 12 pass on the current RTL. On the RTL before the live slot copy
-the first seed reports replayed TLPs with an all-zero sequence DW and header.
-The testbench is not yet run by a make target or by CI.

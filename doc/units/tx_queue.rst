@@ -51,12 +51,12 @@ The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, 
 
 The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP.
 
-==========================  ================================================  ==========
-Field state                 Error condition                                   Result
-==========================  ================================================  ==========
-Infinite                    Value not zero                                    ERR_FCPE
-Finite                      (value - CREDIT_LIMIT) mod 2^N of 2^(N-1) or more ERR_FCPE
-==========================  ================================================  ==========
+==========================  ==========================================================  ==========
+Field state                 Error condition                                             Result
+==========================  ==========================================================  ==========
+Infinite                    Value not zero                                              ERR_FCPE
+Finite                      (value - CREDIT_LIMIT) mod 2^N of 2^(N-1) or more           ERR_FCPE
+==========================  ==========================================================  ==========
 
 4 Ordering
 ==========
@@ -71,13 +71,13 @@ The unit counts posted TLPs in (accepted into the posted queue) and out (picked)
 
 The ordering table of the PCI Express Base Specification (section 2.4.1) allows two relaxations, which the following table gives.
 
-=====================  ===================================  ===============================================
+=====================  ===================================  =====================================================
 Entry                  Relaxation                           Condition
-=====================  ===================================  ===============================================
+=====================  ===================================  =====================================================
 Completion             RO                                   ``cfg_i.ro_en`` and the RO attribute
 Completion             IDO                                  ``cfg_i.ido_en``, IDO attribute, Completer ID differs
 Non-posted request     IDO                                  ``cfg_i.ido_en``, IDO attribute, Requester ID differs
-=====================  ===================================  ===============================================
+=====================  ===================================  =====================================================
 
 IDO must compare the entry's ID with the Requester ID of every older posted TLP still queued. The comparison is cheap because every outbound posted TLP carries the root ID as Requester ID. The unit keeps the count of queued posted TLPs whose Requester ID differs from ``cfg_i.root_id``. An entry passes by IDO only when that count is zero and its own ID differs from the root ID. A completion formed by the inbound bridge carries the root ID as Completer ID, so it never passes the root's own posted writes by IDO, and the same holds for the root's own reads. The assertion ``a_txq_cpl_ido_id`` checks that a completion that passes by IDO has a Completer ID different from the Requester ID of the posted queue head. The count covers every queued posted TLP, including younger ones, which is conservative.
 
@@ -105,19 +105,19 @@ Stage    Work                                                 Register
 3        Beat assembly                                        Output FIFO
 =======  ===================================================  ==================================
 
-A 3-DW read accepted with idle queues appears on ``tx_tlp_valid_o`` three cycles after its handshake (measured by ``test_read_latency`` of the unit test in ``dv/unit/tx_queue``). 256-byte posted writes with 4-DW headers leave back to back at three beats each (measured by ``test_posted_rate``).
+A 3-DW read accepted with idle queues appears on ``tx_tlp_valid_o`` three cycles after its handshake. 256-byte posted writes with 4-DW headers leave back to back at three beats each.
 
 7 Errors, Containment and Reset
 ===============================
 
 The following table gives the errors that the unit reports on ``err_o``.
 
-==============  ============================================================  ===============================
-Error           Cause                                                         Action
-==============  ============================================================  ===============================
-ERR_FCPE        UpdateFC failing a check of section 3                         UpdateFC ignored
+==============  ==============================================================  ===============================
+Error           Cause                                                           Action
+==============  ==============================================================  ===============================
+ERR_FCPE        UpdateFC failing a check of section 3                           UpdateFC ignored
 ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  One pulse per blocked period
-==============  ============================================================  ===============================
+==============  ==============================================================  ===============================
 
 ``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
 
@@ -127,23 +127,6 @@ While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-post
 ========
 
 The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives.
-
-The unit test in ``dv/unit/tx_queue`` runs ten cocotb tests on the simulator against a Python model of the formatting, credit and ordering rules. The following table gives the tests, all of which passed.
-
-================================  ================================================================
-Test                              Stimulus and check
-================================  ================================================================
-``test_mixed_traffic``            150 random TLPs of all types with backpressure, content and order
-``test_posted_rate``              60 writes of 256 bytes, start spacing of three cycles
-``test_tiny_credits``             One header and 16 data credits per type, returned after a delay
-``test_data_credits``             32 header and 16 data credits, data gating alone
-``test_np_withheld_and_cancel``   Two NP credits, posted and completions flow, reads cancelled
-``test_ordering_ro_ido``          Completions and reads with RO and IDO behind blocked writes
-``test_fc_errors_and_wrap``       Three bad UpdateFCs, then limits wrapping past 2^N
-``test_read_latency``             One 3-DW read, handshake to output in three cycles or fewer
-``test_starvation``               Posted head blocked past a two-tick limit, one ERR_STARVE
-``test_containment``              Containment with queued traffic, drain, clear, restart
-================================  ================================================================
 
 9 Limits
 ========
