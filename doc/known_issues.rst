@@ -61,6 +61,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The unit testbenches of the data link start their functional tests from zero initial values. Only their random-initial-state tests start from random values.
 - The scoreboard does not yet allow for TLPs that were in a replay buffer when the link went down, so LinkUp loss is tested under light traffic only.
 - No test drives ``lphy_recovery_i`` together with a REPLAY_NUM rollover, and the retrain pulse on rollover is checked only by reasoning.
+- The protocol model's counterexample (a replay reading a row that is still being staged) has a directed top-level test for its first step only, a replay of one unacknowledged sub-row TLP after the replay timer expires (``test_regs_ctm.timer_replay_timeout``). Its second step, a further TLP completing the same row after the replay, has no top-level test.
 - The formal proof of the replay tail pointer is bounded at 12 cycles from reset, far short of a buffer wrap. Replay data and realignment are not proved, and no liveness property is proved.
 - The configuration tests do not cover ``FC_RESEND``, ``UPDFC_INTERVAL``, ``QUARANTINE``, ``STARVE_LIMIT``, ``cfg_ur_ones``, and the ECRC, receiver overflow, flow control and Data Link Protocol errors through the register map.
 
