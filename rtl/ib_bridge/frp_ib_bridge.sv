@@ -117,13 +117,13 @@ module frp_ib_bridge
 
   assign m_axi_awid    = '0;
   assign m_axi_awsize  = AXI_SIZE_BEAT;
-  assign m_axi_awburst = AXI_BURST_INC;
+  assign m_axi_awburst = AXI_INCR;
   assign m_axi_awlock  = 1'b0;
   assign m_axi_awcache = AXI_CACHE;
   assign m_axi_awprot  = AXI_PROT;
   assign m_axi_arid    = '0;
   assign m_axi_arsize  = AXI_SIZE_BEAT;
-  assign m_axi_arburst = AXI_BURST_INC;
+  assign m_axi_arburst = AXI_INCR;
   assign m_axi_arlock  = 1'b0;
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = AXI_PROT;

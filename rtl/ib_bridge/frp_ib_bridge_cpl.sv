@@ -142,7 +142,7 @@ module frp_ib_bridge_cpl
     for (int i = 0; i < SLOTS_R; i++) begin
       if (i < 32'(cur_in_q)) begin
         window_error = window_error || buf_resp_q[SLOT_W'(buf_rd_q+SLOT_W'(i))][1];
-        window_slverr = window_slverr || (buf_resp_q[SLOT_W'(buf_rd_q+SLOT_W'(i))] == AXI_RESP_SLV);
+        window_slverr = window_slverr || (buf_resp_q[SLOT_W'(buf_rd_q+SLOT_W'(i))] == AXI_SLVERR);
       end
     end
   end

@@ -20,10 +20,8 @@ package frp_ib_bridge_pkg;
 
   // AXI attributes of every bridge transaction
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
-  localparam logic [1:0] AXI_BURST_INC = 2'b01;
   localparam logic [3:0] AXI_CACHE = 4'b0010;
   localparam logic [2:0] AXI_PROT = 3'b010;
-  localparam logic [1:0] AXI_RESP_SLV = 2'b10;
 
   // ===========================================================================
   // Write data descriptor

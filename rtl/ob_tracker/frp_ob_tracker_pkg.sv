@@ -29,23 +29,6 @@ package frp_ob_tracker_pkg;
   localparam int unsigned SPAN_W = 16;
 
   // ===========================================================================
-  // AXI encodings
-  // ===========================================================================
-
-  typedef enum logic [1:0] {
-    AXI_OKAY   = 2'b00,
-    AXI_EXOKAY = 2'b01,
-    AXI_SLVERR = 2'b10,
-    AXI_DECERR = 2'b11
-  } axi_resp_e;
-
-  typedef enum logic [1:0] {
-    AXI_FIXED = 2'b00,
-    AXI_INCR  = 2'b01,
-    AXI_WRAP  = 2'b10
-  } axi_burst_e;
-
-  // ===========================================================================
   // Windows and request kinds
   // ===========================================================================
 
