@@ -5,6 +5,7 @@
 import ast
 import hashlib
 import os
+import shutil
 import sys
 import zlib
 from pathlib import Path
@@ -101,6 +102,15 @@ def known_failures():
 def test_seed(name):
     return zlib.crc32(name.encode()) & 0x7FFFFFFF
 
+
+# The compiler cache makes a rebuild after a one-line change (a mutant, a
+# fix) recompile only the modules it touched.
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime")
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
