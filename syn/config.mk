@@ -28,6 +28,16 @@ export MACRO_PLACE_HALO  = 2 2
 
 export GDS_ALLOW_EMPTY = fake.*
 
+# Timing repair
+# Hold is repaired to 20 ps over the constraint at both corners, because the
+# routed wires and the detailed placement that follow the last repair move
+# the short paths by a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT   = 100
+
+# Figures read by syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
+
 # Link control has 2,577 port bits around 75 um2 of logic, so its die is
 # sized for the pins. The receive data link has 5,347 port bits, which need
 # a lower utilization than the others.

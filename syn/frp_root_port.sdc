@@ -15,10 +15,28 @@ set out_min 20
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 
-set_input_delay  -max $in_max  -clock clk $data_inputs
-set_input_delay  -min $in_min  -clock clk $data_inputs
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+# Once the clock tree is built, the port delays count from the clock's arrival
+# at one of the block's own registers. The neighbouring block's registers sit
+# at the same depth of the tree, and an ideal edge would leave the inputs
+# about one tree latency early for hold. Before the tree is built and where no
+# register can be found (the RTL as read by synthesis) the ideal edge is used.
+set reference {}
+if {[catch {all_registers -edge_triggered -clock_pins} clock_pins] == 0} {
+  set names {}
+  foreach pin $clock_pins {
+    if {![get_property [get_property $pin instance] is_macro]} {
+      lappend names [get_full_name $pin]
+    }
+  }
+  if {[llength $names] > 0} {
+    set reference [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+  }
+}
+
+set_input_delay  -max $in_max  -clock clk {*}$reference $data_inputs
+set_input_delay  -min $in_min  -clock clk {*}$reference $data_inputs
+set_output_delay -max $out_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $out_min -clock clk {*}$reference [all_outputs]
 
 # The reset keeps its port delays, so every port is constrained, but it is
 # not timed. It enters through the synchronizer and is released two edges

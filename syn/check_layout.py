@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_layout.py : pass or fail one routed unit from its reports
+# =============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SIZE_KEYS = ("die_um", "core_um", "cells", "macros", "physical_cells")
+ROUTING_KEYS = ("routed_nets", "unrouted_nets")
+TIMING_KEYS = ("setup_worst_ps", "setup_total_ps", "hold_worst_ps", "hold_total_ps")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+# -----------------------------------------------------------------------------
+# Layout figures
+# -----------------------------------------------------------------------------
+
+def parse_checks(path):
+    sections = {}
+    current = None
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        heading = re.fullmatch(r"== (\w+(?: \w+)?)", line)
+        if heading:
+            current = heading.group(1)
+            if current in sections:
+                raise ReportError(f"{path}:{number}: section '{current}' given twice")
+            sections[current] = {}
+            continue
+        item = re.fullmatch(r"(\w+) (\S+(?: \S+)*)", line)
+        if current is None or not item:
+            raise ReportError(f"{path}:{number}: unparsed line '{line}'")
+        key, value = item.groups()
+        if key == "unrouted_net":
+            sections[current].setdefault("unrouted_names", []).append(value)
+        else:
+            sections[current][key] = value
+
+    expected = {"size": SIZE_KEYS, "routing": ROUTING_KEYS}
+    expected.update({f"timing {corner}": TIMING_KEYS for corner in CORNERS})
+    for name, keys in expected.items():
+        if name not in sections:
+            raise ReportError(f"{path}: section '{name}' is missing")
+        for key in keys:
+            if key not in sections[name]:
+                raise ReportError(f"{path}: section '{name}' has no '{key}'")
+    extra = set(sections) - set(expected)
+    if extra:
+        raise ReportError(f"{path}: unexpected sections {sorted(extra)}")
+    return sections
+
+
+def number(text, path, key):
+    try:
+        value = float(text)
+    except ValueError:
+        raise ReportError(f"{path}: '{key}' is '{text}', not a number") from None
+    if value != value or abs(value) == float("inf"):
+        raise ReportError(f"{path}: '{key}' is '{text}', not a finite number")
+    return value
+
+
+# -----------------------------------------------------------------------------
+# Router DRC
+# -----------------------------------------------------------------------------
+
+def count_drc(report, log):
+    # The router writes one entry per violation, each opened by a line
+    # "violation type: NAME". An empty file means none is left.
+    text = read_text(report)
+    entries = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("violation type:"):
+            entries += 1
+        elif line and not line.startswith(("\t", " ", "srcs:", "bbox", "comment", "layer")):
+            raise ReportError(f"{report}:{number}: unparsed line '{line}'")
+
+    # The last count of the route log must agree with the report
+    counts = re.findall(r"Number of violations = (\d+)", read_text(log))
+    if not counts:
+        raise ReportError(f"{log} holds no violation count")
+    if int(counts[-1]) != entries:
+        raise ReportError(f"{log} ends with {counts[-1]} violations, {report} holds {entries}")
+    return entries
+
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+def check_ports(netlist, sdc, top):
+    text = read_text(netlist)
+    module = re.search(rf"module\s+{re.escape(top)}\s*\((.*?)\);(.*?)endmodule", text, re.S)
+    if not module:
+        raise ReportError(f"{netlist}: module {top} not found")
+    ports = {}
+    for direction, body in re.findall(r"^\s*(input|output)\s+([^;]*);", module.group(2), re.M):
+        body = body.strip()
+        width = re.match(r"\[(\d+):(\d+)\]\s*(.*)", body)
+        if width:
+            high, low, names = int(width.group(1)), int(width.group(2)), width.group(3)
+            bits = range(min(high, low), max(high, low) + 1)
+        else:
+            bits, names = None, body
+        for name in (item.strip() for item in names.split(",")):
+            if not name:
+                continue
+            if bits is None:
+                ports[name] = direction
+            else:
+                for bit in bits:
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{netlist}: module {top} has no ports")
+
+    seen = {}
+    pattern = re.compile(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{([^}]*)\}\]\s*$")
+    for line in read_text(sdc).splitlines():
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = pattern.match(line)
+        if not match:
+            raise ReportError(f"{sdc}: unparsed line '{line}'")
+        kind, options, names = match.groups()
+        limits = {flag for flag in ("-min", "-max") if flag in options.split()} or {"-min", "-max"}
+        for name in names.split():
+            seen.setdefault((name, kind), set()).update(limits)
+
+    missing = []
+    for name, direction in ports.items():
+        if name == "clk_i":
+            continue
+        if seen.get((name, direction), set()) != {"-min", "-max"}:
+            missing.append(name)
+    if missing:
+        raise ReportError(f"{sdc}: {len(missing)} ports lack a minimum or maximum delay, "
+                          f"first {missing[:5]}")
+    return len(ports) - 1
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the routed layout of one unit.")
+    parser.add_argument("folder", type=Path, help="flow folder of the unit")
+    parser.add_argument("top", help="top module of the unit")
+    parser.add_argument("--platform", default="asap7")
+    args = parser.parse_args()
+
+    base = Path(args.platform) / args.top / "base"
+    reports = args.folder / "reports" / base
+    results = args.folder / "results" / base
+    logs = args.folder / "logs" / base
+
+    failures = []
+    try:
+        checks_path = reports / "6_layout_checks.rpt"
+        sections = parse_checks(checks_path)
+        drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+        ports = check_ports(results / "6_final.v", results / "6_final.sdc", args.top)
+    except ReportError as error:
+        print(f"check_layout: {args.top}: {error}")
+        return 1
+
+    size = sections["size"]
+    routing = sections["routing"]
+    unrouted = int(number(routing["unrouted_nets"], checks_path, "unrouted_nets"))
+    routed = int(number(routing["routed_nets"], checks_path, "routed_nets"))
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets, first {routing.get('unrouted_names', [])}")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+
+    print(f"{args.top}: die {size['die_um']} um, {size['cells']} cells, {size['macros']} macros, "
+          f"{routed} routed nets, {unrouted} unrouted, {drc} DRC, {ports} ports with both delays")
+    for corner in CORNERS:
+        timing = sections[f"timing {corner}"]
+        values = {key: number(timing[key], checks_path, key) for key in TIMING_KEYS}
+        print(f"{args.top}: {corner} setup {values['setup_worst_ps']:+.1f} ps "
+              f"(total {values['setup_total_ps']:.1f}), hold {values['hold_worst_ps']:+.1f} ps "
+              f"(total {values['hold_total_ps']:.1f})")
+        if values["setup_worst_ps"] < 0:
+            failures.append(f"setup slack {values['setup_worst_ps']} ps at {corner}")
+        if values["hold_worst_ps"] < 0:
+            failures.append(f"hold slack {values['hold_worst_ps']} ps at {corner}")
+
+    for failure in failures:
+        print(f"check_layout: {args.top}: {failure}")
+    if failures:
+        return 1
+    print(f"check_layout: {args.top}: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,96 @@
+# =============================================================================
+# layout_report.tcl : routed layout figures for the layout check
+# =============================================================================
+
+# Sourced after the final report of the flow, with the routed design and its
+# extracted parasitics loaded. Each section starts with a line "== NAME" and
+# holds "key value" lines only, so that syn/check_layout.py can refuse
+# anything it does not expect.
+
+set report_path $::env(REPORTS_DIR)/6_layout_checks.rpt
+set channel [open $report_path w]
+
+set block [ord::get_db_block]
+
+# -----------------------------------------------------------------------------
+# Size
+# -----------------------------------------------------------------------------
+
+set die  [$block getDieArea]
+set core [$block getCoreArea]
+set dbu  [$block getDbUnitsPerMicron]
+
+set cells 0
+set macros 0
+set physical 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST CORE_ANTENNACELL}
+            || [string match -nocase *DECAP* [$master getName]]
+            || [string match -nocase *FILLER* [$master getName]]
+            || [string match -nocase *TAPCELL* [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+
+puts $channel "== size"
+puts $channel [format "die_um %.2f %.2f" \
+  [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+puts $channel [format "core_um %.2f %.2f" \
+  [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
+puts $channel "cells $cells"
+puts $channel "macros $macros"
+puts $channel "physical_cells $physical"
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+# A signal net with two or more pins and no wire is unrouted
+set nets 0
+set unrouted 0
+set unrouted_names {}
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} continue
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} continue
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    if {[llength $unrouted_names] < 10} { lappend unrouted_names [$net getName] }
+  }
+}
+
+puts $channel "== routing"
+puts $channel "routed_nets [expr {$nets - $unrouted}]"
+puts $channel "unrouted_nets $unrouted"
+foreach name $unrouted_names {
+  puts $channel "unrouted_net $name"
+}
+
+# -----------------------------------------------------------------------------
+# Timing by corner
+# -----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  puts $channel "== timing $corner"
+  puts $channel [format "setup_worst_ps %.2f" [worst_slack -max -corner $corner]]
+  puts $channel [format "setup_total_ps %.2f" [total_negative_slack -max -corner $corner]]
+  puts $channel [format "hold_worst_ps %.2f" [worst_slack -min -corner $corner]]
+  puts $channel [format "hold_total_ps %.2f" [total_negative_slack -min -corner $corner]]
+}
+
+close $channel
+
+# Worst paths at each corner, for reading
+set paths_path $::env(REPORTS_DIR)/6_layout_paths.rpt
+foreach corner $::env(CORNERS) {
+  foreach kind {max min} {
+    report_checks -path_delay $kind -corner $corner -group_path_count 3 \
+      -format full >> $paths_path
+  }
+}
