@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set opt {keep {} threads 8 paths 5 defines {} dont_use {}}
+array set opt {keep {} threads 8 paths 5 defines {} dont_use {} stages {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: argument '$word' is not key=value"
@@ -126,7 +126,14 @@ if {[llength $opt(keep)] > 0} {
 # Synthesis
 # -----------------------------------------------------------------------------
 
-synthesize
+# With stages=DIR the run also writes the reference and the inner stages that
+# guide the equivalence check. Neither changes the netlist.
+if {$opt(stages) ne ""} {
+  write_reference -findings $opt(out)/ref.findings $opt(out)/ref.v
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 write_netlist $opt(out)/$opt(top).v
 
 # -----------------------------------------------------------------------------

@@ -50,7 +50,7 @@ synth-unit: syn-check
 	grep -v -e '^-F' -e '^rtl/top/' $(FILELIST) > $(SYN_DIR)/$(UNIT)/files.f
 	echo "-F rtl/$(UNIT)/$(UNIT).f" >> $(SYN_DIR)/$(UNIT)/files.f
 	$(GATESYN) tools/synth.tcl top=frp_$(UNIT) out=$(SYN_DIR)/$(UNIT) list=$(SYN_DIR)/$(UNIT)/files.f \
-	  paths=10 $(SYN_ARGS) \
+	  paths=10 stages=$(SYN_DIR)/$(UNIT)/stages $(SYN_ARGS) \
 	  2>&1 | tee $(SYN_DIR)/$(UNIT)/synth.log; \
 	  exit $${PIPESTATUS[0]}
 	@cat $(SYN_DIR)/$(UNIT)/summary.txt
@@ -71,20 +71,51 @@ synth-units: syn-check
 # Placement and routing of one unit, from its synthesized netlist
 # -----------------------------------------------------------------------------
 
-LAYPNR  ?= laypnr
-PNR_DIR := $(BUILD)/pnr
+LAYPNR    ?= laypnr
+PNR_DIR   := $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_JOBS  ?= 2
 
-.PHONY: pnr-unit
+.PHONY: pnr pnr-unit pnr-layout pnr-check
 
-# make synth-unit UNIT=link_ctrl, then make pnr-unit UNIT=link_ctrl
+# Every unit, two at a time on four cores each; a unit that fails does not
+# stop the others, but the target fails at the end
+pnr:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(SYN_UNITS)); \
+	status=$$?; \
+	for unit in $(SYN_UNITS); do \
+	  $(PYTHON) syn/check_layout.py $(PNR_DIR)/$$unit frp_$$unit | tail -1; \
+	done; \
+	exit $$status
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(BUILD)/pnr-$*.log 2>&1 || \
+	  { echo "pnr: $* failed, see $(BUILD)/pnr-$*.log"; exit 1; }
+	@echo "pnr: $* passed"
+
+# Synthesis of the unit, layout, then the check: make pnr-unit UNIT=link_ctrl
 pnr-unit:
-	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "pnr-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
-	@command -v $(LAYPNR) >/dev/null || { echo "pnr-unit: router not found"; exit 1; }
-	@test -n "$(FLOW_HOME)" || { echo "pnr-unit: FLOW_HOME is not set"; exit 1; }
-	@test -r $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v || { echo "pnr-unit: run make synth-unit UNIT=$(UNIT) first"; exit 1; }
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_THREADS=$(PNR_CORES)
+	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
+	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+
+# Layout alone, from the netlist of synth-unit
+pnr-layout:
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "pnr-layout: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr-layout: router not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr-layout: FLOW_HOME is not set"; exit 1; }
+	@test -r $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v || { echo "pnr-layout: run make synth-unit UNIT=$(UNIT) first"; exit 1; }
+	rm -rf $(PNR_DIR)/$(UNIT)
 	mkdir -p $(PNR_DIR)/$(UNIT)
 	cd $(PNR_DIR)/$(UNIT) && \
+	  start=$$(date +%s); \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
-	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYN_THREADS) \
-	    2>&1 | tee flow.log; \
-	  exit $${PIPESTATUS[0]}
+	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	    > flow.log 2>&1; \
+	  status=$$?; \
+	  echo "run_time_s $$(( $$(date +%s) - start ))" > run_time.txt; \
+	  tail -20 flow.log; \
+	  exit $$status
+
+pnr-check:
+	$(PYTHON) syn/check_layout.py $(PNR_DIR)/$(UNIT) frp_$(UNIT)
