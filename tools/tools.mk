@@ -119,3 +119,66 @@ pnr-layout:
 
 pnr-check:
 	$(PYTHON) syn/check_layout.py $(PNR_DIR)/$(UNIT) frp_$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Equivalence of each routed unit against its RTL
+# -----------------------------------------------------------------------------
+
+EQCHECK  ?= eqcheck
+EQ_DIR   := $(BUILD)/eq
+EQ_WALL  ?= 3600
+EQ_CORES ?= 4
+
+.PHONY: eqcheck eqcheck-unit
+
+# Every unit in turn; the target fails if any unit is not proved equal
+eqcheck:
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck-unit UNIT=$$unit > $(BUILD)/eqcheck-$$unit.log 2>&1 \
+	    && echo "eqcheck: $$unit equivalent" \
+	    || { echo "eqcheck: $$unit not proved, see $(BUILD)/eqcheck-$$unit.log"; failed="$$failed $$unit"; }; \
+	done; \
+	test -z "$$failed" || { echo "eqcheck: not proved:$$failed"; exit 1; }
+
+# The reference, its black boxes and the stages come from synth-unit, the
+# netlist from pnr-unit. The checker refuses inputs in its working folder and
+# paths through links, so copies go one folder below. An x of the reference
+# (reads past an array end, constants left open) may take any value where the
+# reference findings name one, and only there.
+eqcheck-unit:
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "eqcheck-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck-unit: equivalence checker not found"; exit 1; }
+	@for file in $(SYN_DIR)/$(UNIT)/ref.v $(SYN_DIR)/$(UNIT)/ref.v.boxes $(SYN_DIR)/$(UNIT)/ref.findings \
+	             $(SYN_DIR)/$(UNIT)/stages/ladder.txt $(PNR_DIR)/$(UNIT)/results/asap7/frp_$(UNIT)/base/6_final.v; do \
+	  test -r $$file || { echo "eqcheck-unit: $$file is missing, run make pnr-unit UNIT=$(UNIT)"; exit 1; }; \
+	done
+	rm -rf $(EQ_DIR)/$(UNIT)
+	mkdir -p $(EQ_DIR)/$(UNIT)/in
+	cp $(SYN_DIR)/$(UNIT)/ref.v $(SYN_DIR)/$(UNIT)/ref.v.boxes $(EQ_DIR)/$(UNIT)/in/
+	cp $(PNR_DIR)/$(UNIT)/results/asap7/frp_$(UNIT)/base/6_final.v $(EQ_DIR)/$(UNIT)/in/net.v
+	cp -r $(SYN_DIR)/$(UNIT)/stages $(EQ_DIR)/$(UNIT)/in/stages
+	@golden_x=free; \
+	grep -qE '^(x|undriven|full_case|parallel_case) ' $(SYN_DIR)/$(UNIT)/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'frp_$(UNIT)'"; \
+	  echo "verilog_design2_top: 'frp_$(UNIT)'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(SYN_CELL_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_WALL)"; \
+	  echo "threads: $(EQ_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	} > $(EQ_DIR)/$(UNIT)/job.yaml
+	cd $(EQ_DIR)/$(UNIT) && start=$$(date +%s); \
+	  $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
+	  status=$$?; \
+	  echo "exit $$status run_time_s $$(( $$(date +%s) - start ))" > status.txt; \
+	  grep -h 'Verdict' eqcheck.out || tail -5 eqcheck.out; \
+	  exit $$status
