@@ -21,16 +21,17 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]
 # about one tree latency early for hold. Before the tree is built and where no
 # register can be found (the RTL as read by synthesis) the ideal edge is used.
 set reference {}
-if {[catch {all_registers -edge_triggered -clock_pins} clock_pins] == 0} {
+proc first_register_clock {} {
   set names {}
-  foreach pin $clock_pins {
+  foreach pin [all_registers -edge_triggered -clock_pins] {
     if {![get_property [get_property $pin instance] is_macro]} {
       lappend names [get_full_name $pin]
     }
   }
-  if {[llength $names] > 0} {
-    set reference [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
-  }
+  return [lindex [lsort $names] 0]
+}
+if {[catch first_register_clock first] == 0 && $first ne ""} {
+  set reference [list -reference_pin [get_pins $first]]
 }
 
 set_input_delay  -max $in_max  -clock clk {*}$reference $data_inputs
