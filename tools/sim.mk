@@ -43,3 +43,45 @@ formal-sim-tool:
 	  $(POPPY) sim -f dv/formal/credit_sim.f --top frp_formal_credit_tb --seed $$seed; \
 	  $(POPPY) sim -f dv/formal/replay_sim.f --top frp_formal_replay_tb --seed $$seed; \
 	done
+
+# -----------------------------------------------------------------------------
+# Netlist simulation of the whole design, outside CI
+# -----------------------------------------------------------------------------
+
+# The netlist of make synth with the platform's cell models and the macro
+# models, started from unknown values. The reset test comes first, then one
+# top-level test; both must be in the results and pass.
+GLS_DIR     ?= $(BUILD)/gls
+GLS_NETLIST ?= $(BUILD)/syn/full/$(TOP).v
+GLS_MODULES ?= test_gls_reset,test_dl_bringup
+GLS_TESTS   ?= reset_outputs_known bringup_initfc_exchange
+GLS_THREADS ?= 4
+GLS_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gls
+gls:
+	@command -v $(POPPY) >/dev/null || { echo "gls: $(POPPY) not found"; exit 1; }
+	@test -r $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make synth first"; exit 1; }
+	@test -n "$(filter %RVT_TT_201020.v,$(GLS_CELLS))" || { echo "gls: no cell models under $(ASAP7_DIR)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@rm -f $(GLS_DIR)/results.xml
+	@filter=$$(echo $(GLS_TESTS) | tr ' ' '|'); \
+	COCOTB_TEST_MODULES=$(GLS_MODULES) \
+	COCOTB_TEST_FILTER="($$filter)$$" \
+	COCOTB_TOPLEVEL=$(TOP) \
+	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_DIR)/results.xml \
+	COCOTB_RANDOM_SEED=$(POPPY_SEED) \
+	PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
+	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	PYTHONPATH=$(CURDIR)/syn/gls:$(CURDIR)/dv/env:$(CURDIR)/dv/model:$(CURDIR)/dv/tests/top:$$PYTHONPATH \
+	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_DIR)/time.txt \
+	  $(POPPY) sim $(GLS_NETLIST) syn/gls/frp_macro_models.v $(GLS_CELLS) \
+	    --top $(TOP) --seed $(POPPY_SEED) --timescale 1ns/1ps -nospecify \
+	    --build-threads $(GLS_THREADS) \
+	    -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+	    > $(GLS_DIR)/sim.log 2>&1; \
+	echo "gls: simulator exit $$?, $$(cat $(GLS_DIR)/time.txt 2>/dev/null)"
+	$(PYTHON) dv/tests/results.py $(GLS_DIR)/results.xml
+	@for test in $(GLS_TESTS); do \
+	  grep -q "name=\"$$test\"" $(GLS_DIR)/results.xml || { echo "gls: $$test did not run"; exit 1; }; \
+	done
