@@ -24,7 +24,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+# The register-file macros carry about 270 pins on M4 along one 33.6 um edge.
+# With rows 2 um from that edge, the supply vias of the rows block the M4
+# escapes and the router ends with hundreds of spacing faults there, so rows
+# and neighbouring macros are kept 6 um away on the sides.
+export MACRO_PLACE_HALO  = 6 2
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
 
 export GDS_ALLOW_EMPTY = fake.*
 

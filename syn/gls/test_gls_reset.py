@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frp_env.tb import FrpTb
 
@@ -62,6 +62,7 @@ async def reset_outputs_known(dut):
     await ReadOnly()
     dut._log.info("before reset ends, unknown: %s", ", ".join(unknown_outputs(dut)) or "none")
 
+    await FallingEdge(dut.clk_i)
     await tb.reset()
     for cycle in range(CYCLES_AFTER_RESET):
         await RisingEdge(dut.clk_i)
