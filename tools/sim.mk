@@ -48,23 +48,31 @@ formal-sim-tool:
 # Netlist simulation of the whole design, outside CI
 # -----------------------------------------------------------------------------
 
-# The netlist of make synth with the platform's cell models and the macro
-# models, started from unknown values. The reset test comes first, then one
+# Netlists with the platform's cell models and the macro models, started from
+# unknown values. GLS_GATES names the units taken from their routed netlists
+# (make pnr-unit), with the rest of the design in RTL; left empty, the whole
+# netlist of make synth is run. The reset test comes first, then one
 # top-level test; both must be in the results and pass.
 GLS_DIR     ?= $(BUILD)/gls
 GLS_NETLIST ?= $(BUILD)/syn/full/$(TOP).v
+GLS_GATES   ?= link_ctrl dl_rx
 GLS_MODULES ?= test_gls_reset,test_dl_bringup
 GLS_TESTS   ?= reset_outputs_known bringup_initfc_exchange
 GLS_THREADS ?= 4
 GLS_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_ROUTED   = $(foreach unit,$(GLS_GATES),$(PNR_DIR)/$(unit)/results/asap7/frp_$(unit)/base/6_final.v)
+GLS_SOURCES  = $(if $(strip $(GLS_GATES)),-f $(GLS_DIR)/rtl.f $(GLS_ROUTED),$(GLS_NETLIST))
 
 .PHONY: gls
 gls:
 	@command -v $(POPPY) >/dev/null || { echo "gls: $(POPPY) not found"; exit 1; }
-	@test -r $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make synth first"; exit 1; }
+	@for file in $(if $(strip $(GLS_GATES)),$(GLS_ROUTED),$(GLS_NETLIST)); do \
+	  test -r $$file || { echo "gls: $$file is missing, run make synth or make pnr-unit first"; exit 1; }; \
+	done
 	@test -n "$(filter %RVT_TT_201020.v,$(GLS_CELLS))" || { echo "gls: no cell models under $(ASAP7_DIR)"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@rm -f $(GLS_DIR)/results.xml
+	@grep -v $(foreach unit,$(GLS_GATES),-e '^-F rtl/$(unit)/') -e '^$$' $(FILELIST) > $(GLS_DIR)/rtl.f
 	@filter=$$(echo $(GLS_TESTS) | tr ' ' '|'); \
 	COCOTB_TEST_MODULES=$(GLS_MODULES) \
 	COCOTB_TEST_FILTER="($$filter)$$" \
@@ -75,13 +83,17 @@ gls:
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	PYTHONPATH=$(CURDIR)/syn/gls:$(CURDIR)/dv/env:$(CURDIR)/dv/model:$(CURDIR)/dv/tests/top:$$PYTHONPATH \
 	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_DIR)/time.txt \
-	  $(POPPY) sim $(GLS_NETLIST) syn/gls/frp_macro_models.v $(GLS_CELLS) \
+	  $(POPPY) sim $(GLS_SOURCES) syn/gls/frp_macro_models.v $(GLS_CELLS) \
 	    --top $(TOP) --seed $(POPPY_SEED) --timescale 1ns/1ps -nospecify \
 	    --build-threads $(GLS_THREADS) \
 	    -vpi $$(cocotb-config --lib-name-path vpi icarus) \
 	    > $(GLS_DIR)/sim.log 2>&1; \
-	echo "gls: simulator exit $$?, $$(cat $(GLS_DIR)/time.txt 2>/dev/null)"
+	status=$$?; \
+	echo "gls: simulator exit $$status, $$(tail -1 $(GLS_DIR)/time.txt 2>/dev/null)"; \
+	echo "exit $$status" > $(GLS_DIR)/status.txt
 	$(PYTHON) dv/tests/results.py $(GLS_DIR)/results.xml
 	@for test in $(GLS_TESTS); do \
 	  grep -q "name=\"$$test\"" $(GLS_DIR)/results.xml || { echo "gls: $$test did not run"; exit 1; }; \
 	done
+	@# An assertion of the RTL part that fails ends the simulator with exit 1
+	@grep -q '^exit 0$$' $(GLS_DIR)/status.txt || { grep '^ERROR' $(GLS_DIR)/sim.log | sort | uniq -c | head; exit 1; }
