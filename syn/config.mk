@@ -44,14 +44,21 @@ export TNS_END_PERCENT   = 100
 # Figures read by syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 
-# Link control has 2,577 port bits around 75 um2 of logic, so its die is
-# sized for the pins. The receive data link has 5,347 port bits, which need
-# a lower utilization than the others.
-ifeq ($(FRP_UNIT),link_ctrl)
+# Link control and messages have about 2,570 port bits around less than
+# 80 um2 of logic, so their die is sized for the pins. The receive data link
+# has 5,347 port bits, which need a lower utilization than the others.
+ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
 else
   export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
+endif
+
+# The TLP checks, the inbound bridge and the registers have more port bits
+# than a die at 40% utilization has pin slots on every second track, so their
+# pins take every track.
+ifneq ($(filter tlp_check ib_bridge regs,$(FRP_UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
