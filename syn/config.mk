@@ -32,6 +32,11 @@ export MACRO_PLACE_HALO  = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
+# Units with RAM macros keep the supply straps away from the macro pins
+ifneq ($(filter dl_tx replay tx_queue rx_buf ob_tracker ib_bridge,$(FRP_UNIT)),)
+  export PDN_TCL = $(FRP_ROOT)/syn/pdn.tcl
+endif
+
 export GDS_ALLOW_EMPTY = fake.*
 
 # Timing repair
