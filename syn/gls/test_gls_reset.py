@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from frp_env.tb import FrpTb
 
@@ -58,6 +58,15 @@ async def reset_outputs_known(dut):
     # Every register of the netlist starts unknown, and the testbench holds
     # the inputs idle from time 0
     tb = FrpTb(dut, seed=1)
+
+    # Before the power-on reset falls, a quarter period in, the registers
+    # still hold unknown values. None of them showing means the run did not
+    # start from unknown values, and the test would prove nothing.
+    await Timer(100, unit="ps")
+    at_start = unknown_outputs(dut)
+    dut._log.info("at start, unknown: %s", ", ".join(at_start) or "none")
+    assert at_start, "every control output is known before reset"
+
     await RisingEdge(dut.clk_i)
     await ReadOnly()
     dut._log.info("before reset ends, unknown: %s", ", ".join(unknown_outputs(dut)) or "none")
