@@ -28,14 +28,20 @@ lint-slang:
 # Tests
 # -----------------------------------------------------------------------------
 
+# One run of the whole suite, built with coverage counters, on as many
+# workers as the machine has cores. The coverage target reads its data.
+JOBS ?= $(shell nproc)
+
 test:
-	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/results
+	FRP_BUILD_DIR=$(BUILD)/coverage/verilator FRP_COVERAGE_DIR=$(BUILD)/coverage/data \
+	  $(PYTHON) -m pytest dv/tests -q -p no:cacheprovider -n $(JOBS) --durations=15
 
 # Deliberate test bugs of the units whose own tests pass, each on a copy
 MUTANT_UNITS := $(shell grep -v '^\#' dv/mutants/enabled.txt)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py $(addprefix --unit ,$(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(addprefix --unit ,$(MUTANT_UNITS))
 
 # -----------------------------------------------------------------------------
 # Tool-specific targets (elab, synth, simulator runs)
@@ -45,7 +51,7 @@ include tools/tools.mk
 include tools/sim.mk
 
 # -----------------------------------------------------------------------------
-# Protocol models, outside CI
+# Protocol models (outside CI), coverage and proofs
 # -----------------------------------------------------------------------------
 
 include dv/murphi/model.mk

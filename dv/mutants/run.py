@@ -4,8 +4,10 @@
 # =============================================================================
 """Run the deliberate test bugs of mutants.csv.
 
-Every row is applied to its own copy of rtl/ under build/mutants/<id>/ and
-the row's test is run on that copy. The outcome is one of:
+Every row is applied to its own copy of the row's file under
+build/mutants/<id>/, and the row's test is run on a build that takes that copy
+in place of the file. A row whose old text has moved to another line of its
+file, and stands there once, is applied there. The outcome is one of:
 
   killed       the test failed (its cycle watchdog included)
   survived     the test passed
@@ -16,10 +18,11 @@ the row's test is run on that copy. The outcome is one of:
 The exit status is non-zero when any row of a unit listed in enabled.txt
 ends other than killed.
 
-Usage: run.py [ID ...] [--unit UNIT] [--timeout SECONDS]
+Usage: run.py [ID ...] [--unit UNIT] [--jobs N] [--timeout SECONDS]
 """
 
 import argparse
+import concurrent.futures
 import csv
 import json
 import shutil
@@ -60,20 +63,44 @@ def enabled_units():
 # One mutant, run in a child process
 # =============================================================================
 
+def locate(row):
+    """Line index of the row's old text: its own line, or the one place it moved to."""
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old_text"]:
+        return lines, index
+    places = [number for number, text in enumerate(lines) if text == row["old_text"]]
+    if len(places) == 1:
+        return lines, places[0]
+    return lines, None
+
+
 def prepare(row):
-    """Copy rtl/ and apply the row. Returns the copy, or None if the line is gone."""
+    """Copy the row's file and apply the row. Returns the copy, or None if the line is gone.
+
+    Only the mutated file is copied. Every other source keeps its path, so the
+    simulator's output for the untouched modules is the same as the main
+    build's and the compiler cache serves it.
+    """
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    shutil.copytree(ROOT / "rtl", copy / "rtl")
-    target = copy / row["file"]
-    lines = target.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old_text"]:
+    lines, index = locate(row)
+    if index is None:
         return None
     lines[index] = row["new_text"]
+    target = copy / row["file"]
+    target.parent.mkdir(parents=True, exist_ok=True)
     target.write_text("\n".join(lines))
     return copy
+
+
+def swap(sources, row, copy):
+    """The source list with the row's file replaced by its mutated copy."""
+    original = str((ROOT / row["file"]).resolve())
+    if original not in sources:
+        raise BuildFailed(f"{row['file']} is not in the file list")
+    return [str(copy / row["file"]) if name == original else name for name in sources]
 
 
 def child(row_id):
@@ -85,9 +112,9 @@ def child(row_id):
     sys.path.insert(0, str(ROOT / "dv" / "unit" / "dl_common"))
     try:
         if scope == "top":
-            passed, message = run_top(copy, rest)
+            passed, message = run_top(copy, row, rest)
         else:
-            passed, message = run_unit(copy, scope, rest)
+            passed, message = run_unit(copy, row, scope, rest)
     except BuildFailed as exc:
         print(json.dumps({"outcome": "build error", "message": str(exc)[-400:]}))
         return
@@ -99,24 +126,34 @@ class BuildFailed(Exception):
     pass
 
 
-def run_unit(copy, unit, test):
+def run_unit(copy, row, unit, test):
     import unit_runner
 
     build_dir = copy / "sim"
+    original = unit_runner.sources
+
+    def mutated(name, rtl_root=ROOT):
+        files, includes = original(name, rtl_root)
+        return swap(files, row, copy), includes
+
+    unit_runner.sources = mutated
     try:
-        runner = unit_runner.build(unit, rtl_root=copy, build_dir=build_dir)
+        runner = unit_runner.build(unit, build_dir=build_dir)
+    except BuildFailed:
+        raise
     except (SystemExit, Exception) as exc:
         raise BuildFailed(f"{type(exc).__name__}: {exc}") from exc
     return unit_runner.run(runner, unit, test, build_dir=build_dir)
 
 
-def run_top(copy, test_id):
+def run_top(copy, row, test_id):
     import conftest
     from cocotb_tools.runner import get_runner
 
     module, _, test = test_id.partition("::")
     build_dir = copy / "sim"
-    sources, includes = conftest.read_filelist(copy / "rtl" / "frp_root_port.f", copy, [], [])
+    sources, includes = conftest.read_filelist(conftest.FILELIST, ROOT, [], [])
+    sources = swap(sources, row, copy)
     runner = get_runner("verilator")
     try:
         runner.build(sources=sources, includes=includes, hdl_toplevel=conftest.TOPLEVEL,
@@ -163,6 +200,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to run (all when none is named)")
     parser.add_argument("--unit", action="append", help="run the rows of this unit only")
     parser.add_argument("--timeout", type=int, default=TIMEOUT, help="wall-clock limit per row, seconds")
+    parser.add_argument("--jobs", type=int, default=1, help="rows run side by side")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     args = parser.parse_args()
     if args.child:
@@ -178,11 +216,18 @@ def main():
         return 1
     enabled = enabled_units()
     WORK.mkdir(parents=True, exist_ok=True)
-    results = []
-    for row in rows:
+    done = {}
+
+    def one(row):
         outcome, message = run_row(row, args.timeout)
-        results.append((row, outcome, message))
         print(f"{row['id']}  {row['unit']:<10}  {outcome:<11}  {row['test']}", flush=True)
+        return outcome, message
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(one, row): row["id"] for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            done[futures[future]] = future.result()
+    results = [(row, *done[row["id"]]) for row in rows]
     print()
     print(f"{'id':<4}  {'unit':<10}  {'operator':<19}  {'class':<8}  {'outcome':<11}  test")
     failing = []

@@ -3,11 +3,13 @@
 # =============================================================================
 
 import ast
+import fcntl
 import hashlib
 import os
 import shutil
 import sys
 import zlib
+from contextlib import contextmanager
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -134,11 +136,29 @@ def build_digest(sources, includes):
 # Build once
 # =============================================================================
 
+@contextmanager
+def build_lock(folder):
+    """One build of a folder at a time, across pytest workers."""
+    folder = Path(folder)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f".{folder.name}.lock", "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
 @pytest.fixture(scope="session")
 def top_build():
     simulator = os.environ.get("SIM", "verilator")
     if simulator != "verilator":
         pytest.fail(f"SIM={simulator}: this runner builds with Verilator only")
+    with build_lock(BUILD_DIR):
+        return _top_build()
+
+
+def _top_build():
     from cocotb_tools.runner import get_runner
 
     sources, includes = read_filelist(FILELIST, ROOT, [], [])

@@ -4,6 +4,7 @@
 
 import argparse
 import collections
+import json
 import re
 import sys
 from pathlib import Path
@@ -63,6 +64,7 @@ def read_points(path):
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     user = collections.defaultdict(int)
+    names = {}
     text = Path(path).read_text(errors="strict").splitlines()
     if not text or not text[0].startswith("# SystemC::Coverage"):
         raise SummaryError(f"{path}: not a coverage file")
@@ -86,11 +88,12 @@ def read_points(path):
             branches[key] += count
         elif kind == "v_user":
             user[(unit, source, point.get("l"), point.get("o"))] += count
+            names[(unit, source, point.get("l"), point.get("o"))] = point.get("h", point.get("o"))
         else:
             raise SummaryError(f"{path}:{number}: point of unknown kind {kind!r}")
     if not lines:
         raise SummaryError(f"{path}: no line points")
-    return lines, branches, user
+    return lines, branches, user, names
 
 
 # =============================================================================
@@ -156,7 +159,69 @@ def table(lines, branches, user):
         out.append(f"cover points   {hit}/{len(user)}")
     else:
         out.append("cover points   none in the RTL")
-    return out
+    return out, totals
+
+
+# =============================================================================
+# Cover points
+# =============================================================================
+
+def cover_waivers(path):
+    """Cover points that may stay unhit: name, then the reason, one a line."""
+    table = {}
+    if not path.exists():
+        return table
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise SummaryError(f"{path}:{number}: waiver of {name} without a reason")
+        table[name] = reason.strip()
+    return table
+
+
+def bench_points(results):
+    """Testbench cover points: every *.cover.json of the results folder, summed."""
+    totals = collections.defaultdict(int)
+    for path in sorted(Path(results).glob("*.cover.json")):
+        try:
+            data = json.loads(path.read_text())
+        except (OSError, ValueError) as exc:
+            raise SummaryError(f"{path}: unreadable cover counts ({exc})") from exc
+        if not isinstance(data, dict):
+            raise SummaryError(f"{path}: cover counts are not a name-to-count table")
+        for name, count in data.items():
+            if not isinstance(count, int) or count < 0:
+                raise SummaryError(f"{path}: count of {name} is not a whole number")
+            totals[name] += count
+    return totals
+
+
+def cover_report(user, names, bench, waived):
+    """Per-point hit counts, and the points never hit that no waiver names."""
+    rows = []
+    for key in sorted(user, key=lambda k: (k[1], int(k[2] or 0))):
+        unit, source, line, name = key
+        rows.append((f"rtl {unit}", names[key], f"{source}:{line}", user[key], name))
+    for name in sorted(bench):
+        rows.append(("testbench", name, "", bench[name], name))
+    out = [f"{'Kind':<18} {'Hits':>8}  Point"]
+    unhit = []
+    for kind, label, where, count, name in rows:
+        note = ""
+        if not count:
+            reason = waived.get(label) or waived.get(name)
+            if reason:
+                note = f"  (waived: {reason})"
+            else:
+                note = "  NEVER HIT"
+                unhit.append(label)
+        out.append(f"{kind:<18} {count:>8}  {label}{(' ' + where) if where else ''}{note}")
+    return out, unhit
+
+
 
 
 def ranges(numbers):
@@ -195,16 +260,20 @@ def main():
     parser.add_argument("--results", required=True)
     parser.add_argument("--data", required=True)
     parser.add_argument("--output", required=True)
+    parser.add_argument("--waivers", help="cover points allowed to stay unhit, with reasons")
     args = parser.parse_args()
     output = Path(args.output)
     if output.exists():
         output.unlink()
     try:
-        lines, branches, user = read_points(args.merged)
+        lines, branches, user, names = read_points(args.merged)
+        bench = bench_points(args.results)
+        waived = cover_waivers(Path(args.waivers)) if args.waivers else {}
         ran, missing = tests_without_data(args.results, args.data)
         if not ran:
             raise SummaryError("no test results found")
-        body = table(lines, branches, user)
+        body, totals = table(lines, branches, user)
+        covers, unhit = cover_report(user, names, bench, waived)
     except (OSError, UnicodeDecodeError, SummaryError) as exc:
         print(f"coverage summary: {exc}", file=sys.stderr)
         return 1
@@ -216,10 +285,24 @@ def main():
     report += [f"no coverage data (stopped before writing it): {name}" for name in missing]
     report += [f"failed test, its coverage counted: {name}" for name in failed
                if name not in missing]
+    report += ["", "Cover points"] + covers
     report += ["", "Not covered"] + misses(lines, branches)
     output.write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    return 0
+    status = 0
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    if line_pct < TARGET or branch_pct < TARGET:
+        print(f"coverage: total {line_pct:.1f} % of lines and {branch_pct:.1f} % of branches, "
+              f"under the {TARGET:.0f} % target", file=sys.stderr)
+        status = 1
+    if not user:
+        print("coverage: no cover point in the RTL", file=sys.stderr)
+        status = 1
+    for label in unhit:
+        print(f"coverage: cover point never hit and not waived: {label}", file=sys.stderr)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":

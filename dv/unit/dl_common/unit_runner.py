@@ -12,7 +12,7 @@ UNIT_DIR = ROOT / "dv" / "unit"
 COMMON = UNIT_DIR / "dl_common"
 
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
-from conftest import BUILD_ARGS, parse_results, read_filelist, test_seed  # noqa: E402
+from conftest import BUILD_ARGS, COVERAGE_DIR, build_lock, parse_results, read_filelist, test_seed  # noqa: E402
 
 UNITS = {
     "dl_rx": {"filelist": "rtl/dl_rx/dl_rx.f", "toplevel": "tb_dl_rx", "module": "test_dl_rx"},
@@ -34,9 +34,14 @@ def sources(unit, rtl_root=ROOT):
 
 
 def build(unit, rtl_root=ROOT, build_dir=None):
+    build_dir = Path(build_dir or ROOT / "build" / "unit" / unit)
+    with build_lock(build_dir):
+        return _build(unit, rtl_root, build_dir)
+
+
+def _build(unit, rtl_root, build_dir):
     from cocotb_tools.runner import get_runner
 
-    build_dir = Path(build_dir or ROOT / "build" / "unit" / unit)
     files, includes = sources(unit, rtl_root)
     runner = get_runner("verilator")
     digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
@@ -79,6 +84,10 @@ def run(runner, unit, test, build_dir=None):
     # inputs. Only the tests named for it start from random values, so that a
     # stop at time zero does not hide what the other tests check.
     randomized = 2 if "random_initial_state" in test else 0
+    plusargs = [f"+verilator+rand+reset+{randomized}", f"+verilator+seed+{seed % 1000000 + 1}"]
+    if COVERAGE_DIR is not None:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_DIR / f'unit.{unit}.{test}.dat'}")
     # The runner hands its own sys.path to the simulator as PYTHONPATH.
     for folder in (str(UNIT_DIR / unit), str(COMMON)):
         if folder not in sys.path:
@@ -93,7 +102,7 @@ def run(runner, unit, test, build_dir=None):
             build_dir=build_dir,
             test_filter=f"^{module}\\.{test}$",
             seed=seed,
-            plusargs=[f"+verilator+rand+reset+{randomized}", f"+verilator+seed+{seed % 1000000 + 1}"],
+            plusargs=plusargs,
             extra_env={"PYTHONPATH": os.pathsep.join(path)},
             results_xml=str(results),
             log_file=log,
