@@ -25,6 +25,7 @@ import argparse
 import concurrent.futures
 import csv
 import json
+import os
 import shutil
 import subprocess
 import sys
@@ -107,6 +108,9 @@ def child(row_id):
     """Build the mutated copy and run the row's test; prints one JSON line."""
     row = next(r for r in read_table() if r["id"] == row_id)
     copy = WORK / row_id
+    # Built with the coverage counters of the test target, so that the
+    # compiler cache filled by that build serves every untouched module.
+    os.environ["FRP_COVERAGE_DIR"] = str(copy / "coverage")
     scope, _, rest = row["test"].partition("::")
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
     sys.path.insert(0, str(ROOT / "dv" / "unit" / "dl_common"))
@@ -168,7 +172,7 @@ def run_top(copy, row, test_id):
     try:
         runner.test(test_module=module, hdl_toplevel=conftest.TOPLEVEL, hdl_toplevel_lang="verilog",
                     test_dir=TOP_TESTS, build_dir=build_dir, test_filter=f"^{module}\\.{test}$", seed=seed,
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
+                    plusargs=conftest.plusargs(module, test, seed),
                     results_xml=str(results), log_file=build_dir / "test.log")
     except (SystemExit, RuntimeError):
         pass
