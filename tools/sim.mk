@@ -55,7 +55,7 @@ formal-sim-tool:
 # top-level test; both must be in the results and pass.
 GLS_DIR     ?= $(BUILD)/gls
 GLS_NETLIST ?= $(BUILD)/syn/full/$(TOP).v
-GLS_GATES   ?= link_ctrl dl_rx
+GLS_GATES   ?= link_ctrl dl_rx tlp_check regs msg
 GLS_MODULES ?= test_gls_reset,test_dl_bringup
 GLS_TESTS   ?= reset_outputs_known bringup_initfc_exchange
 GLS_THREADS ?= 4
