@@ -165,7 +165,7 @@ eqcheck-unit:
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: 'frp_$(UNIT)'"; \
 	  echo "verilog_design2_top: 'frp_$(UNIT)'"; \
-	  echo "liberty_files: [$$(printf "'%s', " $(SYN_CELL_LIBS) | sed 's/, $$//')]"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
