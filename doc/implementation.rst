@@ -7,7 +7,7 @@ frp_root_port Implementation
 
 The root port is synthesized for ASAP7 at the slow corner against one clock of 2.778 ns (360 MHz). Synthesis reads the same file lists as simulation, with the macro define set, so the RAM wrappers map to the platform's SRAM and register-file macros. The whole design is built with each of the eleven units and the reset synchronizer kept as its own module, so that cells, area and paths can be given per unit. Each unit can also be built alone from its own file list and the common files, which is how the unit figures below were measured while the RTL is still changing.
 
-Every netlist is timed at the slow corner as it is written. Synthesis builds its own fan-out trees rather than leaving them to placement, so the netlist timing does not depend on a later repair step. Placement and routing of the whole design is not part of these targets.
+Every netlist is timed at the slow corner as it is written. Synthesis builds its own fan-out trees rather than leaving them to placement, so the netlist timing does not depend on a later repair step. Each unit is then placed and routed alone at the slow and fast corners (section 4), and its routed netlist is proved equal to its RTL (section 5). The whole design is too large to lay out in one run. Routed units are also simulated inside the RTL top with a top-level test (section 6).
 
 1.1 Libraries and Corner
 ------------------------
@@ -40,8 +40,11 @@ Clock ``clk`` on ``clk_i``     2778 ps
 Clock uncertainty              50 ps
 Input delay, data and reset    max 917 ps (a third of the period), min 20 ps
 Output delay                   max 917 ps, min 20 ps
+Reference of the port delays   clock arrival at the first flip-flop of the block by name
 False path                     from ``rst_ni``
 =============================  ==========================================================
+
+Every port delay counts from the clock's arrival at one flip-flop of the block, the first by name that is not a macro. Before the clock tree is built that arrival is the ideal edge, so synthesis and placement see the plain budgets. After it, the port delays move with the tree, as the registers of the neighbouring unit do, because they hang from the same tree. With an ideal reference a 20 ps minimum input delay arrives about one tree latency before the capturing edge (up to 212 ps at the slow corner in the receive data link), and hold repair has to pad every input by that much.
 
 The reset keeps its port delays so that every port is constrained, but it is not timed. It enters through the synchronizer, and the reset tree behind the synchronizer is left unbuffered by synthesis. Its recovery checks are timed after the tree is built.
 
@@ -176,28 +179,143 @@ Each of these is written up for the unit's designers with a suggested change, an
 4 Placement and Routing
 =======================
 
-The layout settings are in ``syn/config.mk``, which takes the unit by ``FRP_UNIT`` and the netlist of ``make synth-unit``, and runs the slow and fast corners. Link control was placed and routed by ``make pnr-unit UNIT=link_ctrl`` in under a minute. The following table gives the result.
+4.1 Flow
+--------
 
-==============================  ===================================
+Each unit is placed and routed alone by the stock OpenROAD flow for ASAP7, from the netlist of ``make synth-unit`` and the constraints of section 1.2. All settings are in ``syn/config.mk``, which takes the unit from ``FRP_UNIT``. ``make pnr-unit UNIT=<unit>`` runs synthesis of the unit, the layout and the check of section 4.4, and ``make pnr`` runs every unit, two at a time on four cores each. ``make pnr-layout`` and ``make pnr-check`` run the last two steps alone. The following table gives the settings.
+
+==============================  ==================================================================
+Setting                         Value
+==============================  ==================================================================
+Corners                         WC (SS cells) and BC (FF cells), with the macro libraries in both
+Die                             40% utilization, 30% for the receive data link, square
+Die, link control and messages  70 um x 70 um, sized for about 2,570 port bits
+Pin slots                       Every track for the TLP checks, inbound bridge and registers
+Macro halo                      6 um at the pin edges, 2 um above and below
+Rows and power grid at macros   Kept 6 um from the pin edges (``syn/pdn.tcl``)
+Hold repair                     20 ps over the constraint (``HOLD_SLACK_MARGIN``)
+Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
+Final figures                   ``syn/layout_report.tcl``, after the flow's final report
+==============================  ==================================================================
+
+The register-file macro has about 270 pins on M4 along one 33.6 um edge, one on nearly every track. With the platform's 2 um halo the transmit data link ended with 1,475 router violations at those edges. Rows, neighbouring macros and the power grid are therefore kept 6 um from the pin edges (``syn/pdn.tcl`` is the platform's grid with that halo). This did not close the macro units either, as section 4.5 shows, but it leaves the space beside the pins free and costs little area.
+
+4.2 Port Delays and Hold
+------------------------
+
+In the first layout of link control, hold failed at four endpoints: -87 ps at the slow corner from ``cfg_i`` to ``resend_q`` and -1.8 ps at the fast corner from ``link_up_q`` to ``link_up_prev_q``. Two settings were changed, and no constraint was eased. The port delays now count from the clock at a register of the block (section 1.2), so an input is timed as the register of the neighbouring unit that drives it. Before, a 20 ps minimum input delay arrived one tree latency before the capture edge, which is 81 ps to 89 ps at the slow corner and 42 ps to 45 ps at the fast corner in link control. Hold repair now aims 20 ps over the constraint, because the detailed placement and routing that follow the last repair move short paths by a few picoseconds, which left the fast-corner miss. The clock uncertainty of 50 ps still applies to hold.
+
+Hold repair pads many paths on the wide units. In the receive data link it added 13,569 hold buffers to 6,339 endpoints, which is most of the growth from the synthesized to the laid-out cell count in section 4.5.
+
+4.3 Unit Size
+-------------
+
+None of the units has a size parameter. Tags, queue depths and buffer sizes are constants of ``frp_pkg`` and of the units' own packages, and the 1024-bit datapath sets most of the logic, so no unit can be made smaller through synthesis without editing its RTL. Every unit is therefore laid out at its full size, also the seven units past 40,000 cells (receive and transmit data link, replay, transmit queue, receive buffers, outbound tracker, inbound bridge).
+
+4.4 Layout Check
+----------------
+
+``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a router DRC violation, and a negative setup or hold slack at either corner. It also fails when a port of the routed netlist lacks a minimum or a maximum delay in the final constraints. The following table gives what it reads.
+
+==============================  ==================================================================
+File                            Figures
+==============================  ==================================================================
+``6_layout_checks.rpt``         Die, cells, routed and unrouted nets, worst and total slack per corner
+``5_route_drc.rpt``             Router violations, one entry each
+``5_2_route.log``               Last violation count of the router, which must match the report
+``6_final.v``, ``6_final.sdc``  Ports of the unit, and the port delays of the final constraints
+==============================  ==================================================================
+
+A net counts as unrouted when it has two or more pins and no wire. The slacks come from the flow's timing with parasitics extracted from the routed wires. A unit whose router leaves faults that shorts or opens make the extraction refuse has no ``6_layout_checks.rpt``, and fails on that.
+
+4.5 Results
+-----------
+
+The figures below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed". The merge of main up to "Let the deliberate test bugs of every unit gate the run" changed no RTL, so they also hold for it. Each unit was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, which are the steps of ``make pnr-unit``. Link control was run by ``make pnr-unit UNIT=link_ctrl`` itself. Run times are wall time of the flow on four cores, with the machine shared and loaded at 20 to 30 jobs. The following table gives the units that were routed to the end.
+
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
+Unit        Cells,       Cells,       Die (um)          Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time
+            synthesis    layout                         nets          (ps)      (ps)      (ps)      (ps)      (s)
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
+link_ctrl   467          1,030        70.00 x 70.00     1,147   0     +1008.9   +70.0     +1434.3   +16.7     195
+dl_rx       57,549       81,345       169.32 x 169.32   82,558  0     +676.6    +42.2     +1256.4   +9.9      762
+tlp_check   30,457       50,191       109.08 x 109.08   52,004  0     +715.8    +66.7     +1274.7   +16.4     418
+msg         69           108          70.00 x 70.00     124     0     +1404.3   +58.5     +1610.8   +13.5     148
+regs        12,596       20,838       74.78 x 74.78     21,326  0     +672.0    +62.5     +840.2    +17.4     354
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
+
+Every one of these units passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The cell count after layout includes the clock tree, port buffers and hold buffers (1.4 to 2.2 times the synthesized count).
+
+Link control, measured before the settings of section 4.2, missed hold by -87 ps (slow) and -1.8 ps (fast) at four endpoints. With them it holds +70.0 ps and +16.7 ps.
+
+The units with register-file macros do not close routing. The router ends each of them with violations at the M4 pin edges of the macros, where it reports the pins as hemmed in by the macro's obstruction, and the flow stops. Setup after global routing was met, as the table shows, and hold was not read from these runs. The following table gives these runs, made with the settings of section 4.1.
+
+==========  ===========  ======  ==============  ===================================  ============  ========
+Unit        Cells,       Macros  Router          Where the flow stopped               Setup after   Run time
+            synthesis            violations                                           global route  (s)
+                                                                                      (ps)
+==========  ===========  ======  ==============  ===================================  ============  ========
+dl_tx       60,180       17      1,600           Detailed routing, nets left open     +136.8        1,675
+replay      42,019       12      321             Final report, extraction refused     +310.7        765
+ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
+@@MORE@@==========  ===========  ======  ==============  ===================================  ============  ========
+
+The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, one on almost every M4 track, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with pins on every second track, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
+
+
+
+5 Equivalence
+=============
+
+Each routed netlist is proved equal to the RTL of its unit, at the same full size it was laid out at, by ``make eqcheck-unit UNIT=<unit>`` (``make eqcheck`` for all). The reference is the RTL as written by synthesis in the same ``make synth-unit`` run that gave the netlist, with the RAM macros as black boxes compared at their pins. The inner stages of that synthesis run guide the proof. The routed netlist holds the cells that placement, the clock tree and hold repair added. Only exit code 0 of the checker counts as a pass. A difference, a run out of time (``EQ_WALL``, 3600 s) or a refused input fails the target.
+
+The proof compares the outputs and the next state of the netlist against the reference, with registers free to be merged or moved, from any power-up state of the netlist that the reference can also take. Where the reference reads past the end of an array or leaves a constant open (an ``x`` in its findings), the netlist may take any value there. That applies to the units marked in the table below. The clock-crossing and glitch guards of the checker are not a sign-off, but the design has one clock.
+
+A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
+
+The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5.
+
+==========  ============  ===================================  ====================  ========
+Unit        Cells,        Reference x may take any value       Result                Run time
+            netlist                                                                  (s)
+==========  ============  ===================================  ====================  ========
+link_ctrl   1,030         No                                   Equivalent, exit 0    7
+dl_rx       81,345        Yes, a read past an array end        Equivalent, exit 0    559
+tlp_check   50,191        No                                   Equivalent, exit 0    198
+msg         108           No                                   Equivalent, exit 0    7
+regs        20,838        Yes, two ``parallel_case`` choices   Equivalent, exit 0    47
+@@EQREPLAY@@==========  ============  ===================================  ====================  ========
+
+6 Netlist Simulation
+====================
+
+The whole netlist of ``make synth`` (762,374 cells, a 110 MB file) was started in the simulator with the cell models of the platform, ``-nospecify`` and no start values. Compiling and elaborating it took about 4.5 minutes and 6.7 GB. In the next 4 minutes the simulation reached 27.8 ns, ten clock cycles, while its memory grew to 10.2 GB. The bring-up test needs 632 ns, so the run would have taken well over an hour and more memory than the shared machine has to spare, and it was stopped. No figure of this section stands for the whole netlist.
+
+The largest piece that was run is the RTL top with the routed netlists of the five units that pass their layout check in place of their RTL: link control, the receive data link, the TLP checks, the registers and messages. This is what ``make gls`` runs by default (``GLS_GATES``). The transmit data link, replay and the other macro units have no clean routed netlist to take (section 4.5). These hold 153,512 cells. The other six units are RTL, with behavioural RAMs, and the simulator starts every register and RAM word of both parts unknown. Two cocotb tests run in order in one simulation. ``test_gls_reset.reset_outputs_known`` (``syn/gls``) requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset and 0 or 1 in each of the 32 cycles after reset. ``test_dl_bringup.bringup_initfc_exchange`` then brings the link up and checks a 256-byte write and read back against the model. The following table gives the result.
+
+==============================  ==================================================================
 Figure                          Value
-==============================  ===================================
-Die                             70 um x 70 um, sized for 2,577 pins
-Routed nets                     All, 0 router DRC violations
-Setup slack, slow corner        +902 ps
-Hold slack, slow corner         -87 ps (input ``cfg_i`` to ``resend_q``)
-Hold slack, fast corner         -1.8 ps (``link_up_q`` to ``link_up_prev_q``)
-Hold violations                 4
-==============================  ===================================
+==============================  ==================================================================
+Control outputs at start        Unknown (the run starts from unknown values)
+Control outputs after reset     All 24 known in all 32 cycles
+``reset_outputs_known``         Pass, 118 ns
+``bringup_initfc_exchange``     Pass, 632 ns
+Assertions of the RTL part      164 failures, ``a_ready_known`` of the transmit data link
+Target ``make gls``             Fails, on the assertion failures
+Wall time, peak memory          157 s, 2.1 GB
+==============================  ==================================================================
 
-Hold is not met. The 50 ps clock uncertainty applies to hold as well as setup, and the 20 ps minimum input delay is shorter than the clock tree's latency. Hold repair in the flow left these four endpoints.
+From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). In random-start RTL simulation this cannot show. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
 
-5 Not Run
+
+7 Not Run
 =========
 
-The following were not run, and no figure above stands for them:
+The following were not run, or not run to the end, and no figure above stands for them:
 
-- Placement and routing of any unit other than link control, and of the whole design
-- The equivalence check of the synthesized and routed netlists against the RTL
-- Simulation of a synthesized netlist, from unknown state or with a top-level test
+- Layout of the whole design, which is far past what the flow takes in one run
+@@NOTRUNUNITS@@- ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
+- Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge, and those not laid out)
+- Simulation of the whole netlist past ten clock cycles (section 6), and of any netlist with the macro units in gates
 - Timing at the fast corner before layout, since synthesis times one corner
-- Recovery timing of the reset tree
+- Recovery and removal timing of the reset tree, which no report of the layout lists apart
