@@ -198,7 +198,7 @@ Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
 
-The register-file macro has about 270 pins on M4 along one 33.6 um edge, one on nearly every track. With the platform's 2 um halo the transmit data link ended with 1,475 router violations at those edges. Rows, neighbouring macros and the power grid are therefore kept 6 um from the pin edges (``syn/pdn.tcl`` is the platform's grid with that halo). This did not close the macro units either, as section 4.5 shows, but it leaves the space beside the pins free and costs little area.
+The register-file macro has its 210 signal pins on M4 along one 33.6 um edge, one on every third track (0.144 um). With the platform's 2 um halo the transmit data link ended with 1,475 router violations at those edges. Rows, neighbouring macros and the power grid are therefore kept 6 um from the pin edges (``syn/pdn.tcl`` is the platform's grid with that halo). This did not close the macro units either, as section 4.5 shows, but it leaves the space beside the pins free and costs little area.
 
 4.2 Port Delays and Hold
 ------------------------
@@ -260,7 +260,7 @@ replay      42,019       12      321             Final report, extraction refuse
 ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
 @@MORE@@==========  ===========  ======  ==============  ===================================  ============  ========
 
-The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, one on almost every M4 track, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with pins on every second track, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
+The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with the pins spread over more of the edge, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
 
 
 
@@ -305,7 +305,7 @@ Target ``make gls``             Fails, on the assertion failures
 Wall time, peak memory          157 s, 2.1 GB
 ==============================  ==================================================================
 
-From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). In random-start RTL simulation this cannot show. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
+From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). RTL simulation from random start values cannot show this. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
 
 
 7 Not Run

@@ -24,10 +24,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export PLACE_DENSITY    ?= 0.60
-# The register-file macros carry about 270 pins on M4 along one 33.6 um edge.
-# With rows 2 um from that edge, the supply vias of the rows block the M4
-# escapes and the router ends with hundreds of spacing faults there, so rows
-# and neighbouring macros are kept 6 um away on the sides.
+# The register-file macros carry 210 signal pins on M4 along one 33.6 um edge.
+# Rows and neighbouring macros are kept 6 um from the side edges to leave the
+# pins room. The router still ends with spacing faults at the pins themselves,
+# as the implementation document (Placement and Routing) records.
 export MACRO_PLACE_HALO  = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2

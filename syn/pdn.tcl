@@ -18,11 +18,10 @@ add_pdn_connect -grid core -layers {M1 M2}
 add_pdn_connect -grid core -layers {M2 M5}
 add_pdn_connect -grid core -layers {M5 M6}
 
-# The macros take their supply on M4 from the M5 straps above them. Their
-# signal pins sit on every M4 track of one side edge, and a strap or rail
-# stack within 2 um of that edge leaves the pins no way out, so the core grid
-# stops 6 um from both side edges. Above and below, the rows begin 2 um away,
-# and the grid may not reach under a row.
+# The macros take their supply on M4 from the M5 straps above them. The core
+# grid stops 6 um from both side edges, where the signal pins sit on every
+# third M4 track, so that no strap or rail stack lies beside them. Above and
+# below, the rows begin 2 um away, and the grid may not reach under a row.
 define_pdn_grid -name macros -voltage_domains CORE -macro -cells {fake.*} \
   -halo {6.0 2.0 6.0 2.0}
 add_pdn_connect -grid macros -layers {M4 M5}
