@@ -100,6 +100,8 @@ Run time, 8 threads            about 3 minutes  about 3 minutes
 
 In the second run the three failing endpoints are in the outbound tracker's write path: from the write beat address (``u_wr_req.beat_addr_q``) to the count of the B response queue, 56 levels and -44 ps, and from the burst size to the non-posted output queue, -1 ps. 360 MHz is therefore not met by synthesis after two attempts, and the miss is listed among the known issues.
 
+A third run by ``make synth``, on the RTL of section 4.5 and for the netlist simulation of section 6, gave 762,374 cells and 182,508 um2 with the same 229 macros. Its netlist slack is -114.0 ps (total -290.9 ps) at 4 endpoints, all in the receive buffers' read path from the output count (``u_pread.u_out.count_q``) to ``ret_data_q``, 26 levels. The outbound tracker's write path meets in this run, and the layout slack is +10.8 ps. It ran on two threads in about 16 minutes on the loaded machine.
+
 The following table gives cells and area of each kept module in the second run.
 
 =================  =========  ==============
@@ -273,7 +275,7 @@ The proof compares the outputs and the next state of the netlist against the ref
 
 A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
 
-The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5.
+The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay is included because its router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -284,7 +286,8 @@ dl_rx       81,345        Yes, a read past an array end        Equivalent, exit 
 tlp_check   50,191        No                                   Equivalent, exit 0    198
 msg         108           No                                   Equivalent, exit 0    7
 regs        20,838        Yes, two ``parallel_case`` choices   Equivalent, exit 0    47
-@@EQREPLAY@@==========  ============  ===================================  ====================  ========
+replay      62,986        No                                   Equivalent, exit 0    204
+==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
 ====================
