@@ -260,7 +260,8 @@ Unit        Cells,       Macros  Router          Where the flow stopped         
 dl_tx       60,180       17      1,600           Detailed routing, nets left open     +136.8        1,675
 replay      42,019       12      321             Final report, extraction refused     +310.7        765
 ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
-@@MORE@@==========  ===========  ======  ==============  ===================================  ============  ========
+tx_queue    43,895       50      3,862           Final report, extraction refused     +754.6        948
+==========  ===========  ======  ==============  ===================================  ============  ========
 
 The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with the pins spread over more of the edge, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
 
@@ -275,7 +276,7 @@ The proof compares the outputs and the next state of the netlist against the ref
 
 A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
 
-The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay is included because its router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
+The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay and the transmit queue are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -287,6 +288,7 @@ tlp_check   50,191        No                                   Equivalent, exit 
 msg         108           No                                   Equivalent, exit 0    7
 regs        20,838        Yes, two ``parallel_case`` choices   Equivalent, exit 0    47
 replay      62,986        No                                   Equivalent, exit 0    204
+tx_queue    79,286        No                                   Equivalent, exit 0    41
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
