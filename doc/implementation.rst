@@ -310,7 +310,7 @@ Target ``make gls``             Fails, on the assertion failures
 Wall time, peak memory          157 s, 2.1 GB
 ==============================  ==================================================================
 
-The same two tests were also run with replay added in gates (``make gls GLS_GATES="link_ctrl dl_rx tlp_check regs msg replay"``), whose routed netlist has router faults but was proved equal to its RTL (section 5). That piece holds 216,498 cells and 12 RAM macros, which run on the macro models of ``syn/gls/frp_macro_models.v``. Both tests pass, the control outputs are known after reset, and the same 164 assertion failures of the transmit data link end the simulator with exit code 1, in 79 s and 2.6 GB.
+The largest piece run also takes replay and the transmit queue in gates (``make gls GLS_GATES="link_ctrl dl_rx tlp_check regs msg replay tx_queue"``). Their routed netlists have the router faults of section 4.5 but were proved equal to their RTL (section 5). This piece holds 295,784 cells and 62 RAM macros, which run on the macro models of ``syn/gls/frp_macro_models.v``, so four of the eleven units remain RTL (transmit data link, receive buffers, outbound tracker, inbound bridge). Both tests pass, the control outputs are known after reset, and the same 164 assertion failures of the transmit data link end the simulator with exit code 1, in 73 s and 3.2 GB. With replay alone added the result was the same.
 
 From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). RTL simulation from random start values cannot show this. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
 
