@@ -261,6 +261,7 @@ dl_tx       60,180       17      1,600           Detailed routing, nets left ope
 replay      42,019       12      321             Final report, extraction refused     +310.7        765
 ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
 tx_queue    43,895       50      3,862           Final report, extraction refused     +754.6        948
+rx_buf      218,895      120     9,364           Final report, extraction refused     +571.2        1,933
 ==========  ===========  ======  ==============  ===================================  ============  ========
 
 The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with the pins spread over more of the edge, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
@@ -321,7 +322,8 @@ From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design, which is far past what the flow takes in one run
-@@NOTRUNUNITS@@- ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
+- Layout of the outbound tracker (231,983 cells, 28 macros). Its first run was stopped in global placement when the transmit data link showed the macro pin faults of section 4.5, and it was not started again in the time available
+- ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
 - Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge, and those not laid out)
 - Simulation of the whole netlist past ten clock cycles (section 6), and of any netlist with the macro units in gates
 - Timing at the fast corner before layout, since synthesis times one corner
