@@ -266,8 +266,6 @@ rx_buf      218,895      120     9,364           Final report, extraction refuse
 
 The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with the pins spread over more of the edge, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
 
-
-
 5 Equivalence
 =============
 
@@ -297,7 +295,7 @@ tx_queue    79,286        No                                   Equivalent, exit 
 
 The whole netlist of ``make synth`` (762,374 cells, a 110 MB file) was started in the simulator with the cell models of the platform, ``-nospecify`` and no start values. Compiling and elaborating it took about 4.5 minutes and 6.7 GB. In the next 4 minutes the simulation reached 27.8 ns, ten clock cycles, while its memory grew to 10.2 GB. The bring-up test needs 632 ns, so the run would have taken well over an hour and more memory than the shared machine has to spare, and it was stopped. No figure of this section stands for the whole netlist.
 
-The largest piece that was run is the RTL top with the routed netlists of the five units that pass their layout check in place of their RTL: link control, the receive data link, the TLP checks, the registers and messages. This is what ``make gls`` runs by default (``GLS_GATES``). The transmit data link, replay and the other macro units have no clean routed netlist to take (section 4.5). These hold 153,512 cells. The other six units are RTL, with behavioural RAMs, and the simulator starts every register and RAM word of both parts unknown. Two cocotb tests run in order in one simulation. ``test_gls_reset.reset_outputs_known`` (``syn/gls``) requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset and 0 or 1 in each of the 32 cycles after reset. ``test_dl_bringup.bringup_initfc_exchange`` then brings the link up and checks a 256-byte write and read back against the model. The following table gives the result.
+By default ``make gls`` runs the RTL top with the routed netlists of the five units that pass their layout check in place of their RTL: link control, the receive data link, the TLP checks, the registers and messages (``GLS_GATES``). These hold 153,512 cells. The other six units are RTL, with behavioural RAMs, and the simulator starts every register and RAM word of both parts unknown. Two cocotb tests run in order in one simulation. ``test_gls_reset.reset_outputs_known`` (``syn/gls``) requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset and 0 or 1 in each of the 32 cycles after reset. ``test_dl_bringup.bringup_initfc_exchange`` then brings the link up and checks a 256-byte write and read back against the model. The following table gives the result.
 
 ==============================  ==================================================================
 Figure                          Value
@@ -315,7 +313,6 @@ The largest piece run also takes replay and the transmit queue in gates (``make 
 
 From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). RTL simulation from random start values cannot show this. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
 
-
 7 Not Run
 =========
 
@@ -325,6 +322,6 @@ The following were not run, or not run to the end, and no figure above stands fo
 - Layout of the outbound tracker (231,983 cells, 28 macros). Its first run was stopped in global placement when the transmit data link showed the macro pin faults of section 4.5, and it was not started again in the time available
 - ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
 - Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge, and those not laid out)
-- Simulation of the whole netlist past ten clock cycles (section 6), and of any netlist with the macro units in gates
+- Simulation of the whole netlist past ten clock cycles (section 6), and of the transmit data link, receive buffers, outbound tracker and inbound bridge in gates
 - Timing at the fast corner before layout, since synthesis times one corner
 - Recovery and removal timing of the reset tree, which no report of the layout lists apart
