@@ -275,7 +275,7 @@ The proof compares the outputs and the next state of the netlist against the ref
 
 A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
 
-The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay and the transmit queue are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
+The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay, the transmit queue and the receive buffers are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -288,6 +288,7 @@ msg         108           No                                   Equivalent, exit 
 regs        20,838        Yes, two ``parallel_case`` choices   Equivalent, exit 0    47
 replay      62,986        No                                   Equivalent, exit 0    204
 tx_queue    79,286        No                                   Equivalent, exit 0    41
+rx_buf      334,520       Yes, an array read and a constant    Equivalent, exit 0    249
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
@@ -321,7 +322,7 @@ The following were not run, or not run to the end, and no figure above stands fo
 - Layout of the whole design, which is far past what the flow takes in one run
 - Layout of the outbound tracker (231,983 cells, 28 macros). Its first run was stopped in global placement when the transmit data link showed the macro pin faults of section 4.5, and it was not started again in the time available
 - ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
-- Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge, and those not laid out)
+- Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge and the outbound tracker)
 - Simulation of the whole netlist past ten clock cycles (section 6), and of the transmit data link, receive buffers, outbound tracker and inbound bridge in gates
 - Timing at the fast corner before layout, since synthesis times one corner
 - Recovery and removal timing of the reset tree, which no report of the layout lists apart
