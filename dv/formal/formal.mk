@@ -9,20 +9,34 @@ FORMAL_LIMIT     := 1800
 # Group name, .sby file and task (empty for a file without tasks)
 FORMAL_JOBS := credit:credit: \
                replay_window:replay:window \
-               replay_tail:replay:tail
+               replay_tail:replay:tail \
+               ctm_flush:ctm:flush
 
-FORMAL_SIMS  := credit replay
+# Jobs that hold only properties known to fail on the current design. Their
+# .sby task sets "expect fail", so sby exits 0 on FAIL. Each is listed in the
+# known-issues list and does not fail the target.
+FORMAL_KNOWN := ctm_known:ctm:known
+
+FORMAL_SIMS  := credit replay ctm
 FORMAL_SEEDS := 1 2
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-proof formal-sim
+
+# Proofs, then the harness simulations. Both run, and either fails the target.
+formal:
+	@status=0; \
+	$(MAKE) --no-print-directory formal-proof || status=1; \
+	$(MAKE) --no-print-directory formal-sim || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
 
 # sby resolves the file lists from the repository root. Only PASS with exit
-# code 0 counts: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status fail.
-formal:
+# code 0 counts: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status fail. A
+# known job counts when it ends in FAIL with exit code 0.
+formal-proof:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD_DIR)
 	@status=0; \
@@ -51,6 +65,24 @@ formal:
 	    status=1; \
 	  else \
 	    echo "formal $$name: pass, $$reach, $$((end - start)) s"; \
+	  fi; \
+	done; \
+	for job in $(FORMAL_KNOWN); do \
+	  name=$${job%%:*}; rest=$${job#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
+	  dir=$(FORMAL_BUILD_DIR)/$$name; \
+	  start=$$(date +%s); \
+	  timeout $(FORMAL_LIMIT) sby -f $(FORMAL_SRC_DIR)/$$file.sby $$task -d $$dir > $(FORMAL_BUILD_DIR)/$$name.log 2>&1; \
+	  rc=$$?; \
+	  end=$$(date +%s); \
+	  result=$$(cut -d ' ' -f 1 $$dir/status 2> /dev/null); \
+	  failed=$$(sed -n -E 's/.*failed assertion [^ ]*\.([a-z_0-9]+) .*/\1/p' $(FORMAL_BUILD_DIR)/$$name.log | sort -u | tr '\n' ' '); \
+	  if [ $$rc -eq 0 ] && [ "$$result" = FAIL ] && [ -n "$$failed" ]; then \
+	    echo "formal $$name: known failure of $$failed($$((end - start)) s), see the known-issues list"; \
+	  elif [ "$$result" = PASS ]; then \
+	    echo "formal $$name: passes now, take it off the known-issues list"; \
+	  else \
+	    echo "formal $$name: FAIL ($${result:-no status}, exit $$rc), see $(FORMAL_BUILD_DIR)/$$name.log"; \
+	    status=1; \
 	  fi; \
 	done; \
 	exit $$status
