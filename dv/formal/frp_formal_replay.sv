@@ -337,6 +337,7 @@ module frp_formal_replay
     end
   end
 
+`ifndef FRP_FORMAL_TAIL
   // Proved
   always_comb begin
     if (rst_ni && !init_q) begin
@@ -378,14 +379,28 @@ module frp_formal_replay
       l_watch : assert (watch_ok);
     end
   end
+`endif
 
 `ifdef FRP_FORMAL_INDEX
+  // Tail past the end of the buffer, moved by purges alone. Containment
+  // sets the tail directly.
+  logic ctm_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctm_seen_q <= 1'b0;
+    end else begin
+      ctm_seen_q <= ctm_seen_q || ctm_i.active || ctm_i.clear;
+    end
+  end
+
   // Needs the index contents, so only with the behavioural index array
   always_comb begin
     if (rst_ni && !init_q) begin
       p_tail_behind_end : assert ((u_dut.stored_end - u_dut.tail_q) <= PTR_W'(BUF_DWS));
       p_tail_advances :
       assert (!tail_prev_valid_q || ((u_dut.tail_q - tail_prev_q) <= (end_prev_q - tail_prev_q)));
+      c_tail_wrap : cover (!ctm_seen_q && u_dut.tail_q[PTR_W-1]);
     end
   end
 `endif

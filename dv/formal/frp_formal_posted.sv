@@ -1,0 +1,374 @@
+// =============================================================================
+// frp_formal_posted.sv : inbound posted retirement and ordering harness
+// =============================================================================
+
+module frp_formal_posted
+  import frp_pkg::*;
+  import frp_ib_bridge_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  flush_i,
+    input logic                  block_i,
+    input logic                  dl_up_i,
+    input frp_cfg_t              cfg_i,
+    input logic                  pq_valid_i,
+    input rx_req_t               pq_i,
+    input logic                  wdesc_ready_i,
+    input logic                  awready_i,
+    input logic                  bvalid_i,
+    input logic      [      1:0] bresp_i,
+    input logic                  npq_valid_i,
+    input rx_req_t               npq_i,
+    input logic                  desc_ready_i,
+    input logic                  arready_i,
+    input logic                  watch_i
+);
+
+  // Posted TLPs that may be issued behind a held read or an unanswered write,
+  // and posted TLPs still queued ahead of a read, both well inside the
+  // range of the stamp compare
+  localparam int unsigned PASS_MAX = 2 ** (STAMP_W - 3);
+  localparam int unsigned QUEUE_MAX = (PQ_HDRS < 2 ** (STAMP_W - 4)) ? PQ_HDRS : 2 ** (STAMP_W - 4);
+  localparam int unsigned OUT_PTR_W = $clog2(M_WR_OUT);
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                    pq_ready;
+  logic                    wdesc_valid;
+  wr_desc_t                wdesc;
+  logic [AXI_ADDR_W-1:0]   awaddr;
+  logic [           7:0]   awlen;
+  logic                    awvalid;
+  logic                    bready;
+  logic                    msg_valid;
+  tlp_hdr_t                msg;
+  logic [   STAMP_W-1:0]   p_retired;
+  logic                    wr_err_ur;
+  logic                    wr_err_axi;
+  hdr_log_t                wr_hdr_log;
+  logic                    wr_idle;
+  logic                    npq_ready;
+  logic                    desc_valid;
+  np_desc_t                desc;
+  logic [AXI_ADDR_W-1:0]   araddr;
+  logic [           7:0]   arlen;
+  logic                    arvalid;
+  logic                    rd_err_ur;
+  hdr_log_t                rd_hdr_log;
+  logic                    rd_idle;
+
+  frp_ib_bridge_wr u_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .block_i      (block_i),
+      .dl_up_i      (dl_up_i),
+      .cfg_i        (cfg_i),
+      .pq_valid_i   (pq_valid_i),
+      .pq_ready_o   (pq_ready),
+      .pq_i         (pq_i),
+      .wdesc_valid_o(wdesc_valid),
+      .wdesc_ready_i(wdesc_ready_i),
+      .wdesc_o      (wdesc),
+      .awaddr_o     (awaddr),
+      .awlen_o      (awlen),
+      .awvalid_o    (awvalid),
+      .awready_i    (awready_i),
+      .bid_i        ('0),
+      .bresp_i      (bresp_i),
+      .bvalid_i     (bvalid_i),
+      .bready_o     (bready),
+      .msg_valid_o  (msg_valid),
+      .msg_o        (msg),
+      .p_retired_o  (p_retired),
+      .err_ur_o     (wr_err_ur),
+      .err_axi_o    (wr_err_axi),
+      .hdr_log_o    (wr_hdr_log),
+      .idle_o       (wr_idle)
+  );
+
+  frp_ib_bridge_rd u_rd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .block_i     (block_i),
+      .dl_up_i     (dl_up_i),
+      .cfg_i       (cfg_i),
+      .p_retired_i (p_retired),
+      .npq_valid_i (npq_valid_i),
+      .npq_ready_o (npq_ready),
+      .npq_i       (npq_i),
+      .desc_valid_o(desc_valid),
+      .desc_ready_i(desc_ready_i),
+      .desc_o      (desc),
+      .araddr_o    (araddr),
+      .arlen_o     (arlen),
+      .arvalid_o   (arvalid),
+      .arready_i   (arready_i),
+      .err_ur_o    (rd_err_ur),
+      .hdr_log_o   (rd_hdr_log),
+      .idle_o      (rd_idle)
+  );
+
+  // ===========================================================================
+  // Posted arrivals and writes owed a B response
+  // ===========================================================================
+
+  // Issue, kind and the AXI push are decisions of stage B, read inside.
+  logic               pq_take;
+  logic               issue;
+  logic               push;
+  logic               b_pop;
+  logic               aw_fire;
+  logic               msi_issue;
+  logic               msg_issue;
+  logic [STAMP_W-1:0] issued;
+  logic [STAMP_W-1:0] taken_q;
+  logic [        8:0] pending_q;
+  logic [        8:0] aw_owed_q;
+  logic               blocked_q;
+  logic [        1:0] in_flight;
+
+  assign pq_take   = pq_valid_i && pq_ready;
+  assign issue     = u_wr.b_issue;
+  assign push      = u_wr.out_push;
+  assign b_pop     = bvalid_i && bready;
+  assign aw_fire   = awvalid && awready_i;
+  assign msi_issue = push && u_wr.wait_fence;
+  assign msg_issue = issue && u_wr.wait_fence && !u_wr.is_axi;
+  assign issued    = u_wr.issued_q;
+  assign in_flight = 2'(u_wr.a_valid_q) + 2'(u_wr.b_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q   <= '0;
+      pending_q <= '0;
+      aw_owed_q <= '0;
+      blocked_q <= 1'b0;
+    end else if (flush_i) begin
+      taken_q   <= '0;
+      pending_q <= '0;
+      aw_owed_q <= '0;
+      blocked_q <= 1'b0;
+    end else begin
+      taken_q   <= taken_q + STAMP_W'(pq_take);
+      pending_q <= pending_q + 9'(push) - 9'(b_pop);
+      aw_owed_q <= aw_owed_q + 9'(aw_fire) - 9'(b_pop);
+      blocked_q <= blocked_q || block_i;
+    end
+  end
+
+  // ===========================================================================
+  // Watched posted TLP
+  // ===========================================================================
+
+  // A TLP taken while watch_i is high and no other is watched is followed
+  // to its end. A write ends at its own B response, found by counting the B
+  // responses owed ahead of it, and a drop or a message ends at its issue.
+  logic               w_valid_q;
+  logic [STAMP_W-1:0] w_num_q;
+  logic               w_issued_q;
+  logic               w_write_q;
+  logic [        8:0] w_ahead_q;
+  logic               w_done_q;
+  logic               w_issue;
+  logic               w_open;
+  logic               w_earlier;
+
+  assign w_issue = w_valid_q && !w_issued_q && issue && (issued == w_num_q);
+  assign w_open  = w_valid_q && !w_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q  <= 1'b0;
+      w_num_q    <= '0;
+      w_issued_q <= 1'b0;
+      w_write_q  <= 1'b0;
+      w_ahead_q  <= '0;
+      w_done_q   <= 1'b0;
+    end else if (flush_i) begin
+      w_valid_q  <= 1'b0;
+      w_issued_q <= 1'b0;
+      w_write_q  <= 1'b0;
+      w_ahead_q  <= '0;
+      w_done_q   <= 1'b0;
+    end else if (!w_valid_q || w_done_q) begin
+      w_valid_q  <= 1'b0;
+      w_issued_q <= 1'b0;
+      w_write_q  <= 1'b0;
+      w_done_q   <= 1'b0;
+      if (pq_take && watch_i) begin
+        w_valid_q <= 1'b1;
+        w_num_q   <= taken_q;
+      end
+    end else if (w_issue) begin
+      w_issued_q <= 1'b1;
+      w_write_q  <= push;
+      w_ahead_q  <= pending_q - 9'(b_pop);
+      w_done_q   <= !push;
+    end else if (w_write_q && !w_done_q && b_pop) begin
+      if (w_ahead_q == '0) begin
+        w_done_q <= 1'b1;
+      end else begin
+        w_ahead_q <= w_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // The watched TLP came before the one now at stage B or the read now issued
+  logic [STAMP_W-1:0] retired_gap;
+  logic [STAMP_W-1:0] read_gap;
+  logic [STAMP_W-1:0] read_ahead;
+
+  assign retired_gap = w_num_q - p_retired;
+  assign read_gap    = u_rd.b_stamp_q - w_num_q;
+  assign read_ahead  = u_rd.b_stamp_q - taken_q;
+  assign w_earlier   = w_issued_q;
+
+  // ===========================================================================
+  // Outstanding write numbers relative to the watched TLP
+  // ===========================================================================
+
+  // Offsets are taken back from the issue count, so an older number has a
+  // larger offset. Slot positions count from the FIFO head.
+  logic [M_WR_OUT-1:0] slot_live;
+  logic [M_WR_OUT-1:0] slot_recent;
+  logic [M_WR_OUT-1:0] slot_order;
+  logic [ STAMP_W-1:0] w_offset;
+
+  assign w_offset = issued - w_num_q;
+
+  always_comb begin
+    for (int slot = 0; slot < M_WR_OUT; slot++) begin
+      logic [OUT_PTR_W-1:0] position;
+      logic [  STAMP_W-1:0] offset;
+      position = OUT_PTR_W'(slot) - u_wr.u_outstanding.rd_ptr_q;
+      offset = issued - u_wr.u_outstanding.mem_q[slot];
+      slot_live[slot] = (9'(position) < 9'(u_wr.u_outstanding.count_q))
+                     || (u_wr.u_outstanding.count_q == M_WR_OUT);
+      slot_recent[slot] = (offset < STAMP_W'(PASS_MAX));
+      slot_order[slot] = (offset != '0)
+          && (!(w_write_q && !w_done_q)
+              || ((9'(position) < w_ahead_q) ? (offset > w_offset)
+                  : (9'(position) == w_ahead_q) ? (offset == w_offset) : (offset < w_offset)));
+    end
+  end
+
+`ifdef FORMAL
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // Environment
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    if (blocked_q) begin
+      assume (block_i || flush_i);
+    end
+    if (bvalid_i) begin
+      assume (aw_owed_q != '0);
+    end
+    if (npq_valid_i) begin
+      assume ($signed(npq_i.stamp - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
+      assume ($signed(taken_q - npq_i.stamp) < $signed(STAMP_W'(PASS_MAX)));
+    end
+    if (u_rd.a_valid_q) begin
+      assume ($signed(u_rd.a_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
+      assume ($signed(taken_q - u_rd.a_stamp_q) < $signed(STAMP_W'(PASS_MAX)));
+    end
+    if (u_rd.b_valid_q) begin
+      assume ($signed(u_rd.b_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
+      assume ($signed(taken_q - u_rd.b_stamp_q) < $signed(STAMP_W'(PASS_MAX)));
+    end
+    assume (&(~slot_live | slot_recent));
+  end
+
+  // Proved
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      p_retired_behind : assert (!w_open || !retired_gap[STAMP_W-1]);
+      p_msi_fenced : assert (!(msi_issue && w_earlier) || w_done_q);
+      p_msg_fenced : assert (!(msg_issue && w_earlier) || w_done_q);
+      p_read_ordered : assert (!(u_rd.ar_push && w_open) || read_gap[STAMP_W-1] || (read_gap == '0));
+      p_read_taken : assert (!u_rd.ar_push || read_ahead[STAMP_W-1] || (read_ahead == '0));
+    end
+  end
+
+  // Lemmas: the pipeline holds the TLPs taken and not issued, the FIFO holds
+  // the writes owed a B in issue order, and the watched TLP sits in its place.
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      l_taken : assert (blocked_q ? (STAMP_W'(taken_q - issued) <= 2)
+          : (taken_q - issued == STAMP_W'(in_flight)));
+      l_pending : assert (9'(u_wr.u_outstanding.count_q) == pending_q);
+      l_aw_owed : assert ((10'(pending_q) == 10'(aw_owed_q) + 10'(u_wr.aw_valid_q)) && (pending_q <= 9'(M_WR_OUT)));
+      l_slots : assert (&(~slot_live | slot_order));
+      l_watch_taken : assert (!w_open || (STAMP_W'(taken_q - w_num_q) != '0)
+          && (STAMP_W'(taken_q - w_num_q) <= STAMP_W'(PASS_MAX) + 2));
+      l_watch_waits : assert (!w_valid_q || w_issued_q || (STAMP_W'(w_num_q - issued) < 2'(in_flight))
+          || (blocked_q && (STAMP_W'(w_num_q - issued) <= 2)));
+      l_watch_issued : assert (!w_issued_q || w_done_q || ((w_offset != '0) && (w_offset <= STAMP_W'(PASS_MAX))));
+      l_watch_write : assert (!(w_write_q && !w_done_q) || (w_ahead_q < pending_q));
+      l_watch_drop : assert (!w_issued_q || w_write_q || w_done_q);
+      l_watch_idle : assert (w_valid_q || !(w_issued_q || w_write_q || w_done_q));
+      l_watch_done : assert (w_issued_q || !(w_write_q || w_done_q));
+      l_retired : assert (STAMP_W'(issued - p_retired) <= STAMP_W'(PASS_MAX));
+      l_fifo : assert (u_wr.u_outstanding.wr_ptr_q
+          == OUT_PTR_W'(u_wr.u_outstanding.rd_ptr_q + u_wr.u_outstanding.count_q));
+    end
+  end
+
+`else
+
+  // Environment, checked on the stimulus
+  m_block_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) blocked_q |-> (block_i || flush_i));
+  m_b_owed : assume property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> (aw_owed_q != '0));
+  m_stamp_window :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      npq_valid_i |-> (($signed(npq_i.stamp - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)))
+      && ($signed(taken_q - npq_i.stamp) < $signed(STAMP_W'(PASS_MAX)))));
+  m_read_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      u_rd.b_valid_q |-> (($signed(u_rd.b_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)))
+      && ($signed(taken_q - u_rd.b_stamp_q) < $signed(STAMP_W'(PASS_MAX)))));
+  m_write_recent :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_recent));
+
+  // Same properties as the proof
+  p_retired_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_open |-> !retired_gap[STAMP_W-1]);
+  p_msi_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (msi_issue && w_earlier) |-> w_done_q);
+  p_msg_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (msg_issue && w_earlier) |-> w_done_q);
+  p_read_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_rd.ar_push && w_open) |-> (read_gap[STAMP_W-1] || (read_gap == '0)));
+  p_read_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_rd.ar_push |-> (read_ahead[STAMP_W-1] || (read_ahead == '0)));
+
+  // Lemmas of the proof
+  l_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !blocked_q |-> (taken_q - issued == STAMP_W'(in_flight)));
+  l_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 9'(u_wr.u_outstanding.count_q) == pending_q);
+  l_aw_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == aw_owed_q + 9'(u_wr.aw_valid_q));
+  l_slots : assert property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_order));
+  l_watch_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_write_q && !w_done_q) |-> (w_ahead_q < pending_q));
+
+`endif
+
+endmodule

@@ -1,0 +1,341 @@
+// =============================================================================
+// frp_formal_tracker.sv : tracker entry life cycle harness
+// =============================================================================
+
+module frp_formal_tracker
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input frp_cfg_t                        cfg_i,
+    input logic                            clear_i,
+    input logic                            contain_i,
+    input logic            [   TICK_W-1:0] tick_i,
+    input logic                            alloc_i,
+    input alloc_t                          alloc_info_i,
+    input logic                            np_done_valid_i,
+    input logic            [TAG_IDX_W-1:0] np_done_index_i,
+    input logic                            cq_valid_i,
+    input rx_cpl_t                         cq_i,
+    input logic            [  STAMP_W-1:0] p_retired_i,
+    input logic                            chunk_full_i,
+    input logic            [  CHUNK_W-1:0] chunk_slot_i,
+    input logic            [TAG_IDX_W-1:0] rd_index_i,
+    input logic                            rd_taken_i,
+    input logic            [TAG_IDX_W-1:0] wr_index_i,
+    input logic                            wr_taken_i,
+    input logic            [TAG_IDX_W-1:0] watch_i
+);
+
+  localparam int unsigned WIDE_TICK_W = TICK_W + 1;
+  localparam int unsigned COUNT_W = $clog2(TAGS + 1) + 1;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                         tag_avail;
+  logic         [TAG_IDX_W-1:0] tag_index;
+  logic         [          1:0] tag_gen;
+  logic                         np_cancel_valid;
+  logic         [TAG_IDX_W-1:0] np_cancel_index;
+  logic                         cq_ready;
+  logic                         chunk_push;
+  chunk_t                       chunk;
+  logic                         chunk_garbage;
+  logic         [   RESV_W-1:0] chunk_charge;
+  logic                         chunk_link;
+  logic         [  CHUNK_W-1:0] chunk_link_from;
+  logic         [   RESV_W-1:0] resv_return;
+  logic                         rd_done;
+  axi_resp_e                    rd_resp;
+  logic                         rd_ones;
+  logic                         rd_ordered;
+  logic         [  CHUNK_W-1:0] rd_chunk_head;
+  logic         [          7:0] rd_chunks;
+  logic                         wr_done;
+  axi_resp_e                    wr_resp;
+  logic                         idle;
+  hdr_log_t                     hdr_log;
+  err_vec_t                     err;
+
+  frp_ob_tracker_table u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .clear_i          (clear_i),
+      .contain_i        (contain_i),
+      .tick_i           (tick_i),
+      .tag_avail_o      (tag_avail),
+      .tag_index_o      (tag_index),
+      .tag_gen_o        (tag_gen),
+      .alloc_i          (alloc_i),
+      .alloc_info_i     (alloc_info_i),
+      .np_done_valid_i  (np_done_valid_i),
+      .np_done_index_i  (np_done_index_i),
+      .np_cancel_valid_o(np_cancel_valid),
+      .np_cancel_index_o(np_cancel_index),
+      .cq_valid_i       (cq_valid_i),
+      .cq_ready_o       (cq_ready),
+      .cq_i             (cq_i),
+      .p_retired_i      (p_retired_i),
+      .chunk_full_i     (chunk_full_i),
+      .chunk_slot_i     (chunk_slot_i),
+      .chunk_push_o     (chunk_push),
+      .chunk_o          (chunk),
+      .chunk_garbage_o  (chunk_garbage),
+      .chunk_charge_o   (chunk_charge),
+      .chunk_link_o     (chunk_link),
+      .chunk_link_from_o(chunk_link_from),
+      .resv_return_o    (resv_return),
+      .rd_index_i       (rd_index_i),
+      .rd_done_o        (rd_done),
+      .rd_resp_o        (rd_resp),
+      .rd_ones_o        (rd_ones),
+      .rd_ordered_o     (rd_ordered),
+      .rd_chunk_head_o  (rd_chunk_head),
+      .rd_chunks_o      (rd_chunks),
+      .rd_taken_i       (rd_taken_i),
+      .wr_index_i       (wr_index_i),
+      .wr_done_o        (wr_done),
+      .wr_resp_o        (wr_resp),
+      .wr_taken_i       (wr_taken_i),
+      .idle_o           (idle),
+      .hdr_log_o        (hdr_log),
+      .err_o            (err)
+  );
+
+  // ===========================================================================
+  // Life cycle of the watched index
+  // ===========================================================================
+
+  // Outcomes come from the completion stage or the timeout scan, which the
+  // ports do not show apart, so they are read inside the table.
+  logic                   alloc_watch;
+  logic                   cpl_outcome;
+  logic                   scan_outcome;
+  logic                   outcome;
+  logic                   left;
+  logic                   taken;
+  logic                   tick_step;
+  logic                   used_q;
+  logic                   done_q;
+  logic                   left_q;
+  logic                   taken_q;
+  logic                   ready;
+  logic                   ready_q;
+  logic [ TICK_W-1:0]     tick_prev_q;
+  logic [WIDE_TICK_W-1:0] ticks_q;
+  logic [WIDE_TICK_W-1:0] ticks;
+  logic                   life_over;
+
+  assign alloc_watch  = alloc_i && (tag_index == watch_i);
+  assign cpl_outcome  = u_dut.c_outcome_we && (u_dut.c_index == watch_i);
+  assign scan_outcome = u_dut.s_outcome_we && (u_dut.scan_q == watch_i);
+  assign outcome      = cpl_outcome || scan_outcome;
+  assign left         = np_done_valid_i && (np_done_index_i == watch_i);
+  assign taken        = (rd_taken_i && (rd_index_i == watch_i)) || (wr_taken_i && (wr_index_i == watch_i));
+  assign tick_step    = (tick_i != tick_prev_q);
+  assign ready        = done_q && left_q && taken_q;
+
+  // Ticks since the entry first had its outcome, had left and was taken
+  always_comb begin
+    ticks = '0;
+    if (ready_q) begin
+      ticks = ticks_q + WIDE_TICK_W'(tick_step);
+      if (ticks_q == '1) begin
+        ticks = ticks_q;
+      end
+    end
+  end
+
+  assign life_over = ready && ((cfg_i.quarantine == '0) || (ticks >= WIDE_TICK_W'(cfg_i.quarantine)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q      <= 1'b0;
+      done_q      <= 1'b0;
+      left_q      <= 1'b0;
+      taken_q     <= 1'b0;
+      ready_q     <= 1'b0;
+      ticks_q     <= '0;
+      tick_prev_q <= '0;
+    end else begin
+      tick_prev_q <= tick_i;
+      if (clear_i) begin
+        used_q  <= 1'b0;
+        done_q  <= 1'b0;
+        left_q  <= 1'b0;
+        taken_q <= 1'b0;
+        ready_q <= 1'b0;
+        ticks_q <= '0;
+      end else if (alloc_watch) begin
+        used_q  <= 1'b1;
+        done_q  <= 1'b0;
+        left_q  <= 1'b0;
+        taken_q <= 1'b0;
+        ready_q <= 1'b0;
+        ticks_q <= '0;
+      end else begin
+        done_q  <= done_q || outcome;
+        left_q  <= left_q || left;
+        taken_q <= taken_q || taken;
+        ready_q <= ready;
+        ticks_q <= ticks;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Free list contents
+  // ===========================================================================
+
+  // Copies of the watched index in the free FIFO, and entries in use. An
+  // index is held by the fresh counter, the FIFO or a busy entry.
+  localparam int unsigned FIFO_PTR_W = $clog2(TAGS);
+
+  logic [COUNT_W-1:0] copies;
+  logic [COUNT_W-1:0] busy_count;
+  logic               fresh_watch;
+
+  always_comb begin
+    copies = '0;
+    for (int slot = 0; slot < TAGS; slot++) begin
+      if (((FIFO_PTR_W'(slot) - u_dut.u_free.rd_ptr_q) < FIFO_PTR_W'(u_dut.u_free.count_q))
+          || (u_dut.u_free.count_q == TAGS)) begin
+        if (u_dut.u_free.mem_q[slot][TAG_IDX_W-1:0] == watch_i) begin
+          copies = copies + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    busy_count = '0;
+    for (int entry = 0; entry < TAGS; entry++) begin
+      busy_count = busy_count + COUNT_W'(u_dut.busy_q[entry]);
+    end
+  end
+
+  assign fresh_watch = ({1'b0, watch_i} >= u_dut.fresh_q);
+
+  logic              watch_busy;
+  logic              watch_quar;
+  logic              watch_done;
+  logic [TICK_W-1:0] quar_ticks;
+
+  assign watch_busy = u_dut.busy_q[watch_i];
+  assign watch_quar = u_dut.quar_q[watch_i];
+  assign watch_done = u_dut.done_q[watch_i];
+  assign quar_ticks = tick_i - u_dut.tick_q[watch_i];
+
+`ifdef FORMAL
+
+  logic           init_q = 1'b1;
+  logic [TAG_IDX_W-1:0] watch_q;
+  frp_cfg_t       cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q  <= 1'b0;
+    watch_q <= watch_i;
+    cfg_q   <= cfg_i;
+  end
+
+  // Environment
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (watch_i == watch_q);
+      assume (cfg_i == cfg_q);
+      assume ((tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
+    end
+    assume (!alloc_i || tag_avail);
+    if (np_done_valid_i) begin
+      assume (u_dut.busy_q[np_done_index_i] && !u_dut.left_q[np_done_index_i]);
+    end
+    if (rd_taken_i) begin
+      assume (u_dut.busy_q[rd_index_i]);
+    end
+    if (wr_taken_i) begin
+      assume (u_dut.busy_q[wr_index_i]);
+    end
+  end
+
+  // Proved
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      p_alloc_idle : assert (!alloc_watch || !watch_busy);
+      p_alloc_after_life : assert (!alloc_watch || !used_q || life_over);
+      p_one_outcome : assert (!outcome || (!done_q && !(cpl_outcome && scan_outcome)));
+      p_serialized : assert (!(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
+    end
+  end
+
+  // Lemmas: the table's flags follow the watched life cycle, the watched
+  // index is held exactly once, and the free list never overflows.
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      l_held_once : assert (32'(copies) + 32'(watch_busy) + 32'(fresh_watch) == 1);
+      l_total : assert (32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
+      l_fresh : assert ((fresh_watch == !used_q) && (32'(u_dut.fresh_q) <= TAGS));
+      l_fifo : assert (u_dut.u_free.wr_ptr_q
+          == FIFO_PTR_W'(u_dut.u_free.rd_ptr_q + u_dut.u_free.count_q));
+      l_flags : assert (!watch_busy || ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
+          && (u_dut.taken_q[watch_i] == taken_q)));
+      l_ready : assert (!ready_q || ready);
+      l_freed : assert (watch_busy || !used_q || life_over);
+      l_quar : assert (!watch_busy || !watch_quar
+          || (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
+    end
+  end
+
+`else
+
+  // Environment, checked on the stimulus
+  m_alloc_avail :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> tag_avail);
+  m_tick_step :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      (tick_i == $past(tick_i)) || (tick_i == $past(tick_i) + 1'b1));
+  m_done_live :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      np_done_valid_i |-> (u_dut.busy_q[np_done_index_i] && !u_dut.left_q[np_done_index_i]));
+  m_taken_live :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_taken_i |-> u_dut.busy_q[rd_index_i]) and (wr_taken_i |-> u_dut.busy_q[wr_index_i]));
+
+  // Same properties as the proof
+  p_alloc_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_watch |-> !watch_busy);
+  p_alloc_after_life :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_watch && used_q) |-> life_over);
+  p_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outcome |-> (!done_q && !(cpl_outcome && scan_outcome)));
+  p_serialized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
+
+  // Lemmas of the proof
+  l_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(copies) + 32'(watch_busy) + 32'(fresh_watch) == 1);
+  l_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
+  l_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_watch == !used_q);
+  l_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watch_busy |-> ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
+      && (u_dut.taken_q[watch_i] == taken_q)));
+  l_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!watch_busy && used_q) |-> life_over);
+  l_quar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (watch_busy && watch_quar) |-> (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
+
+`endif
+
+endmodule
