@@ -33,13 +33,28 @@ sim-top:
 	exit $$status
 
 # Random simulation of the formal harnesses, whose properties are also
-# concurrent assertions. The simulator exits 1 on a failed assertion.
-FORMAL_SIM_SEEDS ?= 1 2
+# concurrent assertions. Poppy exits 1 on a failed assertion or $fatal, and
+# each run must also print its harness summary line.
+FORMAL_SIM_SEEDS   ?= 1 2
+FORMAL_SIM_HARNESS ?= credit replay ctm tracker posted
+FORMAL_SIM_BUILD   ?= $(BUILD)/formal/poppy
 
 .PHONY: formal-sim-tool
 formal-sim-tool:
 	@command -v $(POPPY) >/dev/null || { echo "formal-sim-tool: $(POPPY) not found"; exit 1; }
-	@set -e; for seed in $(FORMAL_SIM_SEEDS); do \
-	  $(POPPY) sim -f dv/formal/credit_sim.f --top frp_formal_credit_tb --seed $$seed; \
-	  $(POPPY) sim -f dv/formal/replay_sim.f --top frp_formal_replay_tb --seed $$seed; \
-	done
+	@mkdir -p $(FORMAL_SIM_BUILD)
+	@status=0; \
+	for harness in $(FORMAL_SIM_HARNESS); do \
+	  for seed in $(FORMAL_SIM_SEEDS); do \
+	    log=$(FORMAL_SIM_BUILD)/$$harness.seed$$seed.log; \
+	    $(POPPY) sim -f dv/formal/$${harness}_sim.f --top frp_formal_$${harness}_tb --seed $$seed > $$log 2>&1; \
+	    rc=$$?; \
+	    summary=$$(grep -E '^[a-z]+ harness: [0-9]+ cycles' $$log); \
+	    if [ $$rc -ne 0 ] || [ -z "$$summary" ]; then \
+	      echo "formal-sim-tool $$harness seed $$seed: FAIL, see $$log"; status=1; \
+	    else \
+	      echo "formal-sim-tool $$harness seed $$seed: pass, $$summary"; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
