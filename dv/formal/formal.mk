@@ -7,11 +7,12 @@ FORMAL_BUILD_DIR := build/formal
 FORMAL_LIMIT     := 600
 FORMAL_JOBS_MAX  := 2
 
-# Group name, .sby file and task (empty for a file without tasks)
-FORMAL_JOBS := credit:credit: \
+# Group name, .sby file and task (empty for a file without tasks). The
+# longest job comes first, so that the others run beside it.
+FORMAL_JOBS := replay_tail:replay:tail \
                replay_window:replay:window \
-               replay_tail:replay:tail \
                replay_wrap:replay:wrap \
+               credit:credit: \
                tracker:tracker: \
                posted:posted: \
                ctm_flush:ctm:flush

@@ -32,6 +32,10 @@ module frp_formal_posted
   localparam int unsigned QUEUE_MAX = (PQ_HDRS < 2 ** (STAMP_W - 4)) ? PQ_HDRS : 2 ** (STAMP_W - 4);
   localparam int unsigned OUT_PTR_W = $clog2(M_WR_OUT);
 
+  // Stage B kinds of the posted path, as the unit encodes them
+  localparam logic [2:0] KIND_MSI = 3'd1;
+  localparam logic [2:0] KIND_MSG = 3'd2;
+
   // ===========================================================================
   // Design
   // ===========================================================================
@@ -137,8 +141,8 @@ module frp_formal_posted
   assign push      = u_wr.out_push;
   assign b_pop     = bvalid_i && bready;
   assign aw_fire   = awvalid && awready_i;
-  assign msi_issue = push && u_wr.wait_fence;
-  assign msg_issue = issue && u_wr.wait_fence && !u_wr.is_axi;
+  assign msi_issue = push && (u_wr.b_kind_q == KIND_MSI);
+  assign msg_issue = issue && (u_wr.b_kind_q == KIND_MSG);
   assign issued    = u_wr.issued_q;
   assign in_flight = 2'(u_wr.a_valid_q) + 2'(u_wr.b_valid_q);
 
