@@ -1,16 +1,20 @@
-======================================================
-Formal Proofs of the Credit Gate and the Replay Window
-======================================================
+=================
+Formal Proofs
+=================
 
-Two parts of the design are proved with SymbiYosys on the RTL itself: the
-transmit credit gate of one flow control type (``frp_tx_queue_credit``) and
-the sequence window, Ack/Nak rule and index order of the replay unit
-(``frp_replay``). Each proof instantiates the design in a harness under
-``dv/formal/``. The harness holds an independent reference of the protocol
-state, the assumptions on the inputs and the properties. ``make formal`` runs
-every proof into ``build/formal/`` and ``make formal-sim`` runs every harness
-in simulation with random stimulus. Both targets are defined in
-``dv/formal/formal.mk``.
+Five parts of the design are proved with SymbiYosys on the RTL itself: the
+transmit credit gate of one flow control type (``frp_tx_queue_credit``), the
+sequence window, Ack/Nak rule, index order and tail pointer of the replay
+unit (``frp_replay``), the entry life cycle of the outbound tracker
+(``frp_ob_tracker_table``), the posted order of the inbound bridge
+(``frp_ib_bridge_wr`` with ``frp_ib_bridge_rd``) and the flush bound of the
+containment sequencer (``frp_regs_ctm``). Each proof instantiates the design
+in a harness under ``dv/formal/``. The harness holds an independent reference
+of the protocol state, the assumptions on the inputs and the properties.
+``make formal`` runs every proof into ``build/formal/``, two at a time, and
+then every harness in simulation with random stimulus. Both steps are
+defined in ``dv/formal/formal.mk`` (``formal-proof`` and ``formal-sim``), and
+a failure in either fails the target.
 
 The proofs read the design with the Yosys SystemVerilog front end, which
 takes immediate assertions only. The harness therefore carries every
@@ -18,6 +22,29 @@ property twice: as an immediate assertion under ``FORMAL`` for the proof and
 as a concurrent assertion otherwise for simulation. The design's own
 concurrent assertions are turned off in the proofs (``FRP_NO_ASSERT``) and are
 on in the harness simulations.
+
+Sizes are set by parameter where the module has one (the containment
+sequencer). The replay unit, the tracker table and the bridge take their
+sizes from the shared package, so their proofs read a copy of the package
+that ``formal.mk`` makes in the build folder with the sizes below narrowed.
+The RTL files are read unchanged, and the make step fails if a size is not
+found in the package. The harness simulations run at full size.
+
+The following table gives the narrowed sizes.
+
+================  ===========  ========  ======================================
+Package constant  Full size    Proofs    Read by
+================  ===========  ========  ======================================
+``REPLAY_BYTES``  32,768       1,024     Replay tail and wrap jobs
+``REPLAY_TLPS``   1,024        16        Replay tail and wrap jobs
+``TAGS``          256          4         Tracker job
+``M_WR_OUT``      128          4         Posted order job
+``STAMP_W``       12           6         Posted order job
+================  ===========  ========  ======================================
+
+The tracker proof with 8 entries and the posted order proof with 12-bit
+stamps did not finish their induction step in several minutes, so the sizes
+above were cut until each proof fits the time of ``make formal``.
 
 1. Credit Gate
 ==============
@@ -168,71 +195,312 @@ pass in order.
 ----------------
 
 Whether a purge keeps the tail at or behind the end of the newest stored TLP
-depends on the index contents. A second job therefore uses the behavioural
-array of the index wrapper and checks two further properties by bounded model
-checking from reset.
+depends on the index contents. Two further jobs therefore use the
+behavioural array of the index wrapper and the narrowed package (1,024-byte
+buffer of 256 DWs, 16 index entries), so that a short run from reset takes
+the tail past the end of the buffer. The ``tail`` job checks the two
+properties below by bounded model checking, without the properties of
+section 2.2, which the ``window`` job proves at full size. The ``wrap``
+job covers ``c_tail_wrap``, a tail that has passed the end of the buffer by
+purges alone, with no containment since reset. SymbiYosys fails that job if
+the cover is not reached within its depth, and it is reached at step 11,
+inside the 16 steps of the ``tail`` job.
 
 ==========================  ====================================================================
 Property                    Statement
 ==========================  ====================================================================
-``p_tail_behind_end``       (stored end - tail) mod 2^14 is at most 8,192 DWs
+``p_tail_behind_end``       (stored end - tail) mod 2^PTR_W is at most the buffer size in DWs
 ``p_tail_advances``         The tail moves forward by at most the distance to the stored end
 ==========================  ====================================================================
 
-3. Results
+An unbounded proof of the tail was not found. A purge loads the tail from the
+index entry that it acknowledges, so an inductive invariant must order every
+pair of index entries in the window, which k-induction cannot state over the
+index.
+
+3. Outbound Tracker Entries
+===========================
+
+3.1 Harness
+-----------
+
+``frp_formal_tracker`` instantiates the tracker table with 4 entries. One
+index is chosen freely at the start and watched. The harness follows its life
+cycle as the unit document gives it: an allocation, then an outcome, the
+request leaving or being discarded (``np_done``) and the R or B side taking
+the result, and then the quarantine. It counts the coarse ticks from the
+cycle in which all three had happened. An outcome is taken from the
+completion stage or the timeout scan, which the ports do not show apart, so
+the harness reads both inside the table.
+
+The following table gives the assumptions.
+
+=====================================  ===========================================================
+Assumption                             Reason
+=====================================  ===========================================================
+Reset in the first cycle               Start from the reset state
+Configuration constant                 A changed quarantine would change the rule itself
+Tick steps by 0 or 1 a cycle           The coarse timer
+``alloc_i`` only with ``tag_avail_o``  The request path takes a tag only when one is offered
+``np_done`` for a busy entry that      The transmit queues report each request once
+has not left
+Taken only for a busy entry            The R and B sides walk live entries only
+Watched index fixed                    Chosen once, in the first cycle
+=====================================  ===========================================================
+
+Completions (any header, tag, status and length), containment, clear, the
+ring and the lookups are free. Containment makes every waiting entry time
+out, and a completion can meet the timeout scan on the same entry in any
+cycle.
+
+3.2 Properties
+--------------
+
+The following table gives the properties.
+
+========================  ======================================================================
+Property                  Statement
+========================  ======================================================================
+``p_alloc_idle``          The watched index is never allocated while it is busy
+``p_alloc_after_life``    An index used before is allocated again only after its outcome, its
+                          request leaving and its result taken, and after ``quarantine`` ticks
+                          have passed since then (at once for a quarantine of zero)
+``p_one_outcome``         An entry gets at most one outcome per allocation, and never from
+                          the completion stage and the timeout scan in one cycle
+``p_serialized``          The completion stage and the timeout scan never act on one entry in
+                          one cycle
+========================  ======================================================================
+
+The first two give that an index in use or in quarantine is never handed
+out. Every outcome marks the entry done, and an entry is freed only when
+done, so each request that is freed had exactly one outcome. The proof also
+proves eight lemmas (``l_*``): the watched index is held by exactly one of the
+fresh counter, the free FIFO and a busy entry, the free FIFO and the busy
+entries together hold no more indices than the fresh counter has handed out, the table's flags follow the watched life cycle, and a quarantine
+started no earlier than the life cycle ended.
+
+4. Inbound Posted Order
+=======================
+
+4.1 Harness
+-----------
+
+``frp_formal_posted`` instantiates the posted path (``frp_ib_bridge_wr``) and
+the non-posted path (``frp_ib_bridge_rd``) of the inbound bridge, joined by
+the retired count as in the unit, with four writes outstanding and 6-bit
+order stamps. The harness numbers posted TLPs in arrival order from the
+posted queue. A TLP taken
+while ``watch_i`` is high, when none is watched, is followed to its end. A
+drop or a message ends at its issue, and a write ends at its own B response,
+found by counting the B responses owed ahead of it, because writes use one
+ID. Issue and the decision of stage B are read inside the unit. The decode
+results of stage A (the kind and descriptor of a posted TLP and the
+descriptor of a non-posted request) are cut to free values in the proof, so
+the properties hold whatever the decode gives.
+
+The following table gives the assumptions.
+
+========================================  ========================================================
+Assumption                                Reason
+========================================  ========================================================
+Reset in the first cycle                  Start from the reset state
+``block_i`` held until ``flush_i``        Containment ends with a clear
+B only for a write whose AW was taken     AXI write response rule
+A read's stamp at most min(64,            The posted queue holds 64 headers, and the stamp compare
+2^(STAMP_W-4)) ahead of the posted        stays in range
+TLPs taken
+Fewer than 2^(STAMP_W-3) posted TLPs      Keeps the stamp compare in range (section 9). This is
+taken behind a read that waits, or        8 in the proof and 512 at full size
+issued behind a write owed a B
+========================================  ========================================================
+
+Headers, the firewall and MSI windows, DL_Up and every ready are free.
+
+4.2 Properties
+--------------
+
+The following table gives the properties. A TLP is done at its B response,
+its drop or the issue of its message.
+
+========================  ======================================================================
+Property                  Statement
+========================  ======================================================================
+``p_retired_behind``      The retired count never passes a posted TLP that is not done
+``p_msi_fenced``          An MSI is never issued while an earlier posted TLP is not done
+``p_msg_fenced``          A message is never passed on while an earlier posted TLP is not done
+``p_read_ordered``        A read is never issued while a posted TLP numbered below its stamp is
+                          not done
+``p_read_taken``          A read is never issued before every posted TLP below its stamp has
+                          been taken from the posted queue
+========================  ======================================================================
+
+The proof also proves thirteen lemmas (``l_*``): the pipeline holds the TLPs
+taken and not issued, the FIFO of writes owed a B holds their numbers in
+issue order with the watched write in its place, and the watched TLP stays
+in range of the issue count.
+
+5. Containment Flush
+====================
+
+5.1 Harness
+-----------
+
+``frp_formal_ctm`` instantiates the containment sequencer with its default
+settle time of four cycles and 3-bit counters, so that they saturate. A flush
+model stands for the units behind ``drained_i``: the number of responses owed
+at the trigger is free up to six, and they leave at one beat per cycle in
+which the fabric is ready (section 9 of the interface specification).
+
+The following table gives the assumptions. The cycle of the trigger is
+cycle 0.
+
+========================================  ========================================================
+Assumption                                Reason
+========================================  ========================================================
+Reset in the first cycle                  Start from the reset state
+At most six responses owed, at most       Narrowed sizes. The fabric may stall the responses
+four stall cycles in one drain
+``drained_i`` low while a response is     A unit with work left is not drained, except that it can
+owed, from cycle 3 on                     still report drained before it has seen ``active``
+``drained_i`` high from three cycles      The units settle after the last response
+after the last response
+``link_idle_i`` high from cycle 12        The partner takes LinkUp down after link-disable
+========================================  ========================================================
+
+Triggers, releases, ``auto_restart_i`` and the counter clear are free in
+every cycle.
+
+5.2 Properties
+--------------
+
+The following table gives the properties. R is the number of responses owed
+at the trigger and S the number of stall cycles in the drain.
+
+========================  ======================================================================
+Property                  Statement
+========================  ======================================================================
+``p_enter``               A trigger outside containment starts the drain in the next cycle
+``p_flush_bound``         The drain ends no later than cycle max(5, R + S + 4, 12) + 1, so the
+                          flush takes at most R + S + 5 cycles once the link is idle
+``p_drain_ends``          The drain ends exactly in the cycle after the settle time has passed,
+                          no response is owed, and ``drained_i`` and ``link_idle_i`` are high
+``p_restart``             The drain ends straight in a clear when ``auto_restart_i`` is set or a
+                          release was written since the trigger, and in the release wait
+                          otherwise
+``p_release_ends``        The release wait ends exactly in the cycle after a release, written
+                          then or before, meets ``drained_i`` and ``link_idle_i``
+``p_clear``               ``ctm_o.clear`` is high for one cycle exactly when containment ends
+``p_entered``             ``entered_o`` counts the containments, saturating
+``p_retriggered``         ``retriggered_o`` counts the triggers during containment, saturating
+``p_trigger_wins``        A release and a trigger in one cycle leave containment running
+                          (interface specification, section 11)
+========================  ======================================================================
+
+The rules for leaving in ``p_drain_ends``, ``p_restart`` and
+``p_release_ends`` leave out the cycle in which a release and a trigger
+meet, which ``p_trigger_wins`` covers. ``p_trigger_wins`` fails on the
+design: a release and a trigger in the cycle in which the drain is complete
+end containment with a clear, and the trigger is only counted. It is proved
+in a job of its own, ``ctm_known``, which expects the failure (section 6).
+The proof also proves seven lemmas (``l_*``) that tie the harness time to the
+settle counter and the owed responses.
+
+6. Results
 ==========
 
 The following table gives the jobs and their results, as measured by
-``make formal`` on a two-core machine. A job passes only when SymbiYosys
-returns PASS. A failed assertion, an unknown result (a failed induction step),
-an error or a time-out fails the target. An unbounded proof by k-induction
-holds for every reachable state from reset, whatever the run length.
+``make formal`` on a two-core share of a loaded machine. A job passes only
+when SymbiYosys returns PASS. A failed assertion, an unknown result (a failed
+induction step), an error or a time-out of 600 seconds fails the target. An
+unbounded proof by k-induction holds for every reachable state from reset,
+whatever the run length. A cover job fails unless every cover is reached
+within its depth. The known job ``ctm_known`` passes only when its property
+fails, and it is reported without failing the target. Two jobs run at a
+time.
 
-================  ============  =======================  ==================  ================  ======  ======
-Group             File, task    Design and size          Engine              Depth             Time    Result
-================  ============  =======================  ==================  ================  ======  ======
-credit            credit.sby    Credit gate, 8 and       smtbmc, Yices       Unbounded         1 s     Pass
-                                12 bits                                      (induction 4)
-replay_window     replay.sby,   Replay unit, full size,  smtbmc, Bitwuzla    Unbounded         23 s    Pass
-                  window        free RAM data                                (induction 3)
-replay_tail       replay.sby,   Replay unit, full size,  smtbmc, Bitwuzla    Bounded, 12       63 s    Pass
-                  tail          behavioural index                            cycles
-================  ============  =======================  ==================  ================  ======  ======
+=============  =============  ==========================  ==================  ================  ======  ===========
+Job            File, task     Design and size             Engine              Depth             Time    Result
+=============  =============  ==========================  ==================  ================  ======  ===========
+replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       227 s   Pass
+               tail           buffer, 16 index entries                        cycles
+replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         144 s   Pass
+               window         free RAM data                                   (induction 3)
+replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  23 s    Pass
+               wrap                                                           (reached at 11)
+credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         10 s    Pass
+                              12 bits                                         (induction 4)
+tracker        tracker.sby    Tracker table, 4 entries    smtbmc, Yices       Unbounded         10 s    Pass
+                                                                              (induction 2)
+posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         14 s    Pass
+                              paths, 4 writes, 6-bit                          (induction 2)
+                              stamps
+ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         7 s     Pass
+               flush          settle 4, 3-bit counters                        (induction 2)
+ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       7 s     Known
+               known          ``p_trigger_wins`` only                         cycles                    failure
+=============  =============  ==========================  ==================  ================  ======  ===========
 
-4. Harness Simulation
+The proofs took 4 minutes and the harness simulations 1 minute, 300 seconds
+in all for ``make formal``, with the simulator builds taken from the compiler
+cache. The machine was shared with other work, so the times are an upper
+figure. ``ctm_known`` fails at step 7: a trigger, four settle cycles with
+``drained_i`` and ``link_idle_i`` high at the end, and then a release and a
+trigger in one cycle, after which containment ends with a clear.
+
+7. Harness Simulation
 =====================
 
-``make formal-sim`` builds each harness with a random testbench
-(``frp_formal_credit_tb``, ``frp_formal_replay_tb``) in Verilator with
-``--assert`` and runs it on seeds 1 and 2. The concurrent forms of the
-properties and lemmas, the environment rules as assumptions, and the
-design's own assertions are all checked. The replay harness uses the
-behavioural RAM models of the wrappers, so its data is real. A testbench ends
-with an error if its stimulus missed a case.
+``make formal`` builds each harness with a random testbench
+(``frp_formal_credit_tb``, ``frp_formal_replay_tb``, ``frp_formal_ctm_tb``,
+``frp_formal_tracker_tb``, ``frp_formal_posted_tb``) in Verilator with
+``--assert`` and runs it on seeds 1 and 2 (the ``formal-sim`` step). The
+concurrent forms of the properties and lemmas, the environment rules as
+assumptions, and the design's own assertions are all checked, at full size.
+The replay harness uses the behavioural RAM models of the wrappers, so its
+data is real. A testbench ends with an error if its stimulus missed a case.
 
 The credit testbench keeps the partner within the specification's limit of
 2^(N-1) outstanding credits, because the design's own assertions
 ``a_txq_credit_hdr_within`` and ``a_txq_credit_data_within`` assume it (see
-section 6). The replay testbench runs quiet periods without Acks that fill
+section 9). The replay testbench runs quiet periods without Acks that fill
 the buffer and all 1,024 index entries, and about 85,000 TLPs per run, so the
-sequence numbers wrap many times.
+sequence numbers wrap many times. The tracker testbench ticks the coarse
+timer every 8 cycles, withholds completions from the watched index in every
+other stretch of 4,096 cycles so that it also times out, and contains now and
+then. The posted testbench holds B responses back for up to 350 cycles at a
+time and watches a new TLP as soon as the last one is done. The containment
+testbench counts the cycles in which ``p_trigger_wins`` fails and reports the
+count, which does not fail the run (section 5.2).
 
-The following table gives the results of ``make formal-sim``.
+The following table gives the results of ``make formal``.
 
-=========  ======  ========  ===============================================================  ======
-Harness    Seed    Cycles    Cases reached                                                    Result
-=========  ======  ========  ===============================================================  ======
-credit     1       200,000   113,268 consumes, 25,288 blocked cycles, 498 FCPE                 Pass
-credit     2       200,000   114,077 consumes, 24,488 blocked cycles, 580 FCPE                 Pass
-replay     1       200,000   88,018 TLPs, 950 invalid Acks/Naks, 136 whole replay passes      Pass
-replay     2       200,000   81,418 TLPs, 851 invalid Acks/Naks, 150 whole replay passes      Pass
-=========  ======  ========  ===============================================================  ======
+=========  ======  ========  ====================================================================  ======
+Harness    Seed    Cycles    Cases reached                                                         Result
+=========  ======  ========  ====================================================================  ======
+credit     1       200,000   113,268 consumes, 25,288 blocked cycles, 498 FCPE                      Pass
+credit     2       200,000   114,077 consumes, 24,488 blocked cycles, 580 FCPE                      Pass
+replay     1       200,000   88,018 TLPs, 950 invalid Acks/Naks, 136 whole replay passes           Pass
+replay     2       200,000   81,418 TLPs, 851 invalid Acks/Naks, 150 whole replay passes           Pass
+ctm        1       200,000   4,684 containments, 938 drains ended at the bound, 105 release and    Pass
+                             trigger clashes (20 failures of ``p_trigger_wins``)
+ctm        2       200,000   4,708 containments, 982 drains ended at the bound, 114 clashes (19    Pass
+                             failures of ``p_trigger_wins``)
+tracker    1       200,000   Index 8 reused 315 times, 208 completion and 120 timeout outcomes,    Pass
+                             30,486 quarantines, 13 clears
+tracker    2       200,000   Index 14 reused 316 times, 207 completion and 120 timeout outcomes,   Pass
+                             30,556 quarantines, 11 clears
+posted     1       200,000   5,108 watched TLPs, 3,806 watched writes answered, 425 MSIs and 538   Pass
+                             messages behind one, 12,650 reads
+posted     2       200,000   5,058 watched TLPs, 3,746 watched writes answered, 438 MSIs and 541   Pass
+                             messages behind one, 12,451 reads
+=========  ======  ========  ====================================================================  ======
 
-Both testbenches also ran once in the simulator with seed 1 and passed. That
-run is not part of ``make formal-sim``, and its command belongs with the other
-simulator commands (see ``tools/``).
+Every testbench also ran on seeds 1 and 2 in the simulator named in
+``tools/`` and passed with the same kind of summary. That run is not part of
+``make formal``, and its command belongs with the other simulator commands
+(``make formal-sim-tool``).
 
-5. Checks of the Harnesses
+8. Checks of the Harnesses
 ==========================
 
 To show that the properties can fail, deliberate test bugs were applied to
@@ -257,16 +525,38 @@ Replay starts one TLP late         Start at ACKD_SEQ + 2                     Ind
 Index room one too large           ``kept_tlps <= 1024``                     Induction fails
 Room ignores a running replay      Keep from ACKD_SEQ + 1 always             Induction fails
 Index room check removed           ``kept_tlps`` term removed                Induction fails
+Settle one cycle short             ``settled`` at ``SETTLE_CYC - 1``         ``l_settle`` fails
+Drain end ignores link idle        ``link_idle_i`` term removed from done    ``p_drain_ends`` fails
+Early release forgotten            Release not kept in the drain step        ``l_release`` fails
+Scan meets the completion stage    ``s_hold`` tied to 0                      ``p_serialized`` fails
+Quarantine ignored                 Quarantine term removed from ``s_free``   ``l_freed`` fails
+Freed before the result is taken   ``taken_q`` term removed from ``s_free``  ``l_freed`` fails
+Timeout of an answered entry       ``!done_q`` term removed from             ``p_one_outcome`` fails
+                                   ``s_timeout``
+Retired count is the issue count   ``retired_q <= issued_q``                 ``p_retired_behind`` fails
+Retired one past the oldest write  ``oldest + 1``                            ``p_retired_behind`` fails
+MSI not fenced                     MSI term removed from ``wait_fence``      ``p_msi_fenced`` fails
+Message not fenced                 Message term removed from ``wait_fence``  ``p_msg_fenced`` fails
+Read order check removed           ``ordered`` tied to 1                     ``p_read_ordered`` and
+                                                                             ``p_read_taken`` fail
+Tail one beat ahead                ``tail_q <= index_rend + BEAT_DWS``       ``p_tail_advances`` fails
 =================================  ========================================  =========================
 
-The last five bugs are found by a failed induction step (result UNKNOWN,
-which fails the target), because a counterexample from reset needs more
-cycles than the base case covers. The three room bugs need over 1,000 stored
-TLPs to show. One further change, the data
-room limit raised by one, passed. It cannot be observed, because a TLP needs
-at most 256 data credits.
+The five replay bugs from "Reader skips an entry" on, and every bug of the
+containment, tracker and posted order proofs, are found by a failed induction
+step (result UNKNOWN, which fails the target), because a counterexample from
+reset needs more cycles than the base case covers. The three room bugs need
+over 1,000 stored TLPs to show. The two containment bugs on lemmas also fail
+``l_settle`` and ``l_release`` by bounded model checking to 14 cycles from
+reset, and the tail bug fails at step 4 of the bounded check. One further
+change, the data room limit raised by one, passed. It
+cannot be observed, because a TLP needs at most 256 data credits.
 
-6. Limits
+The MSI bug first passed, because the harness then told an MSI by the fence
+it waits on, which the bug removes. The harness now tells MSIs and messages
+by their kind in stage B.
+
+9. Limits
 =========
 
 The following table lists what the proofs do not cover.
@@ -274,18 +564,45 @@ The following table lists what the proofs do not cover.
 ================================  ==================================================================
 Item                              Status
 ================================  ==================================================================
-Tail pointer                      Checked to 12 cycles from reset only, which is far short of a
-                                  buffer wrap. The harness simulation checks it over whole runs
+Tail pointer                      Bounded to 16 cycles from reset on the narrowed buffer. The tail
+                                  passes the end of the buffer within that depth, but a wrap of the
+                                  whole pointer range (512 DWs) is not reached. The harness
+                                  simulation checks it over whole runs at full size
 Replay data                       The RAM data is free in the proofs, so the realignment and the
                                   content of replayed TLPs are not proved. The unit tests and the
                                   harness simulation cover them
 Replay start and progress         No liveness is proved. A replay that is requested is not shown
                                   to start or end, and REPLAY_TIMER and REPLAY_NUM are not checked
-Narrowed sizes                    The replay unit takes its sizes from the shared package, so all
-                                  its proofs run at full size
-Internal signals                  The replay lemmas and several properties read internal signals of
-                                  ``frp_replay`` (ACKD_SEQ, the purge and reader requests), because
-                                  the ports do not show them
+Narrowed sizes                    The replay tail, tracker and posted order proofs read a copy of
+                                  the package with the sizes of the table at the top. The replay
+                                  window and credit proofs run at full size, and every harness
+                                  simulation runs at full size
+Tracker progress                  No liveness is proved. A waiting entry is not shown to reach its
+                                  timeout. The scan waits whenever the completion stage works on the
+                                  entry it points at, so an unbroken stream of completions, one a
+                                  cycle, all with that entry's tag, holds every timeout and every
+                                  free for as long as it lasts. This was found by reasoning
+Tracker configuration             Held constant in the proof. A quarantine changed while entries are
+                                  in quarantine is not covered
+Posted order and stamp range      The proof assumes fewer than 2^(STAMP_W-3) posted TLPs issued
+                                  behind a write owed a B. Drops and UR writes do not wait for B
+                                  responses, so with 2,048 or more of them behind such a write the
+                                  12-bit compare of a read's stamp wraps, and the read could be
+                                  issued ahead of the write. This was found by reasoning and not
+                                  shown by a trace
+Bridge decode                     Cut to free values in the posted order proof. The firewall, the
+                                  MSI window and the request split are not proved
+Containment flush                 The flush model stands for the units behind ``drained_i``. The
+                                  proof shows that the sequencer ends the drain within the bound and
+                                  never early, not that the units drain in time, which the top-level
+                                  containment tests measure
+Release and trigger together      ``p_trigger_wins`` fails (section 5.2). Its job expects the failure
+                                  and the harness simulation counts it without failing
+Internal signals                  The lemmas and several properties read internal signals: ACKD_SEQ
+                                  and the purge and reader requests of the replay unit, the outcome
+                                  writes, flags and free FIFO of the tracker table, the issue, kind
+                                  and write FIFO of the posted path, and the settle counter of the
+                                  sequencer, because the ports do not show them
 Design assertions                 Off in the proofs. On in the harness simulations
 Partner over-advertising          A partner that keeps more than 2^(N-1) credits outstanding through
                                   legal UpdateFCs gets no ERR_FCPE. No credit is over-consumed
