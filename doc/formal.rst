@@ -421,29 +421,32 @@ time.
 =============  =============  ==========================  ==================  ================  ======  ===========
 Job            File, task     Design and size             Engine              Depth             Time    Result
 =============  =============  ==========================  ==================  ================  ======  ===========
-replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       227 s   Pass
+replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       163 s   Pass
                tail           buffer, 16 index entries                        cycles
-replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         144 s   Pass
+replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         108 s   Pass
                window         free RAM data                                   (induction 3)
-replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  23 s    Pass
+replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  30 s    Pass
                wrap                                                           (reached at 11)
-credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         10 s    Pass
+credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         4 s     Pass
                               12 bits                                         (induction 4)
-tracker        tracker.sby    Tracker table, 4 entries    smtbmc, Yices       Unbounded         10 s    Pass
+tracker        tracker.sby    Tracker table, 4 entries    smtbmc, Yices       Unbounded         9 s     Pass
                                                                               (induction 2)
-posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         14 s    Pass
+posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         20 s    Pass
                               paths, 4 writes, 6-bit                          (induction 2)
                               stamps
-ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         7 s     Pass
+ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         3 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
-ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       7 s     Known
-               known          ``p_trigger_wins`` only                         cycles                    failure
+ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       3 s     Known
+               known          with ``p_trigger_wins``                         cycles                    failure
 =============  =============  ==========================  ==================  ================  ======  ===========
 
-The proofs took 4 minutes and the harness simulations 1 minute, 300 seconds
-in all for ``make formal``, with the simulator builds taken from the compiler
-cache. The machine was shared with other work, so the times are an upper
-figure. ``ctm_known`` fails at step 7: a trigger, four settle cycles with
+``make formal`` took 191 seconds in all, with the simulator builds taken
+from the compiler cache. With the cache off, the harness simulations alone
+took 249 seconds, beside four proofs run for a check, so a first run stays
+near 7 minutes. The machine was shared with other work, so every time is an
+upper figure.
+
+``ctm_known`` fails at step 7: a trigger, four settle cycles with
 ``drained_i`` and ``link_idle_i`` high at the end, and then a release and a
 trigger in one cycle, after which containment ends with a clear.
 

@@ -13,16 +13,16 @@ module frp_formal_ctm
     parameter int unsigned LINK_LAT   = 12,
     parameter int unsigned STALE_CYC  = 2
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 trigger_i,
-    input logic                                 auto_restart_i,
-    input logic                                 release_i,
-    input logic                                 drained_i,
-    input logic                                 link_idle_i,
-    input logic                                 count_clear_i,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            trigger_i,
+    input logic                            auto_restart_i,
+    input logic                            release_i,
+    input logic                            drained_i,
+    input logic                            link_idle_i,
+    input logic                            count_clear_i,
     input logic [$clog2(RESP_MAX + 1)-1:0] owed_i,
-    input logic                                 beat_ready_i
+    input logic                            beat_ready_i
 );
 
   localparam int unsigned RESP_W = $clog2(RESP_MAX + 1);
@@ -273,15 +273,13 @@ module frp_formal_ctm
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_drain |-> (elapsed_q <= bound));
   p_drain_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_drain && !clash) |=> (in_drain == !$past(settled && drain_ok)));
+      (in_drain && !clash) |=> (in_drain == !leave_ok_q));
   p_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_drain && !clash && settled && drain_ok) |=>
-      (ctm.active == !$past(auto_restart_i || release_i || release_seen_q)));
+      (in_drain && !clash && settled && drain_ok) |=> (ctm.active == !restart_ok_q));
   p_release_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_release && !clash) |=>
-      (ctm.active == !$past((release_i || release_seen_q) && drained_i && link_idle_i)));
+      (in_release && !clash) |=> (ctm.active == !release_ok_q));
   p_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctm.clear == (active_q && !ctm.active));
   p_entered :

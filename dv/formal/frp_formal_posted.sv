@@ -6,23 +6,23 @@ module frp_formal_posted
   import frp_pkg::*;
   import frp_ib_bridge_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  flush_i,
-    input logic                  block_i,
-    input logic                  dl_up_i,
-    input frp_cfg_t              cfg_i,
-    input logic                  pq_valid_i,
-    input rx_req_t               pq_i,
-    input logic                  wdesc_ready_i,
-    input logic                  awready_i,
-    input logic                  bvalid_i,
-    input logic      [      1:0] bresp_i,
-    input logic                  npq_valid_i,
-    input rx_req_t               npq_i,
-    input logic                  desc_ready_i,
-    input logic                  arready_i,
-    input logic                  watch_i
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           flush_i,
+    input logic           block_i,
+    input logic           dl_up_i,
+    input frp_cfg_t       cfg_i,
+    input logic           pq_valid_i,
+    input rx_req_t        pq_i,
+    input logic           wdesc_ready_i,
+    input logic           awready_i,
+    input logic           bvalid_i,
+    input logic     [1:0] bresp_i,
+    input logic           npq_valid_i,
+    input rx_req_t        npq_i,
+    input logic           desc_ready_i,
+    input logic           arready_i,
+    input logic           watch_i
 );
 
   // Posted TLPs that may be issued behind a held read or an unanswered write,
@@ -40,29 +40,29 @@ module frp_formal_posted
   // Design
   // ===========================================================================
 
-  logic                    pq_ready;
-  logic                    wdesc_valid;
-  wr_desc_t                wdesc;
-  logic [AXI_ADDR_W-1:0]   awaddr;
-  logic [           7:0]   awlen;
-  logic                    awvalid;
-  logic                    bready;
-  logic                    msg_valid;
-  tlp_hdr_t                msg;
-  logic [   STAMP_W-1:0]   p_retired;
-  logic                    wr_err_ur;
-  logic                    wr_err_axi;
-  hdr_log_t                wr_hdr_log;
-  logic                    wr_idle;
-  logic                    npq_ready;
-  logic                    desc_valid;
-  np_desc_t                desc;
-  logic [AXI_ADDR_W-1:0]   araddr;
-  logic [           7:0]   arlen;
-  logic                    arvalid;
-  logic                    rd_err_ur;
-  hdr_log_t                rd_hdr_log;
-  logic                    rd_idle;
+  logic                      pq_ready;
+  logic                      wdesc_valid;
+  wr_desc_t                  wdesc;
+  logic     [AXI_ADDR_W-1:0] awaddr;
+  logic     [           7:0] awlen;
+  logic                      awvalid;
+  logic                      bready;
+  logic                      msg_valid;
+  tlp_hdr_t                  msg;
+  logic     [   STAMP_W-1:0] p_retired;
+  logic                      wr_err_ur;
+  logic                      wr_err_axi;
+  hdr_log_t                  wr_hdr_log;
+  logic                      wr_idle;
+  logic                      npq_ready;
+  logic                      desc_valid;
+  np_desc_t                  desc;
+  logic     [AXI_ADDR_W-1:0] araddr;
+  logic     [           7:0] arlen;
+  logic                      arvalid;
+  logic                      rd_err_ur;
+  hdr_log_t                  rd_hdr_log;
+  logic                      rd_idle;
 
   frp_ib_bridge_wr u_wr (
       .clk_i        (clk_i),
@@ -301,7 +301,8 @@ module frp_formal_posted
       p_retired_behind : assert (!w_open || !retired_gap[STAMP_W-1]);
       p_msi_fenced : assert (!(msi_issue && w_earlier) || w_done_q);
       p_msg_fenced : assert (!(msg_issue && w_earlier) || w_done_q);
-      p_read_ordered : assert (!(u_rd.ar_push && w_open) || read_gap[STAMP_W-1] || (read_gap == '0));
+      p_read_ordered :
+      assert (!(u_rd.ar_push && w_open) || read_gap[STAMP_W-1] || (read_gap == '0));
       p_read_taken : assert (!u_rd.ar_push || read_ahead[STAMP_W-1] || (read_ahead == '0));
     end
   end
@@ -310,22 +311,28 @@ module frp_formal_posted
   // the writes owed a B in issue order, and the watched TLP sits in its place.
   always_comb begin
     if (rst_ni && !init_q) begin
-      l_taken : assert (blocked_q ? (STAMP_W'(taken_q - issued) <= 2)
+      l_taken :
+      assert (blocked_q ? (STAMP_W'(taken_q - issued) <= 2)
           : (taken_q - issued == STAMP_W'(in_flight)));
       l_pending : assert (9'(u_wr.u_outstanding.count_q) == pending_q);
-      l_aw_owed : assert ((10'(pending_q) == 10'(aw_owed_q) + 10'(u_wr.aw_valid_q)) && (pending_q <= 9'(M_WR_OUT)));
+      l_aw_owed :
+      assert ((10'(pending_q) == 10'(aw_owed_q) + 10'(u_wr.aw_valid_q)) && (pending_q <= 9'(M_WR_OUT)));
       l_slots : assert (&(~slot_live | slot_order));
-      l_watch_taken : assert (!w_open || (STAMP_W'(taken_q - w_num_q) != '0)
+      l_watch_taken :
+      assert (!w_open || (STAMP_W'(taken_q - w_num_q) != '0)
           && (STAMP_W'(taken_q - w_num_q) <= STAMP_W'(PASS_MAX) + 2));
-      l_watch_waits : assert (!w_valid_q || w_issued_q || (STAMP_W'(w_num_q - issued) < 2'(in_flight))
+      l_watch_waits :
+      assert (!w_valid_q || w_issued_q || (STAMP_W'(w_num_q - issued) < 2'(in_flight))
           || (blocked_q && (STAMP_W'(w_num_q - issued) <= 2)));
-      l_watch_issued : assert (!w_issued_q || w_done_q || ((w_offset != '0) && (w_offset <= STAMP_W'(PASS_MAX))));
+      l_watch_issued :
+      assert (!w_issued_q || w_done_q || ((w_offset != '0) && (w_offset <= STAMP_W'(PASS_MAX))));
       l_watch_write : assert (!(w_write_q && !w_done_q) || (w_ahead_q < pending_q));
       l_watch_drop : assert (!w_issued_q || w_write_q || w_done_q);
       l_watch_idle : assert (w_valid_q || !(w_issued_q || w_write_q || w_done_q));
       l_watch_done : assert (w_issued_q || !(w_write_q || w_done_q));
       l_retired : assert (STAMP_W'(issued - p_retired) <= STAMP_W'(PASS_MAX));
-      l_fifo : assert (u_wr.u_outstanding.wr_ptr_q
+      l_fifo :
+      assert (u_wr.u_outstanding.wr_ptr_q
           == OUT_PTR_W'(u_wr.u_outstanding.rd_ptr_q + u_wr.u_outstanding.count_q));
     end
   end
@@ -335,15 +342,28 @@ module frp_formal_posted
   // Environment, checked on the stimulus
   m_block_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni) blocked_q |-> (block_i || flush_i));
-  m_b_owed : assume property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> (aw_owed_q != '0));
+  m_b_owed :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> (aw_owed_q != '0));
   m_stamp_window :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      npq_valid_i |-> (($signed(npq_i.stamp - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)))
-      && ($signed(taken_q - npq_i.stamp) < $signed(STAMP_W'(PASS_MAX)))));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) npq_valid_i |-> (($signed(
+      npq_i.stamp - taken_q
+  ) <= $signed(
+      STAMP_W'(QUEUE_MAX)
+  )) && ($signed(
+      taken_q - npq_i.stamp
+  ) < $signed(
+      STAMP_W'(PASS_MAX)
+  ))));
   m_read_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      u_rd.b_valid_q |-> (($signed(u_rd.b_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)))
-      && ($signed(taken_q - u_rd.b_stamp_q) < $signed(STAMP_W'(PASS_MAX)))));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) u_rd.b_valid_q |-> (($signed(
+      u_rd.b_stamp_q - taken_q
+  ) <= $signed(
+      STAMP_W'(QUEUE_MAX)
+  )) && ($signed(
+      taken_q - u_rd.b_stamp_q
+  ) < $signed(
+      STAMP_W'(PASS_MAX)
+  ))));
   m_write_recent :
   assume property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_recent));
 
@@ -369,7 +389,8 @@ module frp_formal_posted
   assert property (@(posedge clk_i) disable iff (!rst_ni) 9'(u_wr.u_outstanding.count_q) == pending_q);
   l_aw_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == aw_owed_q + 9'(u_wr.aw_valid_q));
-  l_slots : assert property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_order));
+  l_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_order));
   l_watch_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (w_write_q && !w_done_q) |-> (w_ahead_q < pending_q));
 

@@ -12,23 +12,23 @@ module frp_formal_posted_tb;
   localparam int unsigned CYCLES = 200000;
   localparam logic [AXI_ADDR_W-1:0] MSI_BASE = 64'h0000_0000_0000_f000;
 
-  logic               clk;
-  logic               rst_n;
-  logic               flush;
-  logic               block;
-  logic               dl_up;
-  frp_cfg_t           cfg;
-  logic               pq_valid;
-  rx_req_t            pq;
-  logic               wdesc_ready;
-  logic               awready;
-  logic               bvalid;
-  logic     [    1:0] bresp;
-  logic               npq_valid;
-  rx_req_t            npq;
-  logic               desc_ready;
-  logic               arready;
-  logic               watch;
+  logic           clk;
+  logic           rst_n;
+  logic           flush;
+  logic           block;
+  logic           dl_up;
+  frp_cfg_t       cfg;
+  logic           pq_valid;
+  rx_req_t        pq;
+  logic           wdesc_ready;
+  logic           awready;
+  logic           bvalid;
+  logic     [1:0] bresp;
+  logic           npq_valid;
+  rx_req_t        npq;
+  logic           desc_ready;
+  logic           arready;
+  logic           watch;
 
   frp_formal_posted u_harness (
       .clk_i        (clk),
@@ -64,20 +64,20 @@ module frp_formal_posted_tb;
   // Addresses fall in the firewall window (pages 0 to 15), in the MSI window
   // (page 15) or outside both
   function automatic tlp_hdr_t make_hdr(input logic posted);
-    hdr_dw0_t              dw0;
-    hdr_req_dw1_t          dw1;
-    logic [AXI_ADDR_W-1:0] addr;
-    tlp_hdr_t              hdr;
+    hdr_dw0_t                      dw0;
+    hdr_req_dw1_t                  dw1;
+    logic         [AXI_ADDR_W-1:0] addr;
+    tlp_hdr_t                      hdr;
 
-    dw0 = '0;
-    dw1 = '0;
+    dw0  = '0;
+    dw1  = '0;
     addr = {52'(pick(16)), 12'(4 * pick(64))};
     if (pick(8) == 0) begin
       addr = MSI_BASE + 64'(4 * pick(4));
     end else if (pick(12) == 0) begin
       addr = 64'h0001_0000 + 64'(4 * pick(1024));
     end
-    dw0.fmt = posted ? FMT_3DW_DATA : FMT_3DW;
+    dw0.fmt  = posted ? FMT_3DW_DATA : FMT_3DW;
     dw0.kind = TYPE_MEM;
     if (posted && (pick(8) == 0)) begin
       dw0.kind = {TYPE_MSG_PREFIX, 3'b100};
@@ -109,40 +109,40 @@ module frp_formal_posted_tb;
   int unsigned b_wait;
 
   initial begin
-    watched     = 0;
-    writes_done = 0;
-    msis        = 0;
-    messages    = 0;
-    reads       = 0;
-    reads_held  = 0;
-    flushes     = 0;
-    owed_b      = 0;
-    b_wait      = 0;
+    watched            = 0;
+    writes_done        = 0;
+    msis               = 0;
+    messages           = 0;
+    reads              = 0;
+    reads_held         = 0;
+    flushes            = 0;
+    owed_b             = 0;
+    b_wait             = 0;
 
-    cfg                 = '0;
-    cfg.msi_base        = MSI_BASE;
-    cfg.msi_limit       = MSI_BASE + 64'hf;
-    cfg.fw[0].enable    = 1'b1;
-    cfg.fw[0].read_en   = 1'b1;
-    cfg.fw[0].write_en  = 1'b1;
-    cfg.fw[0].base      = '0;
-    cfg.fw[0].limit     = 52'd15;
+    cfg                = '0;
+    cfg.msi_base       = MSI_BASE;
+    cfg.msi_limit      = MSI_BASE + 64'hf;
+    cfg.fw[0].enable   = 1'b1;
+    cfg.fw[0].read_en  = 1'b1;
+    cfg.fw[0].write_en = 1'b1;
+    cfg.fw[0].base     = '0;
+    cfg.fw[0].limit    = 52'd15;
 
-    rst_n       = 1'b0;
-    flush       = 1'b0;
-    block       = 1'b0;
-    dl_up       = 1'b1;
-    pq_valid    = 1'b0;
-    pq          = '0;
-    wdesc_ready = 1'b1;
-    awready     = 1'b1;
-    bvalid      = 1'b0;
-    bresp       = 2'b00;
-    npq_valid   = 1'b0;
-    npq         = '0;
-    desc_ready  = 1'b1;
-    arready     = 1'b1;
-    watch       = 1'b0;
+    rst_n              = 1'b0;
+    flush              = 1'b0;
+    block              = 1'b0;
+    dl_up              = 1'b1;
+    pq_valid           = 1'b0;
+    pq                 = '0;
+    wdesc_ready        = 1'b1;
+    awready            = 1'b1;
+    bvalid             = 1'b0;
+    bresp              = 2'b00;
+    npq_valid          = 1'b0;
+    npq                = '0;
+    desc_ready         = 1'b1;
+    arready            = 1'b1;
+    watch              = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 

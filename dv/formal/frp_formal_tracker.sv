@@ -6,26 +6,26 @@ module frp_formal_tracker
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input frp_cfg_t                        cfg_i,
-    input logic                            clear_i,
-    input logic                            contain_i,
-    input logic            [   TICK_W-1:0] tick_i,
-    input logic                            alloc_i,
-    input alloc_t                          alloc_info_i,
-    input logic                            np_done_valid_i,
-    input logic            [TAG_IDX_W-1:0] np_done_index_i,
-    input logic                            cq_valid_i,
-    input rx_cpl_t                         cq_i,
-    input logic            [  STAMP_W-1:0] p_retired_i,
-    input logic                            chunk_full_i,
-    input logic            [  CHUNK_W-1:0] chunk_slot_i,
-    input logic            [TAG_IDX_W-1:0] rd_index_i,
-    input logic                            rd_taken_i,
-    input logic            [TAG_IDX_W-1:0] wr_index_i,
-    input logic                            wr_taken_i,
-    input logic            [TAG_IDX_W-1:0] watch_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input frp_cfg_t                 cfg_i,
+    input logic                     clear_i,
+    input logic                     contain_i,
+    input logic     [   TICK_W-1:0] tick_i,
+    input logic                     alloc_i,
+    input alloc_t                   alloc_info_i,
+    input logic                     np_done_valid_i,
+    input logic     [TAG_IDX_W-1:0] np_done_index_i,
+    input logic                     cq_valid_i,
+    input rx_cpl_t                  cq_i,
+    input logic     [  STAMP_W-1:0] p_retired_i,
+    input logic                     chunk_full_i,
+    input logic     [  CHUNK_W-1:0] chunk_slot_i,
+    input logic     [TAG_IDX_W-1:0] rd_index_i,
+    input logic                     rd_taken_i,
+    input logic     [TAG_IDX_W-1:0] wr_index_i,
+    input logic                     wr_taken_i,
+    input logic     [TAG_IDX_W-1:0] watch_i
 );
 
   localparam int unsigned WIDE_TICK_W = TICK_W + 1;
@@ -35,30 +35,30 @@ module frp_formal_tracker
   // Design
   // ===========================================================================
 
-  logic                         tag_avail;
-  logic         [TAG_IDX_W-1:0] tag_index;
-  logic         [          1:0] tag_gen;
-  logic                         np_cancel_valid;
-  logic         [TAG_IDX_W-1:0] np_cancel_index;
-  logic                         cq_ready;
-  logic                         chunk_push;
-  chunk_t                       chunk;
-  logic                         chunk_garbage;
-  logic         [   RESV_W-1:0] chunk_charge;
-  logic                         chunk_link;
-  logic         [  CHUNK_W-1:0] chunk_link_from;
-  logic         [   RESV_W-1:0] resv_return;
-  logic                         rd_done;
-  axi_resp_e                    rd_resp;
-  logic                         rd_ones;
-  logic                         rd_ordered;
-  logic         [  CHUNK_W-1:0] rd_chunk_head;
-  logic         [          7:0] rd_chunks;
-  logic                         wr_done;
-  axi_resp_e                    wr_resp;
-  logic                         idle;
-  hdr_log_t                     hdr_log;
-  err_vec_t                     err;
+  logic                      tag_avail;
+  logic      [TAG_IDX_W-1:0] tag_index;
+  logic      [          1:0] tag_gen;
+  logic                      np_cancel_valid;
+  logic      [TAG_IDX_W-1:0] np_cancel_index;
+  logic                      cq_ready;
+  logic                      chunk_push;
+  chunk_t                    chunk;
+  logic                      chunk_garbage;
+  logic      [   RESV_W-1:0] chunk_charge;
+  logic                      chunk_link;
+  logic      [  CHUNK_W-1:0] chunk_link_from;
+  logic      [   RESV_W-1:0] resv_return;
+  logic                      rd_done;
+  axi_resp_e                 rd_resp;
+  logic                      rd_ones;
+  logic                      rd_ordered;
+  logic      [  CHUNK_W-1:0] rd_chunk_head;
+  logic      [          7:0] rd_chunks;
+  logic                      wr_done;
+  axi_resp_e                 wr_resp;
+  logic                      idle;
+  hdr_log_t                  hdr_log;
+  err_vec_t                  err;
 
   frp_ob_tracker_table u_dut (
       .clk_i            (clk_i),
@@ -125,19 +125,19 @@ module frp_formal_tracker
   logic                   taken_q;
   logic                   ready;
   logic                   ready_q;
-  logic [ TICK_W-1:0]     tick_prev_q;
+  logic [     TICK_W-1:0] tick_prev_q;
   logic [WIDE_TICK_W-1:0] ticks_q;
   logic [WIDE_TICK_W-1:0] ticks;
   logic                   life_over;
 
-  assign alloc_watch  = alloc_i && (tag_index == watch_i);
-  assign cpl_outcome  = u_dut.c_outcome_we && (u_dut.c_index == watch_i);
+  assign alloc_watch = alloc_i && (tag_index == watch_i);
+  assign cpl_outcome = u_dut.c_outcome_we && (u_dut.c_index == watch_i);
   assign scan_outcome = u_dut.s_outcome_we && (u_dut.scan_q == watch_i);
-  assign outcome      = cpl_outcome || scan_outcome;
-  assign left         = np_done_valid_i && (np_done_index_i == watch_i);
-  assign taken        = (rd_taken_i && (rd_index_i == watch_i)) || (wr_taken_i && (wr_index_i == watch_i));
-  assign tick_step    = (tick_i != tick_prev_q);
-  assign ready        = done_q && left_q && taken_q;
+  assign outcome = cpl_outcome || scan_outcome;
+  assign left = np_done_valid_i && (np_done_index_i == watch_i);
+  assign taken = (rd_taken_i && (rd_index_i == watch_i)) || (wr_taken_i && (wr_index_i == watch_i));
+  assign tick_step = (tick_i != tick_prev_q);
+  assign ready = done_q && left_q && taken_q;
 
   // Ticks since the entry first had its outcome, had left and was taken
   always_comb begin
@@ -232,9 +232,9 @@ module frp_formal_tracker
 
 `ifdef FORMAL
 
-  logic           init_q = 1'b1;
-  logic [TAG_IDX_W-1:0] watch_q;
-  frp_cfg_t       cfg_q;
+  logic                     init_q = 1'b1;
+  logic     [TAG_IDX_W-1:0] watch_q;
+  frp_cfg_t                 cfg_q;
 
   always_ff @(posedge clk_i) begin
     init_q  <= 1'b0;
@@ -280,14 +280,15 @@ module frp_formal_tracker
       l_held_once : assert (32'(copies) + 32'(watch_busy) + 32'(fresh_watch) == 1);
       l_total : assert (32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
       l_fresh : assert ((fresh_watch == !used_q) && (32'(u_dut.fresh_q) <= TAGS));
-      l_fifo : assert (u_dut.u_free.wr_ptr_q
-          == FIFO_PTR_W'(u_dut.u_free.rd_ptr_q + u_dut.u_free.count_q));
-      l_flags : assert (!watch_busy || ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
+      l_fifo :
+      assert (u_dut.u_free.wr_ptr_q == FIFO_PTR_W'(u_dut.u_free.rd_ptr_q + u_dut.u_free.count_q));
+      l_flags :
+      assert (!watch_busy || ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
           && (u_dut.taken_q[watch_i] == taken_q)));
       l_ready : assert (!ready_q || ready);
       l_freed : assert (watch_busy || !used_q || life_over);
-      l_quar : assert (!watch_busy || !watch_quar
-          || (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
+      l_quar :
+      assert (!watch_busy || !watch_quar || (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
     end
   end
 
@@ -298,7 +299,7 @@ module frp_formal_tracker
   assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> tag_avail);
   m_tick_step :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      (tick_i == $past(tick_i)) || (tick_i == $past(tick_i) + 1'b1));
+      (tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
   m_done_live :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       np_done_valid_i |-> (u_dut.busy_q[np_done_index_i] && !u_dut.left_q[np_done_index_i]));
@@ -325,7 +326,8 @@ module frp_formal_tracker
   l_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
-  l_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_watch == !used_q);
+  l_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_watch == !used_q);
   l_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       watch_busy |-> ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)

@@ -13,26 +13,26 @@ module frp_formal_tracker_tb;
   // Coarse ticks every 8 cycles, so timeouts and quarantines end often
   localparam int unsigned TICK_CYCLES = 8;
 
-  logic                           clk;
-  logic                           rst_n;
-  frp_cfg_t                       cfg;
-  logic                           clear;
-  logic                           contain;
-  logic           [   TICK_W-1:0] tick;
-  logic                           alloc;
-  alloc_t                         alloc_info;
-  logic                           np_done_valid;
-  logic           [TAG_IDX_W-1:0] np_done_index;
-  logic                           cq_valid;
-  rx_cpl_t                        cq;
-  logic           [  STAMP_W-1:0] p_retired;
-  logic                           chunk_full;
-  logic           [  CHUNK_W-1:0] chunk_slot;
-  logic           [TAG_IDX_W-1:0] rd_index;
-  logic                           rd_taken;
-  logic           [TAG_IDX_W-1:0] wr_index;
-  logic                           wr_taken;
-  logic           [TAG_IDX_W-1:0] watch;
+  logic                     clk;
+  logic                     rst_n;
+  frp_cfg_t                 cfg;
+  logic                     clear;
+  logic                     contain;
+  logic     [   TICK_W-1:0] tick;
+  logic                     alloc;
+  alloc_t                   alloc_info;
+  logic                     np_done_valid;
+  logic     [TAG_IDX_W-1:0] np_done_index;
+  logic                     cq_valid;
+  rx_cpl_t                  cq;
+  logic     [  STAMP_W-1:0] p_retired;
+  logic                     chunk_full;
+  logic     [  CHUNK_W-1:0] chunk_slot;
+  logic     [TAG_IDX_W-1:0] rd_index;
+  logic                     rd_taken;
+  logic     [TAG_IDX_W-1:0] wr_index;
+  logic                     wr_taken;
+  logic     [TAG_IDX_W-1:0] watch;
 
   frp_formal_tracker u_harness (
       .clk_i          (clk),
@@ -94,10 +94,12 @@ module frp_formal_tracker_tb;
     logic         data;
 
     kind = u_harness.u_dut.kind_q[index];
-    dw0 = '0;
-    dw1 = '0;
-    dw2 = '0;
-    unique case (pick(8))
+    dw0  = '0;
+    dw1  = '0;
+    dw2  = '0;
+    unique case (pick(
+        8
+    ))
       0: dw1.status = CPL_UR;
       1: dw1.status = CPL_CA;
       2: dw1.status = CPL_CRS;
@@ -135,21 +137,21 @@ module frp_formal_tracker_tb;
   // Run
   // ===========================================================================
 
-  logic [TAG_IDX_W-1:0] cq_index;
-  int unsigned          reuses;
-  int unsigned cpl_outcomes;
-  int unsigned scan_outcomes;
-  int unsigned quarantines;
-  int unsigned clears;
-  int unsigned tick_count;
+  logic        [TAG_IDX_W-1:0] cq_index;
+  int unsigned                 reuses;
+  int unsigned                 cpl_outcomes;
+  int unsigned                 scan_outcomes;
+  int unsigned                 quarantines;
+  int unsigned                 clears;
+  int unsigned                 tick_count;
 
   initial begin
-    reuses        = 0;
-    cpl_outcomes  = 0;
-    scan_outcomes = 0;
-    quarantines   = 0;
-    clears        = 0;
-    tick_count    = 0;
+    reuses          = 0;
+    cpl_outcomes    = 0;
+    scan_outcomes   = 0;
+    quarantines     = 0;
+    clears          = 0;
+    tick_count      = 0;
 
     cfg             = '0;
     cfg.root_id     = 16'h0100;
@@ -204,7 +206,8 @@ module frp_formal_tracker_tb;
       alloc = u_harness.tag_avail && !contain && (pick(3) == 0);
       alloc_info.kind = req_kind_e'(pick(3));
       alloc_info.is_cfg = (alloc_info.kind != KIND_MEM_RD) && (pick(2) == 0);
-      alloc_info.bytes = (alloc_info.kind == KIND_MEM_RD) ? BYTES_W'(4 * (1 + pick(32))) : BYTES_W'(4);
+      alloc_info.bytes = (alloc_info.kind == KIND_MEM_RD) ? BYTES_W'(4 * (1 + pick(32))) :
+          BYTES_W'(4);
       alloc_info.lower_addr = 7'(4 * pick(32));
       alloc_info.resv = RESV_W'(pick(8));
       alloc_info.tick = tick;
@@ -217,8 +220,8 @@ module frp_formal_tracker_tb;
 
       // R and B sides take results
       rd_index = busy_index();
-      rd_taken = u_harness.u_dut.busy_q[rd_index] && (u_harness.rd_done || (pick(8) == 0))
-          && (pick(3) == 0);
+      rd_taken = u_harness.u_dut.busy_q[rd_index] && (u_harness.rd_done || (pick(8) == 0)) &&
+          (pick(3) == 0);
       wr_index = busy_index();
       wr_taken = u_harness.u_dut.busy_q[wr_index] && u_harness.wr_done && (pick(3) == 0);
 
@@ -234,7 +237,7 @@ module frp_formal_tracker_tb;
       end
       chunk_full = (pick(10) == 0);
       chunk_slot = CHUNK_W'(pick(1 << CHUNK_W));
-      p_retired = STAMP_W'(pick(1 << STAMP_W));
+      p_retired  = STAMP_W'(pick(1 << STAMP_W));
 
       #1;
       if (u_harness.alloc_watch && u_harness.used_q) begin
