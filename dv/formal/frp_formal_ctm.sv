@@ -287,6 +287,29 @@ module frp_formal_ctm
   p_retriggered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retriggered == retriggered_q);
 
+  // Lemmas of the proof
+  l_settle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !in_drain || (32'(u_dut.settle_q)
+          == ((elapsed_q > TIME_W'(SETTLE_CYC)) ? SETTLE_CYC : 32'(elapsed_q) - 1)));
+  l_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctm.active || (u_dut.release_q == release_seen_q));
+  l_elapsed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_drain || (elapsed_q >= TIME_W'(1)));
+  l_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !in_drain || (owed_q == '0) || ((zero_age_q == '0)
+          && (32'(elapsed_q) == 32'(owed_start_q - owed_q) + 32'(stalls_q) + 1)));
+  l_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !in_drain || (owed_q != '0)
+          || (32'(elapsed_q) == 32'(owed_start_q) + 32'(stalls_q) + 32'(zero_age_q) + 1));
+  l_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= owed_start_q);
+  l_stalls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stalls_q <= TIME_W'(STALL_MAX));
+
   // Known to fail. The testbench counts the failures and reports them.
   int unsigned trigger_lost;
 

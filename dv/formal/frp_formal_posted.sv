@@ -384,15 +384,42 @@ module frp_formal_posted
   // Lemmas of the proof
   l_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !blocked_q |-> (taken_q - issued == STAMP_W'(in_flight)));
+      blocked_q ? (STAMP_W'(taken_q - issued) <= 2) : (taken_q - issued == STAMP_W'(in_flight)));
   l_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 9'(u_wr.u_outstanding.count_q) == pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      9'(u_wr.u_outstanding.count_q) == pending_q);
   l_aw_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == aw_owed_q + 9'(u_wr.aw_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (10'(pending_q) == 10'(aw_owed_q) + 10'(u_wr.aw_valid_q)) && (pending_q <= 9'(M_WR_OUT)));
   l_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &(~slot_live | slot_order));
+  l_watch_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !w_open || (STAMP_W'(taken_q - w_num_q) != '0)
+          && (STAMP_W'(taken_q - w_num_q) <= STAMP_W'(PASS_MAX) + 2));
+  l_watch_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !w_valid_q || w_issued_q || (STAMP_W'(w_num_q - issued) < 2'(in_flight)) || (blocked_q
+          && (STAMP_W'(w_num_q - issued) <= 2)));
+  l_watch_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !w_issued_q || w_done_q || ((w_offset != '0) && (w_offset <= STAMP_W'(PASS_MAX))));
   l_watch_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_write_q && !w_done_q) |-> (w_ahead_q < pending_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(w_write_q && !w_done_q) || (w_ahead_q < pending_q));
+  l_watch_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_issued_q || w_write_q || w_done_q);
+  l_watch_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_q || !(w_issued_q || w_write_q || w_done_q));
+  l_watch_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_issued_q || !(w_write_q || w_done_q));
+  l_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      STAMP_W'(issued - p_retired) <= STAMP_W'(PASS_MAX));
+  l_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_wr.u_outstanding.wr_ptr_q == OUT_PTR_W'(u_wr.u_outstanding.rd_ptr_q + u_wr.u_outstanding.count_q));
 
 `endif
 

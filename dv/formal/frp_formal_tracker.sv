@@ -327,16 +327,22 @@ module frp_formal_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
   l_fresh :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_watch == !used_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fresh_watch == !used_q) && (32'(u_dut.fresh_q) <= TAGS));
+  l_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.u_free.wr_ptr_q == FIFO_PTR_W'(u_dut.u_free.rd_ptr_q + u_dut.u_free.count_q));
   l_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      watch_busy |-> ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
-      && (u_dut.taken_q[watch_i] == taken_q)));
+      !watch_busy || ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
+          && (u_dut.taken_q[watch_i] == taken_q)));
+  l_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_q || ready);
   l_freed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!watch_busy && used_q) |-> life_over);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_busy || !used_q || life_over);
   l_quar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (watch_busy && watch_quar) |-> (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
+      !watch_busy || !watch_quar || (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
 
 `endif
 
