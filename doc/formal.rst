@@ -242,6 +242,7 @@ Reset in the first cycle               Start from the reset state
 Configuration constant                 A changed quarantine would change the rule itself
 Tick steps by 0 or 1 a cycle           The coarse timer
 ``alloc_i`` only with ``tag_avail_o``  The request path takes a tag only when one is offered
+Acceptance tick is the current tick    The request path stamps each request as it is taken
 ``np_done`` for a busy entry that      The transmit queues report each request once
 has not left
 Taken only for a busy entry            The R and B sides walk live entries only
@@ -269,10 +270,23 @@ Property                  Statement
                           the completion stage and the timeout scan in one cycle
 ``p_serialized``          The completion stage and the timeout scan never act on one entry in
                           one cycle
+``p_timeout_in_time``     An entry past its completion timeout gets its outcome within 2 x TAGS
+                          + 1 cycles, outside containment
 ========================  ======================================================================
 
-The first two give that an index in use or in quarantine is never handed
-out. Every outcome marks the entry done, and an entry is freed only when
+``p_timeout_in_time`` fails on the design and is proved in a job of its own,
+``tracker_known``, which expects the failure. The scan waits a cycle whenever
+the completion stage works on the entry it points at, whether or not the
+completion matches, so a stream of completions carrying the tag of the entry
+under the scan holds the scan there. In the counterexample (step 12, four
+entries, timeout of one tick) index 0 is taken and times out at once, and
+completions with the tags 1, 2 and 3, unexpected or not final, hold the scan
+at each of those entries for two to four cycles, so index 0 is still waiting
+ten cycles after its timeout. An unbroken stream of one completion a cycle
+holds every timeout and every free for as long as it lasts.
+
+The first two properties give that an index in use or in quarantine is never
+handed out. Every outcome marks the entry done, and an entry is freed only when
 done, so each request that is freed had exactly one outcome. The proof also
 proves eight lemmas (``l_*``): the watched index is held by exactly one of the
 fresh counter, the free FIFO and a busy entry, the free FIFO and the busy
@@ -414,9 +428,9 @@ when SymbiYosys returns PASS. A failed assertion, an unknown result (a failed
 induction step), an error or a time-out of 600 seconds fails the target. An
 unbounded proof by k-induction holds for every reachable state from reset,
 whatever the run length. A cover job fails unless every cover is reached
-within its depth. The known job ``ctm_known`` passes only when its property
-fails, and it is reported without failing the target. Two jobs run at a
-time.
+within its depth. The known jobs ``tracker_known`` and ``ctm_known`` pass
+only when their property fails, and they are reported without failing the
+target. Two jobs run at a time.
 
 =============  =============  ==========================  ==================  ================  ======  ===========
 Job            File, task     Design and size             Engine              Depth             Time    Result
@@ -429,11 +443,13 @@ replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Co
                wrap                                                           (reached at 11)
 credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         4 s     Pass
                               12 bits                                         (induction 4)
-tracker        tracker.sby    Tracker table, 4 entries    smtbmc, Yices       Unbounded         9 s     Pass
-                                                                              (induction 2)
+tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         9 s     Pass
+               proof                                                          (induction 2)
 posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         20 s    Pass
                               paths, 4 writes, 6-bit                          (induction 2)
                               stamps
+tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       14 s    Known
+               known          ``p_timeout_in_time``                           cycles                    failure
 ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         3 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
 ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       3 s     Known
@@ -472,8 +488,10 @@ timer every 8 cycles, withholds completions from the watched index in every
 other stretch of 4,096 cycles so that it also times out, and contains now and
 then. The posted testbench holds B responses back for up to 350 cycles at a
 time and watches a new TLP as soon as the last one is done. The containment
-testbench counts the cycles in which ``p_trigger_wins`` fails and reports the
-count, which does not fail the run (section 5.2).
+and tracker testbenches count the cycles in which ``p_trigger_wins`` and
+``p_timeout_in_time`` fail and report the counts, which do not fail the run.
+Random completions never held the tracker scan long enough to fail
+``p_timeout_in_time`` in these runs.
 
 The following table gives the results of ``make formal``.
 
@@ -580,11 +598,9 @@ Narrowed sizes                    The replay tail, tracker and posted order proo
                                   the package with the sizes of the table at the top. The replay
                                   window and credit proofs run at full size, and every harness
                                   simulation runs at full size
-Tracker progress                  No liveness is proved. A waiting entry is not shown to reach its
-                                  timeout. The scan waits whenever the completion stage works on the
-                                  entry it points at, so an unbroken stream of completions, one a
-                                  cycle, all with that entry's tag, holds every timeout and every
-                                  free for as long as it lasts. This was found by reasoning
+Tracker progress                  ``p_timeout_in_time`` fails (section 3.2), so a waiting entry is
+                                  not shown to reach its timeout in bounded time. Its job expects
+                                  the failure
 Tracker configuration             Held constant in the proof. A quarantine changed while entries are
                                   in quarantine is not covered
 Posted order and stamp range      The proof assumes fewer than 2^(STAMP_W-3) posted TLPs issued

@@ -13,14 +13,15 @@ FORMAL_JOBS := replay_tail:replay:tail \
                replay_window:replay:window \
                replay_wrap:replay:wrap \
                credit:credit: \
-               tracker:tracker: \
+               tracker:tracker:proof \
                posted:posted: \
                ctm_flush:ctm:flush
 
 # Jobs that hold only properties known to fail on the current design. Their
 # .sby task sets "expect fail", so sby exits 0 on FAIL. Each is listed in the
 # known-issues list and does not fail the target.
-FORMAL_KNOWN := ctm_known:ctm:known
+FORMAL_KNOWN := ctm_known:ctm:known \
+                tracker_known:tracker:known
 
 FORMAL_SIMS  := credit replay ctm tracker posted
 FORMAL_SEEDS := 1 2

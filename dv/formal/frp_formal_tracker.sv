@@ -230,6 +230,29 @@ module frp_formal_tracker
   assign watch_done = u_dut.done_q[watch_i];
   assign quar_ticks = tick_i - u_dut.tick_q[watch_i];
 
+  // Cycles the watched entry has waited past its completion timeout. The
+  // scan visits every entry within TAGS cycles when nothing holds it.
+  localparam int unsigned LATE_MAX = 2 * TAGS + 1;
+  localparam int unsigned LATE_W = $clog2(LATE_MAX + 2);
+
+  logic [TICK_W-1:0] age_ticks;
+  logic              expired;
+  logic [LATE_W-1:0] late_q;
+
+  assign age_ticks = tick_i - u_dut.tick_q[watch_i];
+  assign expired   = watch_busy && !watch_done && !contain_i && (cfg_i.cpl_timeout != '0)
+                  && (age_ticks >= cfg_i.cpl_timeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else if (!expired || clear_i) begin
+      late_q <= '0;
+    end else if (late_q != '1) begin
+      late_q <= late_q + 1'b1;
+    end
+  end
+
 `ifdef FORMAL
 
   logic                     init_q = 1'b1;
@@ -252,6 +275,7 @@ module frp_formal_tracker
       assume ((tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
     end
     assume (!alloc_i || tag_avail);
+    assume (!alloc_i || (alloc_info_i.tick == tick_i));
     if (np_done_valid_i) begin
       assume (u_dut.busy_q[np_done_index_i] && !u_dut.left_q[np_done_index_i]);
     end
@@ -270,6 +294,9 @@ module frp_formal_tracker
       p_alloc_after_life : assert (!alloc_watch || !used_q || life_over);
       p_one_outcome : assert (!outcome || (!done_q && !(cpl_outcome && scan_outcome)));
       p_serialized : assert (!(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
+`ifdef FRP_FORMAL_KNOWN
+      p_timeout_in_time : assert (32'(late_q) <= LATE_MAX);
+`endif
     end
   end
 
@@ -297,6 +324,8 @@ module frp_formal_tracker
   // Environment, checked on the stimulus
   m_alloc_avail :
   assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> tag_avail);
+  m_alloc_tick :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (alloc_info_i.tick == tick_i));
   m_tick_step :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       (tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
@@ -318,6 +347,15 @@ module frp_formal_tracker
   p_serialized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
+
+  // Known to fail. The testbench counts the failures and reports them.
+  int unsigned timeout_late;
+
+  initial timeout_late = 0;
+
+  p_timeout_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(late_q) <= LATE_MAX)
+  else timeout_late++;
 
   // Lemmas of the proof
   l_held_once :

@@ -255,8 +255,9 @@ module frp_formal_tracker_tb;
     end
 
     $display(
-        "tracker harness: %0d cycles, index %0d reused %0d times, %0d completion outcomes, %0d scan outcomes, %0d quarantines, %0d clears",
-        CYCLES, watch, reuses, cpl_outcomes, scan_outcomes, quarantines, clears);
+        "tracker harness: %0d cycles, index %0d reused %0d times, %0d completion outcomes, %0d scan outcomes, %0d quarantines, %0d clears, known failure p_timeout_in_time %0d",
+        CYCLES, watch, reuses, cpl_outcomes, scan_outcomes, quarantines, clears,
+        u_harness.timeout_late);
     if ((reuses == 0) || (cpl_outcomes == 0) || (scan_outcomes == 0) || (quarantines == 0)
         || (clears == 0)) begin
       $fatal(1, "tracker harness: stimulus missed a case");
