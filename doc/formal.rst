@@ -435,28 +435,28 @@ target. Two jobs run at a time.
 =============  =============  ==========================  ==================  ================  ======  ===========
 Job            File, task     Design and size             Engine              Depth             Time    Result
 =============  =============  ==========================  ==================  ================  ======  ===========
-replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       163 s   Pass
+replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       116 s   Pass
                tail           buffer, 16 index entries                        cycles
-replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         108 s   Pass
+replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         68 s    Pass
                window         free RAM data                                   (induction 3)
-replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  30 s    Pass
+replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  18 s    Pass
                wrap                                                           (reached at 11)
 credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         4 s     Pass
                               12 bits                                         (induction 4)
-tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         9 s     Pass
+tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         8 s     Pass
                proof                                                          (induction 2)
-posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         20 s    Pass
+posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         19 s    Pass
                               paths, 4 writes, 6-bit                          (induction 2)
                               stamps
-tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       14 s    Known
+tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       15 s    Known
                known          ``p_timeout_in_time``                           cycles                    failure
-ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         3 s     Pass
+ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         2 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
-ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       3 s     Known
+ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       2 s     Known
                known          with ``p_trigger_wins``                         cycles                    failure
 =============  =============  ==========================  ==================  ================  ======  ===========
 
-``make formal`` took 191 seconds in all, with the simulator builds taken
+``make formal`` took 154 seconds in all, with the simulator builds taken
 from the compiler cache. With the cache off, the harness simulations alone
 took 249 seconds, beside four proofs run for a check, so a first run stays
 near 7 minutes. The machine was shared with other work, so every time is an
