@@ -204,7 +204,7 @@ section 2.2, which the ``window`` job proves at full size. The ``wrap``
 job covers ``c_tail_wrap``, a tail that has passed the end of the buffer by
 purges alone, with no containment since reset. SymbiYosys fails that job if
 the cover is not reached within its depth, and it is reached at step 11,
-inside the 16 steps of the ``tail`` job.
+inside the 12 steps of the ``tail`` job.
 
 ==========================  ====================================================================
 Property                    Statement
@@ -274,15 +274,15 @@ Property                  Statement
                           + 1 cycles, outside containment
 ========================  ======================================================================
 
-``p_timeout_in_time`` fails on the design and is proved in a job of its own,
+``p_timeout_in_time`` fails on the design and is checked in a job of its own,
 ``tracker_known``, which expects the failure. The scan waits a cycle whenever
 the completion stage works on the entry it points at, whether or not the
 completion matches, so a stream of completions carrying the tag of the entry
 under the scan holds the scan there. In the counterexample (step 12, four
-entries, timeout of one tick) index 0 is taken and times out at once, and
-completions with the tags 1, 2 and 3, unexpected or not final, hold the scan
-at each of those entries for two to four cycles, so index 0 is still waiting
-ten cycles after its timeout. An unbroken stream of one completion a cycle
+entries) index 0 is taken at tick 0 with a timeout of one tick, the tick
+advances every cycle, and completions with the tags 1 and 2, unexpected or
+not final, hold the scan at those entries for three and four cycles, so
+index 0 is still waiting ten cycles after its timeout. An unbroken stream of one completion a cycle
 holds every timeout and every free for as long as it lasts.
 
 The first two properties give that an index in use or in quarantine is never
@@ -290,7 +290,8 @@ handed out. Every outcome marks the entry done, and an entry is freed only when
 done, so each request that is freed had exactly one outcome. The proof also
 proves eight lemmas (``l_*``): the watched index is held by exactly one of the
 fresh counter, the free FIFO and a busy entry, the free FIFO and the busy
-entries together hold no more indices than the fresh counter has handed out, the table's flags follow the watched life cycle, and a quarantine
+entries together hold no more indices than the fresh counter has handed
+out, the table's flags follow the watched life cycle, and a quarantine
 started no earlier than the life cycle ended.
 
 4. Inbound Posted Order
@@ -414,7 +415,7 @@ The rules for leaving in ``p_drain_ends``, ``p_restart`` and
 ``p_release_ends`` leave out the cycle in which a release and a trigger
 meet, which ``p_trigger_wins`` covers. ``p_trigger_wins`` fails on the
 design: a release and a trigger in the cycle in which the drain is complete
-end containment with a clear, and the trigger is only counted. It is proved
+end containment with a clear, and the trigger is only counted. It is checked
 in a job of its own, ``ctm_known``, which expects the failure (section 6).
 The proof also proves seven lemmas (``l_*``) that tie the harness time to the
 settle counter and the owed responses.
