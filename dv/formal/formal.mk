@@ -80,7 +80,7 @@ formal-proof: $(FORMAL_NARROW)
 	done; \
 	exit $$status
 
-formal-job-%:
+formal-job-%: $(FORMAL_NARROW)
 	@job='$(call formal_job,$*)'; rest=$${job#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
 	name=$*; sby_file=$(FORMAL_SRC_DIR)/$$file.sby; dir=$(FORMAL_BUILD_DIR)/$$name; \
 	log=$(FORMAL_BUILD_DIR)/$$name.log; result=$(FORMAL_BUILD_DIR)/$$name.result; \
