@@ -137,6 +137,13 @@ Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the 
 
 ``lphy_retrain_o`` is a one-cycle pulse on REPLAY_NUM rollover in DL_Active, or on a retrain request written to the control register. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
 
+3.4 Transmit when DL_Up falls
+-----------------------------
+
+No TLP, new or replayed, reaches the LPHY in or after the cycle in which DL_Up falls. In the cycle before the fall the block empties its transmit pipeline, so every beat that the LPHY has not taken by then is withdrawn, DLLPs included, and ``lphy_tx_valid_o`` may fall without the beat having been taken. A TLP that the LPHY had started is then never ended. The LPHY must not pass it on as a good TLP, which it can ensure by nullifying it or by dropping it with the link. Nothing is sent again until DL_Init, after containment has cleared the data link. The TLPs dropped this way are those that were not acknowledged, which section 4.4 covers.
+
+The containment clear is the only other case in which ``lphy_tx_valid_o`` falls before its beat has been taken.
+
 4 Data Link Behaviour
 =====================
 
@@ -159,10 +166,27 @@ Ack or Nak outside DL_Active               Ignored
 
 DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error.
 
-4.2 Advertised credits
-----------------------
+4.2 Flow Control
+----------------
 
 The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high. It never sends an UpdateFC for completions.
+
+The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
+
+A finite initial value must cover one TLP of the largest payload (512 bytes) and may not leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
+
+=============================================  ===========================================  =============================================
+DLLP and field                                 Error when                                   Action
+=============================================  ===========================================  =============================================
+InitFC1 or InitFC2 in DL_Init, header field    Above 128                                    Limit held at 128 if it is used
+InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 31, or above 2048                  Value used, held at 2048 if above
+InitFC1 or InitFC2 in DL_Init, NP data         Above 2048                                   Value used, held at 2048
+UpdateFC, finite field                         Available credits above 128 (header) or      The UpdateFC is ignored as a whole
+                                               2048 (data)
+UpdateFC, infinite field                       Nonzero                                      The UpdateFC is ignored as a whole
+=============================================  ===========================================  =============================================
+
+With the smallest legal credits (1 PH, 32 PD, 1 NPH, 1 NPD) every TLP can be sent once the partner returns its credits, so traffic in both directions never stalls. When ``ERR_FCPE`` is masked after an initial value below the minimum, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
 
 4.3 Receive rules
 -----------------

@@ -176,8 +176,19 @@ UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that type
 The second DW holds the inverted CRC16 (reflected polynomial D008h, seed
 FFFFh, over the four DLLP bytes) in bits [15:0] and zero in bits [31:16].
 
-7. Containment and reset
-========================
+7. DL_Up fall, containment and reset
+====================================
+
+``dl_up_fall_i`` from link control is high in the last cycle before DL_Up
+falls. At the end of that cycle the packing ring, the beat queue, the skid
+and output registers and the DLLP slots are emptied, as at the containment
+clear, so the LPHY takes nothing more once DL_Up is low and
+``lphy_tx_valid_o`` may fall while ``lphy_tx_ready_i`` is low. From then on
+no TLP starts in the packer, because that needs DL_Active. Beats of a TLP
+already in the LCRC stages still go to the replay buffer but wait in front of
+the packer, and the replay unit stops its replay, until the containment that
+follows every fall of DL_Up clears them. The sequence number is kept until
+that clear.
 
 While ``ctm_i.active`` is high no TLP beat is accepted, started or continued
 in the packer, and DLLPs still go out. A beat that the LPHY has not taken
@@ -186,10 +197,11 @@ stays in the output register, unchanged, through containment.
 ``ctm_i.clear`` returns the sequence number to 0 and empties the pipeline,
 the DLLP slots, the ring, the beat queue and the output register. A beat in
 the output register that the LPHY has not taken is dropped at the clear, so
-``lphy_tx_valid_o`` falls while ``lphy_tx_ready_i`` is low. This is the only
-case in which it does. It is acceptable because containment holds the link
-down through link-disable and does not end before LinkUp has been sampled
-low, so the LPHY has no link on which to send the beat.
+``lphy_tx_valid_o`` falls while ``lphy_tx_ready_i`` is low. This and the fall
+of DL_Up are the only cases in which it does. At the clear it is acceptable
+because containment holds the link down through link-disable and does not
+end before LinkUp has been sampled low, so the LPHY has no link on which to
+send the beat.
 
 8. Decisions where the plan is silent
 =====================================
@@ -213,8 +225,21 @@ Depth of the beat queue                 16 beats, to bound the DLLP wait
                                         (section 5)
 ======================================= =====================================
 
-9. Measurements
-===============
+9. Checks
+=========
+
+The assertion ``a_no_tlp_without_dl_up`` follows the packets that the LPHY
+takes and fails if a beat that starts a TLP, or continues one from an
+earlier beat, is taken while the state is not DL_Active. A TLP cut off by the
+fall of DL_Up counts as open until the containment clear, so no part of it
+may follow. ``a_lphy_hold`` requires the output beat to stay until taken,
+except when DL_Up falls and at the containment clear.
+
+The cover point ``cov_tx_four_starts`` is hit by a beat with four packet
+starts taken by the LPHY.
+
+10. Measurements
+================
 
 The posted-write throughput with random LPHY acceptance is measured by the
 transmit data link unit tests that ``make test`` runs. The unit's timing at

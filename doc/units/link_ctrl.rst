@@ -50,6 +50,8 @@ TLP                               Ignored by link control, dropped by the receiv
 
 Events seen in FC_INIT1 do not carry over into FI2. The partner repeats InitFC2 in FC_INIT2 and sends UpdateFCs in DL_Active, so FI2 is set once this side is in FC_INIT2.
 
+Every InitFC1 and InitFC2 received in FC_INIT1 or FC_INIT2 is checked, whether it is recorded or not. A finite header field above 128, a finite data field above 2048, or a finite posted or completion data field below 32 (one 512-byte TLP) gives an ``ERR_FCPE`` pulse one cycle later. The value is still recorded, and the transmit credit gate holds a value above half the range at half the range. Several failing types in one cycle give one pulse. ``ERR_FCPE`` is fatal by default, so the containment it starts takes the link down before any TLP is sent with such credits.
+
 3 Link Disable and Teardown
 ===========================
 
@@ -73,6 +75,8 @@ The DL_Init timeout counts ``cfg_i.init_timeout`` cycles from the entry into FC_
 
 ``lphy_retrain_o`` is a registered one-cycle pulse for each ``retrain_req_i`` pulse received in DL_Active.
 
+``dl_up_fall_o`` is high in the last cycle of DL_Active before DL_Up falls, that is while the state is DL_Active and containment is active, the containment clear is high or the registered LinkUp is low. It is combinational from registers, so that the transmit data link can empty its pipeline at the same edge at which DL_Up falls.
+
 4 Timing
 ========
 
@@ -83,6 +87,7 @@ Path                                   Cycles  Stages
 =====================================  ======  ============================================
 LinkUp falling to ``dl_up_o`` falling  2       input register, state and DL_Up registers
 ``ctm_i.active`` to ``dl_up_o`` low    1       state and DL_Up registers
+LinkUp falling to ``dl_up_fall_o``     1       input register
 Error pulses after their cause         1       error register
 =====================================  ======  ============================================
 
@@ -91,4 +96,19 @@ The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project tes
 5 Assertions
 ============
 
-The module carries concurrent assertions that DL_Up matches DL_Active, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts.
+The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts.
+
+The following table gives the cover points.
+
+=========================  ===============================================================
+Cover point                Event
+=========================  ===============================================================
+``cov_init1_initfc2``      An InitFC2 received in FC_INIT1
+``cov_init1_updatefc``     An UpdateFC received in FC_INIT1
+``cov_init1_tlp``          A TLP with a good LCRC received in FC_INIT1
+``cov_init2_link_lost``    LinkUp sampled low in FC_INIT2
+``cov_enter_inactive``     DL_Inactive entered from another state
+``cov_enter_init1``        FC_INIT1 entered
+``cov_enter_init2``        FC_INIT2 entered
+``cov_enter_active``       DL_Active entered
+=========================  ===============================================================

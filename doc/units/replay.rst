@@ -88,8 +88,8 @@ does for any acknowledgement that shows progress.
 5. Replay
 =========
 
-A requested replay starts once the index read of the last purge is done and
-TLPs remain unacknowledged. It starts from ``tail_q`` and ACKD_SEQ + 1. The
+A requested replay starts once the index read of the last purge is done,
+TLPs remain unacknowledged and the state is DL_Active. It starts from ``tail_q`` and ACKD_SEQ + 1. The
 reader reads the end pointers of the TLPs in order, fetches the buffer rows
 from the tail on into a window of four rows and cuts each TLP out of the DW
 stream with a funnel shift. A row that is still in the staging register is
@@ -165,7 +165,9 @@ ERR_DLPE            One-cycle pulse on each dropped Ack or Nak
 7. Containment and reset
 ========================
 
-While ``ctm_i.active`` is high every stored TLP is discarded (ACKD_SEQ
+A replay under way stops when the state leaves DL_Active, and a replay owed
+then waits, so no replay starts or continues after DL_Up has fallen. While
+``ctm_i.active`` is high every stored TLP is discarded (ACKD_SEQ
 follows the last stored TLP), any replay stops and Acks and Naks are
 ignored, so ``drained_o`` rises. ``ctm_i.clear`` returns every pointer,
 ACKD_SEQ, REPLAY_NUM and REPLAY_TIMER to their reset values.
@@ -188,3 +190,17 @@ stored TLP                     next TLP boundary
 Several Naks before a restart  One restart and one REPLAY_NUM step
 ============================== ===============================================
 
+9. Cover points
+===============
+
+The following table gives the cover points.
+
+========================= ===================================================
+Cover point               Event
+========================= ===================================================
+``cov_replay_seq_wrap``   A replay starts whose TLPs run from 4095 or before
+                          to 0 or after
+``cov_replay_nak_mid``    A Nak is accepted while a replay is active
+``cov_replay_num_roll``   REPLAY_NUM rolls over
+``cov_replay_full``       A TLP waits because the buffer or the index is full
+========================= ===================================================

@@ -47,16 +47,18 @@ The queue entry keeps the header, the request's index and NP data DW, its order 
 
 Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one.
 
-The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. An UpdateFC on ``rx_fc_i`` (kind UPDATE, while DL_Up is high) sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
+The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i`` (kind UPDATE, while DL_Up is high) sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
-The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP.
+The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP. The check of a finite field is made against the credits consumed rather than the old limit, so a series of UpdateFCs that each advance less than half the range cannot build up more than half the range available.
 
 ==========================  ==========================================================  ==========
 Field state                 Error condition                                             Result
 ==========================  ==========================================================  ==========
 Infinite                    Value not zero                                              ERR_FCPE
-Finite                      (value - CREDIT_LIMIT) mod 2^N of 2^(N-1) or more           ERR_FCPE
+Finite                      (value - CREDITS_CONSUMED) mod 2^N above 2^(N-1)            ERR_FCPE
 ==========================  ==========================================================  ==========
+
+A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed. An UpdateFC taken in the same cycle as a grant is checked against the consumed count before the grant.
 
 4 Ordering
 ==========
@@ -126,7 +128,17 @@ While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-post
 8 Checks
 ========
 
-The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives.
+The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
+
+The following table gives the cover points.
+
+==============================  ===================================================================
+Cover point                     Event
+==============================  ===================================================================
+``cov_txq_p_sent_np_starved``   A posted TLP is granted while the non-posted head waits for credits
+``cov_txq_cpl_pass_ro``         A completion passes an older posted TLP by Relaxed Ordering
+``cov_txq_pass_ido``            A completion or non-posted request passes an older posted TLP by IDO
+==============================  ===================================================================
 
 9 Limits
 ========

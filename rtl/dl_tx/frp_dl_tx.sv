@@ -16,6 +16,7 @@ module frp_dl_tx
     /* verilator lint_on UNUSEDSIGNAL */
     input ctm_t      ctm_i,
     input dl_state_e dl_state_i,
+    input logic      dl_up_fall_i,
 
     input  logic         tx_tlp_valid_i,
     output logic         tx_tlp_ready_o,
@@ -67,6 +68,12 @@ module frp_dl_tx
   // TLPs start only in DL_Active and outside containment
   assign start_en = (dl_state_i == DL_ACTIVE) && !ctm_i.active;
 
+  // Everything not yet sent is dropped in the last cycle before DL_Up falls.
+  // A TLP cut off here stays in the replay buffer until containment clears it.
+  logic flush;
+
+  assign flush = ctm_i.clear || dl_up_fall_i;
+
   // First beat of each replayed TLP as the packer takes it
   assign replayed_valid = replay_valid_i && replay_ready_o && replay_beat_i.sop;
   assign replayed_seq = frp_seq_of_dw(replay_beat_i.data[DW_W-1:0]);
@@ -101,7 +108,7 @@ module frp_dl_tx
   frp_dl_tx_dllp u_dllp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (ctm_i.clear),
+      .clear_i        (flush),
       .dl_state_i     (dl_state_i),
       .acknak_req_i   (acknak_req_i),
       .acknak_sent_o  (acknak_sent_o),
@@ -123,7 +130,7 @@ module frp_dl_tx
   frp_dl_tx_pack u_pack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (ctm_i.clear),
+      .clear_i        (flush),
       .start_en_i     (start_en),
       .tlp_en_i       (!ctm_i.active),
       .dllp_valid_i   (dllp_valid),
@@ -149,7 +156,7 @@ module frp_dl_tx
   frp_dl_tx_outq u_outq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (ctm_i.clear),
+      .clear_i        (flush),
       .beat_valid_i   (beat_valid),
       .beat_ready_o   (beat_ready),
       .beat_idle_o    (beat_idle),
@@ -171,15 +178,70 @@ module frp_dl_tx
   // ===========================================================================
 
   `FRP_ASSERT_HANDSHAKE(a_replay_hold, replay_valid_i, replay_ready_o, replay_beat_i, clk_i,
-                        rst_ni && !ctm_i.active && !ctm_i.clear)
+                        rst_ni && !ctm_i.active && !ctm_i.clear && (dl_state_i == DL_ACTIVE))
   `FRP_ASSERT(a_tlp_only_active,
               (tx_tlp_valid_i && tx_tlp_ready_o && tx_tlp_i.sop) |-> (dl_state_i == DL_ACTIVE))
   `FRP_ASSERT_KNOWN(a_ready_known, {tx_tlp_ready_o, replay_ready_o})
 
-  // A beat the LPHY has not taken is dropped only by the containment clear
+  // A beat the LPHY has not taken is dropped only when DL_Up falls or by the
+  // containment clear
   `FRP_ASSERT_HANDSHAKE(a_lphy_hold, lphy_tx_valid_o, lphy_tx_ready_i, {
                         lphy_tx_data_o, lphy_tx_sop_o, lphy_tx_sop_pos_o, lphy_tx_sop_dllp_o,
-                        lphy_tx_eop_o, lphy_tx_eop_pos_o}, clk_i, rst_ni && !ctm_i.clear)
+                        lphy_tx_eop_o, lphy_tx_eop_pos_o}, clk_i, rst_ni && !flush)
+
+  // ===========================================================================
+  // TLPs on the LPHY
+  // ===========================================================================
+
+  // Follows the packets the LPHY has taken, so that a TLP continued from an
+  // earlier beat counts as well as one that starts. The LPHY sees a TLP cut
+  // off when DL_Up falls, so the record is kept until the containment clear.
+  localparam int unsigned MARK_W = $clog2(SLOTS + 1);
+
+  logic              tx_taken;
+  logic [MARK_W-1:0] tx_sops;
+  logic [MARK_W-1:0] tx_eops;
+  logic              tx_last_dllp;
+  logic              tx_open_q;
+  logic              tx_open_tlp_q;
+  logic              tx_open_next;
+  logic              tx_has_tlp;
+
+  assign tx_taken = lphy_tx_valid_o && lphy_tx_ready_i;
+
+  always_comb begin
+    tx_sops      = '0;
+    tx_eops      = '0;
+    tx_last_dllp = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      tx_sops = tx_sops + MARK_W'(lphy_tx_sop_o[slot]);
+      tx_eops = tx_eops + MARK_W'(lphy_tx_eop_o[slot]);
+      if (lphy_tx_sop_o[slot]) begin
+        tx_last_dllp = lphy_tx_sop_dllp_o[slot];
+      end
+    end
+  end
+
+  assign tx_open_next = (tx_sops + MARK_W'(tx_open_q)) != tx_eops;
+  assign tx_has_tlp   = (tx_open_q && tx_open_tlp_q) || |(lphy_tx_sop_o & ~lphy_tx_sop_dllp_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_open_q     <= 1'b0;
+      tx_open_tlp_q <= 1'b0;
+    end else if (ctm_i.clear) begin
+      tx_open_q     <= 1'b0;
+      tx_open_tlp_q <= 1'b0;
+    end else if (tx_taken) begin
+      tx_open_q     <= tx_open_next;
+      tx_open_tlp_q <= tx_open_next && ((tx_sops != '0) ? !tx_last_dllp : tx_open_tlp_q);
+    end
+  end
+
+  // No TLP, new or replayed, whole or in part, reaches the LPHY without DL_Up
+  `FRP_ASSERT(a_no_tlp_without_dl_up, (tx_taken && tx_has_tlp) |-> (dl_state_i == DL_ACTIVE))
+
+  `FRP_COVER(cov_tx_four_starts, tx_taken && (&lphy_tx_sop_o))
   `FRP_ASSERT_KNOWN(a_lphy_valid_known, lphy_tx_valid_o)
   `FRP_ASSERT_KNOWN(
       a_lphy_marks_known,

@@ -32,6 +32,7 @@ module frp_link_ctrl
 
     output dl_state_e dl_state_o,
     output logic      dl_up_o,
+    output logic      dl_up_fall_o,
     output logic      link_idle_o,
     output err_vec_t  err_o
 );
@@ -134,6 +135,33 @@ module frp_link_ctrl
           credit_q[t].data <= rx_fc_i[t].data;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Initial credit check
+  // ===========================================================================
+
+  // A finite initial value must cover one TLP of the largest payload and
+  // leave at most half the counter range available. Zero is infinite.
+  localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
+  localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1) << (FC_DATA_W - 1);
+  localparam logic [FC_DATA_W-1:0] MPS_CREDITS = FC_DATA_W'(MPS_BYTES / 16);
+
+  logic [FC_DATA_W-1:0] data_min    [FC_TYPES];
+  logic [ FC_TYPES-1:0] init_fc_bad;
+
+  assign data_min[FC_P]   = MPS_CREDITS;
+  assign data_min[FC_NP]  = FC_DATA_W'(1);
+  assign data_min[FC_CPL] = MPS_CREDITS;
+
+  always_comb begin
+    for (int t = 0; t < FC_TYPES; t++) begin
+      init_fc_bad[t] = rx_fc_i[t].valid && (state_q inside {DL_INIT1, DL_INIT2})
+                     && (rx_fc_i[t].kind inside {FC_KIND_INIT1, FC_KIND_INIT2})
+                     && ((rx_fc_i[t].hdr > HDR_HALF)
+                         || ((rx_fc_i[t].data != '0)
+                             && ((rx_fc_i[t].data < data_min[t]) || (rx_fc_i[t].data > DATA_HALF))));
     end
   end
 
@@ -280,10 +308,14 @@ module frp_link_ctrl
       err_q               <= '0;
       err_q[ERR_SURPRISE] <= surprise;
       err_q[ERR_INIT_TO]  <= init_expired;
+      err_q[ERR_FCPE]     <= |init_fc_bad;
     end
   end
 
   assign dl_up_o            = dl_up_q;
+  // Warns the transmit side one cycle ahead, so that it can empty its
+  // pipeline before DL_Up is seen low and no TLP is sent after the fall.
+  assign dl_up_fall_o       = (state_q == DL_ACTIVE) && (ctm_i.active || ctm_i.clear || !link_up_q);
   assign partner_fc_valid_o = partner_valid_q;
   assign partner_fc_o       = credit_q;
   assign lphy_retrain_o     = retrain_q;
@@ -299,9 +331,37 @@ module frp_link_ctrl
   `FRP_ASSERT(a_disable_released_low, $fell(disable_q) |-> !$past(link_up_q))
   `FRP_ASSERT(a_init_entry_on_rise, (state_q == DL_INIT1) && $changed(state_q) |-> $past(link_rise))
   `FRP_ASSERT(a_ctm_drops_dl_up, ctm_i.active |=> !dl_up_q)
+  `FRP_ASSERT(a_fall_warned, (dl_up_q && (state_d != DL_ACTIVE)) == dl_up_fall_o)
   `FRP_ASSERT(a_sent_with_request,
               initfc_sent_i |-> init_req_q || !(state_q inside {DL_INIT1, DL_INIT2}))
   `FRP_ASSERT_KNOWN(a_state_known, state_q)
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic init1_got_init2;
+  logic init1_got_update;
+
+  always_comb begin
+    init1_got_init2  = 1'b0;
+    init1_got_update = 1'b0;
+    for (int t = 0; t < FC_TYPES; t++) begin
+      if ((state_q == DL_INIT1) && rx_fc_i[t].valid) begin
+        init1_got_init2  = init1_got_init2 || (rx_fc_i[t].kind == FC_KIND_INIT2);
+        init1_got_update = init1_got_update || (rx_fc_i[t].kind == FC_KIND_UPDATE);
+      end
+    end
+  end
+
+  `FRP_COVER(cov_init1_initfc2, init1_got_init2)
+  `FRP_COVER(cov_init1_updatefc, init1_got_update)
+  `FRP_COVER(cov_init1_tlp, (state_q == DL_INIT1) && rx_tlp_seen_i)
+  `FRP_COVER(cov_init2_link_lost, (state_q == DL_INIT2) && !link_up_q)
+  `FRP_COVER(cov_enter_inactive, (state_q != DL_INACTIVE) && (state_d == DL_INACTIVE))
+  `FRP_COVER(cov_enter_init1, (state_q != DL_INIT1) && (state_d == DL_INIT1))
+  `FRP_COVER(cov_enter_init2, (state_q != DL_INIT2) && (state_d == DL_INIT2))
+  `FRP_COVER(cov_enter_active, (state_q != DL_ACTIVE) && (state_d == DL_ACTIVE))
   `FRP_ASSERT_KNOWN(a_outputs_known, {dl_up_q, disable_q, init_req_q, partner_valid_q, retrain_q})
 
 endmodule

@@ -42,7 +42,7 @@ module frp_replay
   localparam int unsigned PTR_W = $clog2(BUF_DWS) + 1;
   localparam int unsigned INDEX_W = $clog2(REPLAY_TLPS);
   // Sequence DW, 4-DW header, 128-DW payload and LCRC
-  localparam int unsigned TLP_MAX_DWS = 1 + HDR_DWS + MPS_BYTES / 16 + 1;
+  localparam int unsigned TLP_MAX_DWS = 1 + HDR_DWS + MPS_BYTES / 4 + 1;
   localparam int unsigned TIMER_W = $bits(cfg_i.replay_timeout);
   localparam int unsigned NUM_W = 2;
 
@@ -133,11 +133,15 @@ module frp_replay
   logic                   roll;
 
   // A start waits for the index read of the last purge so that it begins at
-  // the new oldest TLP. A restart also waits for a TLP boundary.
+  // the new oldest TLP. A restart also waits for a TLP boundary. Nothing is
+  // started outside DL_Active, and a replay under way stops when DL_Up falls.
+  logic                   link_live;
+
+  assign link_live = (dl_state_i == DL_ACTIVE);
   assign settled = !purge_wait_q && !purge;
-  assign go = request_q && settled && (!active_q || reader_boundary);
+  assign go = request_q && settled && (!active_q || reader_boundary) && link_live;
   assign start = go && (unacked != '0);
-  assign stop = (go && (unacked == '0) && active_q) || done || ctm_i.active;
+  assign stop = (go && (unacked == '0) && active_q) || done || ctm_i.active || !link_live;
   assign done = active_q && !request_q && reader_idle;
   assign roll = start && !lphy_recovery_i && (replay_num_q == '1);
 
@@ -348,8 +352,23 @@ module frp_replay
   `FRP_ASSERT(a_window, unacked <= SEQ_W'(REPLAY_TLPS))
   `FRP_ASSERT(a_room_kept, free_dws <= PTR_W'(BUF_DWS))
   `FRP_ASSERT(a_no_start_empty, start |-> (unacked != '0))
+  `FRP_ASSERT(a_replay_only_active, replay_active_o |-> $past(link_live))
   `FRP_ASSERT(a_tail_behind_write, (write_ptr - tail_q) <= PTR_W'(BUF_DWS))
   `FRP_ASSERT_KNOWN(a_ready_known, store_ready_o)
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  // A replay that starts at or before 4095 and ends at or after 0
+  logic [SEQ_W-1:0] last_seq;
+
+  assign last_seq = next_seq - 1'b1;
+
+  `FRP_COVER(cov_replay_seq_wrap, start && ((ackd_seq_q + 1'b1) > last_seq))
+  `FRP_COVER(cov_replay_nak_mid, nak_replay && active_q)
+  `FRP_COVER(cov_replay_num_roll, roll)
+  `FRP_COVER(cov_replay_full, store_valid_i && !store_ready_o)
   `FRP_ASSERT_KNOWN(a_active_known, {replay_active_o, retrain_req_o, drained_o})
 
 endmodule

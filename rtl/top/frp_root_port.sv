@@ -166,6 +166,7 @@ module frp_root_port
   ctm_t                           ctm;
   dl_state_e                      dl_state;
   logic                           dl_up;
+  logic                           dl_up_fall;
   logic                           link_idle;
 
   // ===========================================================================
@@ -309,6 +310,7 @@ module frp_root_port
       .partner_fc_o       (partner_fc),
       .dl_state_o         (dl_state),
       .dl_up_o            (dl_up),
+      .dl_up_fall_o       (dl_up_fall),
       .link_idle_o        (link_idle),
       .err_o              (err_link_ctrl)
   );
@@ -350,6 +352,7 @@ module frp_root_port
       .cfg_i             (cfg),
       .ctm_i             (ctm),
       .dl_state_i        (dl_state),
+      .dl_up_fall_i      (dl_up_fall),
       .tx_tlp_valid_i    (tx_tlp_valid),
       .tx_tlp_ready_o    (tx_tlp_ready),
       .tx_tlp_i          (tx_tlp),
@@ -693,6 +696,7 @@ module frp_root_port
   // ===========================================================================
 
   `FRP_ASSERT(a_dl_up_only_active, dl_up |-> (dl_state == DL_ACTIVE), clk_i, rst_n)
-  `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i, rst_n)
+  `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i,
+              rst_n && !dl_up_fall && !ctm.clear)
 
 endmodule

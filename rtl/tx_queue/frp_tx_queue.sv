@@ -632,4 +632,17 @@ module frp_tx_queue
       a_txq_cpl_ido_id,
       (grant[FC_CPL] && !cpl_stamp_ok && !cpl_ro_pass && p_head_valid) |-> (cpl_head_completer != p_head_requester))
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic ido_taken;
+
+  assign ido_taken = (grant[FC_CPL] && !cpl_stamp_ok && !cpl_ro_pass && cpl_ido_pass)
+                   || (grant[FC_NP] && !np_stamp_ok && np_ido_pass);
+
+  `FRP_COVER(cov_txq_p_sent_np_starved, grant[FC_P] && np_head_valid && credit_blocked[FC_NP])
+  `FRP_COVER(cov_txq_cpl_pass_ro, grant[FC_CPL] && !cpl_stamp_ok && cpl_ro_pass)
+  `FRP_COVER(cov_txq_pass_ido, ido_taken)
+
 endmodule

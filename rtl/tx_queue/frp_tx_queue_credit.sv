@@ -64,21 +64,30 @@ module frp_tx_queue_credit
   // ===========================================================================
 
   logic                 update;
-  logic [ FC_HDR_W-1:0] hdr_step;
-  logic [FC_DATA_W-1:0] data_step;
+  logic [ FC_HDR_W-1:0] hdr_offer;
+  logic [FC_DATA_W-1:0] data_offer;
   logic                 hdr_bad;
   logic                 data_bad;
   logic                 update_bad;
 
-  // An infinite field must stay zero, and a finite one may not move the limit
-  // by half the counter range or more. A bad UpdateFC is dropped whole.
+  // The credits an UpdateFC would leave available may not exceed half the
+  // counter range, and an infinite field must stay zero. A bad UpdateFC is
+  // dropped whole. The compare is against the consumed count, not the old
+  // limit, so a series of small steps cannot build up an over-advertisement.
   assign update     = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE) && loaded_q && dl_up_i
                     && !init_valid_i;
-  assign hdr_step = rx_fc_i.hdr - hdr_limit_q;
-  assign data_step = rx_fc_i.data - data_limit_q;
-  assign hdr_bad = hdr_inf_q ? (rx_fc_i.hdr != '0) : (hdr_step >= HDR_HALF);
-  assign data_bad = data_inf_q ? (rx_fc_i.data != '0) : (data_step >= DATA_HALF);
+  assign hdr_offer = rx_fc_i.hdr - hdr_used_q;
+  assign data_offer = rx_fc_i.data - data_used_q;
+  assign hdr_bad = hdr_inf_q ? (rx_fc_i.hdr != '0) : (hdr_offer > HDR_HALF);
+  assign data_bad = data_inf_q ? (rx_fc_i.data != '0) : (data_offer > DATA_HALF);
   assign update_bad = update && (hdr_bad || data_bad);
+
+  // An initial value above half the range is flagged by link control. The
+  // limit is held to half the range so that the gate still opens.
+  fc_credit_t init_limit;
+
+  assign init_limit.hdr  = (init_i.hdr > HDR_HALF) ? HDR_HALF : init_i.hdr;
+  assign init_limit.data = (init_i.data > DATA_HALF) ? DATA_HALF : init_i.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,8 +110,8 @@ module frp_tx_queue_credit
       loaded_q     <= 1'b1;
       hdr_inf_q    <= (init_i.hdr == '0);
       data_inf_q   <= (init_i.data == '0);
-      hdr_limit_q  <= init_i.hdr;
-      data_limit_q <= init_i.data;
+      hdr_limit_q  <= init_limit.hdr;
+      data_limit_q <= init_limit.data;
       hdr_used_q   <= '0;
       data_used_q  <= '0;
     end else begin
@@ -132,10 +141,19 @@ module frp_tx_queue_credit
   assign data_left    = data_limit_q - data_used_q;
   assign consume_only = consume_i && !clear_i && !init_valid_i && !(update && !update_bad);
 
+  logic update_only;
+
+  assign update_only = update && !update_bad && !consume_i && !clear_i;
+
   `FRP_ASSERT(a_txq_credit_consume_ok, consume_i |-> ok_o)
   // never more in flight than the partner advertised
   `FRP_ASSERT(a_txq_credit_hdr_within, (consume_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
   `FRP_ASSERT(a_txq_credit_data_within, (consume_only && !data_inf_q) |=> (data_left <= DATA_HALF))
+  // an accepted UpdateFC never leaves more than half the range available
+  `FRP_ASSERT(a_txq_credit_hdr_update, (update_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
+  `FRP_ASSERT(a_txq_credit_data_update, (update_only && !data_inf_q) |=> (data_left <= DATA_HALF))
+  `FRP_ASSERT(a_txq_credit_init_limit,
+              (init_valid_i && !clear_i) |=> ((hdr_left <= HDR_HALF) && (data_left <= DATA_HALF)))
   `FRP_ASSERT_KNOWN(a_txq_credit_fc_known, rx_fc_i.valid)
 
 endmodule

@@ -5,31 +5,32 @@
 module tb_dl_tx
   import frp_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     input  logic [           $bits(frp_cfg_t)-1:0] cfg_i,
     input  logic [               $bits(ctm_t)-1:0] ctm_i,
     input  logic [                            1:0] dl_state_i,
-    input  logic                                    tx_tlp_valid_i,
-    output logic                                    tx_tlp_ready_o,
+    input  logic                                   dl_up_fall_i,
+    input  logic                                   tx_tlp_valid_i,
+    output logic                                   tx_tlp_ready_o,
     input  logic [       $bits(tx_tlp_beat_t)-1:0] tx_tlp_i,
-    output logic                                    store_valid_o,
-    input  logic                                    store_ready_i,
+    output logic                                   store_valid_o,
+    input  logic                                   store_ready_i,
     output logic [       $bits(tx_tlp_beat_t)-1:0] store_beat_o,
-    input  logic                                    replay_valid_i,
-    output logic                                    replay_ready_o,
+    input  logic                                   replay_valid_i,
+    output logic                                   replay_ready_o,
     input  logic [       $bits(tx_tlp_beat_t)-1:0] replay_beat_i,
-    input  logic                                    replay_active_i,
+    input  logic                                   replay_active_i,
     input  logic [         $bits(dl_acknak_t)-1:0] acknak_req_i,
-    output logic                                    acknak_sent_o,
-    input  logic                                    initfc_req_i,
-    input  logic                                    initfc_phase2_i,
-    output logic                                    initfc_sent_o,
+    output logic                                   acknak_sent_o,
+    input  logic                                   initfc_req_i,
+    input  logic                                   initfc_phase2_i,
+    output logic                                   initfc_sent_o,
     input  logic [                   FC_TYPES-1:0] updfc_req_i,
     input  logic [FC_TYPES*$bits(fc_credit_t)-1:0] updfc_credit_i,
     output logic [                   FC_TYPES-1:0] updfc_sent_o,
-    output logic                                    lphy_tx_valid_o,
-    input  logic                                    lphy_tx_ready_i,
+    output logic                                   lphy_tx_valid_o,
+    input  logic                                   lphy_tx_ready_i,
     output logic [                     BEAT_W-1:0] lphy_tx_data_o,
     output logic [                      SLOTS-1:0] lphy_tx_sop_o,
     output logic [                SLOTS*POS_W-1:0] lphy_tx_sop_pos_o,
@@ -38,7 +39,7 @@ module tb_dl_tx
     output logic [                SLOTS*POS_W-1:0] lphy_tx_eop_pos_o
 );
 
-  tx_tlp_beat_t                      store_beat;
+  tx_tlp_beat_t                        store_beat;
   logic         [SLOTS-1:0][POS_W-1:0] sop_pos;
   logic         [SLOTS-1:0][POS_W-1:0] eop_pos;
 
@@ -48,6 +49,7 @@ module tb_dl_tx
       .cfg_i             (frp_cfg_t'(cfg_i)),
       .ctm_i             (ctm_t'(ctm_i)),
       .dl_state_i        (dl_state_e'(dl_state_i)),
+      .dl_up_fall_i      (dl_up_fall_i),
       .tx_tlp_valid_i    (tx_tlp_valid_i),
       .tx_tlp_ready_o    (tx_tlp_ready_o),
       .tx_tlp_i          (tx_tlp_beat_t'(tx_tlp_i)),

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from cocotbext.pcie.core.dllp import DllpType
 
-from dl_packets import DL_ACTIVE, DL_INIT1, DL_INIT2, SEQ_MOD, tlp_body
+from dl_packets import DL_ACTIVE, DL_INACTIVE, DL_INIT1, DL_INIT2, SEQ_MOD, tlp_body
 from frp_types import package
 from tx_model import ADVERTISED, LphyParser, ReplayModel, aligned_beats, beat_fields, expected_framing
 
@@ -83,6 +83,7 @@ class TxBench:
         dut.cfg_i.value = CFG.pack({"fc_resend": self.initfc_resend})
         dut.ctm_i.value = 0
         dut.dl_state_i.value = DL_ACTIVE
+        dut.dl_up_fall_i.value = 0
         dut.tx_tlp_valid_i.value = 0
         dut.tx_tlp_i.value = 0
         dut.store_ready_i.value = 0
@@ -194,6 +195,9 @@ class TxBench:
             "initfc_phase2": self.initfc_phase2,
         }
         dut.dl_state_i.value = self.state_at(cycle)
+        # link control warns one cycle ahead of DL_Up falling
+        dut.dl_up_fall_i.value = int(self.state_at(cycle) == DL_ACTIVE
+                                     and self.state_at(cycle + 1) != DL_ACTIVE)
         ctm = self.ctm_at(cycle)
         dut.ctm_i.value = CTM.pack({"active": ctm & 1, "clear": ctm >> 1 & 1})
         dut.tx_tlp_valid_i.value = d["tx_valid"]
@@ -623,3 +627,35 @@ async def test_dl_tx_reset_mid_traffic(dut):
     fresh.check()
     first = fresh.replay.history[0]
     assert first["seq"] == 0 and first["cycle"] <= fresh.cycle, "first TLP after reset is not seq 0"
+
+
+@cocotb.test()
+async def test_dl_tx_dl_up_fall(dut):
+    """DL_Up falls with beats queued and a replay running: the LPHY takes nothing after it."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 200)
+    bench.tx_chance = 0.9
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = random_ready(bench.rng, 0.4)
+    bench.acknak_chance = 0.05
+    bench.updfc_chance = [0.03, 0.03, 0.01]
+    fall = bench.rng.randint(400, 700)
+    bench.state_at = lambda cycle: DL_ACTIVE if cycle < fall else DL_INACTIVE
+    # DLLPs built shortly before the fall are dropped with it
+    bench.requests_until = fall - 150
+    taken = []
+    parse = bench.parser.beat
+
+    def record(cycle, *fields):
+        taken.append(cycle)
+        parse(cycle, *fields)
+    bench.parser.beat = record
+
+    await bench.run(cycles=fall - 60)
+    bench.replay.start()
+    await bench.run(cycles=260)
+    late = [cycle for cycle in taken if cycle >= fall]
+    assert not late, f"DL_Up fell in cycle {fall}, the LPHY took beats in cycles {late[:8]}"
+    assert any(cycle >= fall - 10 for cycle in taken), "no beat taken close to the fall"
+    bench.check(drained=False)

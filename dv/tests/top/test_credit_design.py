@@ -1,0 +1,149 @@
+# =============================================================================
+# test_credit_design.py : transmit credits at and below the legal minimum
+# =============================================================================
+
+import cocotb
+
+from frp_env.partner import DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, TINY_CREDITS, UPDATE_TYPES, fc_dllp
+from frp_env.tb import EP_BAR32
+from frp_model import transaction as tl
+from test_tl_env import TlTb, pattern
+from test_tl_mixed import both_ways
+
+# Flow control protocol error, from the register map
+ERR_FCPE = 9
+CONTAIN = 2
+
+# 16 posted data credits are below one TLP of the 512-byte MPS
+BELOW_MINIMUM = {FC_P: (1, 16), FC_NP: (1, 1), FC_CPL: (0, 0)}
+
+# Smallest legal advertisement with finite completion credits as well
+TINY_FINITE_CPL = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (1, 32)}
+
+# Writes that split into full 512-byte TLPs, reads of several TLPs
+LARGE_SIZES = (1, 4, 60, 256, 512, 700, 1024, 3000)
+
+
+@cocotb.test()
+async def minimum_credits_both_ways(dut):
+    """The partner advertises 1 PH, 32 PD, 1 NPH and 1 NPD with traffic both ways."""
+    tb = TlTb(dut, seed=2101, budget=400_000, credits=TINY_CREDITS, credit_return_delay=60)
+    await tb.reset()
+    await tb.bring_up()
+    await both_ways(tb, 60, 2101, sizes=LARGE_SIZES)
+    tb.final_check()
+
+
+@cocotb.test()
+async def minimum_credits_finite_cpl(dut):
+    """As above with 1 completion header and 32 completion data credits."""
+    tb = TlTb(dut, seed=2102, budget=400_000, credits=TINY_FINITE_CPL, credit_return_delay=60)
+    await tb.reset()
+    await tb.bring_up()
+    await both_ways(tb, 60, 2102, sizes=LARGE_SIZES)
+    tb.final_check()
+
+
+@cocotb.test()
+async def below_minimum_credits_contained(dut):
+    """16 posted data credits: ERR_FCPE, containment, and every request answered."""
+    tb = TlTb(dut, seed=2103, budget=60_000, credits=BELOW_MINIMUM)
+    await tb.reset()
+    tb.lphy.start_link(20)
+    await tb.wait_for(lambda: tb.level(CONTAIN) == 1, 5_000, "containment")
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert status >> ERR_FCPE & 1, f"ERR_STATUS {status:#x} without FCPE"
+    count = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE)
+    assert count >= 1, "FCPE counter did not count"
+
+    # the partner repeats the value after every restart, and every request
+    # made meanwhile is answered at once
+    for n in range(8):
+        address = EP_BAR32 + 0x1000 * n
+        write = await tb.axi.write(address, pattern(n, 700))
+        read = await tb.axi.read(address, 256)
+        assert write.resp == tl.AXI_SLVERR, f"write {n}: response {write.resp}"
+        assert read.resp == tl.AXI_SLVERR, f"read {n}: response {read.resp}"
+        await tb.cycles(tb.rng.randint(100, 2000))
+    assert not any(up for _, up in tb.dl_up_events), "DL_Up rose with illegal credits"
+    assert not tb.partner_log, "a TLP reached the partner"
+    entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
+    assert entered >= 2, f"{entered} containments, expected one per link start"
+    tb.check_exactly_one_outcome()
+    tb.scoreboard.check_link()
+    assert not tb.scoreboard.errors, "\n".join(tb.scoreboard.errors[:8])
+
+
+async def advertise(tb, fc_type, hdr_ahead=None, data_ahead=None):
+    """Make the partner advertise its received count plus the given credits.
+
+    A field given as None keeps its present limit. The link must be quiet,
+    so that the received count equals what the block has consumed.
+    """
+    partner = tb.partner
+    await tb.wait_for(lambda: not partner.credit_returns and not partner.updfc_pending,
+                      2_000, "credit returns")
+    received = partner.rx_received[fc_type]
+    allocated = partner.rx_allocated[fc_type]
+    if hdr_ahead is not None:
+        allocated[0] = (received[0] + hdr_ahead) % HDR_MOD
+    if data_ahead is not None:
+        allocated[1] = (received[1] + data_ahead) % DATA_MOD
+    partner.updfc_pending.add(fc_type)
+    await tb.cycles(150)
+
+
+async def round_trip(tb, seed):
+    address = EP_BAR32 + 0x2000 + 0x40 * seed
+    data = pattern(seed, 600)
+    tb.scoreboard.axi_slave_write(address, data)
+    write = await tb.axi.write(address, data)
+    read = await tb.axi.read(address, 600)
+    assert write.resp == tl.AXI_OKAY and read.resp == tl.AXI_OKAY, \
+        f"responses {write.resp} and {read.resp} after the ignored UpdateFC"
+    assert read.data == data, "read data differs after the ignored UpdateFC"
+
+
+@cocotb.test()
+async def over_advertised_updatefc_ignored(dut):
+    """UpdateFCs that each step less than half the range but leave more than half available."""
+    tb = TlTb(dut, seed=2104, budget=120_000, credits={FC_P: (32, 256), FC_NP: (16, 16), FC_CPL: (0, 0)},
+              updfc_interval=100_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(4)
+    # masked, so the block carries on and each ignored UpdateFC is only counted
+    await tb.write_reg(tl.REG_ERR_MASK, 1 << ERR_FCPE)
+    await round_trip(tb, 1)
+    await tb.quiesce()
+
+    expected = 0
+    cases = ((FC_P, (100, None), (200, None)),     # posted headers
+             (FC_P, (None, 1500), (None, 3000)),   # posted data
+             (FC_NP, (100, None), (200, None)),    # non-posted headers
+             (FC_NP, (None, 1500), (None, 3000)))  # non-posted data
+    for fc_type, good, bad in cases:
+        await advertise(tb, fc_type, *good)
+        assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+            f"type {fc_type}: a legal UpdateFC was counted as FCPE"
+        await advertise(tb, fc_type, *bad)
+        expected += 1
+        assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+            f"type {fc_type}: {bad} ahead of the consumed count not counted as FCPE"
+        # back to what the block kept, so later UpdateFCs are legal again
+        await advertise(tb, fc_type, *good)
+        await round_trip(tb, 10 + expected)
+        await tb.quiesce()
+
+    # a nonzero UpdateFC for infinite completion credits
+    tb.partner.send_raw_dllp(fc_dllp(UPDATE_TYPES, FC_CPL, 4, 64))
+    await tb.cycles(150)
+    expected += 1
+    assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+        "nonzero UpdateFC for infinite completion credits not counted"
+    await round_trip(tb, 20)
+    await tb.quiesce()
+    assert tb.level(CONTAIN) == 0, "containment started with FCPE masked"
+    tb.scoreboard.check_outbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
