@@ -49,6 +49,7 @@ Signal group              From                  To                              
 ``acknak_req``            dl_rx                 dl_tx                                                                         Level request for an Ack or Nak, answered by ``acknak_sent``
 ``initfc_req``            link_ctrl             dl_tx                                                                         Level request for an InitFC1 or InitFC2 set, answered by ``initfc_sent``
 ``partner_fc``            link_ctrl             tx_queue                                                                      Partner's initial credits, given on entry to DL_Active
+``dl_up_fall``            link_ctrl             dl_tx                                                                         High in the last cycle before DL_Up falls
 ``updfc_req``             rx_buf                dl_tx                                                                         Per type, a request for an UpdateFC with the current credits allocated
 ``tx_tlp``                tx_queue              dl_tx                                                                         Aligned TLP stream, every TLP at DW 0 of a beat
 ``store``                 dl_tx                 replay                                                                        TLP with sequence DW and LCRC, written to the replay buffer
@@ -112,7 +113,9 @@ In the inbound bridge, posted TLPs retire strictly in arrival order. A TLP that 
 5 Flow Control
 ==============
 
-Link control records the partner's InitFC1 or InitFC2 values and hands them to the transmit credit gates on entry to DL_Active. The gates use 8-bit header and 12-bit data counters with modular comparison. A zero initial advertisement means infinite credits. An UpdateFC that is nonzero for an infinite field, or that advances a limit by half the counter range or more, is a flow control protocol error and is ignored.
+Link control records the partner's InitFC1 or InitFC2 values and hands them to the transmit credit gates on entry to DL_Active. It reports a finite initial value below one 512-byte TLP, or above half the counter range, as a flow control protocol error. The gates use 8-bit header and 12-bit data counters with modular comparison. A zero initial advertisement means infinite credits. An UpdateFC that is nonzero for an infinite field, or that would leave more than half the counter range available beyond the credits consumed, is a flow control protocol error and is ignored. The check is made against the credits consumed, so a series of small steps cannot build up an over-advertisement.
+
+When DL_Up falls, link control warns the transmit data link one cycle ahead, and the transmit data link empties everything it has not yet handed to the LPHY. No TLP reaches the LPHY while DL_Up is low.
 
 Completion space is reserved in the completion ring when a read is issued, so completion credits are advertised as infinite. Every non-posted request with data that may come from below is answered UR, so the non-posted queue stores headers only and counts data credits without storing data.
 
