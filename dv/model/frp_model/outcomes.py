@@ -1,0 +1,101 @@
+# =============================================================================
+# outcomes.py : expected outcomes of the closure rules
+# =============================================================================
+
+import zlib
+
+from . import tlp as tlpmod
+from .transaction import AXI_DECERR, AXI_OKAY, AXI_SLVERR, TICK_CYCLES
+
+# =============================================================================
+# Outbound writes at DL_Up fall
+# =============================================================================
+
+
+def write_response_at_dl_down(last_w_cycle, dl_down_cycle):
+    """B of an AXI slave write whose last W beat was taken in last_w_cycle.
+
+    dl_down_cycle is the first cycle in which DL_Up is low, or None when the
+    link stayed up. A beat taken in that cycle or later gets SLVERR.
+    """
+    if dl_down_cycle is None or last_w_cycle < dl_down_cycle:
+        return AXI_OKAY
+    return AXI_SLVERR
+
+
+# =============================================================================
+# Completion status to AXI read response
+# =============================================================================
+
+def read_response(status, configuration, cfg_ur_ones):
+    """(response, all ones) for a single completion status of an outbound read."""
+    if status == tlpmod.CPL_SC:
+        return AXI_OKAY, False
+    if status == tlpmod.CPL_UR:
+        if configuration and cfg_ur_ones:
+            return AXI_OKAY, True
+        return AXI_DECERR, False
+    return AXI_SLVERR, False
+
+
+# =============================================================================
+# Stray completions
+# =============================================================================
+
+def stray_reason(head, outstanding, root_id):
+    """Why a completion is unexpected, or None when it is valid.
+
+    outstanding maps each tag in use to the bytes its read still owes.
+    """
+    if head.requester_id != root_id:
+        return "requester"
+    if head.tag not in outstanding:
+        return "tag"
+    owed = outstanding[head.tag]
+    carried = 4 * head.dw_length - (head.lower_address & 3) if head.has_data else 0
+    if head.byte_count > owed or carried > owed:
+        return "length"
+    return None
+
+
+# =============================================================================
+# Tick timers
+# =============================================================================
+
+def tick_window(ticks):
+    """Earliest and latest cycle count of a timer of whole ticks.
+
+    The tick counter runs free, so the first tick may come at once.
+    """
+    return max(ticks - 1, 0) * TICK_CYCLES, ticks * TICK_CYCLES
+
+
+# =============================================================================
+# ECRC
+# =============================================================================
+
+def with_ecrc(raw, good=True):
+    """The TLP with TD set and its ECRC appended, least significant byte first.
+
+    The ECRC covers the header and data with Type bit 0 and EP taken as 1.
+    """
+    raw = bytearray(raw)
+    raw[2] |= 0x80
+    covered = bytearray(raw)
+    covered[0] |= 0x01
+    covered[2] |= 0x40
+    ecrc = zlib.crc32(bytes(covered)) & 0xFFFFFFFF
+    if not good:
+        ecrc ^= 0x0000_0100
+    return bytes(raw) + ecrc.to_bytes(4, "little")
+
+
+def ecrc_ok(raw):
+    head = tlpmod.decode(raw)
+    if not head.td:
+        return True
+    size = (16 if head.four_dw else 12) + (4 * head.dw_length if head.has_data else 0)
+    body = bytearray(raw[:size])
+    body[0] |= 0x01
+    body[2] |= 0x40
+    return raw[size:size + 4] == (zlib.crc32(bytes(body)) & 0xFFFFFFFF).to_bytes(4, "little")
