@@ -4,14 +4,14 @@
 
 import cocotb
 
-from frp_env.partner import FC_CPL, FC_NP, FC_P
+from frp_env.partner import FC_CPL, FC_NP, FC_P, TINY_CREDITS
 from frp_env.tb import EP_BAR32, EP_BAR64, Scoreboard
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
 from test_tl_inbound import ReadCapture
 
-TINY = {FC_P: (1, 16), FC_NP: (1, 16), FC_CPL: (0, 0)}
+TINY_CPL = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (1, 32)}
 
 
 async def outbound(tb, count, seed, sizes=(1, 4, 60, 128, 256, 700, 1024, 3000)):
@@ -81,15 +81,36 @@ async def both_directions_backpressure(dut):
     tb.final_check()
 
 
-@cocotb.test()
-async def tiny_credits_both_ways(dut):
-    """The partner advertises PH=1, PD=16, NPH=1 and returns credits late."""
-    tb = TlTb(dut, seed=1002, budget=120_000, credits=TINY, credit_return_delay=60)
+async def tiny_credits(dut, seed, credits=TINY_CREDITS):
+    tb = TlTb(dut, seed=seed, budget=200_000, credits=credits, credit_return_delay=60)
     await tb.reset()
     await tb.bring_up()
-    # 16 data credits hold one 256-byte TLP, so no write may need more
-    await both_ways(tb, 60, 1002, sizes=(1, 4, 60, 128, 200, 256))
+    await both_ways(tb, 60, seed)
     tb.final_check()
+
+
+@cocotb.test()
+async def tiny_credits_both_ways(dut):
+    """The partner advertises the legal minimum PH 1, PD 32, NPH 1, NPD 1 and returns credits late."""
+    await tiny_credits(dut, 1002)
+
+
+@cocotb.test()
+async def tiny_credits_both_ways_seed2(dut):
+    """The same on a second seed."""
+    await tiny_credits(dut, 1012)
+
+
+@cocotb.test()
+async def tiny_credits_both_ways_seed3(dut):
+    """The same on a third seed."""
+    await tiny_credits(dut, 1022)
+
+
+@cocotb.test()
+async def tiny_credits_with_completions(dut):
+    """The legal minimum for completions too (1 CplH, 32 CplD), both ways at once."""
+    await tiny_credits(dut, 1032, TINY_CPL)
 
 
 @cocotb.test()
