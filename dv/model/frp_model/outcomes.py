@@ -63,11 +63,13 @@ def stray_reason(head, outstanding, root_id):
 # =============================================================================
 
 def tick_window(ticks):
-    """Earliest and latest cycle count of a timer of whole ticks.
+    """Earliest and latest cycle count at which a timer of whole ticks expires.
 
-    The tick counter runs free, so the first tick may come at once.
+    The tick counter runs free, so the first tick may come at once, and the
+    specification leaves open whether a wait of exactly the limit has passed
+    it, so the timer may also expire one tick late.
     """
-    return max(ticks - 1, 0) * TICK_CYCLES, ticks * TICK_CYCLES
+    return max(ticks - 1, 0) * TICK_CYCLES, (ticks + 1) * TICK_CYCLES
 
 
 # =============================================================================

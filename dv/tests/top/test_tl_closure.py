@@ -217,7 +217,13 @@ def check_responses(results, count, allowed, what):
 
 
 async def wait_restart(tb, what, limit=60_000):
-    await tb.wait_for(lambda: not tb.level(CONTAIN), limit, f"{what}: containment end")
+    try:
+        await tb.wait_for(lambda: not tb.level(CONTAIN), limit, f"{what}: containment end")
+    except AssertionError as exc:
+        link = await tb.read_reg(tl.REG_LINK_STATUS)
+        raise AssertionError(f"{exc}; LINK_STATUS {link:#x}, AXI master {len(tb.m_aw)} AW, "
+                             f"{len(tb.m_b)} B, {len(tb.m_ar)} AR, AXI slave {len(tb.s_aw)} AW, "
+                             f"{len(tb.s_b)} B, {len(tb.s_ar)} AR, {len(tb.s_r_last)} R") from None
     await tb.bring_up(limit=limit)
 
 
@@ -847,6 +853,58 @@ async def counter_saturation(dut):
         assert wire.model.counts["bad_dllp"] == target
         assert count == want, f"BAD_DLLP {count:#x} after {target} bad DLLPs, expected {want:#x}"
     assert wire.most_bad_in_a_beat() == 4
+    tb.scoreboard.checks += 1
+    tb.final_check()
+
+
+class OneBadPerBeat:
+    """Puts one bad DLLP at the start of each receive beat while any are owed."""
+
+    def __init__(self, tb):
+        self.owed = 0
+        self.sent = 0
+        self._fresh = False
+        partner = tb.partner
+        packer = tb.lphy.packer
+        pull = partner.pull_tx
+        next_beat = packer.next_beat
+
+        def pulled():
+            if self._fresh and self.owed:
+                self._fresh = False
+                self.owed -= 1
+                self.sent += 1
+                return Packet(DLLP, nop_frame(bad_crc=True), note="bad CRC")
+            self._fresh = False
+            return pull()
+
+        def beat(source):
+            self._fresh = True
+            return next_beat(source)
+        partner.pull_tx = pulled
+        packer.next_beat = beat
+
+
+@cocotb.test()
+async def counter_saturation_one_per_beat(dut):
+    """65,540 bad DLLPs, one per beat: BAD_DLLP counts exactly, then stays at 0xFFFF."""
+    tb = TlTb(dut, seed=1146, budget=150_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    await clear_counters(tb)
+    source = OneBadPerBeat(tb)
+    wire = WireModel(tb)
+    for target in (60_000, COUNT_MAX + 5):
+        source.owed = target - source.sent
+        await tb.wait_for(lambda: not source.owed, 120_000, "bad DLLPs sent")
+        await tb.cycles(100)
+        count = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_BAD_DLLP)
+        want = min(wire.model.counts["bad_dllp"], COUNT_MAX)
+        assert wire.model.counts["bad_dllp"] == target
+        assert count == want, f"BAD_DLLP {count:#x} after {target} bad DLLPs, expected {want:#x}"
+    assert wire.most_bad_in_a_beat() == 1
+    address = EP_BAR32 + 0x100
+    assert (await tb.axi.read(address, 64)).resp == tl.AXI_OKAY, "no traffic after the bad DLLPs"
     tb.scoreboard.checks += 1
     tb.final_check()
 
