@@ -31,7 +31,7 @@ A set is in progress while ``initfc_req_o`` is high and the transmit data link h
 2.2 InitFC Requests
 -------------------
 
-In FC_INIT1 and FC_INIT2 ``initfc_req_o`` is high, with ``initfc_phase2_o`` high in FC_INIT2. After each ``initfc_sent_i`` pulse the request is low for ``cfg_i.fc_resend`` cycles (at least one cycle) and then rises again. On the change from FC_INIT1 to FC_INIT2 the resend wait is skipped, so the first InitFC2 set follows the last InitFC1 set directly. The request is low in DL_Inactive and DL_Active.
+In FC_INIT1 and FC_INIT2 ``initfc_req_o`` requests one InitFC set at a time, with ``initfc_phase2_o`` high in FC_INIT2. The request stays high until ``initfc_sent_i`` pulses at the end of the set. A set starts ``cfg_i.fc_resend`` cycles after the previous one started, so with the transmit data link idle the sets leave the block exactly that far apart. The request is low for at least one cycle between sets, and a set that takes longer than the interval is followed by the next one after that cycle. On the change from FC_INIT1 to FC_INIT2 the request stays high, so the first InitFC2 set follows the last InitFC1 set directly. The request is low in DL_Inactive and DL_Active.
 
 2.3 Partner Credits and Flags
 -----------------------------
@@ -50,7 +50,7 @@ TLP                               Ignored by link control, dropped by the receiv
 
 Events seen in FC_INIT1 do not carry over into FI2. The partner repeats InitFC2 in FC_INIT2 and sends UpdateFCs in DL_Active, so FI2 is set once this side is in FC_INIT2.
 
-Every InitFC1 and InitFC2 received in FC_INIT1 or FC_INIT2 is checked, whether it is recorded or not. A finite header field above 128, a finite data field above 2048, or a finite posted or completion data field below 32 (one 512-byte TLP) gives an ``ERR_FCPE`` pulse one cycle later. The value is still recorded, and the transmit credit gate holds a value above half the range at half the range. Several failing types in one cycle give one pulse. ``ERR_FCPE`` is fatal by default, so the containment it starts takes the link down before any TLP is sent with such credits.
+Every InitFC1 and InitFC2 received in FC_INIT1 or FC_INIT2 is checked, whether it is recorded or not. A finite header field above 128, a finite data field above 2048, or a finite posted or completion data field below 32 (one 512-byte TLP) gives an ``ERR_FCPE`` pulse one cycle later. The value is still recorded, and the transmit credit gate holds a value above half the range at half the range. Several types failing in one cycle give one pulse each, in successive cycles, so that each DLLP is counted (up to seven owed pulses are kept). ``ERR_FCPE`` is fatal by default, so the containment it starts takes the link down before any TLP is sent with such credits.
 
 3 Link Disable and Teardown
 ===========================

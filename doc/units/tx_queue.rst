@@ -117,9 +117,11 @@ The following table gives the errors that the unit reports on ``err_o``.
 ==============  ==============================================================  ===============================
 Error           Cause                                                           Action
 ==============  ==============================================================  ===============================
-ERR_FCPE        UpdateFC failing a check of section 3                           UpdateFC ignored
+ERR_FCPE        UpdateFC failing a check of section 3, one pulse per DLLP       UpdateFC ignored
 ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  One pulse per blocked period
 ==============  ==============================================================  ===============================
+
+UpdateFCs of several types that fail in one cycle give one ERR_FCPE pulse each, in successive cycles, because the error vector carries one event per kind and cycle. Up to seven owed pulses are kept.
 
 ``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
 

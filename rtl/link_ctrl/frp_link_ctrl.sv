@@ -165,6 +165,26 @@ module frp_link_ctrl
     end
   end
 
+  // Every failing InitFC counts. The error vector carries one event per kind
+  // and cycle, so the types failing together are passed on one a cycle.
+  localparam int unsigned OWED_W = 3;
+
+  logic [OWED_W-1:0] fcpe_owed_q;
+  logic [  OWED_W:0] fcpe_total;
+
+  assign fcpe_total = (OWED_W + 1)'(fcpe_owed_q) + (OWED_W + 1)'(init_fc_bad[FC_P])
+                    + (OWED_W + 1)'(init_fc_bad[FC_NP]) + (OWED_W + 1)'(init_fc_bad[FC_CPL]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcpe_owed_q <= '0;
+    end else if (fcpe_total > (OWED_W + 1)'({OWED_W{1'b1}})) begin
+      fcpe_owed_q <= '1;
+    end else if (fcpe_total != '0) begin
+      fcpe_owed_q <= OWED_W'(fcpe_total - 1'b1);
+    end
+  end
+
   // FI2 events: any InitFC2 or UpdateFC, or a TLP with a good LCRC
   always_comb begin
     fi2_event = rx_tlp_seen_i;
@@ -185,26 +205,32 @@ module frp_link_ctrl
   logic [RESEND_W-1:0] resend_d;
   logic                set_done;
   logic                set_idle;
+  logic                set_open;
   logic                in_init_d;
 
   assign set_done  = init_req_q && initfc_sent_i;
   assign set_idle  = !init_req_q || initfc_sent_i;
+  assign set_open  = init_req_q && !initfc_sent_i;
   assign in_init_d = (state_d == DL_INIT1) || (state_d == DL_INIT2);
 
-  // The request drops for the resend interval after each set. A change of
-  // phase restarts at once so that InitFC2 follows the last InitFC1 set.
+  // The resend interval runs from the start of one set to the start of the
+  // next, so the sets leave the block exactly that far apart. The request
+  // stays high for a whole set and drops for at least one cycle after it. A
+  // change of phase restarts at once so that InitFC2 follows the last
+  // InitFC1 set.
   always_comb begin
     resend_d = resend_q;
     if (resend_q != '0) begin
       resend_d = resend_q - 1'b1;
     end
-    if (set_done) begin
-      resend_d = cfg_i.fc_resend;
-    end
     if (!in_init_d || (state_d != state_q)) begin
       resend_d = '0;
     end
-    init_req_d = in_init_d && (resend_d == '0) && !(set_done && (state_d == state_q));
+    init_req_d = in_init_d
+               && (set_open || ((resend_d == '0) && !(set_done && (state_d == state_q))));
+    if (init_req_d && !set_open) begin
+      resend_d = cfg_i.fc_resend;
+    end
   end
 
   // ===========================================================================
@@ -308,7 +334,7 @@ module frp_link_ctrl
       err_q               <= '0;
       err_q[ERR_SURPRISE] <= surprise;
       err_q[ERR_INIT_TO]  <= init_expired;
-      err_q[ERR_FCPE]     <= |init_fc_bad;
+      err_q[ERR_FCPE]     <= (fcpe_total != '0);
     end
   end
 
