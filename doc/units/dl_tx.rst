@@ -242,5 +242,6 @@ starts taken by the LPHY.
 ================
 
 The posted-write throughput with random LPHY acceptance is measured by the
-transmit data link unit tests that ``make test`` runs. The unit's timing at
-the slow corner is reported by ``make synth-unit UNIT=dl_tx``.
+transmit data link unit tests that ``make test`` runs. Built alone, the unit
+meets 360 MHz at the slow corner with a netlist slack of +178.1 ps and a
+layout estimate of +92.1 ps (``make synth-unit UNIT=dl_tx``).

@@ -118,7 +118,11 @@ the reader's fetch, index and hand-over enables leave it out. This keeps the
 sequence subtract and the Ack window compare off the slot count path, at the
 cost of a spare buffer or index read in that cycle whose data is dropped.
 With it the unit's worst slack in the whole design is +239 ps at the slow
-corner (``make synth``).
+corner (``make synth``). Built alone with the DL_Active condition on the start
+and stop (section 7), the unit meets 360 MHz with a netlist slack of +13.9 ps
+and a layout estimate of +115.1 ps (``make synth-unit UNIT=replay``). The worst
+path runs from ``rx_acknak_i`` through the purge and the start decision to the
+reader's descriptor pointer.
 
 A Nak or an expiry during a replay restarts it from the new tail at the next
 TLP boundary. The TLP being handed over is finished first and no other starts
