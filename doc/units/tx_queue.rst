@@ -58,7 +58,7 @@ Infinite                    Value not zero                                      
 Finite                      (value - CREDITS_CONSUMED) mod 2^N above 2^(N-1)            ERR_FCPE
 ==========================  ==========================================================  ==========
 
-A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed. An UpdateFC taken in the same cycle as a grant is checked against the consumed count before the grant.
+A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed. No TLP of a type is granted in a cycle in which an UpdateFC of that type arrives, so the grant is never checked against a limit that the UpdateFC lowers in the same cycle.
 
 4 Ordering
 ==========
@@ -145,4 +145,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +248.7 ps and a layout estimate of +197.3 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +260.8 ps and a layout estimate of +83.7 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.

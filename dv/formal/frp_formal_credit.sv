@@ -67,10 +67,10 @@ module frp_formal_credit
   logic signed [ HDR_WIDE_W-1:0] hdr_gap;
   logic signed [DATA_WIDE_W-1:0] data_gap;
   logic signed [DATA_WIDE_W-1:0] data_need;
-  logic        [   FC_HDR_W-1:0] hdr_step;
-  logic        [  FC_DATA_W-1:0] data_step;
-  logic signed [ HDR_WIDE_W-1:0] hdr_raise;
-  logic signed [DATA_WIDE_W-1:0] data_raise;
+  logic        [   FC_HDR_W-1:0] hdr_offer;
+  logic        [  FC_DATA_W-1:0] data_offer;
+  logic        [   FC_HDR_W-1:0] hdr_init;
+  logic        [  FC_DATA_W-1:0] data_init;
   logic                          update;
   logic                          hdr_bad;
   logic                          data_bad;
@@ -83,12 +83,16 @@ module frp_formal_credit
 
   assign update      = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE) && dl_up_i && loaded_q
                     && !init_valid_i;
-  assign hdr_step = rx_fc_i.hdr - hdr_adv_q[FC_HDR_W-1:0];
-  assign data_step = rx_fc_i.data - data_adv_q[FC_DATA_W-1:0];
-  assign hdr_raise = HDR_WIDE_W'(hdr_step);
-  assign data_raise = DATA_WIDE_W'(data_step);
-  assign hdr_bad = hdr_inf_q ? (rx_fc_i.hdr != '0) : (hdr_step >= HDR_HALF);
-  assign data_bad = data_inf_q ? (rx_fc_i.data != '0) : (data_step >= DATA_HALF);
+  // An UpdateFC may leave at most half the counter range available beyond
+  // the credits consumed. The new total is the consumed total plus that offer.
+  assign hdr_offer = rx_fc_i.hdr - hdr_used_q[FC_HDR_W-1:0];
+  assign data_offer = rx_fc_i.data - data_used_q[FC_DATA_W-1:0];
+  assign hdr_bad = hdr_inf_q ? (rx_fc_i.hdr != '0) : (hdr_offer > HDR_HALF);
+  assign data_bad = data_inf_q ? (rx_fc_i.data != '0) : (data_offer > DATA_HALF);
+
+  // An initial value above half the range counts as half the range
+  assign hdr_init = (init_i.hdr > HDR_HALF) ? HDR_HALF : init_i.hdr;
+  assign data_init = (init_i.data > DATA_HALF) ? DATA_HALF : init_i.data;
   assign update_bad = update && (hdr_bad || data_bad);
   assign update_good = update && !hdr_bad && !data_bad;
 
@@ -113,16 +117,16 @@ module frp_formal_credit
       loaded_q    <= 1'b1;
       hdr_inf_q   <= (init_i.hdr == '0);
       data_inf_q  <= (init_i.data == '0);
-      hdr_adv_q   <= HDR_WIDE_W'(init_i.hdr);
+      hdr_adv_q   <= HDR_WIDE_W'(hdr_init);
       hdr_used_q  <= '0;
-      data_adv_q  <= DATA_WIDE_W'(init_i.data);
+      data_adv_q  <= DATA_WIDE_W'(data_init);
       data_used_q <= '0;
     end else begin
       if (update_good && !hdr_inf_q) begin
-        hdr_adv_q <= hdr_adv_q + hdr_raise;
+        hdr_adv_q <= hdr_used_q + HDR_WIDE_W'(hdr_offer);
       end
       if (update_good && !data_inf_q) begin
-        data_adv_q <= data_adv_q + data_raise;
+        data_adv_q <= data_used_q + DATA_WIDE_W'(data_offer);
       end
       if (consume_i) begin
         hdr_used_q  <= hdr_used_q + 1'b1;
@@ -166,12 +170,6 @@ module frp_formal_credit
     end
     assume (!consume_i || ok);
     assume (need_data_i <= NEED_MAX);
-    if (update_good && !hdr_inf_q) begin
-      assume (hdr_gap + hdr_raise <= HDR_GAP_MAX);
-    end
-    if (update_good && !data_inf_q) begin
-      assume (data_gap + data_raise <= DATA_GAP_MAX);
-    end
   end
 
   // Proved
@@ -182,7 +180,7 @@ module frp_formal_credit
       p_hdr_never_over : assert (!loaded_q || hdr_inf_q || (hdr_gap >= 0));
       p_data_never_over : assert (!loaded_q || data_inf_q || (data_gap >= 0));
       p_ok_sound : assert (!ok || (loaded_q && hdr_enough && data_enough));
-      p_gate_opens : assert (!(loaded_q && hdr_fits && data_fits) || ok);
+      p_gate_opens : assert (!(loaded_q && hdr_fits && data_fits && !update) || ok);
       p_blocked : assert (blocked == (loaded_q && !ok));
       p_fcpe : assert (fcpe == update_bad);
     end
@@ -210,12 +208,6 @@ module frp_formal_credit
   assume property (@(posedge clk_i) disable iff (!rst_ni) consume_i |-> ok);
   m_need_max :
   assume property (@(posedge clk_i) disable iff (!rst_ni) need_data_i <= NEED_MAX);
-  m_hdr_gap_max :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      (update_good && !hdr_inf_q) |-> (hdr_gap + hdr_raise <= HDR_GAP_MAX));
-  m_data_gap_max :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      (update_good && !data_inf_q) |-> (data_gap + data_raise <= DATA_GAP_MAX));
 
   // Same properties as the proof
   p_hdr_within :
@@ -233,7 +225,7 @@ module frp_formal_credit
       ok |-> (loaded_q && hdr_enough && data_enough));
   p_gate_opens :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (loaded_q && hdr_fits && data_fits) |-> ok);
+      (loaded_q && hdr_fits && data_fits && !update) |-> ok);
   p_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blocked == (loaded_q && !ok));
   p_fcpe :

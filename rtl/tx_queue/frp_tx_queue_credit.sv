@@ -41,6 +41,7 @@ module frp_tx_queue_credit
   // Gate
   // ===========================================================================
 
+  logic                 update;
   logic [ FC_HDR_W-1:0] hdr_after;
   logic [FC_DATA_W-1:0] data_after;
   logic [ FC_HDR_W-1:0] hdr_room;
@@ -56,14 +57,16 @@ module frp_tx_queue_credit
   assign hdr_ok     = hdr_inf_q || (hdr_room <= HDR_HALF);
   assign data_ok    = data_inf_q || (need_data_i == '0) || (data_room <= DATA_HALF);
 
-  assign ok_o       = loaded_q && hdr_ok && data_ok;
-  assign blocked_o  = loaded_q && !(hdr_ok && data_ok);
+  // No TLP is granted in a cycle in which an UpdateFC of the type arrives. An
+  // UpdateFC may lower the limit, and the grant would be checked against the
+  // old one.
+  assign ok_o       = loaded_q && hdr_ok && data_ok && !update;
+  assign blocked_o  = loaded_q && !ok_o;
 
   // ===========================================================================
   // UpdateFC
   // ===========================================================================
 
-  logic                 update;
   logic [ FC_HDR_W-1:0] hdr_offer;
   logic [FC_DATA_W-1:0] data_offer;
   logic                 hdr_bad;
@@ -73,7 +76,8 @@ module frp_tx_queue_credit
   // The credits an UpdateFC would leave available may not exceed half the
   // counter range, and an infinite field must stay zero. A bad UpdateFC is
   // dropped whole. The compare is against the consumed count, not the old
-  // limit, so a series of small steps cannot build up an over-advertisement.
+  // limit, so a series of small steps cannot build up an over-advertisement,
+  // and a passing UpdateFC never sets the limit below the consumed count.
   assign update     = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE) && loaded_q && dl_up_i
                     && !init_valid_i;
   assign hdr_offer = rx_fc_i.hdr - hdr_used_q;
@@ -139,13 +143,14 @@ module frp_tx_queue_credit
 
   assign hdr_left     = hdr_limit_q - hdr_used_q;
   assign data_left    = data_limit_q - data_used_q;
-  assign consume_only = consume_i && !clear_i && !init_valid_i && !(update && !update_bad);
+  assign consume_only = consume_i && !clear_i && !init_valid_i;
 
   logic update_only;
 
-  assign update_only = update && !update_bad && !consume_i && !clear_i;
+  assign update_only = update && !update_bad && !clear_i;
 
   `FRP_ASSERT(a_txq_credit_consume_ok, consume_i |-> ok_o)
+  `FRP_ASSERT(a_txq_credit_no_race, !(consume_i && update))
   // never more in flight than the partner advertised
   `FRP_ASSERT(a_txq_credit_hdr_within, (consume_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
   `FRP_ASSERT(a_txq_credit_data_within, (consume_only && !data_inf_q) |=> (data_left <= DATA_HALF))

@@ -6,8 +6,10 @@ import cocotb
 
 from frp_env.partner import DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, TINY_CREDITS, UPDATE_TYPES, fc_dllp
 from frp_env.tb import EP_BAR32
+from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
+from test_tl_inbound import ReadCapture
 from test_tl_mixed import both_ways
 
 # Flow control protocol error, from the register map
@@ -146,4 +148,52 @@ async def over_advertised_updatefc_ignored(dut):
     assert tb.level(CONTAIN) == 0, "containment started with FCPE masked"
     tb.scoreboard.check_outbound_writes()
     tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def completion_passes_by_ro(dut):
+    """Posted writes wait for credits: a completion with RO passes them, one without waits."""
+    tb = TlTb(dut, seed=2105, budget=100_000, credits=TINY_CREDITS)
+    await tb.reset()
+    await tb.bring_up()
+    tb.ram.write(0x7_2000, pattern(14, 512))
+    partner = tb.partner
+    return_credits = partner._return_credits
+    held = {"on": True}
+
+    # posted credits come back only once the flag is cleared
+    def gated():
+        if held["on"]:
+            kept = [item for item in partner.credit_returns if item[1] == FC_P]
+            partner.credit_returns = type(partner.credit_returns)(
+                item for item in partner.credit_returns if item[1] != FC_P)
+            return_credits()
+            partner.credit_returns.extend(kept)
+        else:
+            return_credits()
+    partner._return_credits = gated
+
+    for n in range(4):
+        address = EP_BAR32 + 0x40 * n
+        data = pattern(n + 60, 64)
+        tb.scoreboard.axi_slave_write(address, data)
+        assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    capture = ReadCapture(tb)
+    relaxed = capture.send(0x7_2000, 256, attr=tl.ATTR_RO)
+    strict = capture.send(0x7_2100, 256)
+    await tb.wait_for(lambda: capture.done(relaxed), 3000, "the completion with RO")
+    await tb.cycles(1000)
+    assert not capture.done(strict), "a completion without RO passed the blocked posted writes"
+    held["on"] = False
+    await tb.wait_for(lambda: capture.done(strict), 5000, "the completion without RO")
+    capture.check(relaxed)
+    capture.check(strict)
+    order = [tlpmod.decode(raw) for _, raw in tb.partner_log]
+    writes_before = [sum(1 for head in order[:n] if head.is_mem and head.has_data)
+                     for n, head in enumerate(order) if head.is_cpl]
+    assert writes_before[0] < 4 and writes_before[-1] == 4, \
+        f"posted writes ahead of each completion: {writes_before}"
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
     tb.final_check()
