@@ -538,6 +538,21 @@ async def issued_writes(dut, seed, trigger, episodes=3, writes=40):
     tb.ram.write_if.b_channel.set_pause_generator(slow_b())
 
     sent = []
+
+    def check_memory(what):
+        whole = 0
+        torn = []
+        for address, data in sent:
+            offset = address - WRITE_REGION
+            got = tb.ram.read(address, len(data))
+            if got == data:
+                whole += 1
+            elif got != background[offset:offset + len(data)]:
+                changed = sum(1 for a, b in zip(got, data) if a == b)
+                torn.append(f"{address:#x}+{len(data)} ({changed} bytes equal to the write)")
+        assert not torn, f"{what}: {len(torn)} torn writes in memory: {torn[:6]}"
+        return whole
+
     for episode in range(episodes):
         for n in range(writes):
             page = episode * writes + n
@@ -558,24 +573,22 @@ async def issued_writes(dut, seed, trigger, episodes=3, writes=40):
         await tb.wait_for(lambda: tb.level(CONTAIN), 2000, f"episode {episode}: containment")
         tb.log.info("episode %d: containment at cycle %d, %d after the trigger, %d AW, %d B",
                     episode, tb.cycle, tb.cycle - start, len(tb.m_aw), len(tb.m_b))
+
+        # memory is checked once the AXI master is quiet, before the restart
+        for _ in range(100):
+            issued = len(tb.m_aw)
+            await tb.cycles(500)
+            if len(tb.m_aw) == issued and len(tb.m_b) == issued:
+                break
+        check_memory(f"episode {episode}")
         await wait_restart(tb, f"episode {episode}")
     await tb.wait_for(lambda: not partner.tl_queue and len(tb.m_b) == len(tb.m_aw), 100_000,
                       "the last writes on AXI")
     await tb.cycles(500)
 
-    whole = 0
-    torn = []
-    for address, data in sent:
-        offset = address - WRITE_REGION
-        got = tb.ram.read(address, len(data))
-        if got == data:
-            whole += 1
-        elif got != background[offset:offset + len(data)]:
-            changed = sum(1 for a, b in zip(got, data) if a == b)
-            torn.append(f"{address:#x}+{len(data)} ({changed} bytes written)")
-    tb.log.info("%d writes whole, %d never issued, %d AW handshakes", whole,
-                len(sent) - whole - len(torn), len(tb.m_aw))
-    assert not torn, f"{len(torn)} torn writes in memory: {torn[:6]}"
+    whole = check_memory("after the last episode")
+    tb.log.info("%d writes whole, %d never issued, %d AW handshakes", whole, len(sent) - whole,
+                len(tb.m_aw))
     assert whole == len(tb.m_aw), f"{whole} whole writes for {len(tb.m_aw)} AW handshakes"
     assert whole < len(sent), "containment discarded no write, so no write was cut short"
     tb.scoreboard.checks += 1
