@@ -834,8 +834,9 @@ async def exact_counts_several_units(dut):
     await tb.quiesce()
     await tb.cycles(1000)
     counts = await error_counts(tb)
-    assert counts[tl.ERR_UR] == unsupported, f"UR {counts[tl.ERR_UR]}, sent {unsupported}"
-    assert counts[tl.ERR_POISONED] == poisoned, f"POISONED {counts[tl.ERR_POISONED]}, sent {poisoned}"
+    assert (counts[tl.ERR_UR], counts[tl.ERR_POISONED]) == (unsupported, poisoned), \
+        f"UR {counts[tl.ERR_UR]} for {unsupported} sent, POISONED {counts[tl.ERR_POISONED]} " \
+        f"for {poisoned} sent"
     tb.scoreboard.checks += 1
     tb.final_check()
 
