@@ -10,26 +10,21 @@ from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env import crc
 from frp_env.lphy import DLLP, TLP, Packet
-from frp_env.partner import (DEFAULT_CREDITS, FC_CPL, FC_NP, FC_P, TINY_CREDITS,
-                             UPDATE_TYPES, fc_dllp)
-from frp_env.tb import EP_BAR32, EP_BAR64
+from frp_env.partner import FC_CPL, FC_NP, FC_P, TINY_CREDITS, UPDATE_TYPES, fc_dllp
+from frp_env.tb import EP_BAR32
 from frp_model import credits as creditmod
 from frp_model import outcomes, regmap
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.dl_receive import DlReceiveModel
-from test_tl_env import BEAT_DWS, TlTb, markers, pattern, pause
+from test_tl_env import TlTb, markers, pattern, pause
 from test_tl_inbound import REQUESTER, ReadCapture
 from test_tl_review import EP_ID, answer, held_reads
 
 INTX, PME, CONTAIN, DISABLE, COR, NONFATAL, FATAL = range(7)
 
-ERR_DLPE = 5
 ERR_FCPE = 9
-ERR_ECRC = 11
-ERR_STARVE = 18
 STATUS = 0x100
-MASK = 0x104
 SEVERITY = 0x108
 HDR_LOG_CTRL = 0x110
 COUNT_MAX = regmap.COUNT_MAX
@@ -795,15 +790,13 @@ async def exact_counts_several_units(dut):
     await tb.wait_for(lambda: len(held) >= 20, 10_000, "reads at the partner")
 
     unsupported = poisoned = 0
-    requests_sent = []
     for n in range(240):
         kind = n % 6
         if kind == 0:
             partner.send_tlp(tlpmod.mem_write(0x4000_0000 + 0x100 * n, pattern(n, 64)))
             unsupported += 1
         elif kind == 1:
-            tag = capture.send(0x4000_0000 + 0x100 * n, 64)
-            requests_sent.append(tag)
+            capture.send(0x4000_0000 + 0x100 * n, 64)
             unsupported += 1
         elif kind == 2:
             raw = tlpmod.encode_request(tlpmod.FMT_3DW, tlpmod.TYPE_IO, REQUESTER, 128 + n % 64,
