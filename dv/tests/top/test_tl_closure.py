@@ -438,24 +438,25 @@ async def stray_completion_burst(dut):
     owed = {head.tag: 128 for _, head in held}
     heads = [head for _, head in held]
 
-    # strays: unused tags, old generations, another requester, too long
+    # strays: unused tags, old generations, another requester, too long,
+    # 40 KiB of data in all against the 32 KiB ring
     strays = []
-    for n, head in enumerate(heads[:16]):
+    for n, head in enumerate(heads[:64]):
         tag = (head.tag & 0xFF) if n % 2 else next_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
                                     pattern(n, 128)))
-    for n, head in enumerate(heads[16:32]):
+    for n, head in enumerate(heads[64:128]):
         tag = old_tags.get(head.tag & 0xFF, stale_generation(head.tag))
         if tag == head.tag:
             tag = stale_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
-                                    pattern(n + 16, 128)))
-    for n, head in enumerate(heads[32:48]):
+                                    pattern(n + 64, 128)))
+    for n, head in enumerate(heads[128:192]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root ^ 0x0108, head.tag,
-                                    head.address & 0x7F, pattern(n + 32, 128)))
-    for n, head in enumerate(heads[48:64]):
+                                    head.address & 0x7F, pattern(n + 128, 128)))
+    for n, head in enumerate(heads[192:256]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 256, root, head.tag,
-                                    head.address & 0x7F, pattern(n + 48, 256)))
+                                    head.address & 0x7F, pattern(n + 192, 256)))
     for raw in strays:
         reason = outcomes.stray_reason(tlpmod.decode(raw), owed, root)
         assert reason is not None, "the model takes a stray completion as valid"
