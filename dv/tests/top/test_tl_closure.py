@@ -461,7 +461,7 @@ async def stray_completion_burst(dut):
         reason = outcomes.stray_reason(tlpmod.decode(raw), owed, root)
         assert reason is not None, "the model takes a stray completion as valid"
         tb.partner.send_tlp(raw)
-    await tb.wait_for(lambda: not tb.partner.tl_queue, 10_000, "strays sent")
+    await tb.wait_for(lambda: not tb.partner.tl_queue or tb.level(CONTAIN), 10_000, "strays sent")
     await tb.cycles(300)
     if tb.level(CONTAIN) or tb.level(FATAL):
         status = await tb.read_reg(STATUS)
