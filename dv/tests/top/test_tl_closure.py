@@ -49,6 +49,7 @@ class EdgeLog:
         self.dl_up_changes = []
         self.w_last = []
         self.tx_tlp_beats = []
+        self.tx_tlp_starts = []
         self._tx_open = False
         cocotb.start_soon(self._run())
 
@@ -75,15 +76,22 @@ class EdgeLog:
         sop = int(dut.lphy_tx_sop_o.value)
         eop = int(dut.lphy_tx_eop_o.value)
         dllp = int(dut.lphy_tx_sop_dllp_o.value)
-        carries = self._tx_open
         events = [(pos, 0, slot) for slot, pos in enumerate(markers(sop, int(dut.lphy_tx_sop_pos_o.value)))]
         events += [(pos, 1, slot) for slot, pos in enumerate(markers(eop, int(dut.lphy_tx_eop_pos_o.value)))]
-        for pos, is_end, slot in sorted(events):
+        events.sort()
+
+        # a packet starting at DW 0 means that no earlier TLP continues here
+        if events and events[0][:2] == (0, 0):
+            self._tx_open = False
+        carries = self._tx_open
+        for pos, is_end, slot in events:
             if is_end:
                 self._tx_open = False
             elif not dllp >> slot & 1:
                 self._tx_open = True
                 carries = True
+                if not self.tx_tlp_starts or self.tx_tlp_starts[-1] != cycle:
+                    self.tx_tlp_starts.append(cycle)
         if carries:
             self.tx_tlp_beats.append(cycle)
 
@@ -921,10 +929,8 @@ async def counter_saturation_one_per_beat(dut):
 # S6: outbound writes at DL_Up fall
 # =============================================================================
 
-@cocotb.test()
-async def writes_at_dl_up_fall(dut):
-    """LinkUp loss swept cycle by cycle across three writes: B by the W rule, no late TLP."""
-    tb = TlTb(dut, seed=1151, budget=600_000, slave_backpressure=False)
+async def writes_at_dl_up_fall_sweep(dut, seed, backpressure):
+    tb = TlTb(dut, seed=seed, budget=600_000, slave_backpressure=backpressure)
     edges = EdgeLog(tb)
     await tb.reset()
     await tb.bring_up()
@@ -965,8 +971,10 @@ async def writes_at_dl_up_fall(dut):
         await wait_restart(tb, f"offset {offset}")
         back = edges.dl_up_after(down)
         beats = [c - down for c in edges.tx_tlp_beats if down <= c < (back or tb.cycle)]
+        starts = [c - down for c in edges.tx_tlp_starts if down <= c < (back or tb.cycle)]
         if beats:
-            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell")
+            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell, "
+                        f"TLP starts at {starts[:4]}")
             tb.log.warning(late[-1])
     tb.log.info("%d writes expected OKAY, %d SLVERR", okay, slverr)
     assert okay and slverr, "the sweep never crossed the last W beat"
@@ -974,3 +982,15 @@ async def writes_at_dl_up_fall(dut):
     assert not late, "TLPs on LPHY transmit after DL_Up fell: " + "; ".join(late[:8])
     tb.check_exactly_one_outcome()
     tb.final_check()
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall(dut):
+    """LinkUp loss swept cycle by cycle across four writes: B by the W rule, no late TLP."""
+    await writes_at_dl_up_fall_sweep(dut, 1151, False)
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall_backpressure(dut):
+    """The same sweep with W beats taken under random slave backpressure."""
+    await writes_at_dl_up_fall_sweep(dut, 1152, True)
