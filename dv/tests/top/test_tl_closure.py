@@ -242,7 +242,7 @@ def next_generation(tag):
 
 
 # =============================================================================
-# S1: partner credits below the minimum
+# Partner credits below the minimum
 # =============================================================================
 
 async def illegal_advertisement(dut, seed, credits):
@@ -290,7 +290,7 @@ async def illegal_initfc_completion_data(dut):
 
 
 # =============================================================================
-# S2: UpdateFC that puts more than half the counter range outstanding
+# UpdateFC that puts more than half the counter range outstanding
 # =============================================================================
 
 async def over_advertised(dut, seed, fc_type, field):
@@ -408,7 +408,7 @@ async def over_advertised_completion_data(dut):
 
 
 # =============================================================================
-# S3: stray completions with the completion ring fully reserved
+# Stray completions with the completion ring fully reserved
 # =============================================================================
 
 @cocotb.test()
@@ -515,7 +515,7 @@ async def stray_completion_burst(dut):
 
 
 # =============================================================================
-# S4: issued inbound writes under containment
+# Issued inbound writes under containment
 # =============================================================================
 
 WRITE_REGION = 0x40_0000
@@ -624,7 +624,7 @@ async def issued_writes_link_loss_2(dut):
 
 
 # =============================================================================
-# S5: exact error counts
+# Exact error counts
 # =============================================================================
 
 def small_write(n):
@@ -926,7 +926,7 @@ async def counter_saturation_one_per_beat(dut):
 
 
 # =============================================================================
-# S6: outbound writes at DL_Up fall
+# Outbound writes at DL_Up fall
 # =============================================================================
 
 async def writes_at_dl_up_fall_sweep(dut, seed, backpressure):
