@@ -10,26 +10,21 @@ from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env import crc
 from frp_env.lphy import DLLP, TLP, Packet
-from frp_env.partner import (DEFAULT_CREDITS, FC_CPL, FC_NP, FC_P, TINY_CREDITS,
-                             UPDATE_TYPES, fc_dllp)
-from frp_env.tb import EP_BAR32, EP_BAR64
+from frp_env.partner import FC_CPL, FC_NP, FC_P, TINY_CREDITS, UPDATE_TYPES, fc_dllp
+from frp_env.tb import EP_BAR32
 from frp_model import credits as creditmod
 from frp_model import outcomes, regmap
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.dl_receive import DlReceiveModel
-from test_tl_env import BEAT_DWS, TlTb, markers, pattern, pause
+from test_tl_env import TlTb, markers, pattern, pause
 from test_tl_inbound import REQUESTER, ReadCapture
 from test_tl_review import EP_ID, answer, held_reads
 
 INTX, PME, CONTAIN, DISABLE, COR, NONFATAL, FATAL = range(7)
 
-ERR_DLPE = 5
 ERR_FCPE = 9
-ERR_ECRC = 11
-ERR_STARVE = 18
 STATUS = 0x100
-MASK = 0x104
 SEVERITY = 0x108
 HDR_LOG_CTRL = 0x110
 COUNT_MAX = regmap.COUNT_MAX
@@ -54,6 +49,7 @@ class EdgeLog:
         self.dl_up_changes = []
         self.w_last = []
         self.tx_tlp_beats = []
+        self.tx_tlp_starts = []
         self._tx_open = False
         cocotb.start_soon(self._run())
 
@@ -80,15 +76,22 @@ class EdgeLog:
         sop = int(dut.lphy_tx_sop_o.value)
         eop = int(dut.lphy_tx_eop_o.value)
         dllp = int(dut.lphy_tx_sop_dllp_o.value)
-        carries = self._tx_open
         events = [(pos, 0, slot) for slot, pos in enumerate(markers(sop, int(dut.lphy_tx_sop_pos_o.value)))]
         events += [(pos, 1, slot) for slot, pos in enumerate(markers(eop, int(dut.lphy_tx_eop_pos_o.value)))]
-        for pos, is_end, slot in sorted(events):
+        events.sort()
+
+        # a packet starting at DW 0 means that no earlier TLP continues here
+        if events and events[0][:2] == (0, 0):
+            self._tx_open = False
+        carries = self._tx_open
+        for pos, is_end, slot in events:
             if is_end:
                 self._tx_open = False
             elif not dllp >> slot & 1:
                 self._tx_open = True
                 carries = True
+                if not self.tx_tlp_starts or self.tx_tlp_starts[-1] != cycle:
+                    self.tx_tlp_starts.append(cycle)
         if carries:
             self.tx_tlp_beats.append(cycle)
 
@@ -239,7 +242,7 @@ def next_generation(tag):
 
 
 # =============================================================================
-# S1: partner credits below the minimum
+# Partner credits below the minimum
 # =============================================================================
 
 async def illegal_advertisement(dut, seed, credits):
@@ -287,7 +290,7 @@ async def illegal_initfc_completion_data(dut):
 
 
 # =============================================================================
-# S2: UpdateFC that puts more than half the counter range outstanding
+# UpdateFC that puts more than half the counter range outstanding
 # =============================================================================
 
 async def over_advertised(dut, seed, fc_type, field):
@@ -405,7 +408,7 @@ async def over_advertised_completion_data(dut):
 
 
 # =============================================================================
-# S3: stray completions with the completion ring fully reserved
+# Stray completions with the completion ring fully reserved
 # =============================================================================
 
 @cocotb.test()
@@ -443,29 +446,30 @@ async def stray_completion_burst(dut):
     owed = {head.tag: 128 for _, head in held}
     heads = [head for _, head in held]
 
-    # strays: unused tags, old generations, another requester, too long
+    # strays: unused tags, old generations, another requester, too long,
+    # 40 KiB of data in all against the 32 KiB ring
     strays = []
-    for n, head in enumerate(heads[:16]):
+    for n, head in enumerate(heads[:64]):
         tag = (head.tag & 0xFF) if n % 2 else next_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
                                     pattern(n, 128)))
-    for n, head in enumerate(heads[16:32]):
+    for n, head in enumerate(heads[64:128]):
         tag = old_tags.get(head.tag & 0xFF, stale_generation(head.tag))
         if tag == head.tag:
             tag = stale_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
-                                    pattern(n + 16, 128)))
-    for n, head in enumerate(heads[32:48]):
+                                    pattern(n + 64, 128)))
+    for n, head in enumerate(heads[128:192]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root ^ 0x0108, head.tag,
-                                    head.address & 0x7F, pattern(n + 32, 128)))
-    for n, head in enumerate(heads[48:64]):
+                                    head.address & 0x7F, pattern(n + 128, 128)))
+    for n, head in enumerate(heads[192:256]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 256, root, head.tag,
-                                    head.address & 0x7F, pattern(n + 48, 256)))
+                                    head.address & 0x7F, pattern(n + 192, 256)))
     for raw in strays:
         reason = outcomes.stray_reason(tlpmod.decode(raw), owed, root)
         assert reason is not None, "the model takes a stray completion as valid"
         tb.partner.send_tlp(raw)
-    await tb.wait_for(lambda: not tb.partner.tl_queue, 10_000, "strays sent")
+    await tb.wait_for(lambda: not tb.partner.tl_queue or tb.level(CONTAIN), 10_000, "strays sent")
     await tb.cycles(300)
     if tb.level(CONTAIN) or tb.level(FATAL):
         status = await tb.read_reg(STATUS)
@@ -511,7 +515,7 @@ async def stray_completion_burst(dut):
 
 
 # =============================================================================
-# S4: issued inbound writes under containment
+# Issued inbound writes under containment
 # =============================================================================
 
 WRITE_REGION = 0x40_0000
@@ -538,6 +542,21 @@ async def issued_writes(dut, seed, trigger, episodes=3, writes=40):
     tb.ram.write_if.b_channel.set_pause_generator(slow_b())
 
     sent = []
+
+    def check_memory(what):
+        whole = 0
+        torn = []
+        for address, data in sent:
+            offset = address - WRITE_REGION
+            got = tb.ram.read(address, len(data))
+            if got == data:
+                whole += 1
+            elif got != background[offset:offset + len(data)]:
+                changed = sum(1 for a, b in zip(got, data) if a == b)
+                torn.append(f"{address:#x}+{len(data)} ({changed} bytes equal to the write)")
+        assert not torn, f"{what}: {len(torn)} torn writes in memory: {torn[:6]}"
+        return whole
+
     for episode in range(episodes):
         for n in range(writes):
             page = episode * writes + n
@@ -558,24 +577,22 @@ async def issued_writes(dut, seed, trigger, episodes=3, writes=40):
         await tb.wait_for(lambda: tb.level(CONTAIN), 2000, f"episode {episode}: containment")
         tb.log.info("episode %d: containment at cycle %d, %d after the trigger, %d AW, %d B",
                     episode, tb.cycle, tb.cycle - start, len(tb.m_aw), len(tb.m_b))
+
+        # memory is checked once the AXI master is quiet, before the restart
+        for _ in range(100):
+            issued = len(tb.m_aw)
+            await tb.cycles(500)
+            if len(tb.m_aw) == issued and len(tb.m_b) == issued:
+                break
+        check_memory(f"episode {episode}")
         await wait_restart(tb, f"episode {episode}")
     await tb.wait_for(lambda: not partner.tl_queue and len(tb.m_b) == len(tb.m_aw), 100_000,
                       "the last writes on AXI")
     await tb.cycles(500)
 
-    whole = 0
-    torn = []
-    for address, data in sent:
-        offset = address - WRITE_REGION
-        got = tb.ram.read(address, len(data))
-        if got == data:
-            whole += 1
-        elif got != background[offset:offset + len(data)]:
-            changed = sum(1 for a, b in zip(got, data) if a == b)
-            torn.append(f"{address:#x}+{len(data)} ({changed} bytes written)")
-    tb.log.info("%d writes whole, %d never issued, %d AW handshakes", whole,
-                len(sent) - whole - len(torn), len(tb.m_aw))
-    assert not torn, f"{len(torn)} torn writes in memory: {torn[:6]}"
+    whole = check_memory("after the last episode")
+    tb.log.info("%d writes whole, %d never issued, %d AW handshakes", whole, len(sent) - whole,
+                len(tb.m_aw))
     assert whole == len(tb.m_aw), f"{whole} whole writes for {len(tb.m_aw)} AW handshakes"
     assert whole < len(sent), "containment discarded no write, so no write was cut short"
     tb.scoreboard.checks += 1
@@ -607,7 +624,7 @@ async def issued_writes_link_loss_2(dut):
 
 
 # =============================================================================
-# S5: exact error counts
+# Exact error counts
 # =============================================================================
 
 def small_write(n):
@@ -782,15 +799,13 @@ async def exact_counts_several_units(dut):
     await tb.wait_for(lambda: len(held) >= 20, 10_000, "reads at the partner")
 
     unsupported = poisoned = 0
-    requests_sent = []
     for n in range(240):
         kind = n % 6
         if kind == 0:
             partner.send_tlp(tlpmod.mem_write(0x4000_0000 + 0x100 * n, pattern(n, 64)))
             unsupported += 1
         elif kind == 1:
-            tag = capture.send(0x4000_0000 + 0x100 * n, 64)
-            requests_sent.append(tag)
+            capture.send(0x4000_0000 + 0x100 * n, 64)
             unsupported += 1
         elif kind == 2:
             raw = tlpmod.encode_request(tlpmod.FMT_3DW, tlpmod.TYPE_IO, REQUESTER, 128 + n % 64,
@@ -821,8 +836,9 @@ async def exact_counts_several_units(dut):
     await tb.quiesce()
     await tb.cycles(1000)
     counts = await error_counts(tb)
-    assert counts[tl.ERR_UR] == unsupported, f"UR {counts[tl.ERR_UR]}, sent {unsupported}"
-    assert counts[tl.ERR_POISONED] == poisoned, f"POISONED {counts[tl.ERR_POISONED]}, sent {poisoned}"
+    assert (counts[tl.ERR_UR], counts[tl.ERR_POISONED]) == (unsupported, poisoned), \
+        f"UR {counts[tl.ERR_UR]} for {unsupported} sent, POISONED {counts[tl.ERR_POISONED]} " \
+        f"for {poisoned} sent"
     tb.scoreboard.checks += 1
     tb.final_check()
 
@@ -910,13 +926,11 @@ async def counter_saturation_one_per_beat(dut):
 
 
 # =============================================================================
-# S6: outbound writes at DL_Up fall
+# Outbound writes at DL_Up fall
 # =============================================================================
 
-@cocotb.test()
-async def writes_at_dl_up_fall(dut):
-    """LinkUp loss swept cycle by cycle across three writes: B by the W rule, no late TLP."""
-    tb = TlTb(dut, seed=1151, budget=600_000, slave_backpressure=False)
+async def writes_at_dl_up_fall_sweep(dut, seed, backpressure):
+    tb = TlTb(dut, seed=seed, budget=600_000, slave_backpressure=backpressure)
     edges = EdgeLog(tb)
     await tb.reset()
     await tb.bring_up()
@@ -957,8 +971,10 @@ async def writes_at_dl_up_fall(dut):
         await wait_restart(tb, f"offset {offset}")
         back = edges.dl_up_after(down)
         beats = [c - down for c in edges.tx_tlp_beats if down <= c < (back or tb.cycle)]
+        starts = [c - down for c in edges.tx_tlp_starts if down <= c < (back or tb.cycle)]
         if beats:
-            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell")
+            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell, "
+                        f"TLP starts at {starts[:4]}")
             tb.log.warning(late[-1])
     tb.log.info("%d writes expected OKAY, %d SLVERR", okay, slverr)
     assert okay and slverr, "the sweep never crossed the last W beat"
@@ -966,3 +982,15 @@ async def writes_at_dl_up_fall(dut):
     assert not late, "TLPs on LPHY transmit after DL_Up fell: " + "; ".join(late[:8])
     tb.check_exactly_one_outcome()
     tb.final_check()
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall(dut):
+    """LinkUp loss swept cycle by cycle across four writes: B by the W rule, no late TLP."""
+    await writes_at_dl_up_fall_sweep(dut, 1151, False)
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall_backpressure(dut):
+    """The same sweep with W beats taken under random slave backpressure."""
+    await writes_at_dl_up_fall_sweep(dut, 1152, True)
