@@ -4,7 +4,8 @@
 
 import cocotb
 
-from frp_env.partner import DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, TINY_CREDITS, UPDATE_TYPES, fc_dllp
+from frp_env.partner import (DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, INIT2_TYPES, TINY_CREDITS,
+                             UPDATE_TYPES, fc_dllp)
 from frp_env.tb import EP_BAR32
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
@@ -194,6 +195,69 @@ async def completion_passes_by_ro(dut):
                      for n, head in enumerate(order) if head.is_cpl]
     assert writes_before[0] < 4 and writes_before[-1] == 4, \
         f"posted writes ahead of each completion: {writes_before}"
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def posted_passes_starved_reads(dut):
+    """Reads wait for the one non-posted credit while a later posted write goes out."""
+    tb = TlTb(dut, seed=2106, budget=100_000, credits=TINY_CREDITS, credit_return_delay=400)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(6)
+    reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x1000 * n, 64)) for n in range(3)]
+    await tb.cycles(60)
+    address = EP_BAR32 + 0x8000
+    data = pattern(7, 128)
+    tb.scoreboard.axi_slave_write(address, data)
+    assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    for n, task in enumerate(reads):
+        await tb.wait_for(task.done, 10_000, f"read {n}")
+        result = task.result()
+        assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x1000 * n, 64), \
+            f"read {n}: response {result.resp}"
+    order = [tlpmod.decode(raw) for _, raw in tb.partner_log]
+    kinds = ["write" if head.is_mem and head.has_data else "read" for head in order if head.is_mem]
+    assert kinds.index("write") < 2, f"the write waited behind reads held for credits: {kinds}"
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def updatefc_in_fc_init1(dut):
+    """An UpdateFC that reaches the block in FC_INIT1 is ignored, even one that would be illegal later."""
+    tb = TlTb(dut, seed=2107, budget=60_000)
+    partner = tb.partner
+    linked = partner.link_changed
+    start = {}
+
+    def on_link(up, cycle):
+        linked(up, cycle)
+        if up:
+            # the partner's own InitFC sets wait until the UpdateFC has arrived
+            partner.initfc_queue.clear()
+            partner.initfc_due = cycle + 400
+            start["cycle"] = cycle
+    partner.link_changed = on_link
+
+    async def early_update():
+        await tb.wait_for(lambda: "cycle" in start, 5_000, "LinkUp")
+        await tb.cycles(30)
+        partner.send_raw_dllp(fc_dllp(UPDATE_TYPES, FC_P, 200, 3000))
+        await tb.cycles(30)
+        for fc_type in (FC_P, FC_NP, FC_CPL):
+            partner.send_raw_dllp(fc_dllp(INIT2_TYPES, fc_type, *partner.credits[fc_type]))
+    task = cocotb.start_soon(early_update())
+    await tb.reset()
+    await tb.bring_up()
+    await task
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert status == 0, f"ERR_STATUS {status:#x} after an UpdateFC in FC_INIT1"
+    await round_trip(tb, 30)
     await tb.quiesce()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
