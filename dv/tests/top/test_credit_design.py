@@ -1,5 +1,5 @@
 # =============================================================================
-# test_credit_design.py : transmit credits at and below the legal minimum
+# test_credit_design.py : transmit credits, ordering and replay room
 # =============================================================================
 
 import cocotb
@@ -258,6 +258,39 @@ async def updatefc_in_fc_init1(dut):
     status = await tb.read_reg(tl.REG_ERR_STATUS)
     assert status == 0, f"ERR_STATUS {status:#x} after an UpdateFC in FC_INIT1"
     await round_trip(tb, 30)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def replay_buffer_full(dut):
+    """Acks held back while 512-byte writes stream out: the 32 KiB replay buffer fills."""
+    tb = TlTb(dut, seed=2108, budget=100_000, slave_backpressure=False)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    partner.ack_extra_delay = 5000
+    received = partner.stats["rx_tlp_accepted"]
+    acks = partner.stats["tx_ACK"]
+
+    async def writes():
+        for n in range(90):
+            address = EP_BAR32 + 0x200 * n
+            data = pattern(n + 80, 512)
+            tb.scoreboard.axi_slave_write(address, data)
+            assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    task = cocotb.start_soon(writes())
+
+    # A 512-byte write with a 3-DW header is 133 DWs with its sequence DW and
+    # LCRC, so 61 of them fit in 8,192 DWs while the room for one more is kept.
+    # The check comes before the replay timer of 1,024 cycles runs out.
+    await tb.cycles(800)
+    sent = partner.stats["rx_tlp_accepted"] - received
+    assert partner.stats["tx_ACK"] == acks, "the partner sent an Ack while the buffer filled"
+    assert 55 <= sent <= 61, f"{sent} TLPs sent without an Ack, the buffer holds 61"
+    partner.ack_extra_delay = 0
+    await tb.wait_for(task.done, 20_000, "the writes")
     await tb.quiesce()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
