@@ -223,6 +223,9 @@ Stored TLP not yet taken by the packer  Its new copy is dropped when a replay
 when a replay sends it                  sends it (section 3)
 Depth of the beat queue                 16 beats, to bound the DLLP wait
                                         (section 5)
+TLP partly taken by the LPHY when       Never ended. The interface
+DL_Up falls                             specification (section 3.4) leaves
+                                        its disposal to the LPHY
 ======================================= =====================================
 
 9. Checks
