@@ -145,4 +145,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +260.8 ps and a layout estimate of +83.7 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +99.8 ps and a layout estimate of +94.0 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
