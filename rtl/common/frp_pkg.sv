@@ -333,6 +333,27 @@ package frp_pkg;
     logic [STAMP_W-1:0]    stamp;
   } rx_cpl_t;
 
+  // Tracker entry opened or closed, towards the early completion check
+  localparam int unsigned CPL_DWS_W = LEN_W + 1;
+  localparam int unsigned CPL_GRAN_W = 9;
+  localparam int unsigned TAG_CLOSES = 2;
+  localparam int unsigned CPL_STRAY_W = $clog2(RX_SLOTS + 1);
+
+  typedef logic [CPL_STRAY_W-1:0] cpl_stray_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_IDX_W-1:0]  index;
+    logic [1:0]            gen;
+    logic [CPL_DWS_W-1:0]  dws;
+    logic [CPL_GRAN_W-1:0] granules;
+  } tag_open_t;
+
+  typedef struct packed {
+    logic [TAG_CLOSES-1:0]                valid;
+    logic [TAG_CLOSES-1:0][TAG_IDX_W-1:0] index;
+  } tag_close_t;
+
   // Partner flow control DLLP, one per type per beat (the last one wins)
   typedef struct packed {
     logic                 valid;

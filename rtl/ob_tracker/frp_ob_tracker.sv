@@ -77,6 +77,13 @@ module frp_ob_tracker
     output logic    [RING_PTR_W-1:0] ring_release_o,
     input  logic    [   STAMP_W-1:0] p_retired_i,
 
+    // early completion check in the receive buffers
+    output tag_open_t                 tag_open_o,
+    output tag_close_t                tag_close_o,
+    input  logic       [CPL_GRAN_W:0] resv_return_i,
+    input  cpl_stray_t                cpl_stray_i,
+    input  hdr_log_t                  cpl_log_i,
+
     // status
     output hdr_log_t hdr_log_o,
     output logic     drained_o,
@@ -148,10 +155,8 @@ module frp_ob_tracker
   logic                          chunk_push;
   chunk_t                        chunk;
   logic                          chunk_garbage;
-  logic          [   RESV_W-1:0] chunk_charge;
   logic                          chunk_link;
   logic          [  CHUNK_W-1:0] chunk_link_from;
-  logic          [   RESV_W-1:0] resv_return;
   logic signed   [ CREDIT_W-1:0] credit;
   logic                          admit;
   logic          [   RESV_W-1:0] admit_granules;
@@ -205,6 +210,8 @@ module frp_ob_tracker
   payload_beat_t                 pd_beat;
 
   logic                          idle_table;
+  hdr_log_t                      table_log;
+  err_vec_t                      table_err;
   logic                          idle_rd;
   logic                          idle_wr;
   logic                          idle_rdata;
@@ -228,6 +235,35 @@ module frp_ob_tracker
     end else if (rd_tag_req && wr_tag_req) begin
       grant_wr_q <= !grant_wr_q;
     end
+  end
+
+  // The early check opens its record of a request one cycle after the tag
+  // is taken, which keeps the grant off its write decode. No completion can
+  // come back that fast.
+  logic      open_valid_q;
+  tag_open_t open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+    end else if (clear) begin
+      open_valid_q <= 1'b0;
+    end else begin
+      open_valid_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    open_q.valid    <= 1'b0;
+    open_q.index    <= tag_index;
+    open_q.gen      <= cfg_q.tag10_en ? tag_gen : 2'b00;
+    open_q.dws      <= (alloc_info.kind == KIND_DW_WR) ? '0 : CPL_DWS_W'(alloc_info.dw_count);
+    open_q.granules <= CPL_GRAN_W'(alloc_info.resv);
+  end
+
+  always_comb begin
+    tag_open_o       = open_q;
+    tag_open_o.valid = open_valid_q;
   end
 
   // ===========================================================================
@@ -381,10 +417,9 @@ module frp_ob_tracker
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
       .chunk_garbage_o  (chunk_garbage),
-      .chunk_charge_o   (chunk_charge),
       .chunk_link_o     (chunk_link),
       .chunk_link_from_o(chunk_link_from),
-      .resv_return_o    (resv_return),
+      .tag_close_o      (tag_close_o),
       .rd_index_i       (rd_index),
       .rd_done_o        (rd_done),
       .rd_resp_o        (rd_resp),
@@ -398,8 +433,8 @@ module frp_ob_tracker
       .wr_resp_o        (wr_resp),
       .wr_taken_i       (wr_taken),
       .idle_o           (idle_table),
-      .hdr_log_o        (hdr_log_o),
-      .err_o            (err_o)
+      .hdr_log_o        (table_log),
+      .err_o            (table_err)
   );
 
   // ===========================================================================
@@ -413,14 +448,13 @@ module frp_ob_tracker
       .push_i          (chunk_push),
       .chunk_i         (chunk),
       .garbage_i       (chunk_garbage),
-      .charge_i        (chunk_charge),
       .link_i          (chunk_link),
       .link_from_i     (chunk_link_from),
       .slot_o          (chunk_slot),
       .full_o          (chunk_full),
       .admit_i         (admit),
       .admit_granules_i(admit_granules),
-      .resv_return_i   (resv_return),
+      .resv_return_i   (resv_return_i),
       .credit_o        (credit),
       .walk_rd_i       (walk_rd),
       .walk_slot_i     (walk_slot),
@@ -511,6 +545,44 @@ module frp_ob_tracker
                         s_axi_arprot, np_done_discard_i};
 
   assign drained_o = idle_table && idle_rd && idle_wr && idle_rdata && idle_bresp;
+
+  // ===========================================================================
+  // Completion errors
+  // ===========================================================================
+
+  // Up to five stray completions end in one beat, and the completion stage
+  // can find one more in the same cycle. Each one must count, so they are
+  // held in a count and reported one pulse per cycle.
+  localparam int unsigned UNEXP_W = 16;
+
+  logic [UNEXP_W-1:0] unexp_q;
+  logic [UNEXP_W-1:0] unexp_sum;
+  logic               unexp_pulse;
+
+  assign unexp_pulse = (unexp_q != '0);
+  assign unexp_sum   = unexp_q + UNEXP_W'(cpl_stray_i) + UNEXP_W'(table_err[ERR_UNEXP_CPL]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unexp_q <= '0;
+    end else if (clear) begin
+      unexp_q <= '0;
+    end else if (unexp_sum < unexp_q) begin
+      unexp_q <= '1;
+    end else begin
+      unexp_q <= unexp_sum - UNEXP_W'(unexp_pulse);
+    end
+  end
+
+  always_comb begin
+    err_o                = table_err;
+    err_o[ERR_UNEXP_CPL] = unexp_pulse;
+  end
+
+  // The completion stage's own log comes first in the rare cycle both have one
+  always_comb begin
+    hdr_log_o = table_log.valid ? table_log : cpl_log_i;
+  end
 
   // ===========================================================================
   // Checks

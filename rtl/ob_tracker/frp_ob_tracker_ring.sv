@@ -16,7 +16,6 @@ module frp_ob_tracker_ring
     input  logic                 push_i,
     input  chunk_t               chunk_i,
     input  logic                 garbage_i,
-    input  logic   [ RESV_W-1:0] charge_i,
     input  logic                 link_i,
     input  logic   [CHUNK_W-1:0] link_from_i,
     output logic   [CHUNK_W-1:0] slot_o,
@@ -25,7 +24,7 @@ module frp_ob_tracker_ring
     // space accounting
     input  logic                       admit_i,
     input  logic        [  RESV_W-1:0] admit_granules_i,
-    input  logic        [  RESV_W-1:0] resv_return_i,
+    input  logic        [CPL_GRAN_W:0] resv_return_i,
     output logic signed [CREDIT_W-1:0] credit_o,
 
     // R side walk
@@ -67,17 +66,15 @@ module frp_ob_tracker_ring
   // ===========================================================================
 
   // The slot is given out and the record written in the push cycle. The end
-  // granule and the charge follow one cycle later from registers, because
-  // the completion checks leave no time for the end add. The end RAM write
-  // and the consumed mark of a garbage chunk wait one more cycle, so the RAM
-  // inputs hang on flops. A chunk cannot be released before its end is
-  // written, since it is marked consumed in that cycle at the earliest.
+  // granule follows one cycle later from registers, because the completion
+  // checks leave no time for the end add. The end RAM write and the consumed
+  // mark of a garbage chunk wait one more cycle, so the RAM inputs hang on
+  // flops. A chunk cannot be released before its end is written, since it is
+  // marked consumed in that cycle at the earliest.
   logic                 push_q;
   logic                 garbage_q;
   logic   [CHUNK_W-1:0] slot_q;
   chunk_t               chunk_q;
-  logic   [ RESV_W-1:0] charge_q;
-  logic                 charge_hold_q;
 
   logic                 end_we_q;
   logic                 end_garbage_q;
@@ -88,19 +85,16 @@ module frp_ob_tracker_ring
     if (!rst_ni) begin
       push_q        <= 1'b0;
       garbage_q     <= 1'b0;
-      charge_hold_q <= 1'b0;
       end_we_q      <= 1'b0;
       end_garbage_q <= 1'b0;
     end else if (clear_i) begin
       push_q        <= 1'b0;
       garbage_q     <= 1'b0;
-      charge_hold_q <= 1'b0;
       end_we_q      <= 1'b0;
       end_garbage_q <= 1'b0;
     end else begin
       push_q        <= push_i;
       garbage_q     <= push_i && garbage_i;
-      charge_hold_q <= push_i && (charge_i != '0);
       end_we_q      <= push_q;
       end_garbage_q <= garbage_q;
     end
@@ -108,9 +102,8 @@ module frp_ob_tracker_ring
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      slot_q   <= slot_o;
-      chunk_q  <= chunk_i;
-      charge_q <= charge_i;
+      slot_q  <= slot_o;
+      chunk_q <= chunk_i;
     end
     if (push_q) begin
       end_slot_q  <= slot_q;
@@ -226,14 +219,13 @@ module frp_ob_tracker_ring
   // Space credit
   // ===========================================================================
 
+  // The credit is the ring space neither held by a chunk nor reserved by an
+  // admitted read. The early check returns what a read leaves unused when
+  // the tracker closes it. The return is registered first, which only
+  // delays a credit increase.
   logic signed [CREDIT_W-1:0] credit_q;
   logic        [  RESV_W-1:0] freed;
-  logic        [  RESV_W-1:0] charge;
-
-  // A charge lands one cycle after its push, so no read is admitted in that
-  // cycle against space the charge is about to take. Returned reservations
-  // are also registered first, which only delays a credit increase.
-  logic        [  RESV_W-1:0] resv_return_q;
+  logic        [CPL_GRAN_W:0] resv_return_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,8 +238,7 @@ module frp_ob_tracker_ring
   end
 
   assign freed    = pop_q ? end_rdata[RESV_W-1:0] : '0;
-  assign charge   = push_q ? charge_q : '0;
-  assign credit_o = charge_hold_q ? '0 : credit_q;
+  assign credit_o = credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,7 +247,7 @@ module frp_ob_tracker_ring
       credit_q <= CREDIT_W'(RING_GRANULES);
     end else begin
       credit_q <= credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_q)) -
-          $signed(CREDIT_W'(charge)) - $signed(CREDIT_W'(admit_i ? admit_granules_i : '0));
+          $signed(CREDIT_W'(admit_i ? admit_granules_i : '0));
     end
   end
 
@@ -266,12 +257,15 @@ module frp_ob_tracker_ring
 
   `FRP_ASSERT(a_ring_slots_fit, used <= (CHUNK_W + 1)'(CHUNKS))
   `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_W + 1)'(CHUNKS)))
-  `FRP_ASSERT(a_ring_credit_range, credit_q <= $signed(CREDIT_W'(RING_GRANULES)))
+  `FRP_ASSERT(a_ring_credit_range, (credit_q <= $signed(CREDIT_W'(RING_GRANULES))
+              ) && (credit_q >= $signed(CREDIT_W'(0))))
   `FRP_ASSERT(
       a_ring_end_before_release,
       pop |-> !((push_q && (slot_q == rel_slot_q[CHUNK_W-1:0])) || (end_we_q && (end_slot_q == rel_slot_q[CHUNK_W-1:0]))))
   `FRP_ASSERT(
       a_ring_consume_live,
       consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
+
+  `FRP_COVER(cov_ring_fully_reserved, credit_q == '0)
 
 endmodule

@@ -40,10 +40,11 @@ module frp_ob_tracker_table
     output logic                 chunk_push_o,
     output chunk_t               chunk_o,
     output logic                 chunk_garbage_o,
-    output logic   [ RESV_W-1:0] chunk_charge_o,
     output logic                 chunk_link_o,
     output logic   [CHUNK_W-1:0] chunk_link_from_o,
-    output logic   [ RESV_W-1:0] resv_return_o,
+
+    // outcomes towards the early completion check
+    output tag_close_t tag_close_o,
 
     // read side lookup
     input  logic      [TAG_IDX_W-1:0] rd_index_i,
@@ -84,7 +85,6 @@ module frp_ob_tracker_table
   logic      [TAGS-1:0]              is_cfg_q;
   logic      [TAGS-1:0][BYTES_W-1:0] remaining_q;
   logic      [TAGS-1:0][        6:0] next_la_q;
-  logic      [TAGS-1:0][ RESV_W-1:0] resv_q;
   logic      [TAGS-1:0][ TICK_W-1:0] tick_q;
   axi_resp_e [TAGS-1:0]              resp_q;
   logic      [TAGS-1:0][CHUNK_W-1:0] head_q;
@@ -166,7 +166,6 @@ module frp_ob_tracker_table
   hdr_cpl_dw2_t               in_dw2;
   logic                       in_has_data;
   logic         [DWCNT_W-1:0] in_len;
-  logic         [ RESV_W-1:0] in_granules;
   logic         [BYTES_W-1:0] in_bcount;
   logic         [BYTES_W-1:0] in_avail;
   logic                       in_final;
@@ -174,7 +173,6 @@ module frp_ob_tracker_table
   logic         [        7:0] in_end_la;
   logic                       c_has_data_q;
   logic         [DWCNT_W-1:0] c_len_q;
-  logic         [ RESV_W-1:0] c_granules_q;
   logic         [BYTES_W-1:0] c_bcount_q;
   logic                       c_final_q;
   logic         [        7:0] c_end_la_q;
@@ -186,7 +184,6 @@ module frp_ob_tracker_table
   assign in_dw2 = hdr_cpl_dw2_t'(frp_bswap(cq_i.hdr[2]));
   assign in_has_data = frp_fmt_has_data(in_dw0.fmt);
   assign in_len = (in_dw0.length == '0) ? DWCNT_W'(1024) : DWCNT_W'(in_dw0.length);
-  assign in_granules = in_has_data ? RESV_W'((in_len + DWCNT_W'(GRAN_DWS - 1)) >> 2) : '0;
   assign in_bcount = (in_dw1.byte_count == '0) ? BYTES_W'(4096) : BYTES_W'(in_dw1.byte_count);
   assign in_avail = BYTES_W'({in_len, 2'b00}) - BYTES_W'(in_dw2.lower_addr[1:0]);
   assign in_final = (in_bcount <= in_avail);
@@ -198,7 +195,6 @@ module frp_ob_tracker_table
       cpl_q <= cq_i;
       c_has_data_q <= in_has_data;
       c_len_q <= in_len;
-      c_granules_q <= in_granules;
       c_bcount_q <= in_bcount;
       c_final_q <= in_final;
       c_end_la_q <= in_end_la;
@@ -219,7 +215,6 @@ module frp_ob_tracker_table
   logic                         c_active;
   logic                         c_has_data;
   logic         [  DWCNT_W-1:0] c_len;
-  logic         [   RESV_W-1:0] c_granules;
   logic         [  BYTES_W-1:0] c_bcount;
   logic                         c_final;
   logic         [          7:0] c_end_la;
@@ -236,8 +231,6 @@ module frp_ob_tracker_table
   axi_resp_e                    c_resp;
   logic                         c_ones;
   logic                         c_fail;
-  logic         [   RESV_W-1:0] c_resv_left;
-  logic         [   RESV_W-1:0] c_excess;
   logic                         c_unexpected;
   logic                         c_malformed;
   logic                         c_ur_ca;
@@ -250,7 +243,6 @@ module frp_ob_tracker_table
   assign c_active = cpl_valid_q && !contain_i;
   assign c_has_data = c_has_data_q;
   assign c_len = c_len_q;
-  assign c_granules = c_granules_q;
   assign c_bcount = c_bcount_q;
   assign c_final = c_final_q;
   assign c_end_la = c_end_la_q;
@@ -319,20 +311,16 @@ module frp_ob_tracker_table
   end
 
   assign c_unexpected = !c_match;
-  assign c_resv_left  = c_append ? ((resv_q[c_index] > c_granules) ?
-                                      resv_q[c_index] - c_granules : '0)
-                                 : resv_q[c_index];
-  assign c_excess = (c_granules > resv_q[c_index]) ? c_granules - resv_q[c_index] : '0;
 
   logic c_we;
   assign c_we              = c_active && c_match && !c_malformed;
 
-  // Ring chunk for the data of every completion taken
+  // Ring chunk for the data of every completion taken. Its space was
+  // reserved by its read and passed the early check, so nothing is charged.
   assign chunk_push_o      = c_active && c_has_data;
   assign chunk_o.granule   = cpl_q.granule;
   assign chunk_o.dw_count  = c_len;
   assign chunk_garbage_o   = !(c_we && c_append);
-  assign chunk_charge_o    = (c_we && c_append) ? c_excess : c_granules;
   assign chunk_link_o      = c_active && c_we && c_append && (chunks_q[c_index] != '0);
   assign chunk_link_from_o = tail_q[c_index];
 
@@ -431,7 +419,6 @@ module frp_ob_tracker_table
         is_cfg_q[i]      <= 1'b0;
         resp_q[i]        <= AXI_OKAY;
         chunks_q[i]      <= '0;
-        resv_q[i]        <= '0;
         remaining_q[i]   <= '0;
         next_la_q[i]     <= '0;
         tick_q[i]        <= '0;
@@ -447,7 +434,6 @@ module frp_ob_tracker_table
         ordered_q[i]     <= 1'b0;
         gen_q[i]         <= 2'b00;
         chunks_q[i]      <= '0;
-        resv_q[i]        <= '0;
       end else if (alloc_hit) begin
         busy_q[i]        <= 1'b1;
         done_q[i]        <= 1'b0;
@@ -463,7 +449,6 @@ module frp_ob_tracker_table
         is_cfg_q[i]      <= alloc_info_i.is_cfg;
         resp_q[i]        <= AXI_OKAY;
         chunks_q[i]      <= '0;
-        resv_q[i]        <= alloc_info_i.resv;
         remaining_q[i]   <= alloc_info_i.bytes;
         next_la_q[i]     <= alloc_info_i.lower_addr;
         tick_q[i]        <= alloc_info_i.tick;
@@ -478,7 +463,6 @@ module frp_ob_tracker_table
           fail_q[i]      <= c_fail;
           remaining_q[i] <= remaining_q[i] - c_bytes_q;
           next_la_q[i]   <= c_end_la[6:0];
-          resv_q[i]      <= c_outcome ? '0 : c_resv_left;
           if (c_append) begin
             chunks_q[i] <= chunks_q[i] + 1'b1;
             if (!c_ro) begin
@@ -495,7 +479,6 @@ module frp_ob_tracker_table
           if (s_timeout) begin
             done_q[i] <= 1'b1;
             resp_q[i] <= AXI_SLVERR;
-            resv_q[i] <= '0;
           end
           if (s_ordered) begin
             ordered_q[i] <= 1'b1;
@@ -525,16 +508,27 @@ module frp_ob_tracker_table
     end
   end
 
-  // Reservation left over when an outcome is reached
-  always_comb begin
-    resv_return_o = '0;
-    if (c_we && c_outcome) begin
-      resv_return_o = c_resv_left;
-    end
-    if (!s_hold && s_timeout) begin
-      resv_return_o = resv_return_o + resv_q[scan_q];
+  // Every outcome closes the entry at the early check, which returns the
+  // ring space its read still holds
+  logic [TAG_CLOSES-1:0]                close_valid_q;
+  logic [TAG_CLOSES-1:0][TAG_IDX_W-1:0] close_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_valid_q <= '0;
+    end else if (clear_i) begin
+      close_valid_q <= '0;
+    end else begin
+      close_valid_q <= {!s_hold && s_timeout, c_we && c_outcome};
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    close_index_q <= {scan_q, c_index};
+  end
+
+  assign tag_close_o.valid = close_valid_q;
+  assign tag_close_o.index = close_index_q;
 
   // ===========================================================================
   // Lookups
@@ -557,7 +551,8 @@ module frp_ob_tracker_table
 
   logic fields_unused;
 
-  assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, cpl_dw0, cpl_dw1, cpl_dw2, c_end_la[7], in_dw0,
+  assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, alloc_info_i.resv, cpl_dw0, cpl_dw1, cpl_dw2,
+                          c_end_la[7], in_dw0,
                           in_dw1, in_dw2};
 
   // ===========================================================================
@@ -613,6 +608,19 @@ module frp_ob_tracker_table
   `FRP_ASSERT(a_free_count, 32'(free_count) <= 32'(fresh_q))
   `FRP_ASSERT(a_gen_nonzero, (alloc_i && cfg_i.tag10_en) |-> (alloc_gen != 2'b00))
   `FRP_ASSERT_KNOWN(a_cq_known, cq_valid_i)
+
+  // Scan at the entry of the completion stage, with its timeout due
+  logic s_due;
+  logic c_split;
+
+  assign s_due = busy_q[scan_q] && !done_q[scan_q] && (cfg_i.cpl_timeout != '0)
+              && (s_elapsed >= cfg_i.cpl_timeout);
+  assign c_split = (chunks_q[c_index] != '0) || fail_q[c_index];
+
+  `FRP_COVER(cov_all_tags_busy, &busy_q)
+  `FRP_COVER(cov_cpl_meets_timeout, c_we && s_hold && s_due)
+  `FRP_COVER(cov_poisoned_last_at_timeout,
+             c_we && s_hold && s_due && c_sc && c_poisoned && c_final && c_split)
   `FRP_ASSERT_HANDSHAKE(a_cq_hs, cq_valid_i, cq_ready_o, cq_i)
 
 endmodule

@@ -11,11 +11,12 @@ module frp_rx_buf
     input  logic                           clk_i,
     input  logic                           rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the UpdateFC interval is used here
+    // Only the UpdateFC interval, the root ID and the tag mode are used here
     input  frp_cfg_t                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctm_t                           ctm_i,
     input  logic                           dl_up_i,
+    input  rx_tlp_beat_t                   rx_tlp_i,
     input  rx_chk_beat_t                   rx_chk_i,
     output logic                           pq_valid_o,
     input  logic                           pq_ready_i,
@@ -33,6 +34,11 @@ module frp_rx_buf
     input  logic          [RING_PTR_W-2:0] ring_rd_granule_i,
     output logic          [    BEAT_W-1:0] ring_rd_data_o,
     input  logic          [RING_PTR_W-1:0] ring_release_i,
+    input  tag_open_t                      tag_open_i,
+    input  tag_close_t                     tag_close_i,
+    output logic          [  CPL_GRAN_W:0] resv_return_o,
+    output cpl_stray_t                     cpl_stray_o,
+    output hdr_log_t                       cpl_log_o,
     output logic          [  FC_TYPES-1:0] updfc_req_o,
     output fc_credit_t    [  FC_TYPES-1:0] updfc_credit_o,
     input  logic          [  FC_TYPES-1:0] updfc_sent_i,
@@ -46,6 +52,30 @@ module frp_rx_buf
 
   logic clear;
   assign clear = ctm_i.clear;
+
+  // ===========================================================================
+  // Early completion check
+  // ===========================================================================
+
+  logic     [RX_SLOTS-1:0] cpl_pass;
+  hdr_log_t                stray_log;
+
+  frp_rx_buf_cpl_check u_cpl_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .block_i      (ctm_i.active),
+      .tag10_i      (cfg_i.tag10_en),
+      .root_id_i    (cfg_i.root_id),
+      .rx_tlp_i     (rx_tlp_i),
+      .rx_chk_i     (rx_chk_i),
+      .tag_open_i   (tag_open_i),
+      .tag_close_i  (tag_close_i),
+      .pass_o       (cpl_pass),
+      .resv_return_o(resv_return_o),
+      .stray_count_o(cpl_stray_o),
+      .stray_log_o  (stray_log)
+  );
 
   // ===========================================================================
   // Framing, payload runs and allocation
@@ -65,6 +95,7 @@ module frp_rx_buf
       .clear_i     (clear),
       .block_i     (ctm_i.active),
       .rx_chk_i    (rx_chk_i),
+      .cpl_pass_i  (cpl_pass),
       .valid_o     (beat_valid),
       .data_o      (beat_data),
       .seg_o       (seg),
@@ -222,6 +253,7 @@ module frp_rx_buf
   logic       [         1:0][    RET_W-1:0] rcv_hdr;
   logic       [         1:0][FC_DATA_W-1:0] rcv_data;
   logic       [RX_SLOTS-1:0]                drop;
+  logic       [RX_SLOTS-1:0]                refused;
   logic       [  PUSH_W-1:0]                p_posted;
 
   // A kept TLP that fails its checks stops the kept TLPs of its queue behind
@@ -284,6 +316,10 @@ module frp_rx_buf
       commit[slot] = commit_p || commit_np || commit_c;
 
       overflow[slot] = counted[slot] && (credit_bad || (tlp.keep && !(commit_p || commit_np)));
+
+      // A completion that passed the early check always has its space, so
+      // a refusal here is reported rather than lost without trace
+      refused[slot] = kept && (tlp.dest == RXQ_CPL) && !commit_c;
       stamp[slot] = p_count_q + STAMP_W'(tlp.posted_before);
 
       // Credits of an accepted TLP that is not queued are returned
@@ -625,15 +661,44 @@ module frp_rx_buf
   // ===========================================================================
 
   err_vec_t err_q;
+  tlp_hdr_t refused_hdr;
+  logic     refused_valid_q;
+  tlp_hdr_t refused_hdr_q;
+
+  always_comb begin
+    refused_hdr = '0;
+    for (int slot = RX_SLOTS - 1; slot >= 0; slot--) begin
+      if (refused[slot]) begin
+        refused_hdr = tlp_end[slot].hdr;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q           <= '0;
+      refused_valid_q <= 1'b0;
     end else if (clear) begin
-      err_q <= '0;
+      err_q           <= '0;
+      refused_valid_q <= 1'b0;
     end else begin
       err_q                  <= '0;
-      err_q[ERR_RX_OVERFLOW] <= |overflow;
+      err_q[ERR_RX_OVERFLOW] <= |overflow || |refused;
+      refused_valid_q        <= |refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    refused_hdr_q <= refused_hdr;
+  end
+
+  // Completion errors go to the tracker, which keeps the completion log
+  always_comb begin
+    cpl_log_o = stray_log;
+    if (refused_valid_q) begin
+      cpl_log_o.valid = 1'b1;
+      cpl_log_o.err   = ERR_RX_OVERFLOW;
+      cpl_log_o.hdr   = refused_hdr_q;
     end
   end
 
@@ -647,5 +712,11 @@ module frp_rx_buf
   `FRP_ASSERT(a_rxb_lead_range, (lead_q <= LEAD_MAX) && (lead_q >= LEAD_MIN))
   `FRP_ASSERT(a_rxb_front_idle_when_clear, clear |=> !beat_valid)
   `FRP_ASSERT_KNOWN(a_rxb_updfc_known, updfc_req_o)
+
+  `FRP_COVER(
+      cov_rx_posted_full,
+      (pq_count == HQ_CNT_W'(PQ_HDRS)) || (available[FC_P].hdr == '0) || (available[FC_P].data == '0))
+  `FRP_COVER(cov_rx_overflow, |overflow)
+  `FRP_COVER(cov_rx_cpl_refused, |refused)
 
 endmodule

@@ -13,6 +13,7 @@ module frp_rx_buf_front
     input  logic                        clear_i,
     input  logic                        block_i,
     input  rx_chk_beat_t                rx_chk_i,
+    input  logic         [RX_SLOTS-1:0] cpl_pass_i,
     output logic                        valid_o,
     output logic         [  BEAT_W-1:0] data_o,
     output seg_t         [    SEGS-1:0] seg_o,
@@ -97,9 +98,12 @@ module frp_rx_buf_front
     a_gran_q    <= gran;
     a_eop_pos_q <= rx_chk_i.beat.eop_pos;
     a_ok_q      <= rx_chk_i.beat.eop_ok;
-    a_keep_q    <= ~rx_chk_i.eop_drop;
-    a_ur_q      <= rx_chk_i.eop_ur;
-    a_hdr_q     <= rx_chk_i.beat.eop_hdr;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      a_keep_q[slot] <= !rx_chk_i.eop_drop[slot]
+                     && ((rx_queue_e'(rx_chk_i.eop_queue[slot]) != RXQ_CPL) || cpl_pass_i[slot]);
+    end
+    a_ur_q  <= rx_chk_i.eop_ur;
+    a_hdr_q <= rx_chk_i.beat.eop_hdr;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       a_end_gran_q[slot] <= tlp_granules(rx_chk_i.beat.eop_hdr[slot]);
     end

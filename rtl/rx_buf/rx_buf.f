@@ -4,5 +4,6 @@ frp_rx_buf_hdrq.sv
 frp_rx_buf_cplq.sv
 frp_rx_buf_fc.sv
 frp_rx_buf_pread.sv
+frp_rx_buf_cpl_check.sv
 frp_rx_buf_front.sv
 frp_rx_buf.sv

@@ -224,6 +224,11 @@ module frp_root_port
   logic          [RING_PTR_W-2:0] ring_rd_granule;
   logic          [    BEAT_W-1:0] ring_rd_data;
   logic          [RING_PTR_W-1:0] ring_release;
+  tag_open_t                      tag_open;
+  tag_close_t                     tag_close;
+  logic          [  CPL_GRAN_W:0] cpl_resv_return;
+  cpl_stray_t                     cpl_stray;
+  hdr_log_t                       cpl_log;
 
   logic                           ob_p_valid;
   logic                           ob_p_ready;
@@ -467,6 +472,7 @@ module frp_root_port
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
+      .rx_tlp_i         (rx_tlp),
       .rx_chk_i         (rx_chk),
       .pq_valid_o       (pq_valid),
       .pq_ready_i       (pq_ready),
@@ -484,6 +490,11 @@ module frp_root_port
       .ring_rd_granule_i(ring_rd_granule),
       .ring_rd_data_o   (ring_rd_data),
       .ring_release_i   (ring_release),
+      .tag_open_i       (tag_open),
+      .tag_close_i      (tag_close),
+      .resv_return_o    (cpl_resv_return),
+      .cpl_stray_o      (cpl_stray),
+      .cpl_log_o        (cpl_log),
       .updfc_req_o      (updfc_req),
       .updfc_credit_o   (updfc_credit),
       .updfc_sent_i     (updfc_sent),
@@ -558,6 +569,11 @@ module frp_root_port
       .ring_rd_data_i   (ring_rd_data),
       .ring_release_o   (ring_release),
       .p_retired_i      (p_retired),
+      .tag_open_o       (tag_open),
+      .tag_close_o      (tag_close),
+      .resv_return_i    (cpl_resv_return),
+      .cpl_stray_i      (cpl_stray),
+      .cpl_log_i        (cpl_log),
       .hdr_log_o        (hdr_log_tracker),
       .drained_o        (drained_ob_tracker),
       .err_o            (err_ob_tracker)

@@ -1,0 +1,543 @@
+// =============================================================================
+// frp_rx_buf_cpl_check.sv : completion tag check before the ring commit
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_rx_buf_cpl_check
+  import frp_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic                        block_i,
+    input  logic                        tag10_i,
+    input  logic         [        15:0] root_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the end markers and headers are read
+    input  rx_tlp_beat_t                rx_tlp_i,
+    input  rx_chk_beat_t                rx_chk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tag_open_t                   tag_open_i,
+    input  tag_close_t                  tag_close_i,
+    output logic         [RX_SLOTS-1:0] pass_o,
+    output logic         [CPL_GRAN_W:0] resv_return_o,
+    output cpl_stray_t                  stray_count_o,
+    output hdr_log_t                    stray_log_o
+);
+
+  localparam int unsigned DWS_W = CPL_DWS_W;
+  localparam int unsigned GRAN_W = CPL_GRAN_W;
+  localparam int unsigned TOT_DWS_W = DWS_W + 3;
+  localparam int unsigned TOT_GRAN_W = GRAN_W + 3;
+  localparam int unsigned SUBSETS = 1 << (RX_SLOTS - 1);
+  localparam int unsigned AHEAD_W = RX_SLOTS - 1;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  // One record per tag index, opened when the tracker issues a request and
+  // closed when the tracker reaches its outcome. The DWs and granules still
+  // owed fall as completions pass here, ahead of the tracker's own stage.
+  logic [      TAGS-1:0]                open_q;
+  logic [      TAGS-1:0][          1:0] gen_q;
+  logic [      TAGS-1:0][    DWS_W-1:0] dws_q;
+  logic [      TAGS-1:0][   GRAN_W-1:0] gran_q;
+
+  // Record writes of the check stage, applied one cycle after it
+  logic [  RX_SLOTS-1:0]                wr_valid_q;
+  logic [  RX_SLOTS-1:0][TAG_IDX_W-1:0] wr_index_q;
+  logic [  RX_SLOTS-1:0][    DWS_W-1:0] wr_dws_q;
+  logic [  RX_SLOTS-1:0][   GRAN_W-1:0] wr_gran_q;
+  logic [TAG_CLOSES-1:0]                shut_valid_q;
+  logic [TAG_CLOSES-1:0][TAG_IDX_W-1:0] shut_index_q;
+
+  // ===========================================================================
+  // Stage 1: header fields, two cycles ahead of rx_chk_i
+  // ===========================================================================
+
+  logic [  RX_SLOTS-1:0]                s1_end_q;
+  logic [  RX_SLOTS-1:0]                s1_ok_q;
+  logic [  RX_SLOTS-1:0][TAG_IDX_W-1:0] s1_index_q;
+  logic [  RX_SLOTS-1:0][          1:0] s1_gen_q;
+  logic [  RX_SLOTS-1:0]                s1_rid_ok_q;
+  logic [  RX_SLOTS-1:0][    DWS_W-1:0] s1_dws_q;
+  logic [  RX_SLOTS-1:0][   GRAN_W-1:0] s1_gran_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_end_q <= '0;
+      s1_ok_q  <= '0;
+    end else if (clear_i) begin
+      s1_end_q <= '0;
+      s1_ok_q  <= '0;
+    end else begin
+      s1_end_q <= rx_tlp_i.eop & {RX_SLOTS{rx_tlp_i.valid}};
+      s1_ok_q  <= rx_tlp_i.eop & rx_tlp_i.eop_ok & {RX_SLOTS{rx_tlp_i.valid}};
+    end
+  end
+
+  logic [RX_SLOTS-1:0][TAG_IDX_W-1:0] tag;
+  logic [RX_SLOTS-1:0][          1:0] gen;
+  logic [RX_SLOTS-1:0]                rid_ok;
+  logic [RX_SLOTS-1:0][    DWS_W-1:0] dws;
+
+  for (genvar slot = 0; slot < RX_SLOTS; slot++) begin : g_decode
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Fmt, Length, tag and requester ID are all that count here
+    hdr_dw0_t     dw0;
+    hdr_cpl_dw2_t dw2;
+    /* verilator lint_on UNUSEDSIGNAL */
+    tlp_hdr_t     hdr;
+
+    assign hdr = rx_tlp_i.eop_hdr[slot];
+    assign dw0 = frp_hdr_dw0(hdr);
+    assign dw2 = hdr_cpl_dw2_t'(frp_bswap(hdr[2]));
+    assign tag[slot] = dw2.tag;
+    assign gen[slot] = {dw0.tag9, dw0.tag8};
+    assign rid_ok[slot] = (dw2.requester_id == root_id_i);
+    assign dws[slot] = !frp_fmt_has_data(
+        dw0.fmt
+    ) ? '0 : (dw0.length == '0) ? DWS_W'(1 << LEN_W) : DWS_W'(dw0.length);
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_index_q  <= tag;
+    s1_gen_q    <= gen;
+    s1_rid_ok_q <= rid_ok;
+    s1_dws_q    <= dws;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      s1_gran_q[slot] <= GRAN_W'((dws[slot] + DWS_W'(3)) >> 2);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: entry lookup, slot pairs and subset sums
+  // ===========================================================================
+
+  // For every slot and every set of earlier slots, the DWs and granules of
+  // the slot together with that set. The check stage then only compares and
+  // picks, so no adder sits behind the pass decisions of earlier slots.
+  logic [  RX_SLOTS-1:0][ SUBSETS-1:0][ TOT_DWS_W-1:0] tot_dws;
+  logic [  RX_SLOTS-1:0][ SUBSETS-1:0][TOT_GRAN_W-1:0] tot_gran;
+  logic [  RX_SLOTS-1:0][ AHEAD_W-1:0]                 same;
+  logic [TAG_CLOSES-1:0][RX_SLOTS-1:0]                 close_same;
+
+  always_comb begin
+    tot_dws    = '0;
+    tot_gran   = '0;
+    same       = '0;
+    close_same = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < (1 << slot); set++) begin
+        tot_dws[slot][set]  = TOT_DWS_W'(s1_dws_q[slot]);
+        tot_gran[slot][set] = TOT_GRAN_W'(s1_gran_q[slot]);
+        for (int unsigned ahead = 0; ahead < slot; ahead++) begin
+          if (set[ahead]) begin
+            tot_dws[slot][set]  = tot_dws[slot][set] + TOT_DWS_W'(s1_dws_q[ahead]);
+            tot_gran[slot][set] = tot_gran[slot][set] + TOT_GRAN_W'(s1_gran_q[ahead]);
+          end
+        end
+      end
+      for (int unsigned ahead = 0; ahead < slot; ahead++) begin
+        same[slot][ahead] = (s1_index_q[ahead] == s1_index_q[slot]);
+      end
+      for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+        close_same[close][slot] = (tag_close_i.index[close] == s1_index_q[slot]);
+      end
+    end
+  end
+
+  logic [  RX_SLOTS-1:0]                                 s2_end_q;
+  logic [  RX_SLOTS-1:0]                                 s2_ok_q;
+  logic                                                  block_q;
+  logic [TAG_CLOSES-1:0]                                 s2_close_q;
+  logic [TAG_CLOSES-1:0][ TAG_IDX_W-1:0]                 s2_close_index_q;
+  logic [TAG_CLOSES-1:0][    GRAN_W-1:0]                 s2_close_gran_q;
+  logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0]                 s2_close_same_q;
+  logic [  RX_SLOTS-1:0][ TAG_IDX_W-1:0]                 s2_index_q;
+  logic [  RX_SLOTS-1:0][           1:0]                 s2_gen_q;
+  logic [  RX_SLOTS-1:0]                                 s2_rid_ok_q;
+  logic [  RX_SLOTS-1:0]                                 s2_open_q;
+  logic [  RX_SLOTS-1:0][           1:0]                 s2_entry_gen_q;
+  logic [  RX_SLOTS-1:0][     DWS_W-1:0]                 s2_owed_dws_q;
+  logic [  RX_SLOTS-1:0][    GRAN_W-1:0]                 s2_owed_gran_q;
+  logic [  RX_SLOTS-1:0][   AHEAD_W-1:0]                 s2_same_q;
+  logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0]                 s2_near_q;
+  logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0]                 s2_near_close_q;
+  logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0]                 s2_close_near_q;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0][ TOT_DWS_W-1:0] s2_tot_dws_q;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0][TOT_GRAN_W-1:0] s2_tot_gran_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_end_q   <= '0;
+      s2_ok_q    <= '0;
+      s2_close_q <= '0;
+      block_q    <= 1'b0;
+    end else if (clear_i) begin
+      s2_end_q   <= '0;
+      s2_ok_q    <= '0;
+      s2_close_q <= '0;
+      block_q    <= 1'b0;
+    end else begin
+      s2_end_q   <= s1_end_q;
+      s2_ok_q    <= s1_ok_q;
+      s2_close_q <= tag_close_i.valid;
+      block_q    <= block_i;
+    end
+  end
+
+  // The record read misses the writes of the check one cycle ahead, which
+  // are applied only at the end of this cycle, and takes them from their
+  // flops. For the check running in this cycle it only notes which slots
+  // share an index, so the next cycle needs no index compare.
+  logic [  RX_SLOTS-1:0]                 look_open;
+  logic [  RX_SLOTS-1:0][     DWS_W-1:0] look_dws;
+  logic [  RX_SLOTS-1:0][    GRAN_W-1:0] look_gran;
+  logic [TAG_CLOSES-1:0][    GRAN_W-1:0] look_close_gran;
+  logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0] near;
+  logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0] near_close;
+  logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0] close_near;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      look_open[slot] = open_q[s1_index_q[slot]];
+      look_dws[slot]  = dws_q[s1_index_q[slot]];
+      look_gran[slot] = gran_q[s1_index_q[slot]];
+      for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+        if (shut_valid_q[close] && (shut_index_q[close] == s1_index_q[slot])) begin
+          look_open[slot] = 1'b0;
+        end
+        near_close[slot][close] = (s2_close_index_q[close] == s1_index_q[slot]);
+      end
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (wr_valid_q[other] && (wr_index_q[other] == s1_index_q[slot])) begin
+          look_dws[slot]  = wr_dws_q[other];
+          look_gran[slot] = wr_gran_q[other];
+        end
+        near[slot][other] = (s2_index_q[other] == s1_index_q[slot]);
+      end
+    end
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      look_close_gran[close] = gran_q[tag_close_i.index[close]];
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (wr_valid_q[other] && (wr_index_q[other] == tag_close_i.index[close])) begin
+          look_close_gran[close] = wr_gran_q[other];
+        end
+        close_near[close][other] = (s2_index_q[other] == tag_close_i.index[close]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      s2_index_q[slot]     <= s1_index_q[slot];
+      s2_gen_q[slot]       <= s1_gen_q[slot];
+      s2_rid_ok_q[slot]    <= s1_rid_ok_q[slot];
+      s2_entry_gen_q[slot] <= gen_q[s1_index_q[slot]];
+    end
+    s2_open_q        <= look_open;
+    s2_owed_dws_q    <= look_dws;
+    s2_owed_gran_q   <= look_gran;
+    s2_near_q        <= near;
+    s2_near_close_q  <= near_close;
+    s2_close_index_q <= tag_close_i.index;
+    s2_close_gran_q  <= look_close_gran;
+    s2_close_near_q  <= close_near;
+    s2_same_q        <= same;
+    s2_close_same_q  <= close_same;
+    s2_tot_dws_q     <= tot_dws;
+    s2_tot_gran_q    <= tot_gran;
+  end
+
+  // ===========================================================================
+  // Check stage, aligned with rx_chk_i
+  // ===========================================================================
+
+  logic [  RX_SLOTS-1:0]             cand;
+  logic [  RX_SLOTS-1:0]             open;
+  logic [  RX_SLOTS-1:0][ DWS_W-1:0] owed_dws;
+  logic [  RX_SLOTS-1:0][GRAN_W-1:0] owed_gran;
+  logic [TAG_CLOSES-1:0][GRAN_W-1:0] close_gran;
+  logic [  RX_SLOTS-1:0]             bypassed;
+
+  // The checker's queue and drop flags come from its output register, and
+  // the data link's accept flag was kept from rx_tlp_i, so these are the only
+  // inputs of this beat that arrive in the check cycle. The writes of the
+  // check one cycle ahead are taken where the lookup noted a shared index.
+  always_comb begin
+    bypassed = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      cand[slot] = s2_ok_q[slot] && !rx_chk_i.eop_drop[slot]
+                && (rx_queue_e'(rx_chk_i.eop_queue[slot]) == RXQ_CPL) && !block_q;
+      open[slot] = s2_open_q[slot] && !(|(s2_near_close_q[slot] & shut_valid_q));
+      owed_dws[slot] = s2_owed_dws_q[slot];
+      owed_gran[slot] = s2_owed_gran_q[slot];
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (wr_valid_q[other] && s2_near_q[slot][other]) begin
+          owed_dws[slot]  = wr_dws_q[other];
+          owed_gran[slot] = wr_gran_q[other];
+          bypassed[slot]  = 1'b1;
+        end
+      end
+    end
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      close_gran[close] = s2_close_gran_q[close];
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (wr_valid_q[other] && s2_close_near_q[close][other]) begin
+          close_gran[close] = wr_gran_q[other];
+        end
+      end
+    end
+  end
+
+  // What is left owed after the slot and each set of earlier slots, all
+  // formed at once. A negative value means the set does not fit.
+  logic [RX_SLOTS-1:0][SUBSETS-1:0][ TOT_DWS_W-1:0] left_dws;
+  logic [RX_SLOTS-1:0][SUBSETS-1:0][TOT_GRAN_W-1:0] left_gran;
+  logic [RX_SLOTS-1:0][SUBSETS-1:0]                 fits;
+
+  always_comb begin
+    left_dws  = '0;
+    left_gran = '0;
+    fits      = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < (1 << slot); set++) begin
+        left_dws[slot][set] = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
+        left_gran[slot][set] = TOT_GRAN_W'(owed_gran[slot]) - s2_tot_gran_q[slot][set];
+        fits[slot][set] = !left_dws[slot][set][TOT_DWS_W-1] && !left_gran[slot][set][TOT_GRAN_W-1];
+      end
+    end
+  end
+
+  // Pass decisions in slot order. A slot is checked against what its read
+  // owes after the earlier completions of the same read in this beat that
+  // passed, so only a chain of selects runs through the slots.
+  logic [RX_SLOTS-1:0]              match;
+  logic [RX_SLOTS-1:0]              pass;
+  logic [RX_SLOTS-1:0][AHEAD_W-1:0] taken_ahead;
+  logic [RX_SLOTS-1:0][  DWS_W-1:0] wr_dws;
+  logic [RX_SLOTS-1:0][ GRAN_W-1:0] wr_gran;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      match[slot] = cand[slot] && open[slot] && (s2_gen_q[slot] == s2_entry_gen_q[slot])
+                 && s2_rid_ok_q[slot];
+    end
+    pass        = '0;
+    taken_ahead = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned ahead = 0; ahead < slot; ahead++) begin
+        taken_ahead[slot][ahead] = pass[ahead] && s2_same_q[slot][ahead];
+      end
+      pass[slot]    = match[slot] && fits[slot][taken_ahead[slot]];
+      wr_dws[slot]  = DWS_W'(left_dws[slot][taken_ahead[slot]]);
+      wr_gran[slot] = GRAN_W'(left_gran[slot][taken_ahead[slot]]);
+    end
+  end
+
+  assign pass_o = pass;
+
+  // Reservation left at a close, after the completions of this beat. The
+  // two are added a cycle later, behind the pass decisions.
+  logic [TAG_CLOSES-1:0][GRAN_W-1:0] close_left;
+  logic [TAG_CLOSES-1:0]             left_valid_q;
+  logic [TAG_CLOSES-1:0][GRAN_W-1:0] left_q;
+  logic [  CPL_GRAN_W:0]             resv_return_d;
+
+  always_comb begin
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      close_left[close] = close_gran[close];
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        if (pass[slot] && s2_close_same_q[close][slot]) begin
+          close_left[close] = wr_gran[slot];
+        end
+      end
+    end
+    resv_return_d = '0;
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      if (left_valid_q[close]) begin
+        resv_return_d = resv_return_d + (CPL_GRAN_W + 1)'(left_q[close]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q    <= '0;
+      shut_valid_q  <= '0;
+      left_valid_q  <= '0;
+      resv_return_o <= '0;
+    end else if (clear_i) begin
+      wr_valid_q    <= '0;
+      shut_valid_q  <= '0;
+      left_valid_q  <= '0;
+      resv_return_o <= '0;
+    end else begin
+      wr_valid_q    <= pass;
+      shut_valid_q  <= s2_close_q;
+      left_valid_q  <= s2_close_q;
+      resv_return_o <= resv_return_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_index_q   <= s2_index_q;
+    wr_dws_q     <= wr_dws;
+    wr_gran_q    <= wr_gran;
+    shut_index_q <= s2_close_index_q;
+    left_q       <= close_left;
+  end
+
+  // ===========================================================================
+  // Entry writes
+  // ===========================================================================
+
+  // The writes of the check stage are applied one cycle after it, from
+  // flops, which keeps the pass decisions off the record enables. A request
+  // is opened only on an index whose close has already been applied, so the
+  // open never meets a write for the read before it. It still wins over
+  // both, to keep the new request whole.
+  for (genvar index = 0; index < TAGS; index++) begin : g_entry
+    logic open_hit;
+    logic close_hit;
+
+    assign open_hit = tag_open_i.valid && (tag_open_i.index == TAG_IDX_W'(index));
+
+    always_comb begin
+      close_hit = 1'b0;
+      for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+        if (shut_valid_q[close] && (shut_index_q[close] == TAG_IDX_W'(index))) begin
+          close_hit = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[index] <= 1'b0;
+      end else if (clear_i) begin
+        open_q[index] <= 1'b0;
+      end else if (open_hit) begin
+        open_q[index] <= 1'b1;
+      end else if (close_hit) begin
+        open_q[index] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (open_hit) begin
+        gen_q[index]  <= tag_open_i.gen;
+        dws_q[index]  <= tag_open_i.dws;
+        gran_q[index] <= tag_open_i.granules;
+      end else begin
+        for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+          if (wr_valid_q[slot] && (wr_index_q[slot] == TAG_IDX_W'(index))) begin
+            dws_q[index]  <= wr_dws_q[slot];
+            gran_q[index] <= wr_gran_q[slot];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stray completions
+  // ===========================================================================
+
+  logic       [RX_SLOTS-1:0] stray;
+  cpl_stray_t                stray_count;
+  logic                      stray_first;
+  tlp_hdr_t                  stray_hdr;
+  logic                      log_valid_q;
+  tlp_hdr_t                  log_hdr_q;
+
+  assign stray = cand & ~pass;
+
+  always_comb begin
+    stray_count = '0;
+    stray_first = 1'b0;
+    stray_hdr   = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      stray_count = stray_count + CPL_STRAY_W'(stray[slot]);
+    end
+    for (int slot = RX_SLOTS - 1; slot >= 0; slot--) begin
+      if (stray[slot]) begin
+        stray_first = 1'b1;
+        stray_hdr   = rx_chk_i.beat.eop_hdr[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_count_o <= '0;
+      log_valid_q   <= 1'b0;
+    end else if (clear_i) begin
+      stray_count_o <= '0;
+      log_valid_q   <= 1'b0;
+    end else begin
+      stray_count_o <= stray_count;
+      log_valid_q   <= stray_first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    log_hdr_q <= stray_hdr;
+  end
+
+  assign stray_log_o.valid = log_valid_q;
+  assign stray_log_o.err   = ERR_UNEXP_CPL;
+  assign stray_log_o.hdr   = log_hdr_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic [RX_SLOTS-1:0] stray_unused;
+  logic [RX_SLOTS-1:0] stray_stale;
+  logic [RX_SLOTS-1:0] stray_requester;
+  logic [RX_SLOTS-1:0] stray_long;
+  logic [RX_SLOTS-1:0] chained;
+  logic                open_reused;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic unused;
+      logic stale;
+      unused                = !open[slot] || (tag10_i && (s2_gen_q[slot] == 2'b00));
+      stale                 = !unused && (s2_gen_q[slot] != s2_entry_gen_q[slot]);
+      stray_unused[slot]    = stray[slot] && unused;
+      stray_stale[slot]     = stray[slot] && stale;
+      stray_requester[slot] = stray[slot] && !unused && !stale && !s2_rid_ok_q[slot];
+      stray_long[slot]      = stray[slot] && match[slot];
+      chained[slot]         = pass[slot] && (taken_ahead[slot] != '0);
+    end
+    open_reused = open_q[tag_open_i.index];
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      if (shut_valid_q[close] && (shut_index_q[close] == tag_open_i.index)) begin
+        open_reused = 1'b0;
+      end
+      if (s2_close_q[close] && (s2_close_index_q[close] == tag_open_i.index)) begin
+        open_reused = 1'b1;
+      end
+    end
+  end
+
+  `FRP_ASSERT(a_ccheck_aligned, s2_end_q == (rx_chk_i.beat.eop & {RX_SLOTS{rx_chk_i.beat.valid}}))
+  `FRP_ASSERT(a_ccheck_open_closed, tag_open_i.valid |-> !open_reused)
+  `FRP_ASSERT(a_ccheck_closes_apart, (&s2_close_q) |-> (s2_close_index_q[0] != s2_close_index_q[1]))
+  `FRP_ASSERT(a_ccheck_pass_fits, (pass & ~match) == '0)
+  `FRP_ASSERT_KNOWN(a_ccheck_pass_known, pass)
+
+  `FRP_COVER(cov_stray_unused_tag, |stray_unused)
+  `FRP_COVER(cov_stray_stale_gen, |stray_stale)
+  `FRP_COVER(cov_stray_requester, |stray_requester)
+  `FRP_COVER(cov_stray_too_long, |stray_long)
+  `FRP_COVER(cov_cpl_same_read_in_beat, |chained)
+  `FRP_COVER(cov_cpl_bypass, |(pass & bypassed))
+  `FRP_ASSERT(a_ccheck_ok_matches, s2_ok_q == (rx_chk_i.beat.eop_ok & rx_chk_i.beat.eop))
+
+endmodule
