@@ -1,0 +1,255 @@
+# =============================================================================
+# test_cpl_design.py : early completion check before the ring commit
+# =============================================================================
+
+import cocotb
+
+from frp_env.tb import EP_BAR32
+from frp_model import regmap
+from frp_model import tlp as tlpmod
+from frp_model import transaction as tl
+from test_tl_env import TlTb, pattern
+from test_tl_review import EP_ID, answer, held_reads
+
+CONTAIN = 2
+HDR_LOG_CTRL = 0x110
+HDR_LOG_DW = 0x120
+
+
+async def header_log(tb):
+    control = await tb.read_reg(HDR_LOG_CTRL)
+    dws = [await tb.read_reg(HDR_LOG_DW + 4 * k) for k in range(4)]
+    return control, dws
+
+
+def other_generation(tag):
+    """The same index with the generation before the current one."""
+    generation = tag >> 8
+    return ((generation + 1) % 3 + 1) << 8 | (tag & 0xFF)
+
+
+# =============================================================================
+# Strays against a fully reserved ring
+# =============================================================================
+
+@cocotb.test()
+async def strays_full_ring(dut):
+    """256 reads fill the ring behind a slow B fence, then four kinds of stray, then the data."""
+    tb = TlTb(dut, seed=1201, budget=300_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    assert tb.cfg.tag10, "the test needs 10-bit tags"
+    tb.fill_endpoint(41)
+
+    # an inbound write whose B is held, so every read's R data waits on it
+    tb.hold_b(True)
+    tb.partner.send_tlp(tlpmod.mem_write(0x7_3000, pattern(12, 128)))
+    await tb.wait_for(lambda: tb.m_aw, 5000, "the inbound write on AXI")
+
+    # 256 aligned 128-byte reads reserve 256 x 8 granules, the whole 32 KiB ring
+    held = held_reads(tb)
+    tasks = []
+    for n in range(256):
+        address = EP_BAR32 + 0x80 * n
+        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
+    await tb.wait_for(lambda: len(held) >= 256, 20_000, "256 reads at the partner")
+    await tb.cycles(20)
+    credit = int(dut.u_ob_tracker.u_ring.credit_q.value)
+    assert credit == 0, f"the ring was not fully reserved: {credit} granules free"
+
+    before = await tb.error_counts()
+    log_before, _ = await header_log(tb)
+    root = tb.cfg.root_id
+    heads = [head for _, head in held]
+
+    def stray(head, tag=None, requester=None, size=128):
+        return tl.completion(EP_ID, tlpmod.CPL_SC, size, root if requester is None else requester,
+                             head.tag if tag is None else tag, head.address & 0x7F,
+                             pattern(77, size))
+
+    strays = [
+        stray(heads[10], tag=heads[10].tag & 0xFF),
+        stray(heads[20], tag=other_generation(heads[20].tag)),
+        stray(heads[30], requester=root ^ 0x0100),
+        stray(heads[40], size=256),
+    ]
+    for raw in strays:
+        tb.partner.send_tlp(raw)
+    await tb.cycles(400)
+    middle = await tb.error_counts()
+    assert middle[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL] == len(strays), \
+        f"{middle[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL]} unexpected completions counted " \
+        f"for {len(strays)} strays"
+
+    for head in heads:
+        answer(tb, head, chunk=128)
+    await tb.cycles(2000)
+    tb.hold_b(False)
+    for address, task in tasks:
+        result = await task
+        assert result.resp == tl.AXI_OKAY, f"read {address:#x}: response {result.resp}"
+        assert result.data == tb.endpoint_bytes(address, 128), f"read {address:#x}: data differs"
+
+    after = await tb.error_counts()
+    assert after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL] == len(strays), \
+        f"{after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL]} unexpected completions in all"
+    for error in (tl.ERR_RX_OVERFLOW, tl.ERR_MALFORMED, tl.ERR_CPL_TIMEOUT):
+        assert after[error] == before[error], f"error {error} counted"
+    if not log_before & regmap.HDR_LOG_VALID:
+        control, dws = await header_log(tb)
+        want = regmap.HDR_LOG_VALID | (tl.ERR_UNEXP_CPL << regmap.HDR_LOG_ERROR_SHIFT)
+        assert control == want, f"HDR_LOG_CTRL {control:#x}, expected {want:#x}"
+        assert dws == regmap.header_log_dws(strays[0]), "the first stray is not in the header log"
+    assert not tb.level(CONTAIN) and tb.dl_up, "the strays started containment"
+    tb.scoreboard.checks += 1
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+
+
+# =============================================================================
+# Completions of one read close together
+# =============================================================================
+
+@cocotb.test()
+async def split_reads_with_strays_in_beat(dut):
+    """Reads split in two one-DW completions, each pair led by an over-long stray of its tag."""
+    tb = TlTb(dut, seed=1202, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(43)
+    held = held_reads(tb)
+
+    # 8 bytes across a 64-byte boundary give two completions of one DW each
+    count = 48
+    tasks = []
+    for n in range(count):
+        address = EP_BAR32 + 0x1000 + 0x40 * n + 60
+        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 8))))
+    await tb.wait_for(lambda: len(held) >= count, 20_000, "the reads at the partner")
+    before = await tb.error_counts()
+
+    sent = 0
+    for n, (_, head) in enumerate(held):
+        if n % 2 == 0:
+            # four DWs where the read owes two, just ahead of its own data
+            tb.partner.send_tlp(tl.completion(EP_ID, tlpmod.CPL_SC, 16, tb.cfg.root_id, head.tag,
+                                              head.address & 0x7F, pattern(n, 16)))
+            sent += 1
+        if n % 3 == 0:
+            tb.partner.send_tlp(tl.completion(EP_ID, tlpmod.CPL_SC, 8, tb.cfg.root_id ^ 0x0800,
+                                              head.tag, head.address & 0x7F, pattern(n, 4)))
+            sent += 1
+        answer(tb, head, chunk=64)
+    for address, task in tasks:
+        result = await task
+        assert result.resp == tl.AXI_OKAY, f"read {address:#x}: response {result.resp}"
+        assert result.data == tb.endpoint_bytes(address, 8), f"read {address:#x}: data differs"
+    await tb.cycles(200)
+    after = await tb.error_counts()
+    assert after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL] == sent, \
+        f"{after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL]} unexpected completions for {sent} strays"
+    for error in (tl.ERR_RX_OVERFLOW, tl.ERR_MALFORMED, tl.ERR_CPL_TIMEOUT):
+        assert after[error] == before[error], f"error {error} counted"
+    tb.scoreboard.checks += 1
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+    tb.final_check()
+
+
+# =============================================================================
+# A late completion after its timeout
+# =============================================================================
+
+@cocotb.test()
+async def late_completion_after_timeout(dut):
+    """A completion that arrives after its read timed out is one unexpected completion."""
+    tb = TlTb(dut, seed=1203, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(45)
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 4)
+    held = held_reads(tb)
+    address = EP_BAR32 + 0x2000
+    task = cocotb.start_soon(tb.axi.read(address, 256))
+    await tb.wait_for(lambda: held, 5000, "the read at the partner")
+    before = await tb.error_counts()
+    result = await task
+    assert result.resp == tl.AXI_SLVERR, f"timed-out read answered {result.resp}"
+    answer(tb, held[0][1], chunk=64)
+    await tb.cycles(600)
+    tb.request_filter = None
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
+    after = await tb.error_counts()
+    assert after[tl.ERR_CPL_TIMEOUT] - before[tl.ERR_CPL_TIMEOUT] == 1, "timeout not counted once"
+    late = after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL]
+    assert late == 4, f"{late} unexpected completions for the four late ones"
+
+    # the ring space of the read is back: a full ring of reads still passes
+    tasks = []
+    for n in range(256):
+        read_address = EP_BAR32 + 0x8000 + 0x80 * n
+        tasks.append((read_address, cocotb.start_soon(tb.axi.read(read_address, 128))))
+    for read_address, read_task in tasks:
+        result = await read_task
+        assert result.resp == tl.AXI_OKAY, f"read {read_address:#x}: response {result.resp}"
+        assert result.data == tb.endpoint_bytes(read_address, 128), f"read {read_address:#x}"
+    tb.scoreboard.checks += 1
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+    tb.final_check()
+
+
+# =============================================================================
+# Posted buffer overflow
+# =============================================================================
+
+@cocotb.test()
+async def posted_overflow(dut):
+    """A partner that ignores the posted credits overflows the held posted buffer."""
+    tb = TlTb(dut, seed=1204, budget=200_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    tb.hold_writes(True)
+    before = await tb.error_counts()
+    partner._tx_has_credit = lambda fc_type, hdr, data: True
+    for n in range(80):
+        partner.send_tlp(tlpmod.mem_write(0x6_0000 + 256 * n, pattern(n, 256)))
+    await tb.wait_for(lambda: tb.level(CONTAIN), 20_000, "containment after the overflow")
+    after = await tb.error_counts()
+    assert after[tl.ERR_RX_OVERFLOW] > before[tl.ERR_RX_OVERFLOW], "the overflow was not counted"
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert status >> tl.ERR_RX_OVERFLOW & 1, f"ERR_STATUS {status:#x} without Receiver Overflow"
+    tb.scoreboard.checks += 1
+
+
+# =============================================================================
+# Completion header queue flood
+# =============================================================================
+
+@cocotb.test()
+async def completion_header_flood(dut):
+    """Completions without data for a live read fill the header queue: refusals are overflows."""
+    tb = TlTb(dut, seed=1205, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(47)
+    held = held_reads(tb)
+    task = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x3000, 64))
+    await tb.wait_for(lambda: held, 5000, "the read at the partner")
+    head = held[0][1]
+    # each flood completion is malformed at the tracker, which must not contain
+    await tb.write_reg(tl.REG_ERR_MASK, 1 << tl.ERR_MALFORMED)
+    before = await tb.error_counts()
+    flood = tl.completion(EP_ID, tlpmod.CPL_SC, 64, tb.cfg.root_id, head.tag, head.address & 0x7F)
+    for _ in range(1500):
+        tb.partner.send_tlp(flood)
+    await tb.wait_for(lambda: tb.level(CONTAIN), 40_000, "containment after a refused completion")
+    after = await tb.error_counts()
+    assert after[tl.ERR_RX_OVERFLOW] > before[tl.ERR_RX_OVERFLOW], "no refusal was counted"
+    assert after[tl.ERR_MALFORMED] > before[tl.ERR_MALFORMED], "the flood was not malformed"
+    result = await task
+    assert result.resp == tl.AXI_SLVERR, f"the read was answered {result.resp} in containment"
+    tb.scoreboard.checks += 1
