@@ -114,28 +114,30 @@ async def strays_full_ring(dut):
 
 @cocotb.test()
 async def split_reads_with_strays_in_beat(dut):
-    """Reads split in two one-DW completions, each pair led by an over-long stray of its tag."""
+    """Reads answered by two one-DW completions, led by over-long and wrong-requester strays."""
     tb = TlTb(dut, seed=1202, budget=200_000)
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(43)
     held = held_reads(tb)
 
-    # 8 bytes across a 64-byte boundary give two completions of one DW each
+    # 8 bytes across a 64-byte boundary, in 4-byte beats, give a read of two
+    # DWs that is answered by two completions of one DW each
     count = 48
     tasks = []
     for n in range(count):
         address = EP_BAR32 + 0x1000 + 0x40 * n + 60
-        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 8))))
+        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 8, size=2))))
     await tb.wait_for(lambda: len(held) >= count, 20_000, "the reads at the partner")
     before = await tb.error_counts()
 
     sent = 0
     for n, (_, head) in enumerate(held):
         if n % 2 == 0:
-            # four DWs where the read owes two, just ahead of its own data
-            tb.partner.send_tlp(tl.completion(EP_ID, tlpmod.CPL_SC, 16, tb.cfg.root_id, head.tag,
-                                              head.address & 0x7F, pattern(n, 16)))
+            # one DW more than the read owes, just ahead of its own data
+            size = 4 * (head.dw_length + 1)
+            tb.partner.send_tlp(tl.completion(EP_ID, tlpmod.CPL_SC, size, tb.cfg.root_id, head.tag,
+                                              head.address & 0x7F, pattern(n, size)))
             sent += 1
         if n % 3 == 0:
             tb.partner.send_tlp(tl.completion(EP_ID, tlpmod.CPL_SC, 8, tb.cfg.root_id ^ 0x0800,
