@@ -70,6 +70,10 @@ Signal group              From                  To                  Content
 ``cq``                    rx_buf                ob_tracker          Completion headers with their ring granule and order stamp
 ``ring_rd``               ob_tracker            rx_buf              Read of 1024 bits of the completion ring from any granule
 ``ring_release``          ob_tracker            rx_buf              Oldest ring granule still needed
+``tag_open``              ob_tracker            rx_buf              Tag taken, with generation, DWs owed and ring reservation
+``tag_close``             ob_tracker            rx_buf              Up to two requests that reached their outcome
+``resv_return``           rx_buf                ob_tracker          Ring reservation left unused by closed requests
+``cpl_stray``             rx_buf                ob_tracker          Count of stray completions discarded, their first header
 ``ob_p``, ``ob_pd``       ob_tracker            tx_queue            Outbound posted writes and their payload
 ``ob_np``                 ob_tracker            tx_queue            Outbound reads, I/O and configuration requests
 ``ib_cpl``, ``ib_cd``     ib_bridge             tx_queue            Completions for inbound reads and their payload
@@ -122,6 +126,8 @@ Completion space is reserved in the completion ring when a read is issued, so co
 A 10-bit tag is ``{generation, index}`` with the generation taking 01, 10 and 11 in turn, so a completion that arrives after its request timed out and the index was reused no longer matches and is dropped as unexpected. An 8-bit tag is the index. The completion timeout runs from the request's acceptance on the AXI slave, so a request held for credits also times out. A request that times out while still queued is cancelled and discarded before the credit gate. An index returns to the free list only after its TLP has left or been discarded and the quarantine interval has passed.
 
 Every check of a completion against its request runs in the tracker's completion stage, a single read-modify-write of the entry that handles one completion per cycle and is serialized with the timeout scan. A read is admitted only while its completion space is free and the R beats owed by all admitted reads stay at or below 448.
+
+Ahead of the ring commit, the receive buffers keep their own record of each open request (generation, DWs owed, ring granules reserved), opened and closed by the tracker. A completion whose tag, generation or Requester ID does not match, or that is longer than its read still owes, is discarded there without ring space and counted as unexpected. Every other completion is paid out of its own read's reservation, and the record returns what is left when the tracker closes the request. This check only filters, and the outcome is still decided in the completion stage.
 
 7 RAMs
 ======

@@ -75,8 +75,8 @@ A second reading of the plan against the requirements found six more cases. The 
      - ``test_tl_review2.write_read_pme_order``
    * - A completion with a stale tag takes ring space promised to admitted reads, so a valid completion later overflows
      - Major
-     - Partly fixed. The tracker charges the space of a stray completion against its ring credit, which holds back new reads until the space is released, and the test passes. The tag is still not checked before the ring commit, so a stream of stray completions can take space promised to admitted reads and delay a valid completion into a timeout. This remains a known issue.
-     - ``test_tl_review2.stray_completion_full_ring``
+     - Fixed. The receive buffers match every completion to its request (tag, generation, Requester ID, and the DWs and ring granules it still owes) before its data is committed, seeing every earlier completion of the same read in the same or the previous beat. A stray is discarded without ring space and counted once as an Unexpected Completion, and a completion takes ring space only out of its own read's reservation. The tracker's completion stage still decides every outcome, serialized with the timeout scan.
+     - ``test_tl_review2.stray_completion_full_ring``, ``test_cpl_design.strays_full_ring``, ``test_cpl_design.late_completion_after_timeout``
    * - Link-disable released before LinkUp falls leaves the link down for good
      - Critical
      - Link-disable is held until LinkUp has been sampled low and is released only while LinkUp is low. Containment does not end before that.

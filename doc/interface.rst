@@ -235,6 +235,22 @@ R data for a read is returned only after every inbound posted write received bef
 
 Up to 256 non-posted TLPs are outstanding. A read is accepted only while its completion space is free in the 32 KiB completion buffer and the R beats owed by all accepted reads stay at or below 448, so containment answers all of them within 512 cycles.
 
+5.5 Received completions
+------------------------
+
+A read TLP of n DWs holds ceil(n / 4) granules of 16 bytes in the completion buffer, plus one when it does not start on a 16-byte boundary, from its acceptance until its outcome. Every received completion is matched to its request before its data is stored, and only data that fits in its own read's space is stored. A completion whose LCRC and header rules pass is discarded without taking buffer space, logged in the first-error header log and counted once as an Unexpected Completion (non-fatal) in each of the following cases, taken in this order:
+
+=====================================================================================================  ====================
+Case                                                                                                   Kind
+=====================================================================================================  ====================
+No request outstanding on Tag[7:0], or Tag[9:8] = 00 with 10-bit tags                                  Unused tag
+Tag[9:8] differs from the generation sent with the request (00 with 8-bit tags)                       Stale generation
+Requester ID other than ``ROOT_ID``                                                                    Wrong Requester ID
+Length more than the DWs the request still owes, or more granules than it still holds                  Too long
+=====================================================================================================  ====================
+
+A request owes its Length in DWs (one for I/O and configuration reads, none for writes) less the Length of each earlier completion of it that was not discarded, including completions that end in the same beat ahead of it. A completion without data owes nothing. Such discards never delay or displace a valid completion. A completion that is not discarded is then checked against its request as in section 5.3 and the outbound error table of the register map document. That check is serialized with the completion timeout, so a completion that meets its request's timeout either gives the outcome or, arriving after it, is counted once as an Unexpected Completion. A completion that was not discarded and still finds no space, which the space rule above excludes for completions that follow the 64-byte RCB, is dropped, logged and counted as a Receiver Overflow (fatal), never lost without an error.
+
 6 AXI Master (Inbound)
 ======================
 
@@ -311,6 +327,8 @@ Two inbound writes to one address                            Issued in arrival o
 Inbound write, then MSI                                      The MSI waits for the write's B
 Inbound write, then completion for an outbound read          R data waits for the write's B unless the completion has RO set
 Completion and completion timeout of one request together    Exactly one outcome: the completion stage and the timeout scan are serialized
+Stray completion and a valid one of the same request         The stray is discarded and counted, the valid one is taken, also within one beat
+Completion after its request's outcome                       Counted once as an Unexpected Completion, buffer space returned
 APB write-1-to-clear and a new error on one status bit       The bit stays set and the counter counts the new error
 Counter at its maximum and a new error                       The counter saturates at 0xFFFF
 Containment trigger during containment                       Counted only

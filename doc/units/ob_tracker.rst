@@ -178,9 +178,6 @@ timeout scan read and write them every cycle. The fields are listed below.
    * - remaining bytes, next lower address
      - 20
      - byte count and lower address checks
-   * - reserved granules
-     - 9
-     - ring space still held
    * - tick
      - 16
      - acceptance time, then quarantine start
@@ -205,8 +202,11 @@ that first visit.
 4 Completion stage
 ==================
 
-Completions are taken from ``cq`` one per cycle into a register and then
-handled by a single read-modify-write of the entry. The sizes that depend
+Completions reach ``cq`` only after the early completion check of the
+receive buffers has matched them to an open request (receive buffers
+document, section 3). That check only filters, and every completion is
+checked again here. Completions are taken from ``cq`` one per cycle into a
+register and then handled by a single read-modify-write of the entry. The sizes that depend
 on the header alone (length in DWs, granules, byte count, bytes carried,
 final flag and end lower address) are formed from ``cq`` before that
 register, so the stage itself starts its entry checks from flops. The
@@ -255,6 +255,19 @@ Count and Lower Address of I/O and configuration completions are not
 checked. A poisoned completion that is not the last keeps the entry open,
 so the rest of the request is not reported as unexpected.
 
+Every outcome, from this stage or from the timeout scan, is sent one cycle
+later on ``tag_close_o`` (two a cycle at most), which closes the early
+check's record of the request and returns the ring space it still holds. A
+tag that is granted is sent one cycle later on ``tag_open_o`` with its
+generation as sent, the DWs it owes (its Length for a read, none for a
+write) and its ring reservation.
+
+Unexpected completions found here and stray completions counted by the
+early check (up to five a beat on ``cpl_stray_i``) are added into one count,
+and ``err_o[ERR_UNEXP_CPL]`` pulses once a cycle while the count is not
+zero, so each one is counted once. The header log output takes this stage's
+header, or otherwise the one on ``cpl_log_i``.
+
 5 Completion ring
 =================
 
@@ -270,8 +283,7 @@ per cycle, and
 links and ends are kept in three 1,024-deep one-read one-write RAMs.
 
 The slot, the record and the link are written in the push cycle. The end
-granule of a chunk and its credit charge are formed one cycle later from
-registers, and the end is written to the end RAM, together with the
+granule of a chunk is formed one cycle later from registers, and the end is written to the end RAM, together with the
 consumed mark of a chunk that is not linked, one cycle after that from
 flops. The completion checks take most of the push cycle, and the end add
 with the load of the end RAM inputs does not fit behind them at 360 MHz. A
@@ -280,22 +292,18 @@ written before it is read.
 
 A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
 not start on a 16-byte boundary, because only its first completion can
-start inside a granule. Ring space is a signed credit that starts at 2,048
-granules. It is reduced by each reservation and by the granules of every
-chunk that is not charged to a reservation, and it is increased by each
-release and by the unused reservation when an entry reaches its outcome. A
-read is admitted only while the credit covers its reservation. Because a
-charge lands one cycle after its chunk, the credit reads as zero in that
-cycle, so no read is admitted against space the charge is about to take.
+start inside a granule. Ring space is a credit that starts at 2,048
+granules. It is reduced by each reservation and increased by each release
+and by ``resv_return_i``, the reservation that the early check finds unused
+when it closes a request. A read is admitted only while the credit covers
+its reservation, so the credit never falls below zero.
 
-A completion with a stale or unknown tag still takes ring space behind
-valid data, because the receive buffers commit it before the tag is known.
-The design charges that space against the credit, which holds back new
-reads, but space already promised to admitted reads can be taken by it.
-If a stream of such completions fills the ring, a valid completion can be
-refused by the receive buffers and its read then ends in a completion
-timeout. Checking the tag before the ring commit would need the entry state
-at the receive side and is not done.
+Only completions that passed the early check reach the ring, and each is
+paid out of its own read's reservation there, so no chunk is charged to the
+credit. A chunk that the completion stage does not link (unexpected after a
+timeout, malformed, poisoned) is released like the others. The ring
+therefore never holds more than the credit has given out, and a completion
+that follows the rules always finds its space.
 
 6 Read data and R responses
 ===========================
@@ -322,6 +330,18 @@ would hold its first beat until every TLP of the burst has its outcome,
 which adds the time of the slowest completion to every split read. The
 response is therefore kept per beat, and a master that needs one status per
 burst must combine the beat responses itself.
+
+The following cover points are placed in the completion side.
+
+=================================  ===========================================================
+Cover point                        Event
+=================================  ===========================================================
+``cov_all_tags_busy``              All 256 tracker entries are busy
+``cov_ring_fully_reserved``        The ring credit is zero
+``cov_cpl_meets_timeout``          A valid completion is in the completion stage while the scan
+                                   waits on its entry with the timeout due
+``cov_poisoned_last_at_timeout``   The same, for the poisoned last completion of a split read
+=================================  ===========================================================
 
 7 Timeout and containment
 =========================

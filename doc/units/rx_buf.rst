@@ -14,7 +14,10 @@ backpressure.
 
 A TLP is written from its start into free space and becomes visible only
 when its end arrives with ``eop_ok``, without ``eop_drop``, within the
-advertised credits and with room for all of its payload and header. A TLP that
+advertised credits and with room for all of its payload and header. A
+completion must also pass the early completion check of section 3, which
+compares it with the request it answers before its data is committed to the
+completion ring. A TLP that
 is not kept leaves the write pointers where they were, so its data is
 overwritten by the next TLP. Speculative writes never pass the oldest unread
 granule of the posted ring, nor ``ring_release_i`` in the completion ring, so
@@ -54,7 +57,123 @@ in the next cycle. From ``rx_chk_i`` to ``pq_valid_o`` is three cycles, one
 more than the architecture specification (section 7) budgets for commit and
 header read.
 
-3 Storage
+The completion check runs beside the checker and adds no stage. It reads the
+end headers from ``rx_tlp_i``, the checker's input, two cycles before the
+same beat reaches ``rx_chk_i``, and its verdict enters stage A with the
+checker's drop flags.
+
+3 Early Completion Check
+========================
+
+3.1 Rules
+---------
+
+``frp_rx_buf_cpl_check`` keeps one record per tag index: open, the generation
+sent, the DWs the read still owes and the ring granules it still holds in
+reservation. The tracker opens a record one cycle after it takes a tag and
+closes it one cycle after the request reaches its outcome, by completion or
+by timeout. Every completion that ends with ``eop_ok``, without ``eop_drop``
+and outside containment is checked against the record of its tag bits [7:0].
+It passes when all of the following hold:
+
+* the record is open,
+* Tag[9:8] equals the generation sent (00 with 8-bit tags),
+* the Requester ID equals ``ROOT_ID``,
+* its Length (zero for a completion without data) is at most the DWs owed,
+* its granules, ceil(Length / 4), are at most the granules still reserved.
+
+A completion that passes lowers both counts and is committed as before. Any
+other completion is kept out of the ring and the header queue, counted as an
+Unexpected Completion and logged. The first failing rule gives its kind for
+the cover points (unused tag, which includes generation 00 with 10-bit tags,
+stale generation, Requester ID, too long). The count of a read request is
+its Length, because completions split on the RCB cover its DWs exactly, and
+so are I/O and configuration reads (one DW). A write request owes none.
+
+The check only filters. The tracker still checks every completion that
+passes against its entry, in the stage serialized with the timeout scan, and
+that stage alone decides the outcome. A completion that passes here after
+its read has timed out is found unexpected there and counted once, by the
+tracker.
+
+3.2 Pipeline
+------------
+
+The following table gives the stages, counted against the beat's arrival on
+``rx_chk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - -2
+     - tag, generation, Requester ID compare, Length and data link accept of
+       every ending TLP from ``rx_tlp_i``, registered
+   * - -1
+     - record read for every slot and both closes with the writes of the
+       check one cycle ahead taken from their flops, index equality between
+       slots and with the slots of the check in this cycle, and for every
+       slot and every set of earlier slots the DWs and granules of the slot
+       plus that set, registered
+   * - 0
+     - writes of the check one cycle ahead taken where an index was shared,
+       the remaining counts after every set formed in parallel, pass
+       decisions in slot order, verdict into stage A, record writes
+       registered
+   * - 1
+     - record writes applied, the returned reservation of a close summed
+
+Slot k is checked against what its read owes after the earlier completions
+of the same read in the same beat that passed. All 31 combinations of slot and
+earlier set are subtracted at once, so the slot order adds only a select per
+slot, and no adder or compare sits behind a pass decision. The writes are
+applied one cycle after the check from flops, which keeps the pass decisions
+off the enables of the 256 records. The record read of cycle -1 therefore
+misses the writes of the two checks ahead of it (up to five count writes and
+two closes each). Those of the older one are taken in cycle -1 from their
+flops, and those of the newer one in cycle 0, where the index compares of
+cycle -1 leave only a select. Two completions of one read in consecutive
+beats see each other, as do up to five in one beat. The only inputs of the
+check cycle itself are the checker's queue and drop flags, which come from
+its output register.
+
+An open is not bypassed. A completion whose record opened one or two cycles
+earlier fails as an unused tag, and none can be valid, because its request
+has not yet reached the link. An index is opened again only after its close
+is applied. The close is applied three cycles after the outcome, and the
+tracker frees an index at the earliest two cycles after its outcome, so the
+open reaches the record at the earliest four cycles after it. An open wins
+over a close or a count write in the same cycle, and an assertion checks that
+no open finds its record still open.
+
+3.3 Ring space
+--------------
+
+A read reserves ring granules in the tracker's credit when it is admitted,
+and the same number is written into its record. A completion takes ring
+space only out of that reservation, so the ring can never hold more than the
+credit has given out and a completion that passes always fits. At a close
+the record's remaining granules are returned on ``resv_return_o``, two
+closes a cycle at most. A completion that passes after the tracker's outcome
+but before the close has been applied is paid from the reservation as well,
+and its chunk is released by the tracker like any other.
+
+If a completion that passed still finds no ring or header space at the
+commit, which the credit rules out for completions that follow the RCB and
+can only follow a fatal error in the same beat or a flood of completions that
+pass here and break the tracker's rules, it is dropped as a receiver overflow
+with its header logged.
+
+3.4 Reports
+-----------
+
+Up to five stray completions can end in one beat. Their count is passed on
+``cpl_stray_o`` and the header of the first is passed on ``cpl_log_o``,
+together with a completion refused at the commit, so that the tracker reports
+every completion error. The tracker counts them one pulse per cycle.
+
+4 Storage
 =========
 
 The following table lists the storage.
@@ -83,6 +202,9 @@ The following table lists the storage.
    * - Completion data ring
      - 32 KiB
      - 32 ``frp_ram_1r1w`` banks of 256 x 32 bits, one per DW position
+   * - Completion check records
+     - 256 entries of 23 bits
+     - flops, seven reads and eight writes a cycle
 
 The payload rings have one bank per DW, so every DW of a beat is written
 without a write mask and without holding partial granules. The payload runs
@@ -102,7 +224,11 @@ The completion header queue needs eight banks because five completions can
 end in one beat. The smallest RAM depth is 128, so the queue has 1,024 slots
 of which at most 512 are used.
 
-4 Queues
+The completion check records hold 5,888 bits, above the size at which arrays
+go behind the RAM wrappers. They are kept in flops, as the tracker's entry
+fields are, because every cycle reads seven records and writes up to eight.
+
+5 Queues
 ========
 
 The queue outputs are listed in the following table.
@@ -130,7 +256,7 @@ The queue outputs are listed in the following table.
 The payload stream runs independently of ``pq_o`` and may lead it. Payload
 beats are read one per cycle into a four-entry FIFO.
 
-5 Credits
+6 Credits
 =========
 
 This side advertises 64 PH, 1024 PD, 64 NPH, 64 NPD and infinite completion
@@ -169,12 +295,17 @@ its credits are returned and at least every ``cfg_i.updfc_interval`` cycles
 while DL_Up is high. The request is raised only while DL_Up is high, and the
 completion request stays low.
 
-6 Errors and containment
+7 Errors and containment
 ========================
 
 ``err_o[ERR_RX_OVERFLOW]`` pulses when an accepted TLP exceeds the advertised
 credits, or is kept by the checker but finds no room for its payload or
-header. The TLP is dropped and its credits are returned.
+header. The TLP is dropped and its credits are returned. A completion that
+passed the early check and is refused at the commit raises the same error,
+and its header goes to the tracker on ``cpl_log_o``.
+
+While ``ctm_i.active`` is high the early check passes nothing and reports
+nothing.
 
 While ``ctm_i.active`` is high, ending TLPs are dropped without counting
 credits, the posted header and payload job queues are emptied, and
@@ -184,7 +315,7 @@ tracker to drain. ``ctm_i.clear`` returns every pointer, counter and credit to
 its reset value. ``drained_o`` is high when all queues are empty and no
 payload is being read.
 
-7 Decisions
+8 Decisions
 ===========
 
 The following choices were made where the architecture specification is
@@ -209,10 +340,37 @@ silent:
   data link accepted them. The TLPs committed to each queue in a beat are
   then always the first kept ones, so their queue places and stamps can be
   formed in stage B, before the commit is known.
+* A completion that fails the early check is not kept, so it takes no place
+  in stage B and TLPs behind it in the beat take its place. Its data may
+  already have been written speculatively past the allocation pointer, which
+  the next TLP overwrites.
+* A completion that passes the early check but then breaks the tracker's
+  rules (a wrong Byte Count, a split off the RCB) has already lowered its
+  read's counts. A later correct completion of that read can then fail the
+  check as too long, and the read ends in a completion timeout.
 * Containment does not enter the allocation. During containment a TLP that
   would have been kept still takes its place and is written where it fits,
   but it is never committed, and ``ctm_i.clear`` resets every pointer.
 * ``ring_release_i`` is registered before the free-space check. The release
   pointer only advances, and a completion's space is reserved when its read
   is issued, many cycles before it arrives, so the one-cycle-old value never
-  refuses a completion that follows the rules.
+  refuses a completion that passed the early check.
+
+9 Cover Points
+==============
+
+The following cover points are placed in the receive buffers.
+
+===============================  ==============================================================
+Cover point                      Event
+===============================  ==============================================================
+``cov_stray_unused_tag``         A completion discarded because no request holds its tag
+``cov_stray_stale_gen``          A completion discarded for a generation other than the one sent
+``cov_stray_requester``          A completion discarded for a Requester ID other than ``ROOT_ID``
+``cov_stray_too_long``           A completion discarded as longer than its read still owes
+``cov_cpl_same_read_in_beat``    A completion passes after an earlier one of its read in the beat
+``cov_cpl_bypass``               A completion passes on counts taken from the previous check
+``cov_rx_posted_full``           The posted queue holds 64 headers, or no posted credit is left
+``cov_rx_overflow``              A receiver overflow is detected
+``cov_rx_cpl_refused``           A completion that passed the check is refused at the commit
+===============================  ==============================================================
