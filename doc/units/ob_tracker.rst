@@ -442,10 +442,13 @@ credits withheld past the timeout with cancel and reuse, and the inbound
 ordering stamp.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=ob_tracker``) misses the 2.78 ns clock by 17 ps at two endpoints of the
-read header build, and meets it with 50 ps to spare by the layout estimate.
-The results of this target moved by up to 120 ps between runs on small RTL
-changes. In the last whole-design run (``make synth``) the worst tracker
-path was the timeout scan, which reads an entry, compares its age with
-``cpl_timeout`` and ``quarantine`` and writes the entry in one cycle. It
+UNIT=ob_tracker``) meets the 2.78 ns clock with 49.7 ps of netlist slack and
+35.4 ps by the layout estimate. The worst path is in the write request path
+(``u_wr_req.beat_addr_q`` to the non-posted output queue, 51 levels). The
+completion side has 213.7 ps (``u_table``) and 625 ps (``u_ring``) at its
+worst endpoints. The results of this target moved by up to 120 ps between
+runs on small RTL changes. In the last whole-design run (``make synth``),
+before the early completion check, the worst tracker path was the timeout
+scan, which reads an entry, compares its age with ``cpl_timeout`` and
+``quarantine`` and writes the entry in one cycle. It
 missed by 24 ps at 16 endpoints. Placement and routing have not been run.

@@ -147,6 +147,12 @@ open reaches the record at the earliest four cycles after it. An open wins
 over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
+Synthesis of the unit alone at the slow corner (``make synth-unit
+UNIT=rx_buf``) meets the 2.78 ns clock with 23.9 ps of netlist slack and
+55.1 ps by the layout estimate, with 271,561 cells and 70,626 um2. Its worst
+path is the credit return from the payload reader (``u_pread.inflight_q`` to
+``ret_data_q``). The worst path of the completion check has 254 ps of slack.
+
 3.3 Ring space
 --------------
 
