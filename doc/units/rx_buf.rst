@@ -86,9 +86,14 @@ A completion that passes lowers both counts and is committed as before. Any
 other completion is kept out of the ring and the header queue, counted as an
 Unexpected Completion and logged. The first failing rule gives its kind for
 the cover points (unused tag, which includes generation 00 with 10-bit tags,
-stale generation, Requester ID, too long). The count of a read request is
-its Length, because completions split on the RCB cover its DWs exactly, and
-so are I/O and configuration reads (one DW). A write request owes none.
+stale generation, Requester ID, too long). A memory read owes its Length in
+DWs, because the completions of a read split on the RCB carry exactly its
+DWs. An I/O or configuration read owes one DW and a write owes none.
+
+The check samples ``ctm_i.active`` one cycle late to keep it off the pass
+decisions. A completion it passes in the first cycle of containment is still
+dropped by stage B, and the clear at the end of containment resets every
+record.
 
 The check only filters. The tracker still checks every completion that
 passes against its entry, in the stage serialized with the timeout scan, and
