@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - The checker reads a tracker entry before an earlier completion of the same read has been applied, and a poisoned last completion racing the timeout reaches the entry's next owner
      - Critical
      - Every completion check runs in the tracker's single read-modify-write stage, serialized with the timeout scan.
-     - ``test_tl_review.poisoned_completion_at_timeout``
+     - ``test_tl_review.poisoned_completion_at_timeout``, ``test_cpl_design.poisoned_last_meets_timeout`` (the last completion reaches the completion stage in the cycle the scan times its entry out)
    * - Poisoned or rejected TLPs are dropped without returning credits, and a rejected non-posted request gets no completion
      - Critical
      - Every TLP dropped after the data link accepted it returns its credits at once. A rejected non-posted request is queued header-only and answered UR.

@@ -255,3 +255,92 @@ async def completion_header_flood(dut):
     result = await task
     assert result.resp == tl.AXI_SLVERR, f"the read was answered {result.resp} in containment"
     tb.scoreboard.checks += 1
+
+
+# =============================================================================
+# Poisoned last completion at its timeout
+# =============================================================================
+
+def tracker_state(dut):
+    """Coarse timer, its prescaler, the scan pointer and the acceptance ticks."""
+    tracker = dut.u_ob_tracker
+    return (int(tracker.tick_q.value), int(tracker.prescale_q.value),
+            int(tracker.u_table.scan_q.value), int(tracker.u_table.tick_q.value))
+
+
+@cocotb.test()
+async def poisoned_last_meets_timeout(dut):
+    """Split reads whose poisoned last completion is timed to meet the timeout scan."""
+    tb = TlTb(dut, seed=1206, budget=400_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(49)
+    timeout = 2
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, timeout)
+    held = held_reads(tb)
+    table = dut.u_ob_tracker.u_table
+    count = 28
+    tasks = []
+    for n in range(count):
+        address = EP_BAR32 + 0x4000 + 0x100 * n
+        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
+    await tb.wait_for(lambda: len(held) >= count, 5000, "the reads at the partner")
+
+    # first halves now, and the time one takes to reach the completion stage
+    lasts = []
+    latency = None
+    for n, (_, head) in enumerate(held):
+        first, last = tl.completions_for_read(head, tb.endpoint_bytes, EP_ID, chunk=64, ep_last=True)
+        lasts.append((head.tag & 0xFF, last))
+        sent = tb.cycle
+        tb.partner.send_tlp(first)
+        if n == 0:
+            index = head.tag & 0xFF
+            while not (int(table.cpl_valid_q.value) and int(table.c_index.value) == index):
+                await tb.cycles(1)
+                assert tb.cycle - sent < 2000, "the first completion never reached the tracker"
+            latency = tb.cycle - sent
+    await tb.wait_for(lambda: tb.partner.idle(), 5000, "the first halves sent")
+    before = await tb.error_counts()
+
+    # each last half is sent so that it should reach the completion stage in
+    # the cycle the scan first visits its entry with the timeout due, give or
+    # take a few cycles so that link jitter still leaves some exact meetings
+    tick, prescale, scan, ticks = tracker_state(dut)
+    now = tb.cycle
+    plan = []
+    for n, (index, last) in enumerate(lasts):
+        accepted = (ticks >> (16 * index)) & 0xFFFF
+        due = now + (1024 - prescale) + 1024 * ((accepted + timeout - tick - 1) & 0xFFFF)
+        visit = due + ((index - (scan + due - now)) % 256)
+        plan.append((visit - latency + (n % 5) - 2, index, last))
+    plan.sort()
+    for start, index, last in plan:
+        if start > tb.cycle:
+            await tb.cycles(start - tb.cycle)
+        tb.partner.send_tlp(last)
+
+    for address, task in tasks:
+        result = await task
+        assert result.resp == tl.AXI_SLVERR, f"read {address:#x}: response {result.resp}"
+    await tb.cycles(600)
+    after = await tb.error_counts()
+    poisoned = after[tl.ERR_POISONED] - before[tl.ERR_POISONED]
+    timeouts = after[tl.ERR_CPL_TIMEOUT] - before[tl.ERR_CPL_TIMEOUT]
+    late = after[tl.ERR_UNEXP_CPL] - before[tl.ERR_UNEXP_CPL]
+    tb.log.info(f"{poisoned} poisoned outcomes, {timeouts} timeouts, {late} late completions")
+    assert poisoned + timeouts == count, f"{poisoned} poisoned and {timeouts} timeouts for {count} reads"
+    assert late == timeouts, f"{late} unexpected completions for {timeouts} timeouts"
+    tb.check_exactly_one_outcome()
+
+    # the indices are taken again by reads that complete normally
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
+    tb.request_filter = None
+    for n in range(count):
+        address = EP_BAR32 + 0x4000 + 0x100 * n
+        result = await tb.axi.read(address, 128)
+        assert result.resp == tl.AXI_OKAY, f"second read {address:#x}: response {result.resp}"
+        assert result.data == tb.endpoint_bytes(address, 128), f"second read {address:#x}: data"
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+    tb.final_check()
