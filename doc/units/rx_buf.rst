@@ -157,6 +157,10 @@ UNIT=rx_buf``) meets the 2.78 ns clock with 23.9 ps of netlist slack and
 55.1 ps by the layout estimate, with 271,561 cells and 70,626 um2. Its worst
 path is the credit return from the payload reader (``u_pread.inflight_q`` to
 ``ret_data_q``). The worst path of the completion check has 254 ps of slack.
+The same target on the design before the check gave 218,895 cells, 63,078
+um2 and 30,700 registers, so the check costs about 52,700 cells, 7,500
+registers and 7,550 um2, most of it in the records and their seven read
+ports.
 
 3.3 Ring space
 --------------
