@@ -75,7 +75,7 @@ A second reading of the plan against the requirements found six more cases. The 
      - ``test_tl_review2.write_read_pme_order``
    * - A completion with a stale tag takes ring space promised to admitted reads, so a valid completion later overflows
      - Major
-     - Fixed. The receive buffers match every completion to its request (tag, generation, Requester ID, and the DWs and ring granules it still owes) before its data is committed, seeing every earlier completion of the same read in the same or the previous beat. A stray is discarded without ring space and counted once as an Unexpected Completion, and a completion takes ring space only out of its own read's reservation. The tracker's completion stage still decides every outcome, serialized with the timeout scan.
+     - Fixed. The receive buffers match every completion to its request (tag, generation, Requester ID, and the DWs and ring granules it still owes) before its data is committed, and sees every earlier completion of the same read, including those in the same beat and the beat before. A stray is discarded without ring space and counted once as an Unexpected Completion, and a completion takes ring space only out of its own read's reservation. The tracker's completion stage still decides every outcome, serialized with the timeout scan.
      - ``test_tl_closure.stray_completion_burst``, ``test_tl_review2.stray_completion_full_ring``, ``test_cpl_design.strays_full_ring``, ``test_cpl_design.split_reads_with_strays_in_beat``, ``test_cpl_design.late_completion_after_timeout``
    * - Link-disable released before LinkUp falls leaves the link down for good
      - Critical
