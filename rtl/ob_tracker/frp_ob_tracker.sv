@@ -200,6 +200,7 @@ module frp_ob_tracker
   logic                          p_valid;
   logic                          p_ready;
   tx_req_t                       p_req;
+  logic                          p_left;
   logic                          pd_valid;
   logic                          pd_ready;
   payload_beat_t                 pd_beat;
@@ -304,6 +305,7 @@ module frp_ob_tracker
       .p_valid_o    (p_valid),
       .p_ready_i    (p_ready),
       .p_o          (p_req),
+      .p_left_o     (p_left),
       .pd_valid_o   (pd_valid),
       .pd_ready_i   (pd_ready),
       .pd_o         (pd_beat),
@@ -484,14 +486,13 @@ module frp_ob_tracker
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .contain_i      (contain),
       .wdone_valid_i  (wdone_valid),
       .wdone_ready_o  (wdone_ready),
       .wdone_i        (wdone),
       .entry_valid_i  (wentry_valid),
       .entry_ready_o  (wentry_ready),
       .entry_i        (wentry),
-      .posted_accept_i(ob_p_valid_o && ob_p_ready_i),
+      .posted_accept_i(p_left),
       .wr_index_o     (wr_index),
       .wr_done_i      (wr_done),
       .wr_resp_i      (wr_resp),
@@ -520,9 +521,10 @@ module frp_ob_tracker
   `FRP_ASSERT(a_grant_avail, alloc |-> tag_avail)
   `FRP_ASSERT(
       a_np_hold,
-      (ob_np_valid_o && !ob_np_ready_i && !ctm_i.active) |=> (ob_np_valid_o || ctm_i.active))
-  `FRP_ASSERT(a_p_hold,
-              (ob_p_valid_o && !ob_p_ready_i && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active))
+      (ob_np_valid_o && !ob_np_ready_i && !ctm_i.active) |=> (ob_np_valid_o || ctm_i.active || !dl_up_i))
+  `FRP_ASSERT(
+      a_p_hold,
+      (ob_p_valid_o && !ob_p_ready_i && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
   `FRP_ASSERT_KNOWN(a_ctm_known, ctm_i)
   `FRP_ASSERT_KNOWN(a_dl_up_known, dl_up_i)
 

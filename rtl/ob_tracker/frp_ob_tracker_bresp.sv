@@ -11,7 +11,6 @@ module frp_ob_tracker_bresp
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
-    input logic contain_i,
 
     // burst records and entries from the write issue
     input  logic       wdone_valid_i,
@@ -41,8 +40,17 @@ module frp_ob_tracker_bresp
   // Lists
   // ===========================================================================
 
-  logic       [$clog2(WBURSTS+1)-1:0] burst_count_unused;
-  logic       [   $clog2(TAGS+1)-1:0] entry_count_unused;
+  // Records and entries are registered on the way in, so that the list
+  // counts do not wait on the segment search of the write issue. Ready
+  // keeps room for the record in that register.
+  logic                               wdone_valid_q;
+  wr_burst_t                          wdone_q;
+  logic                               entry_valid_q;
+  entry_ref_t                         entry_q;
+  logic       [$clog2(WBURSTS+1)-1:0] burst_count;
+  logic       [   $clog2(TAGS+1)-1:0] entry_count;
+  logic                               burst_in_ready;
+  logic                               entry_in_ready;
   logic                               cut_unused;
   logic                               wl_valid;
   logic                               wl_pop;
@@ -51,6 +59,31 @@ module frp_ob_tracker_bresp
   logic                               el_pop;
   entry_ref_t                         el_head;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdone_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      wdone_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else begin
+      wdone_valid_q <= wdone_valid_i;
+      entry_valid_q <= entry_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wdone_valid_i) begin
+      wdone_q <= wdone_i;
+    end
+    if (entry_valid_i) begin
+      entry_q <= entry_i;
+    end
+  end
+
+  assign wdone_ready_o = (32'(burst_count) + 32'(wdone_valid_q)) < WBURSTS;
+  assign entry_ready_o = (32'(entry_count) + 32'(entry_valid_q)) < TAGS;
+
   frp_fifo #(
       .WIDTH($bits(wr_burst_t)),
       .DEPTH(WBURSTS)
@@ -58,13 +91,13 @@ module frp_ob_tracker_bresp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (wdone_valid_i),
-      .in_ready_o (wdone_ready_o),
-      .in_data_i  (wdone_i),
+      .in_valid_i (wdone_valid_q),
+      .in_ready_o (burst_in_ready),
+      .in_data_i  (wdone_q),
       .out_valid_o(wl_valid),
       .out_ready_i(wl_pop),
       .out_data_o (wl_head),
-      .count_o    (burst_count_unused)
+      .count_o    (burst_count)
   );
 
   frp_fifo #(
@@ -74,13 +107,13 @@ module frp_ob_tracker_bresp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (entry_valid_i),
-      .in_ready_o (entry_ready_o),
-      .in_data_i  (entry_i),
+      .in_valid_i (entry_valid_q),
+      .in_ready_o (entry_in_ready),
+      .in_data_i  (entry_q),
       .out_valid_o(el_valid),
       .out_ready_i(el_pop),
       .out_data_o (el_head),
-      .count_o    (entry_count_unused)
+      .count_o    (entry_count)
   );
 
   // ===========================================================================
@@ -117,7 +150,7 @@ module frp_ob_tracker_bresp
     wr_taken_o = 1'b0;
     if (wl_valid && b_free) begin
       unique case (wl_head.kind)
-        WDONE_POSTED: b_go = contain_i || (posted_ready >= wl_head.posted);
+        WDONE_POSTED: b_go = (posted_ready >= wl_head.posted);
         WDONE_NP: begin
           entry_go = el_valid && wr_done_i;
           b_go     = entry_go && el_head.last;
@@ -147,7 +180,7 @@ module frp_ob_tracker_bresp
       s_axi_bresp  <= AXI_OKAY;
     end else begin
       accepted_q <= accepted_q + POSTED_W'(posted_accept_i);
-      if (b_go && (wl_head.kind == WDONE_POSTED) && !contain_i) begin
+      if (b_go && (wl_head.kind == WDONE_POSTED)) begin
         used_q <= used_q + wl_head.posted;
       end
 
@@ -157,12 +190,11 @@ module frp_ob_tracker_bresp
 
       if (b_go) begin
         s_axi_bvalid <= 1'b1;
-        s_axi_bid    <= wl_head.id;
-        unique case (wl_head.kind)
-          WDONE_POSTED: s_axi_bresp <= contain_i ? AXI_SLVERR : AXI_OKAY;
-          WDONE_NP:     s_axi_bresp <= worst;
-          default:      s_axi_bresp <= wl_head.resp;
-        endcase
+        s_axi_bid <= wl_head.id;
+        // A non-posted write whose last beat came after DL_Up fell keeps
+        // SLVERR whatever its completions say
+        s_axi_bresp <= ((wl_head.kind == WDONE_NP) && (wl_head.resp == AXI_OKAY)) ? worst :
+            wl_head.resp;
       end else if (s_axi_bready) begin
         s_axi_bvalid <= 1'b0;
       end
@@ -170,7 +202,7 @@ module frp_ob_tracker_bresp
   end
 
   assign cut_unused = el_head.cut;
-  assign idle_o     = !wl_valid && !el_valid && !s_axi_bvalid;
+  assign idle_o     = !wdone_valid_q && !entry_valid_q && !wl_valid && !el_valid && !s_axi_bvalid;
 
   // ===========================================================================
   // Checks
@@ -179,6 +211,8 @@ module frp_ob_tracker_bresp
   `FRP_ASSERT_HANDSHAKE(a_b_hs, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
   `FRP_ASSERT(a_wdone_fits, wdone_valid_i |-> wdone_ready_o)
   `FRP_ASSERT(a_entry_fits, entry_valid_i |-> entry_ready_o)
+  `FRP_ASSERT(a_burst_room, wdone_valid_q |-> burst_in_ready)
+  `FRP_ASSERT(a_entry_room, entry_valid_q |-> entry_in_ready)
   `FRP_ASSERT(a_posted_order, posted_ready <= POSTED_W'(1 << (POSTED_W - 1)))
 
 endmodule

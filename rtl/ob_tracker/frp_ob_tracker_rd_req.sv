@@ -52,130 +52,90 @@ module frp_ob_tracker_rd_req
 );
 
   // ===========================================================================
-  // Windows
+  // AR register and decode
   // ===========================================================================
 
-  windows_t windows;
-
-  assign windows.mem_base = cfg_i.mem_base;
-  assign windows.mem_limit = cfg_i.mem_limit;
-  assign windows.io_base = cfg_i.io_base;
-  assign windows.io_limit = cfg_i.io_limit;
-  assign windows.ecam_base = cfg_i.ecam_base;
-  assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
-
-  // ===========================================================================
-  // AR register
-  // ===========================================================================
-
-  logic                         ar_valid_q;
-  logic [         AXI_ID_W-1:0] ar_id_q;
-  logic [       AXI_ADDR_W-1:0] ar_addr_q;
-  logic [           SPAN_W-1:0] ar_low_q;
-  logic [AXI_ADDR_W-SPAN_W-1:0] ar_high_q;
-  logic                         ar_end_ok_q;
-  logic [             SPAN_W:0] ar_low_next;
-  logic [       AXI_ADDR_W-1:0] ar_end;
-  logic [                  7:0] ar_len_q;
-  logic [                  2:0] ar_size_q;
-  logic                         ar_incr_q;
-  logic [           TICK_W-1:0] ar_tick_q;
-  win_e                         ar_win_q;
-  logic [      AXI_ADDR_W-13:0] cur_page_q;
-  logic [      AXI_ADDR_W-13:0] page_cur;
-  logic                         ar_take;
-  logic                         burst_done;
-
-  assign ar_low_next = frp_ob_burst_low(s_axi_araddr[SPAN_W-1:0], s_axi_arlen, s_axi_arsize);
-
-  // Ready waits for the cycle after reset releases, so that no address is
-  // taken while the register behind it is still held in reset.
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign s_axi_arready = live_q && (!ar_valid_q || burst_done);
-  assign ar_take       = s_axi_arvalid && s_axi_arready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_take) begin
-      ar_valid_q <= 1'b1;
-    end else if (burst_done) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_take) begin
-      ar_id_q   <= s_axi_arid;
-      ar_addr_q <= s_axi_araddr;
-      ar_win_q  <= frp_ob_window(windows, s_axi_araddr);
-      ar_low_q  <= ar_low_next[SPAN_W-1:0];
-      ar_len_q  <= s_axi_arlen;
-      ar_size_q <= s_axi_arsize;
-      ar_incr_q <= (s_axi_arburst == AXI_INCR);
-      ar_tick_q <= tick_i;
-    end
-  end
-
-  // Last byte of the burst. Only its low bits are summed from the AXI
-  // inputs. A carry out of them means the burst crosses a 64 KiB boundary,
-  // which AXI does not allow, and the decode then waits one cycle while the
-  // upper bits are stepped from registers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_end_ok_q <= 1'b1;
-    end else if (clear_i) begin
-      ar_end_ok_q <= 1'b1;
-    end else if (ar_take) begin
-      ar_end_ok_q <= !ar_low_next[SPAN_W];
-    end else begin
-      ar_end_ok_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_take) begin
-      ar_high_q <= s_axi_araddr[AXI_ADDR_W-1:SPAN_W];
-    end else if (!ar_end_ok_q) begin
-      ar_high_q <= ar_high_q + 1'b1;
-    end
-  end
-
-  assign ar_end = {ar_high_q, ar_low_q};
-
-  // ===========================================================================
-  // Decode
-  // ===========================================================================
-
+  logic                       decode_valid;
+  logic                       decode_busy;
+  logic                       decode_alive_unused;
+  logic      [  AXI_ID_W-1:0] ar_id;
+  logic      [AXI_ADDR_W-1:0] ar_addr;
+  logic      [AXI_ADDR_W-1:0] ar_end;
+  logic      [           7:0] ar_len;
+  logic      [           2:0] ar_size;
+  logic      [    TICK_W-1:0] ar_tick;
   win_e                       win_start;
-  win_e                       win_end;
   logic                       link_ok;
   axi_resp_e                  imm_resp;
-  logic      [    OWED_W-1:0] owed_q;
-  logic                       owed_ok;
-  logic                       first_q;
-  logic      [AXI_ADDR_W-1:0] cur_q;
-  logic      [AXI_ADDR_W-1:0] cur;
+  logic                       burst_done;
 
-  // The start window is decoded from the AXI inputs into the AR register
-  assign win_start = ar_win_q;
-  assign win_end = frp_ob_window(windows, ar_end);
-  assign link_ok   = dl_up_i && !contain_i && ar_incr_q && (win_start != WIN_NONE)
-                  && (win_start == win_end);
-  assign imm_resp = (!dl_up_i || contain_i || !ar_incr_q) ? AXI_SLVERR : AXI_DECERR;
-  assign owed_ok = (32'(owed_q) + 32'(ar_len_q) + 32'd1) <= R_BEATS_MAX;
-  assign cur = first_q ? ar_addr_q : cur_q;
+  frp_ob_tracker_decode u_decode (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i),
+      .clear_i  (clear_i),
+      .contain_i(contain_i),
+      .dl_up_i  (dl_up_i),
+      .tick_i   (tick_i),
+      .a_id_i   (s_axi_arid),
+      .a_addr_i (s_axi_araddr),
+      .a_len_i  (s_axi_arlen),
+      .a_size_i (s_axi_arsize),
+      .a_burst_i(s_axi_arburst),
+      .a_valid_i(s_axi_arvalid),
+      .a_ready_o(s_axi_arready),
+      .valid_o  (decode_valid),
+      .done_i   (burst_done),
+      .id_o     (ar_id),
+      .addr_o   (ar_addr),
+      .end_o    (ar_end),
+      .len_o    (ar_len),
+      .size_o   (ar_size),
+      .tick_o   (ar_tick),
+      .win_o    (win_start),
+      .link_o   (link_ok),
+      .resp_o   (imm_resp),
+      .alive_o  (decode_alive_unused),
+      .busy_o   (decode_busy)
+  );
+
+  // I/O and ECAM offsets of the start address, summed from the AXI inputs
+  // so that no subtract follows the window select in the header build. The
+  // subtract runs on the prefix adder with a carry in, because {a, 1} plus
+  // {~b, 1} is twice a - b.
+  function automatic logic [31:0] window_offset(input logic [31:0] addr, input logic [31:0] base);
+    /* verilator lint_off UNUSEDSIGNAL */  // the carry-in bit and the zero top
+    logic [PAGE_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = frp_ob_page_add(PAGE_W'({addr, 1'b1}), PAGE_W'({~base, 1'b1}));
+    return sum[32:1];
+  endfunction
+
+  logic [31:0] io_start_q;
+  logic [27:0] ecam_start_q;
+  logic [31:0] io_start;
+  logic [31:0] ecam_start;
+
+  assign io_start   = window_offset(s_axi_araddr[31:0], cfg_i.io_base[31:0]);
+  assign ecam_start = window_offset({4'h0, s_axi_araddr[27:0]}, {4'h0, cfg_i.ecam_base[27:0]});
+
+  always_ff @(posedge clk_i) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      io_start_q   <= io_start;
+      ecam_start_q <= ecam_start[27:0];
+    end
+  end
+
+  logic [     OWED_W-1:0] owed_q;
+  logic                   owed_ok;
+  logic                   first_q;
+  logic [ AXI_ADDR_W-1:0] cur_q;
+  logic [ AXI_ADDR_W-1:0] cur;
+  logic [AXI_ADDR_W-13:0] cur_page_q;
+  logic [AXI_ADDR_W-13:0] page_cur;
+
+  assign owed_ok = (32'(owed_q) + 32'(ar_len) + 32'd1) <= R_BEATS_MAX;
+  assign cur = first_q ? ar_addr : cur_q;
 
   // ===========================================================================
   // Split
@@ -220,10 +180,13 @@ module frp_ob_tracker_rd_req
 
   logic         [AXI_ADDR_W-1:0] pcie_addr;
   logic                          addr64;
+  logic         [          31:0] offset_q;
+  logic         [          31:0] offset;
   logic         [          31:0] io_addr;
   logic         [          27:0] ecam_off;
   hdr_cfg_dw2_t                  cfg_dw2;
   logic         [           1:0] gen;
+  logic                          type0;
   tlp_hdr_t                      hdr;
 
   // The memory window offset is taken in 4 KiB units so that page and
@@ -232,13 +195,17 @@ module frp_ob_tracker_rd_req
   // TLPs take it from a register that steps when a TLP crosses 4 KiB, so
   // the first-TLP select is not in front of the adder.
   assign page_cur = first_q ? frp_ob_page_add(
-      ar_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
+      ar_addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
   ) : cur_page_q;
+  // Offset of the piece in the I/O or ECAM window. Later pieces step it by
+  // the piece size, so the subtract is made once per burst.
+  assign offset = !first_q ? offset_q : (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
   assign pcie_addr = {page_cur, cur[11:0]};
   assign addr64 = (pcie_addr[AXI_ADDR_W-1:32] != '0);
-  assign io_addr = cur[31:0] - cfg_i.io_base[31:0];
-  assign ecam_off = cur[27:0] - cfg_i.ecam_base[27:0];
+  assign io_addr = offset;
+  assign ecam_off = offset[27:0];
   assign gen = cfg_i.tag10_en ? tag_gen_i : 2'b00;
+  assign type0 = (ecam_off[27:20] == cfg_i.secondary_bus);
 
   always_comb begin
     cfg_dw2         = '0;
@@ -258,8 +225,7 @@ module frp_ob_tracker_rd_req
         hdr[2] = frp_bswap({io_addr[31:2], 2'b00});
       end
       WIN_CFG: begin
-        hdr[0] = frp_ob_dw0(FMT_3DW, (ecam_off[27:20] == cfg_i.secondary_bus) ? TYPE_CFG0 :
-                            TYPE_CFG1, gen, LEN_W'(1));
+        hdr[0] = frp_ob_dw0(FMT_3DW, type0 ? TYPE_CFG0 : TYPE_CFG1, gen, LEN_W'(1));
         hdr[2] = frp_bswap(cfg_dw2);
       end
       default: begin
@@ -285,17 +251,14 @@ module frp_ob_tracker_rd_req
   logic imm_go;
   logic cut_go;
   logic credit_ok;
-  logic decode_valid;
 
   assign need_burst = first_q;
   assign credit_ok = (credit_i >= $signed(CREDIT_W'(worst)));
 
-  assign decode_valid = ar_valid_q && ar_end_ok_q;
-
   // Error burst with no entries
   assign imm_go = decode_valid && first_q && !link_ok && burst_ready_i && owed_ok;
   // Link lost after part of a burst was issued: close its entry list
-  assign cut_go = decode_valid && !first_q && (!dl_up_i || contain_i) && entry_ready_i;
+  assign cut_go = decode_valid && !first_q && !link_ok && entry_ready_i;
   assign tag_req_o = decode_valid && link_ok && out_ready && entry_ready_i && credit_ok
                   && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
   assign tlp_go = tag_req_o && tag_grant_i;
@@ -321,6 +284,7 @@ module frp_ob_tracker_rd_req
   always_ff @(posedge clk_i) begin
     if (tlp_go) begin
       cur_page_q <= frp_ob_page_add(page_cur, PAGE_W'(&(cur[11:0] | block_mask)));
+      offset_q   <= offset + 32'(3'd4 - {1'b0, cur[1:0]});
     end
   end
 
@@ -335,17 +299,17 @@ module frp_ob_tracker_rd_req
     end else if (clear_i) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + (burst_push ? OWED_W'(ar_len_q) + 1'b1 : '0) - OWED_W'(r_beat_i);
+      owed_q <= owed_q + (burst_push ? OWED_W'(ar_len) + 1'b1 : '0) - OWED_W'(r_beat_i);
     end
   end
 
   // Burst record
   assign burst_valid_o           = burst_push;
-  assign burst_o.id              = ar_id_q;
-  assign burst_o.size            = ar_size_q;
-  assign burst_o.addr            = ar_addr_q[LINE_W-1:0];
-  assign burst_o.len             = ar_len_q;
-  assign burst_o.lines           = 9'(ar_end[15:LINE_W] - ar_addr_q[15:LINE_W]) + 1'b1;
+  assign burst_o.id              = ar_id;
+  assign burst_o.size            = ar_size;
+  assign burst_o.addr            = ar_addr[LINE_W-1:0];
+  assign burst_o.len             = ar_len;
+  assign burst_o.lines           = 9'(ar_end[15:LINE_W] - ar_addr[15:LINE_W]) + 1'b1;
   assign burst_o.link            = link_ok;
   assign burst_o.resp            = imm_resp;
 
@@ -361,14 +325,16 @@ module frp_ob_tracker_rd_req
   assign alloc_info_o.bytes      = tlp_bytes;
   assign alloc_info_o.lower_addr = cur[6:0];
   assign alloc_info_o.resv       = worst;
-  assign alloc_info_o.tick       = ar_tick_q;
+  assign alloc_info_o.tick       = ar_tick;
   assign alloc_info_o.dw_count   = dw_count;
   assign admit_o                 = tlp_go;
   assign admit_granules_o        = worst;
 
-  // Request output
+  // Request output. While DL_Up is low a request is held back, and it is
+  // dropped only by containment.
   logic    [1:0] np_count_unused;
   logic          addr_unused;
+  logic          out_valid;
   tx_req_t       np_in;
 
   assign np_in.hdr     = hdr;
@@ -385,26 +351,34 @@ module frp_ob_tracker_rd_req
       .in_valid_i (tlp_go),
       .in_ready_o (out_ready),
       .in_data_i  (np_in),
-      .out_valid_o(np_valid_o),
-      .out_ready_i(np_ready_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(np_ready_i && (dl_up_i || contain_i)),
       .out_data_o (np_o),
       .count_o    (np_count_unused)
   );
 
-  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i};
-  assign idle_o      = !ar_valid_q && !np_valid_o;
+  assign np_valid_o = out_valid && dl_up_i;
+  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i, decode_alive_unused,
+                         ecam_start[31:28]};
+  assign idle_o = !decode_busy && !out_valid;
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_ar_hs, s_axi_arvalid, s_axi_arready, {
-                        s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst})
-  `FRP_ASSERT_KNOWN(a_ar_valid_known, s_axi_arvalid)
   `FRP_ASSERT(a_owed_limit, owed_q <= OWED_W'(R_BEATS_MAX))
   `FRP_ASSERT(a_burst_fits, burst_valid_o |-> burst_ready_i)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
   `FRP_ASSERT(a_tlp_in_page, tlp_go |-> (tlp_end[AXI_ADDR_W-1:12] == cur[AXI_ADDR_W-1:12]))
   `FRP_ASSERT(a_tlp_mrrs, tlp_go |-> (32'(tlp_bytes) <= (32'd128 << cfg_i.mrrs)))
+  `FRP_ASSERT(a_np_quiet_down, !dl_up_i |-> !np_valid_o)
+
+  `FRP_COVER(cov_read_owed_limit, decode_valid && first_q && link_ok && !owed_ok)
+  `FRP_COVER(cov_read_ring_wait, decode_valid && link_ok && !credit_ok)
+  `FRP_COVER(cov_read_mem_3dw, tlp_go && is_mem && !addr64)
+  `FRP_COVER(cov_read_mem_4dw, tlp_go && is_mem && addr64)
+  `FRP_COVER(cov_read_io, tlp_go && (win_start == WIN_IO))
+  `FRP_COVER(cov_read_cfg0, tlp_go && (win_start == WIN_CFG) && type0)
+  `FRP_COVER(cov_read_cfg1, tlp_go && (win_start == WIN_CFG) && !type0)
 
 endmodule

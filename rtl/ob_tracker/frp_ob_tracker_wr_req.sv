@@ -42,6 +42,7 @@ module frp_ob_tracker_wr_req
     output logic          p_valid_o,
     input  logic          p_ready_i,
     output tx_req_t       p_o,
+    output logic          p_left_o,
     output logic          pd_valid_o,
     input  logic          pd_ready_i,
     output payload_beat_t pd_o,
@@ -64,7 +65,59 @@ module frp_ob_tracker_wr_req
   // AW register and decode
   // ===========================================================================
 
-  // Classified burst, queued between the decode and the current burst
+  logic                       dec_valid;
+  logic                       dec_busy;
+  logic      [  AXI_ID_W-1:0] dec_id;
+  logic      [AXI_ADDR_W-1:0] dec_addr;
+  logic      [AXI_ADDR_W-1:0] dec_end_unused;
+  logic      [           7:0] dec_len_unused;
+  logic      [           2:0] dec_size;
+  logic      [    TICK_W-1:0] dec_tick;
+  win_e                       dec_win;
+  logic                       dec_link;
+  axi_resp_e                  dec_resp;
+  logic                       dec_alive;
+  logic                       cmd_push;
+
+  frp_ob_tracker_decode u_decode (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i),
+      .clear_i  (clear_i),
+      .contain_i(contain_i),
+      .dl_up_i  (dl_up_i),
+      .tick_i   (tick_i),
+      .a_id_i   (s_axi_awid),
+      .a_addr_i (s_axi_awaddr),
+      .a_len_i  (s_axi_awlen),
+      .a_size_i (s_axi_awsize),
+      .a_burst_i(s_axi_awburst),
+      .a_valid_i(s_axi_awvalid),
+      .a_ready_o(s_axi_awready),
+      .valid_o  (dec_valid),
+      .done_i   (cmd_push),
+      .id_o     (dec_id),
+      .addr_o   (dec_addr),
+      .end_o    (dec_end_unused),
+      .len_o    (dec_len_unused),
+      .size_o   (dec_size),
+      .tick_o   (dec_tick),
+      .win_o    (dec_win),
+      .link_o   (dec_link),
+      .resp_o   (dec_resp),
+      .alive_o  (dec_alive),
+      .busy_o   (dec_busy)
+  );
+
+  // ===========================================================================
+  // Burst queue
+  // ===========================================================================
+
+  // Decoded bursts wait here for the current burst to end. Each entry keeps
+  // an alive bit that clears in any cycle DL_Up is low, so a burst decoded
+  // ahead of a DL_Up fall is not sent after it.
+  localparam int unsigned CMDS = 2;
+
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
@@ -75,173 +128,115 @@ module frp_ob_tracker_wr_req
     win_e                  win;
   } wr_cmd_t;
 
-  logic                            nx_valid_q;
-  logic    [         AXI_ID_W-1:0] nx_id_q;
-  logic    [       AXI_ADDR_W-1:0] nx_addr_q;
-  logic    [           SPAN_W-1:0] nx_low_q;
-  logic    [AXI_ADDR_W-SPAN_W-1:0] nx_high_q;
-  logic                            nx_end_ok_q;
-  logic    [             SPAN_W:0] nx_low_next;
-  logic    [       AXI_ADDR_W-1:0] nx_end;
-  logic    [                  2:0] nx_size_q;
-  logic                            nx_incr_q;
-  logic    [           TICK_W-1:0] nx_tick_q;
-  logic                            aw_take;
-  logic                            cmd_push;
-  logic                            cmd_room;
-  logic                            cmd_valid;
-  wr_cmd_t                         cmd_in;
-  wr_cmd_t                         cmd;
-  logic                            promote;
-  logic                            burst_end;
+  wr_cmd_t [CMDS-1:0] cmd_q;
+  logic    [CMDS-1:0] cmd_valid_q;
+  logic    [CMDS-1:0] cmd_valid_d;
+  logic    [CMDS-1:0] cmd_alive_q;
+  logic    [CMDS-1:0] cmd_alive_d;
+  logic               cmd_slot;
+  wr_cmd_t            cmd_in;
+  wr_cmd_t            cmd;
+  logic               promote;
+  logic               aw_valid_q;
+  logic               burst_end;
 
-  assign nx_low_next = frp_ob_burst_low(s_axi_awaddr[SPAN_W-1:0], s_axi_awlen, s_axi_awsize);
+  assign cmd_in.id       = dec_id;
+  assign cmd_in.addr     = dec_addr;
+  assign cmd_in.size     = dec_size;
+  assign cmd_in.tick     = dec_tick;
+  assign cmd_in.link     = dec_link;
+  assign cmd_in.imm_resp = dec_resp;
+  assign cmd_in.win      = dec_win;
 
-  // Ready waits for the cycle after reset releases, so that no address is
-  // taken while the register behind it is still held in reset.
-  logic live_q;
+  assign cmd_push        = dec_valid && !cmd_valid_q[CMDS-1];
+  assign cmd             = cmd_q[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
+  // A queued burst moves up when the current one ends, or at once
+  assign promote         = cmd_valid_q[0] && (!aw_valid_q || burst_end);
+
+  // Slot 0 is the head. A push goes behind what stays after the pop.
+  assign cmd_slot        = cmd_valid_q[0] && !promote;
+
+  always_comb begin
+    cmd_valid_d = cmd_valid_q;
+    cmd_alive_d = cmd_alive_q & {CMDS{dl_up_i}};
+    if (promote) begin
+      cmd_valid_d = {1'b0, cmd_valid_d[CMDS-1:1]};
+      cmd_alive_d = {1'b0, cmd_alive_d[CMDS-1:1]};
+    end
+    if (cmd_push) begin
+      cmd_valid_d[cmd_slot] = 1'b1;
+      cmd_alive_d[cmd_slot] = dec_alive;
     end
   end
 
-  // The decode register refills in the cycle its burst moves to the queue.
-  // Ready is built from registers only, so it does not wait on the beat
-  // search of the current burst.
-  assign cmd_push      = nx_valid_q && nx_end_ok_q && cmd_room;
-  assign s_axi_awready = live_q && (!nx_valid_q || cmd_push);
-  assign aw_take       = s_axi_awvalid && s_axi_awready;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nx_valid_q <= 1'b0;
+      cmd_valid_q <= '0;
+      cmd_alive_q <= '0;
     end else if (clear_i) begin
-      nx_valid_q <= 1'b0;
-    end else if (aw_take) begin
-      nx_valid_q <= 1'b1;
-    end else if (cmd_push) begin
-      nx_valid_q <= 1'b0;
+      cmd_valid_q <= '0;
+      cmd_alive_q <= '0;
+    end else begin
+      cmd_valid_q <= cmd_valid_d;
+      cmd_alive_q <= cmd_alive_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      nx_id_q   <= s_axi_awid;
-      nx_addr_q <= s_axi_awaddr;
-      nx_low_q  <= nx_low_next[SPAN_W-1:0];
-      nx_size_q <= s_axi_awsize;
-      nx_incr_q <= (s_axi_awburst == AXI_INCR);
-      nx_tick_q <= tick_i;
+    if (promote) begin
+      cmd_q[0] <= cmd_q[1];
+    end
+    if (cmd_push) begin
+      cmd_q[cmd_slot] <= cmd_in;
     end
   end
-
-  // Last byte of the burst. Only its low bits are summed from the AXI
-  // inputs. A carry out of them means the burst crosses a 64 KiB boundary,
-  // which AXI does not allow, and the decode then waits one cycle while the
-  // upper bits are stepped from registers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nx_end_ok_q <= 1'b1;
-    end else if (clear_i) begin
-      nx_end_ok_q <= 1'b1;
-    end else if (aw_take) begin
-      nx_end_ok_q <= !nx_low_next[SPAN_W];
-    end else begin
-      nx_end_ok_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      nx_high_q <= s_axi_awaddr[AXI_ADDR_W-1:SPAN_W];
-    end else if (!nx_end_ok_q) begin
-      nx_high_q <= nx_high_q + 1'b1;
-    end
-  end
-
-  assign nx_end = {nx_high_q, nx_low_q};
-
-  windows_t  windows;
-  win_e      win;
-  logic      link_ok;
-  axi_resp_e imm_resp;
-
-  assign windows.mem_base = cfg_i.mem_base;
-  assign windows.mem_limit = cfg_i.mem_limit;
-  assign windows.io_base = cfg_i.io_base;
-  assign windows.io_limit = cfg_i.io_limit;
-  assign windows.ecam_base = cfg_i.ecam_base;
-  assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
-  assign win = frp_ob_window(windows, nx_addr_q);
-  assign link_ok = dl_up_i && !contain_i && nx_incr_q && (win != WIN_NONE) && (win == frp_ob_window(
-      windows, nx_end
-  ));
-  assign imm_resp = (!dl_up_i || contain_i || !nx_incr_q) ? AXI_SLVERR : AXI_DECERR;
-
-  // Burst queue
-  assign cmd_in.id = nx_id_q;
-  assign cmd_in.addr = nx_addr_q;
-  assign cmd_in.size = nx_size_q;
-  assign cmd_in.tick = nx_tick_q;
-  assign cmd_in.link = link_ok;
-  assign cmd_in.imm_resp = imm_resp;
-  assign cmd_in.win = win;
-
-  logic [1:0] cmd_count_unused;
-
-  frp_fifo #(
-      .WIDTH($bits(wr_cmd_t)),
-      .DEPTH(2)
-  ) u_cmd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (nx_valid_q && nx_end_ok_q),
-      .in_ready_o (cmd_room),
-      .in_data_i  (cmd_in),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(promote),
-      .out_data_o (cmd),
-      .count_o    (cmd_count_unused)
-  );
 
   // ===========================================================================
   // Current burst
   // ===========================================================================
 
-  logic                     aw_valid_q;
+  logic                     alive_q;
+  logic                     link_q;
+  logic                     np_mode_q;
+  logic                     narrow_q;
   logic      [AXI_ID_W-1:0] aw_id_q;
   logic      [         2:0] aw_size_q;
   logic      [  TICK_W-1:0] aw_tick_q;
-  logic                     link_q;
   axi_resp_e                imm_resp_q;
   win_e                     win_q;
-
-  // A queued burst moves up when the current one ends, or at once
-  assign promote = cmd_valid && (!aw_valid_q || burst_end);
+  logic                     live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
+      alive_q    <= 1'b0;
       link_q     <= 1'b0;
       imm_resp_q <= AXI_OKAY;
       win_q      <= WIN_NONE;
+      np_mode_q  <= 1'b0;
+      narrow_q   <= 1'b0;
     end else if (clear_i) begin
       aw_valid_q <= 1'b0;
+      alive_q    <= 1'b0;
       link_q     <= 1'b0;
       imm_resp_q <= AXI_OKAY;
       win_q      <= WIN_NONE;
+      np_mode_q  <= 1'b0;
+      narrow_q   <= 1'b0;
     end else if (promote) begin
       aw_valid_q <= 1'b1;
+      alive_q    <= cmd_alive_q[0] && dl_up_i;
       link_q     <= cmd.link;
       imm_resp_q <= cmd.imm_resp;
       win_q      <= cmd.win;
-    end else if (burst_end) begin
-      aw_valid_q <= 1'b0;
+      np_mode_q  <= (cmd.win != WIN_MEM);
+      narrow_q   <= (cmd.size < 3'd2);
+    end else begin
+      if (burst_end) begin
+        aw_valid_q <= 1'b0;
+      end
+      alive_q <= alive_q && dl_up_i;
     end
   end
 
@@ -253,6 +248,9 @@ module frp_ob_tracker_wr_req
     end
   end
 
+  // TLPs are cut only while the burst and the link are alive
+  assign live = link_q && alive_q && dl_up_i && !contain_i;
+
   // ===========================================================================
   // W register
   // ===========================================================================
@@ -260,121 +258,163 @@ module frp_ob_tracker_wr_req
   logic                  w_valid_q;
   logic [AXI_DATA_W-1:0] w_data_q;
   logic [AXI_STRB_W-1:0] w_strb_q;
+  logic [  BEAT_DWS-1:0] w_any_q;
+  logic [  BEAT_DWS-1:0] w_full_q;
+  logic [  BEAT_DWS-1:0] w_upper_q;
+  logic [  BEAT_DWS-1:0] w_lower_q;
   logic                  w_last_q;
+  logic                  w_ok_q;
+  logic                  w_take;
   logic                  beat_end;
-  logic [AXI_ADDR_W-1:0] beat_addr_q;
 
-  assign s_axi_wready = aw_valid_q && (!w_valid_q || beat_end);
+  // A beat is taken only for the current burst or for the one that moves up
+  // in the same cycle, so its outcome is known when it is taken
+  assign s_axi_wready = aw_valid_q && (!w_valid_q || (beat_end && (!w_last_q || cmd_valid_q[0])));
+  assign w_take = s_axi_wvalid && s_axi_wready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
     end else if (clear_i) begin
       w_valid_q <= 1'b0;
-    end else if (s_axi_wvalid && s_axi_wready) begin
+    end else if (w_take) begin
       w_valid_q <= 1'b1;
     end else if (beat_end) begin
       w_valid_q <= 1'b0;
     end
   end
 
+  // Strobe classes per DW, and whether the burst was alive with DL_Up high
+  // when the beat was taken. The last beat's flag gives the B response.
   always_ff @(posedge clk_i) begin
-    if (s_axi_wvalid && s_axi_wready) begin
+    if (w_take) begin
       w_data_q <= s_axi_wdata;
       w_strb_q <= s_axi_wstrb;
       w_last_q <= s_axi_wlast;
+      w_ok_q   <= (burst_end ? cmd_alive_q[0] : alive_q) && dl_up_i;
+      for (int dw = 0; dw < BEAT_DWS; dw++) begin
+        w_any_q[dw]   <= (s_axi_wstrb[dw*4+:4] != 4'h0);
+        w_full_q[dw]  <= (s_axi_wstrb[dw*4+:4] == 4'hF);
+        // Enables that may open or close a TLP of more than one DW
+        w_upper_q[dw] <= s_axi_wstrb[dw*4+:4] inside {4'hF, 4'hE, 4'hC, 4'h8};
+        w_lower_q[dw] <= s_axi_wstrb[dw*4+:4] inside {4'hF, 4'h7, 4'h3, 4'h1};
+      end
     end
   end
 
   // ===========================================================================
-  // Beat window and DW classes
+  // Beat window
   // ===========================================================================
 
-  logic [AXI_ADDR_W-1:0] size_mask;
-  logic [    LANE_W-1:0] lo;
-  logic [    LANE_W-1:0] hi;
-  logic [  BEAT_DWS-1:0] nz;
-  logic [  BEAT_DWS-1:0] full;
-  logic [  BEAT_DWS-1:0] upper_ok;
-  logic [  BEAT_DWS-1:0] lower_ok;
-  logic [      LANE_W:0] pos_q;
-  logic                  narrow;
-  logic                  mps_after_hi;
+  // DWs of the beat window, the DWs at or after its last DW and its first
+  // DW, kept in registers for the beat the current burst is at. They are
+  // formed for the promoted burst and for the next beat ahead of the
+  // selects, so the segment search starts from flops.
+  typedef struct packed {
+    logic [BEAT_DWS-1:0] lanes;
+    logic [BEAT_DWS-1:0] at_hi;
+    logic [BEAT_DWS-1:0] lo;
+    logic                mps_after;
+  } beat_win_t;
 
-  assign size_mask = (AXI_ADDR_W'(1) << aw_size_q) - 1'b1;
-  assign narrow = (aw_size_q < 3'd2);
-  assign lo = beat_addr_q[LINE_W-1:2];
-  // Last DW of the beat window, the address with its size mask set. For
-  // beats narrower than a DW this is the DW of the address itself.
-  assign hi = LANE_W'((beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]) >> 2);
-  // A 512-byte boundary follows the window only at the end of a line
-  assign mps_after_hi = (hi == LANE_W'(BEAT_DWS - 1)) && (beat_addr_q[8:7] == 2'b11);
-
-  always_comb begin
+  function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size);
+    logic      [LANE_W-1:0] lo;
+    logic      [LANE_W-1:0] hi;
+    beat_win_t              win;
+    // For beats narrower than a DW the last DW is the DW of the address
+    lo = addr[LINE_W-1:2];
+    hi = LANE_W'((addr[LINE_W-1:0] | LINE_W'((8'd1 << size) - 8'd1)) >> 2);
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      nz[dw]   = (w_strb_q[dw*4+:4] != 4'h0) && (dw >= 32'(lo)) && (dw <= 32'(hi))
-              && (dw >= 32'(pos_q));
-      full[dw] = (w_strb_q[dw*4+:4] == 4'hF);
-      // Enables that may open or close a TLP of more than one DW
-      upper_ok[dw] = w_strb_q[dw*4+:4] inside {4'hF, 4'hE, 4'hC, 4'h8};
-      lower_ok[dw] = w_strb_q[dw*4+:4] inside {4'hF, 4'h7, 4'h3, 4'h1};
+      win.lanes[dw] = (dw >= 32'(lo)) && (dw <= 32'(hi));
+      win.at_hi[dw] = (dw >= 32'(hi));
+      win.lo[dw]    = (dw == 32'(lo));
     end
-  end
+    // A 512-byte boundary follows the window only at the end of a line
+    win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && (addr[8:7] == 2'b11);
+    return win;
+  endfunction
+
+  logic      [AXI_ADDR_W-1:0] beat_addr_q;
+  logic      [AXI_ADDR_W-1:0] beat_next;
+  logic      [AXI_ADDR_W-1:0] size_mask;
+  beat_win_t                  bw_q;
+  beat_win_t                  bw_promote;
+  beat_win_t                  bw_next;
+
+  assign size_mask  = (AXI_ADDR_W'(1) << aw_size_q) - 1'b1;
+  assign beat_next  = frp_ob_increment(beat_addr_q | size_mask);
+  assign bw_promote = beat_window(cmd.addr[8:0], cmd.size);
+  assign bw_next    = beat_window(beat_next[8:0], aw_size_q);
 
   // ===========================================================================
   // Segment search
   // ===========================================================================
 
+  // Prefix OR upward: bit i is the OR of bits i down to 0
+  function automatic logic [BEAT_DWS-1:0] or_up(input logic [BEAT_DWS-1:0] v);
+    logic [BEAT_DWS-1:0] r;
+    r = v;
+    for (int span = 1; span < BEAT_DWS; span = span << 1) begin
+      r = r | (r << span);
+    end
+    return r;
+  endfunction
+
+  function automatic logic [LANE_W-1:0] encode(input logic [BEAT_DWS-1:0] one_hot);
+    logic [LANE_W-1:0] index;
+    index = '0;
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      index = index | (one_hot[dw] ? LANE_W'(dw) : '0);
+    end
+    return index;
+  endfunction
+
   logic                open_q;
-  logic [  LANE_W-1:0] seg_start;
-  logic                seg_found;
+  logic [BEAT_DWS-1:0] pos_q;
+  logic [BEAT_DWS-1:0] nz;
+  logic [BEAT_DWS-1:0] start_oh;
+  logic [BEAT_DWS-1:0] from_start;
   logic [BEAT_DWS-1:0] stop;
+  logic [BEAT_DWS-1:0] stop_oh;
+  logic [BEAT_DWS-1:0] after_stop;
+  logic                seg_found;
+  logic                open_found;
+  logic [  LANE_W-1:0] seg_start;
   logic [  LANE_W-1:0] seg_stop;
-  logic                np_mode;
   logic                close;
   logic                zero_close;
 
-  assign np_mode = (win_q != WIN_MEM);
+  // Enabled DWs of the window at or after the position
+  assign nz = w_any_q & bw_q.lanes & pos_q;
 
-  // First enabled DW at or after the position
-  always_comb begin
-    seg_found = 1'b0;
-    seg_start = '0;
-    for (int dw = BEAT_DWS - 1; dw >= 0; dw--) begin
-      if (nz[dw]) begin
-        seg_found = 1'b1;
-        seg_start = LANE_W'(dw);
-      end
-    end
-    if (open_q) begin
-      seg_found = nz[lo] && lower_ok[lo];
-      seg_start = lo;
-    end
-  end
+  // An open TLP continues only from the first DW of the window
+  assign open_found = |(bw_q.lo & nz & w_lower_q);
+  assign seg_found = open_q ? open_found : |nz;
+  assign start_oh = open_q ? bw_q.lo : (nz & ~(or_up(nz) << 1));
+  assign from_start = or_up(start_oh);
 
   // A TLP stops after a DW at the window end, before an empty DW or one
   // that cannot be its last, after a partial DW that is not its first, and
   // after a first DW whose enables do not reach its top byte
   always_comb begin
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      stop[dw] = (dw >= 32'(hi)) || np_mode || narrow
-              || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !lower_ok[(dw+1)%BEAT_DWS]))
-              || (!full[dw] && ((dw != 32'(seg_start)) || open_q))
-              || ((dw == 32'(seg_start)) && !open_q && !upper_ok[dw]);
-    end
-    seg_stop = hi;
-    for (int dw = BEAT_DWS - 1; dw >= 0; dw--) begin
-      if (stop[dw] && (dw >= 32'(seg_start))) begin
-        seg_stop = LANE_W'(dw);
-      end
+      stop[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
+              || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]))
+              || (!w_full_q[dw] && (!start_oh[dw] || open_q))
+              || (start_oh[dw] && !open_q && !w_upper_q[dw]);
     end
   end
 
-  // The TLP stays open across the beat only if it runs to a full last DW
+  assign stop_oh = (stop & from_start) & ~(or_up(stop & from_start) << 1);
+  assign after_stop = or_up(stop_oh) << 1;
+  assign seg_start = encode(start_oh);
+  assign seg_stop = encode(stop_oh);
+
+  // The TLP stays open across the beat only if it runs to a w_full_q last DW
   // of a window that another beat continues
-  assign close      = !((seg_stop == hi) && full[seg_stop] && !w_last_q && !mps_after_hi
-                        && !np_mode && !narrow);
-  assign zero_close = open_q && !(nz[lo] && lower_ok[lo]);
+  assign close = !((|(stop_oh & bw_q.at_hi)) && (|(stop_oh & w_full_q)) && !w_last_q
+                   && !bw_q.mps_after && !np_mode_q && !narrow_q);
+  assign zero_close = open_q && !open_found;
 
   // ===========================================================================
   // Issue
@@ -388,66 +428,68 @@ module frp_ob_tracker_wr_req
   logic                 go_np;
   logic                 go_zero;
   logic                 go_skip;
-  logic                 beat_done_p;
+  logic                 hdr_push;
   logic [  DWCNT_W-1:0] tlp_dw_q;
   logic [          3:0] tlp_first_be_q;
   logic [         11:0] tlp_addr_q;
   logic [  DWCNT_W-1:0] tlp_dw;
   logic [          3:0] tlp_first_be;
   logic [          3:0] tlp_last_be;
+  logic [          3:0] seg_first_be;
+  logic [          3:0] seg_last_be;
   logic [         11:0] tlp_addr;
-  logic [         31:0] seg_addr;
+  logic [         11:0] seg_addr;
   logic                 pend_valid_q;
   logic [TAG_IDX_W-1:0] pend_index_q;
   logic [ POSTED_W-1:0] posted_q;
-  logic                 wdone_push;
   logic                 active;
 
   // The last beat waits for room for its burst record and last entry
   assign active = aw_valid_q && w_valid_q && (!w_last_q || (wdone_ready_i && entry_ready_i));
   assign seg_count = (LANE_W + 1)'(seg_stop) - (LANE_W + 1)'(seg_start) + 1'b1;
-  assign seg_addr = {beat_addr_q[31:LINE_W], seg_start, 2'b00};
+  assign seg_addr = {beat_addr_q[11:LINE_W], seg_start, 2'b00};
 
   // Posted memory write pieces
-  assign go_zero = active && link_q && !contain_i && !np_mode && zero_close && hdr_ready && seg_ready;
-  assign go_p    = active && link_q && !contain_i && !np_mode && !zero_close && seg_found && hdr_ready
-                && seg_ready;
+  assign go_zero = active && live && !np_mode_q && zero_close && hdr_ready && seg_ready;
+  assign go_p = active && live && !np_mode_q && !zero_close && seg_found && hdr_ready && seg_ready;
+  assign hdr_push = (go_p && close) || go_zero;
   // Non-posted DW writes, one per enabled DW
-  assign tag_req_o = active && link_q && !contain_i && np_mode && seg_found && np_ready && tag_avail_i
+  assign tag_req_o = active && live && np_mode_q && seg_found && np_ready && tag_avail_i
                   && (entry_ready_i || !pend_valid_q);
   assign go_np = tag_req_o && tag_grant_i;
-  // Beats of error bursts and beats with nothing left
-  assign go_skip = active && (!link_q || contain_i || (!seg_found && !zero_close));
+  // Beats of error bursts, of bursts cut by the link, and beats with
+  // nothing left
+  assign go_skip = active && (!live || (!seg_found && !zero_close));
 
-  assign beat_done_p = go_p && ((seg_stop == hi) || !(|(nz & ~((BEAT_DWS'(2) << seg_stop) - 1'b1))));
-  assign beat_end = go_skip || beat_done_p;
+  assign beat_end = go_skip || (go_p && !(|(nz & after_stop)));
   assign burst_end = beat_end && w_last_q;
-  assign wdone_push = burst_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q        <= '0;
+      pos_q        <= '1;
       open_q       <= 1'b0;
       beat_addr_q  <= '0;
+      bw_q         <= '0;
       pend_valid_q <= 1'b0;
       posted_q     <= '0;
     end else if (clear_i) begin
-      pos_q        <= '0;
+      pos_q        <= '1;
       open_q       <= 1'b0;
       beat_addr_q  <= '0;
+      bw_q         <= '0;
       pend_valid_q <= 1'b0;
       posted_q     <= '0;
     end else begin
       if (promote) begin
         beat_addr_q <= cmd.addr;
-        pos_q       <= '0;
+        bw_q        <= bw_promote;
+        pos_q       <= '1;
       end else if (beat_end) begin
-        beat_addr_q <= frp_ob_increment(beat_addr_q | size_mask);
-        pos_q       <= '0;
-      end else if (go_p) begin
-        pos_q <= (LANE_W + 1)'(seg_stop) + 1'b1;
-      end else if (go_np) begin
-        pos_q <= (LANE_W + 1)'(seg_start) + 1'b1;
+        beat_addr_q <= beat_next;
+        bw_q        <= bw_next;
+        pos_q       <= '1;
+      end else if (go_p || go_np) begin
+        pos_q <= after_stop;
       end
 
       // A promoted burst starts with no open TLP and no posted count, even
@@ -462,7 +504,7 @@ module frp_ob_tracker_wr_req
 
       if (promote) begin
         posted_q <= '0;
-      end else if ((go_p && close) || go_zero) begin
+      end else if (hdr_push) begin
         posted_q <= posted_q + 1'b1;
       end
 
@@ -474,11 +516,21 @@ module frp_ob_tracker_wr_req
     end
   end
 
+  // Enables of the first and last DW of the segment
+  always_comb begin
+    seg_first_be = '0;
+    seg_last_be  = '0;
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      seg_first_be = seg_first_be | (start_oh[dw] ? w_strb_q[dw*4+:4] : 4'h0);
+      seg_last_be  = seg_last_be | (stop_oh[dw] ? w_strb_q[dw*4+:4] : 4'h0);
+    end
+  end
+
   // Open TLP
-  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr[11:0];
-  assign tlp_first_be = open_q ? tlp_first_be_q : w_strb_q[seg_start*4+:4];
+  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr;
+  assign tlp_first_be = open_q ? tlp_first_be_q : seg_first_be;
   assign tlp_dw       = (open_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
-  assign tlp_last_be  = zero_close ? 4'hF : w_strb_q[seg_stop*4+:4];
+  assign tlp_last_be  = zero_close ? 4'hF : seg_last_be;
 
   // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
   // offset add starts from the beat address and is kept for an open TLP
@@ -494,9 +546,9 @@ module frp_ob_tracker_wr_req
 
   always_ff @(posedge clk_i) begin
     if (go_p && !open_q) begin
-      tlp_addr_q     <= seg_addr[11:0];
+      tlp_addr_q     <= seg_addr;
       tlp_page_q     <= seg_page;
-      tlp_first_be_q <= w_strb_q[seg_start*4+:4];
+      tlp_first_be_q <= seg_first_be;
     end
     if (go_p) begin
       tlp_dw_q <= tlp_dw;
@@ -514,8 +566,10 @@ module frp_ob_tracker_wr_req
   logic                          addr64;
   tlp_hdr_t                      p_hdr;
   tlp_hdr_t                      np_hdr;
-  logic         [          31:0] io_addr;
-  logic         [          27:0] ecam_off;
+  logic         [          31:0] line_off;
+  logic         [      LINE_W:0] low_sum;
+  logic         [          31:0] np_off;
+  logic                          type0;
   hdr_cfg_dw2_t                  cfg_dw2;
   logic         [           1:0] gen;
 
@@ -535,32 +589,35 @@ module frp_ob_tracker_wr_req
     end
   end
 
-  assign io_addr  = seg_addr - cfg_i.io_base[31:0];
-  assign ecam_off = seg_addr[27:0] - cfg_i.ecam_base[27:0];
-  assign gen      = cfg_i.tag10_en ? tag_gen_i : 2'b00;
+  // Offset of the DW in the I/O or ECAM window. The line offset is summed
+  // from registers beside the segment search, and only the DW index is
+  // added behind it.
+  assign line_off = {beat_addr_q[31:LINE_W], LINE_W'(0)}
+                  - ((win_q == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign low_sum = {1'b0, line_off[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
+  assign np_off = {
+    low_sum[LINE_W] ? line_off[31:LINE_W] + 1'b1 : line_off[31:LINE_W], low_sum[LINE_W-1:0]
+  };
+  assign gen = cfg_i.tag10_en ? tag_gen_i : 2'b00;
+  assign type0 = (np_off[27:20] == cfg_i.secondary_bus);
 
   always_comb begin
     cfg_dw2         = '0;
-    cfg_dw2.bus     = ecam_off[27:20];
-    cfg_dw2.dev     = ecam_off[19:15];
-    cfg_dw2.func    = ecam_off[14:12];
-    cfg_dw2.ext_reg = ecam_off[11:8];
-    cfg_dw2.reg_num = ecam_off[7:2];
+    cfg_dw2.bus     = np_off[27:20];
+    cfg_dw2.dev     = np_off[19:15];
+    cfg_dw2.func    = np_off[14:12];
+    cfg_dw2.ext_reg = np_off[11:8];
+    cfg_dw2.reg_num = np_off[7:2];
   end
 
   always_comb begin
     np_hdr    = '0;
-    np_hdr[1] = frp_ob_dw1(cfg_i.root_id, tag_index_i, 4'h0, w_strb_q[seg_start*4+:4]);
+    np_hdr[1] = frp_ob_dw1(cfg_i.root_id, tag_index_i, 4'h0, seg_first_be);
     if (win_q == WIN_IO) begin
       np_hdr[0] = frp_ob_dw0(FMT_3DW_DATA, TYPE_IO, gen, LEN_W'(1));
-      np_hdr[2] = frp_bswap({io_addr[31:2], 2'b00});
+      np_hdr[2] = frp_bswap({np_off[31:2], 2'b00});
     end else begin
-      np_hdr[0] = frp_ob_dw0(
-        FMT_3DW_DATA,
-        (ecam_off[27:20] == cfg_i.secondary_bus) ? TYPE_CFG0 : TYPE_CFG1,
-        gen,
-        LEN_W'(1)
-      );
+      np_hdr[0] = frp_ob_dw0(FMT_3DW_DATA, type0 ? TYPE_CFG0 : TYPE_CFG1, gen, LEN_W'(1));
       np_hdr[2] = frp_bswap(cfg_dw2);
     end
   end
@@ -569,18 +626,32 @@ module frp_ob_tracker_wr_req
   // Outputs
   // ===========================================================================
 
-  logic     [2:0] p_count_unused;
-  logic     [1:0] np_count_unused;
-  logic           addr_unused;
-  tx_req_t        p_in;
-  tx_req_t        np_in;
-  segment_t       seg;
+  // Nothing is offered to the transmit queue while DL_Up is low. Posted
+  // TLPs still held here are dropped with the link, and non-posted
+  // requests are held until containment drops them.
+  logic     [     2:0] p_count_unused;
+  logic     [     1:0] np_count_unused;
+  logic                p_out_valid;
+  logic                pd_out_valid;
+  logic                np_out_valid;
+  logic                addr_unused;
+  tx_req_t             p_in;
+  tx_req_t             np_in;
+  segment_t            seg;
+  logic     [DW_W-1:0] np_data;
+
+  always_comb begin
+    np_data = '0;
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      np_data = np_data | (start_oh[dw] ? w_data_q[dw*DW_W+:DW_W] : '0);
+    end
+  end
 
   assign p_in.hdr      = p_hdr;
   assign p_in.np_data  = '0;
   assign p_in.index    = '0;
   assign np_in.hdr     = np_hdr;
-  assign np_in.np_data = w_data_q[seg_start*DW_W+:DW_W];
+  assign np_in.np_data = np_data;
   assign np_in.index   = tag_index_i;
 
   frp_fifo #(
@@ -590,31 +661,38 @@ module frp_ob_tracker_wr_req
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i ((go_p && close) || go_zero),
+      .in_valid_i (hdr_push),
       .in_ready_o (hdr_ready),
       .in_data_i  (p_in),
-      .out_valid_o(p_valid_o),
-      .out_ready_i(p_ready_i),
+      .out_valid_o(p_out_valid),
+      .out_ready_i(p_ready_i || !dl_up_i),
       .out_data_o (p_o),
       .count_o    (p_count_unused)
   );
+
+  assign p_valid_o = p_out_valid && dl_up_i;
+  assign p_left_o  = p_out_valid && (p_ready_i || !dl_up_i);
 
   assign seg.data  = w_data_q;
   assign seg.lane  = seg_start;
   assign seg.count = zero_close ? '0 : seg_count;
   assign seg.last  = zero_close || close;
 
+  // The realigner is emptied while DL_Up is low, because the TLP it holds a
+  // part of will not be finished
   frp_ob_tracker_realign u_realign (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
+      .clear_i    (clear_i || !dl_up_i),
       .seg_valid_i(go_p || go_zero),
       .seg_ready_o(seg_ready),
       .seg_i      (seg),
-      .pd_valid_o (pd_valid_o),
-      .pd_ready_i (pd_ready_i),
+      .pd_valid_o (pd_out_valid),
+      .pd_ready_i (pd_ready_i || !dl_up_i),
       .pd_o       (pd_o)
   );
+
+  assign pd_valid_o = pd_out_valid && dl_up_i;
 
   frp_fifo #(
       .WIDTH($bits(tx_req_t)),
@@ -626,57 +704,81 @@ module frp_ob_tracker_wr_req
       .in_valid_i (go_np),
       .in_ready_o (np_ready),
       .in_data_i  (np_in),
-      .out_valid_o(np_valid_o),
-      .out_ready_i(np_ready_i),
+      .out_valid_o(np_out_valid),
+      .out_ready_i(np_ready_i && (dl_up_i || contain_i)),
       .out_data_o (np_o),
       .count_o    (np_count_unused)
   );
 
+  assign np_valid_o = np_out_valid && dl_up_i;
+
   // Entry list: each entry is pushed when the next one is issued, so the
   // last one of the burst can be marked
-  assign entry_valid_o           = pend_valid_q && (go_np || burst_end);
-  assign entry_o.index           = pend_index_q;
-  assign entry_o.last            = !go_np;
-  assign entry_o.cut             = 1'b0;
+  assign entry_valid_o = pend_valid_q && (go_np || burst_end);
+  assign entry_o.index = pend_index_q;
+  assign entry_o.last = !go_np;
+  assign entry_o.cut = 1'b0;
 
   // Entry fields
-  assign alloc_info_o.kind       = KIND_DW_WR;
-  assign alloc_info_o.is_cfg     = (win_q == WIN_CFG);
-  assign alloc_info_o.bytes      = BYTES_W'(4);
+  assign alloc_info_o.kind = KIND_DW_WR;
+  assign alloc_info_o.is_cfg = (win_q == WIN_CFG);
+  assign alloc_info_o.bytes = BYTES_W'(4);
   assign alloc_info_o.lower_addr = '0;
-  assign alloc_info_o.resv       = '0;
-  assign alloc_info_o.tick       = aw_tick_q;
-  assign alloc_info_o.dw_count   = DWCNT_W'(1);
+  assign alloc_info_o.resv = '0;
+  assign alloc_info_o.tick = aw_tick_q;
+  assign alloc_info_o.dw_count = DWCNT_W'(1);
 
-  // Burst record for B
+  // Burst record for B. A write whose last beat was taken with the link
+  // alive keeps its response even if its TLPs are then lost with the link,
+  // and any other write gets SLVERR. Headers already queued here are
+  // counted in, so B waits until they have left or been dropped.
   logic [POSTED_W-1:0] posted_total;
 
-  assign posted_total = posted_q + POSTED_W'((go_p && close) || go_zero);
-  assign wdone_valid_o = wdone_push;
+  assign posted_total = posted_q + POSTED_W'(hdr_push);
+  assign wdone_valid_o = burst_end;
   assign wdone_o.id = aw_id_q;
-  assign wdone_o.resp = contain_i ? AXI_SLVERR : (link_q ? AXI_OKAY : imm_resp_q);
+  assign wdone_o.resp = !w_ok_q ? AXI_SLVERR : (link_q ? AXI_OKAY : imm_resp_q);
   assign wdone_o.posted = posted_total;
-  assign wdone_o.kind   = (!link_q || contain_i) ? WDONE_IMM :
-                          (np_mode && (pend_valid_q || go_np)) ? WDONE_NP :
-                          (!np_mode && (posted_total != '0)) ? WDONE_POSTED : WDONE_IMM;
+  assign wdone_o.kind   = (pend_valid_q || go_np) ? WDONE_NP :
+                          (posted_total != '0) ? WDONE_POSTED : WDONE_IMM;
 
-  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i};
+  assign addr_unused = ^{pcie_addr[1:0], np_off[1:0], seg_stop, cfg_i, dec_end_unused,
+                         dec_len_unused};
 
-  assign idle_o = !nx_valid_q && !cmd_valid && !aw_valid_q && !w_valid_q && !p_valid_o && !pd_valid_o && !np_valid_o;
+  assign idle_o = !dec_busy && !(|cmd_valid_q) && !aw_valid_q && !w_valid_q && !p_out_valid
+               && !pd_out_valid && !np_out_valid;
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_aw_hs, s_axi_awvalid, s_axi_awready, {
-                        s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst})
+  logic dl_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dl_up_q <= 1'b0;
+    end else begin
+      dl_up_q <= dl_up_i;
+    end
+  end
+
   `FRP_ASSERT_HANDSHAKE(a_w_hs, s_axi_wvalid, s_axi_wready, {s_axi_wdata, s_axi_wstrb, s_axi_wlast})
-  `FRP_ASSERT_HANDSHAKE(a_p_hs, p_valid_o, p_ready_i, p_o)
-  `FRP_ASSERT_HANDSHAKE(a_np_hs, np_valid_o, np_ready_i, np_o)
+  `FRP_ASSERT(a_p_hold, (p_valid_o && !p_ready_i) |=> (!dl_up_i || (p_valid_o && $stable(p_o))))
+  `FRP_ASSERT(a_np_hold, (np_valid_o && !np_ready_i) |=> !dl_up_i || (np_valid_o && $stable(np_o)))
+  `FRP_ASSERT(a_quiet_down, !dl_up_i |-> !(p_valid_o || pd_valid_o || np_valid_o))
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
-  `FRP_ASSERT(a_nx_no_overwrite, aw_take |-> (!nx_valid_q || cmd_push))
-  `FRP_ASSERT(a_promote_valid, promote |-> cmd_valid)
-  `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> ((LANE_W + 1)'(seg_start) >= pos_q))
-  `FRP_ASSERT(a_tlp_mps, ((go_p && close) || go_zero) |-> (tlp_dw <= DWCNT_W'(MPS_DWS)))
+  `FRP_ASSERT(a_cmd_order, cmd_valid_q[1] |-> cmd_valid_q[0])
+  `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
+  `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
+  `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
+  `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= DWCNT_W'(MPS_DWS)))
+
+  `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && |(cmd_valid_q & cmd_alive_q))
+  `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)
+  `FRP_COVER(cov_write_mem_3dw, hdr_push && !addr64)
+  `FRP_COVER(cov_write_mem_4dw, hdr_push && addr64)
+  `FRP_COVER(cov_write_io, go_np && (win_q == WIN_IO))
+  `FRP_COVER(cov_write_cfg0, go_np && (win_q == WIN_CFG) && type0)
+  `FRP_COVER(cov_write_cfg1, go_np && (win_q == WIN_CFG) && !type0)
 
 endmodule

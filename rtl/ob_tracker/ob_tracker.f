@@ -1,5 +1,6 @@
 frp_ob_tracker_pkg.sv
 frp_ob_tracker_ramfifo.sv
+frp_ob_tracker_decode.sv
 frp_ob_tracker_table.sv
 frp_ob_tracker_ring.sv
 frp_ob_tracker_rd_req.sv
