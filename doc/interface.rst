@@ -214,7 +214,7 @@ Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at ga
 5.3 Responses
 -------------
 
-A posted memory write gets OKAY on B when all its TLPs have been accepted into the transmit queue. An I/O or configuration write gets B when its completion arrives. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
+A posted memory write gets OKAY on B when each of its TLPs has been accepted into the transmit queue or discarded with the link. An I/O or configuration write gets B when its completions arrive. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
 
 ==========================================================  =====================
 Outcome                                                     Response
@@ -229,6 +229,20 @@ Address outside every window                                DECERR at once
 ==========================================================  =====================
 
 R data for a read is returned only after every inbound posted write received before its completion has its B response, unless the completion has Relaxed Ordering set.
+
+The response of a write that meets a DL_Up fall is decided by the cycle in which its last W beat is accepted. Let F be the first cycle in which DL_Up is low. A write whose AW and last W beat were both accepted before cycle F keeps the response it would have had with the link up, which is OKAY for a posted memory write, even if some of its TLPs had not yet been sent. Those TLPs are discarded with the link and counted as link-down losses. A write whose AW or last W beat is accepted in cycle F or later gets SLVERR, whatever its address, and sends no further TLP. The following table gives the outcomes at the boundary.
+
+==========================================================  =============================================================
+Write                                                       Outcome
+==========================================================  =============================================================
+Last W beat accepted in cycle F - 1                         OKAY, TLPs not yet in the transmit queue discarded
+Last W beat accepted in cycle F                             SLVERR
+Decoded before F, last W beat accepted in F or later        SLVERR
+AW accepted in F or later, or while DL_Up is low            SLVERR at once
+I/O or configuration write, last W beat before F            Response of its completions, or SLVERR from containment
+==========================================================  =============================================================
+
+From cycle F on, and while DL_Up stays low, the AXI slave passes no TLP to the transmit queue. Posted TLPs that it still holds are discarded. Non-posted requests that it holds are kept, to be dropped by containment or sent when DL_Up rises again without containment. A write whose AW and last W beat fall in one period of DL_Up high is answered as if the link had not fallen, even when that period follows a fall. Containment leaves these responses unchanged, except that a write whose address is decoded while containment is active (one cycle after its AW is accepted, or later when earlier writes fill the two-burst queue) gets SLVERR at once.
 
 5.4 Limits
 ----------
@@ -286,7 +300,7 @@ The register map is given in the register map document, and ``sw/frp_regs.h`` ca
 9 Containment
 =============
 
-A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards their data, answers every outstanding outbound request with SLVERR at one response beat per cycle, answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards their data, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
 
 10 Reset
 ========

@@ -21,10 +21,12 @@ The unit is built from the following modules.
      - Function
    * - ``frp_ob_tracker``
      - top, coarse timer, tag and non-posted arbitration, containment gating
+   * - ``frp_ob_tracker_decode``
+     - AR or AW register, end address, window decode, link state of the burst
    * - ``frp_ob_tracker_rd_req``
-     - AR register, window decode, read split, tag and ring admission
+     - read split, tag and ring admission, read headers
    * - ``frp_ob_tracker_wr_req``
-     - AW and W registers, write split on strobes and 512-byte boundaries
+     - burst queue, W register, write split on strobes and 512-byte boundaries
    * - ``frp_ob_tracker_realign``
      - posted payload alignment to DW 0
    * - ``frp_ob_tracker_table``
@@ -69,87 +71,181 @@ the following.
 
 Bits [11:0] of ``mem_offset`` are ignored and the offset is added in whole
 4 KiB pages, so 4 KiB, MRRS and 512-byte boundaries fall at the same place
-on both sides. The ECAM offset
-gives the bus in bits [27:20], device [19:15], function [14:12] and register
-[11:2]. FIXED and WRAP bursts are answered with SLVERR. While DL_Up is low or
-containment is active, every new burst is answered at once with SLVERR and
-its write data is taken and dropped.
+on both sides. The ECAM offset gives the bus in bits [27:20], device
+[19:15], function [14:12] and register [11:2]. FIXED and WRAP bursts are
+answered with SLVERR. While DL_Up is low or containment is active, every
+new burst is answered at once with SLVERR and its write data is taken and
+dropped.
 
 The windows, the offset and every other configuration field are read from
 a registered copy of ``cfg_i`` inside the tracker, so a register write takes
 effect one cycle after it reaches ``cfg_i``.
 
-``s_axi_arready`` and ``s_axi_awready`` are low during reset and are gated by
-a flop that sets in the first clock after the synchronized reset releases. A
-request presented in the first cycle after reset is therefore taken one
-cycle later, and never by a register that is still held in reset.
+2.2 Address decode
+------------------
 
-2.2 Reads
+Reads and writes share one decode module, ``frp_ob_tracker_decode``, which
+holds the AR or AW register. The register takes the window of the start
+address, decoded from the AXI inputs, and the low 16 bits of the last byte
+of the burst, formed as the address with its size mask set plus ``len``
+shifted by ``size``. The upper bits of the last byte are those of the start
+address unless the low sum carries, which happens only for a burst that
+crosses a 64 KiB boundary and therefore breaks the AXI 4 KiB rule. Such a
+burst waits one cycle before its decode while the upper bits are stepped.
+In the decode cycle the window of the last byte is compared with that of
+the first, and the burst gets its link state or its immediate response.
+
+The register also keeps an alive bit. It is set when the address is taken
+with DL_Up high and clears in any cycle DL_Up is low, so a burst whose
+address was taken before a DL_Up fall is never decoded as sendable after
+it, even when DL_Up is high again by then. Ready is low during reset and is
+gated by a flop that sets in the first clock after the synchronized reset
+releases. A request presented in the first cycle after reset is therefore
+taken one cycle later, and never by a register that is still held in reset.
+
+2.3 Reads
 ---------
 
-The AR register also takes the window of the start address and the low
-16 bits of the last byte of the burst, formed as the address with its size
-mask set plus ``arlen`` shifted by ``arsize``. The upper bits of the last
-byte are those of the start address unless the low sum carries, which
-happens only for a burst that crosses a 64 KiB boundary and therefore
-breaks the AXI 4 KiB rule. Such a burst waits one cycle before its decode
-while the upper bits are stepped. The write side forms the end of a write
-burst the same way.
+The read side works on the decode module output directly. Its decode cycle
+compares the windows, adds the memory offset, cuts the first TLP, takes a
+tag and builds the header, so a request reaches ``ob_np`` two cycles after
+the AR handshake. Further TLPs of the same burst follow one per cycle. A
+memory read is cut at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to
+4096 bytes), which also keeps it inside one 4 KiB page. I/O and
+configuration bursts are cut into one-DW requests, each with its own tag.
 
 The PCIe page of the first TLP is summed from the AR register in the
 decode stage, and later TLPs of the burst take it from a register that
-steps when a TLP crosses 4 KiB. The page sum, the window compares and the
-address increments are written as parallel-prefix logic, because synthesis
-builds a plain add or compare of that width as a ripple chain that does not
-fit in the decode stage.
-
-The AR register is followed by one decode stage that compares the windows,
-adds the memory offset, cuts the first TLP, takes a tag and builds the
-header, so a request reaches ``ob_np`` two cycles after the AR handshake.
-Further TLPs of the same burst follow one per cycle. A memory read is cut
-at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to 4096 bytes), which
-also keeps it inside one 4 KiB page. I/O and configuration bursts are cut
-into one-DW requests, each with its own tag.
+steps when a TLP crosses 4 KiB. The I/O and ECAM offsets of the start
+address are summed from the AXI inputs when the address is taken, on the
+parallel-prefix page adder with a carry in, and later pieces step the
+offset by their size. The header build therefore has no subtract behind the
+window select. The page sum, the window compares and the address
+increments are written as parallel-prefix logic, because synthesis builds a
+plain add or compare of that width as a ripple chain that does not fit in
+the decode stage.
 
 A TLP is issued only when a tag is free, its ring space is free and the
 output FIFO has room. A burst is admitted only while the R beats owed by
-all admitted bursts, its own included, stay at or below 448.
+all admitted bursts, its own included, stay at or below 448. A burst whose
+link state is lost after some of its TLPs were issued closes its entry list
+at once.
 
-2.3 Writes
+2.4 Writes
 ----------
 
-A write burst is taken into an AW register, where its window is decoded in
-the next cycle. The decoded burst then waits in a two-entry queue and moves
-up to the current burst when the burst before it ends. ``s_axi_awready`` is
-formed from registers only, and the AW register refills in the cycle its
-burst moves to the queue, so one burst can be taken every cycle and a burst
-of two W beats follows the previous one with no idle cycle.
+A decoded write burst waits in a two-entry queue and moves up to the
+current burst when the burst before it ends. ``s_axi_awready`` is formed
+from registers only, and the AW register refills in the cycle its burst
+moves to the queue, so one burst can be taken every cycle and a burst of
+two W beats follows the previous one with no idle cycle.
 
-Write data is taken one W beat a cycle into a register and cut into TLP
-pieces. A posted memory write TLP ends before an empty DW, before a partial
-DW that cannot end it, after a partial DW that is not its first, at a
-512-byte PCIe boundary and at the end of the burst. Its first DW must have
-enables reaching byte 3 and its last DW enables starting at byte 0, so
-every multi-DW TLP has contiguous enables as the PCIe rules require, and a
-DW with other enables is sent as a TLP of its own. A TLP that runs to the
-end of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
+Write data is taken one W beat a cycle into a register, together with four
+32-bit class vectors of its strobes (any byte, all bytes, enables that may
+open a multi-DW TLP, enables that may close one). A W beat is taken only
+for the current burst, or for the queued burst that moves up in the same
+cycle, so the burst that owns a beat is always known when it is taken.
+
+The beat window of the current beat (its DWs, the DWs at or after its last
+DW, its first DW and whether a 512-byte boundary follows it) is kept in
+registers. It is formed for the next beat and for the burst that moves up
+ahead of the selects that load it. The segment search then works on one-hot
+and thermometer vectors with prefix ORs, from the beat register, the window
+registers and a thermometer of the position already sent in the beat, and
+encodes the first and last DW of the segment only for the header and the
+realigner.
+
+A posted memory write TLP ends before an empty DW, before a partial DW that
+cannot end it, after a partial DW that is not its first, at a 512-byte PCIe
+boundary and at the end of the burst. Its first DW must have enables
+reaching byte 3 and its last DW enables starting at byte 0, so every
+multi-DW TLP has contiguous enables as the PCIe rules require, and a DW
+with other enables is sent as a TLP of its own. A TLP that runs to the end
+of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
 beats give one TLP per beat.
 
 The payload of each TLP is aligned to DW 0 by the realigner, which holds a
-full beat until it knows whether the TLP continues. When the last segment of
-a TLP overflows that beat, the realigner sends the remainder in the next
+full beat until it knows whether the TLP continues. When the last segment
+of a TLP overflows that beat, the realigner sends the remainder in the next
 cycle and takes a segment that opens the next TLP in the same cycle, so the
 W side runs at one beat per cycle. A 256-byte TLP therefore takes two
 cycles when it is aligned to 128 bytes and three when it is not, against
 0.297 TLP per cycle needed for the posted-write target.
-I/O and configuration writes send one request per DW with nonzero strobes,
-with the DW in ``np_data``.
 
-Posted writes get B OKAY once every TLP header of the burst has been
-accepted on ``ob_p``. I/O and configuration writes get B when the
-completions of all their requests have arrived, with the worst status
-(DECERR above SLVERR above OKAY). A write burst with no enabled byte gets
-OKAY without a TLP.
+I/O and configuration writes send one request per DW with nonzero strobes,
+with the DW in ``np_data``. The window offset of the request is the offset
+of the beat's 128-byte line, summed from registers beside the segment
+search, plus the DW index, added as a 7-bit sum with a carry select.
+
+Posted writes get B OKAY once every TLP header of the burst has left the
+write side, accepted on ``ob_p`` or discarded with the link. I/O and
+configuration writes get B when the completions of all their requests have
+arrived, with the worst status (DECERR above SLVERR above OKAY). A write
+burst with no enabled byte gets OKAY without a TLP. The burst records and
+entries for B are registered once on their way into the B lists, so B
+comes one cycle later than the last header and the list counts start from
+flops.
+
+2.5 DL_Up fall
+--------------
+
+Every burst carries an alive bit from its address handshake on, in the
+decode register, in each queue entry and in the current burst, and the bit
+clears in any cycle DL_Up is low. When a W beat is taken, the alive bit of
+its burst, with DL_Up in that cycle, is kept with the beat. The B response
+of a burst uses that flag of its last beat: SLVERR when it is clear,
+otherwise the response the burst would have had with the link up.
+
+While DL_Up is low nothing is offered on ``ob_p``, ``ob_pd`` or ``ob_np``,
+even a request that was offered in the cycle before and not yet taken.
+Posted headers still in the output FIFO are dropped and counted for B, the
+realigner is held cleared, and the current burst cuts no more TLPs and
+skips its remaining beats. Non-posted requests stay in their output FIFOs
+until containment drops them, or until DL_Up rises again without
+containment. The transmit queue discards what it already holds when
+containment starts.
+
+2.6 Cover points
+----------------
+
+The request path carries the following cover points (``FRP_COVER``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Module
+     - Event
+   * - ``cov_read_owed_limit``
+     - rd_req
+     - read admission held at the R-beat limit of 448
+   * - ``cov_read_ring_wait``
+     - rd_req
+     - read admission held for completion ring space
+   * - ``cov_read_mem_3dw``, ``cov_read_mem_4dw``
+     - rd_req
+     - memory read with a 3-DW and a 4-DW header
+   * - ``cov_read_io``, ``cov_read_cfg0``, ``cov_read_cfg1``
+     - rd_req
+     - I/O read, configuration read Type 0 and Type 1
+   * - ``cov_write_mem_3dw``, ``cov_write_mem_4dw``
+     - wr_req
+     - memory write with a 3-DW and a 4-DW header
+   * - ``cov_write_io``, ``cov_write_cfg0``, ``cov_write_cfg1``
+     - wr_req
+     - I/O write, configuration write Type 0 and Type 1
+   * - ``cov_write_ahead_at_fall``
+     - wr_req
+     - DL_Up falls with a live write decoded ahead in the burst queue
+   * - ``cov_write_last_beat_at_fall``
+     - wr_req
+     - a last W beat taken in the cycle DL_Up falls
+   * - ``cov_burst_not_incr``
+     - decode
+     - FIXED or WRAP burst refused, on the read and the write side
+   * - ``cov_link_down_at_once``
+     - decode
+     - burst answered at once because DL_Up is low, read and write side
 
 3 Tracker entries
 =================
