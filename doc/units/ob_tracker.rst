@@ -79,7 +79,9 @@ dropped.
 
 The windows, the offset and every other configuration field are read from
 a registered copy of ``cfg_i`` inside the tracker, so a register write takes
-effect one cycle after it reaches ``cfg_i``.
+effect one cycle after it reaches ``cfg_i``. The end of the ECAM window is
+summed into a register of its own from that copy, so ``ecam_base`` and
+``ecam_buses`` take effect one cycle later still.
 
 2.2 Address decode
 ------------------
@@ -90,10 +92,14 @@ address, decoded from the AXI inputs, and the low 16 bits of the last byte
 of the burst, formed as the address with its size mask set plus ``len``
 shifted by ``size``. The upper bits of the last byte are those of the start
 address unless the low sum carries, which happens only for a burst that
-crosses a 64 KiB boundary and therefore breaks the AXI 4 KiB rule. Such a
-burst waits one cycle before its decode while the upper bits are stepped.
-In the decode cycle the window of the last byte is compared with that of
-the first, and the burst gets its link state or its immediate response.
+crosses a 64 KiB boundary and therefore breaks the AXI 4 KiB rule. The
+upper 48 bits of the address are compared with every window bound as the
+address is taken, so the decode cycle compares only the low 16 bits of the
+last byte and combines the results. A burst whose low sum carries waits two
+cycles before its decode, one to step the upper bits and one to compare
+them again. In the decode cycle the window of the last byte is compared
+with that of the first, and the burst gets its link state or its immediate
+response.
 
 The register also keeps an alive bit. It is set when the address is taken
 with DL_Up high and clears in any cycle DL_Up is low, so a burst whose
@@ -116,7 +122,10 @@ configuration bursts are cut into one-DW requests, each with its own tag.
 
 The PCIe page of the first TLP is summed from the AR register in the
 decode stage, and later TLPs of the burst take it from a register that
-steps when a TLP crosses 4 KiB. The I/O and ECAM offsets of the start
+steps when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
+are stepped. Because a burst spans less than 64 KiB, the upper bits of a
+piece are those of the start address until the low bits carry, and those
+of the last byte after. The I/O and ECAM offsets of the start
 address are summed from the AXI inputs when the address is taken, on the
 parallel-prefix page adder with a carry in, and later pieces step the
 offset by their size. The header build therefore has no subtract behind the
@@ -174,8 +183,9 @@ cycles when it is aligned to 128 bytes and three when it is not, against
 
 I/O and configuration writes send one request per DW with nonzero strobes,
 with the DW in ``np_data``. The window offset of the request is the offset
-of the beat's 128-byte line, summed from registers beside the segment
-search, plus the DW index, added as a 7-bit sum with a carry select.
+of the beat's 128-byte line plus the DW index, added as a 7-bit sum with a
+carry select. The line offset is kept in a register that is set when the
+burst moves up and stepped by 128 when a beat crosses a line.
 
 Posted writes get B OKAY once every TLP header of the burst has left the
 write side, accepted on ``ob_p`` or discarded with the link. I/O and

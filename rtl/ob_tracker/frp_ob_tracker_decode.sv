@@ -45,14 +45,54 @@ module frp_ob_tracker_decode
   // Windows
   // ===========================================================================
 
-  windows_t windows;
+  // The end of the ECAM window is summed into a register, so ECAM_BASE and
+  // ECAM_BUSES reach the decode one cycle after the other fields.
+  logic     [AXI_ADDR_W-1:0] ecam_end_q;
+  windows_t                  windows;
 
-  assign windows.mem_base = cfg_i.mem_base;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecam_end_q <= '0;
+    end else begin
+      ecam_end_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+    end
+  end
+
+  assign windows.mem_base  = cfg_i.mem_base;
   assign windows.mem_limit = cfg_i.mem_limit;
-  assign windows.io_base = cfg_i.io_base;
-  assign windows.io_limit = cfg_i.io_limit;
+  assign windows.io_base   = cfg_i.io_base;
+  assign windows.io_limit  = cfg_i.io_limit;
   assign windows.ecam_base = cfg_i.ecam_base;
-  assign windows.ecam_end = cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+  assign windows.ecam_end  = ecam_end_q;
+
+  // Window bounds in compare order: mem_base, mem_limit, io_base, io_limit,
+  // ecam_base, ecam_end
+  localparam int unsigned BOUNDS = 6;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - SPAN_W;
+
+  logic [BOUNDS-1:0][AXI_ADDR_W-1:0] bounds;
+
+  assign bounds = {
+    windows.ecam_end,
+    windows.ecam_base,
+    windows.io_limit,
+    windows.io_base,
+    windows.mem_limit,
+    windows.mem_base
+  };
+
+  // Upper bits of an address against the upper bits of every bound
+  function automatic logic [2*BOUNDS-1:0] high_compare(input logic [HIGH_W-1:0] high,
+                                                       input logic [BOUNDS-1:0][AXI_ADDR_W-1:0] b);
+    logic [BOUNDS-1:0] above;
+    logic [BOUNDS-1:0] same;
+    for (int n = 0; n < BOUNDS; n++) begin
+      same[n] = (high == b[n][AXI_ADDR_W-1:SPAN_W]);
+      above[n] = frp_ob_at_least(AXI_ADDR_W'(high), AXI_ADDR_W'(b[n][AXI_ADDR_W-1:SPAN_W])) &&
+          !same[n];
+    end
+    return {above, same};
+  endfunction
 
   // ===========================================================================
   // Address register
@@ -65,6 +105,8 @@ module frp_ob_tracker_decode
   logic [           SPAN_W-1:0] low_q;
   logic [AXI_ADDR_W-SPAN_W-1:0] high_q;
   logic                         end_ok_q;
+  logic                         step_q;
+  logic [         2*BOUNDS-1:0] high_cmp_q;
   logic [             SPAN_W:0] low_next;
   logic [                  7:0] len_q;
   logic [                  2:0] size_q;
@@ -124,26 +166,35 @@ module frp_ob_tracker_decode
   end
 
   // Last byte of the burst. Only its low bits are summed from the AXI
-  // inputs. A carry out of them means the burst crosses a 64 KiB boundary,
-  // which AXI does not allow, and the decode then waits one cycle while the
-  // upper bits are stepped from registers.
+  // inputs, and its upper bits are compared with the window bounds as the
+  // address is taken, so the decode cycle compares 16 bits only. A carry
+  // out of the low sum means the burst crosses a 64 KiB boundary, which AXI
+  // does not allow. The decode then waits two cycles, one to step the upper
+  // bits and one to compare them again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_ok_q <= 1'b1;
+      step_q   <= 1'b0;
     end else if (clear_i) begin
       end_ok_q <= 1'b1;
+      step_q   <= 1'b0;
     end else if (take) begin
       end_ok_q <= !low_next[SPAN_W];
+      step_q   <= low_next[SPAN_W];
     end else begin
-      end_ok_q <= 1'b1;
+      end_ok_q <= !step_q;
+      step_q   <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      high_q <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
-    end else if (!end_ok_q) begin
+      high_q     <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
+      high_cmp_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
+    end else if (step_q) begin
       high_q <= high_q + 1'b1;
+    end else if (!end_ok_q) begin
+      high_cmp_q <= high_compare(high_q, bounds);
     end
   end
 
@@ -151,7 +202,35 @@ module frp_ob_tracker_decode
   // Decode
   // ===========================================================================
 
-  logic up;
+  logic              up;
+  logic [BOUNDS-1:0] above;
+  logic [BOUNDS-1:0] same;
+  logic [BOUNDS-1:0] low_ge;
+  logic [BOUNDS-1:0] low_le;
+  logic [BOUNDS-1:0] end_ge;
+  logic [BOUNDS-1:0] end_le;
+  win_e              win_end;
+
+  assign {above, same} = high_cmp_q;
+
+  // Last byte against every bound, from the registered upper compare
+  always_comb begin
+    for (int n = 0; n < BOUNDS; n++) begin
+      low_ge[n] = frp_ob_at_least(AXI_ADDR_W'(low_q), AXI_ADDR_W'(bounds[n][SPAN_W-1:0]));
+      low_le[n] = frp_ob_at_least(AXI_ADDR_W'(bounds[n][SPAN_W-1:0]), AXI_ADDR_W'(low_q));
+      end_ge[n] = above[n] || (same[n] && low_ge[n]);
+      end_le[n] = (!above[n] && !same[n]) || (same[n] && low_le[n]);
+    end
+    if (end_ge[0] && end_le[1]) begin
+      win_end = WIN_MEM;
+    end else if (end_ge[2] && end_le[3]) begin
+      win_end = WIN_IO;
+    end else if (end_ge[4] && !end_ge[5]) begin
+      win_end = WIN_CFG;
+    end else begin
+      win_end = WIN_NONE;
+    end
+  end
 
   assign up      = dl_up_i && alive_q && !contain_i;
   assign end_o   = {high_q, low_q};
@@ -162,14 +241,15 @@ module frp_ob_tracker_decode
   assign size_o  = size_q;
   assign tick_o  = tick_q;
   assign win_o   = win_q;
-  assign link_o  = up && incr_q && (win_q != WIN_NONE) && (win_q == frp_ob_window(windows, end_o));
+  assign link_o  = up && incr_q && (win_q != WIN_NONE) && (win_q == win_end);
   assign resp_o  = (!up || !incr_q) ? AXI_SLVERR : AXI_DECERR;
   assign alive_o = dl_up_i && alive_q;
   assign busy_o  = valid_q;
 
   logic cfg_unused;
 
-  assign cfg_unused = ^cfg_i;
+  // Only the lower bounds take end_ge and the upper bounds end_le
+  assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0]};
 
   // ===========================================================================
   // Checks

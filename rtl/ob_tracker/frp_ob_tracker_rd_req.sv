@@ -129,13 +129,20 @@ module frp_ob_tracker_rd_req
   logic [     OWED_W-1:0] owed_q;
   logic                   owed_ok;
   logic                   first_q;
-  logic [ AXI_ADDR_W-1:0] cur_q;
+  logic [     SPAN_W-1:0] cur_low_q;
+  logic                   cur_up_q;
+  logic [       SPAN_W:0] cur_low_next;
   logic [ AXI_ADDR_W-1:0] cur;
   logic [AXI_ADDR_W-13:0] cur_page_q;
   logic [AXI_ADDR_W-13:0] page_cur;
 
   assign owed_ok = (32'(owed_q) + 32'(ar_len) + 32'd1) <= R_BEATS_MAX;
-  assign cur = first_q ? ar_addr : cur_q;
+  // Piece address. Only its low bits are stepped. A burst spans less than
+  // 64 KiB, so once the low bits carry, the upper bits are those of the
+  // last byte.
+  assign cur = first_q ? ar_addr : {
+    cur_up_q ? ar_end[AXI_ADDR_W-1:SPAN_W] : ar_addr[AXI_ADDR_W-1:SPAN_W], cur_low_q
+  };
 
   // ===========================================================================
   // Split
@@ -157,6 +164,7 @@ module frp_ob_tracker_rd_req
   assign is_mem = (win_start == WIN_MEM);
   assign block_mask = !is_mem ? 12'h003 :
                       (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
+  assign cur_low_next = {1'b0, cur[SPAN_W-1:0] | SPAN_W'(block_mask)} + 1'b1;
   assign same_block = ((ar_end ^ cur) & ~AXI_ADDR_W'(block_mask)) == '0;
   assign tlp_end = same_block ? ar_end : (cur | AXI_ADDR_W'(block_mask));
   assign last_tlp = same_block;
@@ -267,17 +275,20 @@ module frp_ob_tracker_rd_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q <= 1'b1;
-      cur_q   <= '0;
+      first_q   <= 1'b1;
+      cur_low_q <= '0;
+      cur_up_q  <= 1'b0;
     end else if (clear_i) begin
-      first_q <= 1'b1;
-      cur_q   <= '0;
+      first_q   <= 1'b1;
+      cur_low_q <= '0;
+      cur_up_q  <= 1'b0;
     end else if (burst_done) begin
       first_q <= 1'b1;
     end else if (tlp_go) begin
       // Not the last TLP, so it ends at the block boundary
-      first_q <= 1'b0;
-      cur_q   <= frp_ob_increment(cur | AXI_ADDR_W'(block_mask));
+      first_q   <= 1'b0;
+      cur_low_q <= cur_low_next[SPAN_W-1:0];
+      cur_up_q  <= (!first_q && cur_up_q) || cur_low_next[SPAN_W];
     end
   end
 

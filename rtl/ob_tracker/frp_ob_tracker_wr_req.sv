@@ -566,7 +566,9 @@ module frp_ob_tracker_wr_req
   logic                          addr64;
   tlp_hdr_t                      p_hdr;
   tlp_hdr_t                      np_hdr;
-  logic         [          31:0] line_off;
+  logic         [          31:0] line_off_q;
+  logic         [          31:0] line_start;
+  logic                          line_cross;
   logic         [      LINE_W:0] low_sum;
   logic         [          31:0] np_off;
   logic                          type0;
@@ -589,14 +591,25 @@ module frp_ob_tracker_wr_req
     end
   end
 
-  // Offset of the DW in the I/O or ECAM window. The line offset is summed
-  // from registers beside the segment search, and only the DW index is
-  // added behind it.
-  assign line_off = {beat_addr_q[31:LINE_W], LINE_W'(0)}
-                  - ((win_q == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
-  assign low_sum = {1'b0, line_off[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
+  // Offset of the DW in the I/O or ECAM window. The offset of the beat's
+  // line is kept in a register, set when the burst moves up and stepped
+  // when a beat crosses a line, so only the DW index is added behind the
+  // segment search.
+  assign line_start = {cmd.addr[31:LINE_W], LINE_W'(0)}
+                    - ((cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign line_cross = &(beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    if (promote) begin
+      line_off_q <= line_start;
+    end else if (beat_end && line_cross) begin
+      line_off_q <= line_off_q + 32'(BEAT_BYTES);
+    end
+  end
+
+  assign low_sum = {1'b0, line_off_q[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
   assign np_off = {
-    low_sum[LINE_W] ? line_off[31:LINE_W] + 1'b1 : line_off[31:LINE_W], low_sum[LINE_W-1:0]
+    low_sum[LINE_W] ? line_off_q[31:LINE_W] + 1'b1 : line_off_q[31:LINE_W], low_sum[LINE_W-1:0]
   };
   assign gen = cfg_i.tag10_en ? tag_gen_i : 2'b00;
   assign type0 = (np_off[27:20] == cfg_i.secondary_bus);
