@@ -65,7 +65,7 @@ class EdgeLog:
 # =============================================================================
 
 @cocotb.test()
-async def writes_at_dl_up_fall(dut):
+async def write_responses_across_fall(dut):
     """Last W beats swept across the DL_Up fall: OKAY before it, SLVERR in or after it."""
     tb = TlTb(dut, seed=951, budget=400_000, slave_backpressure=False)
     log = EdgeLog(tb)
