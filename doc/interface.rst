@@ -230,15 +230,15 @@ Address outside every window                                DECERR at once
 
 R data for a read is returned only after every inbound posted write received before its completion has its B response, unless the completion has Relaxed Ordering set.
 
-The response of a write that meets a DL_Up fall is decided by the cycle in which its last W beat is accepted. Let F be the first cycle in which DL_Up is low. A write whose AW and last W beat were both accepted before cycle F keeps the response it would have had with the link up, which is OKAY for a posted memory write, even if some of its TLPs had not yet been sent. Those TLPs are discarded with the link and counted as link-down losses. A write whose AW or last W beat is accepted in cycle F or later gets SLVERR, whatever its address, and sends no further TLP. The following table gives the outcomes at the boundary.
+The response of a write that meets a DL_Up fall is decided by the cycle in which its last W beat is accepted. Let F be the first cycle in which DL_Up is low. A write whose AW and last W beat were both accepted before cycle F keeps the response it would have had with the link up, which is OKAY for a posted memory write, even if some of its TLPs had not yet been sent. Those TLPs are discarded with the link and counted as link-down losses. A write whose AW was accepted before cycle F and whose last W beat is accepted in cycle F or later gets SLVERR, whatever its address, and sends no further TLP. A write whose AW is accepted while DL_Up is low gets SLVERR at once. The following table gives the outcomes at the boundary.
 
 ==========================================================  =============================================================
 Write                                                       Outcome
 ==========================================================  =============================================================
-Last W beat accepted in cycle F - 1                         OKAY, TLPs not yet in the transmit queue discarded
+Last W beat accepted in cycle F - 1                         OKAY, its TLPs not yet sent are discarded
 Last W beat accepted in cycle F                             SLVERR
-Decoded before F, last W beat accepted in F or later        SLVERR
-AW accepted in F or later, or while DL_Up is low            SLVERR at once
+AW accepted before F, last W beat accepted in F or later    SLVERR, also for a write decoded ahead of the current one
+AW accepted while DL_Up is low                              SLVERR at once
 I/O or configuration write, last W beat before F            Response of its completions, or SLVERR from containment
 ==========================================================  =============================================================
 
