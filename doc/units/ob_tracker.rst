@@ -257,6 +257,19 @@ The request path carries the following cover points (``FRP_COVER``).
      - decode
      - burst answered at once because DL_Up is low, read and write side
 
+Two directed top-level tests drive the request path beyond the shared
+suite. ``test_req_design.window_decode_requests`` sends I/O and ECAM Type 0
+and Type 1 reads and writes and checks their headers and data at the
+partner, sends memory reads and writes with 3-DW and 4-DW headers, and
+checks that FIXED and WRAP bursts get SLVERR and send nothing.
+``test_req_design.write_responses_across_fall`` holds the data of four
+writes, three of them decoded ahead, drops LinkUp and releases the data at
+13 distances from the drop. Each B response is checked against the rule of
+the interface specification, section 5.3, from the AW, last W and DL_Up
+values sampled at each edge, and no TLP may start on the LPHY while DL_Up
+is low. The sweep must place a last W beat both in the cycle before the
+fall and in the cycle of the fall.
+
 3 Tracker entries
 =================
 
