@@ -267,3 +267,40 @@ async def window_decode_requests(dut):
     assert len(tb.partner_log) == start, "a FIXED or WRAP burst sent a TLP"
     tb.scoreboard.checks += 1
     tb.final_check()
+
+
+# =============================================================================
+# Read admission at the R-beat limit
+# =============================================================================
+
+@cocotb.test()
+async def reads_held_at_r_beat_limit(dut):
+    """Four reads of 128 beats with R held: the fourth waits while 384 beats are owed."""
+    tb = TlTb(dut, seed=953, budget=200_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint()
+    r_channel = tb.axi.read_if.r_channel
+    r_channel.pause = True
+
+    # 32-byte beats, 4 KiB each, so the ring holds all four and only the
+    # limit of 448 owed beats can hold the fourth back
+    start = len(tb.partner_log)
+    addresses = [EP_BAR32 + 0x1_0000 + 0x1000 * n for n in range(4)]
+    tasks = [cocotb.start_soon(tb.axi.read(address, 4096, size=5)) for address in addresses]
+    await tb.cycles(3000)
+
+    heads = [tlpmod.decode(raw) for _, raw in tb.partner_log[start:]]
+    asked = {h.address & ~0xFFF for h in heads if h.is_mem and not h.has_data}
+    held = [a for a in addresses if a not in asked]
+    tb.log.info("read bursts at the partner with R held: %s", sorted(hex(a) for a in asked))
+    assert len(asked) == 3 and held == addresses[3:], \
+        f"with 384 beats owed, bursts {sorted(hex(a) for a in asked)} reached the partner"
+
+    r_channel.pause = False
+    for address, task in zip(addresses, tasks):
+        result = await task
+        assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(address, 4096), \
+            f"read {address:#x}: response {result.resp} or data differs"
+    tb.scoreboard.checks += 1
+    tb.final_check()
