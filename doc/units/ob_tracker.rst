@@ -268,7 +268,18 @@ writes, three of them decoded ahead, drops LinkUp and releases the data at
 the interface specification, section 5.3, from the AW, last W and DL_Up
 values sampled at each edge, and no TLP may start on the LPHY while DL_Up
 is low. The sweep must place a last W beat both in the cycle before the
-fall and in the cycle of the fall.
+fall and in the cycle of the fall. ``test_req_design.reads_held_at_r_beat_limit``
+holds R while four reads of 128 beats are issued and checks that the
+fourth reaches the partner only after R is released.
+
+The cover points were counted with line and user coverage over a subset of
+the top-level tests: the six tests of ``test_tl_outbound``,
+``test_tl_review.containment_256_reads``,
+``test_dl_linkdown.access_first_cycle_after_reset``,
+``test_tl_closure.writes_at_dl_up_fall`` and the three tests above. Every
+point was hit. Of the tests in that subset that were written before these
+points, none hit the I/O, ECAM, FIXED and WRAP points, the R-beat limit or
+the two DL_Up fall points. The rest of the suite was not run with coverage.
 
 3 Tracker entries
 =================
