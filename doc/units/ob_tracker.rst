@@ -277,9 +277,10 @@ the top-level tests: the six tests of ``test_tl_outbound``,
 ``test_tl_review.containment_256_reads``,
 ``test_dl_linkdown.access_first_cycle_after_reset``,
 ``test_tl_closure.writes_at_dl_up_fall`` and the three tests above. Every
-point was hit. Of the tests in that subset that were written before these
-points, none hit the I/O, ECAM, FIXED and WRAP points, the R-beat limit or
-the two DL_Up fall points. The rest of the suite was not run with coverage.
+point was hit. The I/O, ECAM, FIXED and WRAP points and the R-beat limit
+were hit only by the tests of ``test_req_design``, and the two DL_Up fall
+points only by those and ``test_tl_closure.writes_at_dl_up_fall``. The
+rest of the suite was not run with coverage.
 
 3 Tracker entries
 =================
