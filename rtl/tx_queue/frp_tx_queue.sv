@@ -54,7 +54,9 @@ module frp_tx_queue
   logic clear;
   logic run;
 
-  assign flush = ctm_i.active;
+  // Queued TLPs are discarded while DL_Up is low as well as in containment,
+  // so a posted TLP whose payload was cut off at a DL_Up fall never goes out
+  assign flush = ctm_i.active || !dl_up_i;
   assign clear = ctm_i.clear;
   assign run   = dl_up_i && !flush;
 
@@ -620,9 +622,10 @@ module frp_tx_queue
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_p_hs, ob_p_valid_i, ob_p_ready_o, ob_p_i)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o, ob_np_i)
+  // The tracker withdraws an offer when DL_Up falls or containment starts
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_p_hs, ob_p_valid_i, ob_p_ready_o, ob_p_i, clk_i, rst_ni && run)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i, clk_i, rst_ni && run)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o, ob_np_i, clk_i, rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o, ib_cpl_i)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i)
   `FRP_ASSERT_KNOWN(a_txq_grant_known, grant)
