@@ -33,7 +33,7 @@ Shared definitions are in ``rtl/common``: the package ``frp_pkg`` (encodings, si
 2.1 Conventions
 ---------------
 
-A DW on every datapath holds transmission byte 0 in bits [7:0]. ``frp_bswap`` turns it into the bit order of the header diagrams, on which the header structs of the package are defined. Handshakes are valid and ready with the AXI rules. Payload streams between units are payload-aligned, with payload DW 0 in bits [31:0] of the first beat. Each unit reports errors as a vector of one-cycle pulses indexed by ``err_e``, and the top ORs the vectors into the register block.
+A DW on every datapath holds transmission byte 0 in bits [7:0]. ``frp_bswap`` turns it into the bit order of the header diagrams, on which the header structs of the package are defined. Handshakes are valid and ready with the AXI rules. Payload streams between units are payload-aligned, with payload DW 0 in bits [31:0] of the first beat. Each unit reports errors as a vector of one-cycle pulses indexed by ``err_e``. The receive data link and the TLP checker can see one error several times in a beat, so they report a count per error (``err_cnt_t``) instead. The top passes every vector and count to the register block, which sums them into the counters and ORs them into the status.
 
 2.2 Data link
 -------------

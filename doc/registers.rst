@@ -337,8 +337,14 @@ Containment starts on the first of these events:
 6.3 ERR_COUNT (0x180 + 4*e)
 ---------------------------
 
-Each error has a 16-bit counter that increments once per cycle in which the
-error is reported and saturates at 0xFFFF. Masked errors are counted too.
+Each error has a 16-bit counter that adds every event of its error and
+saturates at 0xFFFF. Several events in one cycle all count: up to four bad,
+nullified or duplicate TLPs or four bad DLLPs ending in one receive beat, up
+to five malformed, ECRC, poisoned or unsupported TLPs checked in one beat, and
+the same error reported by two parts of the block in one cycle. Masked errors
+are counted too. A write to the counter clears it, and events of the same
+cycle are counted from zero. The status bit is set once for any number of
+events in a cycle.
 
 =======  ======  ======  ======  ==============================================
 Bits     Field   Type    Reset   Meaning

@@ -57,7 +57,7 @@ The CRC16 of the DLLP body DW is one constant matrix and a constant, compared wi
 The up to four TLPs that end in a beat are checked in position order. A TLP's expected sequence number is NEXT_RCV_SEQ plus the number of TLPs accepted earlier in the same beat. Every lane is compared with each possible count in parallel, so the lane chain is only a select. The following table gives the outcome of a TLP in DL_Active (and with containment inactive), where "good" means a matching LCRC and a clear receive-error flag.
 
 =========================================  ===============================================  ==================
-TLP                                        Action                                           Error pulse
+TLP                                        Action                                           Error counted
 =========================================  ===============================================  ==================
 Good, sequence number expected             Accept, NEXT_RCV_SEQ + 1, NAK_SCHEDULED cleared  none
 Good, (expected - seq) mod 4096 in 1-2048  Drop, Ack owed at once                           ``ERR_DUP_TLP``
@@ -78,7 +78,7 @@ All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, whi
 5 DLLP Decode
 =============
 
-Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag pulses ``ERR_BAD_DLLP``. All reports are registered in the same cycle as stage 5.
+Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag adds one to the ``ERR_BAD_DLLP`` count of ``err_o``. All reports are registered in the same cycle as stage 5.
 
 6 Output Alignment
 ==================
@@ -97,7 +97,7 @@ The following table lists the choices made where the architecture specification 
 ======================================  ==================================================================================
 Item                                    Behaviour
 ======================================  ==================================================================================
-Several errors of one kind in a beat    One pulse of ``err_o`` per kind per beat, so error counters count beats
+Several errors of one kind in a beat    ``err_o`` carries a count per kind (up to four per beat), so every packet counts
 Carried packet never ended              Abandoned at the next start, closed on ``rx_tlp_o`` with ``eop_ok`` low, no error
 End marker whose start was not seen     Dropped silently, no error pulse, nothing on ``rx_tlp_o``
 TLP shorter than three DWs              Not supported, the markers of such a TLP are not meaningful

@@ -44,13 +44,18 @@ pulses ``pme_clear_o`` in the cycle after the write.
 3. Errors
 =========
 
-``err_i`` carries one-cycle pulses from the units. A pulse sets its status bit
-and increments its counter in the next cycle, whatever the mask. Status bits
+``err_vec_i`` carries one-cycle pulses from the units that raise an error at
+most once a cycle, and ``err_cnt_i`` a count per error from the receive data
+link and the TLP checker. Any report sets its status bit in the next cycle,
+and every report is added to its counter in the next cycle, whatever the
+mask, so two units raising one error in the same cycle add two. A counter
+saturates at 0xFFFF, and a write to it clears it and counts the events of the
+same cycle from zero. Status bits
 of root messages also set ``ROOT_STATUS``. The levels ``err_cor_o``,
 ``err_nonfatal_o`` and ``err_fatal_o`` are registered ORs of the unmasked
 status bits of each class, so they follow a status change by one cycle.
 
-The containment trigger is taken from the pulses, not from the status
+The containment trigger is taken from the reports, not from the status
 register, so a fatal status bit left set does not start a second containment,
 and changing a mask or severity never starts one by itself. The trigger is
 any of the following in one cycle:
@@ -122,10 +127,11 @@ The following decisions were taken where the plan was silent.
 
 - The error classes (correctable, uncorrectable, counted, message) are fixed in
   hardware. Only uncorrectable errors have a programmable severity.
-- A counter increments once per cycle in which its error is reported, because
-  ``err_i`` has one bit per error. Two units reporting the same error in one
-  cycle therefore count once. The inbound bridge spreads its own coincident
-  reports over later cycles.
+- The reports of all units are summed per error before the counter add, so
+  the counter path holds a small adder tree (at most 7 pulses and two counts
+  of up to seven) ahead of the 16-bit saturating add. The inbound bridge still
+  spreads its own coincident reports over later cycles, because it reports a
+  single bit.
 - ``CTRL.retrain`` is in the register map, but the unit has no output towards
   link control yet, so writing it has no effect. This is a known issue until
   the port is added.

@@ -151,18 +151,18 @@ outputs.
    * - Output
      - Meaning
    * - ``err_o[ERR_MALFORMED]``
-     - a malformed TLP ended in the beat
+     - number of malformed TLPs that ended in the beat
    * - ``err_o[ERR_ECRC]``
-     - a TLP with a bad ECRC ended in the beat
+     - number of TLPs with a bad ECRC that ended in the beat
    * - ``err_o[ERR_UR]``
-     - an unsupported request ended in the beat
+     - number of unsupported requests that ended in the beat
    * - ``err_o[ERR_POISONED]``
-     - a poisoned posted request ended in the beat
+     - number of poisoned posted requests that ended in the beat
    * - ``hdr_log_o``
      - the first TLP of the beat with an error, its error and header
 
-``err_o`` has one bit per error type, so two TLPs with the same error in one
-beat give one pulse.
+``err_o`` holds a count of up to five per error type (``err_cnt_t``), so
+every TLP with an error counts, however many end in one beat.
 
 7 Decisions
 ===========

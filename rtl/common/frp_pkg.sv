@@ -411,6 +411,12 @@ package frp_pkg;
 
   typedef logic [ERRS-1:0] err_vec_t;
 
+  // Per-kind event counts of a unit that can raise one error kind several
+  // times in a cycle (one TLP or DLLP end per receive slot)
+  localparam int unsigned ERR_CNT_W = $clog2(RX_SLOTS + 1);
+
+  typedef logic [ERRS-1:0][ERR_CNT_W-1:0] err_cnt_t;
+
   // First-error header log capture
   typedef struct packed {
     logic     valid;
@@ -497,6 +503,16 @@ package frp_pkg;
 
   function automatic logic [SEQ_W-1:0] frp_seq_of_dw(input logic [DW_W-1:0] dw);
     return {dw[3:0], dw[15:8]};
+  endfunction
+
+  // Events of one error kind among the ends of a beat
+  function automatic logic [ERR_CNT_W-1:0] frp_err_count(input logic [RX_SLOTS-1:0] events);
+    logic [ERR_CNT_W-1:0] count;
+    count = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      count = count + ERR_CNT_W'(events[slot]);
+    end
+    return count;
   endfunction
 
 endpackage

@@ -32,7 +32,7 @@ module frp_dl_rx
     output logic                        rx_tlp_seen_o,
     output dl_acknak_t                  acknak_req_o,
     input  logic                        acknak_sent_i,
-    output err_vec_t                    err_o
+    output err_cnt_t                    err_o
 );
 
   loc_beat_t  loc;
@@ -107,5 +107,10 @@ module frp_dl_rx
   `FRP_ASSERT(
       a_acknak_req_stable_nak,
       acknak_req_o.valid && acknak_req_o.nak && !acknak_sent_i |=> acknak_req_o.valid && acknak_req_o.nak)
+
+  // Cover points
+  `FRP_COVER(cov_rx_four_starts, lphy_rx_valid_i && (lphy_rx_sop_i == '1))
+  `FRP_COVER(cov_rx_four_tlp_errors, err_o[ERR_BAD_TLP] == ERR_CNT_W'(SLOTS))
+  `FRP_COVER(cov_rx_four_dllp_errors, err_o[ERR_BAD_DLLP] == ERR_CNT_W'(SLOTS))
 
 endmodule

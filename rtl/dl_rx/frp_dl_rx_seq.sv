@@ -23,7 +23,7 @@ module frp_dl_rx_seq
     output logic                      rx_tlp_seen_o,
     output dl_acknak_t                acknak_req_o,
     input  logic                      acknak_sent_i,
-    output err_vec_t                  err_o
+    output err_cnt_t                  err_o
 );
 
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
@@ -221,28 +221,52 @@ module frp_dl_rx_seq
   dl_fc_t     [FC_TYPES-1:0] fc_q;
   dl_acknak_t                acknak_q;
   logic                      tlp_seen_q;
-  err_vec_t                  err_q;
+  logic       [   SLOTS-1:0] bad_tlp_q;
+  logic       [   SLOTS-1:0] dup_tlp_q;
+  logic       [   SLOTS-1:0] nullified_q;
+  logic       [   SLOTS-1:0] bad_dllp_q;
+  err_cnt_t                  err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fc_q       <= '0;
-      acknak_q   <= '0;
-      tlp_seen_q <= 1'b0;
-      err_q      <= '0;
+      fc_q        <= '0;
+      acknak_q    <= '0;
+      tlp_seen_q  <= 1'b0;
+      bad_tlp_q   <= '0;
+      dup_tlp_q   <= '0;
+      nullified_q <= '0;
+      bad_dllp_q  <= '0;
     end else if (clear_i) begin
-      fc_q       <= '0;
-      acknak_q   <= '0;
-      tlp_seen_q <= 1'b0;
-      err_q      <= '0;
+      fc_q        <= '0;
+      acknak_q    <= '0;
+      tlp_seen_q  <= 1'b0;
+      bad_tlp_q   <= '0;
+      dup_tlp_q   <= '0;
+      nullified_q <= '0;
+      bad_dllp_q  <= '0;
     end else begin
-      fc_q                 <= fc_d;
-      acknak_q             <= acknak_d;
-      tlp_seen_q           <= |tlp_good;
+      fc_q        <= fc_d;
+      acknak_q    <= acknak_d;
+      tlp_seen_q  <= |tlp_good;
+      bad_tlp_q   <= nak_event;
+      dup_tlp_q   <= duplicate;
+      nullified_q <= active ? tlp_nullified : '0;
+      bad_dllp_q  <= dllp_end & ~dllp_good;
+    end
+  end
+
+  // The ends of a beat are counted one cycle after they are classified, to
+  // keep the adders off the sequence check. A clear does not reach this
+  // stage, so errors classified just before it still count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
       err_q                <= '0;
-      err_q[ERR_BAD_TLP]   <= |nak_event;
-      err_q[ERR_DUP_TLP]   <= |duplicate;
-      err_q[ERR_NULLIFIED] <= active && (|tlp_nullified);
-      err_q[ERR_BAD_DLLP]  <= |(dllp_end & ~dllp_good);
+      err_q[ERR_BAD_TLP]   <= frp_err_count(RX_SLOTS'(bad_tlp_q));
+      err_q[ERR_DUP_TLP]   <= frp_err_count(RX_SLOTS'(dup_tlp_q));
+      err_q[ERR_NULLIFIED] <= frp_err_count(RX_SLOTS'(nullified_q));
+      err_q[ERR_BAD_DLLP]  <= frp_err_count(RX_SLOTS'(bad_dllp_q));
     end
   end
 

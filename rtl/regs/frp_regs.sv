@@ -6,7 +6,10 @@
 
 module frp_regs
   import frp_pkg::*;
-(
+#(
+    parameter int unsigned ERR_VECS = 7,
+    parameter int unsigned ERR_CNTS = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,17 +32,18 @@ module frp_regs
     output ctm_t     ctm_o,
 
     // status
-    input  dl_state_e       dl_state_i,
-    input  logic            dl_up_i,
-    input  logic            link_idle_i,
-    input  logic            drained_i,
-    input  err_vec_t        err_i,
-    input  hdr_log_t        hdr_log_check_i,
-    input  hdr_log_t        hdr_log_tracker_i,
-    input  hdr_log_t        hdr_log_bridge_i,
-    input  logic      [3:0] intx_i,
-    input  logic            pme_i,
-    output logic            pme_clear_o,
+    input  dl_state_e                dl_state_i,
+    input  logic                     dl_up_i,
+    input  logic                     link_idle_i,
+    input  logic                     drained_i,
+    input  err_vec_t  [ERR_VECS-1:0] err_vec_i,
+    input  err_cnt_t  [ERR_CNTS-1:0] err_cnt_i,
+    input  hdr_log_t                 hdr_log_check_i,
+    input  hdr_log_t                 hdr_log_tracker_i,
+    input  hdr_log_t                 hdr_log_bridge_i,
+    input  logic      [         3:0] intx_i,
+    input  logic                     pme_i,
+    output logic                     pme_clear_o,
 
     // levels
     output logic err_cor_o,
@@ -401,7 +405,10 @@ module frp_regs
   logic [15:0] ctm_entered;
   logic [15:0] ctm_retriggered;
 
-  frp_regs_err u_err (
+  frp_regs_err #(
+      .VECS(ERR_VECS),
+      .CNTS(ERR_CNTS)
+  ) u_err (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .wr_i               (wr),
@@ -410,7 +417,8 @@ module frp_regs
       .wmask_i            (wmask),
       .hit_o              (hit_err),
       .rdata_o            (rdata_err),
-      .err_i              (err_i),
+      .err_vec_i          (err_vec_i),
+      .err_cnt_i          (err_cnt_i),
       .hdr_log_check_i    (hdr_log_check_i),
       .hdr_log_tracker_i  (hdr_log_tracker_i),
       .hdr_log_bridge_i   (hdr_log_bridge_i),

@@ -7,7 +7,9 @@
 module frp_regs_err
   import frp_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 16
+    parameter int unsigned COUNT_W = 16,
+    parameter int unsigned VECS    = 7,
+    parameter int unsigned CNTS    = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,13 +23,14 @@ module frp_regs_err
     output logic [APB_DATA_W-1:0] rdata_o,
 
     // events
-    input err_vec_t       err_i,
-    input hdr_log_t       hdr_log_check_i,
-    input hdr_log_t       hdr_log_tracker_i,
-    input hdr_log_t       hdr_log_bridge_i,
-    input logic     [3:0] intx_i,
-    input logic           pme_i,
-    input logic           fatal_msg_contain_i,
+    input err_vec_t [VECS-1:0] err_vec_i,
+    input err_cnt_t [CNTS-1:0] err_cnt_i,
+    input hdr_log_t            hdr_log_check_i,
+    input hdr_log_t            hdr_log_tracker_i,
+    input hdr_log_t            hdr_log_bridge_i,
+    input logic     [     3:0] intx_i,
+    input logic                pme_i,
+    input logic                fatal_msg_contain_i,
 
     // outputs
     output logic pme_clear_o,
@@ -57,6 +60,33 @@ module frp_regs_err
   localparam err_vec_t SEV_RESET = err_vec_t'(23'h040760);
 
   localparam int unsigned ROOT_BITS = 3;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  // Units that raise an error at most once a cycle give a bit, the receive
+  // data link and the checker give a count per kind. Every report is summed,
+  // so two units raising one kind in the same cycle both count.
+  localparam int unsigned INC_W = $clog2(VECS + CNTS * (2 ** ERR_CNT_W - 1) + 1);
+
+  err_vec_t                       err_seen;
+  logic     [ERRS-1:0][INC_W-1:0] err_inc;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ERRS; e++) begin
+      err_seen[e] = 1'b0;
+      err_inc[e]  = '0;
+      for (int unsigned unit = 0; unit < VECS; unit++) begin
+        err_seen[e] = err_seen[e] || err_vec_i[unit][e];
+        err_inc[e]  = err_inc[e] + INC_W'(err_vec_i[unit][e]);
+      end
+      for (int unsigned unit = 0; unit < CNTS; unit++) begin
+        err_seen[e] = err_seen[e] || (err_cnt_i[unit][e] != '0);
+        err_inc[e]  = err_inc[e] + INC_W'(err_cnt_i[unit][e]);
+      end
+    end
+  end
 
   // ===========================================================================
   // Decode
@@ -104,7 +134,7 @@ module frp_regs_err
 
   assign wr_bits  = err_vec_t'(wdata_i & wmask_i);
   assign w1c      = (wr_i && sel_status) ? wr_bits : '0;
-  assign root_set = {err_i[ERR_MSG_FATAL], err_i[ERR_MSG_NONFATAL], err_i[ERR_MSG_COR]};
+  assign root_set = {err_seen[ERR_MSG_FATAL], err_seen[ERR_MSG_NONFATAL], err_seen[ERR_MSG_COR]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,7 +143,7 @@ module frp_regs_err
       severity_q <= SEV_RESET;
       root_q     <= '0;
     end else begin
-      status_q <= (status_q & ~w1c) | err_i;
+      status_q <= (status_q & ~w1c) | err_seen;
       if (wr_i && sel_mask) begin
         mask_q <= (mask_q & ~err_vec_t'(wmask_i)) | wr_bits;
       end
@@ -163,9 +193,9 @@ module frp_regs_err
 
   // The trigger is taken from the event, not the status, so a fatal error
   // left uncleared in status does not start a second containment.
-  assign trigger_o = |(err_i & ~mask_q & CLASS_UNCOR & severity_q)
-                  || err_i[ERR_SURPRISE]
-                  || (err_i[ERR_MSG_FATAL] && !mask_q[ERR_MSG_FATAL] && fatal_msg_contain_i);
+  assign trigger_o = |(err_seen & ~mask_q & CLASS_UNCOR & severity_q)
+                  || err_seen[ERR_SURPRISE]
+                  || (err_seen[ERR_MSG_FATAL] && !mask_q[ERR_MSG_FATAL] && fatal_msg_contain_i);
 
   // ===========================================================================
   // Counters
@@ -181,16 +211,24 @@ module frp_regs_err
 
   assign count_clear = wr_i && sel_count && (wmask_i != '0);
 
+  // A write to a counter clears it, and errors reported in the same cycle
+  // count from zero.
   for (genvar e = 0; e < ERRS; e++) begin : g_count
+    logic             clear;
+    logic [COUNT_W:0] sum;
+
+    assign clear = count_clear && (count_index == 5'(e));
+    assign sum   = (COUNT_W + 1)'(clear ? '0 : count_q[e]) + (COUNT_W + 1)'(err_inc[e]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[e] <= '0;
-      end else if (count_clear && (count_index == 5'(e))) begin
-        count_q[e] <= '0;
-      end else if (err_i[e] && (count_q[e] != '1)) begin
-        count_q[e] <= count_q[e] + 1'b1;
+      end else if (clear || err_seen[e]) begin
+        count_q[e] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
       end
     end
+
+    `FRP_ASSERT(a_err_count_saturates, ((count_q[e] == '1) && !clear) |=> (count_q[e] == '1))
   end
 
   // ===========================================================================
@@ -301,10 +339,16 @@ module frp_regs_err
 
 
   for (genvar e = 0; e < ERRS; e++) begin : g_status_check
-    `FRP_ASSERT(a_err_status_sets, err_i[e] |=> status_q[e])
+    `FRP_ASSERT(a_err_status_sets, err_seen[e] |=> status_q[e])
   end
   `FRP_ASSERT(a_err_pme_clear_pulse, pme_clear_o |=> !pme_clear_o)
   `FRP_ASSERT(a_err_log_holds, (log_valid_q && !log_rearm) |=> ($stable(log_hdr_q) && log_valid_q))
   `FRP_ASSERT_KNOWN(a_err_levels_known, {err_cor_o, err_nonfatal_o, err_fatal_o, trigger_o})
+
+  // Cover points
+  for (genvar e = 0; e < ERRS; e++) begin : g_cov_err
+    `FRP_COVER(cov_err_recorded, err_seen[e])
+    `FRP_COVER(cov_err_several, err_inc[e] > INC_W'(1))
+  end
 
 endmodule

@@ -18,7 +18,7 @@ module frp_tlp_check
     input  rx_tlp_beat_t rx_tlp_i,
     output rx_chk_beat_t rx_chk_o,
     output hdr_log_t     hdr_log_o,
-    output err_vec_t     err_o
+    output err_cnt_t     err_o
 );
 
   localparam int unsigned CNT_W = 11;
@@ -242,7 +242,7 @@ module frp_tlp_check
   logic     [RX_SLOTS-1:0] ur;
   logic     [RX_SLOTS-1:0] report;
   err_e     [RX_SLOTS-1:0] slot_err;
-  err_vec_t                err_d;
+  err_cnt_t                err_d;
   hdr_log_t                hdr_log_d;
 
   always_comb begin
@@ -273,12 +273,11 @@ module frp_tlp_check
   end
 
   always_comb begin
-    err_d = '0;
-    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      if (report[slot]) begin
-        err_d[slot_err[slot]] = 1'b1;
-      end
-    end
+    err_d                = '0;
+    err_d[ERR_MALFORMED] = frp_err_count(report & err_malformed);
+    err_d[ERR_ECRC]      = frp_err_count(report & err_ecrc);
+    err_d[ERR_UR]        = frp_err_count(report & err_unsupported);
+    err_d[ERR_POISONED]  = frp_err_count(report & err_poisoned);
   end
 
   // The first error of the beat in arrival order goes to the header log.
@@ -309,7 +308,7 @@ module frp_tlp_check
   logic     [RX_SLOTS-1:0][HDR_W-1:0] out_eop_hdr_q;
   logic     [RX_SLOTS-1:0][      1:0] out_sop_queue_q;
   logic     [RX_SLOTS-1:0][      1:0] out_eop_queue_q;
-  err_vec_t                           err_q;
+  err_cnt_t                           err_q;
   logic                               log_valid_q;
   err_e                               log_err_q;
   tlp_hdr_t                           log_hdr_q;
@@ -385,9 +384,11 @@ module frp_tlp_check
   `FRP_ASSERT(a_chk_ur_not_dropped, (rx_chk_o.eop_ur & rx_chk_o.eop_drop) == '0)
   `FRP_ASSERT(a_chk_ur_is_np,
               rx_chk_o.beat.valid |-> ((rx_chk_o.eop_ur & ~rx_chk_o.beat.eop) == '0))
-  `FRP_ASSERT(
-      a_chk_err_only_own,
-      (err_o & ~(err_vec_t'(1) << ERR_MALFORMED | err_vec_t'(1) << ERR_ECRC | err_vec_t'(1) << ERR_UR | err_vec_t'(1) << ERR_POISONED)) == '0)
+  for (genvar e = 0; e < ERRS; e++) begin : g_err_own
+    if (e != ERR_MALFORMED && e != ERR_ECRC && e != ERR_UR && e != ERR_POISONED) begin : g_other
+      `FRP_ASSERT(a_chk_err_only_own, err_o[e] == '0)
+    end
+  end
   `FRP_ASSERT(a_chk_log_with_err, hdr_log_o.valid == (err_o != '0))
   `FRP_ASSERT_KNOWN(a_chk_valid_known, rx_chk_o.beat.valid)
 

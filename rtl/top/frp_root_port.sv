@@ -258,15 +258,14 @@ module frp_root_port
   // ===========================================================================
 
   err_vec_t                       err_link_ctrl;
-  err_vec_t                       err_dl_rx;
+  err_cnt_t                       err_dl_rx;
   err_vec_t                       err_replay;
   err_vec_t                       err_tx_queue;
-  err_vec_t                       err_tlp_check;
+  err_cnt_t                       err_tlp_check;
   err_vec_t                       err_rx_buf;
   err_vec_t                       err_ob_tracker;
   err_vec_t                       err_ib_bridge;
   err_vec_t                       err_msg;
-  err_vec_t                       err_all;
 
   hdr_log_t                       hdr_log_check;
   hdr_log_t                       hdr_log_tracker;
@@ -278,9 +277,6 @@ module frp_root_port
   logic                           drained_ib_bridge;
   logic                           drained_replay;
   logic                           drained_all;
-
-  assign err_all = err_link_ctrl | err_dl_rx | err_replay | err_tx_queue | err_tlp_check
-                 | err_rx_buf | err_ob_tracker | err_ib_bridge | err_msg;
 
   assign drained_all = drained_tx_queue && drained_rx_buf && drained_ob_tracker
                      && drained_ib_bridge && drained_replay;
@@ -655,7 +651,10 @@ module frp_root_port
   // Registers and containment
   // ===========================================================================
 
-  frp_regs u_regs (
+  frp_regs #(
+      .ERR_VECS(7),
+      .ERR_CNTS(2)
+  ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .apb_psel         (apb_psel),
@@ -674,7 +673,9 @@ module frp_root_port
       .dl_up_i          (dl_up),
       .link_idle_i      (link_idle),
       .drained_i        (drained_all),
-      .err_i            (err_all),
+      .err_vec_i        ({err_link_ctrl, err_replay, err_tx_queue, err_rx_buf, err_ob_tracker,
+                          err_ib_bridge, err_msg}),
+      .err_cnt_i        ({err_dl_rx, err_tlp_check}),
       .hdr_log_check_i  (hdr_log_check),
       .hdr_log_tracker_i(hdr_log_tracker),
       .hdr_log_bridge_i (hdr_log_bridge),

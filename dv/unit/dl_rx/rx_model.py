@@ -12,6 +12,8 @@ RX_SLOTS = 5
 REPORT_DELAY = 5
 OUTPUT_DELAY = 6
 DUP_WINDOW = 2048
+ERR_CNT_W = 3  # err_o holds a 3-bit count per error kind
+ERR_DELAY = 1  # err_o follows the other per-beat reports by one cycle
 
 
 # =============================================================================
@@ -207,10 +209,10 @@ class RxModel:
         behind = (self.next_seq - tlp.seq) % SEQ_MOD
         if tlp.flag and tlp.crc == "null":
             tlp.outcome = "nullified"
-            report["err"] |= 1 << ERR_NULLIFIED
+            report["err"] += 1 << (ERR_CNT_W * ERR_NULLIFIED)
         elif not good or tlp.flag:
             tlp.outcome = "bad"
-            report["err"] |= 1 << ERR_BAD_TLP
+            report["err"] += 1 << (ERR_CNT_W * ERR_BAD_TLP)
             events.append("nak")
         elif behind == 0:
             tlp.outcome = "accept"
@@ -218,16 +220,16 @@ class RxModel:
             events.append("accept")
         elif 1 <= behind <= DUP_WINDOW:
             tlp.outcome = "duplicate"
-            report["err"] |= 1 << ERR_DUP_TLP
+            report["err"] += 1 << (ERR_CNT_W * ERR_DUP_TLP)
             events.append("dup")
         else:
             tlp.outcome = "gap"
-            report["err"] |= 1 << ERR_BAD_TLP
+            report["err"] += 1 << (ERR_CNT_W * ERR_BAD_TLP)
             events.append("nak")
 
     def _dllp(self, packet, report):
         if packet.bad or packet.flag:
-            report["err"] |= 1 << ERR_BAD_DLLP
+            report["err"] += 1 << (ERR_CNT_W * ERR_BAD_DLLP)
             return
         if packet.dllp is None:
             return

@@ -24,14 +24,14 @@ module tb_dl_rx
     output logic                                rx_tlp_seen_o,
     output logic [     $bits(dl_acknak_t)-1:0] acknak_req_o,
     input  logic                                acknak_sent_i,
-    output logic [                   ERRS-1:0] err_o
+    output logic [       $bits(err_cnt_t)-1:0] err_o
 );
 
   rx_tlp_beat_t                rx_tlp;
   dl_fc_t       [FC_TYPES-1:0] rx_fc;
   dl_acknak_t                  rx_acknak;
   dl_acknak_t                  acknak_req;
-  err_vec_t                    err;
+  err_cnt_t                    err;
 
   frp_dl_rx u_dut (
       .clk_i             (clk_i),

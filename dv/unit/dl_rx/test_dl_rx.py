@@ -10,11 +10,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from cocotbext.pcie.core.dllp import Dllp, DllpType
 
-from dl_packets import (DL_ACTIVE, DL_INACTIVE, DL_INIT1, DL_INIT2, FC_KIND_INIT1,
+from dl_packets import (DL_ACTIVE, DL_INACTIVE, DL_INIT1, DL_INIT2, ERR_BAD_DLLP,
+                        ERR_BAD_TLP, ERR_DUP_TLP, ERR_NULLIFIED, FC_KIND_INIT1,
                         FC_KIND_INIT2, FC_KIND_UPDATE, SEQ_MOD, ack, fc_dllp, nak,
                         tlp_body)
 from frp_types import package
-from rx_model import (RX_SLOTS, AckNakModel, DllpPacket, Packer, RxModel, Tlp)
+from rx_model import (ERR_CNT_W, ERR_DELAY, RX_SLOTS, AckNakModel, DllpPacket, Packer, RxModel, Tlp)
 
 PKG = package()
 RX_TLP = PKG["rx_tlp_beat_t"]
@@ -222,7 +223,8 @@ class RxBench:
             sample = samples[cycle]
             if not (cycle in may_drop and sample["tlp"] is None):
                 self._check_output(cycle, sample["tlp"], model.outputs.get(cycle))
-            self._check_reports(cycle, sample, model.reports.get(cycle))
+            self._check_reports(cycle, sample, model.reports.get(cycle),
+                                model.reports.get(cycle - ERR_DELAY))
             active = state_at(cycle - 5) == DL_ACTIVE and not ctm_at(cycle - 5)
             expected = acknak.step(cycle, (cycle - 1) in sent, active)
             if cycle not in skip_req:
@@ -265,8 +267,8 @@ class RxBench:
                 self.error(f"cycle {cycle}: data DW {pos} {got:#010x}, expected {word:#010x}")
                 break
 
-    def _check_reports(self, cycle, sample, report):
-        err = report["err"] if report else 0
+    def _check_reports(self, cycle, sample, report, err_report):
+        err = err_report["err"] if err_report else 0
         if sample["err"] != err:
             self.error(f"cycle {cycle}: err_o {sample['err']:#x}, expected {err:#x}")
         if report and report["seen"] and not sample["seen"]:
@@ -448,6 +450,59 @@ async def test_dl_rx_four_ends_mixed(dut):
     await run_traffic(bench, packer, gap_chance=0.3, send_chance=0.4)
     counts = outcomes(packer)
     dut._log.info(f"TLP outcomes {counts}")
+
+
+def reported(samples, error):
+    """Sum of one error kind's counts over every sampled cycle."""
+    mask = (1 << ERR_CNT_W) - 1
+    return sum((sample["err"] >> (ERR_CNT_W * error)) & mask for sample in samples.values())
+
+
+@cocotb.test()
+async def test_dl_rx_error_counts(dut):
+    """Four bad, nullified or duplicate TLPs or four bad DLLPs in one beat count four."""
+    bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=10)
+    await bench.start()
+    rng = bench.rng
+    packer = Packer(rng, idle_chance=0.0)
+    partner = Partner(rng)
+    injected = {ERR_BAD_TLP: 0, ERR_NULLIFIED: 0, ERR_DUP_TLP: 0, ERR_BAD_DLLP: 0}
+
+    def beat_of(make, error, count=4):
+        packer.pad_to_beat()
+        for _ in range(count):
+            packer.add(make(), gap=0)
+        injected[error] += count
+
+    for repeat in range(6):
+        packer.pad_to_beat()
+        packer.add(partner.good(tlp_body(rng, kind="mrd32")), gap=0)
+        beat_of(lambda: Tlp(partner.expected, tlp_body(rng, kind="mrd32"), crc="bad",
+                            flag=rng.random() < 0.3), ERR_BAD_TLP)
+        beat_of(lambda: Tlp(partner.expected, tlp_body(rng, kind="mrd32"), crc="null", flag=True),
+                ERR_NULLIFIED)
+        beat_of(lambda: Tlp((partner.expected - 1) % SEQ_MOD, tlp_body(rng, kind="mrd32")),
+                ERR_DUP_TLP)
+        beat_of(lambda: DllpPacket(ack(rng.getrandbits(12)), bad=True), ERR_BAD_DLLP)
+        beat_of(lambda: DllpPacket(ack(rng.getrandbits(12)), flag=True), ERR_BAD_DLLP,
+                count=rng.randint(2, 4))
+        # one beat with a mix: two bad TLPs, a duplicate and a bad DLLP
+        packer.pad_to_beat()
+        packer.add(Tlp(partner.expected, tlp_body(rng, kind="mrd32"), crc="bad"), gap=0)
+        packer.add(Tlp((partner.expected - 2) % SEQ_MOD, tlp_body(rng, kind="mrd64")), gap=0)
+        packer.add(Tlp(partner.expected, tlp_body(rng, kind="mrd32"), crc="bad"), gap=0)
+        packer.add(DllpPacket(ack(repeat), bad=True), gap=0)
+        injected[ERR_BAD_TLP] += 2
+        injected[ERR_DUP_TLP] += 1
+        injected[ERR_BAD_DLLP] += 1
+    model, samples, _ = await run_traffic(bench, packer, gap_chance=0.2, send_chance=0.5)
+    for error, count in injected.items():
+        modelled = sum((report["err"] >> (ERR_CNT_W * error)) & 7 for report in model.reports.values())
+        got = reported(samples, error)
+        assert modelled == count, f"error {error}: model counts {modelled}, {count} injected"
+        assert got == count, f"error {error}: err_o counts {got}, {count} injected"
+    full = sum(1 for beat in packer.beats() if len(beat.eops) == 4)
+    assert full >= 24, f"only {full} beats with four ends"
 
 
 @cocotb.test()
