@@ -199,12 +199,25 @@ header is logged when both log in one cycle.
 ==============
 
 While ``ctm_i.active`` is high the queues are not read and the header stages
-are emptied. An AW or AR already loaded is completed. W beats still owed for
-issued writes are sent with all strobes clear and no payload is read, because
-the receive buffers discard their contents. AXI allows a beat with no strobe
-set, so such a write ends with its B response and leaves memory unchanged in
-the bytes it had not yet written. The bytes of its earlier beats stay
-written. R beats of issued reads are taken
+are emptied. An AW or AR already loaded is completed. A posted TLP counts as
+issued once stage B has pushed its AW and its write descriptor, which happens
+in one cycle and never while ``ctm_i.active`` is high. The W beats of every
+issued write are sent with their full data and strobes, read from the posted
+payload stream as in normal operation, and the write retires on its B
+response. A TLP still in stage A or B at entry is discarded and never reaches
+the AXI master, so fabric memory sees every write either whole or not at all.
+
+The payload of an issued write is never lost to the containment flush of the
+receive buffers, because their posted reader takes every payload job as soon
+as it is queued and holds up to four jobs beside the one it reads (Receive
+buffers, section 4). A job that waits behind four held jobs and the
+active one belongs to a TLP that stage B has not issued, since the write
+descriptor queue holds four entries. Payload beats of TLPs that were never
+issued may still arrive during containment. Once no write descriptor is left
+they are accepted and dropped, so the posted reader empties and the receive
+buffers report drained.
+
+R beats of issued reads are taken
 and dropped, completions waiting on the transmit queue are withdrawn, and no
 new completion or message is formed. ``drained_o`` is high when no header,
 descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``

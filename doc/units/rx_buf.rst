@@ -128,7 +128,9 @@ The queue outputs are listed in the following table.
      - posted TLPs queued before it
 
 The payload stream runs independently of ``pq_o`` and may lead it. Payload
-beats are read one per cycle into a four-entry FIFO.
+beats are read one per cycle into a four-entry FIFO. The reader takes each
+payload job from its queue as soon as it arrives and holds up to four jobs
+beside the one it reads.
 
 5 Credits
 =========
@@ -178,8 +180,9 @@ header. The TLP is dropped and its credits are returned.
 
 While ``ctm_i.active`` is high, ending TLPs are dropped without counting
 credits, the posted header and payload job queues are emptied, and
-``pq_valid_o`` is low. A payload stream already started runs to its last
-beat. The non-posted and completion queues are left for the bridge and the
+``pq_valid_o`` is low. The job being read and the jobs held by the reader run
+to their last beats, so every write that the bridge has issued still gets its
+payload. The non-posted and completion queues are left for the bridge and the
 tracker to drain. ``ctm_i.clear`` returns every pointer, counter and credit to
 its reset value. ``drained_o`` is high when all queues are empty and no
 payload is being read.

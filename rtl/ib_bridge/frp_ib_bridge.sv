@@ -346,4 +346,10 @@ module frp_ib_bridge
                         rst_ni && !ctm_i.active && dl_up_i)
   `FRP_ASSERT_KNOWN(a_ib_known, {drained_o, err_o, hdr_log_o.valid})
 
+  // Cover points
+  `FRP_COVER(cov_issued_write_done_in_ctm,
+             ctm_i.active && m_axi_wvalid && m_axi_wready && m_axi_wlast)
+  `FRP_COVER(cov_issued_write_b_in_ctm, ctm_i.active && m_axi_bvalid && m_axi_bready)
+  `FRP_COVER(cov_payload_sunk_in_ctm, ctm_i.active && pqd_valid_i && pqd_ready_o && !m_axi_wvalid)
+
 endmodule

@@ -134,16 +134,20 @@ package frp_ib_bridge_pkg;
   endfunction
 
   // Every touched page must sit in one window that allows the direction
+  function automatic logic fw_window_hit(input fw_window_t window, input logic write,
+                                         input logic [AXI_ADDR_W-1:PAGE_SHIFT] first_page,
+                                         input logic [AXI_ADDR_W-1:PAGE_SHIFT] last_page);
+    return window.enable && (write ? window.write_en : window.read_en)
+        && (first_page >= window.base) && (last_page <= window.limit);
+  endfunction
+
   function automatic logic fw_hit(input fw_window_t [FW_WINDOWS-1:0] windows, input logic write,
                                   input logic [AXI_ADDR_W-1:PAGE_SHIFT] first_page,
                                   input logic [AXI_ADDR_W-1:PAGE_SHIFT] last_page);
     logic hit;
     hit = 1'b0;
     for (int n = 0; n < FW_WINDOWS; n++) begin
-      if (windows[n].enable && (write ? windows[n].write_en : windows[n].read_en)
-          && (first_page >= windows[n].base) && (last_page <= windows[n].limit)) begin
-        hit = 1'b1;
-      end
+      hit = hit || fw_window_hit(windows[n], write, first_page, last_page);
     end
     return hit;
   endfunction

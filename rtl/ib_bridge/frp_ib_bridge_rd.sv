@@ -282,4 +282,25 @@ module frp_ib_bridge_rd
   `FRP_ASSERT(a_rd_read_in_page, (b_valid_q && b_desc_q.read) |-> (32'(b_desc_q.beats) <= 32))
   `FRP_ASSERT_KNOWN(a_rd_known, {npq_ready_o, arvalid_o, desc_valid_o})
 
+  // Cover points
+  logic a_read_decided;
+
+  assign a_read_decided = a_advance && a_mem_read && !a_ur_q && !a_cross;
+
+  for (genvar n = 0; n < FW_WINDOWS; n++) begin : g_cov_fw
+    logic enabled;
+    logic hit;
+
+    assign enabled = cfg_i.fw[n].enable && cfg_i.fw[n].read_en;
+    assign hit = fw_window_hit(
+        cfg_i.fw[n], 1'b0, a_addr[AXI_ADDR_W-1:PAGE_SHIFT], a_addr[AXI_ADDR_W-1:PAGE_SHIFT]
+    );
+
+    `FRP_COVER(cov_fw_read_hit, a_read_decided && hit)
+    `FRP_COVER(cov_fw_read_miss, a_read_decided && enabled && !hit)
+  end
+
+  `FRP_COVER(cov_fw_read_miss_all, a_read_decided && !a_fw_hit)
+  `FRP_COVER(cov_ar_held_for_posted, b_valid_q && b_desc_q.read && !ordered)
+
 endmodule

@@ -64,9 +64,12 @@ module frp_ib_bridge_wdata
   // ===========================================================================
 
   // Output beat k of a write takes payload beat k and the tail of payload
-  // beat k-1. The last output beat may need no new payload beat. During
-  // containment the remaining beats of bursts already issued go out with
-  // no strobes and no payload is read.
+  // beat k-1. The last output beat may need no new payload beat.
+  //
+  // Every descriptor here belongs to a TLP whose AW is issued, so during
+  // containment its payload is still read in full and its beats keep their
+  // strobes. Payload of TLPs that were never issued can still arrive from the
+  // receive buffers then, and is sunk once no descriptor is left.
   logic [BEATS_W-1:0] beat_q;
   logic [ BEAT_W-1:0] prev_q;
   logic               w_free;
@@ -75,15 +78,17 @@ module frp_ib_bridge_wdata
   logic               last_out;
   logic               take_in;
   logic               discard_pop;
+  logic               sink;
 
-  assign need_in     = (beat_q < head.in_beats) && !block_i;
+  assign need_in     = (beat_q < head.in_beats);
   assign last_out    = (beat_q == head.out_beats - 1'b1);
   assign step        = head_valid && !head.discard && w_free && (!need_in || pqd_valid_i);
   assign take_in     = step && need_in;
-  assign discard_pop = head_valid && head.discard && (block_i || pqd_valid_i);
+  assign discard_pop = head_valid && head.discard && pqd_valid_i;
+  assign sink        = block_i && !head_valid;
 
-  assign pqd_ready_o = head_valid && !block_i && (head.discard || (need_in && w_free));
-  assign head_pop    = (step && last_out) || (discard_pop && (block_i || pqd_i.last));
+  assign pqd_ready_o = sink || (head_valid && (head.discard || (need_in && w_free)));
+  assign head_pop    = (step && last_out) || (discard_pop && pqd_i.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +128,7 @@ module frp_ib_bridge_wdata
 
     always_comb begin
       lane_be[j] = 4'h0;
-      if (!block_i && (position >= DWLEN_W'(head.lane)) && (position <= head.last_dw)) begin
+      if ((position >= DWLEN_W'(head.lane)) && (position <= head.last_dw)) begin
         if (position == DWLEN_W'(head.lane)) begin
           lane_be[j] = head.first_be;
         end else if (position == head.last_dw) begin

@@ -369,4 +369,25 @@ module frp_ib_bridge_wr
   `FRP_ASSERT(a_wr_retired_behind, ((issued_q - retired_q) & (1 << (STAMP_W - 1))) == 0)
   `FRP_ASSERT_KNOWN(a_wr_known, {pq_ready_o, awvalid_o, msg_valid_o, p_retired_o})
 
+  // Cover points
+  logic a_write_decided;
+
+  assign a_write_decided = a_advance && a_is_write && !a_dw0.ep && !a_ur_q && !a_cross;
+
+  for (genvar n = 0; n < FW_WINDOWS; n++) begin : g_cov_fw
+    logic enabled;
+    logic hit;
+
+    assign enabled = cfg_i.fw[n].enable && cfg_i.fw[n].write_en;
+    assign hit = fw_window_hit(
+        cfg_i.fw[n], 1'b1, a_addr[AXI_ADDR_W-1:PAGE_SHIFT], a_addr[AXI_ADDR_W-1:PAGE_SHIFT]
+    );
+
+    `FRP_COVER(cov_fw_write_hit, a_write_decided && hit)
+    `FRP_COVER(cov_fw_write_miss, a_write_decided && enabled && !hit)
+  end
+
+  `FRP_COVER(cov_fw_write_miss_all, a_write_decided && !a_fw_hit)
+  `FRP_COVER(cov_msi_held_for_b, b_valid_q && (b_kind_q == P_MSI) && !out_empty)
+
 endmodule

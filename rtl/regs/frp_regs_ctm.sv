@@ -166,4 +166,9 @@ module frp_regs_ctm
   `FRP_ASSERT(a_ctm_clear_after_drain, clear_d |-> (drained_i && link_idle_i))
   `FRP_ASSERT_KNOWN(a_ctm_known, {ctm_o, wait_o})
 
+  // Cover points
+  `FRP_COVER(cov_ctm_enter_drain, (state_d == CTM_DRAIN) && (state_q != CTM_DRAIN))
+  `FRP_COVER(cov_ctm_enter_release, (state_d == CTM_RELEASE) && (state_q != CTM_RELEASE))
+  `FRP_COVER(cov_ctm_enter_idle, (state_d == CTM_IDLE) && (state_q != CTM_IDLE))
+
 endmodule

@@ -7,7 +7,9 @@
 module frp_rx_buf_pread
   import frp_pkg::*;
   import frp_rx_buf_pkg::*;
-(
+#(
+    parameter int unsigned HELD = 4
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
@@ -29,18 +31,59 @@ module frp_rx_buf_pread
   localparam int unsigned AHEAD_W = $clog2(AHEAD + 1);
   localparam int unsigned BEAT_GRANS = BEAT_BYTES / GRANULE_BYTES;
 
-  logic               active_q;
-  job_t               job_q;
-  logic [ GCNT_W-1:0] left_q;
-  logic [P_PTR_W-1:0] next_q;
-  logic [        1:0] inflight_q;
-  logic [        1:0] last_q;
-  logic [AHEAD_W-1:0] fifo_count;
-  logic               fifo_ready;
-  logic               issue;
-  logic               last_beat;
+  logic                      active_q;
+  job_t                      job_q;
+  logic [        GCNT_W-1:0] left_q;
+  logic [       P_PTR_W-1:0] next_q;
+  logic [               1:0] inflight_q;
+  logic [               1:0] last_q;
+  logic [       AHEAD_W-1:0] fifo_count;
+  logic                      fifo_ready;
+  logic                      issue;
+  logic                      last_beat;
 
-  assign job_ready_o = !active_q;
+  // ===========================================================================
+  // Jobs held ahead
+  // ===========================================================================
+
+  // Jobs are taken from the queue as soon as they arrive and held here, so
+  // the containment flush of the job queue never reaches a write that the
+  // bridge has already issued. HELD must be at least the bridge's write
+  // descriptor depth, because a job still queued behind HELD held jobs and
+  // the active one belongs to a TLP that the bridge has not issued.
+  logic                      held_valid;
+  logic                      held_ready;
+  job_t                      held;
+  /* verilator lint_off UNUSEDSIGNAL */  // the FIFO checks its own count
+  logic [$clog2(HELD+1)-1:0] held_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      next_valid;
+  job_t                      next_job;
+  logic                      start;
+  logic                      bypass;
+
+  assign next_valid  = held_valid || job_valid_i;
+  assign next_job    = held_valid ? held : job_i;
+  assign start       = !active_q && next_valid;
+  assign bypass      = start && !held_valid;
+  assign job_ready_o = held_ready;
+
+  frp_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(HELD)
+  ) u_held (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (job_valid_i && !bypass),
+      .in_ready_o (held_ready),
+      .in_data_i  (job_i),
+      .out_valid_o(held_valid),
+      .out_ready_i(start),
+      .out_data_o (held),
+      .count_o    (held_count)
+  );
+
   assign last_beat = (left_q <= GCNT_W'(BEAT_GRANS));
   assign issue       = active_q
                      && (AHEAD_W'(fifo_count) + AHEAD_W'(inflight_q[0]) + AHEAD_W'(inflight_q[1])
@@ -66,10 +109,10 @@ module frp_rx_buf_pread
     end else begin
       inflight_q <= {inflight_q[0], issue};
       last_q     <= {last_q[0], issue && last_beat};
-      if (job_valid_i && job_ready_o) begin
+      if (start) begin
         active_q <= 1'b1;
-        left_q   <= job_i.granules;
-        next_q   <= job_i.base;
+        left_q   <= next_job.granules;
+        next_q   <= next_job.base;
       end else if (issue) begin
         active_q <= !last_beat;
         left_q   <= last_beat ? '0 : left_q - GCNT_W'(BEAT_GRANS);
@@ -79,8 +122,8 @@ module frp_rx_buf_pread
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) begin
-      job_q <= job_i;
+    if (start) begin
+      job_q <= next_job;
     end
   end
 
@@ -114,7 +157,7 @@ module frp_rx_buf_pread
       .count_o    (fifo_count)
   );
 
-  assign busy_o = active_q || (inflight_q != '0) || pqd_valid_o;
+  assign busy_o = active_q || held_valid || (inflight_q != '0) || pqd_valid_o;
 
   `FRP_ASSERT(a_pread_fifo_room, inflight_q[1] |-> fifo_ready)
   `FRP_ASSERT(a_pread_job_nonempty, (job_valid_i && job_ready_o) |-> (job_i.granules != '0))
