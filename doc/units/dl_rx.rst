@@ -78,7 +78,7 @@ All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, whi
 5 DLLP Decode
 =============
 
-Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag adds one to the ``ERR_BAD_DLLP`` count of ``err_o``. All reports are registered in the same cycle as stage 5.
+Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag adds one to the ``ERR_BAD_DLLP`` count of ``err_o``. All reports are registered in the same cycle as stage 5, except ``err_o``, whose counts are formed from the registered per-end flags and follow one cycle later. The counts are not cleared by ``ctm_i.clear``, so an error seen in the cycle before a clear still counts.
 
 6 Output Alignment
 ==================
@@ -108,4 +108,4 @@ Sequence state on containment           Cleared while ``ctm_i.active`` is high, 
 8 Assertions
 ============
 
-The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request.
+The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request. Cover points record a beat with four starts and beats with four bad TLPs or four bad DLLPs (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``).

@@ -249,3 +249,21 @@ Previous payload beat               1024 bits            flops
 
 The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
 
+The following table lists the cover points of the unit.
+
+==================================  ==========================================================================
+Cover point                         Event
+==================================  ==========================================================================
+``g_cov_fw[n].cov_fw_write_hit``    A posted write decided in stage A falls in window n (n = 0 to 15)
+``g_cov_fw[n].cov_fw_write_miss``   A posted write decided while window n allows writes falls outside it
+``cov_fw_write_miss_all``           A posted write falls in no window
+``g_cov_fw[n].cov_fw_read_hit``     A read decided in stage A falls in window n
+``g_cov_fw[n].cov_fw_read_miss``    A read decided while window n allows reads falls outside it
+``cov_fw_read_miss_all``            A read falls in no window
+``cov_msi_held_for_b``              An MSI waits in stage B for the B of an earlier write
+``cov_ar_held_for_posted``          A read waits in stage B for an earlier posted TLP to retire
+``cov_issued_write_done_in_ctm``    The last W beat of an issued write is accepted during containment
+``cov_issued_write_b_in_ctm``       A B response arrives during containment
+``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment
+==================================  ==========================================================================
+
