@@ -30,7 +30,8 @@ W1C     Reads the status. Writing 1 clears the bit, writing 0 has no
 WO      Write only. Writing 1 has the stated effect for one cycle. The
         field reads as 0.
 RC      Read only. A write with any byte strobe set clears the whole
-        field. An increment in the same cycle as the clear is lost.
+        field. The events of the clearing cycle count from zero in
+        ``ERR_COUNT`` and are lost in ``CTM_COUNT``.
 ======  ===============================================================
 
 All 64-bit values are split into a LO register holding bits [31:0] and a HI

@@ -88,6 +88,9 @@ module frp_dl_rx_seq
 
   // Lanes in position order. A bad or out of sequence TLP asks for a Nak
   // only while none is scheduled, and the next accepted TLP clears that.
+  // The chain runs whatever the state. Outside DL_Active or in containment
+  // the flush below discards its state updates and the outputs are gated,
+  // which keeps ctm_i off the long path into NEXT_RCV_SEQ.
   always_comb begin
     logic sched;
     accepted  = '0;
@@ -97,7 +100,7 @@ module frp_dl_rx_seq
     duplicate = '0;
     nak_event = '0;
     for (int e = 0; e < SLOTS; e++) begin
-      if (active && tlp_good[e]) begin
+      if (tlp_good[e]) begin
         if (match[e][SLOT_W'(accepted)]) begin
           accept[e] = 1'b1;
         end else if (behind[e][SLOT_W'(accepted)]) begin
@@ -106,7 +109,7 @@ module frp_dl_rx_seq
           nak_event[e] = 1'b1;
         end
       end
-      if (active && tlp_bad[e]) begin
+      if (tlp_bad[e]) begin
         nak_event[e] = 1'b1;
       end
       if (accept[e]) begin
@@ -248,8 +251,8 @@ module frp_dl_rx_seq
       fc_q        <= fc_d;
       acknak_q    <= acknak_d;
       tlp_seen_q  <= |tlp_good;
-      bad_tlp_q   <= nak_event;
-      dup_tlp_q   <= duplicate;
+      bad_tlp_q   <= active ? nak_event : '0;
+      dup_tlp_q   <= active ? duplicate : '0;
       nullified_q <= active ? tlp_nullified : '0;
       bad_dllp_q  <= dllp_end & ~dllp_good;
     end
@@ -287,7 +290,7 @@ module frp_dl_rx_seq
     seq_o.start_pos   = crc_i.marks.start_pos;
     seq_o.end_tlp     = tlp_end;
     seq_o.end_pos     = crc_i.marks.end_pos;
-    seq_o.end_ok      = accept;
+    seq_o.end_ok      = active ? accept : '0;
     seq_o.open_tlp    = crc_i.marks.valid && crc_i.marks.open_tlp;
     seq_o.abandon_tlp = crc_i.marks.valid && crc_i.marks.abandon_tlp;
   end
@@ -296,7 +299,7 @@ module frp_dl_rx_seq
   // Assertions
   // ===========================================================================
 
-  `FRP_ASSERT(a_accept_only_active, |accept |-> active)
+  `FRP_ASSERT(a_accept_only_active, |seq_o.end_ok |-> (dl_state_i == DL_ACTIVE) && !ctm_active_i)
   `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
   `FRP_ASSERT(
       a_req_drops_after_sent,
