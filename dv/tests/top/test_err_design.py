@@ -4,14 +4,17 @@
 
 import collections
 import random
+import zlib
 
 import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env import crc
-from frp_env.lphy import TLP, Packet
+from frp_env.lphy import DLLP, TLP, Packet
+from frp_env.tb import EP_BAR32
 from frp_model import tlp as tlpmod
+from frp_model import transaction as tl
 from test_regs_ctm import CONTAIN, REQUESTER, RegsTb
 
 WRITE_BYTES = 512
@@ -305,4 +308,131 @@ async def err_counts_several_per_beat(dut):
     assert four_tlps >= 8, f"only {four_tlps} receive beats held four TLP ends"
     assert four_dllps >= 2, f"only {four_dllps} receive beats held four DLLP ends"
     await tb.quiesce()
+    tb.final_check()
+
+
+# =============================================================================
+# Every firewall window, and errors that other tests do not raise
+# =============================================================================
+
+WINDOW_BASE = 0x0020_0000
+WINDOW_STRIDE = 0x0008_0000
+ERR_ECRC = 11
+ERR_UR = 13
+ERR_CPL_UR_CA = 16
+
+
+def window_range(index):
+    base = WINDOW_BASE + WINDOW_STRIDE * index
+    return base, base + 0xFFFF
+
+
+async def read_back(tb, address, size, tag):
+    tb.partner.send_tlp(tl.mem_read(address, size, REQUESTER, tag))
+    await tb.wait_for(lambda: any(c.tag == tag for c in tb.captured), 5000,
+                      f"completion of the read at {address:#x}")
+    return [c for c in tb.captured if c.tag == tag]
+
+
+@cocotb.test()
+async def firewall_every_window(dut):
+    """A read and a write in each of the 16 windows, and one of each outside them all."""
+    tb = RegsTb(dut, seed=961, budget=200_000)
+    await tb.reset()
+    for index in range(16):
+        base, limit = window_range(index)
+        await tb.set_firewall(index, base, limit, 0x7)
+        tb.firewall.program(index, base, limit, 0x7)
+    await tb.bring_up()
+    tb.ram.write(WINDOW_BASE, payload(5, WINDOW_STRIDE * 16))
+    await tb.clear_errors()
+
+    for index in range(16):
+        base, _ = window_range(index)
+        tb.partner.send_tlp(tlpmod.mem_write(base + 0x100, payload(index, 64)))
+    outside = WINDOW_BASE + WINDOW_STRIDE * 16 + 0x100
+    tb.partner.send_tlp(tlpmod.mem_write(outside, payload(99, 64)))
+    await tb.wait_for(tb.inbound_done, 20_000, "writes inside the windows")
+    await tb.cycles(300)
+    for index in range(16):
+        base, _ = window_range(index)
+        assert tb.ram.read(base + 0x100, 64) == payload(index, 64), f"write in window {index}"
+    assert tb.ram.read(outside, 64) == bytes(64), "the write outside every window landed"
+    tb.errors.report(ERR_UR)
+
+    for index in range(16):
+        base, _ = window_range(index)
+        completions = await read_back(tb, base + 0x200, 64, 0x20 + index)
+        data = b"".join(c.data for c in completions)[:64]
+        assert all(c.status == tlpmod.CPL_SC for c in completions), f"read in window {index}"
+        assert data == tb.ram.read(base + 0x200, 64), f"read in window {index}: data differs"
+    completions = await read_back(tb, outside, 64, 0x40)
+    assert len(completions) == 1 and completions[0].status == tlpmod.CPL_UR, \
+        f"read outside every window: {completions}"
+    tb.errors.report(ERR_UR)
+    await tb.check_errors("every window")
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+
+
+def bad_ecrc_write(address, data):
+    """A posted write with TD set and a digest that cannot match."""
+    raw = bytearray(tlpmod.mem_write(address, data))
+    raw[2] |= 0x80
+    digest = zlib.crc32(bytes(raw)) ^ 0x5A5A_0001
+    return bytes(raw) + digest.to_bytes(4, "little")
+
+
+@cocotb.test()
+async def err_counts_rare_kinds(dut):
+    """ECRC errors four to a beat, and a completion with UR status for an outbound read."""
+    tb = RegsTb(dut, seed=962, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.clear_errors()
+    for repeat in range(3):
+        for n in range(4):
+            tb.partner.send_tlp(bad_ecrc_write(0x2_0000 + 0x100 * (4 * repeat + n), payload(n, 4)))
+        await tb.wait_for(lambda: not tb.partner.tl_queue, 5000, "ECRC writes sent")
+        await tb.cycles(300)
+        tb.errors.report(ERR_ECRC, 4)
+    await tb.check_errors("bad ECRCs")
+    assert tb.ram.read(0x2_0000, 0x1000) == bytes(0x1000), "a write with a bad ECRC landed"
+
+    # the endpoint answers a read outside its BARs with UR
+    result = await tb.axi.read(EP_BAR32 + 0x0100_0000, 64)
+    assert result.resp == tl.AXI_DECERR, f"read outside the BARs got {result.resp}"
+    tb.errors.report(ERR_CPL_UR_CA)
+    await tb.check_errors("completion with UR")
+    tb.final_check()
+
+
+@cocotb.test()
+async def err_replay_rollover(dut):
+    """Acks withheld: replay timeouts, then a REPLAY_NUM rollover with a retrain request."""
+    tb = RegsTb(dut, seed=963, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.write_checked(tl.REG_REPLAY_TIMEOUT, 300)
+    await tb.clear_errors()
+
+    def no_acks(packet, partner):
+        if packet.kind == DLLP and packet.data[0] in (0x00, 0x10):
+            return []
+        return [packet]
+    tb.partner.tx_filter = no_acks
+    data = payload(7, 256)
+    tb.scoreboard.axi_slave_write(EP_BAR32 + 0x3000, data)
+    write = cocotb.start_soon(tb.axi.write(EP_BAR32 + 0x3000, data))
+    await tb.wait_for(lambda: tb.retrain_pulses, 20_000, "retrain request on REPLAY_NUM rollover")
+    tb.partner.tx_filter = None
+    assert (await write).resp == tl.AXI_OKAY, "the outbound write failed"
+    await tb.quiesce()
+    await tb.wait_for(tb.outbound_done, 10_000, "the write at the partner")
+    counts = [await tb.read_checked(0x180 + 4 * e) for e in range(23)]
+    status = await tb.read_checked(0x100)
+    assert counts[3] >= 1 and status >> 3 & 1, f"REPLAY_ROLL count {counts[3]}"
+    assert counts[2] >= 4 and status >> 2 & 1, f"REPLAY_TO count {counts[2]}"
+    assert tb.dl_up and not tb.level(CONTAIN), "the rollover took the link down"
+    tb.scoreboard.check_outbound_writes()
     tb.final_check()
