@@ -436,3 +436,57 @@ async def err_replay_rollover(dut):
     assert tb.dl_up and not tb.level(CONTAIN), "the rollover took the link down"
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
+
+
+@cocotb.test()
+async def err_receiver_overflow(dut):
+    """A partner that ignores the advertised credits: receiver overflow starts containment."""
+    tb = RegsTb(dut, seed=964, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.clear_errors()
+    tb.hold_writes(True)
+    tb.partner._tx_has_credit = lambda fc_type, hdr, data: True
+    start = tb.cycle
+    for n in range(80):
+        tb.partner.send_tlp(tlpmod.mem_write(0x8_0000 + 0x40 * n, payload(n, 16)))
+    await tb.wait_for(lambda: tb.level(CONTAIN), 20_000, "containment on receiver overflow")
+    tb.partner.tl_queue.clear()
+    tb.hold_writes(False)
+    await tb.wait_for(lambda: tb.level_fall(CONTAIN, start) is not None, 20_000,
+                      "containment end")
+    status = await tb.read_checked(0x100)
+    count = await tb.read_checked(0x180 + 4 * 8)
+    assert status >> 8 & 1 and count >= 1, f"RX_OVERFLOW status {status:#x}, count {count}"
+    tb.final_check()
+
+
+@cocotb.test()
+async def err_posted_starvation(dut):
+    """Posted credits never returned: STARVE after STARVE_LIMIT, fatal, containment."""
+    tb = RegsTb(dut, seed=965, budget=200_000, credits={0: (2, 64), 1: (32, 32), 2: (0, 0)})
+    await tb.reset()
+    await tb.bring_up()
+    await tb.write_checked(0x03C, 2)
+    await tb.clear_errors()
+
+    def no_posted_updates(packet, partner):
+        if packet.kind == DLLP and packet.data[0] == 0x80:
+            return []
+        return [packet]
+    tb.partner.tx_filter = no_posted_updates
+    start = tb.cycle
+    writes = [cocotb.start_soon(tb.axi.write(EP_BAR32 + 0x4000 + 0x100 * n, payload(n, 256)))
+              for n in range(6)]
+    await tb.wait_for(lambda: tb.level(CONTAIN), 20_000, "containment on starvation")
+    rise = tb.level_rise(CONTAIN, start)
+    assert rise - start >= 2 * 1024, f"STARVE after {rise - start} cycles, limit 2048"
+    tb.partner.tx_filter = None
+    for task in writes:
+        await task
+    await tb.wait_for(lambda: tb.level_fall(CONTAIN, rise) is not None, 20_000,
+                      "containment end")
+    status = await tb.read_checked(0x100)
+    count = await tb.read_checked(0x180 + 4 * 18)
+    assert status >> 18 & 1 and count >= 1, f"STARVE status {status:#x}, count {count}"
+    tb.final_check()
