@@ -267,3 +267,5 @@ Cover point                         Event
 ``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment
 ==================================  ==========================================================================
 
+The Verilator coverage data merges the instances of one generate loop into a single point, so the coverage summary gives one total for the 16 window points of each kind. That every window is hit for reads and for writes is checked by the test ``test_err_design.firewall_every_window``, which sends one read and one write into each window and one of each outside them all.
+

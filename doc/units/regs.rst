@@ -141,5 +141,5 @@ The following decisions were taken where the plan was silent.
 
 The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
 
-Cover points record each containment state entered (``cov_ctm_enter_drain``, ``cov_ctm_enter_release``, ``cov_ctm_enter_idle``), each error recorded (``g_cov_err[e].cov_err_recorded`` for e = 0 to 22) and each error reported more than once in one cycle (``g_cov_err[e].cov_err_several``).
+Cover points record each containment state entered (``cov_ctm_enter_drain``, ``cov_ctm_enter_release``, ``cov_ctm_enter_idle``), each error recorded (``g_cov_err[e].cov_err_recorded`` for e = 0 to 22) and each error reported more than once in one cycle (``g_cov_err[e].cov_err_several``). The Verilator coverage data merges the 23 instances of each per-error point into one, so the coverage summary cannot show which errors were recorded.
 
