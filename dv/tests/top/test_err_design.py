@@ -490,3 +490,45 @@ async def err_posted_starvation(dut):
     count = await tb.read_checked(0x180 + 4 * 18)
     assert status >> 18 & 1 and count >= 1, f"STARVE status {status:#x}, count {count}"
     tb.final_check()
+
+
+@cocotb.test()
+async def err_fabric_responses(dut):
+    """SLVERR on B for two inbound writes and on R for a read: AXI_M counts each, CA completion."""
+    tb = RegsTb(dut, seed=966, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.clear_errors()
+    bad_write = range(0xC_0000, 0xC_1000)
+    bad_read = range(0xD_0000, 0xD_1000)
+    write_if = tb.ram.write_if
+    read_if = tb.ram.read_if
+    ram_write = write_if._write
+    ram_read = read_if._read
+
+    async def failing_write(address, data):
+        if address in bad_write:
+            raise ValueError("write refused by the test")
+        await ram_write(address, data)
+
+    async def failing_read(address, length):
+        if address in bad_read:
+            raise ValueError("read refused by the test")
+        return await ram_read(address, length)
+    write_if._write = failing_write
+    read_if._read = failing_read
+
+    for n in range(2):
+        tb.partner.send_tlp(tlpmod.mem_write(0xC_0000 + 0x100 * n, payload(n, 64)))
+        await tb.cycles(200)
+    await tb.cycles(300)
+    tb.errors.report(17, 2)
+    await tb.check_errors("two writes answered SLVERR")
+
+    completions = await read_back(tb, 0xD_0000, 64, 0x50)
+    assert len(completions) == 1 and completions[0].status == tlpmod.CPL_CA, \
+        f"read answered SLVERR: {completions}"
+    tb.errors.report(17)
+    await tb.check_errors("a read answered SLVERR")
+    assert tb.dl_up and not tb.level(CONTAIN), "a fabric error started containment"
+    tb.final_check()
