@@ -283,14 +283,14 @@ Assert_INTx and Deassert_INTx messages set and clear ``intx_o`` per pin. A messa
 
 The register map is given in the register map document, and ``sw/frp_regs.h`` carries the same offsets and fields for software. Every error has a status bit, a mask, a severity for uncorrectable errors and a saturating counter. TLP errors also load the first-error header log.
 
-An error counter counts every event, not every cycle with an event. Each bad, nullified or duplicate TLP and each bad DLLP counts once, also when up to four of them end in one receive beat, and so does each malformed, ECRC, poisoned or unsupported TLP found by the checker, up to five per beat. Two parts of the block reporting the same error in one cycle add both events. A counter saturates at 0xFFFF. The status bit, the output levels and the first-error header log see an error once per cycle, as before.
+An error counter counts every event, not every cycle with an event. Each bad, nullified or duplicate TLP and each bad DLLP counts once, also when up to four of them end in one receive beat, and so does each malformed, ECRC, poisoned or unsupported TLP found by the checker, up to five per beat. Two parts of the block reporting the same error in one cycle add both events. A counter saturates at 0xFFFF. The status bit, the output levels and the first-error header log take any number of events of one error in a cycle as one.
 
 9 Containment
 =============
 
-A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound request with SLVERR at one response beat per cycle, answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low.
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound request with SLVERR at one response beat per cycle, answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
 
-An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded and never reaches the AXI master. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded and never reaches the AXI master. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
 10 Reset
 ========
