@@ -217,9 +217,8 @@ issued may still arrive during containment. Once no write descriptor is left
 they are accepted and dropped, so the posted reader empties and the receive
 buffers report drained.
 
-R beats of issued reads are taken
-and dropped, completions waiting on the transmit queue are withdrawn, and no
-new completion or message is formed. ``drained_o`` is high when no header,
+R beats of issued reads are taken and dropped, completions waiting on the
+transmit queue are withdrawn, and no new completion or message is formed. ``drained_o`` is high when no header,
 descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``
 returns every register to its reset value, the retired count included. While
 ``dl_up_i`` is low the queues are not read, and work already taken finishes.
