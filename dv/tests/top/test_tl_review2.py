@@ -157,7 +157,7 @@ async def long_retrain(dut):
 async def ido_completion_order(dut):
     """A completion with IDO set does not pass an older posted write from the root."""
     tb = TlTb(dut, seed=905, budget=100_000,
-              credits={FC_P: (1, 16), FC_NP: (8, 8), FC_CPL: (0, 0)})
+              credits={FC_P: (1, 32), FC_NP: (8, 8), FC_CPL: (0, 0)})
     await tb.reset()
     await tb.bring_up()
     tb.ram.write(0x7_2000, pattern(13, 256))
