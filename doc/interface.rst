@@ -233,7 +233,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------

@@ -251,6 +251,11 @@ class TagModel:
     def retired(self, tag):
         self.outstanding.discard(tag)
 
+    def restart(self):
+        """The containment clear: every request has had its outcome, generations restart at 01."""
+        self.outstanding.clear()
+        self.last_generation.clear()
+
 
 # =============================================================================
 # Inbound reads and their completions
