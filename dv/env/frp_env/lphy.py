@@ -2,6 +2,7 @@
 # lphy.py : logical PHY model, beats, LinkUp and recovery
 # =============================================================================
 
+import collections
 import random
 
 BEAT_DWS = 32
@@ -11,6 +12,23 @@ LINK_RATE = 0.684
 
 TLP = "tlp"
 DLLP = "dllp"
+
+COVER_POINTS = (
+    "rx_beat_four_starts",
+    "rx_beat_four_ends",
+    "rx_packet_crosses_beat",
+    "tx_beat_four_starts",
+    "tx_beat_four_ends",
+    "tx_packet_crosses_beat",
+    "retrain_request",
+    "retrain_request_in_recovery",
+    "link_disable",
+    "link_down_block_inactive",
+    "link_down_block_dl_active",
+    "link_down_block_containment",
+    "link_down_mid_rx_packet",
+    "link_down_mid_tx_packet",
+)
 
 
 # =============================================================================
@@ -279,6 +297,7 @@ class LphyModel:
         self.tx_idle_ready = 0
         self.retrains = 0
         self.link_events = []
+        self.cover = collections.Counter({name: 0 for name in COVER_POINTS})
 
         self.idle_inputs()
 
@@ -346,10 +365,33 @@ class LphyModel:
         self.link_events.append((self.cycle, up))
         if not up:
             self.last_fall = self.cycle
+            self._cover_link_down()
         self.packer.clear()
         self.unpacker.clear()
         self.recovery = 0
         self.partner.link_changed(up, self.cycle)
+
+    def _cover_link_down(self):
+        dl_up = read_data(self.dut.dl_up_o)
+        contain = read_data(self.dut.contain_o)
+        if contain:
+            self.cover["link_down_block_containment"] += 1
+        elif dl_up:
+            self.cover["link_down_block_dl_active"] += 1
+        else:
+            self.cover["link_down_block_inactive"] += 1
+        if self.packer.busy():
+            self.cover["link_down_mid_rx_packet"] += 1
+        if self.unpacker.cur is not None:
+            self.cover["link_down_mid_tx_packet"] += 1
+
+    def _cover_beat(self, side, starts, ends, open_packet):
+        if starts == SLOTS:
+            self.cover[f"{side}_beat_four_starts"] += 1
+        if ends == SLOTS:
+            self.cover[f"{side}_beat_four_ends"] += 1
+        if open_packet:
+            self.cover[f"{side}_packet_crosses_beat"] += 1
 
     # -------------------------------------------------------------------------
     # One clock
@@ -366,14 +408,18 @@ class LphyModel:
         if self.ready and read_control(dut.lphy_tx_valid_o, faults, where):
             self.tx_beats += 1
             if self.link_up:
+                sop = read_control(dut.lphy_tx_sop_o, faults, where)
+                eop = read_control(dut.lphy_tx_eop_o, faults, where)
                 packets = self.unpacker.unpack(
                     cycle,
                     read_data(dut.lphy_tx_data_o),
-                    read_control(dut.lphy_tx_sop_o, faults, where),
+                    sop,
                     read_control(dut.lphy_tx_sop_pos_o, faults, where),
                     read_control(dut.lphy_tx_sop_dllp_o, faults, where),
-                    read_control(dut.lphy_tx_eop_o, faults, where),
+                    eop,
                     read_control(dut.lphy_tx_eop_pos_o, faults, where))
+                self._cover_beat("tx", bin(sop).count("1"), bin(eop).count("1"),
+                                 self.unpacker.cur is not None)
                 for packet in packets:
                     self.partner.receive(packet, cycle)
         elif self.ready:
@@ -384,8 +430,12 @@ class LphyModel:
         # link disable and retrain requests
         disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
         if read_control(dut.lphy_retrain_o, faults, where) and self.link_up:
+            self.cover["retrain_request"] += 1
+            if self.recovery:
+                self.cover["retrain_request_in_recovery"] += 1
             self.retrain()
         if disable and not self.disable_seen:
+            self.cover["link_disable"] += 1
             self.link_events.append((cycle, "disable"))
             if self.link_up and self.down_at is None:
                 self.down_at = cycle + self.rng.randint(*self.down_delay)
@@ -426,6 +476,7 @@ class LphyModel:
                 if beat is not None:
                     self.credit -= 1.0
                     self.rx_beats += 1
+                    self._cover_beat("rx", len(beat.sop), len(beat.eop), self.packer.busy())
         self.drive_beat(beat)
 
         # transmit ready for the next edge

@@ -33,6 +33,29 @@ DEFAULT_CREDITS = {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (0, 0)}
 # smallest legal advertisement: one header, and data for one MPS-sized TLP
 TINY_CREDITS = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (0, 0)}
 
+COVER_POINTS = (
+    "block_seq_wrap",
+    "block_replay",
+    "block_replay_spans_wrap",
+    "nak_mid_block_replay",
+    "partner_seq_wrap",
+    "partner_replay",
+    "partner_replay_spans_wrap",
+    "nak_mid_partner_replay",
+    "partner_replay_num_rollover",
+    "duplicate_from_block",
+    "bad_tlp_from_block",
+    "nullified_to_block",
+    "tlp_waiting_on_credit",
+    "link_down_partner_fc_init1",
+    "link_down_partner_fc_init2",
+    "link_down_partner_dl_active",
+    "link_down_block_fc_init1",
+    "link_down_block_fc_init2",
+    "link_down_mid_block_replay",
+    "link_down_mid_partner_replay",
+)
+
 
 # =============================================================================
 # TLP classification
@@ -122,8 +145,12 @@ class LinkPartner:
         self.violations = []
         self.events = []
         self.stats = collections.Counter()
+        self.cover = collections.Counter({name: 0 for name in COVER_POINTS})
         self.lost_tx = []
         self.link_up = False
+        self.period = 0
+        self.flush_on_link_down = False
+        self.flushed = 0
         self.state = DL_INACTIVE
         self._reset_dl()
 
@@ -147,7 +174,12 @@ class LinkPartner:
         self.bad_since_accept = False
 
         self.block_fc = {}
+        self.block_init1_seen = False
         self.block_init2_seen = False
+        self.block_active_seen = False
+        self.block_high_seq = None
+        self.block_replaying = False
+        self.block_resending = False
         self.block_init1_sets = 0
         self.block_init2_sets = 0
         self.fi2_trigger_sent = None
@@ -174,16 +206,41 @@ class LinkPartner:
         self.link_up = up
         if up:
             self.event("LinkUp")
+            self.period += 1
             self._reset_dl()
             self.state = DL_INIT1
             self._queue_initfc()
         else:
             self.event("LinkDown")
+            self._cover_link_down()
             for seq, frame, note in self.replay:
                 self.lost_tx.append((seq, note))
             self.stats["replay_discarded"] += len(self.replay)
             self._reset_dl()
             self.inject.clear()
+            if self.flush_on_link_down:
+                self.flushed += len(self.tl_queue)
+                self.tl_queue.clear()
+
+    def block_phase(self):
+        """State of the block as the packets it sent show it."""
+        if self.block_active_seen:
+            return DL_ACTIVE
+        if self.block_init2_seen:
+            return "FC_INIT2"
+        if self.block_init1_seen:
+            return "FC_INIT1"
+        return DL_INACTIVE
+
+    def _cover_link_down(self):
+        if self.state != DL_INACTIVE:
+            self.cover[f"link_down_partner_{self.state.lower()}"] += 1
+        if self.block_phase() in (DL_INIT1, DL_INIT2):
+            self.cover[f"link_down_block_{self.block_phase().lower()}"] += 1
+        if self.block_replaying:
+            self.cover["link_down_mid_block_replay"] += 1
+        if self.replay_queue:
+            self.cover["link_down_mid_partner_replay"] += 1
 
     def assume_active(self):
         """Start in DL_Active, as if the link had been up before the test."""
@@ -208,6 +265,9 @@ class LinkPartner:
 
     def send_tlp(self, tlp, note=None):
         """Queue a TLP (bytes) for transmission in DL_Active."""
+        if self.flush_on_link_down and not self.link_up:
+            self.flushed += 1
+            return
         fc_type, hdr, data = tlp_fc(tlp)
         self.tl_stamp += 1
         self.tl_queue.append((self.tl_stamp, bytes(tlp), fc_type, hdr, data, note))
@@ -349,6 +409,7 @@ class LinkPartner:
             return
         if self.state == DL_ACTIVE and not phase2:
             self.violation("InitFC1 from the block while the partner is DL_Active")
+        self.block_init1_seen = True
         if phase2:
             self.block_init2_seen = True
             if fc_type == FC_CPL:
@@ -374,6 +435,7 @@ class LinkPartner:
 
     def _receive_updatefc(self, dllp):
         fc_type = UPDATE_TYPES.index(dllp.type)
+        self.block_active_seen = True
         self.stats["rx_updatefc"] += 1
         if dllp.vc != 0:
             return
@@ -408,6 +470,7 @@ class LinkPartner:
     def _receive_acknak(self, dllp):
         nak = dllp.type == DllpType.NAK
         self.stats["rx_nak" if nak else "rx_ack"] += 1
+        self.block_active_seen = True
         if self.state != DL_ACTIVE:
             self.stats["rx_acknak_not_active"] += 1
             return
@@ -421,6 +484,8 @@ class LinkPartner:
         if ahead:
             self._purge(seq)
         if nak:
+            if self.replay_queue:
+                self.cover["nak_mid_partner_replay"] += 1
             self.stats["replays_nak"] += 1
             self._start_replay()
 
@@ -438,9 +503,13 @@ class LinkPartner:
         if not self.replay:
             return
         self.replay_queue = collections.deque(self.replay)
+        self.cover["partner_replay"] += 1
+        if self.replay[0][0] > self.replay[-1][0]:
+            self.cover["partner_replay_spans_wrap"] += 1
         self.replay_num = (self.replay_num + 1) % 4
         if self.replay_num == 0:
             self.stats["replay_num_rollover"] += 1
+            self.cover["partner_replay_num_rollover"] += 1
         self.replay_timer = self.cycle
 
     def _receive_tlp(self, packet, injected):
@@ -455,6 +524,7 @@ class LinkPartner:
             self.stats["rx_nullified"] += 1
             return
         if not good:
+            self.cover["bad_tlp_from_block"] += 1
             self.stats["rx_tlp_bad"] += 1
             if not injected:
                 got = int.from_bytes(packet.data[-4:], "little")
@@ -463,6 +533,8 @@ class LinkPartner:
                                f"header {tlp[:16].hex()}")
             self._bad_tlp()
             return
+        self._track_block_replay(seq)
+        self.block_active_seen = True
         if self.state == DL_INIT2:
             self._fi2()
         if self.state != DL_ACTIVE:
@@ -471,6 +543,8 @@ class LinkPartner:
                 self.violation("TLP from the block before it sent InitFC2")
             return
         if seq == self.next_rcv_seq:
+            if seq == SEQ_MOD - 1:
+                self.cover["block_seq_wrap"] += 1
             self.next_rcv_seq = (seq + 1) % SEQ_MOD
             self.nak_scheduled = False
             self.bad_since_accept = False
@@ -483,12 +557,30 @@ class LinkPartner:
                 self.on_tlp(tlp, seq)
         elif seq_after(self.next_rcv_seq, seq):
             self.stats["rx_tlp_duplicate"] += 1
+            self.cover["duplicate_from_block"] += 1
             self.acknak = self.acknak or "ack"
         else:
             self.stats["rx_tlp_gap"] += 1
             if not self.bad_since_accept:
                 self.violation(f"sequence gap from the block: got {seq}, expected {self.next_rcv_seq}")
             self._bad_tlp()
+
+    def _track_block_replay(self, seq):
+        # A TLP that is not later than the newest one seen is a resend. The
+        # replay ends with the resend of that newest TLP.
+        if self.block_high_seq is None or seq_after(seq, self.block_high_seq):
+            self.block_high_seq = seq
+            self.block_replaying = False
+            self.block_resending = False
+            return
+        if not self.block_resending:
+            self.block_resending = True
+            self.cover["block_replay"] += 1
+            if seq > self.block_high_seq:
+                self.cover["block_replay_spans_wrap"] += 1
+        if seq == self.block_high_seq:
+            self.block_resending = False
+        self.block_replaying = self.block_resending
 
     def _bad_tlp(self):
         self.bad_since_accept = True
@@ -595,6 +687,9 @@ class LinkPartner:
             seq = (self.next_rcv_seq - 1) % SEQ_MOD
             if kind == "nak":
                 dllp = Dllp.create_nak(seq)
+                if self.block_replaying:
+                    self.cover["nak_mid_block_replay"] += 1
+                self.block_replaying = True
             else:
                 dllp = Dllp.create_ack(seq)
                 self.ack_due = None
@@ -634,6 +729,7 @@ class LinkPartner:
             if self._tx_has_credit(fc_type, hdr, data):
                 self.tl_queue.remove(item)
                 return item
+            self.cover["tlp_waiting_on_credit"] += 1
             if fc_type == FC_P:
                 return None
         return None
@@ -644,11 +740,14 @@ class LinkPartner:
         if self.nullify_count:
             self.nullify_count -= 1
             self.stats["tx_nullified"] += 1
+            self.cover["nullified_to_block"] += 1
             self.tl_queue.appendleft(item)
             return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
         self._tx_consume(fc_type, hdr, data)
         frame = crc.frame_tlp(seq, tlp)
         self.replay.append((seq, frame, note))
+        if seq == SEQ_MOD - 1:
+            self.cover["partner_seq_wrap"] += 1
         self.next_transmit_seq = (seq + 1) % SEQ_MOD
         if self.replay_timer is None:
             self.replay_timer = self.cycle

@@ -2,12 +2,16 @@
 # tb.py : top-level testbench harness of the root port
 # =============================================================================
 
+import collections
+import json
+import os
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiRam
 from cocotbext.pcie.core import MemoryEndpoint
@@ -15,7 +19,7 @@ from cocotbext.pcie.core.tlp import Tlp
 from cocotbext.pcie.core.utils import PcieId
 
 from frp_model import Config
-from frp_model import inbound, outbound
+from frp_model import inbound, linkdown, outbound
 from frp_model import tlp as tlpmod
 from frp_model.config import CLOCK_PERIOD_PS
 
@@ -40,11 +44,16 @@ class WatchdogExpired(AssertionError):
 class Scoreboard:
     """Collects every check against the model and fails on the first miss."""
 
-    def __init__(self, tb):
+    def __init__(self, tb, link_loss=False):
         self.tb = tb
         self.cfg = tb.cfg
         self.errors = []
-        self.inbound = inbound.InboundWriteOrder(self.cfg)
+        self.link_loss = link_loss
+        if link_loss:
+            self.inbound = linkdown.InboundPeriods(self.cfg, tb.partner)
+            self.outbound = linkdown.OutboundPeriods(self.cfg, tb.partner)
+        else:
+            self.inbound = inbound.InboundWriteOrder(self.cfg)
         self.outbound_tlps = []
         self.expected_write_bytes = []
         self.mirror = {}
@@ -59,6 +68,8 @@ class Scoreboard:
 
     def partner_received(self, tlp):
         self.outbound_tlps.append(bytes(tlp))
+        if self.link_loss and tlp[0] >> 5 & 0b010 and tlp[0] & 0x1F == 0:
+            self.outbound.tlp_received(bytes(tlp))
 
     def axi_master_write(self, pairs):
         self.inbound.axi_written(pairs)
@@ -71,6 +82,11 @@ class Scoreboard:
 
     # end of test checks
     def check_outbound_writes(self):
+        if self.link_loss:
+            self.outbound.finish()
+            self.errors.extend(f"outbound writes: {text}" for text in self.outbound.errors)
+            self.checks += 1
+            return
         writes = [raw for raw in self.outbound_tlps if raw[0] >> 5 & 0b010 and raw[0] & 0x1F == 0]
         try:
             outbound.check_mem_write_tlps(self.cfg, self.expected_write_bytes, writes)
@@ -79,6 +95,11 @@ class Scoreboard:
             self.error(f"outbound writes: {exc}")
 
     def check_inbound_writes(self):
+        if self.link_loss:
+            self.inbound.finish()
+            self.errors.extend(self.inbound.errors)
+            self.checks += 1
+            return
         self.errors.extend(self.inbound.errors)
         if not self.inbound.complete():
             self.error(f"inbound writes: {len(self.inbound.observed)} bytes on AXI, "
@@ -111,7 +132,7 @@ class Scoreboard:
 
 class FrpTb:
     def __init__(self, dut, seed=1, budget=200_000, credits=None, link_up_at_reset=False,
-                 axi_backpressure=True, **partner_args):
+                 axi_backpressure=True, link_loss=False, **partner_args):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(seed)
@@ -126,7 +147,9 @@ class FrpTb:
             self.lphy.link_up = True
             self.partner.assume_active()
         self.lphy.idle_inputs()
-        self.scoreboard = Scoreboard(self)
+        self.partner.flush_on_link_down = link_loss
+        self.scoreboard = Scoreboard(self, link_loss)
+        self.cover = collections.Counter()
 
         self.partner.on_tlp = self._partner_tlp
         self.partner_send = self.partner.send_tlp
@@ -159,6 +182,7 @@ class FrpTb:
         self.w_bursts = []
         self.in_reset = True
         cocotb.start_soon(self._run())
+        cocotb.start_soon(self._write_covers())
 
     # -------------------------------------------------------------------------
     # Set-up
@@ -209,6 +233,30 @@ class FrpTb:
             return
         tlp = Tlp.unpack(bytes(raw))
         cocotb.start_soon(self.endpoint.upstream_recv(tlp))
+
+    # -------------------------------------------------------------------------
+    # Cover points
+    # -------------------------------------------------------------------------
+
+    def covers(self):
+        counts = {}
+        for prefix, table in (("partner", self.partner.cover), ("lphy", self.lphy.cover),
+                              ("test", self.cover)):
+            for name, count in table.items():
+                counts[f"{prefix}.{name}"] = count
+        return dict(sorted(counts.items()))
+
+    async def _write_covers(self):
+        # The test's tasks are cancelled when it ends, so the file is written
+        # on the way out whether the test passed or not.
+        results = os.environ.get("COCOTB_RESULTS_FILE")
+        try:
+            await Event().wait()
+        finally:
+            if results:
+                path = Path(results)
+                path.with_name(path.stem + ".cover.json").write_text(
+                    json.dumps(self.covers(), indent=1) + "\n")
 
     # -------------------------------------------------------------------------
     # Clock loop
