@@ -40,6 +40,8 @@ LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, Li
 
 The partner is a data link layer of its own, with NEXT_TRANSMIT_SEQ, ACKD_SEQ, a replay buffer, REPLAY_NUM, a replay timer (1500 cycles), NEXT_RCV_SEQ, NAK_SCHEDULED, an Ack latency timer (100 cycles) and the DL_Inactive, FC_INIT1, FC_INIT2 and DL_Active states. It advertises P (64, 512), NP (32, 32) and infinite completion credits, or P (1, 32) and NP (1, 1) when tiny credits are asked for. It returns credits 8 cycles after delivery by default and sends UpdateFC on every return, on entering DL_Active and every 2000 cycles.
 
+The partner counts its link-up periods. With ``flush_on_link_down`` set, it drops its queued transaction layer TLPs when LinkUp falls and refuses new ones while LinkUp is low, as the Link Down reset of an upstream port does, so no request or completion of one period is sent in the next.
+
 The partner reports a fault of the block when it sees any of the following:
 
 * a TLP or DLLP with a bad CRC that the partner did not corrupt itself,
@@ -85,6 +87,11 @@ The scoreboard records every TLP the partner sends and delivers, and every AXI m
 
 A test that runs past its cycle budget fails through the watchdog, and every wait in a test has its own cycle limit.
 
+A harness built with ``link_loss`` applies the link-down rule of the Interface Specification (4.4) and the Architecture specification (section 9) on both sides instead, from ``frp_model.linkdown``. The expected traffic is divided into the partner's link-up periods.
+
+* Inbound, every memory write and MSI the partner sent in a period reaches the AXI master exactly once, intact and in order while the period lasts. Once LinkUp has fallen, the writes of that period seen on AXI must form a prefix of what was sent, because a TLP still in the partner's replay buffer, or still queued in the block, may be lost. The prefix must end on an AXI burst boundary, so a burst is never cut short, and a TLP whose first burst was written without its second is counted as torn.
+* Outbound, AXI slave writes are issued one at a time. The memory write TLPs of each write reach the partner only in the period in which the write was issued, in order, intact and at most once, and form a prefix of the write's enabled bytes. A write may be cut short only when its period ended or when it was answered SLVERR. Every write answered OKAY in the period that is still open at the end of the test must arrive whole.
+
 3 Running the Tests
 ===================
 
@@ -121,29 +128,50 @@ nullified_tlps                    eight nullified TLPs: no Nak, no delivery, the
 nak_storm_and_late_acks           30 Naks at once and Acks held for three replay timeouts, exactly once, replays seen
 tiny_partner_credits              partner credits P (1, 32), NP (1, 1), returned after 40 cycles: never exceeded
 bad_dllp_crc_from_partner         three Acks with bad CRC: the block replays on its timer until a good Ack
+linkloss_seed_1 to _3              24 LinkUp drops each (seeds 7101 to 7103) under AXI writes and reads, DMA writes, DMA reads and MSIs: link-down rule on both sides, one AXI response per request, OKAY or SLVERR by the cycle of the last W beat, no new AXI master burst and no TLP beat on the LPHY with DL_Up low, DL_Up fall within 4 cycles, traffic both ways after every return, and every drop state hit
+replay_num_rollover_retrain       Acks held on an up link: no retrain request before the fourth timer replay, exactly one with it, REPLAY_ROLL status and REPLAY_TO and REPLAY_ROLL counts from the error model
+recovery_holds_replay_num         two timer replays, recovery held for twelve replay timeouts: no replay, retrain request or count change during it, the next replay within one timeout after it, the rollover on the fourth replay in all
+replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
 ================================  ==================================================================================================================================================================
 
 5 Cover Points
 ==============
 
-The cover points below are counted by the partner and the LPHY model and printed by the tests. They are not yet collected across the suite into one report.
+The partner, the LPHY model and the test itself count cover points, and every test of the top level writes its counts as one JSON object (cover point name to hit count, every cover point of the partner and the LPHY model present even at zero) to ``<module>.<test>.cover.json`` beside its results file in ``build/dv/results``. A name starts with ``partner.``, ``lphy.`` or ``test.`` for the counter that owns it. The file is written when the test ends, whether it passed or not. The following table gives the cover points of the partner and the LPHY model.
 
-======================================  ======================================================
-Cover point                             Reached by
-======================================  ======================================================
-Four TLP ends in one receive beat       sequence_wrap_replay (16-byte writes)
-TLP crossing a beat boundary            traffic_both_ways, bad_lcrc_and_bad_dllp
-Replay spanning sequence 4095 to 0      sequence_wrap_replay
-Nak during a replay                     nak_mid_replay
-Replay on REPLAY_TIMER expiry           nak_storm_and_late_acks, bad_dllp_crc_from_partner
-Duplicate TLP from the partner          bad_lcrc_and_bad_dllp, nak_storm_and_late_acks
-Nullified TLP                           nullified_tlps
-Block waiting on partner credits        tiny_partner_credits
-LinkUp lost in DL_Active                dl_up_fall_latency
-LinkUp lost in FC_INIT2                 linkup_lost_in_fc_init2
-DL_Init timeout                         initfc2_lost_partner_active
-Reset with LinkUp high                  block_reset_mid_traffic, link_up_at_reset_release
-======================================  ======================================================
+=============================================  ==================================================================
+Cover point                                    Counted when
+=============================================  ==================================================================
+``lphy.rx_beat_four_starts``, ``_four_ends``   a receive beat carries four packet starts or four packet ends
+``lphy.tx_beat_four_starts``, ``_four_ends``   the same on a transmit beat of the block
+``lphy.rx_packet_crosses_beat``, ``tx_...``    a packet continues into the next beat
+``lphy.retrain_request``                       ``lphy_retrain_o`` pulses with LinkUp high
+``lphy.retrain_request_in_recovery``           the same while ``lphy_recovery_i`` is high
+``lphy.link_disable``                          ``lphy_link_disable_o`` rises
+``lphy.link_down_block_inactive``              LinkUp falls with DL_Up low and no containment
+``lphy.link_down_block_dl_active``             LinkUp falls with DL_Up high
+``lphy.link_down_block_containment``           LinkUp falls with ``contain_o`` high
+``lphy.link_down_mid_rx_packet``, ``tx_...``   LinkUp falls with a packet open across a beat
+``partner.block_seq_wrap``                     the partner accepts the block's TLP 4095
+``partner.block_replay``                       a run of resent TLPs from the block starts
+``partner.block_replay_spans_wrap``            such a run covers sequence 4095 to 0
+``partner.nak_mid_block_replay``               the partner sends a Nak while the block replays
+``partner.partner_seq_wrap``                   the partner sends its TLP 4095
+``partner.partner_replay``                     the partner starts a replay
+``partner.partner_replay_spans_wrap``          the partner's replay covers sequence 4095 to 0
+``partner.nak_mid_partner_replay``             a Nak from the block reaches the partner during its replay
+``partner.partner_replay_num_rollover``        the partner's REPLAY_NUM rolls over
+``partner.duplicate_from_block``               a duplicate TLP from the block is dropped
+``partner.bad_tlp_from_block``                 a TLP from the block fails its LCRC (injected)
+``partner.nullified_to_block``                 the partner sends a nullified TLP
+``partner.tlp_waiting_on_credit``              a partner TLP waits for the block's credits
+``partner.link_down_partner_<state>``          LinkUp falls with the partner in FC_INIT1, FC_INIT2 or DL_Active
+``partner.link_down_block_fc_init1``, ``2``    LinkUp falls while the block's own packets show FC_INIT1 or FC_INIT2
+``partner.link_down_mid_block_replay``         LinkUp falls during a replay by the block
+``partner.link_down_mid_partner_replay``       LinkUp falls during a replay by the partner
+=============================================  ==================================================================
+
+The LinkUp loss tests add ``test.drop_<state>`` for each drop state they hit and ``test.drop_kind_<kind>`` for each kind of drop they made.
 
 6 Requirement Targets
 =====================
@@ -172,7 +200,6 @@ Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringu
 
 The following gaps are open.
 
-* LinkUp loss in the middle of two-way traffic is run only with small inbound traffic (dl_up_fall_latency). The scoreboard does not yet allow for TLPs that were in a replay buffer when the link went down, so a test with heavy traffic across a LinkUp loss is not written.
-* The ``lphy_recovery_i`` path is driven by ``long_retrain``, but no test drives a REPLAY_NUM rollover to a retrain request.
-* Cover points are printed per test and are not merged into a coverage report, and the RTL has no cover properties.
+* The cover point files are not yet merged by the coverage target, and the RTL has no cover properties.
+* The state of the block at a LinkUp drop is read from ``LINK_STATUS`` for the drops aimed at FC_INIT1 and FC_INIT2 only. For the other drops it is judged from ``dl_up_o``, ``contain_o`` and the packets the block sent.
 * On the simulator named in ``tools/`` (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.

@@ -205,7 +205,7 @@ async def sub_row_then_fill(tb, address, fill_size, seed):
 
 
 @cocotb.test()
-async def replay_row_completed_after_replay(dut):
+async def replay_row_filled_after_replay(dut):
     """A sub-row TLP is replayed, then a TLP completes its replay buffer row."""
     tb = ReplayTb(dut, seed=7203, budget=150_000)
     await tb.reset()
