@@ -129,6 +129,7 @@ nak_storm_and_late_acks           30 Naks at once and Acks held for three replay
 tiny_partner_credits              partner credits P (1, 32), NP (1, 1), returned after 40 cycles: never exceeded
 bad_dllp_crc_from_partner         three Acks with bad CRC: the block replays on its timer until a good Ack
 linkloss_seed_1 to _3              24 LinkUp drops each (seeds 7101 to 7103) under AXI writes and reads, DMA writes, DMA reads and MSIs: link-down rule on both sides, one AXI response per request, OKAY or SLVERR by the cycle of the last W beat, no new AXI master burst and no TLP beat on the LPHY with DL_Up low, DL_Up fall within 4 cycles, traffic both ways after every return, and every drop state hit
+linkloss_by_traffic               four drops under each kind of traffic alone (outbound writes, outbound reads, DMA writes, DMA reads, MSIs) and under writes both ways, with the checks of the seeded tests, to show which traffic keeps containment from ending
 replay_num_rollover_retrain       Acks held on an up link: no retrain request before the fourth timer replay, exactly one with it, REPLAY_ROLL status and REPLAY_TO and REPLAY_ROLL counts from the error model
 recovery_holds_replay_num         two timer replays, recovery held for twelve replay timeouts: no replay, retrain request or count change during it, the next replay within one timeout after it, the rollover on the fourth replay in all
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first

@@ -59,6 +59,7 @@ class LinkLossTb(TlTb):
         self.epochs = 0
         self._naks = 0
         self.traffic = set(TRAFFIC)
+        self.replay_drops = 0
 
         # pin state
         self.tx_open = False
@@ -121,6 +122,10 @@ class LinkLossTb(TlTb):
             except ValueError as exc:
                 self.fail(f"unknown value on a checked pin: {exc}")
 
+    def since_fall(self):
+        falls = [when for when, level in self.dl_up_events if not level]
+        return f"{self.cycle - falls[-1]} cycles after DL_Up fell" if falls else "DL_Up never rose"
+
     def _rose(self, name, value):
         before = self.prev.get(name, 0)
         self.prev[name] = value
@@ -131,9 +136,11 @@ class LinkLossTb(TlTb):
 
         # nothing new reaches the AXI master without DL_Up
         if self._rose("awvalid", int(dut.m_axi_awvalid.value)) and not up:
-            self.fail(f"AXI master AWVALID rose at {int(dut.m_axi_awaddr.value):#x} with DL_Up low")
+            self.fail(f"AXI master AWVALID rose at {int(dut.m_axi_awaddr.value):#x} with DL_Up low "
+                      f"({self.since_fall()})")
         if self._rose("arvalid", int(dut.m_axi_arvalid.value)) and not up:
-            self.fail(f"AXI master ARVALID rose at {int(dut.m_axi_araddr.value):#x} with DL_Up low")
+            self.fail(f"AXI master ARVALID rose at {int(dut.m_axi_araddr.value):#x} with DL_Up low "
+                      f"({self.since_fall()})")
 
         # no TLP reaches the LPHY without DL_Up
         if int(dut.lphy_tx_valid_o.value) and int(dut.lphy_tx_ready_i.value):
@@ -152,7 +159,7 @@ class LinkLossTb(TlTb):
                     carries = True
                     starts += 1
             if carries and not up:
-                self.fail(f"a beat with {starts} TLP starts"
+                self.fail(f"{self.since_fall()}: a beat with {starts} TLP starts"
                           f"{' and a TLP continued from the beat before' if starts == 0 else ''} "
                           f"reached the LPHY with DL_Up low")
 
@@ -360,15 +367,18 @@ class LinkLossTb(TlTb):
         log = [await self.read_reg(0x120 + 4 * k) for k in range(4)]
         dut = self.dut
         pins = {name: int(getattr(dut, name).value) for name in (
-            "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+            "m_axi_awvalid", "m_axi_awready", "m_axi_wvalid", "m_axi_wready", "m_axi_bvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
             "s_axi_bvalid", "s_axi_rvalid", "s_axi_rready", "s_axi_rlast", "lphy_link_disable_o",
             "contain_o")}
+        memory = self.ram.write_if
+        queues = [channel.queue.qsize() for channel in (memory.aw_channel, memory.w_channel, memory.b_channel)]
         text = (f"AXI slave R beats since the drop {self.r_beats - self.r_beats_at_drop}, "
                 f"AXI master AW {len(self.m_aw)} B {len(self.m_b)} W bursts {len(self.w_bursts)} "
                 f"unpaired AW {len(self.aw_queue)} open W beats {len(self.w_beats)}, AR {len(self.m_ar)}, "
                 f"AXI slave AR {len(self.s_ar)} last R {len(self.s_r_last)} AW {len(self.s_aw)} "
                 f"B {len(self.s_b)}, last AXI master AWs {self.m_aw[-3:]}, pins {pins}, "
                 f"AW pins {int(dut.m_axi_awaddr.value):#x} len {int(dut.m_axi_awlen.value)}, "
+                f"AXI memory queues {queues}, "
                 f"rules {self.rules[:2]}, scoreboard {self.scoreboard.errors[:2]} "
                 f"{self.scoreboard.inbound.errors[:2]} {self.scoreboard.outbound.errors[:2]}, "
                 f"ERR_STATUS {status:#x}, counts { {e: c for e, c in counts.items() if c} }, "
@@ -456,7 +466,8 @@ class LinkLossTb(TlTb):
             await self.wait_for(lambda: "mid_beat" in self.drop_state(), 5000, "a packet across a beat")
             await self.drop(kind)
         elif kind == "replay":
-            await self.start_replay(rng.random() < 0.6)
+            self.replay_drops += 1
+            await self.start_replay(self.replay_drops % 2 == 1)
         elif kind == "containment":
             partner.send_tlp(tl.message(tl.MSG_ERR_FATAL, tl.MSG_ROUTE_RC))
             await self.wait_for(lambda: int(self.dut.contain_o.value), 5000, "containment after ERR_FATAL")
