@@ -8,9 +8,12 @@ import sys
 import pytest
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "env"))
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_env.lphy import BeatPacker, BeatUnpacker, LINK_RATE  # noqa: E402
 from frp_env.partner import DL_ACTIVE, LinkPartner, TINY_CREDITS  # noqa: E402
+from frp_model import Config, linkdown  # noqa: E402
+from frp_model import tlp as tlpmod  # noqa: E402
 
 
 # =============================================================================
@@ -165,3 +168,94 @@ def test_loopback_detects_faults():
     side_b.send_raw_dllp(Dllp.create_ack((side_a.next_transmit_seq + 5) % 4096))
     loop.run(50)
     assert any("names an unsent TLP" in v for v in side_a.violations)
+
+
+# =============================================================================
+# Link-down rule
+# =============================================================================
+
+class FakeLink:
+    def __init__(self):
+        self.period = 1
+        self.link_up = True
+
+
+def test_loopback_link_down_periods():
+    loop = Loopback(seed=41)
+    for side in loop.sides:
+        side.flush_on_link_down = True
+    sent = []
+    received = []
+    for period in range(6):
+        loop.link(True)
+        loop.run(600)
+        batch = [mem_write(0x2000 + 64 * n, payload(1000 * period + n, 64)) for n in range(300)]
+        sent.append(batch)
+        for tlp in batch:
+            loop.sides[0].send_tlp(tlp)
+        start = len(loop.received[1])
+        loop.run(200 + 150 * period)
+        received.append(loop.received[1][start:])
+        loop.link(False)
+        loop.run(20)
+        assert not loop.sides[0].tl_queue and not loop.sides[0].replay
+    for batch, got in zip(sent, received):
+        assert got == batch[:len(got)]
+    assert any(len(got) < len(batch) for batch, got in zip(sent, received))
+
+
+def test_linkdown_rules_detect_faults():
+
+    def pairs(raw):
+        return tlpmod.enabled_bytes(tlpmod.decode(raw))
+
+    first, second, third = (mem_write(0x1000 * (n + 1) + 0xF80, payload(n, 256)) for n in range(3))
+
+    # a prefix per closed period passes, a repeat in a later period fails
+    link = FakeLink()
+    inbound = linkdown.InboundPeriods(Config(), link)
+    inbound.link_delivered(first)
+    inbound.link_delivered(second)
+    inbound.axi_written(pairs(first))
+    link.link_up = False
+    link.period, link.link_up = 2, True
+    inbound.link_delivered(third)
+    inbound.axi_written(pairs(third))
+    inbound.finish()
+    assert not inbound.errors and inbound.lost_tlps == 1
+    inbound.axi_written(pairs(third))
+    assert inbound.errors
+
+    # a reorder inside an open period fails
+    link = FakeLink()
+    inbound = linkdown.InboundPeriods(Config(), link)
+    inbound.link_delivered(first)
+    inbound.link_delivered(second)
+    inbound.axi_written(pairs(second))
+    assert inbound.errors
+
+    # a burst cut short fails when its period ends
+    link = FakeLink()
+    inbound = linkdown.InboundPeriods(Config(), link)
+    inbound.link_delivered(first)
+    inbound.axi_written(pairs(first)[:64])
+    link.link_up = False
+    inbound.finish()
+    assert inbound.errors
+
+    # an outbound write answered OKAY must arrive whole in an open period
+    link = FakeLink()
+    outbound = linkdown.OutboundPeriods(Config(), link)
+    index = outbound.write_issued(0x8000_0000, payload(5, 300))
+    outbound.response(index, 0)
+    outbound.tlp_received(mem_write(0x8000_0000, payload(5, 300)[:100]))
+    outbound.finish()
+    assert outbound.errors
+
+    # a write's TLP after its period ended fails
+    link = FakeLink()
+    outbound = linkdown.OutboundPeriods(Config(), link)
+    outbound.write_issued(0x8000_0000, payload(6, 64))
+    link.period = 2
+    outbound.tlp_received(mem_write(0x8000_0000, payload(6, 64)))
+    assert outbound.errors
