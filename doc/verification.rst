@@ -73,7 +73,7 @@ Hook                          Effect
 ``drop_link`` (LPHY)          LinkUp low at the next cycle
 ============================  ============================================================
 
-The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire.
+The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire. The same file drops LinkUp under traffic in six link-up periods, where each period must deliver a prefix of what was sent, and shows that the link-down rule of ``frp_model.linkdown`` fails on a repeat, a reorder, a cut burst, a write answered OKAY that does not arrive and a TLP sent after its period.
 
 2.3 Reference Model
 -------------------
