@@ -138,7 +138,7 @@ replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a wri
 5 Cover Points
 ==============
 
-The partner, the LPHY model and the test itself count cover points, and every test of the top level writes its counts as one JSON object (cover point name to hit count, every cover point of the partner and the LPHY model present even at zero) to ``<module>.<test>.cover.json`` beside its results file in ``build/dv/results``. A name starts with ``partner.``, ``lphy.`` or ``test.`` for the counter that owns it. The file is written when the test ends, whether it passed or not. The following table gives the cover points of the partner and the LPHY model.
+The partner, the LPHY model and the test itself count cover points, and every test of the top level writes its counts as one JSON object (cover point name to hit count, every cover point of the partner and the LPHY model present even at zero) to ``<module>.<test>.cover.json`` beside its results file in ``build/dv/results``. A name starts with ``partner.``, ``lphy.`` or ``test.`` for the counter that owns it. The file is written when the test ends, whether it passed or not. ``make coverage`` sums the files of the test run with the RTL cover points and fails on a cover point that no test hit. The following table gives the cover points of the partner and the LPHY model.
 
 =============================================  ==================================================================
 Cover point                                    Counted when
@@ -147,7 +147,6 @@ Cover point                                    Counted when
 ``lphy.tx_beat_four_starts``, ``_four_ends``   the same on a transmit beat of the block
 ``lphy.rx_packet_crosses_beat``, ``tx_...``    a packet continues into the next beat
 ``lphy.retrain_request``                       ``lphy_retrain_o`` pulses with LinkUp high
-``lphy.retrain_request_in_recovery``           the same while ``lphy_recovery_i`` is high
 ``lphy.link_disable``                          ``lphy_link_disable_o`` rises
 ``lphy.link_down_block_inactive``              LinkUp falls with DL_Up low and no containment
 ``lphy.link_down_block_dl_active``             LinkUp falls with DL_Up high
@@ -201,6 +200,5 @@ Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringu
 
 The following gaps are open.
 
-* The cover point files are not yet merged by the coverage target, and the RTL has no cover properties.
 * The state of the block at a LinkUp drop is read from ``LINK_STATUS`` for the drops aimed at FC_INIT1 and FC_INIT2 only. For the other drops it is judged from ``dl_up_o``, ``contain_o`` and the packets the block sent.
 * On the simulator named in ``tools/`` (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.

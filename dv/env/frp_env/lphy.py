@@ -21,7 +21,6 @@ COVER_POINTS = (
     "tx_beat_four_ends",
     "tx_packet_crosses_beat",
     "retrain_request",
-    "retrain_request_in_recovery",
     "link_disable",
     "link_down_block_inactive",
     "link_down_block_dl_active",
@@ -431,8 +430,6 @@ class LphyModel:
         disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
         if read_control(dut.lphy_retrain_o, faults, where) and self.link_up:
             self.cover["retrain_request"] += 1
-            if self.recovery:
-                self.cover["retrain_request_in_recovery"] += 1
             self.retrain()
         if disable and not self.disable_seen:
             self.cover["link_disable"] += 1

@@ -483,10 +483,31 @@ class LinkLossTb(TlTb):
         partner = self.partner
         rng = self.rng
         if not block_side:
+            # A bad TLP makes the block Nak, and a bad copy in the replay that
+            # follows makes it Nak again while the partner still replays.
+            spoiled = {"done": False}
+
+            def spoil_replay(packet, p):
+                if packet.kind == TLP and p.replay_queue and not spoiled["done"] \
+                        and p.stats["tx_tlp_replayed"] > self._replayed:
+                    spoiled["done"] = True
+                    data = bytearray(packet.data)
+                    data[-1] ^= 0x40
+                    return [Packet(TLP, bytes(data), note="bad LCRC")]
+                return [packet]
+            self._replayed = partner.stats["tx_tlp_replayed"]
+            partner.tx_filter = spoil_replay
             partner.corrupt_next_tlps = 1
+            naks = partner.cover["nak_mid_partner_replay"]
             await self.wait_for(lambda: partner.replay_queue or partner.stats["replays_nak"] > self._naks,
                                 5000, "a replay by the partner")
+            try:
+                await self.wait_for(lambda: partner.cover["nak_mid_partner_replay"] > naks
+                                    or not partner.replay_queue, 2000, "a Nak during the partner's replay")
+            except AssertionError:
+                pass
             await self.drop("replay", "partner replay")
+            partner.tx_filter = None
             return
 
         # Spoil one TLP from the block after holding Acks for a while, so that
@@ -547,7 +568,6 @@ async def restart_after_hang(tb, tasks, text):
     epoch that ended are taken as they stand and new scoreboards begin.
     """
     tb.fail(f"{text}; {await tb.diagnose()}")
-    tb.cover["containment_stuck"] += 1
     tb.running = False
     for task in tasks:
         task.cancel()
