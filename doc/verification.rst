@@ -132,6 +132,7 @@ linkloss_seed_1 to _3              24 LinkUp drops each (seeds 7101 to 7103) und
 linkloss_by_traffic               four drops under each kind of traffic alone (outbound writes, outbound reads, DMA writes, DMA reads, MSIs) and under writes both ways, with the checks of the seeded tests, to show which traffic keeps containment from ending
 replay_num_rollover_retrain       Acks held on an up link: no retrain request before the fourth timer replay, exactly one with it, REPLAY_ROLL status and REPLAY_TO and REPLAY_ROLL counts from the error model
 recovery_holds_replay_num         two timer replays, recovery held for twelve replay timeouts: no replay, retrain request or count change during it, the next replay within one timeout after it, the rollover on the fourth replay in all
+partner_replay_num_rollover       the block's Acks lost until the partner's REPLAY_NUM rolls over: inbound writes delivered once, DUP_TLP equal to the copies the partner replayed
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
 ================================  ==================================================================================================================================================================
 

@@ -483,31 +483,42 @@ class LinkLossTb(TlTb):
         partner = self.partner
         rng = self.rng
         if not block_side:
-            # A bad TLP makes the block Nak, and a bad copy in the replay that
-            # follows makes it Nak again while the partner still replays.
+            # With the block's Acks lost for a while many TLPs are waiting. A
+            # bad TLP makes the block Nak, and a bad second copy in the replay
+            # that follows makes it Nak again while the partner still replays.
+            lost = {"on": True}
+
+            def lose_acks(packet, p):
+                if lost["on"] and packet.kind == DLLP and packet.data[0] == 0x00:
+                    return []
+                return [packet]
+            partner.rx_filter = lose_acks
+            await self.cycles(rng.randint(200, 500))
+            lost["on"] = False
             spoiled = {"done": False}
+            replayed = partner.stats["tx_tlp_replayed"]
 
             def spoil_replay(packet, p):
                 if packet.kind == TLP and p.replay_queue and not spoiled["done"] \
-                        and p.stats["tx_tlp_replayed"] > self._replayed:
+                        and p.stats["tx_tlp_replayed"] > replayed + 1:
                     spoiled["done"] = True
                     data = bytearray(packet.data)
                     data[-1] ^= 0x40
                     return [Packet(TLP, bytes(data), note="bad LCRC")]
                 return [packet]
-            self._replayed = partner.stats["tx_tlp_replayed"]
             partner.tx_filter = spoil_replay
             partner.corrupt_next_tlps = 1
             naks = partner.cover["nak_mid_partner_replay"]
             await self.wait_for(lambda: partner.replay_queue or partner.stats["replays_nak"] > self._naks,
                                 5000, "a replay by the partner")
             try:
-                await self.wait_for(lambda: partner.cover["nak_mid_partner_replay"] > naks
-                                    or not partner.replay_queue, 2000, "a Nak during the partner's replay")
+                await self.wait_for(lambda: partner.cover["nak_mid_partner_replay"] > naks,
+                                    1000, "a Nak during the partner's replay")
             except AssertionError:
                 pass
             await self.drop("replay", "partner replay")
             partner.tx_filter = None
+            partner.rx_filter = None
             return
 
         # Spoil one TLP from the block after holding Acks for a while, so that
@@ -519,7 +530,7 @@ class LinkLossTb(TlTb):
                 return []
             return [packet]
         partner.tx_filter = hold_acks
-        await self.cycles(rng.randint(100, 600))
+        await self.cycles(rng.randint(300, 900))
         spoiled = {"done": False}
 
         def spoil(packet, p):
@@ -535,7 +546,6 @@ class LinkLossTb(TlTb):
         held["on"] = False
         try:
             await self.wait_for(lambda: partner.block_resending, 5000, "a replay by the block")
-            await self.cycles(rng.randint(0, 6))
             await self.drop("replay", "block replay")
         except AssertionError:
             await self.drop("replay", "block replay not seen")
@@ -608,9 +618,12 @@ async def run_link_loss(dut, seed, drops=DROPS):
         while len(tb.records) < drops:
             kind = plan.pop(0) if plan else tb.rng.choice(KINDS)
             tb._naks = tb.partner.stats["replays_nak"]
+            tb.log.info("drop %d of kind %s from cycle %d", len(tb.records) + 1, kind, tb.cycle)
             try:
                 await tb.run_kind(kind)
             except LinkStuck as exc:
+                # the drop of this kind was never made, so it is tried again
+                plan.insert(0, kind)
                 tasks = await restart_after_hang(tb, tasks, str(exc))
 
         # the link returns once more and traffic resumes

@@ -7,6 +7,7 @@ import cocotb
 from frp_env.lphy import DLLP, TLP
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
+from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
 
@@ -221,4 +222,38 @@ async def replay_row_filled_after_replay(dut):
         assert len(tb.sends(read_seq)) >= 3 and len(tb.sends(write_seq)) >= 2
     tb.log.info("rounds %s, sends %s", rounds, {seq: len(tb.sends(seq)) for seq in sorted(tb.copies)})
     tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+# =============================================================================
+# REPLAY_NUM rollover of the partner
+# =============================================================================
+
+@cocotb.test()
+async def partner_replay_num_rollover(dut):
+    """The block's Acks are lost until the partner's REPLAY_NUM rolls over: duplicates counted."""
+    tb = ReplayTb(dut, seed=7204, budget=100_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    lose = {"acks": True}
+
+    def lose_acks(packet, p):
+        if lose["acks"] and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return tb._keep(packet, p)
+    partner.rx_filter = lose_acks
+    for n in range(4):
+        partner.send_tlp(tlpmod.mem_write(0x4_0000 + 0x100 * n, pattern(30 + n, 256)))
+    await tb.wait_for(lambda: partner.cover["partner_replay_num_rollover"], 6 * (partner.replay_timeout + 500),
+                      "the partner's REPLAY_NUM rollover")
+    lose["acks"] = False
+    await tb.quiesce()
+    await tb.cycles(200)
+    tb.scoreboard.check_inbound_writes()
+    duplicates = partner.stats["tx_tlp_replayed"]
+    counted = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_DUP_TLP)
+    tb.log.info("partner replays %d, copies %d, DUP_TLP %d", partner.cover["partner_replay"], duplicates, counted)
+    assert duplicates >= 16, f"only {duplicates} replayed copies"
+    assert counted == duplicates, f"DUP_TLP counted {counted}, the partner replayed {duplicates} accepted TLPs"
     tb.final_check()
