@@ -133,6 +133,7 @@ linkloss_by_traffic               four drops under each kind of traffic alone (o
 replay_num_rollover_retrain       Acks held on an up link: no retrain request before the fourth timer replay, exactly one with it, REPLAY_ROLL status and REPLAY_TO and REPLAY_ROLL counts from the error model
 recovery_holds_replay_num         two timer replays, recovery held for twelve replay timeouts: no replay, retrain request or count change during it, the next replay within one timeout after it, the rollover on the fourth replay in all
 partner_replay_num_rollover       the block's Acks lost until the partner's REPLAY_NUM rolls over: inbound writes delivered once, DUP_TLP equal to the copies the partner replayed
+replay_buffer_full                Acks held while 512-byte writes fill the replay buffer, then a timer replay of all of it and a bad copy in that replay, so that the partner's Nak purges during the replay: writes delivered once, every copy equal to the first
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
 ================================  ==================================================================================================================================================================
 
@@ -201,5 +202,6 @@ Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringu
 
 The following gaps are open.
 
+* When a containment has not ended 3,000 cycles after a LinkUp drop, the LinkUp loss tests record the failure and reset the block so that the remaining drops are still made. Requests outstanding at that reset get no response, so their outcome is not checked.
 * The state of the block at a LinkUp drop is read from ``LINK_STATUS`` for the drops aimed at FC_INIT1 and FC_INIT2 only. For the other drops it is judged from ``dl_up_o``, ``contain_o`` and the packets the block sent.
 * On the simulator named in ``tools/`` (``make sim-top``), traffic_both_ways fails in cocotbext-axi, which cannot read unknown bits on unused byte lanes of ``s_axi_rdata`` in a valid R beat. The Verilator run of the same test passes.

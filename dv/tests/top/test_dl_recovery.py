@@ -4,7 +4,7 @@
 
 import cocotb
 
-from frp_env.lphy import DLLP, TLP
+from frp_env.lphy import DLLP, TLP, Packet
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
 from frp_model import tlp as tlpmod
@@ -256,4 +256,64 @@ async def partner_replay_num_rollover(dut):
     tb.log.info("partner replays %d, copies %d, DUP_TLP %d", partner.cover["partner_replay"], duplicates, counted)
     assert duplicates >= 16, f"only {duplicates} replayed copies"
     assert counted == duplicates, f"DUP_TLP counted {counted}, the partner replayed {duplicates} accepted TLPs"
+    tb.final_check()
+
+
+# =============================================================================
+# Replay with the replay buffer full
+# =============================================================================
+
+@cocotb.test()
+async def replay_buffer_full(dut):
+    """Acks held until the replay buffer is full, then a timer replay and a Nak in it."""
+    tb = ReplayTb(dut, seed=7205, budget=150_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+
+    def acks_only(packet, p):
+        if tb.hold and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return [packet]
+    partner.tx_filter = acks_only
+    tb.hold = True
+
+    async def writes():
+        for n in range(90):
+            await write(tb, EP_BAR32 + 0x200 * n, 512, 40 + n)
+    task = cocotb.start_soon(writes())
+
+    # the block stops sending new TLPs once its replay buffer is full
+    sent = -1
+    while len(tb.copies) != sent:
+        sent = len(tb.copies)
+        await tb.cycles(300)
+    held = sum(len(copies[0][1]) for copies in tb.copies.values())
+    tb.log.info("%d TLPs of %d bytes with sequence DW and LCRC held unacknowledged", sent, held)
+    assert held > 30 * 1024, f"only {held} bytes held when new TLPs stopped"
+
+    # a timer replay of the full buffer, then a bad copy in it for a Nak
+    oldest = min(tb.copies)
+    await replays_to(tb, oldest, 1, tb.cfg.replay_timeout + 500)
+    spoiled = {"done": False}
+    keep = partner.rx_filter
+
+    def spoil_one(packet, p):
+        if packet.kind == TLP and not spoiled["done"] and len(tb.sends(frame_seq(packet.data))) >= 1:
+            spoiled["done"] = True
+            data = bytearray(packet.data)
+            data[-1] ^= 0x08
+            p.stats["rx_tlp_corrupted"] += 1
+            p._receive_tlp(Packet(TLP, bytes(data)), True)
+            return []
+        return keep(packet, p)
+    partner.rx_filter = spoil_one
+    await tb.wait_for(lambda: spoiled["done"], 2000, "a TLP of the replay")
+    await tb.wait_for(lambda: partner.cover["nak_mid_block_replay"] or len(tb.sends(oldest)) >= 3, 3000,
+                      "the replay after the Nak")
+    partner.rx_filter = keep
+    tb.release()
+    await task
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
     tb.final_check()
