@@ -134,6 +134,7 @@ replay_num_rollover_retrain       Acks held on an up link: no retrain request be
 recovery_holds_replay_num         two timer replays, recovery held for twelve replay timeouts: no replay, retrain request or count change during it, the next replay within one timeout after it, the rollover on the fourth replay in all
 partner_replay_num_rollover       the block's Acks lost until the partner's REPLAY_NUM rolls over: inbound writes delivered once, DUP_TLP equal to the copies the partner replayed
 replay_buffer_full                Acks held while 512-byte writes fill the replay buffer, then a timer replay of all of it and a bad copy in that replay, so that the partner's Nak purges during the replay: writes delivered once, every copy equal to the first
+nak_mid_partner_replay            the block's Acks lost until the partner replays on its timer, a bad copy in that replay: the block's Nak reaches the partner during its replay, BAD_TLP counts one, writes delivered once
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
 ================================  ==================================================================================================================================================================
 

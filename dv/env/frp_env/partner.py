@@ -481,10 +481,11 @@ class LinkPartner:
             self.violation(f"{'Nak' if nak else 'Ack'} {seq} names an unsent TLP "
                            f"(AckD {self.ackd_seq}, next {self.next_transmit_seq})")
             return
+        replaying = bool(self.replay_queue)
         if ahead:
             self._purge(seq)
         if nak:
-            if self.replay_queue:
+            if replaying:
                 self.cover["nak_mid_partner_replay"] += 1
             self.stats["replays_nak"] += 1
             self._start_replay()

@@ -483,9 +483,8 @@ class LinkLossTb(TlTb):
         partner = self.partner
         rng = self.rng
         if not block_side:
-            # With the block's Acks lost for a while many TLPs are waiting. A
-            # bad TLP makes the block Nak, and a bad second copy in the replay
-            # that follows makes it Nak again while the partner still replays.
+            # With the block's Acks lost for a while many TLPs are waiting, so
+            # the replay that a bad TLP starts is long.
             lost = {"on": True}
 
             def lose_acks(packet, p):
@@ -495,34 +494,16 @@ class LinkLossTb(TlTb):
             partner.rx_filter = lose_acks
             await self.cycles(rng.randint(200, 500))
             lost["on"] = False
-            spoiled = {"done": False}
-            replayed = partner.stats["tx_tlp_replayed"]
-
-            def spoil_replay(packet, p):
-                if packet.kind == TLP and p.replay_queue and not spoiled["done"] \
-                        and p.stats["tx_tlp_replayed"] > replayed + 1:
-                    spoiled["done"] = True
-                    data = bytearray(packet.data)
-                    data[-1] ^= 0x40
-                    return [Packet(TLP, bytes(data), note="bad LCRC")]
-                return [packet]
-            partner.tx_filter = spoil_replay
             partner.corrupt_next_tlps = 1
-            naks = partner.cover["nak_mid_partner_replay"]
             await self.wait_for(lambda: partner.replay_queue or partner.stats["replays_nak"] > self._naks,
                                 5000, "a replay by the partner")
-            try:
-                await self.wait_for(lambda: partner.cover["nak_mid_partner_replay"] > naks,
-                                    1000, "a Nak during the partner's replay")
-            except AssertionError:
-                pass
             await self.drop("replay", "partner replay")
-            partner.tx_filter = None
             partner.rx_filter = None
             return
 
         # Spoil one TLP from the block after holding Acks for a while, so that
-        # many TLPs are unacknowledged when the replay starts.
+        # many TLPs are unacknowledged when the replay starts. The hold stays
+        # short of filling the replay buffer, which replay_buffer_full tests.
         held = {"on": True}
 
         def hold_acks(packet, p):
@@ -530,7 +511,7 @@ class LinkLossTb(TlTb):
                 return []
             return [packet]
         partner.tx_filter = hold_acks
-        await self.cycles(rng.randint(300, 900))
+        await self.cycles(rng.randint(100, 500))
         spoiled = {"done": False}
 
         def spoil(packet, p):

@@ -317,3 +317,51 @@ async def replay_buffer_full(dut):
     await tb.quiesce()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
+
+
+# =============================================================================
+# Nak during a replay of the partner
+# =============================================================================
+
+@cocotb.test()
+async def nak_mid_partner_replay(dut):
+    """The block's Acks lost until the partner replays on its timer, a bad copy in that replay."""
+    tb = ReplayTb(dut, seed=7206, budget=100_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    before = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_BAD_TLP)
+    lose = {"acks": True}
+
+    def lose_acks(packet, p):
+        if lose["acks"] and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return tb._keep(packet, p)
+    partner.rx_filter = lose_acks
+    replayed = partner.stats["tx_tlp_replayed"]
+
+    def spoil_third(packet, p):
+        if packet.kind == TLP and p.stats["tx_tlp_replayed"] == replayed + 3 and p.replay_queue \
+                and not p.stats["spoiled_replay"]:
+            p.stats["spoiled_replay"] += 1
+            data = bytearray(packet.data)
+            data[-1] ^= 0x02
+            return [Packet(TLP, bytes(data), note="bad LCRC")]
+        return [packet]
+    partner.tx_filter = spoil_third
+    for n in range(24):
+        partner.send_tlp(tlpmod.mem_write(0x6_0000 + 0x100 * n, pattern(60 + n, 256)))
+    await tb.wait_for(lambda: partner.stats["spoiled_replay"], partner.replay_timeout + 2000,
+                      "the bad copy in the partner's timer replay")
+    await tb.wait_for(lambda: partner.stats["rx_nak"], 500, "the block's Nak")
+    lose["acks"] = False
+    partner.tx_filter = None
+    await tb.quiesce()
+    await tb.cycles(200)
+    tb.scoreboard.check_inbound_writes()
+    after = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_BAD_TLP)
+    tb.log.info("Naks %d, replays %d, Nak during the partner's replay %d", partner.stats["rx_nak"],
+                partner.cover["partner_replay"], partner.cover["nak_mid_partner_replay"])
+    assert partner.cover["nak_mid_partner_replay"] >= 1, "the Nak came after the partner's replay had ended"
+    assert after - before == 1, f"BAD_TLP counted {after - before}, one bad TLP was sent"
+    tb.final_check()
