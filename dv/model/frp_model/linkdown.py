@@ -84,6 +84,7 @@ class InboundPeriods:
             pos = period["pos"]
             if period["bytes"][pos:pos + len(pairs)] == list(pairs):
                 period["pos"] = pos + len(pairs)
+                period["last"] = (pairs[0][0], len(pairs))
                 return
             if not period_closed(self.link, self.current):
                 self._mismatch(period, pairs)
@@ -113,7 +114,14 @@ class InboundPeriods:
         period["closed"] = True
         pos = period["pos"]
         if pos not in period["bounds"]:
-            self.errors.append(f"AXI write burst cut short at byte {pos} of link-up period {number}")
+            start = max(end for end in period["tlp_ends"] if end <= pos)
+            stop = min(end for end in period["tlp_ends"] if end > pos)
+            last = period.get("last")
+            self.errors.append(
+                f"AXI write burst cut short at byte {pos} of link-up period {number}: the TLP of "
+                f"{stop - start} bytes at {period['bytes'][start][0]:#x} reached AXI up to "
+                f"{period['bytes'][pos - 1][0] + 1:#x} if at all, last burst "
+                f"{last[0]:#x} of {last[1]} bytes" if last else "")
         if pos not in period["tlp_ends"]:
             self.torn_tlps += 1
         self.lost_bytes += len(period["bytes"]) - pos
