@@ -335,6 +335,9 @@ class FrpTb:
             beats = [b for b, _ in burst]
             strobes = [s for _, s in burst]
             pairs = outbound.axi_write_bytes(address, beats, strobes, size)
+            if not pairs and self.scoreboard.link_loss:
+                self.scoreboard.error(f"AXI master write burst at {address:#x} of {length + 1} beats "
+                                      f"with no byte strobed")
             self.scoreboard.axi_master_write(pairs)
 
     # -------------------------------------------------------------------------

@@ -74,7 +74,7 @@ class InboundPeriods:
     # observed
     def axi_written(self, pairs):
         self.observed.extend(pairs)
-        if self.errors:
+        if self.errors or not pairs:
             return
         while True:
             if self.current is None or self.current not in self.periods:
