@@ -563,7 +563,7 @@ async def restart_after_hang(tb, tasks, text):
     for task in tasks:
         task.cancel()
     board = tb.scoreboard
-    tb.failures.extend(f"before reset: {e}" for e in board.inbound.errors + board.outbound.errors
+    tb.failures.extend(f"before reset: {e}" for e in board.errors + board.inbound.errors + board.outbound.errors
                        + tb.rules + tb.tags.errors + tb.fence.errors)
     tb.partner.tx_filter = None
     tb.partner.rx_filter = None
