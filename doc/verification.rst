@@ -138,6 +138,21 @@ nak_mid_partner_replay            the block's Acks lost until the partner replay
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
 ================================  ==================================================================================================================================================================
 
+The following table gives the outcome of the LinkUp loss and replay tests on the current design. The failing ones are listed in ``dv/tests/known_failures.txt``.
+
+================================  ========  ==========================================================================================
+Test                              Result    Seen
+================================  ========  ==========================================================================================
+linkloss_seed_1 to _3             fail      containment never ends in 12 to 14 of about 36 drops per seed, TLP beats on the LPHY up to 7 cycles after DL_Up fell, AXI master bursts begun before the drop written with some or all strobes low, SLVERR for writes whose last W beat came 1 to 3 cycles before DL_Up fell, AWVALID or ARVALID rising 0 or 1 cycles after DL_Up fell
+linkloss_by_traffic               fail      containment never ends in 2 of 4 drops under DMA writes, DMA reads or MSIs alone, and in none under outbound writes or reads alone
+replay_buffer_full                fail      the replay unit's assertion ``a_room_kept`` stops the simulation as the held TLPs reach the size of the replay buffer
+replay_num_rollover_retrain       pass
+recovery_holds_replay_num         pass
+replay_row_filled_after_replay    pass
+partner_replay_num_rollover       pass
+nak_mid_partner_replay            pass
+================================  ========  ==========================================================================================
+
 5 Cover Points
 ==============
 
