@@ -143,7 +143,7 @@ The following table gives the outcome of the LinkUp loss and replay tests on the
 ================================  ========  ==========================================================================================
 Test                              Result    Seen
 ================================  ========  ==========================================================================================
-linkloss_seed_1 to _3             fail      containment never ends in 12 to 14 of about 36 drops per seed, TLP beats on the LPHY up to 7 cycles after DL_Up fell, AXI master bursts begun before the drop written with some or all strobes low, SLVERR for writes whose last W beat came 1 to 3 cycles before DL_Up fell, AWVALID or ARVALID rising 0 or 1 cycles after DL_Up fell
+linkloss_seed_1 to _3             fail      containment never ends after 12 to 14 of the 24 drops of each seed, TLP beats on the LPHY up to 7 cycles after DL_Up fell, AXI master bursts begun before the drop written with some or all strobes low, SLVERR for writes whose last W beat came 1 to 3 cycles before DL_Up fell, AWVALID or ARVALID rising 0 or 1 cycles after DL_Up fell
 linkloss_by_traffic               fail      containment never ends in 2 of 4 drops under DMA writes, DMA reads or MSIs alone, and in none under outbound writes or reads alone
 replay_buffer_full                fail      the replay unit's assertion ``a_room_kept`` stops the simulation as the held TLPs reach the size of the replay buffer
 replay_num_rollover_retrain       pass
