@@ -33,7 +33,7 @@ Shared definitions are in ``rtl/common``: the package ``frp_pkg`` (encodings, si
 2.1 Conventions
 ---------------
 
-A DW on every datapath holds transmission byte 0 in bits [7:0]. ``frp_bswap`` turns it into the bit order of the header diagrams, on which the header structs of the package are defined. Handshakes are valid and ready with the AXI rules. Payload streams between units are payload-aligned, with payload DW 0 in bits [31:0] of the first beat. Each unit reports errors as a vector of one-cycle pulses indexed by ``err_e``, and the top ORs the vectors into the register block.
+A DW on every datapath holds transmission byte 0 in bits [7:0]. ``frp_bswap`` turns it into the bit order of the header diagrams, on which the header structs of the package are defined. Handshakes are valid and ready with the AXI rules, with one exception: the outbound tracker withdraws a request offered to the transmit queue when DL_Up falls or containment starts, because nothing may enter the queue after the fall. Payload streams between units are payload-aligned, with payload DW 0 in bits [31:0] of the first beat. Each unit reports errors as a vector of one-cycle pulses indexed by ``err_e``. The receive data link and the TLP checker can see one error several times in a beat, so they report a count per error (``err_cnt_t``) instead. The top passes every vector and count to the register block, which sums them into the counters and ORs them into the status.
 
 2.2 Data link
 -------------
@@ -49,6 +49,7 @@ Signal group              From                  To                              
 ``acknak_req``            dl_rx                 dl_tx                                                                         Level request for an Ack or Nak, answered by ``acknak_sent``
 ``initfc_req``            link_ctrl             dl_tx                                                                         Level request for an InitFC1 or InitFC2 set, answered by ``initfc_sent``
 ``partner_fc``            link_ctrl             tx_queue                                                                      Partner's initial credits, given on entry to DL_Active
+``dl_up_fall``            link_ctrl             dl_tx                                                                         High in the last cycle before DL_Up falls
 ``updfc_req``             rx_buf                dl_tx                                                                         Per type, a request for an UpdateFC with the current credits allocated
 ``tx_tlp``                tx_queue              dl_tx                                                                         Aligned TLP stream, every TLP at DW 0 of a beat
 ``store``                 dl_tx                 replay                                                                        TLP with sequence DW and LCRC, written to the replay buffer
@@ -70,6 +71,10 @@ Signal group              From                  To                  Content
 ``cq``                    rx_buf                ob_tracker          Completion headers with their ring granule and order stamp
 ``ring_rd``               ob_tracker            rx_buf              Read of 1024 bits of the completion ring from any granule
 ``ring_release``          ob_tracker            rx_buf              Oldest ring granule still needed
+``tag_open``              ob_tracker            rx_buf              Tag taken, with generation, DWs owed and ring reservation
+``tag_close``             ob_tracker            rx_buf              Up to two requests that reached their outcome
+``resv_return``           rx_buf                ob_tracker          Ring reservation left unused by closed requests
+``cpl_stray``             rx_buf                ob_tracker          Count of stray completions discarded, their first header
 ``ob_p``, ``ob_pd``       ob_tracker            tx_queue            Outbound posted writes and their payload
 ``ob_np``                 ob_tracker            tx_queue            Outbound reads, I/O and configuration requests
 ``ib_cpl``, ``ib_cd``     ib_bridge             tx_queue            Completions for inbound reads and their payload
@@ -112,7 +117,9 @@ In the inbound bridge, posted TLPs retire strictly in arrival order. A TLP that 
 5 Flow Control
 ==============
 
-Link control records the partner's InitFC1 or InitFC2 values and hands them to the transmit credit gates on entry to DL_Active. The gates use 8-bit header and 12-bit data counters with modular comparison. A zero initial advertisement means infinite credits. An UpdateFC that is nonzero for an infinite field, or that advances a limit by half the counter range or more, is a flow control protocol error and is ignored.
+Link control records the partner's InitFC1 or InitFC2 values and hands them to the transmit credit gates on entry to DL_Active. It reports a finite initial value below one 512-byte TLP, or above half the counter range, as a flow control protocol error. The gates use 8-bit header and 12-bit data counters with modular comparison. A zero initial advertisement means infinite credits. An UpdateFC that is nonzero for an infinite field, or that would leave more than half the counter range available beyond the credits consumed, is a flow control protocol error and is ignored. The check is made against the credits consumed, so a series of small steps cannot build up an over-advertisement.
+
+When DL_Up falls, link control warns the transmit data link one cycle ahead, and the transmit data link empties everything it has not yet handed to the LPHY. No TLP reaches the LPHY while DL_Up is low.
 
 Completion space is reserved in the completion ring when a read is issued, so completion credits are advertised as infinite. Every non-posted request with data that may come from below is answered UR, so the non-posted queue stores headers only and counts data credits without storing data.
 
@@ -122,6 +129,8 @@ Completion space is reserved in the completion ring when a read is issued, so co
 A 10-bit tag is ``{generation, index}`` with the generation taking 01, 10 and 11 in turn, so a completion that arrives after its request timed out and the index was reused no longer matches and is dropped as unexpected. An 8-bit tag is the index. The completion timeout runs from the request's acceptance on the AXI slave, so a request held for credits also times out. A request that times out while still queued is cancelled and discarded before the credit gate. An index returns to the free list only after its TLP has left or been discarded and the quarantine interval has passed.
 
 Every check of a completion against its request runs in the tracker's completion stage, a single read-modify-write of the entry that handles one completion per cycle and is serialized with the timeout scan. A read is admitted only while its completion space is free and the R beats owed by all admitted reads stay at or below 448.
+
+Ahead of the ring commit, the receive buffers keep their own record of each open request (generation, DWs owed, ring granules reserved), opened and closed by the tracker. A completion whose tag, generation or Requester ID does not match, or that is longer than its read still owes, is discarded there without ring space and counted as unexpected. Every other completion is paid out of its own read's reservation, and the record returns what is left when the tracker closes the request. This check only filters, and the outcome is still decided in the completion stage.
 
 7 RAMs
 ======

@@ -21,10 +21,12 @@ The unit is built from the following modules.
      - Function
    * - ``frp_ob_tracker``
      - top, coarse timer, tag and non-posted arbitration, containment gating
+   * - ``frp_ob_tracker_decode``
+     - AR or AW register, end address, window decode, link state of the burst
    * - ``frp_ob_tracker_rd_req``
-     - AR register, window decode, read split, tag and ring admission
+     - read split, tag and ring admission, read headers
    * - ``frp_ob_tracker_wr_req``
-     - AW and W registers, write split on strobes and 512-byte boundaries
+     - burst queue, W register, write split on strobes and 512-byte boundaries
    * - ``frp_ob_tracker_realign``
      - posted payload alignment to DW 0
    * - ``frp_ob_tracker_table``
@@ -69,87 +71,216 @@ the following.
 
 Bits [11:0] of ``mem_offset`` are ignored and the offset is added in whole
 4 KiB pages, so 4 KiB, MRRS and 512-byte boundaries fall at the same place
-on both sides. The ECAM offset
-gives the bus in bits [27:20], device [19:15], function [14:12] and register
-[11:2]. FIXED and WRAP bursts are answered with SLVERR. While DL_Up is low or
-containment is active, every new burst is answered at once with SLVERR and
-its write data is taken and dropped.
+on both sides. The ECAM offset gives the bus in bits [27:20], device
+[19:15], function [14:12] and register [11:2]. FIXED and WRAP bursts are
+answered with SLVERR. While DL_Up is low or containment is active, every
+new burst is answered at once with SLVERR and its write data is taken and
+dropped.
 
 The windows, the offset and every other configuration field are read from
 a registered copy of ``cfg_i`` inside the tracker, so a register write takes
-effect one cycle after it reaches ``cfg_i``.
+effect one cycle after it reaches ``cfg_i``. The end of the ECAM window is
+summed into a register of its own from that copy, so ``ecam_base`` and
+``ecam_buses`` take effect one cycle later still.
 
-``s_axi_arready`` and ``s_axi_awready`` are low during reset and are gated by
-a flop that sets in the first clock after the synchronized reset releases. A
-request presented in the first cycle after reset is therefore taken one
-cycle later, and never by a register that is still held in reset.
+2.2 Address decode
+------------------
 
-2.2 Reads
+Reads and writes share one decode module, ``frp_ob_tracker_decode``, which
+holds the AR or AW register. The register takes the window of the start
+address, decoded from the AXI inputs, and the low 16 bits of the last byte
+of the burst, formed as the address with its size mask set plus ``len``
+shifted by ``size``. The upper bits of the last byte are those of the start
+address unless the low sum carries, which happens only for a burst that
+crosses a 64 KiB boundary and therefore breaks the AXI 4 KiB rule. The
+upper 48 bits of the address are compared with every window bound as the
+address is taken, so the decode cycle compares only the low 16 bits of the
+last byte and combines the results. A burst whose low sum carries waits two
+cycles before its decode, one to step the upper bits and one to compare
+them again. In the decode cycle the window of the last byte is compared
+with that of the first, and the burst gets its link state or its immediate
+response.
+
+The register also keeps an alive bit. It is set when the address is taken
+with DL_Up high and clears in any cycle DL_Up is low, so a burst whose
+address was taken before a DL_Up fall is never decoded as sendable after
+it, even when DL_Up is high again by then. Ready is low during reset and is
+gated by a flop that sets in the first clock after the synchronized reset
+releases. A request presented in the first cycle after reset is therefore
+taken one cycle later, and never by a register that is still held in reset.
+
+2.3 Reads
 ---------
 
-The AR register also takes the window of the start address and the low
-16 bits of the last byte of the burst, formed as the address with its size
-mask set plus ``arlen`` shifted by ``arsize``. The upper bits of the last
-byte are those of the start address unless the low sum carries, which
-happens only for a burst that crosses a 64 KiB boundary and therefore
-breaks the AXI 4 KiB rule. Such a burst waits one cycle before its decode
-while the upper bits are stepped. The write side forms the end of a write
-burst the same way.
+The read side works on the decode module output directly. Its decode cycle
+compares the windows, adds the memory offset, cuts the first TLP, takes a
+tag and builds the header, so a request reaches ``ob_np`` two cycles after
+the AR handshake. Further TLPs of the same burst follow one per cycle. A
+memory read is cut at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to
+4096 bytes), which also keeps it inside one 4 KiB page. I/O and
+configuration bursts are cut into one-DW requests, each with its own tag.
 
 The PCIe page of the first TLP is summed from the AR register in the
 decode stage, and later TLPs of the burst take it from a register that
-steps when a TLP crosses 4 KiB. The page sum, the window compares and the
-address increments are written as parallel-prefix logic, because synthesis
-builds a plain add or compare of that width as a ripple chain that does not
-fit in the decode stage.
-
-The AR register is followed by one decode stage that compares the windows,
-adds the memory offset, cuts the first TLP, takes a tag and builds the
-header, so a request reaches ``ob_np`` two cycles after the AR handshake.
-Further TLPs of the same burst follow one per cycle. A memory read is cut
-at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to 4096 bytes), which
-also keeps it inside one 4 KiB page. I/O and configuration bursts are cut
-into one-DW requests, each with its own tag.
+steps when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
+are stepped. Because a burst spans less than 64 KiB, the upper bits of a
+piece are those of the start address until the low bits carry, and those
+of the last byte after. The I/O and ECAM offsets of the start
+address are summed from the AXI inputs when the address is taken, on the
+parallel-prefix page adder with a carry in, and later pieces step the
+offset by their size. The header build therefore has no subtract behind the
+window select. The page sum, the window compares and the address
+increments are written as parallel-prefix logic, because synthesis builds a
+plain add or compare of that width as a ripple chain that does not fit in
+the decode stage.
 
 A TLP is issued only when a tag is free, its ring space is free and the
 output FIFO has room. A burst is admitted only while the R beats owed by
-all admitted bursts, its own included, stay at or below 448.
+all admitted bursts, its own included, stay at or below 448. A burst whose
+link state is lost after some of its TLPs were issued closes its entry list
+at once.
 
-2.3 Writes
+2.4 Writes
 ----------
 
-A write burst is taken into an AW register, where its window is decoded in
-the next cycle. The decoded burst then waits in a two-entry queue and moves
-up to the current burst when the burst before it ends. ``s_axi_awready`` is
-formed from registers only, and the AW register refills in the cycle its
-burst moves to the queue, so one burst can be taken every cycle and a burst
-of two W beats follows the previous one with no idle cycle.
+A decoded write burst waits in a two-entry queue and moves up to the
+current burst when the burst before it ends. ``s_axi_awready`` is formed
+from registers only, and the AW register refills in the cycle its burst
+moves to the queue, so one burst can be taken every cycle and a burst of
+two W beats follows the previous one with no idle cycle.
 
-Write data is taken one W beat a cycle into a register and cut into TLP
-pieces. A posted memory write TLP ends before an empty DW, before a partial
-DW that cannot end it, after a partial DW that is not its first, at a
-512-byte PCIe boundary and at the end of the burst. Its first DW must have
-enables reaching byte 3 and its last DW enables starting at byte 0, so
-every multi-DW TLP has contiguous enables as the PCIe rules require, and a
-DW with other enables is sent as a TLP of its own. A TLP that runs to the
-end of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
+Write data is taken one W beat a cycle into a register, together with four
+32-bit class vectors of its strobes (any byte, all bytes, enables that may
+open a multi-DW TLP, enables that may close one). A W beat is taken only
+for the current burst, or for the queued burst that moves up in the same
+cycle, so the burst that owns a beat is always known when it is taken.
+
+The beat window of the current beat (its DWs, the DWs at or after its last
+DW, its first DW and whether a 512-byte boundary follows it) is kept in
+registers. It is formed for the next beat and for the burst that moves up
+ahead of the selects that load it. The segment search then works on one-hot
+and thermometer vectors with prefix ORs, from the beat register, the window
+registers and a thermometer of the position already sent in the beat, and
+encodes the first and last DW of the segment only for the header and the
+realigner.
+
+A posted memory write TLP ends before an empty DW, before a partial DW that
+cannot end it, after a partial DW that is not its first, at a 512-byte PCIe
+boundary and at the end of the burst. Its first DW must have enables
+reaching byte 3 and its last DW enables starting at byte 0, so every
+multi-DW TLP has contiguous enables as the PCIe rules require, and a DW
+with other enables is sent as a TLP of its own. A TLP that runs to the end
+of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
 beats give one TLP per beat.
 
 The payload of each TLP is aligned to DW 0 by the realigner, which holds a
-full beat until it knows whether the TLP continues. When the last segment of
-a TLP overflows that beat, the realigner sends the remainder in the next
+full beat until it knows whether the TLP continues. When the last segment
+of a TLP overflows that beat, the realigner sends the remainder in the next
 cycle and takes a segment that opens the next TLP in the same cycle, so the
 W side runs at one beat per cycle. A 256-byte TLP therefore takes two
 cycles when it is aligned to 128 bytes and three when it is not, against
 0.297 TLP per cycle needed for the posted-write target.
-I/O and configuration writes send one request per DW with nonzero strobes,
-with the DW in ``np_data``.
 
-Posted writes get B OKAY once every TLP header of the burst has been
-accepted on ``ob_p``. I/O and configuration writes get B when the
-completions of all their requests have arrived, with the worst status
-(DECERR above SLVERR above OKAY). A write burst with no enabled byte gets
-OKAY without a TLP.
+I/O and configuration writes send one request per DW with nonzero strobes,
+with the DW in ``np_data``. The window offset of the request is the offset
+of the beat's 128-byte line plus the DW index, added as a 7-bit sum with a
+carry select. The line offset is kept in a register that is set when the
+burst moves up and stepped by 128 when a beat crosses a line.
+
+Posted writes get B OKAY once every TLP header of the burst has left the
+write side, accepted on ``ob_p`` or discarded with the link. I/O and
+configuration writes get B when the completions of all their requests have
+arrived, with the worst status (DECERR above SLVERR above OKAY). A write
+burst with no enabled byte gets OKAY without a TLP. The burst records and
+entries for B are registered once on their way into the B lists, so B
+comes one cycle later than the last header and the list counts start from
+flops.
+
+2.5 DL_Up fall
+--------------
+
+Every burst carries an alive bit from its address handshake on, in the
+decode register, in each queue entry and in the current burst, and the bit
+clears in any cycle DL_Up is low. When a W beat is taken, the alive bit of
+its burst, with DL_Up in that cycle, is kept with the beat. The B response
+of a burst uses that flag of its last beat: SLVERR when it is clear,
+otherwise the response the burst would have had with the link up.
+
+While DL_Up is low nothing is offered on ``ob_p``, ``ob_pd`` or ``ob_np``,
+even a request that was offered in the cycle before and not yet taken.
+Posted headers still in the output FIFO are dropped and counted for B, the
+realigner is held cleared, and the current burst cuts no more TLPs and
+skips its remaining beats. Non-posted requests stay in their output FIFOs
+until containment drops them, or until DL_Up rises again without
+containment. The transmit queue discards what it already holds when
+containment starts.
+
+2.6 Cover points
+----------------
+
+The request path carries the following cover points (``FRP_COVER``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Module
+     - Event
+   * - ``cov_read_owed_limit``
+     - rd_req
+     - read admission held at the R-beat limit of 448
+   * - ``cov_read_ring_wait``
+     - rd_req
+     - read admission held for completion ring space
+   * - ``cov_read_mem_3dw``, ``cov_read_mem_4dw``
+     - rd_req
+     - memory read with a 3-DW and a 4-DW header
+   * - ``cov_read_io``, ``cov_read_cfg0``, ``cov_read_cfg1``
+     - rd_req
+     - I/O read, configuration read Type 0 and Type 1
+   * - ``cov_write_mem_3dw``, ``cov_write_mem_4dw``
+     - wr_req
+     - memory write with a 3-DW and a 4-DW header
+   * - ``cov_write_io``, ``cov_write_cfg0``, ``cov_write_cfg1``
+     - wr_req
+     - I/O write, configuration write Type 0 and Type 1
+   * - ``cov_write_ahead_at_fall``
+     - wr_req
+     - DL_Up falls with a live write decoded ahead in the burst queue
+   * - ``cov_write_last_beat_at_fall``
+     - wr_req
+     - a last W beat taken in the cycle DL_Up falls
+   * - ``cov_burst_not_incr``
+     - decode
+     - FIXED or WRAP burst refused, on the read and the write side
+   * - ``cov_link_down_at_once``
+     - decode
+     - burst answered at once because DL_Up is low, read and write side
+
+Two directed top-level tests drive the request path beyond the shared
+suite. ``test_req_design.window_decode_requests`` sends I/O and ECAM Type 0
+and Type 1 reads and writes and checks their headers and data at the
+partner, sends memory reads and writes with 3-DW and 4-DW headers, and
+checks that FIXED and WRAP bursts get SLVERR and send nothing.
+``test_req_design.write_responses_across_fall`` holds the data of four
+writes, three of them decoded ahead, drops LinkUp and releases the data at
+13 distances from the drop. Each B response is checked against the rule of
+the interface specification, section 5.3, from the AW, last W and DL_Up
+values sampled at each edge, and no TLP may start on the LPHY while DL_Up
+is low. The sweep must place a last W beat both in the cycle before the
+fall and in the cycle of the fall. ``test_req_design.reads_held_at_r_beat_limit``
+holds R while four reads of 128 beats are issued and checks that the
+fourth reaches the partner only after R is released.
+
+The cover points were counted with line and user coverage over a subset of
+the top-level tests: the six tests of ``test_tl_outbound``,
+``test_tl_review.containment_256_reads``,
+``test_dl_linkdown.access_first_cycle_after_reset``,
+``test_tl_closure.writes_at_dl_up_fall`` and the three tests above. Every
+point was hit. The I/O, ECAM, FIXED and WRAP points and the R-beat limit
+were hit only by the tests of ``test_req_design``, and the two DL_Up fall
+points only by those and ``test_tl_closure.writes_at_dl_up_fall``. The
+rest of the suite was not run with coverage.
 
 3 Tracker entries
 =================
@@ -178,9 +309,6 @@ timeout scan read and write them every cycle. The fields are listed below.
    * - remaining bytes, next lower address
      - 20
      - byte count and lower address checks
-   * - reserved granules
-     - 9
-     - ring space still held
    * - tick
      - 16
      - acceptance time, then quarantine start
@@ -205,8 +333,11 @@ that first visit.
 4 Completion stage
 ==================
 
-Completions are taken from ``cq`` one per cycle into a register and then
-handled by a single read-modify-write of the entry. The sizes that depend
+Completions reach ``cq`` only after the early completion check of the
+receive buffers has matched them to an open request (receive buffers
+document, section 3). That check only filters, and every completion is
+checked again here. Completions are taken from ``cq`` one per cycle into a
+register and then handled by a single read-modify-write of the entry. The sizes that depend
 on the header alone (length in DWs, granules, byte count, bytes carried,
 final flag and end lower address) are formed from ``cq`` before that
 register, so the stage itself starts its entry checks from flops. The
@@ -255,6 +386,19 @@ Count and Lower Address of I/O and configuration completions are not
 checked. A poisoned completion that is not the last keeps the entry open,
 so the rest of the request is not reported as unexpected.
 
+Every outcome, from this stage or from the timeout scan, is sent one cycle
+later on ``tag_close_o`` (two a cycle at most), which closes the early
+check's record of the request and returns the ring space it still holds. A
+tag that is granted is sent one cycle later on ``tag_open_o`` with its
+generation as sent, the DWs it owes (its Length for a read, none for a
+write) and its ring reservation.
+
+Unexpected completions found here and stray completions counted by the
+early check (up to five a beat on ``cpl_stray_i``) are added into one count,
+and ``err_o[ERR_UNEXP_CPL]`` pulses once a cycle while the count is not
+zero, so each one is counted once. The header log output takes this stage's
+header, or otherwise the one on ``cpl_log_i``.
+
 5 Completion ring
 =================
 
@@ -270,8 +414,7 @@ per cycle, and
 links and ends are kept in three 1,024-deep one-read one-write RAMs.
 
 The slot, the record and the link are written in the push cycle. The end
-granule of a chunk and its credit charge are formed one cycle later from
-registers, and the end is written to the end RAM, together with the
+granule of a chunk is formed one cycle later from registers, and the end is written to the end RAM, together with the
 consumed mark of a chunk that is not linked, one cycle after that from
 flops. The completion checks take most of the push cycle, and the end add
 with the load of the end RAM inputs does not fit behind them at 360 MHz. A
@@ -280,22 +423,18 @@ written before it is read.
 
 A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
 not start on a 16-byte boundary, because only its first completion can
-start inside a granule. Ring space is a signed credit that starts at 2,048
-granules. It is reduced by each reservation and by the granules of every
-chunk that is not charged to a reservation, and it is increased by each
-release and by the unused reservation when an entry reaches its outcome. A
-read is admitted only while the credit covers its reservation. Because a
-charge lands one cycle after its chunk, the credit reads as zero in that
-cycle, so no read is admitted against space the charge is about to take.
+start inside a granule. Ring space is a credit that starts at 2,048
+granules. It is reduced by each reservation and increased by each release
+and by ``resv_return_i``, the reservation that the early check finds unused
+when it closes a request. A read is admitted only while the credit covers
+its reservation, so the credit never falls below zero.
 
-A completion with a stale or unknown tag still takes ring space behind
-valid data, because the receive buffers commit it before the tag is known.
-The design charges that space against the credit, which holds back new
-reads, but space already promised to admitted reads can be taken by it.
-If a stream of such completions fills the ring, a valid completion can be
-refused by the receive buffers and its read then ends in a completion
-timeout. Checking the tag before the ring commit would need the entry state
-at the receive side and is not done.
+Only completions that passed the early check reach the ring, and each is
+paid out of its own read's reservation there, so no chunk is charged to the
+credit. A chunk that the completion stage does not link (unexpected after a
+timeout, malformed, poisoned) is released like the others. The ring
+therefore never holds more than the credit has given out, and a completion
+that follows the rules always finds its space.
 
 6 Read data and R responses
 ===========================
@@ -322,6 +461,18 @@ would hold its first beat until every TLP of the burst has its outcome,
 which adds the time of the slowest completion to every split read. The
 response is therefore kept per beat, and a master that needs one status per
 burst must combine the beat responses itself.
+
+The following cover points are placed in the completion side.
+
+=================================  ===========================================================
+Cover point                        Event
+=================================  ===========================================================
+``cov_all_tags_busy``              All 256 tracker entries are busy
+``cov_ring_fully_reserved``        The ring credit is zero
+``cov_cpl_meets_timeout``          A valid completion is in the completion stage while the scan
+                                   waits on its entry with the timeout due
+``cov_poisoned_last_at_timeout``   The same, for the poisoned last completion of a split read
+=================================  ===========================================================
 
 7 Timeout and containment
 =========================
@@ -422,10 +573,13 @@ credits withheld past the timeout with cancel and reuse, and the inbound
 ordering stamp.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=ob_tracker``) misses the 2.78 ns clock by 17 ps at two endpoints of the
-read header build, and meets it with 50 ps to spare by the layout estimate.
-The results of this target moved by up to 120 ps between runs on small RTL
-changes. In the last whole-design run (``make synth``) the worst tracker
-path was the timeout scan, which reads an entry, compares its age with
-``cpl_timeout`` and ``quarantine`` and writes the entry in one cycle. It
+UNIT=ob_tracker``) meets the 2.78 ns clock with 49.7 ps of netlist slack and
+35.4 ps by the layout estimate. The worst path is in the write request path
+(``u_wr_req.beat_addr_q`` to the non-posted output queue, 51 levels). The
+completion side has 213.7 ps (``u_table``) and 625 ps (``u_ring``) at its
+worst endpoints. The results of this target moved by up to 120 ps between
+runs on small RTL changes. In the last whole-design run (``make synth``),
+before the early completion check, the worst tracker path was the timeout
+scan, which reads an entry, compares its age with ``cpl_timeout`` and
+``quarantine`` and writes the entry in one cycle. It
 missed by 24 ps at 16 endpoints. Placement and routing have not been run.

@@ -54,7 +54,9 @@ module frp_tx_queue
   logic clear;
   logic run;
 
-  assign flush = ctm_i.active;
+  // Queued TLPs are discarded while DL_Up is low as well as in containment,
+  // so a posted TLP whose payload was cut off at a DL_Up fall never goes out
+  assign flush = ctm_i.active || !dl_up_i;
   assign clear = ctm_i.clear;
   assign run   = dl_up_i && !flush;
 
@@ -576,12 +578,32 @@ module frp_tx_queue
   // Errors and drain
   // ===========================================================================
 
+  // Every failing UpdateFC counts. The error vector carries one event per
+  // kind and cycle, so the types failing together are passed on one a cycle.
+  localparam int unsigned OWED_W = 3;
+
+  logic [OWED_W-1:0] fcpe_owed_q;
+  logic [  OWED_W:0] fcpe_total;
+
+  assign fcpe_total = (OWED_W + 1)'(fcpe_owed_q) + (OWED_W + 1)'(fcpe[FC_P])
+                    + (OWED_W + 1)'(fcpe[FC_NP]) + (OWED_W + 1)'(fcpe[FC_CPL]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcpe_owed_q <= '0;
+    end else if (fcpe_total > (OWED_W + 1)'({OWED_W{1'b1}})) begin
+      fcpe_owed_q <= '1;
+    end else if (fcpe_total != '0) begin
+      fcpe_owed_q <= OWED_W'(fcpe_total - 1'b1);
+    end
+  end
+
   err_vec_t err_d;
   err_vec_t err_q;
 
   always_comb begin
     err_d             = '0;
-    err_d[ERR_FCPE]   = |fcpe;
+    err_d[ERR_FCPE]   = (fcpe_total != '0);
     err_d[ERR_STARVE] = starve;
   end
 
@@ -600,9 +622,10 @@ module frp_tx_queue
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_p_hs, ob_p_valid_i, ob_p_ready_o, ob_p_i)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o, ob_np_i)
+  // The tracker withdraws an offer when DL_Up falls or containment starts
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_p_hs, ob_p_valid_i, ob_p_ready_o, ob_p_i, clk_i, rst_ni && run)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i, clk_i, rst_ni && run)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o, ob_np_i, clk_i, rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o, ib_cpl_i)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i)
   `FRP_ASSERT_KNOWN(a_txq_grant_known, grant)
@@ -631,5 +654,18 @@ module frp_tx_queue
   `FRP_ASSERT(
       a_txq_cpl_ido_id,
       (grant[FC_CPL] && !cpl_stamp_ok && !cpl_ro_pass && p_head_valid) |-> (cpl_head_completer != p_head_requester))
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic ido_taken;
+
+  assign ido_taken = (grant[FC_CPL] && !cpl_stamp_ok && !cpl_ro_pass && cpl_ido_pass)
+                   || (grant[FC_NP] && !np_stamp_ok && np_ido_pass);
+
+  `FRP_COVER(cov_txq_p_sent_np_starved, grant[FC_P] && np_head_valid && credit_blocked[FC_NP])
+  `FRP_COVER(cov_txq_cpl_pass_ro, grant[FC_CPL] && !cpl_stamp_ok && cpl_ro_pass)
+  `FRP_COVER(cov_txq_pass_ido, ido_taken)
 
 endmodule
