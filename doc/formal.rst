@@ -436,28 +436,28 @@ target. Two jobs run at a time.
 =============  =============  ==========================  ==================  ================  ======  ===========
 Job            File, task     Design and size             Engine              Depth             Time    Result
 =============  =============  ==========================  ==================  ================  ======  ===========
-replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       116 s   Pass
+replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       70 s    Pass
                tail           buffer, 16 index entries                        cycles
-replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         68 s    Pass
+replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         31 s    Pass
                window         free RAM data                                   (induction 3)
-replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  18 s    Pass
+replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  12 s    Pass
                wrap                                                           (reached at 11)
-credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         4 s     Pass
+credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         2 s     Pass
                               12 bits                                         (induction 4)
 tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         8 s     Pass
                proof                                                          (induction 2)
-posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         19 s    Pass
+posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         11 s    Pass
                               paths, 4 writes, 6-bit                          (induction 2)
                               stamps
-tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       15 s    Known
+tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       12 s    Known
                known          ``p_timeout_in_time``                           cycles                    failure
-ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         2 s     Pass
+ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         1 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
 ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       2 s     Known
                known          with ``p_trigger_wins``                         cycles                    failure
 =============  =============  ==========================  ==================  ================  ======  ===========
 
-``make formal`` took 154 seconds in all, with the simulator builds taken
+``make formal`` took 181 seconds in all, with the simulator builds taken
 from the compiler cache. With the cache off, the harness simulations alone
 took 249 seconds, beside four proofs run for a check, so a first run stays
 near 7 minutes. The machine was shared with other work, so every time is an
@@ -499,10 +499,10 @@ The following table gives the results of ``make formal``.
 =========  ======  ========  ====================================================================  ======
 Harness    Seed    Cycles    Cases reached                                                         Result
 =========  ======  ========  ====================================================================  ======
-credit     1       200,000   113,268 consumes, 25,288 blocked cycles, 498 FCPE                      Pass
-credit     2       200,000   114,077 consumes, 24,488 blocked cycles, 580 FCPE                      Pass
-replay     1       200,000   88,018 TLPs, 950 invalid Acks/Naks, 136 whole replay passes           Pass
-replay     2       200,000   81,418 TLPs, 851 invalid Acks/Naks, 150 whole replay passes           Pass
+credit     1       200,000   99,744 consumes, 45,650 blocked cycles, 521 FCPE                       Pass
+credit     2       200,000   99,432 consumes, 47,131 blocked cycles, 493 FCPE                       Pass
+replay     1       200,000   84,901 TLPs, 1,056 invalid Acks/Naks, 108 whole replay passes         Pass
+replay     2       200,000   82,154 TLPs, 812 invalid Acks/Naks, 124 whole replay passes           Pass
 ctm        1       200,000   4,684 containments, 938 drains ended at the bound, 105 release and    Pass
                              trigger clashes (20 failures of ``p_trigger_wins``)
 ctm        2       200,000   4,708 containments, 982 drains ended at the bound, 114 clashes (19    Pass

@@ -35,30 +35,29 @@ module frp_formal_tracker
   // Design
   // ===========================================================================
 
-  logic                      tag_avail;
-  logic      [TAG_IDX_W-1:0] tag_index;
-  logic      [          1:0] tag_gen;
-  logic                      np_cancel_valid;
-  logic      [TAG_IDX_W-1:0] np_cancel_index;
-  logic                      cq_ready;
-  logic                      chunk_push;
-  chunk_t                    chunk;
-  logic                      chunk_garbage;
-  logic      [   RESV_W-1:0] chunk_charge;
-  logic                      chunk_link;
-  logic      [  CHUNK_W-1:0] chunk_link_from;
-  logic      [   RESV_W-1:0] resv_return;
-  logic                      rd_done;
-  axi_resp_e                 rd_resp;
-  logic                      rd_ones;
-  logic                      rd_ordered;
-  logic      [  CHUNK_W-1:0] rd_chunk_head;
-  logic      [          7:0] rd_chunks;
-  logic                      wr_done;
-  axi_resp_e                 wr_resp;
-  logic                      idle;
-  hdr_log_t                  hdr_log;
-  err_vec_t                  err;
+  logic                       tag_avail;
+  logic       [TAG_IDX_W-1:0] tag_index;
+  logic       [          1:0] tag_gen;
+  logic                       np_cancel_valid;
+  logic       [TAG_IDX_W-1:0] np_cancel_index;
+  logic                       cq_ready;
+  logic                       chunk_push;
+  chunk_t                     chunk;
+  logic                       chunk_garbage;
+  logic                       chunk_link;
+  logic       [  CHUNK_W-1:0] chunk_link_from;
+  tag_close_t                 tag_close;
+  logic                       rd_done;
+  axi_resp_e                  rd_resp;
+  logic                       rd_ones;
+  logic                       rd_ordered;
+  logic       [  CHUNK_W-1:0] rd_chunk_head;
+  logic       [          7:0] rd_chunks;
+  logic                       wr_done;
+  axi_resp_e                  wr_resp;
+  logic                       idle;
+  hdr_log_t                   hdr_log;
+  err_vec_t                   err;
 
   frp_ob_tracker_table u_dut (
       .clk_i            (clk_i),
@@ -85,10 +84,9 @@ module frp_formal_tracker
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
       .chunk_garbage_o  (chunk_garbage),
-      .chunk_charge_o   (chunk_charge),
       .chunk_link_o     (chunk_link),
       .chunk_link_from_o(chunk_link_from),
-      .resv_return_o    (resv_return),
+      .tag_close_o      (tag_close),
       .rd_index_i       (rd_index_i),
       .rd_done_o        (rd_done),
       .rd_resp_o        (rd_resp),
