@@ -264,7 +264,7 @@ async def updatefc_in_fc_init1(dut):
 
 
 @cocotb.test()
-async def replay_buffer_full(dut):
+async def replay_full_keeps_oldest(dut):
     """Acks held back while 512-byte writes stream out: the 32 KiB replay buffer fills."""
     tb = TlTb(dut, seed=2108, budget=100_000, slave_backpressure=False)
     partner = tb.partner
