@@ -137,6 +137,13 @@ Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the 
 
 ``lphy_retrain_o`` is a one-cycle pulse on REPLAY_NUM rollover in DL_Active, or on a retrain request written to the control register. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
 
+3.4 Transmit when DL_Up falls
+-----------------------------
+
+No TLP, new or replayed, reaches the LPHY in or after the cycle in which DL_Up falls. In the cycle before the fall the block empties its transmit pipeline, so every beat that the LPHY has not taken by then is withdrawn, DLLPs included, and ``lphy_tx_valid_o`` may fall without the beat having been taken. A TLP that the LPHY had started is then never ended. The LPHY must not pass it on as a good TLP, which it can ensure by nullifying it or by dropping it with the link. Nothing is sent again until DL_Init, after containment has cleared the data link. The TLPs dropped this way are those that were not acknowledged, which section 4.4 covers.
+
+The containment clear is the only other case in which ``lphy_tx_valid_o`` falls before its beat has been taken.
+
 4 Data Link Behaviour
 =====================
 
@@ -159,10 +166,27 @@ Ack or Nak outside DL_Active               Ignored
 
 DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error.
 
-4.2 Advertised credits
-----------------------
+4.2 Flow Control
+----------------
 
 The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high. It never sends an UpdateFC for completions.
+
+The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
+
+A finite initial value must cover one TLP of the largest payload (512 bytes) and may not leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
+
+=============================================  ===========================================  =============================================
+DLLP and field                                 Error when                                   Action
+=============================================  ===========================================  =============================================
+InitFC1 or InitFC2 in DL_Init, header field    Above 128                                    Limit held at 128 if it is used
+InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 31, or above 2048                  Value used, held at 2048 if above
+InitFC1 or InitFC2 in DL_Init, NP data         Above 2048                                   Value used, held at 2048
+UpdateFC, finite field                         Available credits above 128 (header) or      The UpdateFC is ignored as a whole
+                                               2048 (data)
+UpdateFC, infinite field                       Nonzero                                      The UpdateFC is ignored as a whole
+=============================================  ===========================================  =============================================
+
+With the smallest legal credits (1 PH, 32 PD, 1 NPH, 1 NPD) every TLP can be sent once the partner returns its credits, so traffic in both directions never stalls. When ``ERR_FCPE`` is masked after an initial value below the minimum, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
 
 4.3 Receive rules
 -----------------
@@ -209,12 +233,12 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------
 
-A posted memory write gets OKAY on B when all its TLPs have been accepted into the transmit queue. An I/O or configuration write gets B when its completion arrives. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
+A posted memory write gets OKAY on B when each of its TLPs has been accepted into the transmit queue or discarded with the link. An I/O or configuration write gets B when its completions arrive. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
 
 ==========================================================  =====================
 Outcome                                                     Response
@@ -230,10 +254,40 @@ Address outside every window                                DECERR at once
 
 R data for a read is returned only after every inbound posted write received before its completion has its B response, unless the completion has Relaxed Ordering set.
 
+The response of a write that meets a DL_Up fall is decided by the cycle in which its last W beat is accepted. Let F be the first cycle in which DL_Up is low. A write whose AW and last W beat were both accepted before cycle F keeps the response it would have had with the link up, which is OKAY for a posted memory write, even if some of its TLPs had not yet been sent. Those TLPs are discarded with the link and counted as link-down losses. A write whose AW was accepted before cycle F and whose last W beat is accepted in cycle F or later gets SLVERR, whatever its address, and sends no further TLP. A write whose AW is accepted while DL_Up is low gets SLVERR at once. The following table gives the outcomes at the boundary.
+
+==========================================================  =============================================================
+Write                                                       Outcome
+==========================================================  =============================================================
+Last W beat accepted in cycle F - 1                         OKAY, its TLPs not yet sent are discarded
+Last W beat accepted in cycle F                             SLVERR
+AW accepted before F, last W beat accepted in F or later    SLVERR, also for a write decoded ahead of the current one
+AW accepted while DL_Up is low                              SLVERR at once
+I/O or configuration write, last W beat before F            Response of its completions, or SLVERR from containment
+==========================================================  =============================================================
+
+From cycle F on, and while DL_Up stays low, the AXI slave passes no TLP to the transmit queue. Posted TLPs that it still holds are discarded. Non-posted requests that it holds are kept, to be dropped by containment or sent when DL_Up rises again without containment. A write whose AW and last W beat fall in one period of DL_Up high is answered as if the link had not fallen, even when that period follows a fall. Containment leaves these responses unchanged, except that a write whose address is decoded while containment is active (one cycle after its AW is accepted, or later when earlier writes fill the two-burst queue) gets SLVERR at once.
+
 5.4 Limits
 ----------
 
 Up to 256 non-posted TLPs are outstanding. A read is accepted only while its completion space is free in the 32 KiB completion buffer and the R beats owed by all accepted reads stay at or below 448, so containment answers all of them within 512 cycles.
+
+5.5 Received completions
+------------------------
+
+A read TLP of n DWs holds ceil(n / 4) granules of 16 bytes in the completion buffer, plus one when it does not start on a 16-byte boundary, from its acceptance until its outcome. Every received completion is matched to its request before its data is stored, and only data that fits in its own read's space is stored. A completion whose LCRC and header rules pass is discarded without taking buffer space, logged in the first-error header log and counted once as an Unexpected Completion (non-fatal) in each of the following cases, taken in this order:
+
+=====================================================================================================  ====================
+Case                                                                                                   Kind
+=====================================================================================================  ====================
+No request outstanding on Tag[7:0], or Tag[9:8] = 00 with 10-bit tags                                  Unused tag
+Tag[9:8] differs from the generation sent with the request (00 with 8-bit tags)                       Stale generation
+Requester ID other than ``ROOT_ID``                                                                    Wrong Requester ID
+Length more than the DWs the request still owes, or more granules than it still holds                  Too long
+=====================================================================================================  ====================
+
+A request owes its Length in DWs (one for I/O and configuration reads, none for writes) less the Length of each earlier completion of it that was not discarded, including completions that end in the same beat ahead of it. A completion without data owes nothing. Such discards never delay or displace a valid completion. A completion that is not discarded is then checked against its request as in section 5.3 and the outbound error table of the register map document. That check is serialized with the completion timeout, so a completion that meets its request's timeout either gives the outcome or, arriving after it, is counted once as an Unexpected Completion. A completion that was not discarded and still finds no space, which the space rule above excludes for completions that follow the 64-byte RCB, is dropped, logged and counted as a Receiver Overflow (fatal), never lost without an error.
 
 6 AXI Master (Inbound)
 ======================
@@ -283,10 +337,14 @@ Assert_INTx and Deassert_INTx messages set and clear ``intx_o`` per pin. A messa
 
 The register map is given in the register map document, and ``sw/frp_regs.h`` carries the same offsets and fields for software. Every error has a status bit, a mask, a severity for uncorrectable errors and a saturating counter. TLP errors also load the first-error header log.
 
+An error counter counts every event, not every cycle with an event. Each bad, nullified or duplicate TLP and each bad DLLP counts once, also when up to four of them end in one receive beat, and so does each malformed, ECRC, poisoned or unsupported TLP found by the checker, up to five per beat. Two parts of the block reporting the same error in one cycle add both events. A counter saturates at 0xFFFF. The status bit, the output levels and the first-error header log take any number of events of one error in a cycle as one.
+
 9 Containment
 =============
 
-A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards their data, answers every outstanding outbound request with SLVERR at one response beat per cycle, answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+
+An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded and never reaches the AXI master. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
 10 Reset
 ========
@@ -311,8 +369,13 @@ Two inbound writes to one address                            Issued in arrival o
 Inbound write, then MSI                                      The MSI waits for the write's B
 Inbound write, then completion for an outbound read          R data waits for the write's B unless the completion has RO set
 Completion and completion timeout of one request together    Exactly one outcome: the completion stage and the timeout scan are serialized
+Stray completion and a valid one of the same request         The stray is discarded and counted, the valid one is taken, also within one beat
+Completion after its request's outcome                       Counted once as an Unexpected Completion, buffer space returned
 APB write-1-to-clear and a new error on one status bit       The bit stays set and the counter counts the new error
+APB write to a counter and a new error of that kind          The counter is cleared and then counts the new events of that cycle
+Several errors of one kind in one cycle                      Every event counts, from one unit or several
 Counter at its maximum and a new error                       The counter saturates at 0xFFFF
+Containment and an inbound write already issued              The write completes whole and containment waits for its B
 Containment trigger during containment                       Counted only
 Software release and a new trigger in one cycle              The trigger wins and containment continues
 ===========================================================  ===============================================================================================================

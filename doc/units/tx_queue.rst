@@ -47,16 +47,18 @@ The queue entry keeps the header, the request's index and NP data DW, its order 
 
 Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one.
 
-The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. An UpdateFC on ``rx_fc_i`` (kind UPDATE, while DL_Up is high) sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
+The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i`` (kind UPDATE, while DL_Up is high) sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
-The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP.
+The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP. The check of a finite field is made against the credits consumed rather than the old limit, so a series of UpdateFCs that each advance less than half the range cannot build up more than half the range available.
 
 ==========================  ==========================================================  ==========
 Field state                 Error condition                                             Result
 ==========================  ==========================================================  ==========
 Infinite                    Value not zero                                              ERR_FCPE
-Finite                      (value - CREDIT_LIMIT) mod 2^N of 2^(N-1) or more           ERR_FCPE
+Finite                      (value - CREDITS_CONSUMED) mod 2^N above 2^(N-1)            ERR_FCPE
 ==========================  ==========================================================  ==========
+
+A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed. No TLP of a type is granted in a cycle in which an UpdateFC of that type arrives, so the grant is never checked against a limit that the UpdateFC lowers in the same cycle.
 
 4 Ordering
 ==========
@@ -115,9 +117,11 @@ The following table gives the errors that the unit reports on ``err_o``.
 ==============  ==============================================================  ===============================
 Error           Cause                                                           Action
 ==============  ==============================================================  ===============================
-ERR_FCPE        UpdateFC failing a check of section 3                           UpdateFC ignored
+ERR_FCPE        UpdateFC failing a check of section 3, one pulse per DLLP       UpdateFC ignored
 ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  One pulse per blocked period
 ==============  ==============================================================  ===============================
+
+UpdateFCs of several types that fail in one cycle give one ERR_FCPE pulse each, in successive cycles, because the error vector carries one event per kind and cycle. Up to seven owed pulses are kept.
 
 ``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
 
@@ -126,9 +130,19 @@ While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-post
 8 Checks
 ========
 
-The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives.
+The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
+
+The following table gives the cover points.
+
+==============================  ===================================================================
+Cover point                     Event
+==============================  ===================================================================
+``cov_txq_p_sent_np_starved``   A posted TLP is granted while the non-posted head waits for credits
+``cov_txq_cpl_pass_ro``         A completion passes an older posted TLP by Relaxed Ordering
+``cov_txq_pass_ido``            A completion or non-posted request passes an older posted TLP by IDO
+==============================  ===================================================================
 
 9 Limits
 ========
 
-Synthesis and timing have not been run on the unit. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop, and it is the path most likely to need work at 360 MHz. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +99.8 ps and a layout estimate of +94.0 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.

@@ -333,6 +333,27 @@ package frp_pkg;
     logic [STAMP_W-1:0]    stamp;
   } rx_cpl_t;
 
+  // Tracker entry opened or closed, towards the early completion check
+  localparam int unsigned CPL_DWS_W = LEN_W + 1;
+  localparam int unsigned CPL_GRAN_W = 9;
+  localparam int unsigned TAG_CLOSES = 2;
+  localparam int unsigned CPL_STRAY_W = $clog2(RX_SLOTS + 1);
+
+  typedef logic [CPL_STRAY_W-1:0] cpl_stray_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_IDX_W-1:0]  index;
+    logic [1:0]            gen;
+    logic [CPL_DWS_W-1:0]  dws;
+    logic [CPL_GRAN_W-1:0] granules;
+  } tag_open_t;
+
+  typedef struct packed {
+    logic [TAG_CLOSES-1:0]                valid;
+    logic [TAG_CLOSES-1:0][TAG_IDX_W-1:0] index;
+  } tag_close_t;
+
   // Partner flow control DLLP, one per type per beat (the last one wins)
   typedef struct packed {
     logic                 valid;
@@ -410,6 +431,12 @@ package frp_pkg;
   localparam int unsigned ERRS = 23;
 
   typedef logic [ERRS-1:0] err_vec_t;
+
+  // Per-kind event counts of a unit that can raise one error kind several
+  // times in a cycle (one TLP or DLLP end per receive slot)
+  localparam int unsigned ERR_CNT_W = $clog2(RX_SLOTS + 1);
+
+  typedef logic [ERRS-1:0][ERR_CNT_W-1:0] err_cnt_t;
 
   // First-error header log capture
   typedef struct packed {
@@ -497,6 +524,16 @@ package frp_pkg;
 
   function automatic logic [SEQ_W-1:0] frp_seq_of_dw(input logic [DW_W-1:0] dw);
     return {dw[3:0], dw[15:8]};
+  endfunction
+
+  // Events of one error kind among the ends of a beat
+  function automatic logic [ERR_CNT_W-1:0] frp_err_count(input logic [RX_SLOTS-1:0] events);
+    logic [ERR_CNT_W-1:0] count;
+    count = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      count = count + ERR_CNT_W'(events[slot]);
+    end
+    return count;
   endfunction
 
 endpackage

@@ -23,7 +23,7 @@ module frp_dl_rx_seq
     output logic                      rx_tlp_seen_o,
     output dl_acknak_t                acknak_req_o,
     input  logic                      acknak_sent_i,
-    output err_vec_t                  err_o
+    output err_cnt_t                  err_o
 );
 
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
@@ -88,6 +88,9 @@ module frp_dl_rx_seq
 
   // Lanes in position order. A bad or out of sequence TLP asks for a Nak
   // only while none is scheduled, and the next accepted TLP clears that.
+  // The chain runs whatever the state. Outside DL_Active or in containment
+  // the flush below discards its state updates and the outputs are gated,
+  // which keeps ctm_i off the long path into NEXT_RCV_SEQ.
   always_comb begin
     logic sched;
     accepted  = '0;
@@ -97,7 +100,7 @@ module frp_dl_rx_seq
     duplicate = '0;
     nak_event = '0;
     for (int e = 0; e < SLOTS; e++) begin
-      if (active && tlp_good[e]) begin
+      if (tlp_good[e]) begin
         if (match[e][SLOT_W'(accepted)]) begin
           accept[e] = 1'b1;
         end else if (behind[e][SLOT_W'(accepted)]) begin
@@ -106,7 +109,7 @@ module frp_dl_rx_seq
           nak_event[e] = 1'b1;
         end
       end
-      if (active && tlp_bad[e]) begin
+      if (tlp_bad[e]) begin
         nak_event[e] = 1'b1;
       end
       if (accept[e]) begin
@@ -221,28 +224,52 @@ module frp_dl_rx_seq
   dl_fc_t     [FC_TYPES-1:0] fc_q;
   dl_acknak_t                acknak_q;
   logic                      tlp_seen_q;
-  err_vec_t                  err_q;
+  logic       [   SLOTS-1:0] bad_tlp_q;
+  logic       [   SLOTS-1:0] dup_tlp_q;
+  logic       [   SLOTS-1:0] nullified_q;
+  logic       [   SLOTS-1:0] bad_dllp_q;
+  err_cnt_t                  err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fc_q       <= '0;
-      acknak_q   <= '0;
-      tlp_seen_q <= 1'b0;
-      err_q      <= '0;
+      fc_q        <= '0;
+      acknak_q    <= '0;
+      tlp_seen_q  <= 1'b0;
+      bad_tlp_q   <= '0;
+      dup_tlp_q   <= '0;
+      nullified_q <= '0;
+      bad_dllp_q  <= '0;
     end else if (clear_i) begin
-      fc_q       <= '0;
-      acknak_q   <= '0;
-      tlp_seen_q <= 1'b0;
-      err_q      <= '0;
+      fc_q        <= '0;
+      acknak_q    <= '0;
+      tlp_seen_q  <= 1'b0;
+      bad_tlp_q   <= '0;
+      dup_tlp_q   <= '0;
+      nullified_q <= '0;
+      bad_dllp_q  <= '0;
     end else begin
-      fc_q                 <= fc_d;
-      acknak_q             <= acknak_d;
-      tlp_seen_q           <= |tlp_good;
+      fc_q        <= fc_d;
+      acknak_q    <= acknak_d;
+      tlp_seen_q  <= |tlp_good;
+      bad_tlp_q   <= active ? nak_event : '0;
+      dup_tlp_q   <= active ? duplicate : '0;
+      nullified_q <= active ? tlp_nullified : '0;
+      bad_dllp_q  <= dllp_end & ~dllp_good;
+    end
+  end
+
+  // The ends of a beat are counted one cycle after they are classified, to
+  // keep the adders off the sequence check. A clear does not reach this
+  // stage, so errors classified just before it still count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
       err_q                <= '0;
-      err_q[ERR_BAD_TLP]   <= |nak_event;
-      err_q[ERR_DUP_TLP]   <= |duplicate;
-      err_q[ERR_NULLIFIED] <= active && (|tlp_nullified);
-      err_q[ERR_BAD_DLLP]  <= |(dllp_end & ~dllp_good);
+      err_q[ERR_BAD_TLP]   <= frp_err_count(RX_SLOTS'(bad_tlp_q));
+      err_q[ERR_DUP_TLP]   <= frp_err_count(RX_SLOTS'(dup_tlp_q));
+      err_q[ERR_NULLIFIED] <= frp_err_count(RX_SLOTS'(nullified_q));
+      err_q[ERR_BAD_DLLP]  <= frp_err_count(RX_SLOTS'(bad_dllp_q));
     end
   end
 
@@ -263,7 +290,7 @@ module frp_dl_rx_seq
     seq_o.start_pos   = crc_i.marks.start_pos;
     seq_o.end_tlp     = tlp_end;
     seq_o.end_pos     = crc_i.marks.end_pos;
-    seq_o.end_ok      = accept;
+    seq_o.end_ok      = active ? accept : '0;
     seq_o.open_tlp    = crc_i.marks.valid && crc_i.marks.open_tlp;
     seq_o.abandon_tlp = crc_i.marks.valid && crc_i.marks.abandon_tlp;
   end
@@ -272,7 +299,7 @@ module frp_dl_rx_seq
   // Assertions
   // ===========================================================================
 
-  `FRP_ASSERT(a_accept_only_active, |accept |-> active)
+  `FRP_ASSERT(a_accept_only_active, |seq_o.end_ok |-> (dl_state_i == DL_ACTIVE) && !ctm_active_i)
   `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
   `FRP_ASSERT(
       a_req_drops_after_sent,

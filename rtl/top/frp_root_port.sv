@@ -166,6 +166,7 @@ module frp_root_port
   ctm_t                           ctm;
   dl_state_e                      dl_state;
   logic                           dl_up;
+  logic                           dl_up_fall;
   logic                           link_idle;
 
   // ===========================================================================
@@ -224,6 +225,11 @@ module frp_root_port
   logic          [RING_PTR_W-2:0] ring_rd_granule;
   logic          [    BEAT_W-1:0] ring_rd_data;
   logic          [RING_PTR_W-1:0] ring_release;
+  tag_open_t                      tag_open;
+  tag_close_t                     tag_close;
+  logic          [  CPL_GRAN_W:0] cpl_resv_return;
+  cpl_stray_t                     cpl_stray;
+  hdr_log_t                       cpl_log;
 
   logic                           ob_p_valid;
   logic                           ob_p_ready;
@@ -258,15 +264,14 @@ module frp_root_port
   // ===========================================================================
 
   err_vec_t                       err_link_ctrl;
-  err_vec_t                       err_dl_rx;
+  err_cnt_t                       err_dl_rx;
   err_vec_t                       err_replay;
   err_vec_t                       err_tx_queue;
-  err_vec_t                       err_tlp_check;
+  err_cnt_t                       err_tlp_check;
   err_vec_t                       err_rx_buf;
   err_vec_t                       err_ob_tracker;
   err_vec_t                       err_ib_bridge;
   err_vec_t                       err_msg;
-  err_vec_t                       err_all;
 
   hdr_log_t                       hdr_log_check;
   hdr_log_t                       hdr_log_tracker;
@@ -278,9 +283,6 @@ module frp_root_port
   logic                           drained_ib_bridge;
   logic                           drained_replay;
   logic                           drained_all;
-
-  assign err_all = err_link_ctrl | err_dl_rx | err_replay | err_tx_queue | err_tlp_check
-                 | err_rx_buf | err_ob_tracker | err_ib_bridge | err_msg;
 
   assign drained_all = drained_tx_queue && drained_rx_buf && drained_ob_tracker
                      && drained_ib_bridge && drained_replay;
@@ -309,6 +311,7 @@ module frp_root_port
       .partner_fc_o       (partner_fc),
       .dl_state_o         (dl_state),
       .dl_up_o            (dl_up),
+      .dl_up_fall_o       (dl_up_fall),
       .link_idle_o        (link_idle),
       .err_o              (err_link_ctrl)
   );
@@ -350,6 +353,7 @@ module frp_root_port
       .cfg_i             (cfg),
       .ctm_i             (ctm),
       .dl_state_i        (dl_state),
+      .dl_up_fall_i      (dl_up_fall),
       .tx_tlp_valid_i    (tx_tlp_valid),
       .tx_tlp_ready_o    (tx_tlp_ready),
       .tx_tlp_i          (tx_tlp),
@@ -467,6 +471,7 @@ module frp_root_port
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
+      .rx_tlp_i         (rx_tlp),
       .rx_chk_i         (rx_chk),
       .pq_valid_o       (pq_valid),
       .pq_ready_i       (pq_ready),
@@ -484,6 +489,11 @@ module frp_root_port
       .ring_rd_granule_i(ring_rd_granule),
       .ring_rd_data_o   (ring_rd_data),
       .ring_release_i   (ring_release),
+      .tag_open_i       (tag_open),
+      .tag_close_i      (tag_close),
+      .resv_return_o    (cpl_resv_return),
+      .cpl_stray_o      (cpl_stray),
+      .cpl_log_o        (cpl_log),
       .updfc_req_o      (updfc_req),
       .updfc_credit_o   (updfc_credit),
       .updfc_sent_i     (updfc_sent),
@@ -558,6 +568,11 @@ module frp_root_port
       .ring_rd_data_i   (ring_rd_data),
       .ring_release_o   (ring_release),
       .p_retired_i      (p_retired),
+      .tag_open_o       (tag_open),
+      .tag_close_o      (tag_close),
+      .resv_return_i    (cpl_resv_return),
+      .cpl_stray_i      (cpl_stray),
+      .cpl_log_i        (cpl_log),
       .hdr_log_o        (hdr_log_tracker),
       .drained_o        (drained_ob_tracker),
       .err_o            (err_ob_tracker)
@@ -655,7 +670,10 @@ module frp_root_port
   // Registers and containment
   // ===========================================================================
 
-  frp_regs u_regs (
+  frp_regs #(
+      .ERR_VECS(7),
+      .ERR_CNTS(2)
+  ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .apb_psel         (apb_psel),
@@ -674,7 +692,9 @@ module frp_root_port
       .dl_up_i          (dl_up),
       .link_idle_i      (link_idle),
       .drained_i        (drained_all),
-      .err_i            (err_all),
+      .err_vec_i        ({err_link_ctrl, err_replay, err_tx_queue, err_rx_buf, err_ob_tracker,
+                          err_ib_bridge, err_msg}),
+      .err_cnt_i        ({err_dl_rx, err_tlp_check}),
       .hdr_log_check_i  (hdr_log_check),
       .hdr_log_tracker_i(hdr_log_tracker),
       .hdr_log_bridge_i (hdr_log_bridge),
@@ -693,6 +713,7 @@ module frp_root_port
   // ===========================================================================
 
   `FRP_ASSERT(a_dl_up_only_active, dl_up |-> (dl_state == DL_ACTIVE), clk_i, rst_n)
-  `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i, rst_n)
+  `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i,
+              rst_n && !dl_up_fall && !ctm.clear)
 
 endmodule

@@ -1,0 +1,296 @@
+# =============================================================================
+# test_credit_design.py : transmit credits, ordering and replay room
+# =============================================================================
+
+import cocotb
+
+from frp_env.partner import (DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, INIT2_TYPES, TINY_CREDITS,
+                             UPDATE_TYPES, fc_dllp)
+from frp_env.tb import EP_BAR32
+from frp_model import tlp as tlpmod
+from frp_model import transaction as tl
+from test_tl_env import TlTb, pattern
+from test_tl_inbound import ReadCapture
+from test_tl_mixed import both_ways
+
+# Flow control protocol error, from the register map
+ERR_FCPE = 9
+CONTAIN = 2
+
+# 16 posted data credits are below one TLP of the 512-byte MPS
+BELOW_MINIMUM = {FC_P: (1, 16), FC_NP: (1, 1), FC_CPL: (0, 0)}
+
+# Smallest legal advertisement with finite completion credits as well
+TINY_FINITE_CPL = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (1, 32)}
+
+# Writes that split into full 512-byte TLPs, reads of several TLPs
+LARGE_SIZES = (1, 4, 60, 256, 512, 700, 1024, 3000)
+
+
+@cocotb.test()
+async def minimum_credits_both_ways(dut):
+    """The partner advertises 1 PH, 32 PD, 1 NPH and 1 NPD with traffic both ways."""
+    tb = TlTb(dut, seed=2101, budget=400_000, credits=TINY_CREDITS, credit_return_delay=60)
+    await tb.reset()
+    await tb.bring_up()
+    await both_ways(tb, 60, 2101, sizes=LARGE_SIZES)
+    tb.final_check()
+
+
+@cocotb.test()
+async def minimum_credits_finite_cpl(dut):
+    """As above with 1 completion header and 32 completion data credits."""
+    tb = TlTb(dut, seed=2102, budget=400_000, credits=TINY_FINITE_CPL, credit_return_delay=60)
+    await tb.reset()
+    await tb.bring_up()
+    await both_ways(tb, 60, 2102, sizes=LARGE_SIZES)
+    tb.final_check()
+
+
+@cocotb.test()
+async def below_minimum_credits_contained(dut):
+    """16 posted data credits: ERR_FCPE, containment, and every request answered."""
+    tb = TlTb(dut, seed=2103, budget=60_000, credits=BELOW_MINIMUM)
+    await tb.reset()
+    tb.lphy.start_link(20)
+    await tb.wait_for(lambda: tb.level(CONTAIN) == 1, 5_000, "containment")
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert status >> ERR_FCPE & 1, f"ERR_STATUS {status:#x} without FCPE"
+    count = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE)
+    assert count >= 1, "FCPE counter did not count"
+
+    # the partner repeats the value after every restart, and every request
+    # made meanwhile is answered at once
+    for n in range(8):
+        address = EP_BAR32 + 0x1000 * n
+        write = await tb.axi.write(address, pattern(n, 700))
+        read = await tb.axi.read(address, 256)
+        assert write.resp == tl.AXI_SLVERR, f"write {n}: response {write.resp}"
+        assert read.resp == tl.AXI_SLVERR, f"read {n}: response {read.resp}"
+        await tb.cycles(tb.rng.randint(100, 2000))
+    assert not any(up for _, up in tb.dl_up_events), "DL_Up rose with illegal credits"
+    assert not tb.partner_log, "a TLP reached the partner"
+    entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
+    assert entered >= 2, f"{entered} containments, expected one per link start"
+    tb.check_exactly_one_outcome()
+    tb.scoreboard.check_link()
+    assert not tb.scoreboard.errors, "\n".join(tb.scoreboard.errors[:8])
+
+
+async def advertise(tb, fc_type, hdr_ahead=None, data_ahead=None):
+    """Make the partner advertise its received count plus the given credits.
+
+    A field given as None keeps its present limit. The link must be quiet,
+    so that the received count equals what the block has consumed.
+    """
+    partner = tb.partner
+    await tb.wait_for(lambda: not partner.credit_returns and not partner.updfc_pending,
+                      2_000, "credit returns")
+    received = partner.rx_received[fc_type]
+    allocated = partner.rx_allocated[fc_type]
+    if hdr_ahead is not None:
+        allocated[0] = (received[0] + hdr_ahead) % HDR_MOD
+    if data_ahead is not None:
+        allocated[1] = (received[1] + data_ahead) % DATA_MOD
+    partner.updfc_pending.add(fc_type)
+    await tb.cycles(150)
+
+
+async def round_trip(tb, seed):
+    address = EP_BAR32 + 0x2000 + 0x40 * seed
+    data = pattern(seed, 600)
+    tb.scoreboard.axi_slave_write(address, data)
+    write = await tb.axi.write(address, data)
+    read = await tb.axi.read(address, 600)
+    assert write.resp == tl.AXI_OKAY and read.resp == tl.AXI_OKAY, \
+        f"responses {write.resp} and {read.resp} after the ignored UpdateFC"
+    assert read.data == data, "read data differs after the ignored UpdateFC"
+
+
+@cocotb.test()
+async def over_advertised_updatefc_ignored(dut):
+    """UpdateFCs that each step less than half the range but leave more than half available."""
+    tb = TlTb(dut, seed=2104, budget=120_000, credits={FC_P: (32, 256), FC_NP: (16, 16), FC_CPL: (0, 0)},
+              updfc_interval=100_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(4)
+    # masked, so the block carries on and each ignored UpdateFC is only counted
+    await tb.write_reg(tl.REG_ERR_MASK, 1 << ERR_FCPE)
+    await round_trip(tb, 1)
+    await tb.quiesce()
+
+    expected = 0
+    cases = ((FC_P, (100, None), (200, None)),     # posted headers
+             (FC_P, (None, 1500), (None, 3000)),   # posted data
+             (FC_NP, (100, None), (200, None)),    # non-posted headers
+             (FC_NP, (None, 1500), (None, 3000)))  # non-posted data
+    for fc_type, good, bad in cases:
+        await advertise(tb, fc_type, *good)
+        assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+            f"type {fc_type}: a legal UpdateFC was counted as FCPE"
+        await advertise(tb, fc_type, *bad)
+        expected += 1
+        assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+            f"type {fc_type}: {bad} ahead of the consumed count not counted as FCPE"
+        # back to what the block kept, so later UpdateFCs are legal again
+        await advertise(tb, fc_type, *good)
+        await round_trip(tb, 10 + expected)
+        await tb.quiesce()
+
+    # a nonzero UpdateFC for infinite completion credits
+    tb.partner.send_raw_dllp(fc_dllp(UPDATE_TYPES, FC_CPL, 4, 64))
+    await tb.cycles(150)
+    expected += 1
+    assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == expected, \
+        "nonzero UpdateFC for infinite completion credits not counted"
+    await round_trip(tb, 20)
+    await tb.quiesce()
+    assert tb.level(CONTAIN) == 0, "containment started with FCPE masked"
+    tb.scoreboard.check_outbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def completion_passes_by_ro(dut):
+    """Posted writes wait for credits: a completion with RO passes them, one without waits."""
+    tb = TlTb(dut, seed=2105, budget=100_000, credits=TINY_CREDITS)
+    await tb.reset()
+    await tb.bring_up()
+    tb.ram.write(0x7_2000, pattern(14, 512))
+    partner = tb.partner
+    return_credits = partner._return_credits
+    held = {"on": True}
+
+    # posted credits come back only once the flag is cleared
+    def gated():
+        if held["on"]:
+            kept = [item for item in partner.credit_returns if item[1] == FC_P]
+            partner.credit_returns = type(partner.credit_returns)(
+                item for item in partner.credit_returns if item[1] != FC_P)
+            return_credits()
+            partner.credit_returns.extend(kept)
+        else:
+            return_credits()
+    partner._return_credits = gated
+
+    for n in range(4):
+        address = EP_BAR32 + 0x40 * n
+        data = pattern(n + 60, 64)
+        tb.scoreboard.axi_slave_write(address, data)
+        assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    capture = ReadCapture(tb)
+    relaxed = capture.send(0x7_2000, 256, attr=tl.ATTR_RO)
+    strict = capture.send(0x7_2100, 256)
+    await tb.wait_for(lambda: capture.done(relaxed), 3000, "the completion with RO")
+    await tb.cycles(1000)
+    assert not capture.done(strict), "a completion without RO passed the blocked posted writes"
+    held["on"] = False
+    await tb.wait_for(lambda: capture.done(strict), 5000, "the completion without RO")
+    capture.check(relaxed)
+    capture.check(strict)
+    order = [tlpmod.decode(raw) for _, raw in tb.partner_log]
+    writes_before = [sum(1 for head in order[:n] if head.is_mem and head.has_data)
+                     for n, head in enumerate(order) if head.is_cpl]
+    assert writes_before[0] < 4 and writes_before[-1] == 4, \
+        f"posted writes ahead of each completion: {writes_before}"
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def posted_passes_starved_reads(dut):
+    """Reads wait for the one non-posted credit while a later posted write goes out."""
+    tb = TlTb(dut, seed=2106, budget=100_000, credits=TINY_CREDITS, credit_return_delay=400)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(6)
+    reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x1000 * n, 64)) for n in range(3)]
+    await tb.cycles(60)
+    address = EP_BAR32 + 0x8000
+    data = pattern(7, 128)
+    tb.scoreboard.axi_slave_write(address, data)
+    assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    for n, task in enumerate(reads):
+        await tb.wait_for(task.done, 10_000, f"read {n}")
+        result = task.result()
+        assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x1000 * n, 64), \
+            f"read {n}: response {result.resp}"
+    order = [tlpmod.decode(raw) for _, raw in tb.partner_log]
+    kinds = ["write" if head.is_mem and head.has_data else "read" for head in order if head.is_mem]
+    assert kinds.index("write") < 2, f"the write waited behind reads held for credits: {kinds}"
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def updatefc_in_fc_init1(dut):
+    """An UpdateFC that reaches the block in FC_INIT1 is ignored, even one that would be illegal later."""
+    tb = TlTb(dut, seed=2107, budget=60_000)
+    partner = tb.partner
+    linked = partner.link_changed
+    start = {}
+
+    def on_link(up, cycle):
+        linked(up, cycle)
+        if up:
+            # the partner's own InitFC sets wait until the UpdateFC has arrived
+            partner.initfc_queue.clear()
+            partner.initfc_due = cycle + 400
+            start["cycle"] = cycle
+    partner.link_changed = on_link
+
+    async def early_update():
+        await tb.wait_for(lambda: "cycle" in start, 5_000, "LinkUp")
+        await tb.cycles(30)
+        partner.send_raw_dllp(fc_dllp(UPDATE_TYPES, FC_P, 200, 3000))
+        await tb.cycles(30)
+        for fc_type in (FC_P, FC_NP, FC_CPL):
+            partner.send_raw_dllp(fc_dllp(INIT2_TYPES, fc_type, *partner.credits[fc_type]))
+    task = cocotb.start_soon(early_update())
+    await tb.reset()
+    await tb.bring_up()
+    await task
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert status == 0, f"ERR_STATUS {status:#x} after an UpdateFC in FC_INIT1"
+    await round_trip(tb, 30)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def replay_full_keeps_oldest(dut):
+    """Acks held back while 512-byte writes stream out: the 32 KiB replay buffer fills."""
+    tb = TlTb(dut, seed=2108, budget=100_000, slave_backpressure=False)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    partner.ack_extra_delay = 5000
+    received = partner.stats["rx_tlp_accepted"]
+    acks = partner.stats["tx_ACK"]
+
+    async def writes():
+        for n in range(90):
+            address = EP_BAR32 + 0x200 * n
+            data = pattern(n + 80, 512)
+            tb.scoreboard.axi_slave_write(address, data)
+            assert (await tb.axi.write(address, data)).resp == tl.AXI_OKAY
+    task = cocotb.start_soon(writes())
+
+    # A 512-byte write with a 3-DW header is 133 DWs with its sequence DW and
+    # LCRC, so 61 of them fit in 8,192 DWs while the room for one more is kept.
+    # The check comes before the replay timer of 1,024 cycles runs out.
+    await tb.cycles(800)
+    sent = partner.stats["rx_tlp_accepted"] - received
+    assert partner.stats["tx_ACK"] == acks, "the partner sent an Ack while the buffer filled"
+    assert 55 <= sent <= 61, f"{sent} TLPs sent without an Ack, the buffer holds 61"
+    partner.ack_extra_delay = 0
+    await tb.wait_for(task.done, 20_000, "the writes")
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()

@@ -1,0 +1,266 @@
+// =============================================================================
+// frp_ob_tracker_decode.sv : AXI address register and window decode
+// =============================================================================
+
+`include "frp_assert.svh"
+
+module frp_ob_tracker_decode
+  import frp_pkg::*;
+  import frp_ob_tracker_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input frp_cfg_t              cfg_i,
+    input logic                  clear_i,
+    input logic                  contain_i,
+    input logic                  dl_up_i,
+    input logic     [TICK_W-1:0] tick_i,
+
+    // AXI address channel
+    input  logic [  AXI_ID_W-1:0] a_id_i,
+    input  logic [AXI_ADDR_W-1:0] a_addr_i,
+    input  logic [           7:0] a_len_i,
+    input  logic [           2:0] a_size_i,
+    input  logic [           1:0] a_burst_i,
+    input  logic                  a_valid_i,
+    output logic                  a_ready_o,
+
+    // decoded burst
+    output logic                       valid_o,
+    input  logic                       done_i,
+    output logic      [  AXI_ID_W-1:0] id_o,
+    output logic      [AXI_ADDR_W-1:0] addr_o,
+    output logic      [AXI_ADDR_W-1:0] end_o,
+    output logic      [           7:0] len_o,
+    output logic      [           2:0] size_o,
+    output logic      [    TICK_W-1:0] tick_o,
+    output win_e                       win_o,
+    output logic                       link_o,
+    output axi_resp_e                  resp_o,
+    output logic                       alive_o,
+    output logic                       busy_o
+);
+
+  // ===========================================================================
+  // Windows
+  // ===========================================================================
+
+  // The end of the ECAM window is summed into a register, so ECAM_BASE and
+  // ECAM_BUSES reach the decode one cycle after the other fields.
+  logic     [AXI_ADDR_W-1:0] ecam_end_q;
+  windows_t                  windows;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecam_end_q <= '0;
+    end else begin
+      ecam_end_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+    end
+  end
+
+  assign windows.mem_base  = cfg_i.mem_base;
+  assign windows.mem_limit = cfg_i.mem_limit;
+  assign windows.io_base   = cfg_i.io_base;
+  assign windows.io_limit  = cfg_i.io_limit;
+  assign windows.ecam_base = cfg_i.ecam_base;
+  assign windows.ecam_end  = ecam_end_q;
+
+  // Window bounds in compare order: mem_base, mem_limit, io_base, io_limit,
+  // ecam_base, ecam_end
+  localparam int unsigned BOUNDS = 6;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - SPAN_W;
+
+  logic [BOUNDS-1:0][AXI_ADDR_W-1:0] bounds;
+
+  assign bounds = {
+    windows.ecam_end,
+    windows.ecam_base,
+    windows.io_limit,
+    windows.io_base,
+    windows.mem_limit,
+    windows.mem_base
+  };
+
+  // Upper bits of an address against the upper bits of every bound
+  function automatic logic [2*BOUNDS-1:0] high_compare(input logic [HIGH_W-1:0] high,
+                                                       input logic [BOUNDS-1:0][AXI_ADDR_W-1:0] b);
+    logic [BOUNDS-1:0] above;
+    logic [BOUNDS-1:0] same;
+    for (int n = 0; n < BOUNDS; n++) begin
+      same[n] = (high == b[n][AXI_ADDR_W-1:SPAN_W]);
+      above[n] = frp_ob_at_least(AXI_ADDR_W'(high), AXI_ADDR_W'(b[n][AXI_ADDR_W-1:SPAN_W])) &&
+          !same[n];
+    end
+    return {above, same};
+  endfunction
+
+  // ===========================================================================
+  // Address register
+  // ===========================================================================
+
+  logic                         valid_q;
+  logic                         alive_q;
+  logic [         AXI_ID_W-1:0] id_q;
+  logic [       AXI_ADDR_W-1:0] addr_q;
+  logic [           SPAN_W-1:0] low_q;
+  logic [AXI_ADDR_W-SPAN_W-1:0] high_q;
+  logic                         end_ok_q;
+  logic                         step_q;
+  logic [         2*BOUNDS-1:0] high_cmp_q;
+  logic [             SPAN_W:0] low_next;
+  logic [                  7:0] len_q;
+  logic [                  2:0] size_q;
+  logic                         incr_q;
+  logic [           TICK_W-1:0] tick_q;
+  win_e                         win_q;
+  logic                         take;
+
+  assign low_next = frp_ob_burst_low(a_addr_i[SPAN_W-1:0], a_len_i, a_size_i);
+
+  // Ready waits for the cycle after reset releases, so that no address is
+  // taken while the register behind it is still held in reset.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign a_ready_o = live_q && (!valid_q || done_i);
+  assign take      = a_valid_i && a_ready_o;
+
+  // A burst stays alive only while DL_Up stays high from its acceptance
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      alive_q <= 1'b0;
+    end else if (clear_i) begin
+      valid_q <= 1'b0;
+      alive_q <= 1'b0;
+    end else if (take) begin
+      valid_q <= 1'b1;
+      alive_q <= dl_up_i;
+    end else begin
+      if (done_i) begin
+        valid_q <= 1'b0;
+      end
+      alive_q <= alive_q && dl_up_i;
+    end
+  end
+
+  // The start window is decoded from the AXI inputs
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      id_q   <= a_id_i;
+      addr_q <= a_addr_i;
+      win_q  <= frp_ob_window(windows, a_addr_i);
+      low_q  <= low_next[SPAN_W-1:0];
+      len_q  <= a_len_i;
+      size_q <= a_size_i;
+      incr_q <= (a_burst_i == AXI_INCR);
+      tick_q <= tick_i;
+    end
+  end
+
+  // Last byte of the burst. Only its low bits are summed from the AXI
+  // inputs, and its upper bits are compared with the window bounds as the
+  // address is taken, so the decode cycle compares 16 bits only. A carry
+  // out of the low sum means the burst crosses a 64 KiB boundary, which AXI
+  // does not allow. The decode then waits two cycles, one to step the upper
+  // bits and one to compare them again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_ok_q <= 1'b1;
+      step_q   <= 1'b0;
+    end else if (clear_i) begin
+      end_ok_q <= 1'b1;
+      step_q   <= 1'b0;
+    end else if (take) begin
+      end_ok_q <= !low_next[SPAN_W];
+      step_q   <= low_next[SPAN_W];
+    end else begin
+      end_ok_q <= !step_q;
+      step_q   <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      high_q     <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
+      high_cmp_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
+    end else if (step_q) begin
+      high_q <= high_q + 1'b1;
+    end else if (!end_ok_q) begin
+      high_cmp_q <= high_compare(high_q, bounds);
+    end
+  end
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  logic              up;
+  logic [BOUNDS-1:0] above;
+  logic [BOUNDS-1:0] same;
+  logic [BOUNDS-1:0] low_ge;
+  logic [BOUNDS-1:0] low_le;
+  logic [BOUNDS-1:0] end_ge;
+  logic [BOUNDS-1:0] end_le;
+  win_e              win_end;
+
+  assign {above, same} = high_cmp_q;
+
+  // Last byte against every bound, from the registered upper compare
+  always_comb begin
+    for (int n = 0; n < BOUNDS; n++) begin
+      low_ge[n] = frp_ob_at_least(AXI_ADDR_W'(low_q), AXI_ADDR_W'(bounds[n][SPAN_W-1:0]));
+      low_le[n] = frp_ob_at_least(AXI_ADDR_W'(bounds[n][SPAN_W-1:0]), AXI_ADDR_W'(low_q));
+      end_ge[n] = above[n] || (same[n] && low_ge[n]);
+      end_le[n] = (!above[n] && !same[n]) || (same[n] && low_le[n]);
+    end
+    if (end_ge[0] && end_le[1]) begin
+      win_end = WIN_MEM;
+    end else if (end_ge[2] && end_le[3]) begin
+      win_end = WIN_IO;
+    end else if (end_ge[4] && !end_ge[5]) begin
+      win_end = WIN_CFG;
+    end else begin
+      win_end = WIN_NONE;
+    end
+  end
+
+  assign up      = dl_up_i && alive_q && !contain_i;
+  assign end_o   = {high_q, low_q};
+  assign valid_o = valid_q && end_ok_q;
+  assign id_o    = id_q;
+  assign addr_o  = addr_q;
+  assign len_o   = len_q;
+  assign size_o  = size_q;
+  assign tick_o  = tick_q;
+  assign win_o   = win_q;
+  assign link_o  = up && incr_q && (win_q != WIN_NONE) && (win_q == win_end);
+  assign resp_o  = (!up || !incr_q) ? AXI_SLVERR : AXI_DECERR;
+  assign alive_o = dl_up_i && alive_q;
+  assign busy_o  = valid_q;
+
+  logic cfg_unused;
+
+  // Only the lower bounds take end_ge and the upper bounds end_le
+  assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0]};
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `FRP_ASSERT_HANDSHAKE(a_addr_hs, a_valid_i, a_ready_o, {a_id_i, a_addr_i, a_len_i, a_size_i,
+                                                          a_burst_i})
+  `FRP_ASSERT_KNOWN(a_addr_valid_known, a_valid_i)
+  `FRP_ASSERT(a_done_valid, done_i |-> valid_o)
+
+  `FRP_COVER(cov_burst_not_incr, valid_o && done_i && !incr_q)
+  `FRP_COVER(cov_link_down_at_once, valid_o && done_i && incr_q && !dl_up_i)
+
+endmodule
