@@ -233,7 +233,7 @@ A net counts as unrouted when it has two or more pins and no wire. The slacks co
 4.5 Results
 -----------
 
-The figures below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed". The merge of main up to "Let the deliberate test bugs of every unit gate the run" changed no RTL, so they also hold for it. Each unit was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, which are the steps of ``make pnr-unit``. Link control was run by ``make pnr-unit UNIT=link_ctrl`` itself. Run times are wall time of the flow on four cores, with the machine shared and loaded at 20 to 30 jobs. The following table gives the units that were routed to the end.
+The figures below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed", which is also the RTL of "Let the deliberate test bugs of every unit gate the run". The later merge of main at "Merge branch 'main' into wip-formal" changed the RTL of every unit but messages, and only what section 4.6 lists was run again on it. Each unit was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, which are the steps of ``make pnr-unit``. Link control was run by ``make pnr-unit UNIT=link_ctrl`` itself. Run times are wall time of the flow on four cores, with the machine shared and loaded at 20 to 30 jobs. The following table gives the units that were routed to the end.
 
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
 Unit        Cells,       Cells,       Die (um)          Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time
@@ -265,6 +265,22 @@ rx_buf      218,895      120     9,364           Final report, extraction refuse
 ==========  ===========  ======  ==============  ===================================  ============  ========
 
 The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Closing these units needs a register-file view whose pins the router can reach, for example with the pins spread over more of the edge, or the arrays in flip-flops. Either is a change to the platform's macro or to the RAM wrapper, not to the flow settings, and is left open.
+
+4.6 After the Merge of Main
+---------------------------
+
+The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make eqcheck-unit UNIT=<unit>``, in the last minutes before the figures were taken. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
+
+==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
+Unit        Cells,       Cells,       Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time  Equivalence
+            synthesis    layout       nets          (ps)      (ps)      (ps)      (ps)      (s)
+==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
+link_ctrl   536          1,128        1,247   0     +785.6    +54.2     +844.4    +19.9     82        Equivalent
+regs        13,182       21,856       22,896  0     +662.0    +61.5     +832.3    +16.4     127       Equivalent
+msg         69           108          124     0     +1404.3   +58.5     +1610.8   +13.5     68        Equivalent
+==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
+
+Each passes ``make pnr-check``. The netlist simulation of section 6 and the layouts of the other units were not run again on the merged RTL.
 
 5 Equivalence
 =============
