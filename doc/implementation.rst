@@ -336,6 +336,7 @@ From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design, which is far past what the flow takes in one run
+- Layout, equivalence and netlist simulation on the merged RTL of section 4.6, except for the units listed there
 - Layout of the outbound tracker (231,983 cells, 28 macros). Its first run was stopped in global placement when the transmit data link showed the macro pin faults of section 4.5, and it was not started again in the time available
 - ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
 - Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge and the outbound tracker)
