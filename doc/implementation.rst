@@ -278,6 +278,7 @@ Unit        Cells,       Cells,       Routed  DRC   Setup WC  Hold WC   Setup BC
 link_ctrl   536          1,128        1,247   0     +785.6    +54.2     +844.4    +19.9     82        Equivalent
 regs        13,182       21,856       22,896  0     +662.0    +61.5     +832.3    +16.4     127       Equivalent
 msg         69           108          124     0     +1404.3   +58.5     +1610.8   +13.5     68        Equivalent
+tlp_check   30,473       50,740       52,562  0     +711.8    +64.9     +1272.7   +15.3     139       Equivalent
 ==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
 
 Each passes ``make pnr-check``. The netlist simulation of section 6 and the layouts of the other units were not run again on the merged RTL.
