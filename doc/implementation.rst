@@ -269,7 +269,7 @@ The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um
 4.6 After the Merge of Main
 ---------------------------
 
-The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make eqcheck-unit UNIT=<unit>``, in the last minutes before the figures were taken. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
+The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make eqcheck-unit UNIT=<unit>``. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
 
 ==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
 Unit        Cells,       Cells,       Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time  Equivalence
