@@ -129,29 +129,29 @@ EQ_DIR   := $(BUILD)/eq
 EQ_WALL  ?= 3600
 EQ_CORES ?= 4
 
-.PHONY: eqcheck eqcheck-unit
+.PHONY: equiv equiv-unit
 
 # Every unit in turn; the target fails if any unit is not proved equal
-eqcheck:
+equiv:
 	@failed=""; \
 	for unit in $(SYN_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck-unit UNIT=$$unit > $(BUILD)/eqcheck-$$unit.log 2>&1 \
-	    && echo "eqcheck: $$unit equivalent" \
-	    || { echo "eqcheck: $$unit not proved, see $(BUILD)/eqcheck-$$unit.log"; failed="$$failed $$unit"; }; \
+	  $(MAKE) --no-print-directory equiv-unit UNIT=$$unit > $(BUILD)/eqcheck-$$unit.log 2>&1 \
+	    && echo "equiv: $$unit equivalent" \
+	    || { echo "equiv: $$unit not proved, see $(BUILD)/eqcheck-$$unit.log"; failed="$$failed $$unit"; }; \
 	done; \
-	test -z "$$failed" || { echo "eqcheck: not proved:$$failed"; exit 1; }
+	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }
 
 # The reference, its black boxes and the stages come from synth-unit, the
 # netlist from pnr-unit. The checker refuses inputs in its working folder and
 # paths through links, so copies go one folder below. An x of the reference
 # (reads past an array end, constants left open) may take any value where the
 # reference findings name one, and only there.
-eqcheck-unit:
-	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "eqcheck-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
-	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck-unit: equivalence checker not found"; exit 1; }
+equiv-unit:
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "equiv-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	@command -v $(EQCHECK) >/dev/null || { echo "equiv-unit: equivalence checker not found"; exit 1; }
 	@for file in $(SYN_DIR)/$(UNIT)/ref.v $(SYN_DIR)/$(UNIT)/ref.v.boxes $(SYN_DIR)/$(UNIT)/ref.findings \
 	             $(SYN_DIR)/$(UNIT)/stages/ladder.txt $(PNR_DIR)/$(UNIT)/results/asap7/frp_$(UNIT)/base/6_final.v; do \
-	  test -r $$file || { echo "eqcheck-unit: $$file is missing, run make pnr-unit UNIT=$(UNIT)"; exit 1; }; \
+	  test -r $$file || { echo "equiv-unit: $$file is missing, run make pnr-unit UNIT=$(UNIT)"; exit 1; }; \
 	done
 	rm -rf $(EQ_DIR)/$(UNIT)
 	mkdir -p $(EQ_DIR)/$(UNIT)/in
