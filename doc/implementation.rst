@@ -269,7 +269,7 @@ The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um
 4.6 After the Merge of Main
 ---------------------------
 
-The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make eqcheck-unit UNIT=<unit>``. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
+The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make equiv-unit UNIT=<unit>``. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
 
 ==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
 Unit        Cells,       Cells,       Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time  Equivalence
@@ -286,13 +286,13 @@ Each passes ``make pnr-check``. The netlist simulation of section 6 and the layo
 5 Equivalence
 =============
 
-Each routed netlist is proved equal to the RTL of its unit, at the same full size it was laid out at, by ``make eqcheck-unit UNIT=<unit>`` (``make eqcheck`` for all). The reference is the RTL as written by synthesis in the same ``make synth-unit`` run that gave the netlist, with the RAM macros as black boxes compared at their pins. The inner stages of that synthesis run guide the proof. The routed netlist holds the cells that placement, the clock tree and hold repair added. Only exit code 0 of the checker counts as a pass. A difference, a run out of time (``EQ_WALL``, 3600 s) or a refused input fails the target.
+Each routed netlist is proved equal to the RTL of its unit, at the same full size it was laid out at, by ``make equiv-unit UNIT=<unit>`` (``make equiv`` for all). The reference is the RTL as written by synthesis in the same ``make synth-unit`` run that gave the netlist, with the RAM macros as black boxes compared at their pins. The inner stages of that synthesis run guide the proof. The routed netlist holds the cells that placement, the clock tree and hold repair added. Only exit code 0 of the checker counts as a pass. A difference, a run out of time (``EQ_WALL``, 3600 s) or a refused input fails the target.
 
 The proof compares the outputs and the next state of the netlist against the reference, with registers free to be merged or moved, from any power-up state of the netlist that the reference can also take. Where the reference reads past the end of an array or leaves a constant open (an ``x`` in its findings), the netlist may take any value there. That applies to the units marked in the table below. The clock-crossing and glitch guards of the checker are not a sign-off, but the design has one clock.
 
 A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
 
-The following table gives the result of each unit that has a routed netlist, by ``make eqcheck-unit UNIT=<unit>`` on the netlists of section 4.5. Replay, the transmit queue and the receive buffers are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
+The following table gives the result of each unit that has a routed netlist, by ``make equiv-unit UNIT=<unit>`` on the netlists of section 4.5. Replay, the transmit queue and the receive buffers are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -339,7 +339,7 @@ The following were not run, or not run to the end, and no figure above stands fo
 - Layout of the whole design, which is far past what the flow takes in one run
 - Layout, equivalence and netlist simulation on the merged RTL of section 4.6, except for the units listed there
 - Layout of the outbound tracker (231,983 cells, 28 macros). Its first run was stopped in global placement when the transmit data link showed the macro pin faults of section 4.5, and it was not started again in the time available
-- ``make pnr`` and ``make eqcheck`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
+- ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call, as section 4.5 says
 - Equivalence of the units without a routed netlist (the transmit data link, the inbound bridge and the outbound tracker)
 - Simulation of the whole netlist past ten clock cycles (section 6), and of the transmit data link, receive buffers, outbound tracker and inbound bridge in gates
 - Timing at the fast corner before layout, since synthesis times one corner
