@@ -81,7 +81,10 @@ module frp_dl_tx_lcrc
   logic [   CRC_W-1:0]           frame_init;
 
   assign long_tail      = tx_tlp_i.eop && (tx_tlp_i.eop_pos >= POS_W'(BEAT_DWS - 2));
-  assign tx_tlp_ready_o = s1_free && !extra_q && !hold_i && (!tx_tlp_i.sop || start_en_i);
+  // The start gate looks at sop only under valid, so an idle payload held
+  // unknown in the queue's RAM never makes ready unknown
+  assign tx_tlp_ready_o = s1_free && !extra_q && !hold_i
+                        && (!(tx_tlp_valid_i && tx_tlp_i.sop) || start_en_i);
   assign in_fire        = tx_tlp_valid_i && tx_tlp_ready_o;
   assign in_useful      = in_fire && (tx_tlp_i.sop || in_tlp_q);
   assign extra_fire     = extra_q && s1_free && !hold_i;
