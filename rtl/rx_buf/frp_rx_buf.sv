@@ -613,11 +613,26 @@ module frp_rx_buf
     end
   end
 
+  // The data credits of a finished posted payload are returned a cycle
+  // later than its header, which keeps the payload reader's issue decision
+  // off the credit adder.
+  logic [FC_DATA_W-1:0] p_done_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_done_data_q <= '0;
+    end else if (clear) begin
+      p_done_data_q <= '0;
+    end else begin
+      p_done_data_q <= p_done ? FC_DATA_W'(p_done_job.granules) : '0;
+    end
+  end
+
   always_comb begin
     ret_hdr         = drop_hdr;
     ret_data        = drop_data;
     ret_hdr[FC_P]   = ret_hdr[FC_P] + RET_W'(pq_pop && !pq_pop_data) + RET_W'(ph_back);
-    ret_data[FC_P]  = ret_data[FC_P] + (p_done ? FC_DATA_W'(p_done_job.granules) : '0);
+    ret_data[FC_P]  = ret_data[FC_P] + p_done_data_q;
     ret_hdr[FC_NP]  = ret_hdr[FC_NP] + RET_W'(npq_pop);
     ret_data[FC_NP] = ret_data[FC_NP] + (npq_pop ? FC_DATA_W'(tlp_granules(npq_o.hdr)) : '0);
   end
