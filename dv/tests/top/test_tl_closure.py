@@ -227,7 +227,6 @@ async def wait_restart(tb, what, limit=60_000):
         raise AssertionError(f"{exc}; LINK_STATUS {link:#x}, AXI master {len(tb.m_aw)} AW, "
                              f"{len(tb.m_b)} B, {len(tb.m_ar)} AR, AXI slave {len(tb.s_aw)} AW, "
                              f"{len(tb.s_b)} B, {len(tb.s_ar)} AR, {len(tb.s_r_last)} R") from None
-    tb.tags.restart()
     await tb.bring_up(limit=limit)
 
 

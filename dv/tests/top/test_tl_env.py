@@ -306,6 +306,9 @@ class TlTb(FrpTb):
                   int(dut.lphy_link_disable_o.value), int(dut.err_cor_o.value),
                   int(dut.err_nonfatal_o.value), int(dut.err_fatal_o.value))
         if levels != self._levels:
+            # the containment clear restarts every tag generation at 01
+            if self._levels is not None and self._levels[2] and not levels[2]:
+                self.tags.restart()
             self.levels.append((cycle, levels))
             self._levels = levels
 
