@@ -5,7 +5,7 @@ frp_root_port Coverage Datasheet
 1 Method
 ========
 
-Line and branch coverage is measured on the top level, with the same cocotb tests that ``make test`` runs. ``make coverage`` builds ``frp_root_port`` with Verilator into ``build/coverage/verilator``, using the flags of the test build plus ``--coverage-line`` and ``--coverage-user``. Every test then writes its own coverage file into ``build/coverage/data``. The files are merged with ``verilator_coverage`` into ``build/coverage/merged.dat``, which is also annotated against the sources in ``build/coverage/annotated``, and ``dv/tests/coverage_summary.py`` writes the figures per unit to ``build/coverage/summary.txt``.
+Line, branch and cover point coverage is taken from the one run of the suite that ``make test`` makes. That target builds ``frp_root_port`` with Verilator into ``build/coverage/verilator``, using the flags of the test build plus ``--coverage-line`` and ``--coverage-user``, and runs every top-level and unit test on as many workers as the machine has cores (``JOBS``). Every test writes its own coverage file into ``build/coverage/data``. ``make coverage`` then merges the files with ``verilator_coverage`` into ``build/coverage/merged.dat``, annotates them against the sources in ``build/coverage/annotated``, and ``dv/tests/coverage_summary.py`` writes the figures per unit and every cover point with its hit count to ``build/coverage/summary.txt``.
 
 The target is 90 % of the lines and 90 % of the branches of the RTL. No exclusion is applied, so every line and branch of the shipped file list counts.
 
@@ -20,12 +20,14 @@ Line         A source line inside a Verilator line or branch point. It is hit wh
 Branch       One arm of an ``if``, ``case`` or conditional operator, as Verilator marks it,
              identified by file, line, column and arm. It is hit when it counted at least once
 Instances    Points are merged over every instance and parameter set of a module, so each
-             source line and arm counts once
+             source line and arm counts once. The instances of a generate loop therefore share
+             one count per cover property
+RTL cover    A ``cover property`` of the RTL (macro ``FRP_COVER``), counted over every test
+Bench cover  A cover point of the partner, the LPHY model or a test, written by each top-level
+             test to ``<module>.<test>.cover.json`` beside its results file and summed
 ===========  ==================================================================================
 
-A test that fails still counts its coverage, because its stimulus ran up to the failure, and the summary names it. Pass or fail is left to ``make test``. A test that stops before writing its file counts nothing and is listed in the summary as well. ``make coverage`` fails when no coverage file was written, when a file holds a line that cannot be read, or when a unit has no points, so a broken run never reports a figure.
-
-The test ``throughput_under_errors`` is left out of the run. It takes about two minutes of the suite, and without it the target finishes in under 15 minutes, build included. ``COVERAGE_SELECT`` (a pytest ``-k`` expression) changes the selection, and an empty value runs the whole suite.
+A test that fails still counts its coverage, because its stimulus ran up to the failure, and the summary names it. Pass or fail is left to ``make test``. A test that stops before writing its file counts nothing and is listed in the summary as well. ``make coverage`` fails when no coverage file was written, when a file holds a line that cannot be read, when a unit has no points, when the total of lines or branches is under 90 %, and when a cover point was never hit and is not listed with a reason in ``dv/tests/cover_waivers.txt``.
 
 2 Results
 =========

@@ -282,7 +282,7 @@ A read TLP of n DWs holds ceil(n / 4) granules of 16 bytes in the completion buf
 Case                                                                                                   Kind
 =====================================================================================================  ====================
 No request outstanding on Tag[7:0], or Tag[9:8] = 00 with 10-bit tags                                  Unused tag
-Tag[9:8] differs from the generation sent with the request (00 with 8-bit tags)                       Stale generation
+Tag[9:8] differs from the generation sent with the request (00 with 8-bit tags)                        Stale generation
 Requester ID other than ``ROOT_ID``                                                                    Wrong Requester ID
 Length more than the DWs the request still owes, or more granules than it still holds                  Too long
 =====================================================================================================  ====================

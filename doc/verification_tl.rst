@@ -28,21 +28,21 @@ AXI read data is compared with the endpoint memory and inbound writes with the o
 
 The following table lists the tests of the AXI slave path. They are in ``dv/tests/top/test_tl_outbound.py``.
 
-=====================================  ================================================================  ==============================
-Test                                   Checks                                                            Covers
-=====================================  ================================================================  ==============================
-``outbound_write_sizes``               Writes of 1 byte to 8 KiB at each of the 128 offsets in a beat,   Interface Specification 5.2,
-                                       to 3-DW and 4-DW addresses, some across 4 KiB: TLP rules, bytes    5.3
-                                       in order, endpoint memory, one B per AW
-``outbound_write_strobes``             Writes with random, holed and alternating strobes: only enabled   Interface Specification 5.2
-                                       bytes reach the partner, byte enables legal in every TLP
-``outbound_read_sizes``                Reads of every size and offset at MRRS 512, 128 and 4096, one at  Interface Specification 5.2,
-                                       a time: TLP rules, bytes asked cover the read and stay within      5.3
-                                       its burst, data and OKAY
-``outbound_reads_concurrent_8bit_tags``  300 reads in flight with 8-bit tags, then 300 with 10-bit tags:  Interface Specification 5.2
-                                       tag rules, data and one response per burst
-``read_latency``                       3-DW read from AR handshake to its first DW on LPHY transmit      Target 3 of the requirements
-=====================================  ================================================================  ==============================
+=========================================  ================================================================  ==============================
+Test                                       Checks                                                            Covers
+=========================================  ================================================================  ==============================
+``outbound_write_sizes``                   Writes of 1 byte to 8 KiB at each of the 128 offsets in a beat,   Interface Specification 5.2,
+                                           to 3-DW and 4-DW addresses, some across 4 KiB: TLP rules, bytes    5.3
+                                           in order, endpoint memory, one B per AW
+``outbound_write_strobes``                 Writes with random, holed and alternating strobes: only enabled   Interface Specification 5.2
+                                           bytes reach the partner, byte enables legal in every TLP
+``outbound_read_sizes``                    Reads of every size and offset at MRRS 512, 128 and 4096, one at  Interface Specification 5.2,
+                                           a time: TLP rules, bytes asked cover the read and stay within      5.3
+                                           its burst, data and OKAY
+``outbound_reads_concurrent_8bit_tags``    300 reads in flight with 8-bit tags, then 300 with 10-bit tags:   Interface Specification 5.2
+                                           tag rules, data and one response per burst
+``read_latency``                           3-DW read from AR handshake to its first DW on LPHY transmit      Target 3 of the requirements
+=========================================  ================================================================  ==============================
 
 2.2 Inbound requests
 --------------------
@@ -144,13 +144,68 @@ Test                                   Checks                                   
 ``link_disable_slow_link_down``        Containment by ERR_FATAL with nothing outstanding, LinkUp         Second review (c)
                                        dropped 250 to 320 cycles later: link-disable and containment
                                        held until LinkUp falls
-``long_retrain``                       Recovery held for 12 replay timeouts with 16 TLPs unacknowledged: Second review (d)
-                                       no retrain request and no REPLAY_TO while it is high
+``long_retrain``                       Recovery held for 12 replay timeouts with 16 TLPs                 Second review (d)
+                                       unacknowledged: no retrain request and no REPLAY_TO while it is
+                                       high
 ``ido_completion_order``               A completion for an IDO read held behind six posted writes of     Second review (e),
-                                       the root waiting for partner credits: it leaves after them         Interface Specification 11
+                                       the root waiting for partner credits: it leaves after them        Interface Specification 11
 ``nullified_no_error``                 Twelve nullified TLPs: no Nak, no BAD_TLP, NULLIFIED counted      Second review (f),
                                                                                                          Interface Specification 4.3
 =====================================  ================================================================  ==============================
+
+2.7 Closure cases
+-----------------
+
+The following table lists the tests in ``dv/tests/top/test_tl_closure.py``. Each checks one rule of the interface specification that an earlier design broke.
+
+=====================================  =================================================================  ===========================
+Test                                   Checks                                                             Covers
+=====================================  =================================================================  ===========================
+``illegal_initfc_posted_data``,        InitFC below the minimum for a 512-byte MPS (16 posted or 16       Interface Specification 4.2
+``illegal_initfc_completion_data``     completion data credits): FCPE, containment, an outcome for
+                                       every outbound request
+``over_advertised_*`` (six tests)      UpdateFC that leaves one credit more than half the counter range   Interface Specification 4.2
+                                       available, for P, NP and Cpl headers and data: FCPE counted once,
+                                       containment, every request answered, traffic after the restart
+``stray_completion_burst``             256 reads fill the completion ring behind a held B, then strays    Interface Specification 5.5
+                                       of every kind (unused tag, old generation, wrong Requester ID,
+                                       too long), then the valid completions: every read OKAY with its
+                                       data, each stray counted once as unexpected
+``issued_writes_*`` (four tests)       Containment by a fatal error or LinkUp loss at random cycles       Interface Specification 9
+                                       during long inbound writes with W and B backpressure: fabric
+                                       memory holds every write whole or not at all
+``exact_counts_*``,                    Up to four bad LCRCs, bad DLLP CRCs or malformed TLPs per beat,    Register Map 6,
+``counter_saturation``                 errors from several units at once: counters equal the model's      Interface Specification 11
+                                       counts, and saturate at 0xFFFF
+``writes_at_dl_up_fall``,              LinkUp loss swept cycle by cycle across outbound writes: OKAY      Interface Specification 5.3
+``writes_at_dl_up_fall_backpressure``  exactly for writes whose last W beat came before DL_Up fell, no
+                                       TLP on the LPHY after the fall
+=====================================  =================================================================  ===========================
+
+2.8 Register settings
+---------------------
+
+The following table lists the tests in ``dv/tests/top/test_regs_settings.py``. Each sets a register that no other test reads or uses and checks its effect against the model.
+
+=========================================  ================================================================
+Test                                       Checks
+=========================================  ================================================================
+``fc_resend_spacing``                      InitFC sets start FC_RESEND cycles apart (100 and 300)
+``updfc_interval_spacing``                 Longest UpdateFC gap equals UPDFC_INTERVAL, no UpdateFC-Cpl
+``quarantine_index_reuse``                 No tracker index is reused within QUARANTINE ticks
+``starvation_limit``                       STARVE reported after STARVE_LIMIT ticks, masked and severity cases
+``cfg_ur_ones_setting``                    UR configuration reads give all ones with CFG_UR_ONES, else
+                                           DECERR, and CPL_UR_CA counts each completion once
+``err_ecrc_register``,                     Status, mask, severity and exact counter of the ECRC, FCPE,
+``err_fcpe_register``,                     DLPE and receiver overflow errors, with containment when fatal
+``err_dlpe_register``,
+``err_rx_overflow_register``
+=========================================  ================================================================
+
+2.9 Directed tests of the designs
+---------------------------------
+
+The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
 
 3 Target Measurements
 =====================
@@ -162,9 +217,9 @@ Figure                                     Test                              Tar
 =========================================  ================================  ===========  ==========================  ==========
 3-DW read, AR handshake to first LPHY DW   ``read_latency``                  10 cycles    9 cycles                    yes
 Inbound write, last LPHY DW to AWVALID     ``inbound_write_latency``         16 cycles    14 cycles                   yes
-256-byte posted writes both ways, share    ``throughput_both_ways``          95%          80.0% (outbound 80.0%,      no
+256-byte posted writes both ways, share    ``throughput_both_ways``          95%          97.2% (outbound 97.2%,      yes
 of the link TLP rate                                                                      inbound 99.6%)
-The same with errors, share of the         ``throughput_under_errors``       85%          99.3%                       yes
+The same with errors, share of the         ``throughput_under_errors``       85%          98.4%                       yes
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
