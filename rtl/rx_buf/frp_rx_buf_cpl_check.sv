@@ -456,12 +456,26 @@ module frp_rx_buf_cpl_check
 
   assign stray = cand & ~pass;
 
+  // The strays of a beat are counted a cycle after the check, which keeps
+  // the adder off the end of the check's own path
+  logic [RX_SLOTS-1:0] stray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= '0;
+    end else if (clear_i) begin
+      stray_q <= '0;
+    end else begin
+      stray_q <= stray;
+    end
+  end
+
   always_comb begin
     stray_count = '0;
     stray_first = 1'b0;
     stray_hdr   = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      stray_count = stray_count + CPL_STRAY_W'(stray[slot]);
+      stray_count = stray_count + CPL_STRAY_W'(stray_q[slot]);
     end
     for (int slot = RX_SLOTS - 1; slot >= 0; slot--) begin
       if (stray[slot]) begin
