@@ -24,18 +24,46 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+# The register-file macros carry about 270 pins on M4 along one 33.6 um edge.
+# With rows 2 um from that edge, the supply vias of the rows block the M4
+# escapes and the router ends with hundreds of spacing faults there, so rows
+# and neighbouring macros are kept 6 um away on the sides.
+export MACRO_PLACE_HALO  = 6 2
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
+
+# Units with RAM macros keep the supply straps away from the macro pins
+ifneq ($(filter dl_tx replay tx_queue rx_buf ob_tracker ib_bridge,$(FRP_UNIT)),)
+  export PDN_TCL = $(FRP_ROOT)/syn/pdn.tcl
+endif
 
 export GDS_ALLOW_EMPTY = fake.*
 
-# Link control has 2,577 port bits around 75 um2 of logic, so its die is
-# sized for the pins. The receive data link has 5,347 port bits, which need
-# a lower utilization than the others.
-ifeq ($(FRP_UNIT),link_ctrl)
+# Timing repair
+# Hold is repaired to 20 ps over the constraint at both corners, because the
+# routed wires and the detailed placement that follow the last repair move
+# the short paths by a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT   = 100
+
+# Figures read by syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
+
+# Link control and messages have about 2,570 port bits around less than
+# 80 um2 of logic, so their die is sized for the pins. The receive data link
+# has 5,347 port bits, which need a lower utilization than the others.
+ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 70 70
   export CORE_AREA = 2 2 68 68
 else
   export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
+endif
+
+# The TLP checks, the inbound bridge and the registers have more port bits
+# than a die at 40% utilization has pin slots on every second track, so their
+# pins take every track.
+ifneq ($(filter tlp_check ib_bridge regs,$(FRP_UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
