@@ -199,12 +199,25 @@ header is logged when both log in one cycle.
 ==============
 
 While ``ctm_i.active`` is high the queues are not read and the header stages
-are emptied. An AW or AR already loaded is completed. W beats still owed for
-issued writes are sent with all strobes clear and no payload is read, because
-the receive buffers discard their contents. AXI allows a beat with no strobe
-set, so such a write ends with its B response and leaves memory unchanged in
-the bytes it had not yet written. The bytes of its earlier beats stay
-written. R beats of issued reads are taken
+are emptied. An AW or AR already loaded is completed. A posted TLP counts as
+issued once stage B has pushed its AW and its write descriptor, which happens
+in one cycle and never while ``ctm_i.active`` is high. The W beats of every
+issued write are sent with their full data and strobes, read from the posted
+payload stream as in normal operation, and the write retires on its B
+response. A TLP still in stage A or B at entry is discarded and never reaches
+the AXI master, so fabric memory sees every write either whole or not at all.
+
+The payload of an issued write is never lost to the containment flush of the
+receive buffers, because their posted reader takes every payload job as soon
+as it is queued and holds up to four jobs beside the one it reads (Receive
+buffers, section 4). A job that waits behind four held jobs and the
+active one belongs to a TLP that stage B has not issued, since the write
+descriptor queue holds four entries. Payload beats of TLPs that were never
+issued may still arrive during containment. Once no write descriptor is left
+they are accepted and dropped, so the posted reader empties and the receive
+buffers report drained.
+
+R beats of issued reads are taken
 and dropped, completions waiting on the transmit queue are withdrawn, and no
 new completion or message is formed. ``drained_o`` is high when no header,
 descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``
@@ -235,4 +248,22 @@ Previous payload beat               1024 bits            flops
 ===============
 
 The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
+
+The following table lists the cover points of the unit.
+
+==================================  ==========================================================================
+Cover point                         Event
+==================================  ==========================================================================
+``g_cov_fw[n].cov_fw_write_hit``    A posted write decided in stage A falls in window n (n = 0 to 15)
+``g_cov_fw[n].cov_fw_write_miss``   A posted write decided while window n allows writes falls outside it
+``cov_fw_write_miss_all``           A posted write falls in no window
+``g_cov_fw[n].cov_fw_read_hit``     A read decided in stage A falls in window n
+``g_cov_fw[n].cov_fw_read_miss``    A read decided while window n allows reads falls outside it
+``cov_fw_read_miss_all``            A read falls in no window
+``cov_msi_held_for_b``              An MSI waits in stage B for the B of an earlier write
+``cov_ar_held_for_posted``          A read waits in stage B for an earlier posted TLP to retire
+``cov_issued_write_done_in_ctm``    The last W beat of an issued write is accepted during containment
+``cov_issued_write_b_in_ctm``       A B response arrives during containment
+``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment
+==================================  ==========================================================================
 
