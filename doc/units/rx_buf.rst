@@ -86,9 +86,14 @@ A completion that passes lowers both counts and is committed as before. Any
 other completion is kept out of the ring and the header queue, counted as an
 Unexpected Completion and logged. The first failing rule gives its kind for
 the cover points (unused tag, which includes generation 00 with 10-bit tags,
-stale generation, Requester ID, too long). The count of a read request is
-its Length, because completions split on the RCB cover its DWs exactly, and
-so are I/O and configuration reads (one DW). A write request owes none.
+stale generation, Requester ID, too long). A memory read owes its Length in
+DWs, because the completions of a read split on the RCB carry exactly its
+DWs. An I/O or configuration read owes one DW and a write owes none.
+
+The check samples ``ctm_i.active`` one cycle late to keep it off the pass
+decisions. A completion it passes in the first cycle of containment is still
+dropped by stage B, and the clear at the end of containment resets every
+record.
 
 The check only filters. The tracker still checks every completion that
 passes against its entry, in the stage serialized with the timeout scan, and
@@ -146,6 +151,12 @@ tracker frees an index at the earliest two cycles after its outcome, so the
 open reaches the record at the earliest four cycles after it. An open wins
 over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
+
+Synthesis of the unit alone at the slow corner (``make synth-unit
+UNIT=rx_buf``) meets the 2.78 ns clock with 23.9 ps of netlist slack and
+55.1 ps by the layout estimate, with 271,561 cells and 70,626 um2. Its worst
+path is the credit return from the payload reader (``u_pread.inflight_q`` to
+``ret_data_q``). The worst path of the completion check has 254 ps of slack.
 
 3.3 Ring space
 --------------
