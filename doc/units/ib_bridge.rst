@@ -217,9 +217,8 @@ issued may still arrive during containment. Once no write descriptor is left
 they are accepted and dropped, so the posted reader empties and the receive
 buffers report drained.
 
-R beats of issued reads are taken
-and dropped, completions waiting on the transmit queue are withdrawn, and no
-new completion or message is formed. ``drained_o`` is high when no header,
+R beats of issued reads are taken and dropped, completions waiting on the
+transmit queue are withdrawn, and no new completion or message is formed. ``drained_o`` is high when no header,
 descriptor, outstanding write, owed R beat or output is left. ``ctm_i.clear``
 returns every register to its reset value, the retired count included. While
 ``dl_up_i`` is low the queues are not read, and work already taken finishes.
@@ -266,4 +265,6 @@ Cover point                         Event
 ``cov_issued_write_b_in_ctm``       A B response arrives during containment
 ``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment
 ==================================  ==========================================================================
+
+The Verilator coverage data merges the instances of one generate loop into a single point, so the coverage summary gives one total for the 16 window points of each kind. That every window is hit for reads and for writes is checked by the test ``test_err_design.firewall_every_window``, which sends one read and one write into each window and one of each outside them all.
 
