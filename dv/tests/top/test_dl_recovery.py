@@ -4,9 +4,10 @@
 
 import cocotb
 
-from frp_env.lphy import DLLP, TLP
+from frp_env.lphy import DLLP, TLP, Packet
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
+from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
 
@@ -221,4 +222,146 @@ async def replay_row_filled_after_replay(dut):
         assert len(tb.sends(read_seq)) >= 3 and len(tb.sends(write_seq)) >= 2
     tb.log.info("rounds %s, sends %s", rounds, {seq: len(tb.sends(seq)) for seq in sorted(tb.copies)})
     tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+# =============================================================================
+# REPLAY_NUM rollover of the partner
+# =============================================================================
+
+@cocotb.test()
+async def partner_replay_num_rollover(dut):
+    """The block's Acks are lost until the partner's REPLAY_NUM rolls over: duplicates counted."""
+    tb = ReplayTb(dut, seed=7204, budget=100_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    lose = {"acks": True}
+
+    def lose_acks(packet, p):
+        if lose["acks"] and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return tb._keep(packet, p)
+    partner.rx_filter = lose_acks
+    for n in range(4):
+        partner.send_tlp(tlpmod.mem_write(0x4_0000 + 0x100 * n, pattern(30 + n, 256)))
+    await tb.wait_for(lambda: partner.cover["partner_replay_num_rollover"], 6 * (partner.replay_timeout + 500),
+                      "the partner's REPLAY_NUM rollover")
+    lose["acks"] = False
+    await tb.quiesce()
+    await tb.cycles(200)
+    tb.scoreboard.check_inbound_writes()
+    duplicates = partner.stats["tx_tlp_replayed"]
+    counted = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_DUP_TLP)
+    tb.log.info("partner replays %d, copies %d, DUP_TLP %d", partner.cover["partner_replay"], duplicates, counted)
+    assert duplicates >= 16, f"only {duplicates} replayed copies"
+    assert counted == duplicates, f"DUP_TLP counted {counted}, the partner replayed {duplicates} accepted TLPs"
+    tb.final_check()
+
+
+# =============================================================================
+# Replay with the replay buffer full
+# =============================================================================
+
+@cocotb.test()
+async def replay_buffer_full(dut):
+    """Acks held until the replay buffer is full, then a timer replay and a Nak in it."""
+    tb = ReplayTb(dut, seed=7205, budget=150_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+
+    def acks_only(packet, p):
+        if tb.hold and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return [packet]
+    partner.tx_filter = acks_only
+    tb.hold = True
+
+    async def writes():
+        for n in range(90):
+            await write(tb, EP_BAR32 + 0x200 * n, 512, 40 + n)
+    task = cocotb.start_soon(writes())
+
+    # the block stops sending new TLPs once its replay buffer is full
+    sent = -1
+    while len(tb.copies) != sent:
+        sent = len(tb.copies)
+        await tb.cycles(300)
+    held = sum(len(copies[0][1]) for copies in tb.copies.values())
+    tb.log.info("%d TLPs of %d bytes with sequence DW and LCRC held unacknowledged", sent, held)
+    assert held > 30 * 1024, f"only {held} bytes held when new TLPs stopped"
+
+    # a timer replay of the full buffer, then a bad copy in it for a Nak
+    oldest = min(tb.copies)
+    await replays_to(tb, oldest, 1, tb.cfg.replay_timeout + 500)
+    spoiled = {"done": False}
+    keep = partner.rx_filter
+
+    def spoil_one(packet, p):
+        if packet.kind == TLP and not spoiled["done"] and len(tb.sends(frame_seq(packet.data))) >= 1:
+            spoiled["done"] = True
+            data = bytearray(packet.data)
+            data[-1] ^= 0x08
+            p.stats["rx_tlp_corrupted"] += 1
+            p._receive_tlp(Packet(TLP, bytes(data)), True)
+            return []
+        return keep(packet, p)
+    partner.rx_filter = spoil_one
+    await tb.wait_for(lambda: spoiled["done"], 2000, "a TLP of the replay")
+    await tb.wait_for(lambda: partner.cover["nak_mid_block_replay"] or len(tb.sends(oldest)) >= 3, 3000,
+                      "the replay after the Nak")
+    partner.rx_filter = keep
+    tb.release()
+    await task
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+# =============================================================================
+# Nak during a replay of the partner
+# =============================================================================
+
+@cocotb.test()
+async def nak_mid_partner_replay(dut):
+    """The block's Acks lost until the partner replays on its timer, a bad copy in that replay."""
+    tb = ReplayTb(dut, seed=7206, budget=100_000)
+    partner = tb.partner
+    await tb.reset()
+    await tb.bring_up()
+    before = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_BAD_TLP)
+    lose = {"acks": True}
+
+    def lose_acks(packet, p):
+        if lose["acks"] and packet.kind == DLLP and packet.data[0] == ACK:
+            return []
+        return tb._keep(packet, p)
+    partner.rx_filter = lose_acks
+    replayed = partner.stats["tx_tlp_replayed"]
+
+    def spoil_third(packet, p):
+        if packet.kind == TLP and p.stats["tx_tlp_replayed"] == replayed + 3 and p.replay_queue \
+                and not p.stats["spoiled_replay"]:
+            p.stats["spoiled_replay"] += 1
+            data = bytearray(packet.data)
+            data[-1] ^= 0x02
+            return [Packet(TLP, bytes(data), note="bad LCRC")]
+        return [packet]
+    partner.tx_filter = spoil_third
+    for n in range(24):
+        partner.send_tlp(tlpmod.mem_write(0x6_0000 + 0x100 * n, pattern(60 + n, 256)))
+    await tb.wait_for(lambda: partner.stats["spoiled_replay"], partner.replay_timeout + 2000,
+                      "the bad copy in the partner's timer replay")
+    await tb.wait_for(lambda: partner.stats["rx_nak"], 500, "the block's Nak")
+    lose["acks"] = False
+    partner.tx_filter = None
+    await tb.quiesce()
+    await tb.cycles(200)
+    tb.scoreboard.check_inbound_writes()
+    after = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_BAD_TLP)
+    tb.log.info("Naks %d, replays %d, Nak during the partner's replay %d", partner.stats["rx_nak"],
+                partner.cover["partner_replay"], partner.cover["nak_mid_partner_replay"])
+    assert partner.cover["nak_mid_partner_replay"] >= 1, "the Nak came after the partner's replay had ended"
+    assert after - before == 1, f"BAD_TLP counted {after - before}, one bad TLP was sent"
     tb.final_check()
