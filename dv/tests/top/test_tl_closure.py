@@ -49,6 +49,7 @@ class EdgeLog:
         self.dl_up_changes = []
         self.w_last = []
         self.tx_tlp_beats = []
+        self.tx_tlp_starts = []
         self._tx_open = False
         cocotb.start_soon(self._run())
 
@@ -75,15 +76,22 @@ class EdgeLog:
         sop = int(dut.lphy_tx_sop_o.value)
         eop = int(dut.lphy_tx_eop_o.value)
         dllp = int(dut.lphy_tx_sop_dllp_o.value)
-        carries = self._tx_open
         events = [(pos, 0, slot) for slot, pos in enumerate(markers(sop, int(dut.lphy_tx_sop_pos_o.value)))]
         events += [(pos, 1, slot) for slot, pos in enumerate(markers(eop, int(dut.lphy_tx_eop_pos_o.value)))]
-        for pos, is_end, slot in sorted(events):
+        events.sort()
+
+        # a packet starting at DW 0 means that no earlier TLP continues here
+        if events and events[0][:2] == (0, 0):
+            self._tx_open = False
+        carries = self._tx_open
+        for pos, is_end, slot in events:
             if is_end:
                 self._tx_open = False
             elif not dllp >> slot & 1:
                 self._tx_open = True
                 carries = True
+                if not self.tx_tlp_starts or self.tx_tlp_starts[-1] != cycle:
+                    self.tx_tlp_starts.append(cycle)
         if carries:
             self.tx_tlp_beats.append(cycle)
 
@@ -234,7 +242,7 @@ def next_generation(tag):
 
 
 # =============================================================================
-# S1: partner credits below the minimum
+# Partner credits below the minimum
 # =============================================================================
 
 async def illegal_advertisement(dut, seed, credits):
@@ -282,7 +290,7 @@ async def illegal_initfc_completion_data(dut):
 
 
 # =============================================================================
-# S2: UpdateFC that puts more than half the counter range outstanding
+# UpdateFC that puts more than half the counter range outstanding
 # =============================================================================
 
 async def over_advertised(dut, seed, fc_type, field):
@@ -400,7 +408,7 @@ async def over_advertised_completion_data(dut):
 
 
 # =============================================================================
-# S3: stray completions with the completion ring fully reserved
+# Stray completions with the completion ring fully reserved
 # =============================================================================
 
 @cocotb.test()
@@ -438,29 +446,30 @@ async def stray_completion_burst(dut):
     owed = {head.tag: 128 for _, head in held}
     heads = [head for _, head in held]
 
-    # strays: unused tags, old generations, another requester, too long
+    # strays: unused tags, old generations, another requester, too long,
+    # 40 KiB of data in all against the 32 KiB ring
     strays = []
-    for n, head in enumerate(heads[:16]):
+    for n, head in enumerate(heads[:64]):
         tag = (head.tag & 0xFF) if n % 2 else next_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
                                     pattern(n, 128)))
-    for n, head in enumerate(heads[16:32]):
+    for n, head in enumerate(heads[64:128]):
         tag = old_tags.get(head.tag & 0xFF, stale_generation(head.tag))
         if tag == head.tag:
             tag = stale_generation(head.tag)
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root, tag, head.address & 0x7F,
-                                    pattern(n + 16, 128)))
-    for n, head in enumerate(heads[32:48]):
+                                    pattern(n + 64, 128)))
+    for n, head in enumerate(heads[128:192]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 128, root ^ 0x0108, head.tag,
-                                    head.address & 0x7F, pattern(n + 32, 128)))
-    for n, head in enumerate(heads[48:64]):
+                                    head.address & 0x7F, pattern(n + 128, 128)))
+    for n, head in enumerate(heads[192:256]):
         strays.append(tl.completion(EP_ID, tlpmod.CPL_SC, 256, root, head.tag,
-                                    head.address & 0x7F, pattern(n + 48, 256)))
+                                    head.address & 0x7F, pattern(n + 192, 256)))
     for raw in strays:
         reason = outcomes.stray_reason(tlpmod.decode(raw), owed, root)
         assert reason is not None, "the model takes a stray completion as valid"
         tb.partner.send_tlp(raw)
-    await tb.wait_for(lambda: not tb.partner.tl_queue, 10_000, "strays sent")
+    await tb.wait_for(lambda: not tb.partner.tl_queue or tb.level(CONTAIN), 10_000, "strays sent")
     await tb.cycles(300)
     if tb.level(CONTAIN) or tb.level(FATAL):
         status = await tb.read_reg(STATUS)
@@ -506,7 +515,7 @@ async def stray_completion_burst(dut):
 
 
 # =============================================================================
-# S4: issued inbound writes under containment
+# Issued inbound writes under containment
 # =============================================================================
 
 WRITE_REGION = 0x40_0000
@@ -615,7 +624,7 @@ async def issued_writes_link_loss_2(dut):
 
 
 # =============================================================================
-# S5: exact error counts
+# Exact error counts
 # =============================================================================
 
 def small_write(n):
@@ -917,13 +926,11 @@ async def counter_saturation_one_per_beat(dut):
 
 
 # =============================================================================
-# S6: outbound writes at DL_Up fall
+# Outbound writes at DL_Up fall
 # =============================================================================
 
-@cocotb.test()
-async def writes_at_dl_up_fall(dut):
-    """LinkUp loss swept cycle by cycle across three writes: B by the W rule, no late TLP."""
-    tb = TlTb(dut, seed=1151, budget=600_000, slave_backpressure=False)
+async def writes_at_dl_up_fall_sweep(dut, seed, backpressure):
+    tb = TlTb(dut, seed=seed, budget=600_000, slave_backpressure=backpressure)
     edges = EdgeLog(tb)
     await tb.reset()
     await tb.bring_up()
@@ -964,8 +971,10 @@ async def writes_at_dl_up_fall(dut):
         await wait_restart(tb, f"offset {offset}")
         back = edges.dl_up_after(down)
         beats = [c - down for c in edges.tx_tlp_beats if down <= c < (back or tb.cycle)]
+        starts = [c - down for c in edges.tx_tlp_starts if down <= c < (back or tb.cycle)]
         if beats:
-            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell")
+            late.append(f"offset {offset}: TLP beats at {beats[:4]} cycles after DL_Up fell, "
+                        f"TLP starts at {starts[:4]}")
             tb.log.warning(late[-1])
     tb.log.info("%d writes expected OKAY, %d SLVERR", okay, slverr)
     assert okay and slverr, "the sweep never crossed the last W beat"
@@ -973,3 +982,15 @@ async def writes_at_dl_up_fall(dut):
     assert not late, "TLPs on LPHY transmit after DL_Up fell: " + "; ".join(late[:8])
     tb.check_exactly_one_outcome()
     tb.final_check()
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall(dut):
+    """LinkUp loss swept cycle by cycle across four writes: B by the W rule, no late TLP."""
+    await writes_at_dl_up_fall_sweep(dut, 1151, False)
+
+
+@cocotb.test()
+async def writes_at_dl_up_fall_backpressure(dut):
+    """The same sweep with W beats taken under random slave backpressure."""
+    await writes_at_dl_up_fall_sweep(dut, 1152, True)
