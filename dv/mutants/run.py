@@ -16,7 +16,9 @@ file, and stands there once, is applied there. The outcome is one of:
   line gone    the old text is no longer at its line
 
 The exit status is non-zero when any row of a unit listed in enabled.txt
-ends other than killed.
+ends other than killed, unless the row is waived. A row is waived when its
+note starts with "waived:" and gives the reason. At most two rows may be
+waived, and a waived row still runs.
 
 Usage: run.py [ID ...] [--unit UNIT] [--jobs N] [--timeout SECONDS]
 """
@@ -38,6 +40,8 @@ ENABLED = HERE / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
 TIMEOUT = 1200
+WAIVER = "waived:"
+MAX_WAIVERS = 2
 
 
 # =============================================================================
@@ -47,6 +51,10 @@ TIMEOUT = 1200
 def read_table():
     rows = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     return list(csv.DictReader(rows))
+
+
+def waived(row):
+    return row.get("note", "").strip().lower().startswith(WAIVER)
 
 
 def enabled_units():
@@ -236,12 +244,17 @@ def main():
     print(f"{'id':<4}  {'unit':<10}  {'operator':<19}  {'class':<8}  {'outcome':<11}  test")
     failing = []
     for row, outcome, message in results:
-        print(f"{row['id']:<4}  {row['unit']:<10}  {row['operator']:<19}  {row['class']:<8}  {outcome:<11}  "
+        shown = f"{outcome} (waived)" if waived(row) and outcome != "killed" else outcome
+        print(f"{row['id']:<4}  {row['unit']:<10}  {row['operator']:<19}  {row['class']:<8}  {shown:<11}  "
               f"{row['test']}")
-        if row["unit"] in enabled and outcome != "killed":
+        if row["unit"] in enabled and outcome != "killed" and not waived(row):
             failing.append((row, outcome, message))
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    print(f"\n{killed} of {len(results)} killed")
+    waivers = [row["id"] for row in read_table() if waived(row)]
+    print(f"\n{killed} of {len(results)} killed, {len(waivers)} of the table waived")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} rows waived ({', '.join(waivers)}), at most {MAX_WAIVERS} allowed")
+        failing.append(({"id": "table", "unit": "all"}, "too many waivers", ""))
     for row, outcome, message in failing:
         print(f"{row['id']} ({row['unit']}, enabled): {outcome}: {message}")
     summary = WORK / "summary.json"
