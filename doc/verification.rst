@@ -198,7 +198,31 @@ DL_Up latency is counted from the first clock edge that samples LinkUp low to th
 
 Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringup_initfc_exchange, and link-disable rose 65,539 cycles after LinkUp with an ``INIT_TIMEOUT`` of 65,536 cycles in initfc2_lost_partner_active.
 
-7 Known Gaps
+7 Deliberate Test Bugs
+======================
+
+The table ``dv/mutants/mutants.csv`` holds deliberate test bugs (mutants), one-line faults of the RTL drawn by ``dv/mutants/draw.py`` across the units, about half of them in control logic. ``make mutants`` runs ``dv/mutants/run.py``, which applies each row to a copy of its one file under ``build/mutants``, builds the top level or the unit testbench with the copy in place of the file, and runs the row's test. A row is killed when its test fails, through the cycle watchdog included. A build error or a wall-clock time-out (1,200 s a row) is no kill. Every unit listed in ``dv/mutants/enabled.txt`` gates the run, which fails on any row that is not killed, unless the row's note starts with ``waived:`` and gives the reason. At most two rows may be waived.
+
+A row leaves the table only when its fault does not build or its line is gone, and a later draw only adds rows. Row m04 left the table because its line is gone from the outbound write request unit, and row m38 was drawn in its place.
+
+7.1 Narrow Tests
+----------------
+
+The following table lists the tests of ``dv/tests/top/test_sharp.py``, written for rows that their drawn test did not catch.
+
+=====================================  =================================================================================================================  ======
+Test                                   Checks                                                                                                             Row
+=====================================  =================================================================================================================  ======
+release_while_response_held            auto-restart cleared, a fatal error, and a write made while containment waits for release with its SLVERR B held   m08
+                                       at the AXI slave: a release written before the B is taken ends containment once the B has gone
+updfc_interval_of_one                  ``UPDFC_INTERVAL`` of 1 on an idle link: an UpdateFC-P and an UpdateFC-NP at most 3 cycles apart                   m03
+posted_data_credits_below_headers      partner credits P (64, 64) returned 400 cycles late, twelve 512-byte writes: never beyond the data credits          m11
+inbound_write_partial_first_dw         inbound writes of 1 to 7 bytes at each byte offset of a DW: AXI memory changes only at the written bytes           m01
+=====================================  =================================================================================================================  ======
+
+``updfc_interval_of_one`` fails on the current design, which sends each UpdateFC type only every 4 cycles at that setting, and is listed in ``dv/tests/known_failures.txt``.
+
+8 Known Gaps
 ============
 
 The following gaps are open.

@@ -125,3 +125,30 @@ async def posted_data_credits_below_headers(dut):
     tb.scoreboard.check_outbound_writes()
     tb.check_exactly_one_outcome()
     tb.final_check()
+
+
+# =============================================================================
+# Inbound byte enables
+# =============================================================================
+
+@cocotb.test()
+async def inbound_write_partial_first_dw(dut):
+    """Inbound writes of 1 to 7 bytes at each byte offset of a DW change only their own bytes."""
+    tb = TlTb(dut, seed=1504, budget=40_000)
+    await tb.reset()
+    await tb.bring_up()
+    writes = []
+    for offset in range(4):
+        for size in (1, 2, 3, 5, 7):
+            base = 0x2_0000 + 0x100 * len(writes)
+            data = pattern(len(writes) + 1, size)
+            tb.partner.send_tlp(tlpmod.mem_write(base + offset, data))
+            writes.append((base, offset, data))
+    await tb.wait_for(tb.inbound_done, 20_000, "inbound writes on AXI")
+    tb.scoreboard.check_inbound_writes()
+    for base, offset, data in writes:
+        want = bytes(offset) + data + bytes(16 - offset - len(data))
+        got = tb.ram.read(base, 16)
+        assert got == want, f"memory at {base:#x} is {got.hex()}, expected {want.hex()}"
+    await tb.quiesce()
+    tb.final_check()
