@@ -204,7 +204,7 @@ section 2.2, which the ``window`` job proves at full size. The ``wrap``
 job covers ``c_tail_wrap``, a tail that has passed the end of the buffer by
 purges alone, with no containment since reset. SymbiYosys fails that job if
 the cover is not reached within its depth, and it is reached at step 11,
-inside the 16 steps of the ``tail`` job.
+inside the 12 steps of the ``tail`` job.
 
 ==========================  ====================================================================
 Property                    Statement
@@ -242,6 +242,7 @@ Reset in the first cycle               Start from the reset state
 Configuration constant                 A changed quarantine would change the rule itself
 Tick steps by 0 or 1 a cycle           The coarse timer
 ``alloc_i`` only with ``tag_avail_o``  The request path takes a tag only when one is offered
+Acceptance tick is the current tick    The request path stamps each request as it is taken
 ``np_done`` for a busy entry that      The transmit queues report each request once
 has not left
 Taken only for a busy entry            The R and B sides walk live entries only
@@ -269,14 +270,28 @@ Property                  Statement
                           the completion stage and the timeout scan in one cycle
 ``p_serialized``          The completion stage and the timeout scan never act on one entry in
                           one cycle
+``p_timeout_in_time``     An entry past its completion timeout gets its outcome within 2 x TAGS
+                          + 1 cycles, outside containment
 ========================  ======================================================================
 
-The first two give that an index in use or in quarantine is never handed
-out. Every outcome marks the entry done, and an entry is freed only when
+``p_timeout_in_time`` fails on the design and is checked in a job of its own,
+``tracker_known``, which expects the failure. The scan waits a cycle whenever
+the completion stage works on the entry it points at, whether or not the
+completion matches, so a stream of completions carrying the tag of the entry
+under the scan holds the scan there. In the counterexample (step 12, four
+entries) index 0 is taken at tick 0 with a timeout of one tick, the tick
+advances every cycle, and completions with the tags 1 and 2, unexpected or
+not final, hold the scan at those entries for three and four cycles, so
+index 0 is still waiting ten cycles after its timeout. An unbroken stream of one completion a cycle
+holds every timeout and every free for as long as it lasts.
+
+The first two properties give that an index in use or in quarantine is never
+handed out. Every outcome marks the entry done, and an entry is freed only when
 done, so each request that is freed had exactly one outcome. The proof also
 proves eight lemmas (``l_*``): the watched index is held by exactly one of the
 fresh counter, the free FIFO and a busy entry, the free FIFO and the busy
-entries together hold no more indices than the fresh counter has handed out, the table's flags follow the watched life cycle, and a quarantine
+entries together hold no more indices than the fresh counter has handed
+out, the table's flags follow the watched life cycle, and a quarantine
 started no earlier than the life cycle ended.
 
 4. Inbound Posted Order
@@ -400,7 +415,7 @@ The rules for leaving in ``p_drain_ends``, ``p_restart`` and
 ``p_release_ends`` leave out the cycle in which a release and a trigger
 meet, which ``p_trigger_wins`` covers. ``p_trigger_wins`` fails on the
 design: a release and a trigger in the cycle in which the drain is complete
-end containment with a clear, and the trigger is only counted. It is proved
+end containment with a clear, and the trigger is only counted. It is checked
 in a job of its own, ``ctm_known``, which expects the failure (section 6).
 The proof also proves seven lemmas (``l_*``) that tie the harness time to the
 settle counter and the owed responses.
@@ -414,33 +429,35 @@ when SymbiYosys returns PASS. A failed assertion, an unknown result (a failed
 induction step), an error or a time-out of 600 seconds fails the target. An
 unbounded proof by k-induction holds for every reachable state from reset,
 whatever the run length. A cover job fails unless every cover is reached
-within its depth. The known job ``ctm_known`` passes only when its property
-fails, and it is reported without failing the target. Two jobs run at a
-time.
+within its depth. The known jobs ``tracker_known`` and ``ctm_known`` pass
+only when their property fails, and they are reported without failing the
+target. Two jobs run at a time.
 
 =============  =============  ==========================  ==================  ================  ======  ===========
 Job            File, task     Design and size             Engine              Depth             Time    Result
 =============  =============  ==========================  ==================  ================  ======  ===========
-replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       163 s   Pass
+replay_tail    replay.sby,    Replay unit, 1,024-byte     smtbmc, Bitwuzla    Bounded, 12       70 s    Pass
                tail           buffer, 16 index entries                        cycles
-replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         108 s   Pass
+replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Unbounded         31 s    Pass
                window         free RAM data                                   (induction 3)
-replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  30 s    Pass
+replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  12 s    Pass
                wrap                                                           (reached at 11)
-credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         4 s     Pass
+credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         2 s     Pass
                               12 bits                                         (induction 4)
-tracker        tracker.sby    Tracker table, 4 entries    smtbmc, Yices       Unbounded         9 s     Pass
-                                                                              (induction 2)
-posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         20 s    Pass
+tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         8 s     Pass
+               proof                                                          (induction 2)
+posted         posted.sby     Posted and non-posted       smtbmc, Yices       Unbounded         11 s    Pass
                               paths, 4 writes, 6-bit                          (induction 2)
                               stamps
-ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         3 s     Pass
+tracker_known  tracker.sby,   As tracker, with            smtbmc, Yices       Bounded, 16       12 s    Known
+               known          ``p_timeout_in_time``                           cycles                    failure
+ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         1 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
-ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       3 s     Known
+ctm_known      ctm.sby,       As ctm_flush,               smtbmc, Yices       Bounded, 12       2 s     Known
                known          with ``p_trigger_wins``                         cycles                    failure
 =============  =============  ==========================  ==================  ================  ======  ===========
 
-``make formal`` took 191 seconds in all, with the simulator builds taken
+``make formal`` took 181 seconds in all, with the simulator builds taken
 from the compiler cache. With the cache off, the harness simulations alone
 took 249 seconds, beside four proofs run for a check, so a first run stays
 near 7 minutes. The machine was shared with other work, so every time is an
@@ -472,18 +489,20 @@ timer every 8 cycles, withholds completions from the watched index in every
 other stretch of 4,096 cycles so that it also times out, and contains now and
 then. The posted testbench holds B responses back for up to 350 cycles at a
 time and watches a new TLP as soon as the last one is done. The containment
-testbench counts the cycles in which ``p_trigger_wins`` fails and reports the
-count, which does not fail the run (section 5.2).
+and tracker testbenches count the cycles in which ``p_trigger_wins`` and
+``p_timeout_in_time`` fail and report the counts, which do not fail the run.
+Random completions never held the tracker scan long enough to fail
+``p_timeout_in_time`` in these runs.
 
 The following table gives the results of ``make formal``.
 
 =========  ======  ========  ====================================================================  ======
 Harness    Seed    Cycles    Cases reached                                                         Result
 =========  ======  ========  ====================================================================  ======
-credit     1       200,000   113,268 consumes, 25,288 blocked cycles, 498 FCPE                      Pass
-credit     2       200,000   114,077 consumes, 24,488 blocked cycles, 580 FCPE                      Pass
-replay     1       200,000   88,018 TLPs, 950 invalid Acks/Naks, 136 whole replay passes           Pass
-replay     2       200,000   81,418 TLPs, 851 invalid Acks/Naks, 150 whole replay passes           Pass
+credit     1       200,000   99,744 consumes, 45,650 blocked cycles, 521 FCPE                       Pass
+credit     2       200,000   99,432 consumes, 47,131 blocked cycles, 493 FCPE                       Pass
+replay     1       200,000   84,901 TLPs, 1,056 invalid Acks/Naks, 108 whole replay passes         Pass
+replay     2       200,000   82,154 TLPs, 812 invalid Acks/Naks, 124 whole replay passes           Pass
 ctm        1       200,000   4,684 containments, 938 drains ended at the bound, 105 release and    Pass
                              trigger clashes (20 failures of ``p_trigger_wins``)
 ctm        2       200,000   4,708 containments, 982 drains ended at the bound, 114 clashes (19    Pass
@@ -580,11 +599,9 @@ Narrowed sizes                    The replay tail, tracker and posted order proo
                                   the package with the sizes of the table at the top. The replay
                                   window and credit proofs run at full size, and every harness
                                   simulation runs at full size
-Tracker progress                  No liveness is proved. A waiting entry is not shown to reach its
-                                  timeout. The scan waits whenever the completion stage works on the
-                                  entry it points at, so an unbroken stream of completions, one a
-                                  cycle, all with that entry's tag, holds every timeout and every
-                                  free for as long as it lasts. This was found by reasoning
+Tracker progress                  ``p_timeout_in_time`` fails (section 3.2), so a waiting entry is
+                                  not shown to reach its timeout in bounded time. Its job expects
+                                  the failure
 Tracker configuration             Held constant in the proof. A quarantine changed while entries are
                                   in quarantine is not covered
 Posted order and stamp range      The proof assumes fewer than 2^(STAMP_W-3) posted TLPs issued

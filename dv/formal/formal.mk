@@ -13,14 +13,15 @@ FORMAL_JOBS := replay_tail:replay:tail \
                replay_window:replay:window \
                replay_wrap:replay:wrap \
                credit:credit: \
-               tracker:tracker: \
+               tracker:tracker:proof \
                posted:posted: \
                ctm_flush:ctm:flush
 
 # Jobs that hold only properties known to fail on the current design. Their
 # .sby task sets "expect fail", so sby exits 0 on FAIL. Each is listed in the
 # known-issues list and does not fail the target.
-FORMAL_KNOWN := ctm_known:ctm:known
+FORMAL_KNOWN := ctm_known:ctm:known \
+                tracker_known:tracker:known
 
 FORMAL_SIMS  := credit replay ctm tracker posted
 FORMAL_SEEDS := 1 2
@@ -79,7 +80,7 @@ formal-proof: $(FORMAL_NARROW)
 	done; \
 	exit $$status
 
-formal-job-%:
+formal-job-%: $(FORMAL_NARROW)
 	@job='$(call formal_job,$*)'; rest=$${job#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
 	name=$*; sby_file=$(FORMAL_SRC_DIR)/$$file.sby; dir=$(FORMAL_BUILD_DIR)/$$name; \
 	log=$(FORMAL_BUILD_DIR)/$$name.log; result=$(FORMAL_BUILD_DIR)/$$name.result; \

@@ -35,30 +35,29 @@ module frp_formal_tracker
   // Design
   // ===========================================================================
 
-  logic                      tag_avail;
-  logic      [TAG_IDX_W-1:0] tag_index;
-  logic      [          1:0] tag_gen;
-  logic                      np_cancel_valid;
-  logic      [TAG_IDX_W-1:0] np_cancel_index;
-  logic                      cq_ready;
-  logic                      chunk_push;
-  chunk_t                    chunk;
-  logic                      chunk_garbage;
-  logic      [   RESV_W-1:0] chunk_charge;
-  logic                      chunk_link;
-  logic      [  CHUNK_W-1:0] chunk_link_from;
-  logic      [   RESV_W-1:0] resv_return;
-  logic                      rd_done;
-  axi_resp_e                 rd_resp;
-  logic                      rd_ones;
-  logic                      rd_ordered;
-  logic      [  CHUNK_W-1:0] rd_chunk_head;
-  logic      [          7:0] rd_chunks;
-  logic                      wr_done;
-  axi_resp_e                 wr_resp;
-  logic                      idle;
-  hdr_log_t                  hdr_log;
-  err_vec_t                  err;
+  logic                       tag_avail;
+  logic       [TAG_IDX_W-1:0] tag_index;
+  logic       [          1:0] tag_gen;
+  logic                       np_cancel_valid;
+  logic       [TAG_IDX_W-1:0] np_cancel_index;
+  logic                       cq_ready;
+  logic                       chunk_push;
+  chunk_t                     chunk;
+  logic                       chunk_garbage;
+  logic                       chunk_link;
+  logic       [  CHUNK_W-1:0] chunk_link_from;
+  tag_close_t                 tag_close;
+  logic                       rd_done;
+  axi_resp_e                  rd_resp;
+  logic                       rd_ones;
+  logic                       rd_ordered;
+  logic       [  CHUNK_W-1:0] rd_chunk_head;
+  logic       [          7:0] rd_chunks;
+  logic                       wr_done;
+  axi_resp_e                  wr_resp;
+  logic                       idle;
+  hdr_log_t                   hdr_log;
+  err_vec_t                   err;
 
   frp_ob_tracker_table u_dut (
       .clk_i            (clk_i),
@@ -85,10 +84,9 @@ module frp_formal_tracker
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
       .chunk_garbage_o  (chunk_garbage),
-      .chunk_charge_o   (chunk_charge),
       .chunk_link_o     (chunk_link),
       .chunk_link_from_o(chunk_link_from),
-      .resv_return_o    (resv_return),
+      .tag_close_o      (tag_close),
       .rd_index_i       (rd_index_i),
       .rd_done_o        (rd_done),
       .rd_resp_o        (rd_resp),
@@ -230,6 +228,29 @@ module frp_formal_tracker
   assign watch_done = u_dut.done_q[watch_i];
   assign quar_ticks = tick_i - u_dut.tick_q[watch_i];
 
+  // Cycles the watched entry has waited past its completion timeout. The
+  // scan visits every entry within TAGS cycles when nothing holds it.
+  localparam int unsigned LATE_MAX = 2 * TAGS + 1;
+  localparam int unsigned LATE_W = $clog2(LATE_MAX + 2);
+
+  logic [TICK_W-1:0] age_ticks;
+  logic              expired;
+  logic [LATE_W-1:0] late_q;
+
+  assign age_ticks = tick_i - u_dut.tick_q[watch_i];
+  assign expired   = watch_busy && !watch_done && !contain_i && (cfg_i.cpl_timeout != '0)
+                  && (age_ticks >= cfg_i.cpl_timeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else if (!expired || clear_i) begin
+      late_q <= '0;
+    end else if (late_q != '1) begin
+      late_q <= late_q + 1'b1;
+    end
+  end
+
 `ifdef FORMAL
 
   logic                     init_q = 1'b1;
@@ -252,6 +273,7 @@ module frp_formal_tracker
       assume ((tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
     end
     assume (!alloc_i || tag_avail);
+    assume (!alloc_i || (alloc_info_i.tick == tick_i));
     if (np_done_valid_i) begin
       assume (u_dut.busy_q[np_done_index_i] && !u_dut.left_q[np_done_index_i]);
     end
@@ -270,6 +292,9 @@ module frp_formal_tracker
       p_alloc_after_life : assert (!alloc_watch || !used_q || life_over);
       p_one_outcome : assert (!outcome || (!done_q && !(cpl_outcome && scan_outcome)));
       p_serialized : assert (!(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
+`ifdef FRP_FORMAL_KNOWN
+      p_timeout_in_time : assert (32'(late_q) <= LATE_MAX);
+`endif
     end
   end
 
@@ -297,6 +322,8 @@ module frp_formal_tracker
   // Environment, checked on the stimulus
   m_alloc_avail :
   assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> tag_avail);
+  m_alloc_tick :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (alloc_info_i.tick == tick_i));
   m_tick_step :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       (tick_i == tick_prev_q) || (tick_i == tick_prev_q + 1'b1));
@@ -319,6 +346,15 @@ module frp_formal_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(u_dut.c_we && (u_dut.c_index == u_dut.scan_q) && !u_dut.s_hold));
 
+  // Known to fail. The testbench counts the failures and reports them.
+  int unsigned timeout_late;
+
+  initial timeout_late = 0;
+
+  p_timeout_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(late_q) <= LATE_MAX)
+  else timeout_late++;
+
   // Lemmas of the proof
   l_held_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -327,16 +363,22 @@ module frp_formal_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(u_dut.u_free.count_q) + 32'(busy_count) <= 32'(u_dut.fresh_q));
   l_fresh :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_watch == !used_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fresh_watch == !used_q) && (32'(u_dut.fresh_q) <= TAGS));
+  l_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.u_free.wr_ptr_q == FIFO_PTR_W'(u_dut.u_free.rd_ptr_q + u_dut.u_free.count_q));
   l_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      watch_busy |-> ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
-      && (u_dut.taken_q[watch_i] == taken_q)));
+      !watch_busy || ((watch_done == done_q) && (u_dut.left_q[watch_i] == left_q)
+          && (u_dut.taken_q[watch_i] == taken_q)));
+  l_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_q || ready);
   l_freed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!watch_busy && used_q) |-> life_over);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_busy || !used_q || life_over);
   l_quar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (watch_busy && watch_quar) |-> (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
+      !watch_busy || !watch_quar || (ready && (WIDE_TICK_W'(quar_ticks) <= ticks)));
 
 `endif
 
