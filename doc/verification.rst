@@ -237,6 +237,11 @@ inbound_write_partial_first_dw         inbound writes of 1 to 7 bytes at each by
 
 ``updfc_interval_of_one`` fails on the current design, which sends each UpdateFC type only every 4 cycles at that setting, and is listed in ``dv/tests/known_failures.txt``.
 
+7.2 Waivers
+-----------
+
+One row is waived. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passes with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), but the unmutated design misses that bound as well, so ``updfc_interval_of_one`` fails with and without the fault and cannot tell them apart. No equivalence proof was run for this row.
+
 8 Known Gaps
 ============
 
