@@ -10,7 +10,8 @@ The following tests fail on the current design. They stay in the suite and are l
 - ``test_dl_linkloss.linkloss_seed_1`` to ``linkloss_seed_3`` and ``linkloss_by_traffic``: LinkUp is dropped at random cycles, 24 times per seed, under two-way traffic. Containment now ends after every drop and the link returns to DL_Active, but in some drops the traffic generators do not finish, or a kind of traffic does not move again within 30,000 cycles of the link's return. The cause is not found.
 - ``test_tl_closure.illegal_initfc_completion_data``: after an InitFC with 16 completion data credits the block reports the flow control protocol error and contains, but after the restart with legal credits not every outbound request is answered within 100,000 cycles. The cause is not found.
 - ``test_regs_settings.cfg_ur_ones_setting``: the responses to configuration and memory reads completed with UR are right (all ones or DECERR), but ERR_COUNT of CPL_UR_CA reads 87 after six such completions. The counter must count each completion once.
-@@MORE_FAILING@@
+- ``test_tl_closure.over_advertised_completion_data``: after the containment for an over-advertised UpdateFC-Cpl and the restart, not every outbound request is answered within 60,000 cycles. The same test for the other five credit fields passes. With ``illegal_initfc_completion_data`` this points at the completion credit type after a containment, and the cause is not found.
+- ``test_sharp.updfc_interval_of_one``: with ``UPDFC_INTERVAL`` at 1 the block sends an UpdateFC-P and an UpdateFC-NP only every 4 cycles, where the register bounds the longest gap at one cycle.
 
 2 Missed Targets
 ================
@@ -27,7 +28,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - Measured by
    * - Setup timing of the whole design at 360 MHz, slow corner
      - 0 ps or more
-     - -144.3 ps on 54 endpoints, in the early completion check of the receive buffers (-144 ps, a stray count and the owed-length update) and in replay (-69 ps, the store's sequence number into the read descriptor). The layout estimate of the same run is +0.2 ps. Earlier designs gave -43.6 ps and -50.9 ps on other paths. The stray count was pipelined after this run, and the run was not repeated
+     - -144.3 ps on 54 endpoints, in the early completion check of the receive buffers (its stray count and owed-length update) and in replay (-69 ps, the store's sequence number into the read descriptor), layout estimate +0.2 ps. After the stray count was pipelined the next run gave -272.2 ps on 106 endpoints, all on the replay path, with a layout estimate of +11.3 ps, so run-to-run spread is large. Earlier designs gave -43.6 ps and -50.9 ps on other paths
      - ``make synth``
    * - Layout of every unit, every net routed, no router violation
      - 0 violations
@@ -43,7 +44,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make gls``
    * - Line and branch coverage of every unit
      - 90%
-     - @@COVERAGE@@
+     - 98.3% of lines and 97.7% of branches in total, and every unit's branches. The receive data link's lines are at 89.8%, most of the misses in constant functions of its package that run only at elaboration. 71 of 73 cover points are hit, one is waived with its reason
      - ``make coverage``
 
 3 Weaknesses
