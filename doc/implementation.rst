@@ -102,6 +102,24 @@ In the second run the three failing endpoints are in the outbound tracker's writ
 
 A third run by ``make synth``, on the RTL of section 4.5 and for the netlist simulation of section 6, gave 762,374 cells and 182,508 um2 with the same 229 macros. Its netlist slack is -114.0 ps (total -290.9 ps) at 4 endpoints, all in the receive buffers' read path from the output count (``u_pread.u_out.count_q``) to ``ret_data_q``, 26 levels. The outbound tracker's write path meets in this run, and the layout slack is +10.8 ps. It ran on two threads in about 16 minutes on the loaded machine.
 
+Two more runs by ``make synth`` were made on the RTL with this revision's fixes merged (the early completion check, the counted errors, the S6 write rule and the retimed tracker front ends). The following table gives them. The second of them differs from the first only by the stray count of the early completion check, which was moved a cycle later, yet its replay paths came out 200 ps slower, so the spread between runs is large.
+
+=============================  ==========================  ==========================
+Figure                         Fourth run                  Fifth run
+=============================  ==========================  ==========================
+Cells                          798,225                     800,615
+Registers                      145,588                     145,593
+Area, cells and macros         188,080 um2                 188,023 um2
+Netlist slack (WNS)            -144.3 ps                   -272.2 ps
+Total negative slack           -3,614.6 ps                 -16,622.1 ps
+Failing endpoints              54                          106
+Layout slack                   +0.2 ps                     +11.3 ps
+Worst path                     early completion check,     replay, store sequence
+                               stray count (41 levels)     to read descriptor (28)
+=============================  ==========================  ==========================
+
+The receive buffers grew by about 45,000 cells for the early completion check, whose 256 records are flops. 360 MHz is not met by synthesis, and the miss is listed among the known issues.
+
 The following table gives cells and area of each kept module in the second run.
 
 =================  =========  ==============
