@@ -95,7 +95,7 @@ A harness built with ``link_loss`` applies the link-down rule of the Interface S
 3 Running the Tests
 ===================
 
-``make test`` runs ``python -m pytest dv/tests -q -p no:cacheprovider``. The pytest entry builds the top once with Verilator into ``build/dv/verilator`` (``--assert -Wno-fatal --x-assign unique --x-initial unique``, file list ``rtl/frp_root_port.f``), and rebuilds only when a source, header or option has changed. Each cocotb test then runs in its own simulator process with ``+verilator+rand+reset+2`` and a seed taken from the CRC-32 of its name, so every test starts from a fixed random state. The result of each test is read from cocotb's results file. A missing results file, a missing test, an error or a skip fails the pytest item, as does a simulator that stops on an RTL assertion.
+``make test`` runs ``python -m pytest dv/tests -q -p no:cacheprovider -n JOBS`` with coverage counters on. The pytest entry builds the top once with Verilator into ``build/coverage/verilator`` (``--assert -Wno-fatal --x-assign unique --x-initial unique --coverage-line --coverage-user``, file list ``rtl/frp_root_port.f``), under a lock so that the workers share one build, and rebuilds only when a source, header or option has changed. Run without the make target, pytest builds into ``build/dv/verilator`` without the counters. Each cocotb test then runs in its own simulator process with ``+verilator+rand+reset+2`` and a seed taken from the CRC-32 of its name, so every test starts from a fixed random state. The result of each test is read from cocotb's results file. A missing results file, a missing test, an error or a skip fails the pytest item, as does a simulator that stops on an RTL assertion.
 
 Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list.
 
@@ -156,7 +156,7 @@ nak_mid_partner_replay            pass
 5 Cover Points
 ==============
 
-The partner, the LPHY model and the test itself count cover points, and every test of the top level writes its counts as one JSON object (cover point name to hit count, every cover point of the partner and the LPHY model present even at zero) to ``<module>.<test>.cover.json`` beside its results file in ``build/dv/results``. A name starts with ``partner.``, ``lphy.`` or ``test.`` for the counter that owns it. The file is written when the test ends, whether it passed or not. ``make coverage`` sums the files of the test run with the RTL cover points and fails on a cover point that no test hit. The following table gives the cover points of the partner and the LPHY model.
+The partner, the LPHY model and the test itself count cover points, and every test of the top level writes its counts as one JSON object (cover point name to hit count, every cover point of the partner and the LPHY model present even at zero) to ``<module>.<test>.cover.json`` beside its results file. A name starts with ``partner.``, ``lphy.`` or ``test.`` for the counter that owns it. The file is written when the test ends, whether it passed or not. ``make coverage`` sums the files of the test run with the RTL cover points and fails on a cover point that no test hit. The following table gives the cover points of the partner and the LPHY model.
 
 =============================================  ==================================================================
 Cover point                                    Counted when
