@@ -242,6 +242,50 @@ inbound_write_partial_first_dw         inbound writes of 1 to 7 bytes at each by
 
 One row is waived. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passes with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), but the unmutated design misses that bound as well, so ``updfc_interval_of_one`` fails with and without the fault and cannot tell them apart. No equivalence proof was run for this row.
 
+7.3 Results
+-----------
+
+The rows were run with ``run.py --jobs 3`` in batches, first on the trial integration and then, from row to row as time allowed, on the design merged with the final integration. ``make mutants`` was not run in one piece, so no run time of it is given. With a warm compiler cache a top-level row took about 1.5 minutes to build, and its test took from a few seconds to 8 minutes (a hang that the 300,000-cycle watchdog ends). A fault that changes the set of signals kept by the Verilator build misses the cache and rebuilds the whole model, which took 15 to 25 minutes on the shared machine. Three such builds side by side passed the row limit of 1,200 s, so a run from a cold cache ends in time-outs that are no kills.
+
+The following table gives the outcome of each row on the merged design. A row not run after the merge shows its outcome before it.
+
+====  ==========  ========  ======================================  ==============================================================
+Row   Unit        Class     Test                                    Outcome
+====  ==========  ========  ======================================  ==============================================================
+m01   ib_bridge   control   ``inbound_write_partial_first_dw``      killed
+m02   ob_tracker  control   ``traffic_both_ways``                   not run after the merge (killed before it)
+m03   rx_buf      control   ``updfc_interval_spacing``              survived, waived
+m05   dl_rx       control   ``test_dl_rx_random_traffic``           killed
+m06   ob_tracker  control   ``traffic_both_ways``                   not run after the merge (killed before it)
+m07   dl_rx       control   ``test_dl_rx_random_traffic``           killed
+m08   regs        control   ``release_while_response_held``         killed
+m09   ob_tracker  control   ``traffic_both_ways``                   not run after the merge (killed before it)
+m11   link_ctrl   control   ``posted_data_credits_below_headers``   killed
+m13   rx_buf      control   ``traffic_both_ways``                   not run after the merge (killed before it)
+m14   dl_rx       control   ``test_dl_rx_random_traffic``           killed
+m15   ib_bridge   control   ``inbound_read_sizes``                  not run after the merge (survived traffic_both_ways before it)
+m16   regs        datapath  ``regs_write_strobes``                  killed
+m17   msg         datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
+m18   replay      datapath  ``nak_mid_replay``                      not run after the merge (killed before it)
+m19   tx_queue    datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
+m22   ob_tracker  datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
+m23   rx_buf      datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
+m24   dl_rx       datapath  ``test_dl_rx_random_traffic``           killed
+m25   msg         datapath  ``pme_message``                         killed
+m28   tlp_check   datapath  ``err_unsupported_request``             survived
+m30   ob_tracker  datapath  ``traffic_both_ways``                   not run
+m31   dl_tx       control   ``test_dl_tx_random_traffic``           killed
+m32   rx_buf      control   ``traffic_both_ways``                   not run
+m33   regs        datapath  ``regs_write_strobes``                  not run
+m34   tx_queue    control   ``traffic_both_ways``                   killed
+m35   rx_buf      control   ``traffic_both_ways``                   not run
+m36   tx_queue    datapath  ``traffic_both_ways``                   not run
+m37   ob_tracker  datapath  ``traffic_both_ways``                   not run
+m38   regs        control   ``err_bad_dllp_and_nullified``          not run
+====  ==========  ========  ======================================  ==============================================================
+
+After the merge 11 of the 30 rows were killed, row m03 survived and is waived, and row m28 survived ``err_unsupported_request``. Row m28 clears the unsupported flag at the end of the checker, and the non-posted requests of that test are still answered with UR by the inbound bridge, so it needs a test of a posted unsupported request. 17 rows were not run after the merge, so ``make mutants`` is not shown to pass on the merged design.
+
 8 Known Gaps
 ============
 
