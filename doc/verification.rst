@@ -284,7 +284,7 @@ m37   ob_tracker  datapath  ``traffic_both_ways``                   not run
 m38   regs        control   ``err_bad_dllp_and_nullified``          not run
 ====  ==========  ========  ======================================  ==============================================================
 
-After the merge 11 of the 30 rows were killed, row m03 survived and is waived, and row m28 survived ``err_unsupported_request``. Row m28 clears the unsupported flag at the end of the checker, and the non-posted requests of that test are still answered with UR by the inbound bridge, so it needs a test of a posted unsupported request. 17 rows were not run after the merge, so ``make mutants`` is not shown to pass on the merged design.
+After the merge 11 of the 30 rows were killed, row m03 survived and is waived, and row m28 survived ``err_unsupported_request``. Row m28 clears the unsupported flag at the end of the checker. Judged by reading the design, the non-posted requests of that test still get UR from the inbound bridge, so the row needs a test of a posted unsupported request. Of the 30 rows, 17 were not run after the merge, so ``make mutants`` is not shown to pass on the merged design.
 
 8 Known Gaps
 ============
