@@ -267,7 +267,7 @@ m15   ib_bridge   control   ``inbound_read_sizes``                  not run afte
 m16   regs        datapath  ``regs_write_strobes``                  killed
 m17   msg         datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
 m18   replay      datapath  ``nak_mid_replay``                      not run after the merge (killed before it)
-m19   tx_queue    datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
+m19   tx_queue    datapath  ``traffic_both_ways``                   killed
 m22   ob_tracker  datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
 m23   rx_buf      datapath  ``traffic_both_ways``                   not run after the merge (killed before it)
 m24   dl_rx       datapath  ``test_dl_rx_random_traffic``           killed
@@ -284,7 +284,7 @@ m37   ob_tracker  datapath  ``traffic_both_ways``                   not run
 m38   regs        control   ``err_bad_dllp_and_nullified``          not run
 ====  ==========  ========  ======================================  ==============================================================
 
-After the merge 11 of the 30 rows were killed, row m03 survived and is waived, and row m28 survived ``err_unsupported_request``. Row m28 clears the unsupported flag at the end of the checker. Judged by reading the design, the non-posted requests of that test still get UR from the inbound bridge, so the row needs a test of a posted unsupported request. Of the 30 rows, 17 were not run after the merge, so ``make mutants`` is not shown to pass on the merged design.
+After the merge 12 of the 30 rows were killed, row m03 survived and is waived, and row m28 survived ``err_unsupported_request``. Row m28 clears the unsupported flag at the end of the checker. Judged by reading the design, the non-posted requests of that test still get UR from the inbound bridge, so the row needs a test of a posted unsupported request. Of the 30 rows, 16 were not run after the merge, so ``make mutants`` is not shown to pass on the merged design.
 
 8 Known Gaps
 ============
