@@ -86,6 +86,6 @@ The following parts of the requirements are not built or were not run.
 - The data link feature exchange and scaled flow control are not implemented. The advertised credits fit the unscaled fields.
 - The whole design was not laid out. The outbound tracker was not laid out alone either. ``make pnr`` and ``make equiv`` were not run as single targets; every unit was run through the unit targets. The layout and equivalence figures of the implementation document were measured on the RTL before this revision's fixes, and only link control, registers, messages and the TLP checks were run again on it.
 - The netlist simulation ``make gls`` was not run again after the transmit start check was gated on valid, which removes the unknown ready seen there.
-- Not every deliberate test bug gates CI. In the last run of all 30 rows on the final design (the mutant step of ``.ci/run`` before this revision's last commits), 22 rows were killed: m01, m02, m05, m06, m07, m08, m09, m11, m13, m14, m16, m17, m18, m19, m22, m23, m24, m25, m31, m34, m35 and m37. m03 (an UpdateFC period one cycle short, which the specification allows) is waived. m28 (the checker's unsupported flag cleared at its end stage) survives ``err_unsupported_request`` and needs a test of a posted unsupported request. m15 survived ``traffic_both_ways`` and now names ``inbound_read_sizes``, whose run against it did not finish. The rows m30, m32, m33, m36 and m38 did not finish before the session ended, because a mutant that changes the large module of the Verilator model misses the compiler cache and builds for many minutes. ``make mutants`` therefore runs the rows of link control, the receive and transmit data link, replay and messages only (``dv/mutants/enabled.txt``), whose rows are all killed.
+- Not every deliberate test bug gates CI. In the last run of the rows on the final design (the mutant step of ``.ci/run`` before this revision's last commits, and m15 alone), 24 rows were killed: m01, m02, m05, m06, m07, m08, m09, m11, m13, m14, m15, m16, m17, m18, m19, m22, m23, m24, m25, m30, m31, m34, m35 and m37. m03 (an UpdateFC period one cycle short, which the specification allows) is waived. m28 (the checker's unsupported flag cleared at its end stage) survives ``err_unsupported_request`` and needs a test of a posted unsupported request. The rows m32, m33, m36 and m38 did not finish before the session ended, because a mutant that changes the large module of the Verilator model misses the compiler cache and builds for many minutes. ``make mutants`` therefore runs the rows of link control, the receive and transmit data link, replay, the outbound tracker, the inbound bridge and messages only (``dv/mutants/enabled.txt``), whose rows are all killed.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
 - No release is declared, because the layout, timing and failing tests above are open.
