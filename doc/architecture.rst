@@ -25,7 +25,7 @@ Messages                  msg            INTx, error messages, PME
 Registers                 regs           APB register map, error status and counters, containment sequencer
 ========================  =============  ===========================================================================
 
-Shared definitions are in ``rtl/common``: the package ``frp_pkg`` (encodings, sizes, interface structs, error identifiers, configuration), the assertion macros, the reset synchronizer, a flop FIFO and the two RAM wrappers.
+Shared definitions are in ``rtl/common``: the package ``frp_pkg`` (encodings, sizes, interface structs, error identifiers, configuration), the assertion macros, the reset synchronizer, a flop FIFO, the two RAM wrappers and an event spreader that passes several error events of one cycle on one a cycle.
 
 2 Internal Interfaces
 =====================

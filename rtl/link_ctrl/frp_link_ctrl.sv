@@ -165,25 +165,17 @@ module frp_link_ctrl
     end
   end
 
-  // Every failing InitFC counts. The error vector carries one event per kind
-  // and cycle, so the types failing together are passed on one a cycle.
-  localparam int unsigned OWED_W = 3;
+  // Every failing InitFC counts, one a cycle
+  logic fcpe_event;
 
-  logic [OWED_W-1:0] fcpe_owed_q;
-  logic [  OWED_W:0] fcpe_total;
-
-  assign fcpe_total = (OWED_W + 1)'(fcpe_owed_q) + (OWED_W + 1)'(init_fc_bad[FC_P])
-                    + (OWED_W + 1)'(init_fc_bad[FC_NP]) + (OWED_W + 1)'(init_fc_bad[FC_CPL]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fcpe_owed_q <= '0;
-    end else if (fcpe_total > (OWED_W + 1)'({OWED_W{1'b1}})) begin
-      fcpe_owed_q <= '1;
-    end else if (fcpe_total != '0) begin
-      fcpe_owed_q <= OWED_W'(fcpe_total - 1'b1);
-    end
-  end
+  frp_event_spread #(
+      .EVENTS(FC_TYPES)
+  ) u_fcpe_spread (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(init_fc_bad),
+      .event_o (fcpe_event)
+  );
 
   // FI2 events: any InitFC2 or UpdateFC, or a TLP with a good LCRC
   always_comb begin
@@ -334,7 +326,7 @@ module frp_link_ctrl
       err_q               <= '0;
       err_q[ERR_SURPRISE] <= surprise;
       err_q[ERR_INIT_TO]  <= init_expired;
-      err_q[ERR_FCPE]     <= (fcpe_total != '0);
+      err_q[ERR_FCPE]     <= fcpe_event;
     end
   end
 

@@ -578,32 +578,24 @@ module frp_tx_queue
   // Errors and drain
   // ===========================================================================
 
-  // Every failing UpdateFC counts. The error vector carries one event per
-  // kind and cycle, so the types failing together are passed on one a cycle.
-  localparam int unsigned OWED_W = 3;
+  // Every failing UpdateFC counts, one a cycle
+  logic fcpe_event;
 
-  logic [OWED_W-1:0] fcpe_owed_q;
-  logic [  OWED_W:0] fcpe_total;
-
-  assign fcpe_total = (OWED_W + 1)'(fcpe_owed_q) + (OWED_W + 1)'(fcpe[FC_P])
-                    + (OWED_W + 1)'(fcpe[FC_NP]) + (OWED_W + 1)'(fcpe[FC_CPL]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fcpe_owed_q <= '0;
-    end else if (fcpe_total > (OWED_W + 1)'({OWED_W{1'b1}})) begin
-      fcpe_owed_q <= '1;
-    end else if (fcpe_total != '0) begin
-      fcpe_owed_q <= OWED_W'(fcpe_total - 1'b1);
-    end
-  end
+  frp_event_spread #(
+      .EVENTS(FC_TYPES)
+  ) u_fcpe_spread (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(fcpe),
+      .event_o (fcpe_event)
+  );
 
   err_vec_t err_d;
   err_vec_t err_q;
 
   always_comb begin
     err_d             = '0;
-    err_d[ERR_FCPE]   = (fcpe_total != '0);
+    err_d[ERR_FCPE]   = fcpe_event;
     err_d[ERR_STARVE] = starve;
   end
 
