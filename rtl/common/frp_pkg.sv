@@ -462,6 +462,20 @@ package frp_pkg;
   // Configuration from the register block
   // ===========================================================================
 
+  // Max_Payload_Size codes, as in the Device Control register
+  typedef enum logic [1:0] {
+    MPS_128 = 2'd0,
+    MPS_256 = 2'd1,
+    MPS_512 = 2'd2
+  } mps_e;
+
+  // Largest payload of an outbound TLP of each kind, from the MPS setting
+  // and the partner's initial data credits
+  typedef struct packed {
+    mps_e posted;
+    mps_e cpl;
+  } tx_mps_t;
+
   typedef struct packed {
     logic                   enable;
     logic                   read_en;
@@ -479,6 +493,7 @@ package frp_pkg;
     logic                        cfg_ur_ones;
     logic                        auto_restart;
     logic [2:0]                  mrrs;
+    mps_e                        mps;
     // data link timers, in cycles
     logic [15:0]                 ack_latency;
     logic [15:0]                 replay_timeout;

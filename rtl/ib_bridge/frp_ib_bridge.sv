@@ -12,6 +12,10 @@ module frp_ib_bridge
     input frp_cfg_t cfg_i,
     input ctm_t     ctm_i,
     input logic     dl_up_i,
+    // Largest payload of an outbound TLP, used from the next change on
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mps_e     tx_mps_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 master
     output logic [  AXI_ID_W-1:0] m_axi_awid,

@@ -9,7 +9,7 @@ module frp_link_ctrl
 (
     input logic     clk_i,
     input logic     rst_ni,
-    // Only the InitFC resend interval and init timeout are read
+    // Only the InitFC resend interval, init timeout and MPS are read
     /* verilator lint_off UNUSEDSIGNAL */
     input frp_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,6 +30,7 @@ module frp_link_ctrl
 
     output logic                      partner_fc_valid_o,
     output fc_credit_t [FC_TYPES-1:0] partner_fc_o,
+    output tx_mps_t                   tx_mps_o,
 
     output dl_state_e dl_state_o,
     output logic      dl_up_o,
@@ -324,6 +325,42 @@ module frp_link_ctrl
       err_q[ERR_FCPE]     <= frp_err_count(RX_SLOTS'(init_fc_bad));
     end
   end
+
+  // ===========================================================================
+  // Outbound payload limit
+  // ===========================================================================
+
+  // A TLP may carry no more data than the partner's initial advertisement,
+  // so a finite value below the MPS setting lowers the limit of its kind.
+  // The limit stays at 128 bytes until the partner's credits are known.
+  function automatic mps_e credit_mps(input logic [FC_DATA_W-1:0] data, input mps_e setting);
+    mps_e fits;
+    if (data == '0) begin
+      fits = MPS_512;
+    end else if (data >= FC_DATA_W'(512 / 16)) begin
+      fits = MPS_512;
+    end else if (data >= FC_DATA_W'(256 / 16)) begin
+      fits = MPS_256;
+    end else begin
+      fits = MPS_128;
+    end
+    return (fits < setting) ? fits : setting;
+  endfunction
+
+  tx_mps_t tx_mps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_mps_q <= '{posted: MPS_128, cpl: MPS_128};
+    end else if (!dl_up_q) begin
+      tx_mps_q <= '{posted: MPS_128, cpl: MPS_128};
+    end else begin
+      tx_mps_q.posted <= credit_mps(credit_q[FC_P].data, cfg_i.mps);
+      tx_mps_q.cpl    <= credit_mps(credit_q[FC_CPL].data, cfg_i.mps);
+    end
+  end
+
+  assign tx_mps_o = tx_mps_q;
 
   assign dl_up_o            = dl_up_q;
   // Warns the transmit side one cycle ahead, so that it can empty its

@@ -183,6 +183,7 @@ module frp_regs
     cfg.cfg_ur_ones    = 1'b1;
     cfg.auto_restart   = 1'b1;
     cfg.mrrs           = 3'd2;
+    cfg.mps            = MPS_512;
     cfg.ack_latency    = 16'd128;
     cfg.replay_timeout = 16'd1024;
     cfg.fc_resend      = 16'd256;
@@ -212,7 +213,10 @@ module frp_regs
   endfunction
 
   assign ctrl_value = {
-    21'b0,
+    17'b0,
+    1'b0,
+    cfg_q.mps,
+    1'b0,
     cfg_q.mrrs,
     2'b0,
     fatal_msg_contain_q,
@@ -297,6 +301,10 @@ module frp_regs
           cfg_q.auto_restart  <= ctrl_next[4];
           fatal_msg_contain_q <= ctrl_next[5];
           cfg_q.mrrs          <= ctrl_next[10:8];
+          // Reserved MPS codes leave the field as it was
+          if (ctrl_next[14:12] <= 3'(MPS_512)) begin
+            cfg_q.mps <= mps_e'(ctrl_next[13:12]);
+          end
         end
         (apb_paddr == OFF_ROOT_ID): begin
           cfg_q.root_id <= 16'(merge(32'(cfg_q.root_id), apb_pwdata, wmask));

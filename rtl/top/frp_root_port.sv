@@ -186,6 +186,7 @@ module frp_root_port
   logic                           initfc_sent;
   logic                           partner_fc_valid;
   fc_credit_t    [  FC_TYPES-1:0] partner_fc;
+  tx_mps_t                        tx_mps;
   logic                           retrain_req;
   logic                           retrain_sw;
 
@@ -324,6 +325,7 @@ module frp_root_port
       .initfc_sent_i      (initfc_sent),
       .partner_fc_valid_o (partner_fc_valid),
       .partner_fc_o       (partner_fc),
+      .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
       .dl_up_o            (dl_up),
       .dl_up_fall_o       (dl_up_fall),
@@ -532,6 +534,7 @@ module frp_root_port
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
+      .tx_mps_i         (tx_mps.posted),
       .s_axi_awid       (s_axi_awid),
       .s_axi_awaddr     (s_axi_awaddr),
       .s_axi_awlen      (s_axi_awlen),
@@ -616,6 +619,7 @@ module frp_root_port
       .cfg_i         (cfg),
       .ctm_i         (ctm),
       .dl_up_i       (bridge_dl_up),
+      .tx_mps_i      (tx_mps.cpl),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
