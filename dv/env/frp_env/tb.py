@@ -144,6 +144,7 @@ class FrpTb:
         self.log = dut._log
 
         self.partner = LinkPartner(seed=seed + 1, credits=credits, **partner_args)
+        self.cfg.partner = lambda: self.partner.credits
         self.lphy = LphyModel(dut, self.partner, seed=seed + 2)
         if link_up_at_reset:
             self.lphy.link_up = True

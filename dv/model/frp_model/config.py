@@ -47,6 +47,55 @@ class Config:
     advertised: dict = field(default_factory=lambda: {
         FC_P: (64, 1024), FC_NP: (64, 64), FC_CPL: (0, 0)})
 
+    # initial advertisement of the partner, or a function that gives it,
+    # None for infinite credits
+    partner: object = None
+
+    @property
+    def posted_limit(self):
+        """Largest payload of an outbound memory write TLP."""
+        return payload_limit(self.mps, self._partner_data(FC_P))
+
+    @property
+    def cpl_limit(self):
+        """Largest payload of a completion sent by the block."""
+        return payload_limit(self.mps, self._partner_data(FC_CPL))
+
+    def _partner_data(self, fc_type):
+        credits = self.partner() if callable(self.partner) else self.partner
+        return 0 if credits is None else credits[fc_type][1]
+
+
+# =============================================================================
+# Max_Payload_Size
+# =============================================================================
+
+MPS_SIZES = (128, 256, 512)
+DATA_CREDIT_BYTES = 16
+
+
+def mps_bytes(code):
+    """Payload size of a Device Control MPS code, None for a reserved code."""
+    return MPS_SIZES[code] if code < len(MPS_SIZES) else None
+
+
+def mps_code(size):
+    return MPS_SIZES.index(size)
+
+
+def payload_limit(mps, data_credits):
+    """Outbound payload limit of one kind of TLP.
+
+    The smaller of the MPS setting and the largest supported size that fits
+    in the partner's initial data credits of that kind. Zero credits are
+    infinite. Credits below one 128-byte payload are a flow control protocol
+    error, and the limit is then taken as 128 bytes.
+    """
+    if data_credits == 0:
+        return mps
+    fitting = [size for size in MPS_SIZES if size <= DATA_CREDIT_BYTES * data_credits]
+    return min(mps, max(fitting, default=MPS_SIZES[0]))
+
 
 # =============================================================================
 # Targets of the requirements
@@ -62,6 +111,7 @@ READ_TO_PHY_MAX_CYCLES = 10
 WRITE_TO_AXI_MAX_CYCLES = 16
 DL_UP_FALL_MAX_CYCLES = 4
 CONTAINMENT_ERRORS_MAX_CYCLES = 512
+CONTAINMENT_END_MAX_CYCLES = 1024
 
 # UpdateFC-P and UpdateFC-NP share the one DLLP that the transmit data link
 # appends to a beat each cycle, so neither can repeat in consecutive cycles.

@@ -6,6 +6,7 @@ from dataclasses import dataclass
 
 SETTLE_CYCLES = 4
 COUNT_MAX = 0xFFFF
+END_MAX_CYCLES = 1024
 
 IDLE, DRAIN, RELEASE = "IDLE", "DRAIN", "RELEASE"
 
@@ -84,3 +85,17 @@ class ContainmentModel:
             if clear:
                 self.release = False
         return Step(self.active, clear, clash)
+
+
+def end_deadline(link_low_cycle, last_write_b_cycle=None):
+    """Last cycle in which containment may still be active.
+
+    The bound counts from the later of the first cycle with LinkUp sampled
+    low and the B of the last inbound write issued on the AXI master, and
+    holds while the fabric takes every R and B beat, whatever addresses it
+    offers on the AXI slave.
+    """
+    start = link_low_cycle
+    if last_write_b_cycle is not None:
+        start = max(start, last_write_b_cycle)
+    return start + END_MAX_CYCLES

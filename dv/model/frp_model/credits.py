@@ -7,9 +7,9 @@ from .config import FC_CPL, FC_NP, FC_P
 HDR_MOD = 256
 DATA_MOD = 4096
 
-# Smallest finite advertisement for a 512-byte Max_Payload_Size
+# Smallest finite advertisement, data for one 128-byte payload
 MIN_HEADER = 1
-MIN_DATA = {FC_P: 32, FC_NP: 1, FC_CPL: 32}
+MIN_DATA = {FC_P: 8, FC_NP: 1, FC_CPL: 8}
 
 
 def initfc_legal(fc_type, hdr, data):

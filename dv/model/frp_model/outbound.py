@@ -41,6 +41,20 @@ def axi_write_bytes(address, beats, strobes, size=7):
     return out
 
 
+def write_spans(start, end, limit):
+    """[start, end) of a write with contiguous strobes cut into TLPs.
+
+    Cuts fall at every multiple of the payload limit, which holds every
+    4 KiB boundary too.
+    """
+    spans = []
+    while start < end:
+        stop = min(end, (start // limit + 1) * limit)
+        spans.append((start, stop))
+        start = stop
+    return spans
+
+
 # =============================================================================
 # Checks of the TLPs the block sent
 # =============================================================================
@@ -58,8 +72,8 @@ def check_mem_write_tlps(cfg: Config, expected_bytes, tlps):
             raise OutboundError(f"expected a memory write, got {head}")
         _check_request_common(cfg, head)
         size = 4 * head.dw_length
-        if size > cfg.mps:
-            raise OutboundError(f"write of {size} bytes exceeds MPS {cfg.mps}")
+        if size > cfg.posted_limit:
+            raise OutboundError(f"write of {size} bytes exceeds the payload limit {cfg.posted_limit}")
         if (head.address & 0xFFF) + size > 0x1000:
             raise OutboundError(f"write at {head.address:#x} of {size} bytes crosses 4 KiB")
         _check_be(head)

@@ -32,8 +32,8 @@ class Register:
 def _map():
     regs = [
         Register(0x000, "ID",             0x00465250),
-        Register(0x004, "VERSION",        0x00010001),
-        Register(0x010, "CTRL",           0x0000021F, writable=0x0000073F),
+        Register(0x004, "VERSION",        0x00010002),
+        Register(0x010, "CTRL",           0x0000221F, writable=0x0000773F),
         Register(0x014, "ROOT_ID",        0x00000000, writable=0x0000FFFF),
         Register(0x018, "LINK_STATUS",    0x00000000, live=True),
         Register(0x01C, "CTM_COUNT",      0x00000000, read_clear=True),
@@ -103,6 +103,9 @@ CTRL_CFG_UR_ONES = 1 << 3
 CTRL_AUTO_RESTART = 1 << 4
 CTRL_FATAL_MSG_CONTAIN = 1 << 5
 CTRL_MRRS_MASK = 0x700
+CTRL_MPS_SHIFT = 12
+CTRL_MPS_MASK = 0x7000
+CTRL_MPS_CODES = 3
 CTRL_RELEASE = 1 << 16
 CTRL_RETRAIN = 1 << 17
 
@@ -138,8 +141,17 @@ def after_write(reg, old, value, strobe=0xF):
     lanes = strobe_mask(strobe)
     if reg.read_clear:
         return 0 if strobe else old
-    new = (old & ~(reg.writable & lanes)) | (value & reg.writable & lanes)
+    writable = reg.writable
+    if reg.name == "CTRL" and (value & CTRL_MPS_MASK) >> CTRL_MPS_SHIFT >= CTRL_MPS_CODES:
+        # a reserved MPS code leaves the field as it was
+        writable &= ~CTRL_MPS_MASK
+    new = (old & ~(writable & lanes)) | (value & writable & lanes)
     return new & ~(value & reg.clear & lanes)
+
+
+def ctrl_mps(value):
+    """MPS in bytes held in a CTRL value."""
+    return 128 << ((value & CTRL_MPS_MASK) >> CTRL_MPS_SHIFT)
 
 
 # =============================================================================

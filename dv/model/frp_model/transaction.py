@@ -55,7 +55,8 @@ FW_STRIDE = 32
 CTRL_TAG10 = 1 << 0
 CTRL_FATAL_MSG_CONTAIN = 1 << 5
 CTRL_MRRS_SHIFT = 8
-CTRL_RESET = 0x0000021F
+CTRL_MPS_SHIFT = 12
+CTRL_RESET = 0x0000221F
 
 TICK_CYCLES = 1024
 
@@ -238,8 +239,9 @@ def check_write_tlp(cfg: Config, head):
         raise RuleError(f"write header fields {head}")
     if head.four_dw != (head.address >= 1 << 32):
         raise RuleError(f"write at {head.address:#x} uses the wrong header size")
-    if size > cfg.mps:
-        raise RuleError(f"write at {head.address:#x} of {size} bytes exceeds MPS")
+    if size > cfg.posted_limit:
+        raise RuleError(f"write at {head.address:#x} of {size} bytes exceeds the payload limit "
+                        f"{cfg.posted_limit}")
     if head.address // PAGE != (head.address + size - 1) // PAGE:
         raise RuleError(f"write at {head.address:#x} of {size} bytes crosses 4 KiB")
     if not be_legal(head):
@@ -324,8 +326,9 @@ def check_completions(cfg: Config, request, completions, memory, rcb=64):
             raise RuleError(f"{where}: Lower Address {head.lower_address:#x}, "
                             f"expected {address & 0x7F:#x}")
         size = 4 * head.dw_length
-        if size > cfg.mps:
-            raise RuleError(f"{where}: {size} bytes exceeds MPS")
+        if size > cfg.cpl_limit:
+            raise RuleError(f"{where}: {size} bytes exceeds the completion payload limit "
+                            f"{cfg.cpl_limit}")
         dw_start = address & ~3
         count = min(dw_start + size - address, remaining)
         end = address + count
