@@ -279,8 +279,8 @@ async def illegal_advertisement(dut, seed, credits):
 
 @cocotb.test()
 async def illegal_initfc_posted_data(dut):
-    """InitFC with 16 posted data credits, below the 32 of one MPS write: FCPE, no hang."""
-    await illegal_advertisement(dut, 1101, {FC_P: (1, 16), FC_NP: (1, 1), FC_CPL: (0, 0)})
+    """InitFC with 7 posted data credits, below the 8 of one 128-byte payload: FCPE, no hang."""
+    await illegal_advertisement(dut, 1101, {FC_P: (1, 7), FC_NP: (1, 1), FC_CPL: (0, 0)})
 
 
 @cocotb.test()
