@@ -276,8 +276,8 @@ async def over_mps(dut, seed, mps):
     log = await tb.read_reg(REG_HDR_LOG_CTRL)
     dws = [await tb.read_reg(REG_HDR_LOG_DW0 + 4 * k) for k in range(4)]
     want = regmap.header_log_dws(over[0])
-    assert counts[tl.ERR_MALFORMED] == len(over), \
-        f"MPS {mps}: MALFORMED counted {counts[tl.ERR_MALFORMED]} for {len(over)} writes longer than MPS"
+    malformed = counts[tl.ERR_MALFORMED]
+    assert malformed == len(over), f"MPS {mps}: MALFORMED counted {malformed} for {len(over)} writes longer than MPS"
     assert status == 1 << tl.ERR_MALFORMED, f"MPS {mps}: ERR_STATUS {status:#x}"
     assert log & regmap.HDR_LOG_VALID and \
         (log & regmap.HDR_LOG_ERROR_MASK) >> regmap.HDR_LOG_ERROR_SHIFT == tl.ERR_MALFORMED, \
