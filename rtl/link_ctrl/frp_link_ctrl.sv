@@ -144,18 +144,19 @@ module frp_link_ctrl
   // Initial credit check
   // ===========================================================================
 
-  // A finite initial value must cover one TLP of the largest payload and
-  // leave at most half the counter range available. Zero is infinite.
+  // A finite posted or completion data value must cover one TLP of the
+  // smallest payload (128 bytes), and no value may leave more than half the
+  // counter range available. Zero is infinite.
   localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
   localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1) << (FC_DATA_W - 1);
-  localparam logic [FC_DATA_W-1:0] MPS_CREDITS = FC_DATA_W'(MPS_BYTES / 16);
+  localparam logic [FC_DATA_W-1:0] MIN_PAYLOAD_CREDITS = FC_DATA_W'(128 / 16);
 
   logic [FC_DATA_W-1:0] data_min    [FC_TYPES];
   logic [    SLOTS-1:0] init_fc_bad;
 
-  assign data_min[FC_P]   = MPS_CREDITS;
+  assign data_min[FC_P]   = MIN_PAYLOAD_CREDITS;
   assign data_min[FC_NP]  = FC_DATA_W'(1);
-  assign data_min[FC_CPL] = MPS_CREDITS;
+  assign data_min[FC_CPL] = MIN_PAYLOAD_CREDITS;
 
   // Every InitFC of a beat is checked, so each failing one counts
   always_comb begin
@@ -332,12 +333,10 @@ module frp_link_ctrl
 
   // A TLP may carry no more data than the partner's initial advertisement,
   // so a finite value below the MPS setting lowers the limit of its kind.
-  // The limit stays at 128 bytes until the partner's credits are known.
+  // Values below 8 credits are FCPE and still give 128 bytes.
   function automatic mps_e credit_mps(input logic [FC_DATA_W-1:0] data, input mps_e setting);
     mps_e fits;
-    if (data == '0) begin
-      fits = MPS_512;
-    end else if (data >= FC_DATA_W'(512 / 16)) begin
+    if ((data == '0) || (data >= FC_DATA_W'(512 / 16))) begin
       fits = MPS_512;
     end else if (data >= FC_DATA_W'(256 / 16)) begin
       fits = MPS_256;
@@ -348,11 +347,16 @@ module frp_link_ctrl
   endfunction
 
   tx_mps_t tx_mps_q;
+  logic    mps_open;
+
+  // The limit reads 128 bytes from the cycle DL_Up falls and through the
+  // first cycle of DL_Active, so no user sees the credits of a past link.
+  assign mps_open = dl_up_q && (state_d == DL_ACTIVE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_mps_q <= '{posted: MPS_128, cpl: MPS_128};
-    end else if (!dl_up_q) begin
+    end else if (!mps_open) begin
       tx_mps_q <= '{posted: MPS_128, cpl: MPS_128};
     end else begin
       tx_mps_q.posted <= credit_mps(credit_q[FC_P].data, cfg_i.mps);
@@ -386,6 +390,19 @@ module frp_link_ctrl
               initfc_sent_i |-> init_req_q || !(state_q inside {DL_INIT1, DL_INIT2}))
   `FRP_ASSERT_KNOWN(a_state_known, state_q)
 
+  // Payload limit
+  `FRP_ASSERT(a_mps_low_while_down, !dl_up_q || $rose(dl_up_q)
+              |-> (tx_mps_q.posted == MPS_128) && (tx_mps_q.cpl == MPS_128))
+  `FRP_ASSERT(a_mps_within_setting, (tx_mps_q.posted <= $past(cfg_i.mps))
+              && (tx_mps_q.cpl <= $past(cfg_i.mps)))
+  `FRP_ASSERT(a_mps_within_posted_credits,
+              (credit_q[FC_P].data != '0) && (tx_mps_q.posted != MPS_128)
+              |-> (FC_DATA_W'(8) << tx_mps_q.posted) <= credit_q[FC_P].data)
+  `FRP_ASSERT(a_mps_within_cpl_credits,
+              (credit_q[FC_CPL].data != '0) && (tx_mps_q.cpl != MPS_128)
+              |-> (FC_DATA_W'(8) << tx_mps_q.cpl) <= credit_q[FC_CPL].data)
+  `FRP_ASSERT(a_mps_legal, (tx_mps_q.posted != mps_e'(2'd3)) && (tx_mps_q.cpl != mps_e'(2'd3)))
+
   // ===========================================================================
   // Cover points
   // ===========================================================================
@@ -412,6 +429,8 @@ module frp_link_ctrl
   `FRP_COVER(cov_enter_init1, (state_q != DL_INIT1) && (state_d == DL_INIT1))
   `FRP_COVER(cov_enter_init2, (state_q != DL_INIT2) && (state_d == DL_INIT2))
   `FRP_COVER(cov_enter_active, (state_q != DL_ACTIVE) && (state_d == DL_ACTIVE))
+  `FRP_COVER(cov_mps_posted_256, dl_up_q && (tx_mps_q.posted == MPS_256))
+  `FRP_COVER(cov_mps_posted_below_setting, dl_up_q && (tx_mps_q.posted < cfg_i.mps))
   `FRP_ASSERT_KNOWN(a_outputs_known, {dl_up_q, disable_q, init_req_q, partner_valid_q, retrain_q})
 
 endmodule

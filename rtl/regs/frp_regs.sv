@@ -93,7 +93,7 @@ module frp_regs
   localparam logic [APB_ADDR_W-1:0] OFF_FW = 12'h200;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0046_5250;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam int unsigned CTRL_RELEASE = 16;
   localparam int unsigned CTRL_RETRAIN = 17;
@@ -226,7 +226,6 @@ module frp_regs
     cfg_q.ro_en,
     cfg_q.tag10_en
   };
-
 
   // Write a 64-bit field from its LO or HI register
   function automatic logic [63:0] wr64(input logic [63:0] old, input logic high,
@@ -590,6 +589,9 @@ module frp_regs
   `FRP_ASSERT(a_regs_contain_level, contain_o == ctm_o.active)
   `FRP_ASSERT_KNOWN(a_regs_prdata_known, apb_prdata)
   `FRP_ASSERT_KNOWN(a_regs_cfg_known, cfg_o)
+  `FRP_ASSERT(a_regs_mps_legal, cfg_q.mps != mps_e'(2'd3))
+  `FRP_ASSERT(a_regs_mps_reserved_kept,
+              wr && (apb_paddr == OFF_CTRL) && (ctrl_next[14:12] > 3'd2) |=> $stable(cfg_q.mps))
   `FRP_ASSERT(a_regs_inflight_range, inflight_q <= INFLIGHT_W'(4))
   `FRP_ASSERT(a_regs_stored_after_handed, tx_stored_i |-> (inflight_q != '0) || tx_handed_i)
 

@@ -10,8 +10,8 @@ module frp_tlp_check
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    // Only the MPS setting is read
     /* verilator lint_off UNUSEDSIGNAL */
-    // No checker rule is programmable. The port keeps the unit interface uniform.
     input  frp_cfg_t     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctm_t         ctm_i,
@@ -141,6 +141,7 @@ module frp_tlp_check
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .valid_i      (eop[slot]),
+        .mps_i        (cfg_i.mps),
         .hdr_i        (rx_tlp_i.eop_hdr[slot]),
         .dws_i        (dws[slot]),
         .queue_o      (end_queue[slot]),

@@ -13,6 +13,7 @@ module frp_tlp_check_rules
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  valid_i,
+    input  mps_e                  mps_i,
     input  tlp_hdr_t              hdr_i,
     input  logic      [CNT_W-1:0] dws_i,
     output rx_queue_e             queue_o,
@@ -24,7 +25,6 @@ module frp_tlp_check_rules
 );
 
   localparam int unsigned LEN_EFF_W = LEN_W + 1;
-  localparam int unsigned MPS_DWS = MPS_BYTES / 4;
   localparam int unsigned PAGE_DWS = 1024;
 
   // ===========================================================================
@@ -64,19 +64,21 @@ module frp_tlp_check_rules
   // Malformed
   // ===========================================================================
 
-  logic undefined;
-  logic length_bad;
-  logic mps_bad;
-  logic tc_bad;
-  logic page_cross;
-  logic be_bad;
-  logic io_cfg_bad;
-  logic has_be;
+  logic                 undefined;
+  logic                 length_bad;
+  logic [LEN_EFF_W-1:0] mps_dws;
+  logic                 mps_bad;
+  logic                 tc_bad;
+  logic                 page_cross;
+  logic                 be_bad;
+  logic                 io_cfg_bad;
+  logic                 has_be;
 
   assign has_be = kind_class inside {CLASS_MEM, CLASS_MEM_LK, CLASS_IO, CLASS_CFG};
   assign undefined = (kind_class == CLASS_NONE);
   assign length_bad = (dws_i != dws_expected);
-  assign mps_bad = has_data && (len_eff > LEN_EFF_W'(MPS_DWS));
+  assign mps_dws = LEN_EFF_W'(32) << mps_i;
+  assign mps_bad = has_data && (len_eff > mps_dws);
   assign tc_bad = (dw0.tc != 3'd0);
   assign page_cross = (kind_class inside {CLASS_MEM, CLASS_MEM_LK})
                     && (page_end > (LEN_EFF_W + 1)'(PAGE_DWS));
@@ -152,5 +154,18 @@ module frp_tlp_check_rules
 
   `FRP_ASSERT_KNOWN(a_rules_hdr_known, valid_i ? hdr_i[0] : '0)
   `FRP_ASSERT(a_rules_queue_none_malformed, valid_i && (queue_o == RXQ_NONE) |-> malformed_o)
+
+  // Length against the MPS setting
+  `FRP_ASSERT(a_rules_mps_legal, valid_i |-> (mps_i != mps_e'(2'd3)))
+  `FRP_ASSERT(a_rules_over_128, valid_i && has_data && (mps_i == MPS_128)
+              && (len_eff > LEN_EFF_W'(128 / 4)) |-> malformed_o)
+  `FRP_ASSERT(a_rules_over_256, valid_i && has_data && (mps_i == MPS_256)
+              && (len_eff > LEN_EFF_W'(256 / 4)) |-> malformed_o)
+  `FRP_ASSERT(a_rules_over_512, valid_i && has_data && (len_eff > LEN_EFF_W'(512 / 4)) |-> malformed_o)
+  `FRP_ASSERT(a_rules_within_mps_kept,
+              valid_i && !(undefined || length_bad || tc_bad || page_cross || be_bad || io_cfg_bad)
+              && (!has_data || (len_eff <= (LEN_EFF_W'(128 / 4) << mps_i))) |-> !malformed_o)
+  `FRP_COVER(cov_rules_over_setting_below_512, valid_i && has_data && mps_bad
+             && (len_eff <= LEN_EFF_W'(512 / 4)))
 
 endmodule
