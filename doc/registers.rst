@@ -52,8 +52,8 @@ The following table lists every register. Offsets not listed are unmapped.
 Offset         Name                    Reset        Function
 =============  ======================  ===========  =====================================
 0x000          ``ID``                  0x00465250   Block identification
-0x004          ``VERSION``             0x00010001   Register map version
-0x010          ``CTRL``                0x0000021F   Modes, containment release, retrain
+0x004          ``VERSION``             0x00010002   Register map version
+0x010          ``CTRL``                0x0000221F   Modes, containment release, retrain
 0x014          ``ROOT_ID``             0x00000000   Completer ID of this port
 0x018          ``LINK_STATUS``         0x00000000   Data link and containment state
 0x01C          ``CTM_COUNT``           0x00000000   Containment counters
@@ -125,7 +125,7 @@ The version register identifies this register map.
 Bits     Field   Type    Reset   Meaning
 =======  ======  ======  ======  ================================
 31:16    major   RO      0x0001  Incremented on an incompatible change
-15:0     minor   RO      0x0001  Incremented on a compatible addition
+15:0     minor   RO      0x0002  Incremented on a compatible addition
 =======  ======  ======  ======  ================================
 
 3.3 CTRL (0x010)
@@ -147,6 +147,9 @@ Bits     Field               Type    Reset   Meaning
 10:8     mrrs                RW      2       Max_Read_Request_Size code for outbound
                                              reads (0 = 128 B to 5 = 4096 B, 6 and 7
                                              reserved)
+14:12    mps                 RW      2       Max_Payload_Size code (0 = 128 B, 1 =
+                                             256 B, 2 = 512 B). A write of a reserved
+                                             code (3 to 7) leaves the field unchanged
 16       release             WO      0       Ends a containment that is waiting for
                                              release
 17       retrain             WO      0       Requests link retraining (see note)
@@ -165,6 +168,18 @@ release, the trigger wins. Containment goes on, the trigger is counted in
 ``CTM_COUNT.retriggered``, and the release is void together with any release
 written earlier in that containment. The containment then ends only on a
 later release, whatever the value of ``auto_restart``.
+
+``mps`` sets the largest payload of a TLP in both directions. Outbound
+write TLPs and the completions formed for the partner's reads carry at most
+this size, or less when the partner's initial data credits of that kind
+cannot hold it (Interface Specification, section 4.2). A received TLP with
+data whose Length is above it is Malformed. Software must change ``mps``
+only while no TLP is in flight in either direction, for example before the
+link comes up or while containment holds. The field holds the new value
+from the cycle after the access phase of its write, and a TLP formed or
+checked in the cycles around a change may follow either value. An outbound
+write takes the limit once, when its address is decoded, and a received
+read takes it once, so all TLPs of one request use one value.
 
 A write of ``retrain`` pulses ``lphy_retrain_o`` while the link is in
 DL_Active, and is ignored in every other state.

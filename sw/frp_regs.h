@@ -13,14 +13,14 @@
 #define FRP_ID_RESET                   0x00465250u
 
 #define FRP_VERSION                    0x004u
-#define FRP_VERSION_RESET              0x00010001u
+#define FRP_VERSION_RESET              0x00010002u
 #define FRP_VERSION_MINOR_SHIFT        0u
 #define FRP_VERSION_MINOR_MASK         0x0000FFFFu
 #define FRP_VERSION_MAJOR_SHIFT        16u
 #define FRP_VERSION_MAJOR_MASK         0xFFFF0000u
 
 #define FRP_CTRL                       0x010u
-#define FRP_CTRL_RESET                 0x0000021Fu
+#define FRP_CTRL_RESET                 0x0000221Fu
 #define FRP_CTRL_TAG10_EN              (1u << 0)
 #define FRP_CTRL_RO_EN                 (1u << 1)
 #define FRP_CTRL_IDO_EN                (1u << 2)
@@ -29,6 +29,8 @@
 #define FRP_CTRL_FATAL_MSG_CONTAIN     (1u << 5)
 #define FRP_CTRL_MRRS_SHIFT            8u
 #define FRP_CTRL_MRRS_MASK             0x00000700u
+#define FRP_CTRL_MPS_SHIFT             12u
+#define FRP_CTRL_MPS_MASK              0x00007000u
 #define FRP_CTRL_RELEASE               (1u << 16)
 #define FRP_CTRL_RETRAIN               (1u << 17)
 
@@ -38,6 +40,10 @@
 #define FRP_MRRS_1024                  3u
 #define FRP_MRRS_2048                  4u
 #define FRP_MRRS_4096                  5u
+
+#define FRP_MPS_128                    0u
+#define FRP_MPS_256                    1u
+#define FRP_MPS_512                    2u
 
 #define FRP_ROOT_ID                    0x014u
 #define FRP_ROOT_ID_RESET              0x00000000u
