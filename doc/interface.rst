@@ -14,6 +14,8 @@ The AXI slave is 1024 bits wide rather than the 256 bits first requested. The po
 2 Ports
 =======
 
+Port names end in ``_i`` or ``_o`` for their direction (``_ni`` for the active-low reset). The AXI4 and APB4 ports are the exception and keep their AMBA signal names without a suffix (``s_axi_awvalid``, ``apb_psel``). Those names bind by name to the AMBA verification models, to the interconnect generators and to the bus wrappers used across the house's designs, which would each need an adapter for suffixed names.
+
 2.1 Clock, reset and levels
 ---------------------------
 
@@ -173,20 +175,30 @@ The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 no
 
 The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
 
-A finite initial value must cover one TLP of the largest payload (512 bytes) and may not leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
+A finite initial posted or completion data value must cover one TLP of the smallest payload (8 credits, 128 bytes), and no initial value may leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
 
 =============================================  ===========================================  =============================================
 DLLP and field                                 Error when                                   Action
 =============================================  ===========================================  =============================================
 InitFC1 or InitFC2 in DL_Init, header field    Above 128                                    Limit held at 128 if it is used
-InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 31, or above 2048                  Value used, held at 2048 if above
+InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 7, or above 2048                   Value used, held at 2048 if above
 InitFC1 or InitFC2 in DL_Init, NP data         Above 2048                                   Value used, held at 2048
 UpdateFC, finite field                         Available credits above 128 (header) or      The UpdateFC is ignored as a whole
                                                2048 (data)
 UpdateFC, infinite field                       Nonzero                                      The UpdateFC is ignored as a whole
 =============================================  ===========================================  =============================================
 
-With the smallest legal credits (1 PH, 32 PD, 1 NPH, 1 NPD) every TLP can be sent once the partner returns its credits, so traffic in both directions never stalls. When ``ERR_FCPE`` is masked after an initial value below the minimum, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
+Each posted write TLP and each completion that the block sends carries at most the outbound payload limit of its kind. The limit is the smaller of the ``CTRL.mps`` setting and the largest of 128, 256 and 512 bytes that fits in the partner's initial data credits of that kind (posted data credits for writes, completion data credits for completions, 16 bytes a credit). Infinite credits limit nothing. The limit is 128 bytes while DL_Up is low and in the first cycle of DL_Active. The following table gives the limit for some advertisements at the reset setting of 512 bytes.
+
+===========================================  ====================
+Initial data credits of the kind             Payload limit
+===========================================  ====================
+Infinite, or 32 and above                    512 bytes
+16 to 31                                     256 bytes
+8 to 15                                      128 bytes
+===========================================  ====================
+
+A setting above what the partner's credits carry (for example 512 bytes against 16 posted data credits) is a misconfiguration. It raises no error, and every TLP is held to the advertised credits, so traffic does not stall. With the smallest legal credits (1 PH, 8 PD, 1 NPH, 1 NPD) every TLP can therefore be sent once the partner returns its credits, in both directions. When ``ERR_FCPE`` is masked after an initial data value from 1 to 7, a TLP of the kind that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
 
 4.3 Receive rules
 -----------------
