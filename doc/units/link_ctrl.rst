@@ -5,7 +5,7 @@ Link Control Datasheet
 1 Design
 ========
 
-Link control (``frp_link_ctrl``) is the data link control and management state machine of the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). It is one module with the states of ``dl_state_e``: DL_Inactive, FC_INIT1 and FC_INIT2 (together DL_Init) and DL_Active. DL_Up is high only in DL_Active. The unit also owns the InitFC request towards the transmit data link, the partner's initial credits, the DL_Init timeout and the link-disable output.
+Link control (``frp_link_ctrl``) is the data link control and management state machine of the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). It is one module with the states of ``dl_state_e``: DL_Inactive, FC_INIT1 and FC_INIT2 (together DL_Init) and DL_Active. DL_Up is high only in DL_Active. The unit also owns the InitFC request towards the transmit data link, the partner's initial credits, the outbound payload limit, the DL_Init timeout and the link-disable output.
 
 LinkUp passes through an input register, and every decision uses the registered copy. ``dl_state_o`` is the state register itself and ``dl_up_o`` is a separate register loaded with the next state's decode, so the two always agree.
 
@@ -50,7 +50,22 @@ TLP                               Ignored by link control, dropped by the receiv
 
 Events seen in FC_INIT1 do not carry over into FI2. The partner repeats InitFC2 in FC_INIT2 and sends UpdateFCs in DL_Active, so FI2 is set once this side is in FC_INIT2.
 
-Every InitFC1 and InitFC2 received in FC_INIT1 or FC_INIT2 is checked, whether it is recorded or not. A finite header field above 128, a finite data field above 2048, or a finite posted or completion data field below 32 (one 512-byte TLP) gives an ``ERR_FCPE`` pulse one cycle later. The value is still recorded, and the transmit credit gate holds a value above half the range at half the range. Every InitFC of a beat is checked on its own report in ``rx_fc_slots_i``, and ``err_o`` (``err_cnt_t``) carries the number that failed, so that each DLLP is counted. ``ERR_FCPE`` is fatal by default, so the containment it starts takes the link down before any TLP is sent with such credits.
+Every InitFC1 and InitFC2 received in FC_INIT1 or FC_INIT2 is checked, whether it is recorded or not. A finite header field above 128, a finite data field above 2048, or a finite posted or completion data field below 8 (one 128-byte TLP) gives an ``ERR_FCPE`` pulse one cycle later. The value is still recorded, and the transmit credit gate holds a value above half the range at half the range. Every InitFC of a beat is checked on its own report in ``rx_fc_slots_i``, and ``err_o`` (``err_cnt_t``) carries the number that failed, so that each DLLP is counted. ``ERR_FCPE`` is fatal by default, so the containment it starts takes the link down before any TLP is sent with such credits.
+
+2.4 Outbound Payload Limit
+--------------------------
+
+``tx_mps_o`` (``tx_mps_t``) gives the largest payload of an outbound TLP of each kind as an ``mps_e`` code. The ``posted`` field goes to the outbound tracker, which splits AXI writes at it, and the ``cpl`` field goes to the inbound bridge, which splits completions at it. Each field is the smaller of ``cfg_i.mps`` and the largest payload that fits in the recorded initial data credits of its kind (posted for ``posted``, completion for ``cpl``), as the following table gives.
+
+===============================  ===========
+Recorded data credits            Fits
+===============================  ===========
+0 (infinite), or 32 and above    ``MPS_512``
+16 to 31                         ``MPS_256``
+1 to 15                          ``MPS_128``
+===============================  ===========
+
+Values from 1 to 7 are an FCPE and still give ``MPS_128``. Both fields are registered. They read ``MPS_128`` from the cycle in which DL_Up falls, while DL_Up is low, and in the first cycle of DL_Active, so a user never sees the credits of an earlier link. In DL_Active they follow a change of ``cfg_i.mps`` one cycle later. The users sample the limit once for each request.
 
 3 Link Disable and Teardown
 ===========================
@@ -89,6 +104,7 @@ LinkUp falling to ``dl_up_o`` falling  2       input register, state and DL_Up r
 ``ctm_i.active`` to ``dl_up_o`` low    1       state and DL_Up registers
 LinkUp falling to ``dl_up_fall_o``     1       input register
 Error pulses after their cause         1       error register
+``cfg_i.mps`` to ``tx_mps_o``          1       payload limit register
 =====================================  ======  ============================================
 
 The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project test target measures these latencies yet.
@@ -96,7 +112,7 @@ The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project tes
 5 Assertions
 ============
 
-The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts.
+The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
 
 The following table gives the cover points.
 
@@ -111,4 +127,6 @@ Cover point                Event
 ``cov_enter_init1``        FC_INIT1 entered
 ``cov_enter_init2``        FC_INIT2 entered
 ``cov_enter_active``       DL_Active entered
+``cov_mps_posted_256``     Posted payload limit of 256 bytes in DL_Active
+``cov_mps_posted_below``   Posted payload limit below the setting in DL_Active
 =========================  ===============================================================

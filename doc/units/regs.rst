@@ -37,6 +37,11 @@ effect on the clock edge that ends the access phase, and a unit sees the new
 value of ``cfg_o`` from the following cycle. ``apb_pslverr`` is raised for an
 unmapped or unaligned address. ``apb_pprot`` is not checked.
 
+A write of a reserved code (3 to 7) to ``CTRL.mps`` leaves the field
+unchanged while the other CTRL fields take the written value. Assertions
+check that the field never holds the reserved code 3 and that it is stable
+after such a write.
+
 Command bits are registered before they act. ``CTRL.release`` reaches the
 sequencer one cycle after the write, and a write of 1 to ``PME_STATUS.pme``
 pulses ``pme_clear_o`` in the cycle after the write.

@@ -84,7 +84,8 @@ request, poisoned.
        with data) plus one DW when TD is set
      - malformed, drop
    * - Payload size
-     - Length above 128 DW on a TLP with data
+     - Length above the ``CTRL.mps`` setting (32, 64 or 128 DW) on a TLP
+       with data
      - malformed, drop
    * - Traffic class
      - TC not 0
@@ -121,6 +122,13 @@ A 4-DW header with an address below 4 GiB is accepted. Completions pass to the
 tracker queue with EP and status untouched. The message codes taken from
 below are LTR, PM_PME, PME_TO_Ack, the eight INTx codes, ERR_COR,
 ERR_NONFATAL and ERR_FATAL.
+
+Each rule instance asserts that the setting never holds a reserved code,
+that a TLP with data above the setting is malformed for each of the three
+settings, that one above 128 DW is malformed whatever the setting, and that
+one within the setting that passes the other rules is not malformed. The
+cover point ``cov_rules_over_setting_below_512`` records a TLP refused at a
+setting of 128 or 256 bytes that 512 bytes would have passed.
 
 5 ECRC
 ======
@@ -172,4 +180,6 @@ silent:
 
 * The checker has two stages, so that the ECRC fits the clock.
 * Posted MsgD other than Vendor_Defined Type 1 is answered UR and dropped.
-* ``cfg_i`` is not used, because no checker rule is programmable.
+* Only ``cfg_i.mps`` is read. It is used directly in stage 1 without a
+  register of its own, so a TLP ending in the cycle of a change is checked
+  against the new value.
