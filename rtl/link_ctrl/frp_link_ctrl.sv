@@ -430,7 +430,7 @@ module frp_link_ctrl
   `FRP_COVER(cov_enter_init2, (state_q != DL_INIT2) && (state_d == DL_INIT2))
   `FRP_COVER(cov_enter_active, (state_q != DL_ACTIVE) && (state_d == DL_ACTIVE))
   `FRP_COVER(cov_mps_posted_256, dl_up_q && (tx_mps_q.posted == MPS_256))
-  `FRP_COVER(cov_mps_posted_below_setting, dl_up_q && (tx_mps_q.posted < cfg_i.mps))
+  `FRP_COVER(cov_mps_posted_below, dl_up_q && (tx_mps_q.posted < cfg_i.mps))
   `FRP_ASSERT_KNOWN(a_outputs_known, {dl_up_q, disable_q, init_req_q, partner_valid_q, retrain_q})
 
 endmodule
