@@ -13,10 +13,7 @@ module frp_ob_tracker
     input frp_cfg_t cfg_i,
     input ctm_t     ctm_i,
     input logic     dl_up_i,
-    // Largest payload of an outbound TLP, used from the next change on
-    /* verilator lint_off UNUSEDSIGNAL */
     input mps_e     tx_mps_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 slave
     input  logic [  AXI_ID_W-1:0] s_axi_awid,
@@ -135,6 +132,35 @@ module frp_ob_tracker
       if (prescale_q == '1) begin
         tick_q <= tick_q + 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Address hold during containment
+  // ===========================================================================
+
+  // Containment can end only in a cycle in which the tracker reports
+  // drained, and an address taken in a cycle keeps it busy. So during
+  // containment both address channels are held until the tracker has been
+  // seen drained for one cycle, then open until the next handshake on
+  // either channel. A stream of addresses therefore cannot postpone the
+  // end of containment, and each address still gets its SLVERR.
+  logic addr_open_q;
+  logic hold;
+  logic addr_take;
+
+  assign hold      = contain && !addr_open_q;
+  assign addr_take = (s_axi_awvalid && s_axi_awready) || (s_axi_arvalid && s_axi_arready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_open_q <= 1'b0;
+    end else if (clear || !contain) begin
+      addr_open_q <= 1'b0;
+    end else if (hold) begin
+      addr_open_q <= drained_o;
+    end else if (addr_take) begin
+      addr_open_q <= 1'b0;
     end
   end
 
@@ -283,6 +309,7 @@ module frp_ob_tracker
       .clear_i         (clear),
       .contain_i       (contain),
       .dl_up_i         (dl_up_i),
+      .hold_i          (hold),
       .tick_i          (tick_q),
       .s_axi_arid      (s_axi_arid),
       .s_axi_araddr    (s_axi_araddr),
@@ -324,6 +351,8 @@ module frp_ob_tracker
       .clear_i      (clear),
       .contain_i    (contain),
       .dl_up_i      (dl_up_i),
+      .hold_i       (hold),
+      .mps_i        (tx_mps_i),
       .tick_i       (tick_q),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
@@ -603,6 +632,12 @@ module frp_ob_tracker
   `FRP_ASSERT(
       a_p_hold,
       (ob_p_valid_o && !ob_p_ready_i && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
+  // Address hold during containment
+  `FRP_ASSERT(a_ctm_hold, (ctm_i.active && !addr_open_q) |-> !(s_axi_awready || s_axi_arready))
+  `FRP_ASSERT(a_ctm_hold_entry, $rose(ctm_i.active) |-> !addr_open_q)
+  `FRP_ASSERT(a_ctm_open_drained, (ctm_i.active && !addr_open_q && !drained_o) |=> !addr_open_q)
+  `FRP_ASSERT(a_ctm_one_take, (ctm_i.active && addr_take) |=> !(s_axi_awready || s_axi_arready))
+  `FRP_ASSERT(a_ctm_no_take_drained, addr_take |-> !drained_o)
   `FRP_ASSERT_KNOWN(a_ctm_known, ctm_i)
   `FRP_ASSERT_KNOWN(a_dl_up_known, dl_up_i)
 

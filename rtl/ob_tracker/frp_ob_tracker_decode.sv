@@ -14,6 +14,7 @@ module frp_ob_tracker_decode
     input logic                  clear_i,
     input logic                  contain_i,
     input logic                  dl_up_i,
+    input logic                  hold_i,
     input logic     [TICK_W-1:0] tick_i,
 
     // AXI address channel
@@ -131,8 +132,9 @@ module frp_ob_tracker_decode
 
   // No address is taken in the cycle of the containment clear, which would
   // drop it, and one being taken counts as busy so that containment cannot
-  // see the tracker drained and clear in the next cycle.
-  assign a_ready_o = live_q && !clear_i && (!valid_q || done_i);
+  // see the tracker drained and clear in the next cycle. During containment
+  // the tracker holds both channels while it waits to be seen drained.
+  assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i);
   assign take      = a_valid_i && a_ready_o;
 
   // A burst stays alive only while DL_Up stays high from its acceptance

@@ -23,7 +23,6 @@ package frp_ob_tracker_pkg;
   localparam int unsigned OWED_W = 10;
   localparam int unsigned RBURSTS = 512;
   localparam int unsigned WBURSTS = 64;
-  localparam int unsigned MPS_DWS = MPS_BYTES / 4;
   localparam int unsigned GRAN_DWS = GRANULE_BYTES / 4;
   // Low address bits that hold the span of any burst (256 beats of 128 bytes)
   localparam int unsigned SPAN_W = 16;

@@ -14,6 +14,7 @@ module frp_ob_tracker_rd_req
     input logic                  clear_i,
     input logic                  contain_i,
     input logic                  dl_up_i,
+    input logic                  hold_i,
     input logic     [TICK_W-1:0] tick_i,
 
     // AXI read address
@@ -76,6 +77,7 @@ module frp_ob_tracker_rd_req
       .clear_i  (clear_i),
       .contain_i(contain_i),
       .dl_up_i  (dl_up_i),
+      .hold_i   (hold_i),
       .tick_i   (tick_i),
       .a_id_i   (s_axi_arid),
       .a_addr_i (s_axi_araddr),

@@ -14,6 +14,8 @@ module frp_ob_tracker_wr_req
     input logic                  clear_i,
     input logic                  contain_i,
     input logic                  dl_up_i,
+    input logic                  hold_i,
+    input mps_e                  mps_i,
     input logic     [TICK_W-1:0] tick_i,
 
     // AXI write address and data
@@ -87,6 +89,7 @@ module frp_ob_tracker_wr_req
       .clear_i  (clear_i),
       .contain_i(contain_i),
       .dl_up_i  (dl_up_i),
+      .hold_i   (hold_i),
       .tick_i   (tick_i),
       .a_id_i   (s_axi_awid),
       .a_addr_i (s_axi_awaddr),
@@ -127,6 +130,7 @@ module frp_ob_tracker_wr_req
     logic                  link;
     axi_resp_e             imm_resp;
     win_e                  win;
+    mps_e                  mps;
   } wr_cmd_t;
 
   wr_cmd_t [CMDS-1:0] cmd_q;
@@ -148,6 +152,7 @@ module frp_ob_tracker_wr_req
   assign cmd_in.link     = dec_link;
   assign cmd_in.imm_resp = dec_resp;
   assign cmd_in.win      = dec_win;
+  assign cmd_in.mps      = mps_i;
 
   assign cmd_push        = dec_valid && !cmd_valid_q[CMDS-1];
   assign cmd             = cmd_q[0];
@@ -206,6 +211,7 @@ module frp_ob_tracker_wr_req
   logic      [  TICK_W-1:0] aw_tick_q;
   axi_resp_e                imm_resp_q;
   win_e                     win_q;
+  mps_e                     mps_q;
   logic                     live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +252,7 @@ module frp_ob_tracker_wr_req
       aw_id_q   <= cmd.id;
       aw_size_q <= cmd.size;
       aw_tick_q <= cmd.tick;
+      mps_q     <= cmd.mps;
     end
   end
 
@@ -318,7 +325,8 @@ module frp_ob_tracker_wr_req
     logic                mps_after;
   } beat_win_t;
 
-  function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size);
+  function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size,
+                                            input mps_e mps);
     logic      [LANE_W-1:0] lo;
     logic      [LANE_W-1:0] hi;
     beat_win_t              win;
@@ -330,8 +338,12 @@ module frp_ob_tracker_wr_req
       win.at_hi[dw] = (dw >= 32'(hi));
       win.lo[dw]    = (dw == 32'(lo));
     end
-    // A 512-byte boundary follows the window only at the end of a line
-    win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && (addr[8:7] == 2'b11);
+    // A payload limit boundary follows the window only at the end of a line
+    unique case (mps)
+      MPS_128: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1));
+      MPS_256: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && addr[7];
+      default: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && (addr[8:7] == 2'b11);
+    endcase
     return win;
   endfunction
 
@@ -344,8 +356,8 @@ module frp_ob_tracker_wr_req
 
   assign size_mask  = (AXI_ADDR_W'(1) << aw_size_q) - 1'b1;
   assign beat_next  = frp_ob_increment(beat_addr_q | size_mask);
-  assign bw_promote = beat_window(cmd.addr[8:0], cmd.size);
-  assign bw_next    = beat_window(beat_next[8:0], aw_size_q);
+  assign bw_promote = beat_window(cmd.addr[8:0], cmd.size, cmd.mps);
+  assign bw_next    = beat_window(beat_next[8:0], aw_size_q, mps_q);
 
   // ===========================================================================
   // Segment search
@@ -827,7 +839,18 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
   `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
-  `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= DWCNT_W'(MPS_DWS)))
+  // Every TLP within the payload limit of its write, and never across a
+  // boundary of that limit
+  logic [DWCNT_W-1:0] limit_dws;
+  logic [       11:0] limit_mask;
+
+  assign limit_dws  = DWCNT_W'(32) << mps_q;
+  assign limit_mask = 12'(12'd128 << mps_q) - 12'd1;
+
+  `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= limit_dws))
+  `FRP_ASSERT(a_tlp_mps_boundary, hdr_push |-> ((tlp_addr & ~limit_mask)
+      == ((tlp_addr + 12'({tlp_dw, 2'b00}) - 12'd1) & ~limit_mask)))
+  `FRP_ASSERT(a_mps_known, promote |-> (cmd.mps inside {MPS_128, MPS_256, MPS_512}))
 
   `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && |(cmd_valid_q & cmd_alive_q))
   `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)
