@@ -76,6 +76,46 @@ module frp_ib_bridge_rd
   end
 
   // ===========================================================================
+  // Ordering behind posted TLPs
+  // ===========================================================================
+
+  // A read may not pass the posted TLPs received before it. The stamp compare
+  // is exact only while the retired count is within half the stamp range of
+  // the stamp, so it is made in every cycle from the header's arrival and its
+  // result is kept. A read that waits while any number of posted TLPs pass it
+  // then stays ordered, and the compare never sees a wrapped gap.
+  logic [STAMP_W-1:0] b_stamp_q;
+  logic               a_ordered_q;
+  logic               b_ordered_q;
+  logic [STAMP_W-1:0] a_gap;
+  logic [STAMP_W-1:0] b_gap;
+  logic               a_ordered;
+  logic               ordered;
+
+  assign a_gap     = p_retired_i - a_stamp_q;
+  assign b_gap     = p_retired_i - b_stamp_q;
+  assign a_ordered = a_ordered_q || !a_gap[STAMP_W-1];
+  assign ordered   = b_ordered_q || !b_gap[STAMP_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_ordered_q <= 1'b0;
+      b_ordered_q <= 1'b0;
+    end else begin
+      if (npq_valid_i && npq_ready_o) begin
+        a_ordered_q <= 1'b0;
+      end else if (a_valid_q) begin
+        a_ordered_q <= a_ordered;
+      end
+      if (a_advance) begin
+        b_ordered_q <= a_ordered;
+      end else if (b_valid_q) begin
+        b_ordered_q <= ordered;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stage A: decode, firewall and completion plan
   // ===========================================================================
 
@@ -175,24 +215,18 @@ module frp_ib_bridge_rd
 
   logic                      b_report_q;
   tlp_hdr_t                  b_hdr_q;
-  logic     [   STAMP_W-1:0] b_stamp_q;
   np_desc_t                  b_desc_q;
   logic     [AXI_ADDR_W-1:0] b_araddr_q;
   logic                      ar_free;
-  logic                      ordered;
   logic                      b_ready;
   logic                      b_issue;
-  logic     [   STAMP_W-1:0] stamp_gap;
   logic                      ar_push;
 
-  // A read may not pass posted TLPs that arrived before it
-  assign stamp_gap = p_retired_i - b_stamp_q;
-  assign ordered   = !stamp_gap[STAMP_W-1];
-  assign ar_free   = !arvalid_o || arready_i;
-  assign b_ready   = desc_ready_i && (!b_desc_q.read || (ordered && ar_free));
-  assign b_issue   = b_valid_q && b_ready && !block_i && dl_up_i;
-  assign b_free    = !b_valid_q || b_issue;
-  assign ar_push   = b_issue && b_desc_q.read;
+  assign ar_free = !arvalid_o || arready_i;
+  assign b_ready = desc_ready_i && (!b_desc_q.read || (ordered && ar_free));
+  assign b_issue = b_valid_q && b_ready && !block_i && dl_up_i;
+  assign b_free  = !b_valid_q || b_issue;
+  assign ar_push = b_issue && b_desc_q.read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +311,14 @@ module frp_ib_bridge_rd
 
   `FRP_ASSERT_HANDSHAKE(a_rd_ar_hold, arvalid_o, arready_i, {araddr_o, arlen_o})
   `FRP_ASSERT(a_rd_ar_ordered, ar_push |-> ordered)
+
+  // A read that has become ordered stays ordered until it issues
+  `FRP_ASSERT(a_rd_a_stays_ordered,
+              (a_valid_q && a_ordered && !a_advance && !flush_i && !block_i) |=> a_ordered)
+  `FRP_ASSERT(a_rd_b_takes_ordered,
+              (a_advance && a_ordered && !flush_i && !block_i) |=> ordered)
+  `FRP_ASSERT(a_rd_b_stays_ordered,
+              (b_valid_q && ordered && !b_issue && !flush_i && !block_i) |=> ordered)
   `FRP_ASSERT(a_rd_first_in_range,
               b_valid_q |-> (b_desc_q.first_in != '0 && b_desc_q.first_in <= 3'd4))
   `FRP_ASSERT(a_rd_read_in_page, (b_valid_q && b_desc_q.read) |-> (32'(b_desc_q.beats) <= 32))

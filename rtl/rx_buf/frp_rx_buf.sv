@@ -430,6 +430,10 @@ module frp_rx_buf
   job_t p_done_job;
   logic pread_busy;
   logic [HQ_CNT_W-1:0] job_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_req_t pq_peek_unused;
+  job_t job_peek_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   frp_rx_buf_hdrq #(
       .WIDTH($bits(rx_req_t)),
@@ -444,7 +448,9 @@ module frp_rx_buf
       .out_valid_o (pq_head_valid),
       .out_ready_i (pq_ready_i && !ctm_i.active),
       .out_data_o  (pq_o),
-      .count_o     (pq_count)
+      .count_o     (pq_count),
+      .peek_i      ('0),
+      .peek_o      (pq_peek_unused)
   );
 
   assign pq_valid_o = pq_head_valid && !ctm_i.active;
@@ -462,7 +468,9 @@ module frp_rx_buf
       .out_valid_o (job_valid),
       .out_ready_i (job_ready && !ctm_i.active),
       .out_data_o  (job),
-      .count_o     (job_count)
+      .count_o     (job_count),
+      .peek_i      ('0),
+      .peek_o      (job_peek_unused)
   );
 
   frp_rx_buf_pread u_pread (
@@ -499,7 +507,15 @@ module frp_rx_buf
 
   // The bridge reads no request in containment, so the non-posted queue is
   // emptied here like the posted one.
-  logic npq_head_valid;
+  logic                   npq_head_valid;
+  rx_req_t                npq_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the stamp is read
+  rx_req_t                npq_peek;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [HQ_CNT_W-1:0] np_aged_q;
+  logic    [ STAMP_W-1:0] np_age;
+  logic                   np_aged;
+  logic                   np_pop;
 
   frp_rx_buf_hdrq #(
       .WIDTH($bits(rx_req_t)),
@@ -513,11 +529,44 @@ module frp_rx_buf
       .push_data_i (npq_entry),
       .out_valid_o (npq_head_valid),
       .out_ready_i (npq_ready_i && !ctm_i.active),
-      .out_data_o  (npq_o),
-      .count_o     (npq_count)
+      .out_data_o  (npq_head),
+      .count_o     (npq_count),
+      .peek_i      (np_aged_q[HQ_CNT_W-2:0]),
+      .peek_o      (npq_peek)
   );
 
   assign npq_valid_o = npq_head_valid && !ctm_i.active;
+  assign np_pop      = npq_valid_o && npq_ready_i;
+
+  // Stamp ageing
+  //
+  // A request may wait in the queue while any number of posted TLPs pass it,
+  // and its stamp would then fall more than a stamp range behind the count.
+  // Stamps rise from the head, so the aged requests are a prefix of the
+  // queue. The first request not yet known aged is checked in every cycle,
+  // and an aged head leaves with a stamp of STAMP_AGE behind the count, which
+  // the bridge sees as ordered. The count rises by at most RX_SLOTS a cycle,
+  // so a request is checked well before its gap can wrap.
+  assign np_age  = p_count_q - npq_peek.stamp;
+  assign np_aged = (np_aged_q < npq_count) && (np_age >= STAMP_W'(STAMP_AGE));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_aged_q <= '0;
+    end else if (clear || ctm_i.active) begin
+      np_aged_q <= '0;
+    end else begin
+      np_aged_q <= np_aged_q + HQ_CNT_W'(np_aged)
+                 - HQ_CNT_W'(np_pop && ((np_aged_q != '0) || np_aged));
+    end
+  end
+
+  always_comb begin
+    npq_o = npq_head;
+    if (np_aged_q != '0) begin
+      npq_o.stamp = p_count_q - STAMP_W'(STAMP_AGE);
+    end
+  end
 
   frp_rx_buf_cplq u_cq (
       .clk_i       (clk_i),
@@ -742,6 +791,9 @@ module frp_rx_buf
   assign discard_o = discard_q;
 
   `FRP_ASSERT(a_rxb_pq_stamp_order, pq_valid_o |-> !$isunknown(pq_o.stamp))
+  `FRP_ASSERT(a_rxb_np_stamp_recent,
+              npq_valid_o |-> (32'(STAMP_W'(p_count_q - npq_o.stamp)) < STAMP_AGE + RX_SLOTS))
+  `FRP_ASSERT(a_rxb_np_aged_range, np_aged_q <= npq_count)
   `FRP_ASSERT(a_rxb_open_fit_known, !$isunknown(open_fit_q))
   `FRP_ASSERT(a_rxb_places_match, $countones(pq_take) == int'(p_posted))
   `FRP_ASSERT(a_rxb_lead_range, (lead_q <= LEAD_MAX) && (lead_q >= LEAD_MIN))

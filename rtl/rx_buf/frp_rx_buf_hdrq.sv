@@ -22,7 +22,9 @@ module frp_rx_buf_hdrq
     output logic                           out_valid_o,
     input  logic                           out_ready_i,
     output logic [   WIDTH-1:0]            out_data_o,
-    output logic [   CNT_W-1:0]            count_o
+    output logic [   CNT_W-1:0]            count_o,
+    input  logic [   PTR_W-1:0]            peek_i,
+    output logic [   WIDTH-1:0]            peek_o
 );
 
   localparam int unsigned BANKS = 8;
@@ -52,6 +54,12 @@ module frp_rx_buf_hdrq
   assign out_data_o  = mem_q[rd_ptr_q[BANK_W-1:0]][rd_ptr_q[PTR_W-1:BANK_W]];
   assign count_o     = count_q;
   assign pop         = out_valid_o && out_ready_i;
+
+  // Entry peek_i places behind the head
+  logic [PTR_W-1:0] peek_index;
+
+  assign peek_index = rd_ptr_q + peek_i;
+  assign peek_o     = mem_q[peek_index[BANK_W-1:0]][peek_index[PTR_W-1:BANK_W]];
 
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -22,6 +22,12 @@ package frp_rx_buf_pkg;
   localparam int unsigned P_ROWS = PQ_BYTES / BEAT_BYTES;
   localparam int unsigned C_ROWS = CPL_RING_BYTES / BEAT_BYTES;
 
+  // A non-posted stamp this far behind the posted count is older than every
+  // posted TLP not yet retired. The inbound bridge leaves at most a quarter
+  // of the stamp range issued and not retired, and the posted queue and the
+  // bridge stages hold PQ_HDRS + 2 more.
+  localparam int unsigned STAMP_AGE = 2 ** (STAMP_W - 2) + 2 ** (STAMP_W - 4);
+
   typedef enum logic [1:0] {
     RING_NONE,
     RING_P,
