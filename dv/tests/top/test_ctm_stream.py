@@ -13,7 +13,7 @@ from frp_env.tb import EP_BAR32
 from frp_model import containment
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
-from test_tl_env import TlTb, pattern
+from test_tl_env import TlTb, pattern, record
 from test_tl_inbound import REQUESTER, ReadCapture
 
 INTX, PME, CONTAIN, DISABLE, COR, NONFATAL, FATAL = range(7)
@@ -167,6 +167,11 @@ async def dma_writes(tb, seed, state):
         await tb.cycles(rng.randint(10, 40))
 
 
+async def release_b(tb, cycles):
+    await tb.cycles(cycles)
+    tb.hold_b(False)
+
+
 def containment_span(tb, after):
     """(rise, fall) of contain_o after a cycle, fall None while it is high."""
     rise = fall = None
@@ -208,11 +213,14 @@ async def stream_through_containment(dut, seed, trigger):
     stream.start()
     await tb.cycles(600)
 
-    # trigger
+    # Inbound writes are kept waiting for their B from the trigger to 400
+    # cycles into containment, so that T0 is set by the last B.
     before = tb.cycle
+    tb.hold_b(True)
     await trigger(tb)
     await tb.wait_for(lambda: containment_span(tb, before)[0] is not None, 5000, "containment")
     rise, _ = containment_span(tb, before)
+    cocotb.start_soon(release_b(tb, 400))
     await tb.wait_for(lambda: any(event is False and cycle >= rise - 10
                                   for cycle, event in tb.lphy.link_events), 5000,
                       "LinkUp low in the containment")
@@ -235,6 +243,8 @@ async def stream_through_containment(dut, seed, trigger):
     t0 = deadline - containment.END_MAX_CYCLES
     tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, end %d cycles after T0",
                 rise, fall, link_low, last_b, fall - t0)
+    record(tb, f"containment_end_{trigger.__name__}", fall - t0, "cycles",
+           f"<= {containment.END_MAX_CYCLES}")
 
     # the offer on both channels in every cycle up to the end
     gaps = [cycle for cycle in range(rise, min(fall, give_up))

@@ -53,6 +53,10 @@ def write_heads(tb, first):
     return [head for head in heads if head.is_mem and head.has_data]
 
 
+def carried(heads):
+    return sum(len(tlpmod.enabled_bytes(head)) for head in heads)
+
+
 def header_fields(head):
     return head.address, head.dw_length, head.first_be, head.last_be
 
@@ -92,7 +96,7 @@ async def outbound_writes(tb, seed, count, sizes, mismatches):
         tb.scoreboard.axi_slave_write(start, data)
         result = await tb.axi.write(start, data)
         assert result.resp == tl.AXI_OKAY, f"write {start:#x}+{size}: response {result.resp}"
-        await tb.wait_for(lambda: len(write_heads(tb, first)) >= len(want), 20_000,
+        await tb.wait_for(lambda: carried(write_heads(tb, first)) >= size, 20_000,
                           f"the {len(want)} TLPs of write {start:#x}+{size}")
         got = [header_fields(head) for head in write_heads(tb, first)]
         if got != want:
