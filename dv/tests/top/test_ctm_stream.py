@@ -195,7 +195,7 @@ def start_of_bound(tb, rise, fall):
     return link_low, (last_b[-1] if last_b else None)
 
 
-async def stream_through_containment(dut, seed, trigger):
+async def stream_through_containment(dut, seed, trigger, held_b):
     tb = StreamTb(dut, seed)
     await tb.reset()
     await tb.bring_up()
@@ -213,14 +213,18 @@ async def stream_through_containment(dut, seed, trigger):
     stream.start()
     await tb.cycles(600)
 
-    # Inbound writes are kept waiting for their B from the trigger to 400
-    # cycles into containment, so that T0 is set by the last B.
+    # With held_b, an inbound write waits for its B from before the trigger
+    # to 400 cycles into containment, so that T0 is set by the last B.
+    if held_b:
+        tb.hold_b(True)
+        issued = len(tb.m_aw)
+        await tb.wait_for(lambda: len(tb.m_aw) > issued, 2000, "an inbound write issued with its B held")
     before = tb.cycle
-    tb.hold_b(True)
     await trigger(tb)
     await tb.wait_for(lambda: containment_span(tb, before)[0] is not None, 5000, "containment")
     rise, _ = containment_span(tb, before)
-    cocotb.start_soon(release_b(tb, 400))
+    if held_b:
+        cocotb.start_soon(release_b(tb, 400))
     await tb.wait_for(lambda: any(event is False and cycle >= rise - 10
                                   for cycle, event in tb.lphy.link_events), 5000,
                       "LinkUp low in the containment")
@@ -243,13 +247,15 @@ async def stream_through_containment(dut, seed, trigger):
     t0 = deadline - containment.END_MAX_CYCLES
     tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, end %d cycles after T0",
                 rise, fall, link_low, last_b, fall - t0)
-    record(tb, f"containment_end_{trigger.__name__}", fall - t0, "cycles",
-           f"<= {containment.END_MAX_CYCLES}")
+    name = f"containment_end_{trigger.__name__}" + ("_held_b" if held_b else "")
+    record(tb, name, fall - t0, "cycles", f"<= {containment.END_MAX_CYCLES}")
 
     # the offer on both channels in every cycle up to the end
     gaps = [cycle for cycle in range(rise, min(fall, give_up))
             if ids.cycles.get(cycle, (0, 0))[:2] != (1, 1)]
     assert not gaps, f"the stream left AWVALID or ARVALID low in {len(gaps)} cycles, first {gaps[0]}"
+    if held_b:
+        assert last_b is not None and last_b > link_low, "no inbound B held past LinkUp low"
     assert fall <= deadline, \
         f"containment ended {fall - t0} cycles after T0 (cycle {t0}), bound " \
         f"{containment.END_MAX_CYCLES}; stream stopped at {tb.cycle if stopped_early else None}"
@@ -330,10 +336,16 @@ async def fatal_error(tb):
 @cocotb.test()
 async def ctm_stream_surprise_down(dut):
     """Addresses on both AXI slave channels every cycle through a surprise link down."""
-    await stream_through_containment(dut, 3601, surprise_down)
+    await stream_through_containment(dut, 3601, surprise_down, held_b=False)
+
+
+@cocotb.test()
+async def ctm_stream_surprise_down_held_b(dut):
+    """The same with an inbound write's B held 400 cycles into containment."""
+    await stream_through_containment(dut, 3603, surprise_down, held_b=True)
 
 
 @cocotb.test()
 async def ctm_stream_fatal_error(dut):
-    """Addresses on both AXI slave channels every cycle through a fatal error."""
-    await stream_through_containment(dut, 3602, fatal_error)
+    """Addresses on both AXI slave channels every cycle through a fatal error, a B held."""
+    await stream_through_containment(dut, 3602, fatal_error, held_b=True)
