@@ -48,6 +48,7 @@ The partner reports a fault of the block when it sees any of the following:
 * a sequence gap with no bad TLP before it,
 * an Ack or Nak naming a sequence number that was never sent,
 * a TLP beyond the partner's advertised header or data credits,
+* a TLP whose payload is above the partner's MPS, when a test gives the partner one,
 * an InitFC value other than P (64, 1024), NP (64, 64) and Cpl (0, 0), or a scale field set,
 * a TLP, or an UpdateFC, before the block has sent any InitFC2 or InitFC1,
 * an UpdateFC that moves a limit back or is nonzero for infinite credits,
@@ -78,7 +79,7 @@ The partner and the LPHY packer and unpacker are also run back to back in Python
 2.3 Reference Model
 -------------------
 
-The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, MPS and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits) and the targets of the requirements. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than MPS, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order.
+The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 cycles from T0).
 
 2.4 Scoreboard
 --------------

@@ -12,9 +12,10 @@ The transaction layer harness adds pin monitors and rule checks. It records ever
 Expected values come from the reference model and from the partner's memory, never from the block. The model gives the following:
 
 - the bytes every AXI write carries, from its address, beats and strobes, compared in order with the enabled bytes of the memory write TLPs at the partner;
-- the rules of every outbound request TLP (MPS, MRRS, 4 KiB, byte enables as the PCI Express rules allow, header size by address, Requester ID, TC and attributes);
+- the rules of every outbound request TLP (posted payload limit, MRRS, 4 KiB, byte enables as the PCI Express rules allow, header size by address, Requester ID, TC and attributes);
 - the tag rules (10-bit tags never have generation 00, each index runs through generations 01, 10 and 11 in turn, no tag is reused while outstanding, 8-bit tags stay below 256);
-- the completions of an inbound read (status, Completer ID, Requester ID and tag, Byte Count of the bytes left, Lower Address of the first byte, MPS, every completion but the last ending on a 64-byte RCB boundary, data equal to the AXI memory);
+- the completions of an inbound read (status, Completer ID, Requester ID and tag, Byte Count of the bytes left, Lower Address of the first byte, completion payload limit, every completion but the last ending on a 64-byte RCB boundary, data equal to the AXI memory);
+- the outbound payload limit of each kind, the smaller of the ``CTRL.mps`` setting and the largest of 128, 256 and 512 bytes that fits in the partner's initial data credits of that kind, and the split of a write with contiguous strobes at every multiple of the posted limit;
 - the strobes of every AXI master W beat, which must enable exactly the bytes of the TLP that its burst carries, so a beat with no strobe where data is owed fails (TLPs that containment discarded are passed over);
 - the AXI master fences (an MSI AW only after every earlier AW has its B, a read AR only after the write bursts received before it have their B), from the handshakes alone, because writes on one ID return B in order;
 - completions built by the tests for held reads, from the endpoint memory, split on a chosen boundary.
@@ -162,9 +163,9 @@ The following table lists the tests in ``dv/tests/top/test_tl_closure.py``. Each
 =====================================  =================================================================  ===========================
 Test                                   Checks                                                             Covers
 =====================================  =================================================================  ===========================
-``illegal_initfc_posted_data``,        InitFC below the minimum for a 512-byte MPS (16 posted or 16       Interface Specification 4.2
-``illegal_initfc_completion_data``     completion data credits): FCPE, containment, an outcome for
-                                       every outbound request
+``illegal_initfc_posted_data``,        InitFC data credits below the minimum (7 posted, or 16 completion  Interface Specification 4.2
+``illegal_initfc_completion_data``     data credits): FCPE, containment, an outcome for every outbound
+                                       request
 ``over_advertised_*`` (six tests)      UpdateFC that leaves one credit more than half the counter range   Interface Specification 4.2
                                        available, for P, NP and Cpl headers and data: FCPE counted once,
                                        containment, every request answered, traffic after the restart
@@ -251,6 +252,64 @@ Test                                    Checks                                  
 
 AXI forbids a burst across a 4 KiB boundary, but the AXI slave splits at 4 KiB itself, so the single bursts above check that split and the tracker's decode past bit 16. The upper half of ``DISCARD_COUNT`` is not driven to saturation. Containment discards at most the 64 posted headers that the block advertises, so 0xFFFF takes over a thousand containments, each a full link restart.
 
+2.11 Max_Payload_Size
+---------------------
+
+The following table lists the tests in ``dv/tests/top/test_mps.py``. The MPS setting is written before the link comes up, and the partner's endpoint sends payloads of its own MPS. Outbound writes are made one at a time, so that the TLPs of each can be compared with the model's split, and run beside outbound reads and the partner's writes and reads.
+
+===========================  ==================================================================  ===========================
+Test                         Checks                                                              Covers
+===========================  ==================================================================  ===========================
+``mps_128_partner``          MPS 128, partner at P (1, 8), NP (1, 1), Cpl (1, 8): 40 writes of   Interface Specification
+                             1 byte to 2 KiB split exactly as the model splits them at 128       4.2, 5.2, 6.2
+                             bytes, AXI reads of 4 bytes to 2 KiB, partner writes of up to 128
+                             bytes and reads of up to 1 KiB with completions of at most 128
+                             bytes, data both ways, no error and no containment
+``mps_256_partner``          The same at MPS 256 with the partner at P (1, 16), NP (1, 1) and    Interface Specification
+                             infinite completion credits                                         4.2, 5.2, 6.2
+``mps_512_credits_256``      MPS 512 against P (4, 16) and Cpl (4, 16): writes of 512 bytes to   Interface Specification 4.2
+                             4 KiB split at 256 bytes, completions of at most 256 bytes, data
+                             both ways, no error, no hang
+``malformed_over_mps_128``,  MPS 128 or 256, Malformed made non-fatal: writes one DW longer      Interface Specification 6.4,
+``malformed_over_mps_256``   than the setting, of twice the setting, of 512 bytes and of the     Register Map 6
+                             setting at an unaligned start are Malformed and never reach
+                             memory, writes of the setting pass. ``ERR_STATUS`` holds only
+                             MALFORMED, its counter equals the model's count, and the header
+                             log holds the first such header
+``mps_register``             ``VERSION`` and ``CTRL`` reset values, codes 0 to 2 read back,      Register Map 3.2, 3.3
+                             codes 3 to 7 leave the field unchanged while the other fields of
+                             the write take effect, also under partial strobes
+===========================  ==================================================================  ===========================
+
+2.12 Held Reads and the End of Containment
+------------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_read_wait.py`` and ``dv/tests/top/test_ctm_stream.py``.
+
+===============================  ==================================================================  ===========================
+Test                             Checks                                                              Covers
+===============================  ==================================================================  ===========================
+``read_wait_5000_writes``        ``m_axi_arready`` held low while the partner sends five reads,      Interface Specification 6.2
+                                 each after a write of the bytes it reads and ahead of 1,300
+                                 writes of 4 bytes, 6,505 writes in all. Every write has its B
+                                 before ARREADY is released, then every read completes with the
+                                 bytes the model gives and no AR leaves before the writes ahead of
+                                 its read have their B. The reads' stamps lie about a third of the
+                                 4,096 range apart
+``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification 9
+                                 B always taken and partner writes in flight, through a LinkUp
+                                 loss: containment ends within 1,024 cycles of T0, one response
+                                 per request in order per ID, SLVERR for every request taken in
+                                 containment or with DL_Up low, OKAY reads with the endpoint's
+                                 data, every write TLP equal to its write, then the stream through
+                                 the restarted link and checked writes and reads both ways
+``ctm_stream_surprise_down_``    The same with an inbound write issued before the LinkUp loss and    Interface Specification 9
+``held_b``                       its B held 400 cycles into containment, so that the B sets T0
+``ctm_stream_fatal_error``       The same as the last through a Malformed TLP, fatal at reset        Interface Specification 9
+===============================  ==================================================================  ===========================
+
+T0 is taken as the later of the first cycle after LinkUp was driven low (and not before containment rose) and the last B of an inbound write during containment. The end is the first cycle in which ``contain_o`` reads low. The stream stops 1,500 cycles past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+
 3 Target Measurements
 =====================
 
@@ -267,6 +326,8 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
+T0 to the end of containment under an      ``ctm_stream_surprise_down``,     1,024        see section 4
+address stream                             ``ctm_stream_fatal_error``        cycles
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).

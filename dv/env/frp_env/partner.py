@@ -119,6 +119,7 @@ class LinkPartner:
         self.credit_return_delay = credit_return_delay
         self.check_block_init = check_block_init
         self.expected_block_credits = dict(BLOCK_ADVERTISEMENT)
+        self.max_payload = None
 
         # fault injection towards the block
         self.tlp_error_rate = 0.0
@@ -554,6 +555,9 @@ class LinkPartner:
             self.stats["rx_tlp_accepted"] += 1
             fc_type, hdr, data = tlp_fc(tlp)
             self._rx_account(fc_type, hdr, data, f"seq {seq}")
+            if self.max_payload is not None and 16 * data > self.max_payload:
+                self.violation(f"TLP of {16 * data} bytes above the partner's MPS of "
+                               f"{self.max_payload}, seq {seq}, header {tlp[:16].hex()}")
             if self.on_tlp is not None:
                 self.on_tlp(tlp, seq)
         elif seq_after(self.next_rcv_seq, seq):

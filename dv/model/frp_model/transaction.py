@@ -352,7 +352,8 @@ class FenceModel:
     Writes go out in order on one ID, so the n-th B answers the n-th AW. An MSI
     AW may not be issued before every earlier AW has its B. A read AR of a
     request received after k posted writes may not be issued before the bursts
-    of those writes all have their B.
+    of those writes all have their B. The counts have no bound, however many
+    posted writes pass a waiting read.
     """
 
     def __init__(self):

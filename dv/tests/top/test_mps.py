@@ -46,6 +46,7 @@ async def set_mps(tb, size):
     await tb.write_reg(tl.REG_CTRL, ctrl_with_mps(size))
     tb.cfg.mps = size
     tb.endpoint.pcie_cap.max_payload_size = mps_code(size)
+    tb.partner.max_payload = size
 
 
 def write_heads(tb, first):
@@ -225,6 +226,7 @@ async def mps_512_credits_256(dut):
     tb = TlTb(dut, seed=3403, budget=500_000, credits=MISMATCH_CREDITS, credit_return_delay=20)
     await tb.reset()
     tb.endpoint.pcie_cap.max_payload_size = mps_code(256)
+    tb.partner.max_payload = 256
     await tb.bring_up()
     assert tb.cfg.mps == 512 and tb.cfg.posted_limit == 256 and tb.cfg.cpl_limit == 256, \
         "the model's limits for the misconfiguration are not 256 bytes"
