@@ -273,7 +273,7 @@ The module ``test_tl_unsupported`` also holds ``unsupported_message_reserved_rou
 7.3 Waivers
 -----------
 
-One row is waived. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passes with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles). ``updfc_interval_of_one`` failed on the unmutated design when the waiver was written, and it passes now that the transmit data link refills its flow control slot in the cycle it is taken, but the row was not run against it. No equivalence proof was run for this row.
+No row is waived. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
 
 7.4 Results
 -----------
@@ -287,7 +287,7 @@ Row   Unit        Class     Test                                    Time     Out
 ====  ==========  ========  ======================================  =======  ================  ============================
 m01   ib_bridge   control   ``inbound_write_partial_first_dw``      42 s     killed            wait limit
 m02   ob_tracker  control   ``traffic_both_ways``                   10 s     killed            test check
-m03   rx_buf      control   ``updfc_interval_spacing``              26 s     survived, waived  --
+m03   rx_buf      control   ``updfc_interval_of_one``               53 s     killed            test check
 m05   dl_rx       control   ``test_dl_rx_random_traffic``           41 s     killed            test check
 m06   ob_tracker  control   ``traffic_both_ways``                   2 s      killed            test check
 m07   dl_rx       control   ``test_dl_rx_random_traffic``           23 s     killed            assertion ``a_eop_after_sop``
@@ -318,7 +318,7 @@ m40   msg         datapath  ``traffic_both_ways``                   2 s      kil
 m41   ib_bridge   control   ``read_behind_slow_b_and_drops``        11 s     killed            not recorded
 ====  ==========  ========  ======================================  =======  ================  ============================
 
-Of the 31 rows, 30 were killed and row m03 survived, which is waived. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the final RTL. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
+All 31 rows were killed. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the final RTL. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
 Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench, so it is not shown that a test sees those faults at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
