@@ -192,12 +192,18 @@ module frp_ob_tracker_decode
     end
   end
 
+  // The step is a prefix increment, because a plain one of this width maps
+  // to a ripple chain
+  logic [AXI_ADDR_W-1:0] high_step;
+
+  assign high_step = frp_ob_increment(AXI_ADDR_W'(high_q));
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       high_q     <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
       high_cmp_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
     end else if (step_q) begin
-      high_q <= high_q + 1'b1;
+      high_q <= high_step[HIGH_W-1:0];
     end else if (!end_ok_q) begin
       high_cmp_q <= high_compare(high_q, bounds);
     end
@@ -254,7 +260,8 @@ module frp_ob_tracker_decode
   logic cfg_unused;
 
   // Only the lower bounds take end_ge and the upper bounds end_le
-  assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0]};
+  assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0],
+                        high_step[AXI_ADDR_W-1:HIGH_W]};
 
   // ===========================================================================
   // Checks

@@ -201,6 +201,16 @@ package frp_ob_tracker_pkg;
     return (a ^ b) ^ {generate_q[PAGE_W-2:0], 1'b0};
   endfunction
 
+  // a - b on the page adder with a carry in, because {a, 1} plus {~b, 1} is
+  // twice a - b
+  function automatic logic [31:0] frp_ob_offset(input logic [31:0] a, input logic [31:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */  // the carry-in bit and the zero top
+    logic [PAGE_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = frp_ob_page_add(PAGE_W'({a, 1'b1}), PAGE_W'({~b, 1'b1}));
+    return sum[32:1];
+  endfunction
+
   // x + 1 with the carries formed as prefix ANDs
   function automatic logic [AXI_ADDR_W-1:0] frp_ob_increment(input logic [AXI_ADDR_W-1:0] x);
     logic [AXI_ADDR_W-1:0] ones_q;

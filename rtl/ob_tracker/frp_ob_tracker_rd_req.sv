@@ -102,24 +102,15 @@ module frp_ob_tracker_rd_req
   );
 
   // I/O and ECAM offsets of the start address, summed from the AXI inputs
-  // so that no subtract follows the window select in the header build. The
-  // subtract runs on the prefix adder with a carry in, because {a, 1} plus
-  // {~b, 1} is twice a - b.
-  function automatic logic [31:0] window_offset(input logic [31:0] addr, input logic [31:0] base);
-    /* verilator lint_off UNUSEDSIGNAL */  // the carry-in bit and the zero top
-    logic [PAGE_W-1:0] sum;
-    /* verilator lint_on UNUSEDSIGNAL */
-    sum = frp_ob_page_add(PAGE_W'({addr, 1'b1}), PAGE_W'({~base, 1'b1}));
-    return sum[32:1];
-  endfunction
+  // so that no subtract follows the window select in the header build
 
   logic [31:0] io_start_q;
   logic [27:0] ecam_start_q;
   logic [31:0] io_start;
   logic [31:0] ecam_start;
 
-  assign io_start   = window_offset(s_axi_araddr[31:0], cfg_i.io_base[31:0]);
-  assign ecam_start = window_offset({4'h0, s_axi_araddr[27:0]}, {4'h0, cfg_i.ecam_base[27:0]});
+  assign io_start   = frp_ob_offset(s_axi_araddr[31:0], cfg_i.io_base[31:0]);
+  assign ecam_start = frp_ob_offset({4'h0, s_axi_araddr[27:0]}, {4'h0, cfg_i.ecam_base[27:0]});
 
   always_ff @(posedge clk_i) begin
     if (s_axi_arvalid && s_axi_arready) begin
@@ -128,15 +119,15 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  logic [     OWED_W-1:0] owed_q;
-  logic                   owed_ok;
-  logic                   first_q;
-  logic [     SPAN_W-1:0] cur_low_q;
-  logic                   cur_up_q;
-  logic [       SPAN_W:0] cur_low_next;
-  logic [ AXI_ADDR_W-1:0] cur;
-  logic [AXI_ADDR_W-13:0] cur_page_q;
-  logic [AXI_ADDR_W-13:0] page_cur;
+  logic [    OWED_W-1:0] owed_q;
+  logic                  owed_ok;
+  logic                  first_q;
+  logic [    SPAN_W-1:0] cur_low_q;
+  logic                  cur_up_q;
+  logic [AXI_ADDR_W-1:0] cur_low_next;
+  logic                  next_up;
+  logic [AXI_ADDR_W-1:0] cur;
+  logic [AXI_ADDR_W-1:0] next;
 
   assign owed_ok = (32'(owed_q) + 32'(ar_len) + 32'd1) <= R_BEATS_MAX;
   // Piece address. Only its low bits are stepped. A burst spans less than
@@ -150,39 +141,87 @@ module frp_ob_tracker_rd_req
   // Split
   // ===========================================================================
 
-  logic [          11:0] block_mask;
-  logic                  same_block;
-  logic [AXI_ADDR_W-1:0] tlp_end;
-  logic [   DWCNT_W-1:0] dw_count;
-  logic [   BYTES_W-1:0] tlp_bytes;
-  logic [    RESV_W-1:0] worst;
-  logic                  last_tlp;
-  logic [           3:0] first_be;
-  logic [           3:0] last_be;
-  logic                  is_mem;
+  // Each piece is cut a cycle ahead of its issue into the piece register.
+  // The first piece of a burst is cut from the AR register in the first
+  // decode cycle, which costs the burst one cycle. A later piece starts on
+  // a block boundary, so it is cut with increments alone in the cycle its
+  // predecessor issues. The tag, ring and credit decisions and the ring
+  // credit update then start from flops.
+  typedef struct packed {
+    logic               last;
+    logic [DWCNT_W-1:0] dw_count;
+    logic [BYTES_W-1:0] bytes;
+    logic [RESV_W-1:0]  worst;
+    logic [3:0]         first_be;
+    logic [3:0]         last_be;
+    logic               page_end;
+  } piece_t;
+
+  // Piece that starts at any address
+  function automatic piece_t cut_any(input logic [AXI_ADDR_W-1:0] at,
+                                     input logic [AXI_ADDR_W-1:0] last_byte,
+                                     input logic [11:0] mask);
+    piece_t                  piece;
+    logic                    same;
+    logic [11:0]             stop;
+    same           = ((last_byte ^ at) & ~AXI_ADDR_W'(mask)) == '0;
+    stop           = same ? last_byte[11:0] : (at[11:0] | mask);
+    piece.last     = same;
+    piece.dw_count = DWCNT_W'(stop[11:2] - at[11:2]) + 1'b1;
+    piece.bytes    = BYTES_W'(stop[11:0] - at[11:0]) + 1'b1;
+    // Completions after the first start on RCB boundaries, so only a first
+    // completion that starts inside a granule costs one granule more
+    piece.worst    = RESV_W'((piece.dw_count + DWCNT_W'(GRAN_DWS - 1)) >> 2)
+                   + RESV_W'(at[3:2] != 2'b00);
+    piece.first_be = (piece.dw_count == DWCNT_W'(1)) ?
+        (frp_ob_first_be(at[1:0]) & frp_ob_last_be(stop[1:0])) : frp_ob_first_be(at[1:0]);
+    piece.last_be  = (piece.dw_count == DWCNT_W'(1)) ? 4'b0000 : frp_ob_last_be(stop[1:0]);
+    piece.page_end = &(at[11:0] | mask);
+    return piece;
+  endfunction
+
+  // Piece that starts on a block boundary: its size is the offset of its
+  // last byte in the block plus one
+  function automatic piece_t cut_aligned(input logic [AXI_ADDR_W-1:0] at,
+                                         input logic [AXI_ADDR_W-1:0] last_byte,
+                                         input logic [11:0] mask);
+    piece_t      piece;
+    logic        same;
+    logic [11:0] span;
+    same           = ((last_byte ^ at) & ~AXI_ADDR_W'(mask)) == '0;
+    span           = same ? (last_byte[11:0] & mask) : mask;
+    piece.last     = same;
+    piece.dw_count = DWCNT_W'(span[11:2]) + 1'b1;
+    piece.bytes    = BYTES_W'(span) + 1'b1;
+    piece.worst    = RESV_W'(span[11:4]) + 1'b1 + RESV_W'(at[3:2] != 2'b00);
+    piece.first_be = (span[11:2] == '0) ? frp_ob_last_be(span[1:0]) : 4'hF;
+    piece.last_be  = (span[11:2] == '0) ? 4'b0000 : frp_ob_last_be(span[1:0]);
+    piece.page_end = &(at[11:0] | mask);
+    return piece;
+  endfunction
+
+  logic [11:0] block_mask;
+  logic        is_mem;
+  logic        piece_valid_q;
+  piece_t      piece_q;
+  piece_t      piece_first;
+  piece_t      piece_next;
+  logic        prep;
 
   // Reads larger than MRRS are cut on MRRS-aligned addresses, which also
   // keeps every request inside one 4 KiB page.
   assign is_mem = (win_start == WIN_MEM);
   assign block_mask = !is_mem ? 12'h003 :
                       (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
-  assign cur_low_next = {1'b0, cur[SPAN_W-1:0] | SPAN_W'(block_mask)} + 1'b1;
-  assign same_block = ((ar_end ^ cur) & ~AXI_ADDR_W'(block_mask)) == '0;
-  assign tlp_end = same_block ? ar_end : (cur | AXI_ADDR_W'(block_mask));
-  assign last_tlp = same_block;
-  assign dw_count = DWCNT_W'(tlp_end[11:2] - cur[11:2]) + 1'b1;
-  assign tlp_bytes = BYTES_W'(tlp_end[11:0] - cur[11:0]) + 1'b1;
-  // Completions after the first start on RCB boundaries, so only a first
-  // completion that starts inside a granule costs one granule more
-  assign worst = RESV_W'((dw_count + DWCNT_W'(GRAN_DWS - 1)) >> 2) + RESV_W'(cur[3:2] != 2'b00);
-  assign first_be = (dw_count == DWCNT_W'(1)) ? (frp_ob_first_be(
-      cur[1:0]
-  ) & frp_ob_last_be(
-      tlp_end[1:0]
-  )) : frp_ob_first_be(
-      cur[1:0]
-  );
-  assign last_be = (dw_count == DWCNT_W'(1)) ? 4'b0000 : frp_ob_last_be(tlp_end[1:0]);
+  assign cur_low_next = frp_ob_increment(AXI_ADDR_W'(cur[SPAN_W-1:0] | SPAN_W'(block_mask)));
+  assign next_up = (!first_q && cur_up_q) || cur_low_next[SPAN_W];
+  assign next = {
+    next_up ? ar_end[AXI_ADDR_W-1:SPAN_W] : ar_addr[AXI_ADDR_W-1:SPAN_W],
+    cur_low_next[SPAN_W-1:0]
+  };
+  assign piece_first = cut_any(ar_addr, ar_end, block_mask);
+  assign piece_next = cut_aligned(next, ar_end, block_mask);
+  assign prep = decode_valid && !piece_valid_q;
 
   // ===========================================================================
   // Header
@@ -200,17 +239,17 @@ module frp_ob_tracker_rd_req
   tlp_hdr_t                      hdr;
 
   // The memory window offset is taken in 4 KiB units so that page and
-  // MRRS boundaries are the same on both sides.
-  // The PCIe page of the first TLP is summed from the AR register. Later
-  // TLPs take it from a register that steps when a TLP crosses 4 KiB, so
-  // the first-TLP select is not in front of the adder.
-  assign page_cur = first_q ? frp_ob_page_add(
-      ar_addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
-  ) : cur_page_q;
-  // Offset of the piece in the I/O or ECAM window. Later pieces step it by
-  // the piece size, so the subtract is made once per burst.
-  assign offset = !first_q ? offset_q : (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
-  assign pcie_addr = {page_cur, cur[11:0]};
+  // MRRS boundaries are the same on both sides. The PCIe page and the I/O
+  // or ECAM offset of the first piece are loaded with it, and later pieces
+  // step them.
+  logic [PAGE_W-1:0] page_q;
+  logic [PAGE_W-1:0] page_step;
+  logic [PAGE_W-1:0] offset_step;
+
+  assign offset = offset_q;
+  assign page_step = frp_ob_page_add(page_q, PAGE_W'(piece_q.page_end));
+  assign offset_step = frp_ob_page_add(PAGE_W'(offset_q), PAGE_W'(3'd4 - {1'b0, cur[1:0]}));
+  assign pcie_addr = {page_q, cur[11:0]};
   assign addr64 = (pcie_addr[AXI_ADDR_W-1:32] != '0);
   assign io_addr = offset;
   assign ecam_off = offset[27:0];
@@ -228,7 +267,7 @@ module frp_ob_tracker_rd_req
 
   always_comb begin
     hdr    = '0;
-    hdr[1] = frp_ob_dw1(cfg_i.root_id, tag_index_i, last_be, first_be);
+    hdr[1] = frp_ob_dw1(cfg_i.root_id, tag_index_i, piece_q.last_be, piece_q.first_be);
     unique case (win_start)
       WIN_IO: begin
         hdr[0] = frp_ob_dw0(FMT_3DW, TYPE_IO, gen, LEN_W'(1));
@@ -240,11 +279,11 @@ module frp_ob_tracker_rd_req
       end
       default: begin
         if (addr64) begin
-          hdr[0] = frp_ob_dw0(FMT_4DW, TYPE_MEM, gen, dw_count[LEN_W-1:0]);
+          hdr[0] = frp_ob_dw0(FMT_4DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0]);
           hdr[2] = frp_bswap(pcie_addr[63:32]);
           hdr[3] = frp_bswap({pcie_addr[31:2], 2'b00});
         end else begin
-          hdr[0] = frp_ob_dw0(FMT_3DW, TYPE_MEM, gen, dw_count[LEN_W-1:0]);
+          hdr[0] = frp_ob_dw0(FMT_3DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0]);
           hdr[2] = frp_bswap({pcie_addr[31:2], 2'b00});
         end
       end
@@ -263,41 +302,51 @@ module frp_ob_tracker_rd_req
   logic credit_ok;
 
   assign need_burst = first_q;
-  assign credit_ok = (credit_i >= $signed(CREDIT_W'(worst)));
+  assign credit_ok = (credit_i >= $signed(CREDIT_W'(piece_q.worst)));
 
   // Error burst with no entries
   assign imm_go = decode_valid && first_q && !link_ok && burst_ready_i && owed_ok;
   // Link lost after part of a burst was issued: close its entry list
   assign cut_go = decode_valid && !first_q && !link_ok && entry_ready_i;
-  assign tag_req_o = decode_valid && link_ok && out_ready && entry_ready_i && credit_ok
-                  && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
+  assign tag_req_o = decode_valid && link_ok && piece_valid_q && out_ready && entry_ready_i
+                  && credit_ok && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
   assign tlp_go = tag_req_o && tag_grant_i;
 
-  assign burst_done = imm_go || cut_go || (tlp_go && last_tlp);
+  assign burst_done = imm_go || cut_go || (tlp_go && piece_q.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q   <= 1'b1;
-      cur_low_q <= '0;
-      cur_up_q  <= 1'b0;
+      first_q       <= 1'b1;
+      cur_low_q     <= '0;
+      cur_up_q      <= 1'b0;
+      piece_valid_q <= 1'b0;
     end else if (clear_i) begin
-      first_q   <= 1'b1;
-      cur_low_q <= '0;
-      cur_up_q  <= 1'b0;
+      first_q       <= 1'b1;
+      cur_low_q     <= '0;
+      cur_up_q      <= 1'b0;
+      piece_valid_q <= 1'b0;
     end else if (burst_done) begin
-      first_q <= 1'b1;
+      first_q       <= 1'b1;
+      piece_valid_q <= 1'b0;
     end else if (tlp_go) begin
       // Not the last TLP, so it ends at the block boundary
       first_q   <= 1'b0;
       cur_low_q <= cur_low_next[SPAN_W-1:0];
-      cur_up_q  <= (!first_q && cur_up_q) || cur_low_next[SPAN_W];
+      cur_up_q  <= next_up;
+    end else if (prep) begin
+      piece_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tlp_go) begin
-      cur_page_q <= frp_ob_page_add(page_cur, PAGE_W'(&(cur[11:0] | block_mask)));
-      offset_q   <= offset + 32'(3'd4 - {1'b0, cur[1:0]});
+    if (prep) begin
+      piece_q  <= piece_first;
+      page_q   <= frp_ob_page_add(ar_addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]);
+      offset_q <= (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
+    end else if (tlp_go) begin
+      piece_q  <= piece_next;
+      page_q   <= page_step;
+      offset_q <= offset_step[31:0];
     end
   end
 
@@ -329,19 +378,19 @@ module frp_ob_tracker_rd_req
   // Entry list
   assign entry_valid_o           = tlp_go || cut_go;
   assign entry_o.index           = tag_index_i;
-  assign entry_o.last            = cut_go || last_tlp;
+  assign entry_o.last            = cut_go || piece_q.last;
   assign entry_o.cut             = cut_go;
 
   // Entry fields and ring reservation
   assign alloc_info_o.kind       = is_mem ? KIND_MEM_RD : KIND_DW_RD;
   assign alloc_info_o.is_cfg     = (win_start == WIN_CFG);
-  assign alloc_info_o.bytes      = tlp_bytes;
+  assign alloc_info_o.bytes      = piece_q.bytes;
   assign alloc_info_o.lower_addr = cur[6:0];
-  assign alloc_info_o.resv       = worst;
+  assign alloc_info_o.resv       = piece_q.worst;
   assign alloc_info_o.tick       = ar_tick;
-  assign alloc_info_o.dw_count   = dw_count;
+  assign alloc_info_o.dw_count   = piece_q.dw_count;
   assign admit_o                 = tlp_go;
-  assign admit_granules_o        = worst;
+  assign admit_granules_o        = piece_q.worst;
 
   // Request output. While DL_Up is low a request is held back, and it is
   // dropped only by containment.
@@ -372,7 +421,7 @@ module frp_ob_tracker_rd_req
 
   assign np_valid_o = out_valid && dl_up_i;
   assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i, decode_alive_unused,
-                         ecam_start[31:28]};
+                         ecam_start[31:28], offset_step[PAGE_W-1:32]};
   assign idle_o = !decode_busy && !out_valid;
 
   // ===========================================================================
@@ -382,8 +431,11 @@ module frp_ob_tracker_rd_req
   `FRP_ASSERT(a_owed_limit, owed_q <= OWED_W'(R_BEATS_MAX))
   `FRP_ASSERT(a_burst_fits, burst_valid_o |-> burst_ready_i)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
-  `FRP_ASSERT(a_tlp_in_page, tlp_go |-> (tlp_end[AXI_ADDR_W-1:12] == cur[AXI_ADDR_W-1:12]))
-  `FRP_ASSERT(a_tlp_mrrs, tlp_go |-> (32'(tlp_bytes) <= (32'd128 << cfg_i.mrrs)))
+  `FRP_ASSERT(a_tlp_in_page, tlp_go |-> ((13'(cur[11:0]) + 13'(piece_q.bytes)) <= 13'h1000))
+  `FRP_ASSERT(a_tlp_mrrs, tlp_go |-> (32'(piece_q.bytes) <= (32'd128 << cfg_i.mrrs)))
+  `FRP_ASSERT(a_piece_ahead, tag_req_o |-> (piece_q == cut_any(cur, ar_end, block_mask)))
+  `FRP_ASSERT(a_page_ahead, tag_req_o |-> (page_q == frp_ob_page_add(
+      cur[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_np_quiet_down, !dl_up_i |-> !np_valid_o)
 
   `FRP_COVER(cov_read_owed_limit, decode_valid && first_q && link_ok && !owed_ok)

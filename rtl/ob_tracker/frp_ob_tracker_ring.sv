@@ -240,14 +240,21 @@ module frp_ob_tracker_ring
   assign freed    = pop_q ? end_rdata[RESV_W-1:0] : '0;
   assign credit_o = credit_q;
 
+  // Both sums are formed from flops, and the admission, which comes last,
+  // only selects one
+  logic signed [CREDIT_W-1:0] credit_keep;
+  logic signed [CREDIT_W-1:0] credit_take;
+
+  assign credit_keep = credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_q));
+  assign credit_take = credit_keep - $signed(CREDIT_W'(admit_granules_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CREDIT_W'(RING_GRANULES);
     end else if (clear_i) begin
       credit_q <= CREDIT_W'(RING_GRANULES);
     end else begin
-      credit_q <= credit_q + $signed(CREDIT_W'(freed)) + $signed(CREDIT_W'(resv_return_q)) -
-          $signed(CREDIT_W'(admit_i ? admit_granules_i : '0));
+      credit_q <= admit_i ? credit_take : credit_keep;
     end
   end
 

@@ -346,17 +346,42 @@ module frp_ob_tracker_table
   logic                 s_ordered;
   logic [  STAMP_W-1:0] s_stamp_diff;
 
-  assign s_elapsed = tick_i - tick_q[scan_q];
+  // The tick of the entry under the scan is read a cycle ahead into a
+  // register, with the tick of an entry allocated in that cycle taken
+  // directly. The subtract and the compares are prefix trees. Together
+  // these keep the scan to the free list count within the cycle.
+  logic [TAG_IDX_W-1:0] scan_next;
+  logic [   TICK_W-1:0] scan_tick_q;
+  logic [         31:0] s_elapsed_wide;
+  logic                 s_timeout_due;
+  logic                 s_quar_due;
+
+  assign scan_next = clear_i ? '0 : scan_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_tick_q <= '0;
+    end else if (alloc_i && (tag_index_o == scan_next)) begin
+      scan_tick_q <= alloc_info_i.tick;
+    end else begin
+      scan_tick_q <= tick_q[scan_next];
+    end
+  end
+
+  assign s_elapsed_wide = frp_ob_offset(32'(tick_i), 32'(scan_tick_q));
+  assign s_elapsed      = s_elapsed_wide[TICK_W-1:0];
+  assign s_timeout_due  = frp_ob_at_least(AXI_ADDR_W'(s_elapsed), AXI_ADDR_W'(cfg_i.cpl_timeout));
+  assign s_quar_due     = frp_ob_at_least(AXI_ADDR_W'(s_elapsed), AXI_ADDR_W'(cfg_i.quarantine));
+
   assign s_expire     = busy_q[scan_q] && !done_q[scan_q]
-                     && (contain_i || ((cfg_i.cpl_timeout != '0)
-                                       && (s_elapsed >= cfg_i.cpl_timeout)));
+                     && (contain_i || ((cfg_i.cpl_timeout != '0) && s_timeout_due));
   assign s_cpl_outcome = c_we && c_outcome && (c_index == scan_q);
   assign s_timeout = s_expire && !s_cpl_outcome;
   assign s_enter_quar = busy_q[scan_q] && done_q[scan_q] && left_q[scan_q]
                      && taken_q[scan_q] && !quar_q[scan_q] && (cfg_i.quarantine != '0);
   assign s_free       = busy_q[scan_q] && done_q[scan_q] && left_q[scan_q]
                      && taken_q[scan_q]
-                     && (quar_q[scan_q] ? (s_elapsed >= cfg_i.quarantine)
+                     && (quar_q[scan_q] ? s_quar_due
                                         : (cfg_i.quarantine == '0));
   assign s_stamp_diff = p_retired_i - stamp_q[scan_q];
   assign s_ordered = stamp_valid_q[scan_q] && !s_stamp_diff[STAMP_W-1];
@@ -567,7 +592,7 @@ module frp_ob_tracker_table
 
   assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, alloc_info_i.resv, cpl_dw0, cpl_dw1, cpl_dw2,
                           c_end_la[7], in_dw0,
-                          in_dw1, in_dw2};
+                          in_dw1, in_dw2, s_elapsed_wide[31:TICK_W]};
 
   // ===========================================================================
   // Errors and header log
@@ -616,6 +641,7 @@ module frp_ob_tracker_table
   `FRP_ASSERT(a_outcome_once_cpl, c_outcome_we |-> !done_q[c_index])
   `FRP_ASSERT(a_outcome_once_scan, s_outcome_we |-> !done_q[scan_q])
   `FRP_ASSERT(a_alloc_free, alloc_i |-> (tag_avail_o && !busy_q[alloc_index]))
+  `FRP_ASSERT(a_scan_tick_ahead, scan_tick_q == tick_q[scan_q])
   `FRP_ASSERT(a_done_live,
               np_done_valid_i |-> (busy_q[np_done_index_i] && !left_q[np_done_index_i]))
   `FRP_ASSERT(a_free_fits, free_push |-> free_ready)

@@ -373,6 +373,16 @@ module frp_ob_tracker_wr_req
     return r;
   endfunction
 
+  // Prefix OR downward: bit i is the OR of bits i and above
+  function automatic logic [BEAT_DWS-1:0] or_down(input logic [BEAT_DWS-1:0] v);
+    logic [BEAT_DWS-1:0] r;
+    r = v;
+    for (int span = 1; span < BEAT_DWS; span = span << 1) begin
+      r = r | (r >> span);
+    end
+    return r;
+  endfunction
+
   function automatic logic [LANE_W-1:0] encode(input logic [BEAT_DWS-1:0] one_hot);
     logic [LANE_W-1:0] index;
     index = '0;
@@ -382,14 +392,27 @@ module frp_ob_tracker_wr_req
     return index;
   endfunction
 
+  // The open flag is kept in three equal registers, for the control terms,
+  // for the segment vectors and for the header selects, because one flop
+  // driving all of them puts a wide fan-out tree at the head of the
+  // segment search.
   logic                open_q;
+  (* keep *) logic     open_seg_q;
+  (* keep *) logic     open_hdr_q;
   logic [BEAT_DWS-1:0] pos_q;
   logic [BEAT_DWS-1:0] nz;
+  logic [BEAT_DWS-1:0] nz_up;
+  logic [BEAT_DWS-1:0] below_top;
   logic [BEAT_DWS-1:0] start_oh;
   logic [BEAT_DWS-1:0] from_start;
   logic [BEAT_DWS-1:0] stop;
+  logic [BEAT_DWS-1:0] stop_from;
+  logic [BEAT_DWS-1:0] stop_up;
   logic [BEAT_DWS-1:0] stop_oh;
   logic [BEAT_DWS-1:0] after_stop;
+  logic [BEAT_DWS-1:0] hi_oh;
+  logic                last_seg;
+  logic                run_to_hi;
   logic                seg_found;
   logic                open_found;
   logic [  LANE_W-1:0] seg_start;
@@ -403,8 +426,10 @@ module frp_ob_tracker_wr_req
   // An open TLP continues only from the first DW of the window
   assign open_found = |(bw_q.lo & nz & w_lower_q);
   assign seg_found = open_q ? open_found : |nz;
-  assign start_oh = open_q ? bw_q.lo : (nz & ~(or_up(nz) << 1));
-  assign from_start = or_up(start_oh);
+  assign nz_up = or_up(nz);
+  assign start_oh = open_seg_q ? bw_q.lo : (nz & ~(nz_up << 1));
+  assign from_start = open_seg_q ? or_up(bw_q.lo) : nz_up;
+  assign below_top = or_down(nz) >> 1;
 
   // A TLP stops after a DW at the window end, before an empty DW or one
   // that cannot be its last, after a partial DW that is not its first, and
@@ -413,19 +438,28 @@ module frp_ob_tracker_wr_req
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
       stop[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
               || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]))
-              || (!w_full_q[dw] && (!start_oh[dw] || open_q))
-              || (start_oh[dw] && !open_q && !w_upper_q[dw]);
+              || (!w_full_q[dw] && (!start_oh[dw] || open_seg_q))
+              || (start_oh[dw] && !open_seg_q && !w_upper_q[dw]);
     end
   end
 
-  assign stop_oh = (stop & from_start) & ~(or_up(stop & from_start) << 1);
-  assign after_stop = or_up(stop_oh) << 1;
+  // The segment ends at the first stop from its start. It is the last of
+  // the beat when no stop lies below the last enabled DW.
+  assign stop_from = stop & from_start;
+  assign stop_up = or_up(stop_from);
+  assign stop_oh = stop_from & ~(stop_up << 1);
+  assign after_stop = stop_up << 1;
+  assign last_seg = !(|(stop_from & below_top));
   assign seg_start = encode(start_oh);
   assign seg_stop = encode(stop_oh);
 
   // The TLP stays open across the beat only if it runs to a w_full_q last DW
-  // of a window that another beat continues
-  assign close = !((|(stop_oh & bw_q.at_hi)) && (|(stop_oh & w_full_q)) && !w_last_q
+  // of a window that another beat continues. Every DW from the window end
+  // up is a stop, so a segment with no stop below the window end stops at
+  // that end.
+  assign hi_oh = bw_q.at_hi & ~(bw_q.at_hi << 1);
+  assign run_to_hi = !(|(stop_from & ~bw_q.at_hi));
+  assign close = !(run_to_hi && (|(hi_oh & w_full_q)) && !w_last_q
                    && !bw_q.mps_after && !np_mode_q && !narrow_q);
   assign zero_close = open_q && !open_found;
 
@@ -455,6 +489,7 @@ module frp_ob_tracker_wr_req
   logic                 pend_valid_q;
   logic [TAG_IDX_W-1:0] pend_index_q;
   logic [ POSTED_W-1:0] posted_q;
+  logic [ POSTED_W-1:0] posted_next;
   logic                 active;
 
   // The last beat waits for room for its burst record and last entry
@@ -466,6 +501,7 @@ module frp_ob_tracker_wr_req
   assign go_zero = active && live && !np_mode_q && zero_close && hdr_ready && seg_ready;
   assign go_p = active && live && !np_mode_q && !zero_close && seg_found && hdr_ready && seg_ready;
   assign hdr_push = (go_p && close) || go_zero;
+  assign posted_next = posted_q + 1'b1;
   // Non-posted DW writes, one per enabled DW
   assign tag_req_o = active && live && np_mode_q && seg_found && np_ready && tag_avail_i
                   && (entry_ready_i || !pend_valid_q);
@@ -474,13 +510,15 @@ module frp_ob_tracker_wr_req
   // nothing left
   assign go_skip = active && (!live || (!seg_found && !zero_close));
 
-  assign beat_end = go_skip || (go_p && !(|(nz & after_stop)));
+  assign beat_end = go_skip || (go_p && last_seg);
   assign burst_end = beat_end && w_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q        <= '1;
       open_q       <= 1'b0;
+      open_seg_q   <= 1'b0;
+      open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
       pend_valid_q <= 1'b0;
@@ -488,6 +526,8 @@ module frp_ob_tracker_wr_req
     end else if (clear_i) begin
       pos_q        <= '1;
       open_q       <= 1'b0;
+      open_seg_q   <= 1'b0;
+      open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
       pend_valid_q <= 1'b0;
@@ -508,17 +548,23 @@ module frp_ob_tracker_wr_req
       // A promoted burst starts with no open TLP and no posted count, even
       // when the burst before it closes its last TLP in the same cycle.
       if (promote) begin
-        open_q <= 1'b0;
+        open_q     <= 1'b0;
+        open_seg_q <= 1'b0;
+        open_hdr_q <= 1'b0;
       end else if (go_p) begin
-        open_q <= !close;
+        open_q     <= !close;
+        open_seg_q <= !close;
+        open_hdr_q <= !close;
       end else if (go_zero) begin
-        open_q <= 1'b0;
+        open_q     <= 1'b0;
+        open_seg_q <= 1'b0;
+        open_hdr_q <= 1'b0;
       end
 
       if (promote) begin
         posted_q <= '0;
       end else if (hdr_push) begin
-        posted_q <= posted_q + 1'b1;
+        posted_q <= posted_next;
       end
 
       if (go_np) begin
@@ -540,9 +586,9 @@ module frp_ob_tracker_wr_req
   end
 
   // Open TLP
-  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr;
-  assign tlp_first_be = open_q ? tlp_first_be_q : seg_first_be;
-  assign tlp_dw       = (open_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
+  assign tlp_addr     = open_hdr_q ? tlp_addr_q : seg_addr;
+  assign tlp_first_be = open_hdr_q ? tlp_first_be_q : seg_first_be;
+  assign tlp_dw       = (open_hdr_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
   assign tlp_last_be  = zero_close ? 4'hF : seg_last_be;
 
   // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
@@ -555,10 +601,10 @@ module frp_ob_tracker_wr_req
   assign seg_page = frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
   );
-  assign tlp_page = open_q ? tlp_page_q : seg_page;
+  assign tlp_page = open_hdr_q ? tlp_page_q : seg_page;
 
   always_ff @(posedge clk_i) begin
-    if (go_p && !open_q) begin
+    if (go_p && !open_hdr_q) begin
       tlp_addr_q     <= seg_addr;
       tlp_page_q     <= seg_page;
       tlp_first_be_q <= seg_first_be;
@@ -582,6 +628,7 @@ module frp_ob_tracker_wr_req
   logic         [          31:0] line_off_q;
   logic         [          31:0] line_start;
   logic                          line_cross;
+  logic         [AXI_ADDR_W-1:0] line_step;
   logic         [      LINE_W:0] low_sum;
   logic         [          31:0] np_off;
   logic                          type0;
@@ -608,15 +655,16 @@ module frp_ob_tracker_wr_req
   // line is kept in a register, set when the burst moves up and stepped
   // when a beat crosses a line, so only the DW index is added behind the
   // segment search.
-  assign line_start = {cmd.addr[31:LINE_W], LINE_W'(0)}
-                    - ((cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign line_start = frp_ob_offset({cmd.addr[31:LINE_W], LINE_W'(0)},
+      (cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign line_step = frp_ob_increment(AXI_ADDR_W'(line_off_q[31:LINE_W]));
   assign line_cross = &(beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]);
 
   always_ff @(posedge clk_i) begin
     if (promote) begin
       line_off_q <= line_start;
     end else if (beat_end && line_cross) begin
-      line_off_q <= line_off_q + 32'(BEAT_BYTES);
+      line_off_q <= {line_step[31-LINE_W:0], line_off_q[LINE_W-1:0]};
     end
   end
 
@@ -760,16 +808,16 @@ module frp_ob_tracker_wr_req
   // counted in, so B waits until they have left or been dropped.
   logic [POSTED_W-1:0] posted_total;
 
-  assign posted_total = posted_q + POSTED_W'(hdr_push);
+  assign posted_total = hdr_push ? posted_next : posted_q;
   assign wdone_valid_o = burst_end;
   assign wdone_o.id = aw_id_q;
   assign wdone_o.resp = !w_ok_q ? AXI_SLVERR : (link_q ? AXI_OKAY : imm_resp_q);
   assign wdone_o.posted = posted_total;
   assign wdone_o.kind   = (pend_valid_q || go_np) ? WDONE_NP :
-                          (posted_total != '0) ? WDONE_POSTED : WDONE_IMM;
+                          (hdr_push || (posted_q != '0)) ? WDONE_POSTED : WDONE_IMM;
 
   assign addr_unused = ^{pcie_addr[1:0], np_off[1:0], seg_stop, cfg_i, dec_end_unused,
-                         dec_len_unused};
+                         dec_len_unused, line_step[AXI_ADDR_W-1:32-LINE_W]};
 
   assign idle_o = !dec_busy && !(|cmd_valid_q) && !aw_valid_q && !w_valid_q && !p_out_valid
                && !pd_out_valid && !np_out_valid;
@@ -839,6 +887,10 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
   `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
+  `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
+  `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
+  `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
+      && (|(stop_oh & w_full_q)) && !w_last_q && !bw_q.mps_after && !np_mode_q && !narrow_q)))
   // Every TLP within the payload limit of its write, and never across a
   // boundary of that limit
   logic [DWCNT_W-1:0] limit_dws;
