@@ -25,11 +25,13 @@ module frp_formal_posted
     input logic           watch_i
 );
 
-  // Posted TLPs that may be taken behind a held read, and posted TLPs still
-  // queued ahead of a read, both well inside the range of the stamp compare.
-  // The unit itself bounds the TLPs issued behind a write owed a B.
-  localparam int unsigned PASS_MAX = 2 ** (STAMP_W - 3);
+  // A request arrives with a stamp at most PASS_MAX behind the posted TLPs
+  // taken and at most QUEUE_MAX ahead of them, as the receive buffers give
+  // it. It may then wait for any number of cycles. The unit itself bounds
+  // the TLPs issued behind a write owed a B.
+  localparam int unsigned PASS_MAX = 2 ** (STAMP_W - 1) - 2;
   localparam int unsigned QUEUE_MAX = (PQ_HDRS < 2 ** (STAMP_W - 4)) ? PQ_HDRS : 2 ** (STAMP_W - 4);
+  localparam int unsigned OWED_MAX = QUEUE_MAX + P_BEHIND_MAX + 2;
   localparam int unsigned OUT_PTR_W = $clog2(M_WR_OUT);
 
   // Stage B kinds of the posted path, as the unit encodes them
@@ -222,15 +224,127 @@ module frp_formal_posted
     end
   end
 
-  // The watched TLP came before the one now at stage B or the read now issued
+  // The watched TLP came before the one now at stage B
   logic [STAMP_W-1:0] retired_gap;
-  logic [STAMP_W-1:0] read_gap;
-  logic [STAMP_W-1:0] read_ahead;
 
   assign retired_gap = w_num_q - p_retired;
-  assign read_gap    = u_rd.b_stamp_q - w_num_q;
-  assign read_ahead  = u_rd.b_stamp_q - taken_q;
   assign w_earlier   = w_issued_q;
+
+  // ===========================================================================
+  // Requests at the read stages
+  // ===========================================================================
+
+  // For the request at each stage, the posted TLPs received before it and
+  // not yet taken (ahead) or not yet retired (owed), and whether the watched
+  // TLP came before it. The counts stop at zero, so they stay exact however
+  // long the request waits and however far the stamp falls behind.
+  logic               np_take;
+  logic               w_select;
+  logic [STAMP_W-1:0] retired_next;
+  logic [STAMP_W-1:0] retired_step;
+  logic [STAMP_W-1:0] taken_next;
+  logic [STAMP_W-1:0] a_ahead_q;
+  logic [STAMP_W-1:0] b_ahead_q;
+  logic [STAMP_W-1:0] a_owed_q;
+  logic [STAMP_W-1:0] b_owed_q;
+  logic               a_before_q;
+  logic               b_before_q;
+  logic [STAMP_W-1:0] a_ahead;
+  logic [STAMP_W-1:0] a_owed;
+  logic               a_before;
+  logic [STAMP_W-1:0] a_watch_gap;
+  logic [STAMP_W-1:0] b_watch_gap;
+
+  function automatic logic [STAMP_W-1:0] less(input logic [STAMP_W-1:0] count,
+                                               input logic [STAMP_W-1:0] step);
+    return (count > step) ? count - step : '0;
+  endfunction
+
+  function automatic logic [STAMP_W-1:0] above(input logic [STAMP_W-1:0] stamp,
+                                                input logic [STAMP_W-1:0] count);
+    logic [STAMP_W-1:0] gap;
+    gap = stamp - count;
+    return gap[STAMP_W-1] ? '0 : gap;
+  endfunction
+
+  // Stamp of an arriving request
+  logic stamp_window;
+
+  assign stamp_window = (STAMP_W'(npq_i.stamp - taken_q) <= STAMP_W'(QUEUE_MAX))
+                     || (STAMP_W'(taken_q - npq_i.stamp) < STAMP_W'(PASS_MAX));
+
+  assign np_take      = npq_valid_i && npq_ready;
+  assign w_select     = (!w_valid_q || w_done_q) && pq_take && watch_i;
+  assign retired_next = u_wr.oldest_valid ? u_wr.oldest : issued;
+  assign retired_step = retired_next - p_retired;
+  assign taken_next   = taken_q + STAMP_W'(pq_take);
+  assign a_watch_gap  = u_rd.a_stamp_q - w_num_q;
+  assign b_watch_gap  = u_rd.b_stamp_q - w_num_q;
+
+  // Stage A after this cycle's takes and retirements
+  assign a_ahead      = less(a_ahead_q, STAMP_W'(pq_take));
+  assign a_owed       = less(a_owed_q, retired_step);
+  assign a_before     = w_select ? (a_ahead_q != '0) : a_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_ahead_q  <= '0;
+      a_owed_q   <= '0;
+      a_before_q <= 1'b0;
+      b_ahead_q  <= '0;
+      b_owed_q   <= '0;
+      b_before_q <= 1'b0;
+    end else if (flush_i) begin
+      a_ahead_q  <= '0;
+      a_owed_q   <= '0;
+      a_before_q <= 1'b0;
+      b_ahead_q  <= '0;
+      b_owed_q   <= '0;
+      b_before_q <= 1'b0;
+    end else begin
+      if (np_take) begin
+        a_ahead_q <= above(npq_i.stamp, taken_next);
+        a_owed_q  <= above(npq_i.stamp, retired_next);
+        if (w_select) begin
+          a_before_q <= ($signed(npq_i.stamp - taken_q) > 0);
+        end else begin
+          a_before_q <= w_valid_q && !w_done_q && ($signed(npq_i.stamp - w_num_q) > 0);
+        end
+      end else begin
+        a_ahead_q  <= a_ahead;
+        a_owed_q   <= a_owed;
+        a_before_q <= a_before;
+      end
+      if (u_rd.a_advance) begin
+        b_ahead_q  <= a_ahead;
+        b_owed_q   <= a_owed;
+        b_before_q <= a_before;
+      end else begin
+        b_ahead_q  <= less(b_ahead_q, STAMP_W'(pq_take));
+        b_owed_q   <= less(b_owed_q, retired_step);
+        b_before_q <= w_select ? (b_ahead_q != '0) : b_before_q;
+      end
+    end
+  end
+
+  // A request that was ordered in the last cycle and is still held
+  logic a_held_ordered_q;
+  logic b_took_ordered_q;
+  logic b_held_ordered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_held_ordered_q <= 1'b0;
+      b_took_ordered_q <= 1'b0;
+      b_held_ordered_q <= 1'b0;
+    end else begin
+      a_held_ordered_q <= u_rd.a_valid_q && u_rd.a_ordered && !u_rd.a_advance && !flush_i
+                       && !block_i;
+      b_took_ordered_q <= u_rd.a_advance && u_rd.a_ordered && !flush_i && !block_i;
+      b_held_ordered_q <= u_rd.b_valid_q && u_rd.ordered && !u_rd.b_issue && !flush_i
+                       && !block_i;
+    end
+  end
 
   // ===========================================================================
   // Outstanding write numbers relative to the watched TLP
@@ -299,16 +413,7 @@ module frp_formal_posted
       assume (aw_owed_q != '0);
     end
     if (npq_valid_i) begin
-      assume ($signed(npq_i.stamp - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
-      assume ($signed(taken_q - npq_i.stamp) < $signed(STAMP_W'(PASS_MAX)));
-    end
-    if (u_rd.a_valid_q) begin
-      assume ($signed(u_rd.a_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
-      assume ($signed(taken_q - u_rd.a_stamp_q) < $signed(STAMP_W'(PASS_MAX)));
-    end
-    if (u_rd.b_valid_q) begin
-      assume ($signed(u_rd.b_stamp_q - taken_q) <= $signed(STAMP_W'(QUEUE_MAX)));
-      assume ($signed(taken_q - u_rd.b_stamp_q) < $signed(STAMP_W'(PASS_MAX)));
+      assume (stamp_window);
     end
   end
 
@@ -350,9 +455,47 @@ module frp_formal_posted
       p_retired_behind : assert (!w_open || !retired_gap[STAMP_W-1]);
       p_msi_fenced : assert (!(msi_issue && w_earlier) || w_done_q);
       p_msg_fenced : assert (!(msg_issue && w_earlier) || w_done_q);
-      p_read_ordered :
-      assert (!(u_rd.ar_push && w_open) || read_gap[STAMP_W-1] || (read_gap == '0));
-      p_read_taken : assert (!u_rd.ar_push || read_ahead[STAMP_W-1] || (read_ahead == '0));
+      p_read_ordered : assert (!(u_rd.ar_push && w_open) || !b_before_q);
+      p_read_taken : assert (!u_rd.ar_push || (b_ahead_q == '0));
+      p_read_released : assert (!(u_rd.b_valid_q && (b_owed_q == '0)) || u_rd.ordered);
+      p_read_stays_ordered :
+      assert ((!a_held_ordered_q || u_rd.a_ordered) && (!b_took_ordered_q || u_rd.ordered)
+          && (!b_held_ordered_q || u_rd.ordered));
+    end
+  end
+
+  // Lemmas of the read stages: a count above zero is the stamp's exact gap,
+  // a kept result means nothing is owed, and a request owed nothing that has
+  // not kept its result sees it from the compare.
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      l_retired_step : assert (flush_i || (retired_step <= behind));
+      l_a_owed :
+      assert (!u_rd.a_valid_q || (a_owed_q == '0)
+          || ((STAMP_W'(u_rd.a_stamp_q - p_retired) == a_owed_q) && (a_owed_q <= STAMP_W'(OWED_MAX))));
+      l_a_ahead :
+      assert (!u_rd.a_valid_q || (a_ahead_q == '0)
+          || ((STAMP_W'(u_rd.a_stamp_q - taken_q) == a_ahead_q) && (a_ahead_q <= STAMP_W'(QUEUE_MAX))
+              && (a_owed_q == STAMP_W'(a_ahead_q + taken_q - p_retired))));
+      l_a_kept : assert (!u_rd.a_valid_q || !u_rd.a_ordered_q || (a_owed_q == '0));
+      l_a_fresh :
+      assert (!u_rd.a_valid_q || u_rd.a_ordered_q || (a_owed_q != '0) || !u_rd.a_gap[STAMP_W-1]);
+      l_a_watch :
+      assert (!(u_rd.a_valid_q && w_open && a_before_q)
+          || ((a_watch_gap != '0) && (a_watch_gap <= a_owed_q)));
+      l_b_owed :
+      assert (!u_rd.b_valid_q || (b_owed_q == '0)
+          || ((STAMP_W'(u_rd.b_stamp_q - p_retired) == b_owed_q) && (b_owed_q <= STAMP_W'(OWED_MAX))));
+      l_b_ahead :
+      assert (!u_rd.b_valid_q || (b_ahead_q == '0)
+          || ((STAMP_W'(u_rd.b_stamp_q - taken_q) == b_ahead_q) && (b_ahead_q <= STAMP_W'(QUEUE_MAX))
+              && (b_owed_q == STAMP_W'(b_ahead_q + taken_q - p_retired))));
+      l_b_kept : assert (!u_rd.b_valid_q || !u_rd.b_ordered_q || (b_owed_q == '0));
+      l_b_fresh :
+      assert (!u_rd.b_valid_q || u_rd.b_ordered_q || (b_owed_q != '0) || !u_rd.b_gap[STAMP_W-1]);
+      l_b_watch :
+      assert (!(u_rd.b_valid_q && w_open && b_before_q)
+          || ((b_watch_gap != '0) && (b_watch_gap <= b_owed_q)));
     end
   end
 
@@ -395,25 +538,7 @@ module frp_formal_posted
   m_b_owed :
   assume property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> (aw_owed_q != '0));
   m_stamp_window :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) npq_valid_i |-> (($signed(
-      npq_i.stamp - taken_q
-  ) <= $signed(
-      STAMP_W'(QUEUE_MAX)
-  )) && ($signed(
-      taken_q - npq_i.stamp
-  ) < $signed(
-      STAMP_W'(PASS_MAX)
-  ))));
-  m_read_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) u_rd.b_valid_q |-> (($signed(
-      u_rd.b_stamp_q - taken_q
-  ) <= $signed(
-      STAMP_W'(QUEUE_MAX)
-  )) && ($signed(
-      taken_q - u_rd.b_stamp_q
-  ) < $signed(
-      STAMP_W'(PASS_MAX)
-  ))));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) npq_valid_i |-> stamp_window);
 
   // Same properties as the proof
   p_retired_behind :
@@ -423,11 +548,16 @@ module frp_formal_posted
   p_msg_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (msg_issue && w_earlier) |-> w_done_q);
   p_read_ordered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_rd.ar_push && w_open) |-> (read_gap[STAMP_W-1] || (read_gap == '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (u_rd.ar_push && w_open) |-> !b_before_q);
   p_read_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_rd.ar_push |-> (b_ahead_q == '0));
+  p_read_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_rd.ar_push |-> (read_ahead[STAMP_W-1] || (read_ahead == '0)));
+      (u_rd.b_valid_q && (b_owed_q == '0)) |-> u_rd.ordered);
+  p_read_stays_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!a_held_ordered_q || u_rd.a_ordered) && (!b_took_ordered_q || u_rd.ordered)
+          && (!b_held_ordered_q || u_rd.ordered));
 
   // Lemmas of the proof
   l_taken :
@@ -473,6 +603,44 @@ module frp_formal_posted
   l_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_wr.u_outstanding.wr_ptr_q == OUT_PTR_W'(u_wr.u_outstanding.rd_ptr_q + u_wr.u_outstanding.count_q));
+  l_retired_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i || (retired_step <= behind));
+  l_a_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.a_valid_q || (a_owed_q == '0)
+          || ((STAMP_W'(u_rd.a_stamp_q - p_retired) == a_owed_q) && (a_owed_q <= STAMP_W'(OWED_MAX))));
+  l_a_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.a_valid_q || (a_ahead_q == '0)
+          || ((STAMP_W'(u_rd.a_stamp_q - taken_q) == a_ahead_q) && (a_ahead_q <= STAMP_W'(QUEUE_MAX))
+              && (a_owed_q == STAMP_W'(a_ahead_q + taken_q - p_retired))));
+  l_a_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.a_valid_q || !u_rd.a_ordered_q || (a_owed_q == '0));
+  l_a_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.a_valid_q || u_rd.a_ordered_q || (a_owed_q != '0) || !u_rd.a_gap[STAMP_W-1]);
+  l_a_watch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_rd.a_valid_q && w_open && a_before_q) || ((a_watch_gap != '0) && (a_watch_gap <= a_owed_q)));
+  l_b_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.b_valid_q || (b_owed_q == '0)
+          || ((STAMP_W'(u_rd.b_stamp_q - p_retired) == b_owed_q) && (b_owed_q <= STAMP_W'(OWED_MAX))));
+  l_b_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.b_valid_q || (b_ahead_q == '0)
+          || ((STAMP_W'(u_rd.b_stamp_q - taken_q) == b_ahead_q) && (b_ahead_q <= STAMP_W'(QUEUE_MAX))
+              && (b_owed_q == STAMP_W'(b_ahead_q + taken_q - p_retired))));
+  l_b_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.b_valid_q || !u_rd.b_ordered_q || (b_owed_q == '0));
+  l_b_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_rd.b_valid_q || u_rd.b_ordered_q || (b_owed_q != '0) || !u_rd.b_gap[STAMP_W-1]);
+  l_b_watch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_rd.b_valid_q && w_open && b_before_q) || ((b_watch_gap != '0) && (b_watch_gap <= b_owed_q)));
 
 `endif
 

@@ -9,7 +9,7 @@ module frp_formal_posted_tb;
   import frp_pkg::*;
   import frp_ib_bridge_pkg::*;
 
-  localparam int unsigned CYCLES = 200000;
+  localparam int unsigned CYCLES = 300000;
   localparam logic [AXI_ADDR_W-1:0] MSI_BASE = 64'h0000_0000_0000_f000;
 
   logic           clk;
@@ -107,6 +107,9 @@ module frp_formal_posted_tb;
   int unsigned flushes;
   int unsigned owed_b;
   int unsigned b_wait;
+  int unsigned ar_wait;
+  int unsigned passed;
+  int unsigned reads_wrapped;
 
   initial begin
     watched            = 0;
@@ -118,6 +121,9 @@ module frp_formal_posted_tb;
     flushes            = 0;
     owed_b             = 0;
     b_wait             = 0;
+    ar_wait            = 0;
+    passed             = 0;
+    reads_wrapped      = 0;
 
     cfg                = '0;
     cfg.msi_base       = MSI_BASE;
@@ -149,13 +155,14 @@ module frp_formal_posted_tb;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
 
-      // Containment: block for a while, then flush with block low
+      // Containment: block for a while, then flush with block low once the
+      // issued read address is taken, as the drain does
       flush = 1'b0;
-      if (block && (pick(40) == 0)) begin
+      if (block && !u_harness.arvalid && (pick(40) == 0)) begin
         block = 1'b0;
         flush = 1'b1;
         flushes++;
-      end else if (!block && (pick(20000) == 0)) begin
+      end else if (!block && (ar_wait == 0) && (pick(20000) == 0)) begin
         block = 1'b1;
       end
 
@@ -172,8 +179,12 @@ module frp_formal_posted_tb;
         npq.ur = (pick(30) == 0);
       end
       // A stamp counts the posted TLPs ahead of the request, including those
-      // still queued
+      // still queued. A request that waited in the receive buffers arrives
+      // with a stamp behind the TLPs taken.
       npq.stamp = u_harness.taken_q + STAMP_W'(pq_valid) + STAMP_W'(pick(2));
+      if (pick(4) == 0) begin
+        npq.stamp = u_harness.taken_q - STAMP_W'(pick(2 ** (STAMP_W - 1) - 2));
+      end
       watch = (pick(6) == 0);
 
       // Fabric: B responses late and in bursts, stalls on every channel
@@ -186,8 +197,16 @@ module frp_formal_posted_tb;
       owed_b = int'(u_harness.aw_owed_q);
       bvalid = (owed_b != 0) && (b_wait == 0) && (pick(3) == 0);
       bresp = (pick(20) == 0) ? 2'b10 : 2'b00;
+      // The fabric sometimes holds arready low while more than a stamp range
+      // of posted TLPs pass the held read
+      if ((cycle == CYCLES / 3) || ((ar_wait == 0) && (pick(60000) == 0))) begin
+        ar_wait = 30000 + pick(10000);
+      end
+      if (ar_wait != 0) begin
+        ar_wait--;
+      end
       awready = (pick(4) != 0);
-      arready = (pick(4) != 0);
+      arready = (ar_wait == 0) && (pick(4) != 0);
       wdesc_ready = (pick(8) != 0);
       desc_ready = (pick(8) != 0);
 
@@ -206,6 +225,14 @@ module frp_formal_posted_tb;
       end
       if (u_harness.u_rd.ar_push) begin
         reads++;
+        if (passed >= 2 ** STAMP_W) begin
+          reads_wrapped++;
+        end
+      end
+      if (!u_harness.u_rd.b_valid_q || u_harness.u_rd.b_issue || flush || block) begin
+        passed = 0;
+      end else if (u_harness.pq_take) begin
+        passed++;
       end
       if (u_harness.u_rd.b_valid_q && u_harness.u_rd.b_desc_q.read && !u_harness.u_rd.ordered) begin
         reads_held++;
@@ -213,10 +240,10 @@ module frp_formal_posted_tb;
     end
 
     $display(
-        "posted harness: %0d cycles, %0d watched TLPs issued, %0d watched writes answered, %0d MSIs and %0d messages behind one, %0d reads, %0d cycles of reads held, %0d flushes",
-        CYCLES, watched, writes_done, msis, messages, reads, reads_held, flushes);
+        "posted harness: %0d cycles, %0d watched TLPs issued, %0d watched writes answered, %0d MSIs and %0d messages behind one, %0d reads, %0d cycles of reads held, %0d reads passed by a stamp range, %0d flushes",
+        CYCLES, watched, writes_done, msis, messages, reads, reads_held, reads_wrapped, flushes);
     if ((watched == 0) || (writes_done == 0) || (msis == 0) || (messages == 0) || (reads == 0)
-        || (reads_held == 0) || (flushes == 0)) begin
+        || (reads_held == 0) || (reads_wrapped == 0) || (flushes == 0)) begin
       $fatal(1, "posted harness: stimulus missed a case");
     end
     $finish;

@@ -18,7 +18,7 @@ bound: depth 2
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 order: read_slang -DFORMAL -DFRP_NO_ASSERT --top frp_formal_posted frp_pkg.sv frp_fifo.sv frp_ib_bridge_pkg.sv frp_ib_bridge_wr.sv frp_ib_bridge_rd.sv frp_formal_posted.sv
