@@ -22,6 +22,7 @@ module frp_formal_posted
     input rx_req_t        npq_i,
     input logic           desc_ready_i,
     input logic           arready_i,
+    input mps_e           mps_i,
     input logic           watch_i
 );
 
@@ -104,6 +105,7 @@ module frp_formal_posted
       .dl_up_i     (dl_up_i),
       .cfg_i       (cfg_i),
       .p_retired_i (p_retired),
+      .mps_i       (mps_i),
       .npq_valid_i (npq_valid_i),
       .npq_ready_o (npq_ready),
       .npq_i       (npq_i),

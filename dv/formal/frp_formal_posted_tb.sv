@@ -28,6 +28,7 @@ module frp_formal_posted_tb;
   rx_req_t        npq;
   logic           desc_ready;
   logic           arready;
+  mps_e           mps;
   logic           watch;
 
   frp_formal_posted u_harness (
@@ -47,6 +48,7 @@ module frp_formal_posted_tb;
       .npq_i        (npq),
       .desc_ready_i (desc_ready),
       .arready_i    (arready),
+      .mps_i        (mps),
       .watch_i      (watch)
   );
 
@@ -148,6 +150,7 @@ module frp_formal_posted_tb;
     npq                = '0;
     desc_ready         = 1'b1;
     arready            = 1'b1;
+    mps                = MPS_512;
     watch              = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -186,6 +189,9 @@ module frp_formal_posted_tb;
         npq.stamp = u_harness.taken_q - STAMP_W'(pick(2 ** (STAMP_W - 1) - 2));
       end
       watch = (pick(6) == 0);
+      if (pick(5000) == 0) begin
+        mps = mps_e'(pick(3));
+      end
 
       // Fabric: B responses late and in bursts, stalls on every channel
       if (pick(500) == 0) begin

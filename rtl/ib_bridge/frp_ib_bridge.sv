@@ -12,10 +12,7 @@ module frp_ib_bridge
     input frp_cfg_t cfg_i,
     input ctm_t     ctm_i,
     input logic     dl_up_i,
-    // Largest payload of an outbound TLP, used from the next change on
-    /* verilator lint_off UNUSEDSIGNAL */
     input mps_e     tx_mps_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 master
     output logic [  AXI_ID_W-1:0] m_axi_awid,
@@ -106,13 +103,18 @@ module frp_ib_bridge
   // The firewall and MSI compares start from this local copy, so their paths
   // do not depend on where the configuration is driven. A register write
   // reaches the bridge one cycle later.
+  // The completion payload limit is copied the same way. A read samples it
+  // once, at decode, so all of its completions follow one value.
   frp_cfg_t cfg_q;
+  mps_e     tx_mps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q <= '0;
+      cfg_q    <= '0;
+      tx_mps_q <= MPS_128;
     end else begin
-      cfg_q <= cfg_i;
+      cfg_q    <= cfg_i;
+      tx_mps_q <= tx_mps_i;
     end
   end
 
@@ -222,6 +224,7 @@ module frp_ib_bridge
       .dl_up_i     (dl_up_i),
       .cfg_i       (cfg_q),
       .p_retired_i (p_retired_o),
+      .mps_i       (tx_mps_q),
       .npq_valid_i (npq_valid_i),
       .npq_ready_o (npq_ready_o),
       .npq_i       (npq_i),

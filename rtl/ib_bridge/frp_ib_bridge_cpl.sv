@@ -57,7 +57,7 @@ module frp_ib_bridge_cpl
   // ===========================================================================
 
   // A completion covers at most four R beats, because it never crosses an
-  // MPS-aligned address. Its beats are all held before its header is sent,
+  // address aligned to its payload limit. Its beats are all held before its header is sent,
   // so an error response on any of them turns the whole completion into
   // CA or UR. rready is held low while the buffer is full.
   logic [SLOTS_R-1:0][BEAT_W-1:0] buf_data_q;
@@ -128,6 +128,7 @@ module frp_ib_bridge_cpl
   logic                  window_slverr;
   logic                  window_error;
   logic                  last_beat;
+  logic    [ MPS_DW_W:0] limit;
   logic    [ MPS_DW_W:0] next_dws;
   logic    [        2:0] next_beats;
 
@@ -147,9 +148,10 @@ module frp_ib_bridge_cpl
     end
   end
 
-  // Completions after the first start MPS-aligned and carry up to MPS bytes
-  assign next_dws   = (rem_after_q > DWLEN_W'(MPS_DWS)) ? (MPS_DW_W + 1)'(MPS_DWS)
-                                                        : (MPS_DW_W + 1)'(rem_after_q);
+  // Completions after the first start limit-aligned and carry up to the
+  // limit that the read sampled
+  assign limit      = limit_dws(desc_i.mps);
+  assign next_dws   = (rem_after_q > DWLEN_W'(limit)) ? limit : (MPS_DW_W + 1)'(rem_after_q);
   assign next_beats = 3'((next_dws - 1'b1) >> LANE_W) + 1'b1;
 
   // ===========================================================================
@@ -370,5 +372,16 @@ module frp_ib_bridge_cpl
   `FRP_ASSERT(a_cpl_read_exact,
               (desc_ready_o && (state_q == F_STREAM)) |-> (32'(beats_left_q) == 32'(buf_pop)))
   `FRP_ASSERT_KNOWN(a_cpl_known, {cpl_valid_o, cd_valid_o, rready_o, desc_ready_o})
+
+  // Payload limit and read completion boundary of every completion with data
+  logic sc_load;
+
+  assign sc_load = (state_q == F_WAIT) && load_cpl && !window_error;
+
+  `FRP_ASSERT(a_cpl_payload_limit, sc_load |-> (cur_dws_q <= limit))
+  `FRP_ASSERT(a_cpl_rcb_end,
+              (sc_load && (rem_dw_q != DWLEN_W'(cur_dws_q))) |-> (4'(cur_lane_q + cur_dws_q) == '0))
+  `FRP_COVER(cov_cpl_split_128, sc_load && (desc_i.mps == MPS_128) && (rem_dw_q > DWLEN_W'(cur_dws_q)))
+  `FRP_COVER(cov_cpl_split_256, sc_load && (desc_i.mps == MPS_256) && (rem_dw_q > DWLEN_W'(cur_dws_q)))
 
 endmodule

@@ -50,8 +50,9 @@ package frp_ib_bridge_pkg;
   // ===========================================================================
 
   // One per non-posted request, in arrival order. A read owes `beats` R beats.
-  // Its first completion runs to the next MPS-aligned address, carries
-  // first_dws DWs and is built from first_in R beats into first_out beats.
+  // Its completions carry at most the payload limit `mps` each. The first
+  // runs to the next limit-aligned address, carries first_dws DWs and is
+  // built from first_in R beats into first_out beats.
   typedef struct packed {
     logic               read;
     logic               lock;
@@ -69,6 +70,7 @@ package frp_ib_bridge_pkg;
     logic [MPS_DW_W:0]  first_dws;
     logic [2:0]         first_in;
     logic [2:0]         first_out;
+    mps_e               mps;
   } np_desc_t;
 
   // ===========================================================================
@@ -83,6 +85,15 @@ package frp_ib_bridge_pkg;
       return {frp_bswap(hdr[2]), frp_bswap(hdr[3])} & ~64'h3;
     end
     return {32'b0, frp_bswap(hdr[2])} & ~64'h3;
+  endfunction
+
+  // Completion payload limit in DWs. The unused code reads as the smallest.
+  function automatic logic [MPS_DW_W:0] limit_dws(input mps_e mps);
+    unique case (mps)
+      MPS_256: return (MPS_DW_W + 1)'(64);
+      MPS_512: return (MPS_DW_W + 1)'(128);
+      default: return (MPS_DW_W + 1)'(32);
+    endcase
   endfunction
 
   // Length field in DWs, 0 meaning 1024

@@ -17,6 +17,7 @@ module frp_ib_bridge_rd
     input frp_cfg_t               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [STAMP_W-1:0] p_retired_i,
+    input mps_e                   mps_i,
 
     // non-posted headers
     input  logic    npq_valid_i,
@@ -176,11 +177,20 @@ module frp_ib_bridge_rd
     end
   end
 
-  // The first completion ends at the next MPS-aligned address
+  // The first completion ends at the next address aligned to the payload
+  // limit, which is also a 64-byte boundary
   assign a_last_dw = DWLEN_W'(a_addr[6:2]) + a_length - 1'b1;
-  assign a_block_room = (MPS_DW_W + 1)'(MPS_DWS) - (MPS_DW_W + 1)'(a_addr[MPS_DW_W+1:2]);
-  assign a_first_dws  = (a_length < DWLEN_W'(a_block_room)) ? (MPS_DW_W + 1)'(a_length)
-                                                            : a_block_room;
+
+  always_comb begin
+    unique case (mps_i)
+      MPS_256: a_block_room = (MPS_DW_W + 1)'(64) - (MPS_DW_W + 1)'(a_addr[7:2]);
+      MPS_512: a_block_room = (MPS_DW_W + 1)'(128) - (MPS_DW_W + 1)'(a_addr[8:2]);
+      default: a_block_room = (MPS_DW_W + 1)'(32) - (MPS_DW_W + 1)'(a_addr[6:2]);
+    endcase
+  end
+
+  assign a_first_dws = (a_length < DWLEN_W'(a_block_room)) ? (MPS_DW_W + 1)'(a_length)
+                                                           : a_block_room;
 
   always_comb begin
     a_desc              = '0;
@@ -195,6 +205,7 @@ module frp_ib_bridge_rd
     a_desc.lane         = a_addr[6:2];
     a_desc.lead_bytes   = a_lead;
     a_desc.beats        = BEATS_W'(a_last_dw >> LANE_W) + 1'b1;
+    a_desc.mps          = mps_i;
     if (a_mem_read || a_lock_read) begin
       a_desc.byte_count = a_bytes;
       a_desc.lower_addr = {a_addr[6:2], a_lead};
