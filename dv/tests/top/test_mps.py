@@ -283,7 +283,8 @@ async def over_mps(dut, seed, mps):
     dws = [await tb.read_reg(REG_HDR_LOG_DW0 + 4 * k) for k in range(4)]
     want = regmap.header_log_dws(over[0])
     malformed = counts[tl.ERR_MALFORMED]
-    assert malformed == len(over), f"MPS {mps}: MALFORMED counted {malformed} for {len(over)} writes longer than MPS"
+    assert malformed == len(over), \
+        f"MPS {mps}: MALFORMED counted {malformed} for {len(over)} writes longer than MPS"
     assert status == 1 << tl.ERR_MALFORMED, f"MPS {mps}: ERR_STATUS {status:#x}"
     assert log & regmap.HDR_LOG_VALID and \
         (log & regmap.HDR_LOG_ERROR_MASK) >> regmap.HDR_LOG_ERROR_SHIFT == tl.ERR_MALFORMED, \
