@@ -326,8 +326,8 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
-T0 to the end of containment under an      ``ctm_stream_surprise_down``,     1,024        see section 4
-address stream                             ``ctm_stream_fatal_error``        cycles
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        6 to 250 cycles, not yet    yes
+address stream                                                               cycles       by ``make test``
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
@@ -335,6 +335,31 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-Every test of section 2 was run on its suite seed, and none fails on the current design (``make test``). The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
+The tests of sections 2.1 to 2.10 were run on their suite seeds by ``make test`` on the design before the MPS setting, and none failed there. ``make test`` was not run with the tests of sections 2.11 and 2.12.
+
+The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end.
+
+==================================  ==========================================  ==========================================
+Test                                Before                                      With the changes
+==================================  ==========================================  ==========================================
+``mps_128_partner``                 fail, FCPE on the InitFC of 8 data credits  pass
+``mps_256_partner``                 fail, FCPE on the InitFC of 16 data         fail, an extra TLP cut after a first
+                                    credits                                     beat of two bytes (0x8002_2D7E, 255
+                                                                                bytes)
+``mps_512_credits_256``             fail, FCPE                                  pass
+``malformed_over_mps_128``,         fail, MALFORMED counted 0 of 4              pass
+``malformed_over_mps_256``
+``mps_register``                    fail, ``VERSION`` 0x00010001                pass
+``read_wait_5000_writes``           fail, the third read (stamp 2,603 of        pass
+                                    6,505 writes) never issued after the
+                                    release
+``ctm_stream_surprise_down``        fail, containment ended 3,223 cycles after  pass, 250 cycles
+                                    T0, when the stream stopped
+``ctm_stream_surprise_down_held_b`` fail, 2,820 cycles                          pass, 11 cycles
+``ctm_stream_fatal_error``          fail, 2,923 cycles                          pass, 6 cycles
+``illegal_initfc_posted_data``      pass                                        pass
+==================================  ==========================================  ==========================================
+
+``illegal_initfc_completion_data`` still advertises 16 completion data credits, which the InitFC minimum of 8 makes legal, so it fails at its own check that the advertisement is illegal. The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
