@@ -58,7 +58,7 @@ module frp_ob_tracker_rd_req
 
   logic                       decode_valid;
   logic                       decode_busy;
-  logic                       decode_alive_unused;
+  logic                       decode_alive;
   logic      [  AXI_ID_W-1:0] ar_id;
   logic      [AXI_ADDR_W-1:0] ar_addr;
   logic      [AXI_ADDR_W-1:0] ar_end;
@@ -97,7 +97,7 @@ module frp_ob_tracker_rd_req
       .win_o    (win_start),
       .link_o   (link_ok),
       .resp_o   (imm_resp),
-      .alive_o  (decode_alive_unused),
+      .alive_o  (decode_alive),
       .busy_o   (decode_busy)
   );
 
@@ -129,7 +129,17 @@ module frp_ob_tracker_rd_req
   logic [AXI_ADDR_W-1:0] cur;
   logic [AXI_ADDR_W-1:0] next;
 
-  assign owed_ok = (32'(owed_q) + 32'(ar_len) + 32'd1) <= R_BEATS_MAX;
+  // The R beats a burst may find owed, R_BEATS_MAX less its own, are
+  // formed as its address is taken, so admission is one compare of flops
+  logic [OWED_W-1:0] owed_room_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      owed_room_q <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
+    end
+  end
+
+  assign owed_ok = frp_ob_at_least(AXI_ADDR_W'(owed_room_q), AXI_ADDR_W'(owed_q));
   // Piece address. Only its low bits are stepped. A burst spans less than
   // 64 KiB, so once the low bits carry, the upper bits are those of the
   // last byte.
@@ -223,6 +233,19 @@ module frp_ob_tracker_rd_req
   assign piece_next = cut_aligned(next, ar_end, block_mask);
   assign prep = decode_valid && !piece_valid_q;
 
+  // The window part of the link state is kept from the cut cycle, because
+  // DL_Up, the alive bit and containment can only take it away
+  logic link_window_q;
+  logic link_issue;
+
+  always_ff @(posedge clk_i) begin
+    if (prep) begin
+      link_window_q <= link_ok;
+    end
+  end
+
+  assign link_issue = link_window_q && decode_alive && !contain_i;
+
   // ===========================================================================
   // Header
   // ===========================================================================
@@ -305,10 +328,11 @@ module frp_ob_tracker_rd_req
   assign credit_ok = (credit_i >= $signed(CREDIT_W'(piece_q.worst)));
 
   // Error burst with no entries
-  assign imm_go = decode_valid && first_q && !link_ok && burst_ready_i && owed_ok;
+  assign imm_go = decode_valid && piece_valid_q && first_q && !link_issue && burst_ready_i
+                && owed_ok;
   // Link lost after part of a burst was issued: close its entry list
-  assign cut_go = decode_valid && !first_q && !link_ok && entry_ready_i;
-  assign tag_req_o = decode_valid && link_ok && piece_valid_q && out_ready && entry_ready_i
+  assign cut_go = decode_valid && piece_valid_q && !first_q && !link_issue && entry_ready_i;
+  assign tag_req_o = decode_valid && link_issue && piece_valid_q && out_ready && entry_ready_i
                   && credit_ok && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
   assign tlp_go = tag_req_o && tag_grant_i;
 
@@ -353,7 +377,12 @@ module frp_ob_tracker_rd_req
   // Beats owed on R by admitted bursts
   logic burst_push;
 
+  logic [OWED_W-1:0] owed_less;
+  logic [OWED_W-1:0] owed_more;
+
   assign burst_push = imm_go || (tlp_go && need_burst);
+  assign owed_less  = owed_q - OWED_W'(r_beat_i);
+  assign owed_more  = owed_less + OWED_W'(ar_len) + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,7 +390,7 @@ module frp_ob_tracker_rd_req
     end else if (clear_i) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + (burst_push ? OWED_W'(ar_len) + 1'b1 : '0) - OWED_W'(r_beat_i);
+      owed_q <= burst_push ? owed_more : owed_less;
     end
   end
 
@@ -372,7 +401,7 @@ module frp_ob_tracker_rd_req
   assign burst_o.addr            = ar_addr[LINE_W-1:0];
   assign burst_o.len             = ar_len;
   assign burst_o.lines           = 9'(ar_end[15:LINE_W] - ar_addr[15:LINE_W]) + 1'b1;
-  assign burst_o.link            = link_ok;
+  assign burst_o.link            = link_issue;
   assign burst_o.resp            = imm_resp;
 
   // Entry list
@@ -420,8 +449,7 @@ module frp_ob_tracker_rd_req
   );
 
   assign np_valid_o = out_valid && dl_up_i;
-  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i, decode_alive_unused,
-                         ecam_start[31:28], offset_step[PAGE_W-1:32]};
+  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i,                          ecam_start[31:28], offset_step[PAGE_W-1:32]};
   assign idle_o = !decode_busy && !out_valid;
 
   // ===========================================================================
@@ -438,8 +466,12 @@ module frp_ob_tracker_rd_req
       cur[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_np_quiet_down, !dl_up_i |-> !np_valid_o)
 
-  `FRP_COVER(cov_read_owed_limit, decode_valid && first_q && link_ok && !owed_ok)
-  `FRP_COVER(cov_read_ring_wait, decode_valid && link_ok && !credit_ok)
+  `FRP_ASSERT(a_link_issue, (decode_valid && piece_valid_q) |-> (link_issue == link_ok))
+  `FRP_ASSERT(a_owed_room, decode_valid |-> (owed_ok == ((32'(owed_q) + 32'(ar_len) + 32'd1)
+                                                     <= R_BEATS_MAX)))
+
+  `FRP_COVER(cov_read_owed_limit, decode_valid && first_q && link_issue && !owed_ok)
+  `FRP_COVER(cov_read_ring_wait, decode_valid && link_issue && !credit_ok)
   `FRP_COVER(cov_read_mem_3dw, tlp_go && is_mem && !addr64)
   `FRP_COVER(cov_read_mem_4dw, tlp_go && is_mem && addr64)
   `FRP_COVER(cov_read_io, tlp_go && (win_start == WIN_IO))

@@ -351,7 +351,7 @@ module frp_ob_tracker_table
   // directly. The subtract and the compares are prefix trees. Together
   // these keep the scan to the free list count within the cycle.
   logic [TAG_IDX_W-1:0] scan_next;
-  logic [   TICK_W-1:0] scan_tick_q;
+  (* keep *) logic [TICK_W-1:0] scan_tick_q;
   logic [         31:0] s_elapsed_wide;
   logic                 s_timeout_due;
   logic                 s_quar_due;

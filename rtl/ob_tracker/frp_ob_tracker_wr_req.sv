@@ -592,16 +592,28 @@ module frp_ob_tracker_wr_req
   assign tlp_last_be  = zero_close ? 4'hF : seg_last_be;
 
   // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
-  // offset add starts from the beat address and is kept for an open TLP
-  // rather than redone behind the open select.
-  logic [AXI_ADDR_W-13:0] seg_page;
-  logic [AXI_ADDR_W-13:0] tlp_page_q;
-  logic [AXI_ADDR_W-13:0] tlp_page;
+  // page is summed when the burst moves up, kept in a register that steps
+  // with the beat address, and kept again for an open TLP rather than
+  // redone behind the open select.
+  (* keep *) logic [PAGE_W-1:0] seg_page_q;
+  logic [PAGE_W-1:0] seg_page_step;
+  logic [PAGE_W-1:0] seg_page;
+  logic [PAGE_W-1:0] tlp_page_q;
+  logic [PAGE_W-1:0] tlp_page;
+  logic              page_cross;
 
-  assign seg_page = frp_ob_page_add(
-      beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
-  );
-  assign tlp_page = open_hdr_q ? tlp_page_q : seg_page;
+  assign page_cross    = &(beat_addr_q[11:0] | size_mask[11:0]);
+  assign seg_page_step = frp_ob_page_add(seg_page_q, PAGE_W'(page_cross));
+  assign seg_page      = seg_page_q;
+  assign tlp_page      = open_hdr_q ? tlp_page_q : seg_page;
+
+  always_ff @(posedge clk_i) begin
+    if (promote) begin
+      seg_page_q <= frp_ob_page_add(cmd.addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]);
+    end else if (beat_end) begin
+      seg_page_q <= seg_page_step;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (go_p && !open_hdr_q) begin
@@ -887,6 +899,8 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
   `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
+  `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
+      beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
   `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
   `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
