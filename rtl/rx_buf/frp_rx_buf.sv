@@ -58,8 +58,9 @@ module frp_rx_buf
   // Early completion check
   // ===========================================================================
 
-  logic     [RX_SLOTS-1:0] cpl_pass;
-  hdr_log_t                stray_log;
+  logic     [RX_SLOTS-1:0]            cpl_pass;
+  hdr_log_t                           stray_log;
+  logic     [RX_SLOTS-1:0][HDR_W-1:0] front_hdr;
 
   frp_rx_buf_cpl_check u_cpl_check (
       .clk_i        (clk_i),
@@ -72,6 +73,7 @@ module frp_rx_buf
       .rx_chk_i     (rx_chk_i),
       .tag_open_i   (tag_open_i),
       .tag_close_i  (tag_close_i),
+      .beat_hdr_i      (front_hdr),
       .pass_o       (cpl_pass),
       .resv_return_o(resv_return_o),
       .stray_count_o(cpl_stray_o),
@@ -103,7 +105,8 @@ module frp_rx_buf
       .end_o       (tlp_end),
       .open_start_o(open_start),
       .open_seg_o  (open_seg),
-      .rcv_o       (rcv)
+      .rcv_o       (rcv),
+      .hdr_o       (front_hdr)
   );
 
   // ===========================================================================

@@ -14,12 +14,13 @@ module frp_rx_buf_cpl_check
     input  logic                        tag10_i,
     input  logic         [        15:0] root_id_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the end markers and headers are read
+    // Only the end markers and headers, and the flags of the check, are read
     input  rx_tlp_beat_t                rx_tlp_i,
     input  rx_chk_beat_t                rx_chk_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_open_t                   tag_open_i,
     input  tag_close_t                  tag_close_i,
+    input  logic         [RX_SLOTS-1:0][HDR_W-1:0] beat_hdr_i,
     output logic         [RX_SLOTS-1:0] pass_o,
     output logic         [CPL_GRAN_W:0] resv_return_o,
     output cpl_stray_t                  stray_count_o,
@@ -169,6 +170,7 @@ module frp_rx_buf_cpl_check
   logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0]                 s2_close_near_q;
   logic [  RX_SLOTS-1:0][   SUBSETS-1:0][ TOT_DWS_W-1:0] s2_tot_dws_q;
   logic [  RX_SLOTS-1:0][   SUBSETS-1:0][TOT_GRAN_W-1:0] s2_tot_gran_q;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0]                 s2_fits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,6 +202,7 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0] near;
   logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0] near_close;
   logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0] close_near;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0] look_fits;
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -218,6 +221,12 @@ module frp_rx_buf_cpl_check
           look_gran[slot] = wr_gran_q[other];
         end
         near[slot][other] = (s2_index_q[other] == s1_index_q[slot]);
+      end
+    end
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < SUBSETS; set++) begin
+        look_fits[slot][set] = (TOT_DWS_W'(look_dws[slot]) >= tot_dws[slot][set])
+                            && (TOT_GRAN_W'(look_gran[slot]) >= tot_gran[slot][set]);
       end
     end
     for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
@@ -250,6 +259,7 @@ module frp_rx_buf_cpl_check
     s2_close_same_q  <= close_same;
     s2_tot_dws_q     <= tot_dws;
     s2_tot_gran_q    <= tot_gran;
+    s2_fits_q        <= look_fits;
   end
 
   // ===========================================================================
@@ -294,7 +304,11 @@ module frp_rx_buf_cpl_check
   end
 
   // What is left owed after the slot and each set of earlier slots, all
-  // formed at once. A negative value means the set does not fit.
+  // formed at once, for the record writes. Whether a set fits was found in
+  // the lookup stage from the record as read. Where a write of the check one
+  // cycle ahead is taken instead, it is compared here against every write
+  // flop at once and then picked, so no select sits ahead of a compare on
+  // the way into the pass decisions.
   logic [RX_SLOTS-1:0][SUBSETS-1:0][ TOT_DWS_W-1:0] left_dws;
   logic [RX_SLOTS-1:0][SUBSETS-1:0][TOT_GRAN_W-1:0] left_gran;
   logic [RX_SLOTS-1:0][SUBSETS-1:0]                 fits;
@@ -305,9 +319,15 @@ module frp_rx_buf_cpl_check
     fits      = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       for (int unsigned set = 0; set < (1 << slot); set++) begin
-        left_dws[slot][set] = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
+        left_dws[slot][set]  = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
         left_gran[slot][set] = TOT_GRAN_W'(owed_gran[slot]) - s2_tot_gran_q[slot][set];
-        fits[slot][set] = !left_dws[slot][set][TOT_DWS_W-1] && !left_gran[slot][set][TOT_GRAN_W-1];
+        fits[slot][set]      = s2_fits_q[slot][set];
+        for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+          if (wr_valid_q[other] && s2_near_q[slot][other]) begin
+            fits[slot][set] = (TOT_DWS_W'(wr_dws_q[other]) >= s2_tot_dws_q[slot][set])
+                           && (TOT_GRAN_W'(wr_gran_q[other]) >= s2_tot_gran_q[slot][set]);
+          end
+        end
       end
     end
   end
@@ -452,10 +472,10 @@ module frp_rx_buf_cpl_check
 
   logic       [RX_SLOTS-1:0] stray;
   cpl_stray_t                stray_count;
-  logic                      stray_first;
-  tlp_hdr_t                  stray_hdr;
+  logic       [RX_SLOTS-1:0] stray_pick;
   logic                      log_valid_q;
-  tlp_hdr_t                  log_hdr_q;
+  logic       [RX_SLOTS-1:0] log_pick_q;
+  tlp_hdr_t                  log_hdr;
 
   assign stray = cand & ~pass;
 
@@ -473,19 +493,15 @@ module frp_rx_buf_cpl_check
     end
   end
 
+  // The first stray of the beat is noted, and its header is picked a cycle
+  // later from the front's copy of the beat, which keeps the wide header
+  // select off the end of the pass decisions.
   always_comb begin
     stray_count = '0;
-    stray_first = 1'b0;
-    stray_hdr   = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       stray_count = stray_count + CPL_STRAY_W'(stray_q[slot]);
     end
-    for (int slot = RX_SLOTS - 1; slot >= 0; slot--) begin
-      if (stray[slot]) begin
-        stray_first = 1'b1;
-        stray_hdr   = rx_chk_i.beat.eop_hdr[slot];
-      end
-    end
+    stray_pick = stray & ~(stray - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,17 +513,26 @@ module frp_rx_buf_cpl_check
       log_valid_q   <= 1'b0;
     end else begin
       stray_count_o <= stray_count;
-      log_valid_q   <= stray_first;
+      log_valid_q   <= |stray;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    log_hdr_q <= stray_hdr;
+    log_pick_q <= stray_pick;
+  end
+
+  always_comb begin
+    log_hdr = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (log_pick_q[slot]) begin
+        log_hdr = beat_hdr_i[slot];
+      end
+    end
   end
 
   assign stray_log_o.valid = log_valid_q;
   assign stray_log_o.err   = ERR_UNEXP_CPL;
-  assign stray_log_o.hdr   = log_hdr_q;
+  assign stray_log_o.hdr   = log_hdr;
 
   // ===========================================================================
   // Checks

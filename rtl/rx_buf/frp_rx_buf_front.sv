@@ -20,7 +20,8 @@ module frp_rx_buf_front
     output tlp_end_t     [RX_SLOTS-1:0] end_o,
     output logic                        open_start_o,
     output logic         [   SEG_W-1:0] open_seg_o,
-    output rcv_credit_t                 rcv_o
+    output rcv_credit_t                 rcv_o,
+    output logic         [RX_SLOTS-1:0][HDR_W-1:0] hdr_o
 );
 
   localparam int unsigned COUNT_W = $clog2(RX_SLOTS + 1);
@@ -113,6 +114,9 @@ module frp_rx_buf_front
       a_eop_queue_q[slot] <= rx_queue_e'(rx_chk_i.eop_queue[slot]);
     end
   end
+
+  // Headers of the beat at stage A, also read by the stray completion log
+  assign hdr_o = a_hdr_q;
 
   // ===========================================================================
   // Stage B: pairing
