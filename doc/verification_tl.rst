@@ -296,6 +296,8 @@ Test                             Checks                                         
                                  bytes the model gives and no AR leaves before the writes ahead of
                                  its read have their B. The reads' stamps lie about a third of the
                                  4,096 range apart
+``read_wait_dropped_writes``     The same with every third passing write outside every firewall      Interface Specification
+                                 window, so that it retires by its drop: UR counted once for each    6.2, 6.3
 ``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification 9
                                  B always taken and partner writes in flight, through a LinkUp
                                  loss: containment ends within 1,024 cycles of T0, one response
