@@ -103,9 +103,22 @@ module frp_tlp_check_ecrc
   logic                              valid_q;
   logic [RX_SLOTS-1:0]               end_q;
   logic [RX_SLOTS-1:0]               end_carry_q;
-  logic [RX_SLOTS-1:0][   POS_W-1:0] end_pos_q;
+  logic [RX_SLOTS-1:0][   CRC_W-1:0] residue_q;
   logic                              open_q;
   logic                              open_carry_q;
+
+  // A segment ending at DW e holds T^(31-e) times the TLP's state, so the
+  // residue is moved the same way instead of moving the sum back. It is
+  // looked up in stage 1 to keep the table off the stage 2 compare.
+  function automatic logic [BEAT_DWS-1:0][CRC_W-1:0] residue_table();
+    logic [BEAT_DWS-1:0][CRC_W-1:0] table_value;
+    for (int unsigned pos = 0; pos < BEAT_DWS; pos++) begin
+      table_value[pos] = crc_advance(RESIDUE, BEAT_DWS - 1 - pos);
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [BEAT_DWS-1:0][CRC_W-1:0] RESIDUE_AT = residue_table();
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -134,26 +147,16 @@ module frp_tlp_check_ecrc
     open_mask_q  <= open_mask_d;
     end_q        <= end_i;
     end_carry_q  <= end_carry_i;
-    end_pos_q    <= end_pos_i;
     open_q       <= open_i;
     open_carry_q <= open_carry_i;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      residue_q[slot] <= RESIDUE_AT[end_pos_i[slot]];
+    end
   end
 
   // ===========================================================================
   // Stage 2: segment sums against the shifted residue
   // ===========================================================================
-
-  // A segment ending at DW e holds T^(31-e) times the TLP's state, so the
-  // residue is moved the same way instead of moving the sum back.
-  function automatic logic [BEAT_DWS-1:0][CRC_W-1:0] residue_table();
-    logic [BEAT_DWS-1:0][CRC_W-1:0] table_value;
-    for (int unsigned pos = 0; pos < BEAT_DWS; pos++) begin
-      table_value[pos] = crc_advance(RESIDUE, BEAT_DWS - 1 - pos);
-    end
-    return table_value;
-  endfunction
-
-  localparam logic [BEAT_DWS-1:0][CRC_W-1:0] RESIDUE_AT = residue_table();
 
   logic [   CRC_W-1:0]            state_q;
   logic [   CRC_W-1:0]            state_d;
@@ -173,7 +176,7 @@ module frp_tlp_check_ecrc
       for (int unsigned dw = 0; dw < BEAT_DWS; dw++) begin
         end_sum[slot] ^= term_q[dw] & {CRC_W{end_mask_q[slot][dw]}};
       end
-      ok_o[slot] = (end_sum[slot] == RESIDUE_AT[end_pos_q[slot]]);
+      ok_o[slot] = (end_sum[slot] == residue_q[slot]);
     end
   end
 
