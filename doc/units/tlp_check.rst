@@ -30,7 +30,8 @@ The following table lists the pipeline stages.
    * - 1
      - Start decode of Fmt and Type into ``sop_queue``, DW count of each
        ending TLP from its start and end positions, header rules, ECRC terms
-       of every DW moved to the end of the beat, segment masks
+       of every DW moved to the end of the beat, segment masks, ECRC residue
+       of each end position
    * - 2
      - ECRC segment sums against the residue, error precedence, ``eop_drop``
        and ``eop_ur``, error pulses and header log
@@ -144,7 +145,9 @@ of the beat. In stage 2 a TLP is the XOR of its DWs under a mask, plus the
 carried state of the TLP open at the beat start moved over one full beat. A
 TLP ending at DW e is compared with the residue moved over 31 - e DWs, so no
 inverse shift is needed. All matrices and the residue table are constants
-computed at elaboration.
+computed at elaboration. The residue of each end is looked up in stage 1 and
+registered, so the stage 2 compare starts from flops and the header log
+path behind it stays short.
 
 6 Errors
 ========
