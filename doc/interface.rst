@@ -245,7 +245,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded (one cycle after its AW handshake, or later when earlier writes fill the two-burst queue), and every TLP of that write uses it, also when the limit changes before its last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------
@@ -359,7 +359,11 @@ An error counter counts every event, not every cycle with an event. Each bad, nu
 9 Containment
 =============
 
-A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+
+During containment the AXI slave takes addresses in turns, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
+
+Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The W beats that accepted writes still owe at T0 count in this bound at one a cycle, so up to four long writes accepted before containment (four bursts of 256 beats) can take longer.
 
 An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 

@@ -20,13 +20,13 @@ The unit is built from the following modules.
    * - Module
      - Function
    * - ``frp_ob_tracker``
-     - top, coarse timer, tag and non-posted arbitration, containment gating
+     - top, coarse timer, tag and non-posted arbitration, containment gating and address hold
    * - ``frp_ob_tracker_decode``
      - AR or AW register, end address, window decode, link state of the burst
    * - ``frp_ob_tracker_rd_req``
      - read split, tag and ring admission, read headers
    * - ``frp_ob_tracker_wr_req``
-     - burst queue, W register, write split on strobes and 512-byte boundaries
+     - burst queue, W register, write split on strobes and payload limit boundaries
    * - ``frp_ob_tracker_realign``
      - posted payload alignment to DW 0
    * - ``frp_ob_tracker_table``
@@ -70,8 +70,8 @@ the following.
      - CfgRd or CfgWr, Type 0 when the bus equals ``secondary_bus``, one DW each
 
 Bits [11:0] of ``mem_offset`` are ignored and the offset is added in whole
-4 KiB pages, so 4 KiB, MRRS and 512-byte boundaries fall at the same place
-on both sides. The ECAM offset gives the bus in bits [27:20], device
+4 KiB pages, so 4 KiB, MRRS and payload limit boundaries fall at the same
+place on both sides. The ECAM offset gives the bus in bits [27:20], device
 [19:15], function [14:12] and register [11:2]. FIXED and WRAP bursts are
 answered with SLVERR. While DL_Up is low or containment is active, every
 new burst is answered at once with SLVERR and its write data is taken and
@@ -112,17 +112,25 @@ taken one cycle later, and never by a register that is still held in reset.
 2.3 Reads
 ---------
 
-The read side works on the decode module output directly. Its decode cycle
-compares the windows, adds the memory offset, cuts the first TLP, takes a
-tag and builds the header, so a request reaches ``ob_np`` two cycles after
-the AR handshake. Further TLPs of the same burst follow one per cycle. A
-memory read is cut at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128 to
-4096 bytes), which also keeps it inside one 4 KiB page. I/O and
+The read side works on the decode module output directly. Each TLP is cut
+one cycle ahead of its issue into a piece register, which holds its
+length, byte count, byte enables, ring reservation and whether it is the
+last of the burst, together with its PCIe page and its I/O or ECAM offset.
+The first piece of a burst is cut from the AR register in the first decode
+cycle, and the window compare, tag, ring and header work follow in the next
+cycle from the piece register, so a request reaches ``ob_np`` three cycles
+after the AR handshake. A later piece starts on a block boundary, so its
+size is the offset of the burst's last byte in the block, or the whole
+block, and it is cut with increments alone in the cycle its predecessor
+issues. Further TLPs of the same burst therefore follow one per cycle. The
+piece register keeps the ring credit compare, the tag grant, the ring
+credit update and the entry writes behind flops rather than behind the cut.
+A memory read is cut at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128
+to 4096 bytes), which also keeps it inside one 4 KiB page. I/O and
 configuration bursts are cut into one-DW requests, each with its own tag.
 
-The PCIe page of the first TLP is summed from the AR register in the
-decode stage, and later TLPs of the burst take it from a register that
-steps when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
+The PCIe page of the first TLP is summed from the AR register as its piece
+is cut, and later TLPs of the burst step it when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
 are stepped. Because a burst spans less than 64 KiB, the upper bits of a
 piece are those of the start address until the low bits carry, and those
 of the last byte after. The I/O and ECAM offsets of the start
@@ -156,17 +164,29 @@ for the current burst, or for the queued burst that moves up in the same
 cycle, so the burst that owns a beat is always known when it is taken.
 
 The beat window of the current beat (its DWs, the DWs at or after its last
-DW, its first DW and whether a 512-byte boundary follows it) is kept in
+DW, its first DW and whether a payload limit boundary follows it) is kept in
 registers. It is formed for the next beat and for the burst that moves up
 ahead of the selects that load it. The segment search then works on one-hot
 and thermometer vectors with prefix ORs, from the beat register, the window
 registers and a thermometer of the position already sent in the beat, and
 encodes the first and last DW of the segment only for the header and the
-realigner.
+realigner. Whether a segment is the last of its beat and whether its TLP
+closes are found from the stops below the last enabled DW and below the
+window end, without the one-hot stop, so the beat advance that loads the
+window, position and address registers comes early. The flag of an open TLP
+is kept in three equal registers (control terms, segment vectors, header
+selects), which keeps a wide fan-out tree off the head of the search.
 
 A posted memory write TLP ends before an empty DW, before a partial DW that
-cannot end it, after a partial DW that is not its first, at a 512-byte PCIe
-boundary and at the end of the burst. Its first DW must have enables
+cannot end it, after a partial DW that is not its first, at a boundary of
+the posted payload limit and at the end of the burst. The limit
+(``tx_mps_i``: 128, 256 or 512 bytes) is sampled when the burst is decoded
+into the burst queue and travels with it, so every TLP of a burst uses the
+same limit. Assertions check that every posted header is no longer than
+the limit of its burst and that no TLP crosses a boundary of that limit.
+Because a beat is one 128-byte line, a limit boundary can only
+follow the end of a line (every line for 128 bytes, address bit 7 set for
+256 bytes, bits 8 and 7 set for 512 bytes). Its first DW must have enables
 reaching byte 3 and its last DW enables starting at byte 0, so every
 multi-DW TLP has contiguous enables as the PCIe rules require, and a DW
 with other enables is sent as a TLP of its own. A TLP that runs to the end
@@ -495,7 +515,10 @@ Cover point                        Event
 =========================
 
 A coarse timer ticks every 1,024 cycles. The scan visits one entry per
-cycle. An entry without an outcome whose age since AXI acceptance is at
+cycle. The tick of the next entry to visit is read into a register one
+cycle ahead, taking the tick of an entry allocated in that cycle directly,
+so the age subtract and the timeout and quarantine compares start from
+flops. An entry without an outcome whose age since AXI acceptance is at
 least ``cpl_timeout`` ticks gets SLVERR and raises ERR_CPL_TIMEOUT, and if
 its request has not left, it is cancelled on ``np_cancel``. A value of zero
 disables the timeout. The scan never waits, so it comes round to every entry
@@ -509,6 +532,19 @@ linked to the entry and the timeout is taken in the same cycle, so the read
 ends with SLVERR. An entry therefore never gets two outcomes, and a
 completion that arrives after the timeout finds the outcome known and is
 counted as unexpected.
+
+While ``ctm_i.active`` is high, the AR and AW registers take addresses only
+in turns. Both ready outputs are held low from the first cycle of
+containment until ``drained_o`` has been high for one cycle, then raised
+until the next handshake on either channel, after which both are held low
+again until ``drained_o`` rises. Containment can end only in a cycle in
+which it sees the unit drained, and no address is taken in such a cycle,
+so a stream of addresses one a cycle cannot postpone the end. A request
+taken in an open cycle is answered with SLVERR as below. Assertions in
+``frp_ob_tracker`` check the rule: both ready outputs are low while the
+hold is on, the hold is on in the first cycle of containment and stays on
+until ``drained_o``, both are low in the cycle after a handshake during
+containment, and ``drained_o`` is low in any cycle an address is taken.
 
 While ``ctm_i.active`` is high, completions are dropped, the outputs to the
 transmit queues are held low and their contents dropped, every entry is
@@ -535,7 +571,7 @@ set by construction where marked.
      - Value
      - Source
    * - AR handshake to ``ob_np`` valid
-     - 2 cycles
+     - 3 cycles
      - construction
    * - read TLPs issued
      - 1 per cycle
