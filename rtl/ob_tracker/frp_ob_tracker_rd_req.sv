@@ -101,11 +101,13 @@ module frp_ob_tracker_rd_req
       .busy_o   (decode_busy)
   );
 
-  // I/O and ECAM offsets of the start address, summed from the AXI inputs
-  // so that no subtract follows the window select in the header build
+  // PCIe page and I/O and ECAM offsets of the start address, summed from
+  // the AXI inputs so that neither the cut nor the header build waits for
+  // an adder
 
   logic [31:0] io_start_q;
   logic [27:0] ecam_start_q;
+  logic [PAGE_W-1:0] page_start_q;
   logic [31:0] io_start;
   logic [31:0] ecam_start;
 
@@ -116,6 +118,9 @@ module frp_ob_tracker_rd_req
     if (s_axi_arvalid && s_axi_arready) begin
       io_start_q   <= io_start;
       ecam_start_q <= ecam_start[27:0];
+      page_start_q <= frp_ob_page_add(
+          s_axi_araddr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
+      );
     end
   end
 
@@ -365,7 +370,7 @@ module frp_ob_tracker_rd_req
   always_ff @(posedge clk_i) begin
     if (prep) begin
       piece_q  <= piece_first;
-      page_q   <= frp_ob_page_add(ar_addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]);
+      page_q   <= page_start_q;
       offset_q <= (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
     end else if (tlp_go) begin
       piece_q  <= piece_next;

@@ -413,6 +413,7 @@ module frp_ob_tracker_wr_req
   logic [BEAT_DWS-1:0] hi_oh;
   logic                last_seg;
   logic                run_to_hi;
+  logic                hi_open;
   logic                seg_found;
   logic                open_found;
   logic [  LANE_W-1:0] seg_start;
@@ -453,14 +454,16 @@ module frp_ob_tracker_wr_req
   assign seg_start = encode(start_oh);
   assign seg_stop = encode(stop_oh);
 
-  // The TLP stays open across the beat only if it runs to a w_full_q last DW
-  // of a window that another beat continues. Every DW from the window end
-  // up is a stop, so a segment with no stop below the window end stops at
-  // that end.
+  // The TLP stays open across the beat only if it runs to the last DW of a
+  // window that another beat continues, and that DW is full or is the
+  // TLP's first DW with enables that reach byte 3. Every DW from the window
+  // end up is a stop, so a segment with no stop below the window end stops
+  // at that end.
   assign hi_oh = bw_q.at_hi & ~(bw_q.at_hi << 1);
   assign run_to_hi = !(|(stop_from & ~bw_q.at_hi));
-  assign close = !(run_to_hi && (|(hi_oh & w_full_q)) && !w_last_q
-                   && !bw_q.mps_after && !np_mode_q && !narrow_q);
+  assign hi_open = (|(hi_oh & w_full_q)) || (!open_seg_q && (|(hi_oh & start_oh & w_upper_q)));
+  assign close = !(run_to_hi && hi_open && !w_last_q && !bw_q.mps_after && !np_mode_q
+                   && !narrow_q);
   assign zero_close = open_q && !open_found;
 
   // ===========================================================================
@@ -904,7 +907,8 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
   `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
   `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
-      && (|(stop_oh & w_full_q)) && !w_last_q && !bw_q.mps_after && !np_mode_q && !narrow_q)))
+      && (|(stop_oh & (w_full_q | (start_oh & w_upper_q & {BEAT_DWS{!open_q}})))) && !w_last_q
+      && !bw_q.mps_after && !np_mode_q && !narrow_q)))
   // Every TLP within the payload limit of its write, and never across a
   // boundary of that limit
   logic [DWCNT_W-1:0] limit_dws;
