@@ -129,8 +129,16 @@ A memory read is cut at MRRS-aligned addresses (``mrrs`` 0 to 5 gives 128
 to 4096 bytes), which also keeps it inside one 4 KiB page. I/O and
 configuration bursts are cut into one-DW requests, each with its own tag.
 
-The PCIe page of the first TLP is summed from the AR register as its piece
-is cut, and later TLPs of the burst step it when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
+The window result of the decode cycle is kept with the piece, and at issue
+only DL_Up, the alive bit and containment are added to it, because these
+can only take the link state away. A burst answered at once (error or
+DL_Up low) also waits for the cut cycle. The room for R beats that a burst
+may find owed, 447 less its ``len``, is formed as its address is taken, so
+the R-beat limit is one compare of flops.
+
+The PCIe page of the first TLP is summed from the AXI inputs as the address
+is taken, like the I/O and ECAM offsets, and later TLPs of the burst step
+it when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
 are stepped. Because a burst spans less than 64 KiB, the upper bits of a
 piece are those of the start address until the low bits carry, and those
 of the last byte after. The I/O and ECAM offsets of the start
@@ -179,19 +187,22 @@ selects), which keeps a wide fan-out tree off the head of the search.
 
 A posted memory write TLP ends before an empty DW, before a partial DW that
 cannot end it, after a partial DW that is not its first, at a boundary of
-the posted payload limit and at the end of the burst. The limit
-(``tx_mps_i``: 128, 256 or 512 bytes) is sampled when the burst is decoded
-into the burst queue and travels with it, so every TLP of a burst uses the
-same limit. Assertions check that every posted header is no longer than
-the limit of its burst and that no TLP crosses a boundary of that limit.
-Because a beat is one 128-byte line, a limit boundary can only
-follow the end of a line (every line for 128 bytes, address bit 7 set for
-256 bytes, bits 8 and 7 set for 512 bytes). Its first DW must have enables
-reaching byte 3 and its last DW enables starting at byte 0, so every
-multi-DW TLP has contiguous enables as the PCIe rules require, and a DW
-with other enables is sent as a TLP of its own. A TLP that runs to the end
-of a full W beat stays open into the next beat. Bursts of 1- or 2-byte
-beats give one TLP per beat.
+the posted payload limit and at the end of the burst. Its first DW must
+have enables reaching byte 3 and its last DW enables starting at byte 0, so
+every multi-DW TLP has contiguous enables as the PCIe rules require, and a
+DW with other enables is sent as a TLP of its own. A TLP that runs to the
+end of a full W beat stays open into the next beat, and so does a TLP
+whose only DW so far is a first DW at the end of the beat with enables
+reaching byte 3. Bursts of 1- or 2-byte beats give one TLP per beat.
+
+The payload limit (``tx_mps_i``: 128, 256 or 512 bytes) is sampled when
+the burst is decoded into the burst queue and travels with it, so every TLP
+of a burst uses the same limit. Because a beat is one 128-byte line, a
+limit boundary can only follow the end of a line (every line for 128 bytes,
+address bit 7 set for 256 bytes, bits 8 and 7 set for 512 bytes).
+Assertions check that every posted header is no longer than the limit of
+its burst and that no TLP crosses a boundary of that limit. The PCIe page
+of the beat is summed when the burst moves up and kept in a register.
 
 The payload of each TLP is aligned to DW 0 by the realigner, which holds a
 full beat until it knows whether the TLP continues. When the last segment
