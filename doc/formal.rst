@@ -310,14 +310,21 @@ longer than the scan has taken to come round to it.
 the non-posted path (``frp_ib_bridge_rd``) of the inbound bridge, joined by
 the retired count as in the unit, with four writes outstanding and 6-bit
 order stamps. The harness numbers posted TLPs in arrival order from the
-posted queue. A TLP taken
-while ``watch_i`` is high, when none is watched, is followed to its end. A
-drop or a message ends at its issue, and a write ends at its own B response,
-found by counting the B responses owed ahead of it, because writes use one
-ID. Issue and the decision of stage B are read inside the unit. The decode
-results of stage A (the kind and descriptor of a posted TLP and the
-descriptor of a non-posted request) are cut to free values in the proof, so
-the properties hold whatever the decode gives.
+posted queue. A TLP taken while ``watch_i`` is high, when none is watched, is
+followed to its end. A drop or a message ends at its issue, and a write ends
+at its own B response, found by counting the B responses owed ahead of it,
+because writes use one ID. Issue and the decision of stage B are read inside
+the unit. The decode results of stage A (the kind and descriptor of a posted
+TLP and the descriptor of a non-posted request) are cut to free values in the
+proof, so the properties hold whatever the decode gives.
+
+For the request in each stage of the read path the harness keeps two counts
+that stop at zero: the posted TLPs received before the request and not yet
+taken from the posted queue, and those not yet retired. It also notes whether
+the watched TLP came before the request. The counts are set from the stamp
+when the request is taken and then follow the takes and the retired count,
+so they stay exact however long the request waits and however far its
+stamp falls behind. A request may wait for any number of cycles.
 
 The following table gives the assumptions.
 
@@ -327,24 +334,28 @@ Assumption                                Reason
 Reset in the first cycle                  Start from the reset state
 ``block_i`` held until ``flush_i``        Containment ends with a clear
 B only for a write whose AW was taken     AXI write response rule
-A read's stamp at most min(64,            The posted queue holds 64 headers, and the stamp compare
-2^(STAMP_W-4)) ahead of the posted        stays in range
-TLPs taken
-Fewer than 2^(STAMP_W-3) posted TLPs      Keeps the stamp compare in range (section 9). This is
-taken behind a read that waits            8 in the proof and 512 at full size
+An arriving request's stamp at most       The posted queue holds 64 headers
+min(64, 2^(STAMP_W-4)) ahead of the
+posted TLPs taken
+An arriving request's stamp fewer than    The receive buffers age the stamps of waiting requests
+2^(STAMP_W-1) - 2 behind the posted TLPs  (Receive Buffers, section 5.1). This is 30 in the proof
+taken                                     and 2,046 at full size, where the buffers give at most
+                                          1,284
 The write path bound (order job only)     Proved by the bound job
 ========================================  ========================================================
 
-The number of posted TLPs issued behind a write owed a B is not assumed. The
-unit stops issuing at ``P_BEHIND_MAX`` (2^(STAMP_W-2)) posted TLPs behind the
-retired count, and the bound job (task ``bound`` of ``posted.sby``) proves on
-the same harness, with the same environment, that the FIFO of writes owed a B
-holds their numbers in issue order, that none is older than the retired count
-and that the retired count stays within ``P_BEHIND_MAX`` of the issue count.
-The order job takes these four lemmas as given and proves the properties
-below.
+No bound is assumed on the time a request waits in stage A or B, nor on the
+posted TLPs that pass it there. The number of posted TLPs issued behind a
+write owed a B is not assumed either. The unit stops issuing at
+``P_BEHIND_MAX`` (2^(STAMP_W-2)) posted TLPs behind the retired count, and
+the bound job (task ``bound`` of ``posted.sby``) proves on the same harness,
+with the same environment, that the FIFO of writes owed a B holds their
+numbers in issue order, that none is older than the retired count and that
+the retired count stays within ``P_BEHIND_MAX`` of the issue count. The order
+job takes these four lemmas as given and proves the properties below.
 
-Headers, the firewall and MSI windows, DL_Up and every ready are free.
+Headers, the firewall and MSI windows, the payload limit, DL_Up and every
+ready are free.
 
 4.2 Properties
 --------------
@@ -352,23 +363,34 @@ Headers, the firewall and MSI windows, DL_Up and every ready are free.
 The following table gives the properties. A TLP is done at its B response,
 its drop or the issue of its message.
 
-========================  ======================================================================
-Property                  Statement
-========================  ======================================================================
-``p_retired_behind``      The retired count never passes a posted TLP that is not done
-``p_msi_fenced``          An MSI is never issued while an earlier posted TLP is not done
-``p_msg_fenced``          A message is never passed on while an earlier posted TLP is not done
-``p_read_ordered``        A read is never issued while a posted TLP numbered below its stamp is
-                          not done
-``p_read_taken``          A read is never issued before every posted TLP below its stamp has
-                          been taken from the posted queue
-========================  ======================================================================
+==========================  ======================================================================
+Property                    Statement
+==========================  ======================================================================
+``p_retired_behind``        The retired count never passes a posted TLP that is not done
+``p_msi_fenced``            An MSI is never issued while an earlier posted TLP is not done
+``p_msg_fenced``            A message is never passed on while an earlier posted TLP is not done
+``p_read_ordered``          A read is never issued while a posted TLP received before it is not
+                            done
+``p_read_taken``            A read is never issued before every posted TLP received before it
+                            has been taken from the posted queue
+``p_read_released``         A request in stage B that owes no posted TLP is ordered, so a read
+                            waits for nothing but the AR register and the descriptor queue
+``p_read_stays_ordered``    A request that has become ordered stays ordered while it is held in
+                            stage A, when it moves to stage B, and while it is held in stage B
+==========================  ======================================================================
 
-The order job also proves twelve lemmas (``l_*``): the pipeline holds the
-TLPs taken and not issued, the FIFO of writes owed a B holds the watched
-write in its place, and the watched TLP stays in range of the issue count.
-The bound job proves seven (``l_pending``, ``l_aw_owed``, ``l_fifo``,
-``l_retired``, ``l_behind_flag``, ``l_write_recent`` and ``l_write_sorted``).
+The order job also proves 23 lemmas (``l_*``): the pipeline holds the TLPs
+taken and not issued, the FIFO of writes owed a B holds the watched write in
+its place, the watched TLP stays in range of the issue count, the retired
+count moves only forward and never past the issue count, and for each stage
+of the read path a count above zero equals the gap of the stamp, a kept
+ordered flag means nothing is owed, a request that owes nothing either keeps
+the flag or sees it from the compare, and the watched TLP before a request
+keeps it owing. The bound job proves seven (``l_pending``, ``l_aw_owed``,
+``l_fifo``, ``l_retired``, ``l_behind_flag``, ``l_write_recent`` and
+``l_write_sorted``). Both jobs use the Bitwuzla solver, because the induction
+step of the order job with the read path counts did not finish within the
+time limit with Yices.
 
 5. Containment Flush
 ====================

@@ -315,7 +315,9 @@ Posted memory writes from the link go to the AXI master in arrival order on writ
 6.2 Reads
 ---------
 
-A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The read data returns as completions on 64-byte RCB and 512-byte MPS boundaries with the Completer ID ``ROOT_ID``. Up to 128 reads are outstanding.
+A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The decision does not depend on how long the read waits: a read held while any number of later posted TLPs arrive and retire (for example while ``m_axi_arready`` is low) is issued once those before it have retired. Up to 128 reads are outstanding.
+
+The read data returns as completions with the Completer ID ``ROOT_ID``. Each completion carries at most the completion payload limit, which is the smaller of the MPS setting and the largest payload that the partner's initial completion data credits allow (section 4). The limit is sampled once for each read, so all completions of a read follow one value. The first completion ends at the next address aligned to the limit and each later one carries the limit or the remainder, so every completion but the last ends on a 64-byte RCB boundary.
 
 6.3 Firewall
 ------------
@@ -382,6 +384,7 @@ Outbound write, then outbound read of the same address       The read is not sen
 Outbound read and write on different AXI channels at once    Order free: the block orders them by acceptance
 Outbound completion and an older outbound posted write       The completion waits unless RO is set, or IDO is set and its Completer ID differs from the write's Requester ID
 Inbound write, then inbound read of the same address         The read's AR waits for the write's B
+Inbound read held while later posted writes retire           The read issues once the posted TLPs before it have retired, however many pass it
 Two inbound writes to one address                            Issued in arrival order on one ID
 Inbound write, then MSI                                      The MSI waits for the write's B
 Inbound write, then completion for an outbound read          R data waits for the write's B unless the completion has RO set

@@ -118,13 +118,13 @@ lags the B response by one cycle.
 
 Drops and messages do not wait for B responses, so without a bound the issue
 count could run a whole stamp range ahead of a write still owed its B, and the
-signed stamp compare of the read path would wrap. Stage B therefore issues no
-posted TLP while ``P_BEHIND_MAX`` (a quarter of the stamp range, 1,024) or more
+stamp compare of the read path would wrap. Stage B therefore issues no posted
+TLP while ``P_BEHIND_MAX`` (a quarter of the stamp range, 1,024) or more
 posted TLPs have been issued behind the retired count. With the 64 posted
-headers that can be queued ahead of a read, a read's stamp stays within 1,088
-of the retired count, well inside the 2,048 that the compare resolves. The
-stall only acts when a B response is held for 1,024 posted TLPs, so the write
-latency and throughput are unchanged.
+headers that can be queued and the two in the stages, at most 1,090 posted
+TLPs are received and not retired. The stall only acts when a B response is
+held for 1,024 posted TLPs, so the write latency and throughput are
+unchanged.
 
 3. Non-Posted Path
 ==================
@@ -134,11 +134,26 @@ latency and throughput are unchanged.
 
 Non-posted headers pass through the same two stages as posted headers. Stage
 A decodes the request, checks the firewall for reads and plans the first
-completion. Stage B holds a memory read until ``p_retired_o`` has reached its
-stamp, compared as a signed 12-bit difference, and until the AR register is
-free. Every other request goes straight into the descriptor queue. Requests
-leave stage B in arrival order, so a read held by the ordering rule also holds
-the requests behind it.
+completion. Stage B holds a memory read until it is ordered and the AR
+register is free. Every other request goes straight into the descriptor
+queue. Requests leave stage B in arrival order, so a read held by the
+ordering rule also holds the requests behind it.
+
+A request is ordered once ``p_retired_o`` has reached its stamp, which is the
+count of posted TLPs received before it. The compare is a signed 12-bit
+difference and is exact only while the retired count lies within 2,048 of
+the stamp. It is therefore made in every cycle in both stages, from the cycle
+after the header is taken, and a request that is found ordered keeps an
+ordered flag until it leaves stage B. A request that is not yet ordered owes
+at least one posted TLP, so its stamp is at most 1,090 ahead of the retired
+count. The retired count moves by at most 1,024 in a cycle and never passes
+the received count, so the first compare that finds it ordered sees a gap
+well below 2,048. The receive buffers hand over a stamp no more than 1,284
+behind their posted count, however long the request waited in their queue
+(Receive Buffers, section 5.1), so the first compare of a request that
+arrives ordered is also exact. A read then issues once every posted TLP
+received before it has retired, however many posted TLPs pass it while it
+waits, for example while ``m_axi_arready`` is held low.
 
 Each request, read or not, takes one descriptor in a 128-entry FIFO held in a
 one-read one-write RAM with a two-entry output buffer. The FIFO depth bounds
@@ -147,18 +162,23 @@ the reads in flight at 128.
 3.2 Completions
 ---------------
 
-Completions of one read leave in address order. The first completion runs from
-the start address to the next 512-byte aligned address, and each later one
-carries 512 bytes or the remainder. Every completion but the last therefore
-ends on an RCB boundary and none exceeds the MPS. Byte Count is the number of
+Completions of one read leave in address order and carry at most the
+completion payload limit ``tx_mps_i`` each (128, 256 or 512 bytes). The first
+completion runs from the start address to the next address aligned to the
+limit, and each later one carries the limit or the remainder. Every
+completion but the last therefore ends on a 64-byte RCB boundary. The limit
+is copied into a register of the bridge and sampled once for each read, in
+stage A, and the descriptor carries it to the completion former, so all
+completions of a read follow one value. A change of the limit reaches reads
+decoded from the second cycle after it. Byte Count is the number of
 bytes still to be returned including the completion, and Lower Address is the
 low seven bits of the address of its first enabled byte (PCI Express Base
 Specification, section 2.3.1.1). Completer ID is ``cfg_i.root_id``, and
 Requester ID, Tag (10 bits), TC and the attributes are copied from the
 request.
 
-A completion spans at most four R beats because it never crosses a 512-byte
-address. The former waits until all of them are in a four-entry R buffer,
+A completion spans at most four R beats because it never crosses an address
+aligned to its limit. The former waits until all of them are in a four-entry R buffer,
 checks their responses and only then sends the header. This lets one header
 carry the status of the whole completion. The payload is rotated from the
 address lane to lane 0 on the way out. ``m_axi_rready`` is low while the
@@ -166,7 +186,8 @@ buffer is full, so a stalled completion output stalls the R channel.
 
 The former spends one cycle on each request and one on each completion header
 besides its data beats, so a stream of 512-byte completions runs at four beats
-in five cycles.
+in five cycles, and a stream of 128-byte completions at one beat in two
+cycles.
 
 3.3 Unsupported Requests
 ------------------------
@@ -251,7 +272,7 @@ The following table lists the main state.
 State                               Size                 Storage
 ==================================  ===================  ====================
 Outstanding write numbers           128 x 12 bits        flops
-Non-posted descriptors              128 x 92 bits        1R1W RAM wrapper
+Non-posted descriptors              128 x 94 bits        1R1W RAM wrapper
 Write descriptors                   4 x 38 bits          flops
 W output FIFO                       2 x 1153 bits        flops
 R beat buffer                       4 x 1026 bits        flops
@@ -261,7 +282,21 @@ Previous payload beat               1024 bits            flops
 7. Verification
 ===============
 
-The unit is tested at the top level with the rest of the block. The verification plan gives the tests.
+The unit is tested at the top level with the rest of the block. The verification plan gives the tests. The posted order proof covers the posted path and the ordering of reads (Formal Verification, section on the inbound posted order).
+
+The following table lists the assertions of the read ordering and of the completion split.
+
+==============================  ==========================================================================
+Assertion                       Property
+==============================  ==========================================================================
+``a_rd_ar_ordered``             A read is pushed to AR only when ordered
+``a_rd_a_stays_ordered``        A request ordered in stage A stays ordered while it is held there
+``a_rd_b_takes_ordered``        A request ordered when it moves to stage B is ordered there
+``a_rd_b_stays_ordered``        A request ordered in stage B stays ordered until it issues
+``a_cpl_payload_limit``         A completion with data carries at most the limit its read sampled
+``a_cpl_rcb_end``               A completion with data that is not the last of its read ends on a
+                                64-byte boundary
+==============================  ==========================================================================
 
 The following table lists the cover points of the unit.
 
@@ -276,6 +311,8 @@ Cover point                         Event
 ``cov_fw_read_miss_all``            A read falls in no window
 ``cov_msi_held_for_b``              An MSI waits in stage B for the B of an earlier write
 ``cov_ar_held_for_posted``          A read waits in stage B for an earlier posted TLP to retire
+``cov_cpl_split_128``               A read is split into completions at the 128-byte limit
+``cov_cpl_split_256``               A read is split into completions at the 256-byte limit
 ``cov_issued_write_done_in_ctm``    The last W beat of an issued write is accepted during containment
 ``cov_issued_write_b_in_ctm``       A B response arrives during containment
 ``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment

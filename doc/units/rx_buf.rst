@@ -120,19 +120,26 @@ The following table gives the stages, counted against the beat's arrival on
        check one cycle ahead taken from their flops, index equality between
        slots and with the slots of the check in this cycle, and for every
        slot and every set of earlier slots the DWs and granules of the slot
-       plus that set, registered
-   * - 0
-     - writes of the check one cycle ahead taken where an index was shared,
-       the remaining counts after every set formed in parallel, pass
-       decisions in slot order, verdict into stage A, record writes
+       plus that set, and whether each set fits the record as read,
        registered
+   * - 0
+     - writes of the check one cycle ahead compared with every set where an
+       index was shared, the remaining counts after every set formed in
+       parallel, pass decisions in slot order, verdict into stage A, record
+       writes and the first stray registered
    * - 1
-     - record writes applied, the returned reservation of a close summed
+     - record writes applied, the returned reservation of a close summed,
+       header of the first stray picked from stage A of the front
 
 Slot k is checked against what its read owes after the earlier completions
 of the same read in the same beat that passed. All 31 combinations of slot and
-earlier set are subtracted at once, so the slot order adds only a select per
-slot, and no adder or compare sits behind a pass decision. The writes are
+earlier set are compared at once, so the slot order adds only a select per
+slot, and no adder or compare sits behind a pass decision. The compares with
+the record as read are made in cycle -1. Where a write of the check one cycle
+ahead is taken, the set is compared with each of the five write flops and the
+result is then picked, so the check cycle holds one compare and the selects.
+The remaining counts for the record writes are formed beside the pass
+decisions and only picked behind them. The writes are
 applied one cycle after the check from flops, which keeps the pass decisions
 off the enables of the 256 records. The record read of cycle -1 therefore
 misses the writes of the two checks ahead of it (up to five count writes and
@@ -186,7 +193,11 @@ with its header logged.
 Up to five stray completions can end in one beat. Their count is passed on
 ``cpl_stray_o`` and the header of the first is passed on ``cpl_log_o``,
 together with a completion refused at the commit, so that the tracker reports
-every completion error. The tracker counts them one pulse per cycle.
+every completion error. The tracker counts them one pulse per cycle. The
+check registers which slot held the first stray, and the header is picked in
+the next cycle from the copy of the beat's headers in stage A of the front,
+which keeps the wide select off the pass decisions. ``cpl_log_o`` carries it
+in the same cycle as before.
 
 4 Storage
 =========
@@ -263,7 +274,8 @@ The queue outputs are listed in the following table.
      - none
    * - ``npq_o``
      - non-posted header, ``ur`` set for a request answered UR
-     - posted TLPs queued before it
+     - posted TLPs queued before it, or ``STAMP_AGE`` behind the posted
+       count once aged (section 5.1)
    * - ``cq_o``
      - completion header, ``granule`` of its first data granule
      - posted TLPs queued before it
@@ -272,6 +284,32 @@ The payload stream runs independently of ``pq_o`` and may lead it. Payload
 beats are read one per cycle into a four-entry FIFO. The reader takes each
 payload job from its queue as soon as it arrives and holds up to four jobs
 beside the one it reads.
+
+5.1 Stamp Ageing
+----------------
+
+A non-posted request may wait in its queue while any number of posted TLPs
+pass it, for example while the fabric holds the inbound bridge's read
+address. Its 12-bit stamp would then fall a whole stamp range or more behind
+the posted count, and the bridge's compare would wrap. The queue therefore
+ages its stamps. A request is aged once its stamp is ``STAMP_AGE`` (1,280)
+or more behind the posted count (``p_count_q``). At most 1,090 posted TLPs
+are received and not retired (Inbound Bridge, section 2.4), so an aged
+request owes no posted TLP.
+
+Stamps rise from the head of the queue, so the aged requests are a prefix of
+it. A counter holds the length of that prefix, and the request just behind
+it is read through a second port of the queue and compared in every cycle.
+The posted count rises by at most five in a cycle, so a request is found
+aged at most five past ``STAMP_AGE`` if it was the one compared, and at most
+5 x 64 past it if it waited behind 63 others, far from the 4,096 at which the
+12-bit gap wraps. A head that is known aged leaves with the stamp
+``p_count_q - STAMP_AGE``, which is at or behind the retired count and
+within 1,280 of it, and any other head leaves with its own stamp, less than
+``STAMP_AGE + 5`` behind the posted count. The bridge therefore sees every
+stamp well inside the half range that its compare resolves. The assertion
+``a_rxb_np_stamp_recent`` checks this bound on every request that leaves. In
+containment and at ``ctm_i.clear`` the counter is cleared with the queue.
 
 6 Credits
 =========
