@@ -48,6 +48,7 @@ module frp_rx_buf_cpl_check
 
   // Record writes of the check stage, applied one cycle after it
   logic [  RX_SLOTS-1:0]                wr_valid_q;
+  logic [  RX_SLOTS-1:0][ RX_SLOTS-1:0] take_q;
   logic [  RX_SLOTS-1:0][TAG_IDX_W-1:0] wr_index_q;
   logic [  RX_SLOTS-1:0][    DWS_W-1:0] wr_dws_q;
   logic [  RX_SLOTS-1:0][   GRAN_W-1:0] wr_gran_q;
@@ -165,7 +166,6 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][     DWS_W-1:0]                 s2_owed_dws_q;
   logic [  RX_SLOTS-1:0][    GRAN_W-1:0]                 s2_owed_gran_q;
   logic [  RX_SLOTS-1:0][   AHEAD_W-1:0]                 s2_same_q;
-  logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0]                 s2_near_q;
   logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0]                 s2_near_close_q;
   logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0]                 s2_close_near_q;
   logic [  RX_SLOTS-1:0][   SUBSETS-1:0][ TOT_DWS_W-1:0] s2_tot_dws_q;
@@ -250,7 +250,6 @@ module frp_rx_buf_cpl_check
     s2_open_q        <= look_open;
     s2_owed_dws_q    <= look_dws;
     s2_owed_gran_q   <= look_gran;
-    s2_near_q        <= near;
     s2_near_close_q  <= near_close;
     s2_close_index_q <= tag_close_i.index;
     s2_close_gran_q  <= look_close_gran;
@@ -286,7 +285,7 @@ module frp_rx_buf_cpl_check
       owed_dws[slot] = s2_owed_dws_q[slot];
       owed_gran[slot] = s2_owed_gran_q[slot];
       for (int unsigned other = 0; other < RX_SLOTS; other++) begin
-        if (wr_valid_q[other] && s2_near_q[slot][other]) begin
+        if (take_q[slot][other]) begin
           owed_dws[slot]  = wr_dws_q[other];
           owed_gran[slot] = wr_gran_q[other];
           bypassed[slot]  = 1'b1;
@@ -323,7 +322,7 @@ module frp_rx_buf_cpl_check
         left_gran[slot][set] = TOT_GRAN_W'(owed_gran[slot]) - s2_tot_gran_q[slot][set];
         fits[slot][set]      = s2_fits_q[slot][set];
         for (int unsigned other = 0; other < RX_SLOTS; other++) begin
-          if (wr_valid_q[other] && s2_near_q[slot][other]) begin
+          if (take_q[slot][other]) begin
             fits[slot][set] = (TOT_DWS_W'(wr_dws_q[other]) >= s2_tot_dws_q[slot][set])
                            && (TOT_GRAN_W'(wr_gran_q[other]) >= s2_tot_gran_q[slot][set]);
           end
@@ -352,9 +351,23 @@ module frp_rx_buf_cpl_check
       for (int unsigned ahead = 0; ahead < slot; ahead++) begin
         taken_ahead[slot][ahead] = pass[ahead] && s2_same_q[slot][ahead];
       end
-      pass[slot]    = match[slot] && fits[slot][taken_ahead[slot]];
-      wr_dws[slot]  = DWS_W'(left_dws[slot][taken_ahead[slot]]);
-      wr_gran[slot] = GRAN_W'(left_gran[slot][taken_ahead[slot]]);
+      pass[slot] = match[slot] && fits[slot][taken_ahead[slot]];
+    end
+  end
+
+  // The remaining counts are picked by an AND-OR of decoded sets. Written as
+  // an indexed select, the subtractions were shared into one behind the
+  // select, at the end of the pass decisions.
+  always_comb begin
+    wr_dws  = '0;
+    wr_gran = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < (1 << slot); set++) begin
+        logic picked;
+        picked        = (taken_ahead[slot] == AHEAD_W'(set));
+        wr_dws[slot]  = wr_dws[slot] | (DWS_W'(left_dws[slot][set]) & {DWS_W{picked}});
+        wr_gran[slot] = wr_gran[slot] | (GRAN_W'(left_gran[slot][set]) & {GRAN_W{picked}});
+      end
     end
   end
 
@@ -386,19 +399,39 @@ module frp_rx_buf_cpl_check
     end
   end
 
+  // The write of this check that each slot of the next check takes, the
+  // last that passed on the same index. It is found here, so that the next
+  // check selects from flops alone.
+  logic [RX_SLOTS-1:0][RX_SLOTS-1:0] take;
+
+  always_comb begin
+    take = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (pass[other] && near[slot][other]) begin
+          take[slot]        = '0;
+          take[slot][other] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q    <= '0;
+      take_q        <= '0;
       shut_valid_q  <= '0;
       left_valid_q  <= '0;
       resv_return_o <= '0;
     end else if (clear_i) begin
       wr_valid_q    <= '0;
+      take_q        <= '0;
       shut_valid_q  <= '0;
       left_valid_q  <= '0;
       resv_return_o <= '0;
     end else begin
       wr_valid_q    <= pass;
+      take_q        <= take;
       shut_valid_q  <= s2_close_q;
       left_valid_q  <= s2_close_q;
       resv_return_o <= resv_return_d;
