@@ -163,9 +163,10 @@ The following table lists the tests in ``dv/tests/top/test_tl_closure.py``. Each
 =====================================  =================================================================  ===========================
 Test                                   Checks                                                             Covers
 =====================================  =================================================================  ===========================
-``illegal_initfc_posted_data``,        InitFC data credits below the minimum (7 posted, or 16 completion  Interface Specification 4.2
-``illegal_initfc_completion_data``     data credits): FCPE, containment, an outcome for every outbound
-                                       request
+``illegal_initfc_posted_data``,        InitFC with 7 posted data credits, below the minimum of 8, or 16   Interface Specification 4.2
+``illegal_initfc_completion_data``     completion data credits, below the earlier minimum of 32 and legal
+                                       now (section 4): FCPE, containment, an outcome for every
+                                       outbound request
 ``over_advertised_*`` (six tests)      UpdateFC that leaves one credit more than half the counter range   Interface Specification 4.2
                                        available, for P, NP and Cpl headers and data: FCPE counted once,
                                        containment, every request answered, traffic after the restart
@@ -328,7 +329,7 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
-T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        6 to 250 cycles, not yet    yes
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        8 to 248 cycles, not yet    yes
 address stream                                                               cycles       by ``make test``
 =========================================  ================================  ===========  ==========================  ==========
 
@@ -339,15 +340,14 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 
 The tests of sections 2.1 to 2.10 were run on their suite seeds by ``make test`` on the design before the MPS setting, and none failed there. ``make test`` was not run with the tests of sections 2.11 and 2.12.
 
-The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end.
+The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the second column.
 
 ==================================  ==========================================  ==========================================
 Test                                Before                                      With the changes
 ==================================  ==========================================  ==========================================
 ``mps_128_partner``                 fail, FCPE on the InitFC of 8 data credits  pass
-``mps_256_partner``                 fail, FCPE on the InitFC of 16 data         fail, an extra TLP cut after a first
-                                    credits                                     beat of two bytes (0x8002_2D7E, 255
-                                                                                bytes)
+``mps_256_partner``                 fail, FCPE on the InitFC of 16 data         pass
+                                    credits
 ``mps_512_credits_256``             fail, FCPE                                  pass
 ``malformed_over_mps_128``,         fail, MALFORMED counted 0 of 4              pass
 ``malformed_over_mps_256``
@@ -355,10 +355,11 @@ Test                                Before                                      
 ``read_wait_5000_writes``           fail, the third read (stamp 2,603 of        pass
                                     6,505 writes) never issued after the
                                     release
-``ctm_stream_surprise_down``        fail, containment ended 3,223 cycles after  pass, 250 cycles
+``read_wait_dropped_writes``        fail, the same read                         pass, 2,167 of the writes dropped
+``ctm_stream_surprise_down``        fail, containment ended 3,223 cycles after  pass, 248 cycles
                                     T0, when the stream stopped
-``ctm_stream_surprise_down_held_b`` fail, 2,820 cycles                          pass, 11 cycles
-``ctm_stream_fatal_error``          fail, 2,923 cycles                          pass, 6 cycles
+``ctm_stream_surprise_down_held_b`` fail, 2,820 cycles                          pass, 8 cycles
+``ctm_stream_fatal_error``          fail, 2,923 cycles                          pass, 8 cycles
 ``illegal_initfc_posted_data``      pass                                        pass
 ==================================  ==========================================  ==========================================
 
