@@ -74,11 +74,6 @@ MPS_SIZES = (128, 256, 512)
 DATA_CREDIT_BYTES = 16
 
 
-def mps_bytes(code):
-    """Payload size of a Device Control MPS code, None for a reserved code."""
-    return MPS_SIZES[code] if code < len(MPS_SIZES) else None
-
-
 def mps_code(size):
     return MPS_SIZES.index(size)
 
