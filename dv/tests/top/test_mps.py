@@ -117,19 +117,26 @@ async def outbound_reads(tb, seed, count, answers):
 
 async def inbound_traffic(tb, seed, count, capture, reads):
     """Partner writes of at most its MPS and reads of up to 1 KiB, with their expected data."""
+    # Each write takes a page of its own, so that no write sent after a read
+    # can change what the read expects, posted writes being free to pass it.
     rng = random.Random(seed)
     mirror = MemoryMirror(tb, seed)
     mps = tb.cfg.mps
+    pages = RAM_SIZE // 0x1000
+    written = []
     for n in range(count):
         if n % 3 == 2:
             length = rng.choice((4, 100, 128, 256, 512, 1024))
-            address = RAM_BASE + 0x1000 * rng.randrange(0, RAM_SIZE // 0x1000) + rng.randrange(0, 64)
+            page = rng.choice(written + [pages - 1 - n % 16])
+            address = RAM_BASE + 0x1000 * page + rng.randrange(0, 64)
             length = min(length, 0x1000 - address % 0x1000)
             tag = capture.send(address, length)
             reads.append((tag, mirror.snapshot(address, length)))
         else:
             length = rng.randint(1, 2 * mps)
-            address = RAM_BASE + 0x1000 * rng.randrange(0, RAM_SIZE // 0x1000) + rng.randrange(0, 0x800)
+            page = len(written)
+            written.append(page)
+            address = RAM_BASE + 0x1000 * page + rng.randrange(0, 0x800)
             data = pattern(seed + n, length)
             mirror.write(address, data)
             for part_address, part in split_at_pages(address, data, limit=mps):
