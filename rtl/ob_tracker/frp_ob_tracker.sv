@@ -115,8 +115,12 @@ module frp_ob_tracker
 
   localparam int unsigned PRESCALE_W = 10;
 
+  // The table scan takes its own copy of the tick, because the request
+  // sides load the tick into every entry and the scan subtract would
+  // otherwise start behind that fan-out
   logic [PRESCALE_W-1:0] prescale_q;
   logic [    TICK_W-1:0] tick_q;
+  (* keep *) logic [TICK_W-1:0] tick_scan_q;
   logic                  clear;
   logic                  contain;
 
@@ -125,12 +129,14 @@ module frp_ob_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prescale_q <= '0;
-      tick_q     <= '0;
+      prescale_q  <= '0;
+      tick_q      <= '0;
+      tick_scan_q <= '0;
     end else begin
       prescale_q <= prescale_q + 1'b1;
       if (prescale_q == '1) begin
-        tick_q <= tick_q + 1'b1;
+        tick_q      <= tick_q + 1'b1;
+        tick_scan_q <= tick_q + 1'b1;
       end
     end
   end
@@ -435,7 +441,7 @@ module frp_ob_tracker
       .cfg_i            (cfg_q),
       .clear_i          (clear),
       .contain_i        (contain),
-      .tick_i           (tick_q),
+      .tick_i           (tick_scan_q),
       .tag_avail_o      (tag_avail),
       .tag_index_o      (tag_index),
       .tag_gen_o        (tag_gen),
@@ -638,6 +644,7 @@ module frp_ob_tracker
   `FRP_ASSERT(a_ctm_open_drained, (ctm_i.active && !addr_open_q && !drained_o) |=> !addr_open_q)
   `FRP_ASSERT(a_ctm_one_take, (ctm_i.active && addr_take) |=> !(s_axi_awready || s_axi_arready))
   `FRP_ASSERT(a_ctm_no_take_drained, addr_take |-> !drained_o)
+  `FRP_ASSERT(a_tick_copy, tick_scan_q == tick_q)
   `FRP_ASSERT_KNOWN(a_ctm_known, ctm_i)
   `FRP_ASSERT_KNOWN(a_dl_up_known, dl_up_i)
 
