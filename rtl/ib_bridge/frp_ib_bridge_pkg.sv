@@ -149,24 +149,20 @@ package frp_ib_bridge_pkg;
     return {32'b0, frp_bswap(dw2), frp_bswap(dw1), frp_bswap(dw0)};
   endfunction
 
-  // Page compare a >= b as a tree of 4-bit groups. Written out, because a
-  // plain compare of 52 bits was mapped to a ripple chain of some 30 cells.
-  localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
-  localparam int unsigned PAGE_GROUPS = (PAGE_W + 3) / 4;
+  // Address compare a >= b as a tree of 4-bit groups. Written out, because a
+  // plain compare of 52 or 64 bits was mapped to a ripple chain of some 30
+  // cells.
+  localparam int unsigned ADDR_GROUPS = AXI_ADDR_W / 4;
 
-  function automatic logic page_ge(input logic [PAGE_W-1:0] a, input logic [PAGE_W-1:0] b);
-    logic [4*PAGE_GROUPS-1:0] wide_a;
-    logic [4*PAGE_GROUPS-1:0] wide_b;
-    logic [  PAGE_GROUPS-1:0] gt;
-    logic [  PAGE_GROUPS-1:0] eq;
-    wide_a = (4 * PAGE_GROUPS)'(a);
-    wide_b = (4 * PAGE_GROUPS)'(b);
-    for (int g = 0; g < PAGE_GROUPS; g++) begin
-      gt[g] = wide_a[4*g+:4] > wide_b[4*g+:4];
-      eq[g] = wide_a[4*g+:4] == wide_b[4*g+:4];
+  function automatic logic addr_ge(input logic [AXI_ADDR_W-1:0] a, input logic [AXI_ADDR_W-1:0] b);
+    logic [ADDR_GROUPS-1:0] gt;
+    logic [ADDR_GROUPS-1:0] eq;
+    for (int g = 0; g < ADDR_GROUPS; g++) begin
+      gt[g] = a[4*g+:4] > b[4*g+:4];
+      eq[g] = a[4*g+:4] == b[4*g+:4];
     end
-    for (int step = 1; step < PAGE_GROUPS; step = 2 * step) begin
-      for (int g = 0; g + step < PAGE_GROUPS; g = g + 2 * step) begin
+    for (int step = 1; step < ADDR_GROUPS; step = 2 * step) begin
+      for (int g = 0; g + step < ADDR_GROUPS; g = g + 2 * step) begin
         gt[g] = gt[g+step] || (eq[g+step] && gt[g]);
         eq[g] = eq[g+step] && eq[g];
       end
@@ -179,7 +175,8 @@ package frp_ib_bridge_pkg;
                                          input logic [AXI_ADDR_W-1:PAGE_SHIFT] first_page,
                                          input logic [AXI_ADDR_W-1:PAGE_SHIFT] last_page);
     return window.enable && (write ? window.write_en : window.read_en)
-        && page_ge(first_page, window.base) && page_ge(window.limit, last_page);
+        && addr_ge(AXI_ADDR_W'(first_page), AXI_ADDR_W'(window.base))
+        && addr_ge(AXI_ADDR_W'(window.limit), AXI_ADDR_W'(last_page));
   endfunction
 
   function automatic logic fw_hit(input fw_window_t [FW_WINDOWS-1:0] windows, input logic write,

@@ -130,7 +130,7 @@ module frp_ib_bridge_wr
   assign a_fw_hit = fw_hit(
       cfg_i.fw, 1'b1, a_addr[AXI_ADDR_W-1:PAGE_SHIFT], a_addr[AXI_ADDR_W-1:PAGE_SHIFT]
   );
-  assign a_msi_hit = (a_addr >= cfg_i.msi_base) && (a_addr <= cfg_i.msi_limit);
+  assign a_msi_hit = addr_ge(a_addr, cfg_i.msi_base) && addr_ge(cfg_i.msi_limit, a_addr);
 
   // A posted TLP that crosses a 4 KiB page is malformed and is normally
   // dropped by the checker. One that gets here is refused like a firewall
