@@ -305,9 +305,33 @@ module frp_rx_buf_cpl_check
   // What is left owed after the slot and each set of earlier slots, all
   // formed at once, for the record writes. Whether a set fits was found in
   // the lookup stage from the record as read. Where a write of the check one
-  // cycle ahead is taken instead, it is compared here against every write
-  // flop at once and then picked, so no select sits ahead of a compare on
-  // the way into the pass decisions.
+  // cycle ahead is taken instead, the set is compared with every write flop
+  // at once and the results are merged by AND-OR, so no select sits ahead of
+  // a compare on the way into the pass decisions. The compares are written
+  // as trees, because plain ones were mapped to ripple chains.
+  localparam int unsigned CMP_GROUPS = (TOT_DWS_W + 3) / 4;
+
+  function automatic logic count_ge(input logic [TOT_DWS_W-1:0] a,
+                                    input logic [TOT_DWS_W-1:0] b);
+    logic [4*CMP_GROUPS-1:0] wide_a;
+    logic [4*CMP_GROUPS-1:0] wide_b;
+    logic [  CMP_GROUPS-1:0] gt;
+    logic [  CMP_GROUPS-1:0] eq;
+    wide_a = (4 * CMP_GROUPS)'(a);
+    wide_b = (4 * CMP_GROUPS)'(b);
+    for (int g = 0; g < CMP_GROUPS; g++) begin
+      gt[g] = wide_a[4*g+:4] > wide_b[4*g+:4];
+      eq[g] = wide_a[4*g+:4] == wide_b[4*g+:4];
+    end
+    for (int step = 1; step < CMP_GROUPS; step = 2 * step) begin
+      for (int g = 0; g + step < CMP_GROUPS; g = g + 2 * step) begin
+        gt[g] = gt[g+step] || (eq[g+step] && gt[g]);
+        eq[g] = eq[g+step] && eq[g];
+      end
+    end
+    return gt[0] || eq[0];
+  endfunction
+
   logic [RX_SLOTS-1:0][SUBSETS-1:0][ TOT_DWS_W-1:0] left_dws;
   logic [RX_SLOTS-1:0][SUBSETS-1:0][TOT_GRAN_W-1:0] left_gran;
   logic [RX_SLOTS-1:0][SUBSETS-1:0]                 fits;
@@ -320,12 +344,11 @@ module frp_rx_buf_cpl_check
       for (int unsigned set = 0; set < (1 << slot); set++) begin
         left_dws[slot][set]  = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
         left_gran[slot][set] = TOT_GRAN_W'(owed_gran[slot]) - s2_tot_gran_q[slot][set];
-        fits[slot][set]      = s2_fits_q[slot][set];
+        fits[slot][set]      = s2_fits_q[slot][set] && !bypassed[slot];
         for (int unsigned other = 0; other < RX_SLOTS; other++) begin
-          if (take_q[slot][other]) begin
-            fits[slot][set] = (TOT_DWS_W'(wr_dws_q[other]) >= s2_tot_dws_q[slot][set])
-                           && (TOT_GRAN_W'(wr_gran_q[other]) >= s2_tot_gran_q[slot][set]);
-          end
+          fits[slot][set] = fits[slot][set] || (take_q[slot][other]
+              && count_ge(TOT_DWS_W'(wr_dws_q[other]), s2_tot_dws_q[slot][set])
+              && count_ge(TOT_DWS_W'(wr_gran_q[other]), TOT_DWS_W'(s2_tot_gran_q[slot][set])));
         end
       end
     end
