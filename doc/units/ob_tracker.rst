@@ -649,13 +649,15 @@ credits withheld past the timeout with cancel and reuse, and the inbound
 ordering stamp.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=ob_tracker``) meets the 2.78 ns clock with 49.7 ps of netlist slack and
-35.4 ps by the layout estimate. The worst path is in the write request path
-(``u_wr_req.beat_addr_q`` to the non-posted output queue, 51 levels). The
-completion side has 213.7 ps (``u_table``) and 625 ps (``u_ring``) at its
-worst endpoints. The results of this target moved by up to 120 ps between
-runs on small RTL changes. In the last whole-design run (``make synth``),
-before the early completion check, the worst tracker path was the timeout
-scan, which reads an entry, compares its age with ``cpl_timeout`` and
-``quarantine`` and writes the entry in one cycle. It
-missed by 24 ps at 16 endpoints. Placement and routing have not been run.
+UNIT=ob_tracker``) meets the 2.78 ns clock with 14.5 ps of netlist slack and
+15.2 ps by the layout estimate. The worst path starts at the ``dl_up_i``
+port, which the unit run times with a third of the period outside the
+unit (``dl_up_i`` to ``u_rd_req.page_q``, 26 levels), so it is a unit-only
+path. The worst path between registers of the unit is the write segment
+search into the realigner (``u_wr_req.open_seg_q`` to
+``u_wr_req.u_realign.acc_q``, 36 levels, 131 ps). The completion side has
+219 ps (``u_bresp``) and 267 ps (``u_ring``) at its worst endpoints.
+Synthesis sizes and restructures paths only until they meet the clock, so
+paths with slack to spare can show more levels than their logic needs, and
+the results of this target move by up to 120 ps between runs on small RTL
+changes. Placement and routing have not been run.
