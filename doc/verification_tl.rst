@@ -340,7 +340,7 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 
 The tests of sections 2.1 to 2.10 were run on their suite seeds by ``make test`` on the design before the MPS setting, and none failed there. ``make test`` was not run with the tests of sections 2.11 and 2.12.
 
-The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the second column.
+The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
 ==================================  ==========================================  ==========================================
 Test                                Before                                      With the changes
@@ -363,6 +363,8 @@ Test                                Before                                      
 ``illegal_initfc_posted_data``      pass                                        pass
 ==================================  ==========================================  ==========================================
 
-``illegal_initfc_completion_data`` still advertises 16 completion data credits, which the InitFC minimum of 8 makes legal, so it fails at its own check that the advertisement is illegal. The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
+``illegal_initfc_completion_data`` still advertises 16 completion data credits, which the InitFC minimum of 8 makes legal, so it fails at its own check that the advertisement is illegal. ``test_credit_design.below_minimum_credits_contained`` advertises 16 posted data credits and fails at its wait for containment for the same reason. Both pass only once their advertisements go down to 7 credits or fewer.
+
+The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
