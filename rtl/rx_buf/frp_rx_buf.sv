@@ -249,9 +249,7 @@ module frp_rx_buf
   fc_credit_t [         1:0]                available;
   logic       [ STAMP_W-1:0]                p_count_q;
 
-  logic       [RX_SLOTS-1:0]                commit_p_slot;
-  logic       [RX_SLOTS-1:0]                commit_np_slot;
-  logic       [RX_SLOTS-1:0]                commit_c_slot;
+  logic       [RX_SLOTS-1:0]                commit;
   logic       [RX_SLOTS-1:0]                overflow;
   logic       [RX_SLOTS-1:0]                counted;
   logic       [RX_SLOTS-1:0][          1:0] fc_index;
@@ -319,9 +317,7 @@ module frp_rx_buf
       stop_p = stop_p || (kept && (tlp.dest == RXQ_P) && !ok_p);
       stop_np = stop_np || (kept && (tlp.dest == RXQ_NP) && !ok_np);
       stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
-      commit_p_slot[slot]  = commit_p;
-      commit_np_slot[slot] = commit_np;
-      commit_c_slot[slot]  = commit_c;
+      commit[slot] = commit_p || commit_np || commit_c;
 
       overflow[slot] = counted[slot] && (credit_bad || (tlp.keep && !(commit_p || commit_np)));
 
@@ -384,8 +380,6 @@ module frp_rx_buf
     end
   end
 
-  // The takes of each queue use that queue's own commit decisions, so the
-  // completion ring's space check stays off the posted and non-posted counts.
   always_comb begin
     pq_take  = '0;
     npq_take = '0;
@@ -393,14 +387,16 @@ module frp_rx_buf
     cq_push  = '0;
     p_posted = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      p_posted = p_posted + PUSH_W'(commit_p_slot[slot]);
-      cq_push  = cq_push + PUSH_W'(commit_c_slot[slot]);
+      logic is_p;
+      is_p     = (tlp_end[slot].dest == RXQ_P);
+      p_posted = p_posted + PUSH_W'(commit[slot] && is_p);
+      cq_push  = cq_push + PUSH_W'(commit[slot] && (tlp_end[slot].dest == RXQ_CPL));
       for (int unsigned place = 0; place < RX_SLOTS; place++) begin
-        if (tlp_end[slot].pos == PUSH_W'(place)) begin
-          pq_take[place]  = pq_take[place] || commit_p_slot[slot];
-          npq_take[place] = npq_take[place] || commit_np_slot[slot];
+        if (commit[slot] && (tlp_end[slot].pos == PUSH_W'(place))) begin
+          pq_take[place]  = pq_take[place] || is_p;
+          npq_take[place] = npq_take[place] || (tlp_end[slot].dest == RXQ_NP);
         end
-        if (commit_p_slot[slot] && (tlp_end[slot].granules != '0)
+        if (commit[slot] && is_p && (tlp_end[slot].granules != '0)
             && (tlp_end[slot].job_pos == PUSH_W'(place))) begin
           job_take[place] = 1'b1;
         end
