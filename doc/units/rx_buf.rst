@@ -160,14 +160,12 @@ over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=rx_buf``) meets the 2.78 ns clock with 23.9 ps of netlist slack and
-55.1 ps by the layout estimate, with 271,561 cells and 70,626 um2. Its worst
-path is the credit return from the payload reader (``u_pread.inflight_q`` to
-``ret_data_q``). The worst path of the completion check has 254 ps of slack.
-The same target on the design before the check gave 218,895 cells, 63,078
-um2 and 30,700 registers, so the check costs about 52,700 cells, 7,500
-registers and 7,550 um2, most of it in the records and their seven read
-ports.
+UNIT=rx_buf``) meets the 2.78 ns clock with 132.5 ps of netlist slack and
+13.4 ps by the layout estimate, with 276,648 cells, 71,222 um2 and 38,219
+registers. Its worst path is the commit of a completion's ring space into the
+posted queue count (``release_q`` to ``u_pq.count_q``, 35 levels). The worst
+path of the completion check starts at ``rx_chk_i`` and has 190 ps of slack
+and 24 levels. The unit run places a third of the period outside every port.
 
 3.3 Ring space
 --------------
