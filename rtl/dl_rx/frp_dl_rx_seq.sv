@@ -72,16 +72,24 @@ module frp_dl_rx_seq
   logic                        nak_new;
   logic                        nak_sched_d;
   logic [CNT_W-1:0]            accepted;
+  logic [SLOTS:0][SEQ_W-1:0]   seq_plus;
+  logic [SEQ_W-1:0]            next_seq_d;
+
+  // NEXT_RCV_SEQ plus each possible count of accepts. The new NEXT_RCV_SEQ
+  // is selected from these as well, so no adder follows the lane chain.
+  always_comb begin
+    for (int count = 0; count <= SLOTS; count++) begin
+      seq_plus[count] = next_seq_q + SEQ_W'(count);
+    end
+  end
 
   // Compare every lane against NEXT_RCV_SEQ plus each possible count of
   // earlier accepts, so the lane chain below is only a select.
   always_comb begin
     for (int e = 0; e < SLOTS; e++) begin
       for (int j = 0; j < SLOTS; j++) begin
-        logic [SEQ_W-1:0] expected;
         logic [SEQ_W-1:0] distance;
-        expected     = next_seq_q + SEQ_W'(j);
-        distance     = expected - crc_i.marks.end_seq[e];
+        distance     = seq_plus[j] - crc_i.marks.end_seq[e];
         match[e][j]  = (distance == '0);
         behind[e][j] = (distance != '0) && (distance <= DUP_WINDOW);
       end
@@ -126,6 +134,15 @@ module frp_dl_rx_seq
     nak_sched_d = sched;
   end
 
+  always_comb begin
+    next_seq_d = seq_plus[0];
+    for (int count = 1; count <= SLOTS; count++) begin
+      if (accepted == CNT_W'(count)) begin
+        next_seq_d = seq_plus[count];
+      end
+    end
+  end
+
   // ===========================================================================
   // Ack and Nak requests
   // ===========================================================================
@@ -156,7 +173,7 @@ module frp_dl_rx_seq
       owe_ack_q     <= 1'b0;
       owe_nak_q     <= 1'b0;
     end else begin
-      next_seq_q  <= next_seq_q + SEQ_W'(accepted);
+      next_seq_q  <= next_seq_d;
       nak_sched_q <= nak_sched_d;
       owe_ack_q   <= (owe_ack_q && !acknak_sent_i) || timer_expired || (|duplicate);
       owe_nak_q   <= (owe_nak_q && !acknak_sent_i) || nak_new;
@@ -325,6 +342,7 @@ module frp_dl_rx_seq
 
   `FRP_ASSERT(a_accept_only_active, |seq_o.end_ok |-> (dl_state_i == DL_ACTIVE) && !ctm_active_i)
   `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
+  `FRP_ASSERT(a_next_seq_sum, next_seq_d == next_seq_q + SEQ_W'(accepted))
   `FRP_ASSERT(
       a_req_drops_after_sent,
       acknak_sent_i && !timer_expired && !(|duplicate) && !nak_new && !flush |=> !acknak_req_o.valid)
