@@ -111,7 +111,8 @@ module frp_tx_queue
   frp_tx_queue_fifo #(
       .WIDTH   (ENTRY_W),
       .DEPTH   (P_HDRS),
-      .PREFETCH(PREFETCH)
+      .PREFETCH(PREFETCH),
+      .HEAD_REG(1'b1)
   ) u_p_hdr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -128,7 +129,8 @@ module frp_tx_queue
   frp_tx_queue_fifo #(
       .WIDTH   (ENTRY_W),
       .DEPTH   (NP_HDRS),
-      .PREFETCH(PREFETCH)
+      .PREFETCH(PREFETCH),
+      .HEAD_REG(1'b1)
   ) u_np_hdr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -145,7 +147,8 @@ module frp_tx_queue
   frp_tx_queue_fifo #(
       .WIDTH   (ENTRY_W),
       .DEPTH   (CPL_HDRS),
-      .PREFETCH(PREFETCH)
+      .PREFETCH(PREFETCH),
+      .HEAD_REG(1'b1)
   ) u_cpl_hdr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -450,11 +453,19 @@ module frp_tx_queue
   // Order counter update
   // ===========================================================================
 
-  logic p_push_foreign;
-  logic p_pop_foreign;
+  logic                 p_push_foreign;
+  logic                 p_pop_foreign;
+  logic [  STAMP_W-1:0] p_sent_step;
+  logic [PENDING_W-1:0] p_foreign_in;
+  logic [PENDING_W-1:0] p_foreign_out;
 
   assign p_push_foreign = p_push && !p_entry.own_id;
   assign p_pop_foreign  = p_pop && !p_head.own_id;
+
+  // The late pop only selects between sums taken from the flops
+  assign p_sent_step   = p_sent_q + 1'b1;
+  assign p_foreign_in  = p_foreign_q + PENDING_W'(p_push_foreign);
+  assign p_foreign_out = p_foreign_in - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,8 +478,8 @@ module frp_tx_queue
       p_foreign_q <= '0;
     end else begin
       p_queued_q  <= p_queued_q + STAMP_W'(p_push);
-      p_sent_q    <= p_sent_q + STAMP_W'(p_pop);
-      p_foreign_q <= p_foreign_q + PENDING_W'(p_push_foreign) - PENDING_W'(p_pop_foreign);
+      p_sent_q    <= p_pop ? p_sent_step : p_sent_q;
+      p_foreign_q <= p_pop_foreign ? p_foreign_out : p_foreign_in;
     end
   end
 

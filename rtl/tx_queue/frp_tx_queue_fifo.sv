@@ -8,6 +8,7 @@ module frp_tx_queue_fifo #(
     parameter int unsigned WIDTH    = 64,
     parameter int unsigned DEPTH    = 128,
     parameter int unsigned PREFETCH = 3,
+    parameter bit          HEAD_REG = 1'b0,
     parameter int unsigned ADDR_W   = $clog2(DEPTH),
     parameter int unsigned CNT_W    = $clog2(DEPTH + 1)
 ) (
@@ -60,11 +61,13 @@ module frp_tx_queue_fifo #(
 
   // Head select over the PREFETCH entries only, because the read pointer has
   // spare codes when PREFETCH is not a power of two
+  logic [WIDTH-1:0] head;
+
   always_comb begin
-    pop_data_o = buf_q[0];
+    head = buf_q[0];
     for (int n = 1; n < PREFETCH; n++) begin
       if (buf_rd_q == BUF_PTR_W'(n)) begin
-        pop_data_o = buf_q[n];
+        head = buf_q[n];
       end
     end
   end
@@ -145,6 +148,51 @@ module frp_tx_queue_fifo #(
     if (buf_write) begin
       buf_q[buf_wr_q] <= buf_wdata;
     end
+  end
+
+  // ===========================================================================
+  // Head
+  // ===========================================================================
+
+  // With HEAD_REG the head is a register of its own, loaded with the entry
+  // that will be at the read pointer in the next cycle. The consumer's
+  // decision then starts at a flop, not behind the read pointer's fan-out
+  // into every bit of the select. The pop only picks between two values.
+  if (HEAD_REG) begin : g_head_reg
+    logic [ PREFETCH-1:0][WIDTH-1:0] buf_next;
+    logic [BUF_PTR_W-1:0]            rd_step;
+    logic [    WIDTH-1:0]            head_stay;
+    logic [    WIDTH-1:0]            head_step;
+    logic [    WIDTH-1:0]            head_q;
+
+    assign rd_step = (buf_rd_q == BUF_PTR_W'(PREFETCH - 1)) ? '0 : buf_rd_q + 1'b1;
+
+    always_comb begin
+      buf_next = buf_q;
+      if (buf_write) begin
+        buf_next[buf_wr_q] = buf_wdata;
+      end
+      head_stay = buf_next[0];
+      head_step = buf_next[0];
+      for (int n = 1; n < PREFETCH; n++) begin
+        if (buf_rd_q == BUF_PTR_W'(n)) begin
+          head_stay = buf_next[n];
+        end
+        if (rd_step == BUF_PTR_W'(n)) begin
+          head_step = buf_next[n];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      head_q <= pop ? head_step : head_stay;
+    end
+
+    assign pop_data_o = head_q;
+
+    `FRP_ASSERT(a_txq_fifo_head_reg, pop_valid_o |-> (head_q == head))
+  end else begin : g_head_mux
+    assign pop_data_o = head;
   end
 
   // ===========================================================================
