@@ -98,7 +98,9 @@ module frp_replay
   logic [PTR_W-1:0] tail_q;
   logic             purge_wait_q;
   logic [SEQ_W-1:0] unacked;
-  logic [SEQ_W-1:0] unacked_kept;
+  logic [SEQ_W-1:0] unacked_step;
+  logic [SEQ_W-1:0] unacked_purged;
+  logic [SEQ_W-1:0] unacked_purged_step;
   logic [SEQ_W-1:0] unacked_d;
   logic [SEQ_W-1:0] ack_dist;
   logic             ack_in;
@@ -117,17 +119,22 @@ module frp_replay
   assign purge      = ack_in && ack_known && (ack_dist != '0);
   assign nak_replay = ack_in && ack_known && rx_acknak_i.nak;
 
-  // Next count, the same as the store's next sequence less the next Ack less 1
-  assign unacked_kept = purge ? unacked_q - ack_dist : unacked_q;
+  // Next count, the same as the store's next sequence less the next Ack less 1.
+  // The stored TLP end comes late, behind the buffer room, so it only selects
+  // between sums taken beforehand.
+  assign unacked_step        = unacked_q + 1'b1;
+  assign unacked_purged      = unacked_q - ack_dist;
+  assign unacked_purged_step = unacked_step - ack_dist;
+
   always_comb begin
     if (ctm_i.clear) begin
       unacked_d = '0;
     end else if (ctm_i.active) begin
       unacked_d = SEQ_W'(index_we);
     end else if (index_we) begin
-      unacked_d = unacked_kept + 1'b1;
+      unacked_d = purge ? unacked_purged_step : unacked_step;
     end else begin
-      unacked_d = unacked_kept;
+      unacked_d = purge ? unacked_purged : unacked_q;
     end
   end
 

@@ -57,6 +57,15 @@ module frp_replay_read
 
   typedef logic [BEAT_DWS-1:0][DW_W-1:0] beat_dws_t;
 
+  // Each TLP's length is worked out as its end pointer is read, so the
+  // realign stage counts down from a register instead of subtracting its
+  // read pointer from the end
+  typedef struct packed {
+    logic [PTR_W-1:0] end_ptr;
+    logic [PTR_W-1:0] length;
+    logic             one_beat;
+  } desc_t;
+
   logic run;
 
   // A start or stop takes priority in every register below, so the enables
@@ -71,11 +80,13 @@ module frp_replay_read
 
   logic [     SEQ_W-1:0] desc_seq_q;
   logic                  desc_wait_q;
+  logic [     PTR_W-1:0] desc_last_q;
   logic                  desc_push;
   logic                  desc_in_ready;
   logic                  desc_valid;
   logic                  desc_pop;
-  logic [     PTR_W-1:0] desc_end;
+  desc_t                 desc_in;
+  desc_t                 desc;
   logic [DESC_CNT_W-1:0] desc_count;
   logic                  desc_flush;
 
@@ -85,26 +96,38 @@ module frp_replay_read
   assign index_addr_o = desc_seq_q[INDEX_W-1:0];
   assign desc_push = desc_wait_q && !desc_flush;
 
+  // The TLPs are read in order, so each one starts at the end of the one
+  // before, and the first at the start pointer
+  assign desc_in.end_ptr  = index_end_i;
+  assign desc_in.length   = index_end_i - desc_last_q;
+  assign desc_in.one_beat = desc_in.length <= PTR_W'(BEAT_DWS);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_seq_q  <= '0;
       desc_wait_q <= 1'b0;
+      desc_last_q <= '0;
     end else if (clear_i) begin
       desc_seq_q  <= '0;
       desc_wait_q <= 1'b0;
+      desc_last_q <= '0;
     end else if (start_i || stop_i) begin
       desc_seq_q  <= start_seq_i;
       desc_wait_q <= 1'b0;
+      desc_last_q <= start_ptr_i;
     end else begin
       desc_wait_q <= index_req_o && index_grant_i;
       if (index_req_o && index_grant_i) begin
         desc_seq_q <= desc_seq_q + 1'b1;
       end
+      if (desc_push) begin
+        desc_last_q <= index_end_i;
+      end
     end
   end
 
   frp_fifo #(
-      .WIDTH(PTR_W),
+      .WIDTH($bits(desc_t)),
       .DEPTH(DESC_N)
   ) u_desc (
       .clk_i      (clk_i),
@@ -114,10 +137,10 @@ module frp_replay_read
       // wait for it. The entry it writes is never read.
       .in_valid_i (desc_wait_q),
       .in_ready_o (desc_in_ready),
-      .in_data_i  (index_end_i),
+      .in_data_i  (desc_in),
       .out_valid_o(desc_valid),
       .out_ready_i(desc_pop),
-      .out_data_o (desc_end),
+      .out_data_o (desc),
       .count_o    (desc_count)
   );
 
@@ -244,7 +267,10 @@ module frp_replay_read
 
   logic      [ PTR_W-1:0] read_ptr_q;
   logic                   at_start_q;
+  logic      [ PTR_W-1:0] remain_q;
+  logic                   remain_short_q;
   logic      [ PTR_W-1:0] remain;
+  logic      [ PTR_W-1:0] remain_after;
   logic                   last_beat;
   logic      [   POS_W:0] take;
   logic      [ POS_W-1:0] offset;
@@ -264,8 +290,10 @@ module frp_replay_read
   logic      [ POS_W-1:0] out_pos_q;
   logic      [BEAT_W-1:0] out_data_q;
 
-  assign remain     = desc_end - read_ptr_q;
-  assign last_beat  = remain <= PTR_W'(BEAT_DWS);
+  // DWs of the current TLP from the read pointer on
+  assign remain       = at_start_q ? desc.length : remain_q;
+  assign last_beat    = at_start_q ? desc.one_beat : remain_short_q;
+  assign remain_after = remain - PTR_W'(BEAT_DWS);
   assign take       = last_beat ? remain[POS_W:0] : (POS_W + 1)'(BEAT_DWS);
   assign offset     = read_ptr_q[POS_W-1:0];
   assign reach      = (POS_W + 2)'(offset) + (POS_W + 2)'(take);
@@ -290,21 +318,25 @@ module frp_replay_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_slot_q <= '0;
-      read_ptr_q  <= '0;
-      at_start_q  <= 1'b1;
-      out_valid_q <= 1'b0;
-      out_sop_q   <= 1'b0;
-      out_eop_q   <= 1'b0;
-      out_pos_q   <= '0;
+      head_slot_q    <= '0;
+      read_ptr_q     <= '0;
+      at_start_q     <= 1'b1;
+      remain_q       <= '0;
+      remain_short_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_sop_q      <= 1'b0;
+      out_eop_q      <= 1'b0;
+      out_pos_q      <= '0;
     end else if (clear_i) begin
-      head_slot_q <= '0;
-      read_ptr_q  <= '0;
-      at_start_q  <= 1'b1;
-      out_valid_q <= 1'b0;
-      out_sop_q   <= 1'b0;
-      out_eop_q   <= 1'b0;
-      out_pos_q   <= '0;
+      head_slot_q    <= '0;
+      read_ptr_q     <= '0;
+      at_start_q     <= 1'b1;
+      remain_q       <= '0;
+      remain_short_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_sop_q      <= 1'b0;
+      out_eop_q      <= 1'b0;
+      out_pos_q      <= '0;
     end else if (start_i || stop_i) begin
       head_slot_q <= '0;
       read_ptr_q  <= start_ptr_i;
@@ -315,11 +347,13 @@ module frp_replay_read
         out_valid_q <= advance;
       end
       if (advance) begin
-        read_ptr_q <= read_ptr_q + PTR_W'(take);
-        at_start_q <= last_beat;
-        out_sop_q  <= at_start_q;
-        out_eop_q  <= last_beat;
-        out_pos_q  <= last_beat ? POS_W'(take - 1'b1) : POS_W'(BEAT_DWS - 1);
+        read_ptr_q     <= read_ptr_q + PTR_W'(take);
+        remain_q       <= remain_after;
+        remain_short_q <= remain_after <= PTR_W'(BEAT_DWS);
+        at_start_q     <= last_beat;
+        out_sop_q      <= at_start_q;
+        out_eop_q      <= last_beat;
+        out_pos_q      <= last_beat ? POS_W'(take - 1'b1) : POS_W'(BEAT_DWS - 1);
       end
       if (retire) begin
         head_slot_q <= next_slot;
@@ -327,8 +361,11 @@ module frp_replay_read
     end
   end
 
+  // The data register loads whenever the output is free, which keeps the
+  // late advance decision off the enable of its 1,024 flops. Data loaded
+  // without advance is never valid.
   always_ff @(posedge clk_i) begin
-    if (advance) begin
+    if (out_free) begin
       out_data_q <= aligned;
     end
   end
@@ -353,6 +390,8 @@ module frp_replay_read
   `FRP_ASSERT(a_desc_room, desc_push |-> desc_in_ready)
   `FRP_ASSERT(a_slots_range, slots_used_q <= (SLOT_W + 1)'(SLOTS_ROW))
   `FRP_ASSERT(a_tlp_length, (advance && at_start_q) |-> (remain > PTR_W'(2)))
+  `FRP_ASSERT(a_remain_same, desc_valid |-> (remain == desc.end_ptr - read_ptr_q))
+  `FRP_ASSERT(a_last_beat_same, desc_valid |-> (last_beat == (remain <= PTR_W'(BEAT_DWS))))
   `FRP_ASSERT(a_slot_free, (fetch_fire && fetch_stage) |-> !slot_valid_q[fill_slot_q])
   // A staged row leaves the staging register only through the write register
   `FRP_ASSERT(a_live_to_pend, (live_q && !live_stage) |-> live_pend)
