@@ -121,6 +121,16 @@ A flow control DLLP that has been passed over once by an Ack or Nak goes
 ahead of the next one, so an owed UpdateFC enters the ring within two DLLP
 slots of the next packet boundary, whatever the TLP load.
 
+A DLLP and a TLP fragment that fit a region together also fit as the DLLP
+alone, so the DLLP is appended whenever it fits, without looking at the
+fragment. The DLLP sent flags that link control reads therefore do not
+depend on the TLP sources. The region limits, the end position and the next
+write pointer and fill are worked out for the new and the replayed fragment
+in parallel from flops and the source lengths. The source choice, which
+follows ``replay_valid_i``, and the append decision only select among them.
+The assertions ``a_wr_step``, ``a_fill_step`` and ``a_tlp_end_sum`` check the
+selected values against the sums they replace.
+
 5. Beat queue
 =============
 
@@ -252,5 +262,9 @@ starts taken by the LPHY.
 
 The posted-write throughput with random LPHY acceptance is measured by the
 transmit data link unit tests that ``make test`` runs. Built alone, the unit
-meets 360 MHz at the slow corner with a netlist slack of +178.1 ps and a
-layout estimate of +92.1 ps (``make synth-unit UNIT=dl_tx``).
+meets 360 MHz at the slow corner with a netlist slack of +102.3 ps and a
+layout estimate of +13.4 ps (``make synth-unit UNIT=dl_tx``). Both are on the
+combinational path from ``replay_beat_i`` through the packer and the LCRC
+stages to ``tx_tlp_ready_o``, which sees a third of the period outside the
+unit at both ends. In the whole design both ends are close to flops of
+replay and the transmit queues.

@@ -81,11 +81,23 @@ module frp_dl_tx_pack
   // Source select
   // ===========================================================================
 
+  localparam int unsigned NEW = 0;
+  localparam int unsigned REPLAY = 1;
+
+  function automatic logic [LEN_DW_W-1:0] frag_length(input logic eop,
+                                                      input logic [POS_W-1:0] eop_pos);
+    return eop ? LEN_DW_W'(eop_pos) + 1'b1 : LEN_DW_W'(BEAT_DWS);
+  endfunction
+
   logic                                               use_replay;
   logic                                               replay_start;
   logic                                               new_start;
   logic                                               frag_avail;
-  tx_tlp_beat_t                                       frag;
+  logic                                               frag_sop;
+  logic                                               frag_eop;
+  logic         [  BEAT_W-1:0]                        frag_data;
+  logic         [         1:0]                        src_eop;
+  logic         [         1:0][LEN_DW_W-1:0]          src_len;
   logic         [LEN_DW_W-1:0]                        frag_len;
   logic                                               dllp_avail;
 
@@ -94,9 +106,18 @@ module frp_dl_tx_pack
   assign replay_start = !open_q && replay_valid_i && start_en_i;
   assign new_start    = !open_q && new_valid_i && start_en_i && !replay_active_i && !replay_valid_i;
   assign use_replay   = open_q ? open_replay_q : replay_valid_i;
-  assign frag         = use_replay ? replay_beat_i : new_beat_i;
-  assign frag_len     = frag.eop ? LEN_DW_W'(frag.eop_pos) + 1'b1 : LEN_DW_W'(BEAT_DWS);
+  assign frag_sop     = use_replay ? replay_beat_i.sop : new_beat_i.sop;
+  assign frag_eop     = use_replay ? replay_beat_i.eop : new_beat_i.eop;
+  assign frag_data    = use_replay ? replay_beat_i.data : new_beat_i.data;
   assign dllp_avail   = dllp_valid_i && !open_q;
+
+  // Lengths and the sums below are taken for both sources ahead of the
+  // source select, which arrives late from the replay valid
+  assign src_eop[NEW]    = new_beat_i.eop;
+  assign src_eop[REPLAY] = replay_beat_i.eop;
+  assign src_len[NEW]    = frag_length(new_beat_i.eop, new_beat_i.eop_pos);
+  assign src_len[REPLAY] = frag_length(replay_beat_i.eop, replay_beat_i.eop_pos);
+  assign frag_len        = src_len[use_replay];
 
   always_comb begin
     if (open_q) begin
@@ -116,8 +137,8 @@ module frp_dl_tx_pack
   logic [  MARK_W-1:0] eops_here;
   logic                dllp_ends_here;
   logic                tlp_starts_here_after;
-  logic                tlp_ends_here_after;
-  logic                tlp_ends_here_alone;
+  logic [         1:0] src_fits_both;
+  logic [         1:0] src_fits_tlp;
   logic                fits_dllp;
   logic                fits_both;
   logic                fits_tlp;
@@ -131,18 +152,28 @@ module frp_dl_tx_pack
 
   assign dllp_ends_here = wr_pos != POS_W'(BEAT_DWS - 1);
   assign tlp_starts_here_after = (LEN_DW_W'(wr_pos) + LEN_DW_W'(DLLP_DWS)) < LEN_DW_W'(BEAT_DWS);
-  assign tlp_ends_here_after   = frag.eop && ((POS_W + 2)'(wr_pos) + (POS_W + 2)'(DLLP_DWS)
-                                              + (POS_W + 2)'(frag_len) <= (POS_W + 2)'(BEAT_DWS));
-  assign tlp_ends_here_alone   = frag.eop && ((POS_W + 2)'(wr_pos) + (POS_W + 2)'(frag_len)
-                                              <= (POS_W + 2)'(BEAT_DWS));
+
+  always_comb begin
+    for (int src = 0; src < 2; src++) begin
+      logic ends_here_after;
+      logic ends_here_alone;
+      ends_here_after    = src_eop[src] && ((POS_W + 2)'(wr_pos) + (POS_W + 2)'(DLLP_DWS)
+                           + (POS_W + 2)'(src_len[src]) <= (POS_W + 2)'(BEAT_DWS));
+      ends_here_alone    = src_eop[src] && ((POS_W + 2)'(wr_pos) + (POS_W + 2)'(src_len[src])
+                           <= (POS_W + 2)'(BEAT_DWS));
+      src_fits_both[src] = (sops_here + MARK_W'(1) + MARK_W'(tlp_starts_here_after)
+                            <= MARK_W'(SLOTS))
+                        && (eops_here + MARK_W'(dllp_ends_here) + MARK_W'(ends_here_after)
+                            <= MARK_W'(SLOTS));
+      src_fits_tlp[src]  = (sops_here < MARK_W'(SLOTS))
+                        && (eops_here + MARK_W'(ends_here_alone) <= MARK_W'(SLOTS));
+    end
+  end
 
   assign fits_dllp = (sops_here < MARK_W'(SLOTS))
                   && (eops_here + MARK_W'(dllp_ends_here) <= MARK_W'(SLOTS));
-  assign fits_both = (sops_here + MARK_W'(1) + MARK_W'(tlp_starts_here_after) <= MARK_W'(SLOTS))
-                  && (eops_here + MARK_W'(dllp_ends_here) + MARK_W'(tlp_ends_here_after)
-                      <= MARK_W'(SLOTS));
-  assign fits_tlp  = (sops_here < MARK_W'(SLOTS))
-                  && (eops_here + MARK_W'(tlp_ends_here_alone) <= MARK_W'(SLOTS));
+  assign fits_both = src_fits_both[use_replay];
+  assign fits_tlp  = src_fits_tlp[use_replay];
 
   // ===========================================================================
   // Append decision
@@ -158,21 +189,22 @@ module frp_dl_tx_pack
 
   // A region that cannot take another start or end is closed and the packet
   // goes to the next beat, which leaves idle DWs only at the end of a beat.
+  // A DLLP and a TLP that fit together also fit as the DLLP alone, so the
+  // DLLP is taken without looking at the fragment. This keeps the TLP
+  // sources off the DLLP sent flags that link control reads.
+  assign do_dllp = room && dllp_avail && fits_dllp;
+
   always_comb begin
-    do_dllp = 1'b0;
-    do_tlp  = 1'b0;
-    pad     = 1'b0;
+    do_tlp = 1'b0;
+    pad    = 1'b0;
     if (room) begin
       if (open_q) begin
         do_tlp = frag_avail;
       end else if (dllp_avail) begin
-        if (frag_avail && fits_both) begin
-          do_dllp = 1'b1;
-          do_tlp  = 1'b1;
-        end else if (fits_dllp) begin
-          do_dllp = 1'b1;
-        end else begin
+        if (!fits_dllp) begin
           pad = 1'b1;
+        end else if (frag_avail && fits_both) begin
+          do_tlp = 1'b1;
         end
       end else if (frag_avail) begin
         if (fits_tlp) begin
@@ -207,21 +239,73 @@ module frp_dl_tx_pack
   // Placement
   // ===========================================================================
 
-  logic      [RING_W-1:0] dllp_end;
-  logic      [RING_W-1:0] tlp_at;
-  logic      [RING_W-1:0] tlp_end;
-  beat_dws_t              rotated_base;
-  beat_dws_t              rotated;
-  logic      [FILL_W-1:0] added;
+  logic      [RING_W-1:0]             dllp_end;
+  logic      [RING_W-1:0]             tlp_at;
+  logic      [RING_W-1:0]             tlp_end;
+  logic      [       1:0][RING_W-1:0] src_end_plain;
+  logic      [       1:0][RING_W-1:0] src_end_after;
+  beat_dws_t                          rotated_base;
+  beat_dws_t                          rotated;
 
-  assign dllp_end     = wr_q + RING_W'(1);
-  assign tlp_at       = wr_q + (do_dllp ? RING_W'(DLLP_DWS) : RING_W'(0));
-  assign tlp_end      = tlp_at + RING_W'(frag_len) - RING_W'(1);
+  assign dllp_end = wr_q + RING_W'(1);
+  assign tlp_at   = wr_q + (do_dllp ? RING_W'(DLLP_DWS) : RING_W'(0));
+  assign tlp_end  = do_dllp ? src_end_after[use_replay] : src_end_plain[use_replay];
 
   // Rotate by the write position from flops, then by two more DWs behind a
   // DLLP, so the late append decision only drives the last mux level.
-  assign rotated_base = rotate_up(beat_dws_t'(frag.data), wr_pos);
+  assign rotated_base = rotate_up(beat_dws_t'(frag_data), wr_pos);
   assign rotated      = do_dllp ? rotate_up(rotated_base, POS_W'(DLLP_DWS)) : rotated_base;
+
+  // ===========================================================================
+  // Write pointer and fill
+  // ===========================================================================
+
+  // Every outcome of the append is summed from the flops and the source
+  // lengths beforehand, and the decision only selects
+  logic [RING_W-1:0]             region_next;
+  logic [FILL_W-1:0]             close_dws;
+  logic [       1:0][RING_W-1:0] src_wr_tlp;
+  logic [       1:0][RING_W-1:0] src_wr_both;
+  logic [       1:0][FILL_W-1:0] src_fill_tlp;
+  logic [       1:0][FILL_W-1:0] src_fill_both;
+  logic [RING_W-1:0]             wr_d;
+  logic [FILL_W-1:0]             fill_sum;
+  logic [FILL_W-1:0]             fill_d;
+
+  assign region_next = {wr_region + 1'b1, POS_W'(0)};
+  assign close_dws   = FILL_W'(BEAT_DWS) - FILL_W'(wr_pos);
+
+  always_comb begin
+    for (int src = 0; src < 2; src++) begin
+      src_end_plain[src] = wr_q + RING_W'(src_len[src]) - RING_W'(1);
+      src_end_after[src] = wr_q + RING_W'(src_len[src]) + RING_W'(DLLP_DWS - 1);
+      src_wr_tlp[src]    = wr_q + RING_W'(src_len[src]);
+      src_wr_both[src]   = wr_q + RING_W'(src_len[src]) + RING_W'(DLLP_DWS);
+      src_fill_tlp[src]  = fill_q + FILL_W'(src_len[src]);
+      src_fill_both[src] = fill_q + FILL_W'(src_len[src]) + FILL_W'(DLLP_DWS);
+    end
+  end
+
+  // A closed or sealed region moves the write pointer to the next one
+  always_comb begin
+    wr_d     = wr_q;
+    fill_sum = fill_q;
+    if (seal || close) begin
+      wr_d     = region_next;
+      fill_sum = fill_q + close_dws;
+    end else if (do_tlp) begin
+      wr_d     = do_dllp ? src_wr_both[use_replay] : src_wr_tlp[use_replay];
+      fill_sum = do_dllp ? src_fill_both[use_replay] : src_fill_tlp[use_replay];
+    end else if (do_dllp) begin
+      wr_d     = wr_q + RING_W'(DLLP_DWS);
+      fill_sum = fill_q + FILL_W'(DLLP_DWS);
+    end
+  end
+
+  assign fill_d = emit ? fill_sum - FILL_W'(BEAT_DWS) : fill_sum;
+
+  // DWs appended, summed term by term, for the assertions
+  logic [FILL_W-1:0] added;
 
   always_comb begin
     added = '0;
@@ -232,10 +316,10 @@ module frp_dl_tx_pack
       added = added + FILL_W'(frag_len);
     end
     if (close) begin
-      added = added + FILL_W'(BEAT_DWS) - FILL_W'(wr_pos);
+      added = added + close_dws;
     end
     if (seal) begin
-      added = FILL_W'(BEAT_DWS) - FILL_W'(wr_pos);
+      added = close_dws;
     end
   end
 
@@ -305,7 +389,7 @@ module frp_dl_tx_pack
         sop_dllp_d[region][sop_count_d[region][MARK_W-2:0]] = 1'b1;
         sop_count_d[region] = sop_count_d[region] + 1'b1;
       end
-      if (do_tlp && frag.sop && (tlp_at[RING_W-1:POS_W] == REGION_W'(region))) begin
+      if (do_tlp && frag_sop && (tlp_at[RING_W-1:POS_W] == REGION_W'(region))) begin
         sop_pos_d[region][sop_count_d[region][MARK_W-2:0]] = tlp_at[POS_W-1:0];
         sop_dllp_d[region][sop_count_d[region][MARK_W-2:0]] = 1'b0;
         sop_count_d[region] = sop_count_d[region] + 1'b1;
@@ -314,7 +398,7 @@ module frp_dl_tx_pack
         eop_pos_d[region][eop_count_d[region][MARK_W-2:0]] = dllp_end[POS_W-1:0];
         eop_count_d[region] = eop_count_d[region] + 1'b1;
       end
-      if (do_tlp && frag.eop && (tlp_end[RING_W-1:POS_W] == REGION_W'(region))) begin
+      if (do_tlp && frag_eop && (tlp_end[RING_W-1:POS_W] == REGION_W'(region))) begin
         eop_pos_d[region][eop_count_d[region][MARK_W-2:0]] = tlp_end[POS_W-1:0];
         eop_count_d[region] = eop_count_d[region] + 1'b1;
       end
@@ -345,16 +429,16 @@ module frp_dl_tx_pack
       open_q        <= 1'b0;
       open_replay_q <= 1'b0;
     end else begin
-      wr_q        <= wr_q + RING_W'(added);
+      wr_q        <= wr_d;
       rd_q        <= rd_q + REGION_W'(emit);
-      fill_q      <= fill_q + added - (emit ? FILL_W'(BEAT_DWS) : FILL_W'(0));
+      fill_q      <= fill_d;
       sop_count_q <= sop_count_d;
       sop_pos_q   <= sop_pos_d;
       sop_dllp_q  <= sop_dllp_d;
       eop_count_q <= eop_count_d;
       eop_pos_q   <= eop_pos_d;
       if (do_tlp) begin
-        open_q        <= !frag.eop;
+        open_q        <= !frag_eop;
         open_replay_q <= use_replay;
       end
     end
@@ -382,11 +466,15 @@ module frp_dl_tx_pack
   // ===========================================================================
 
   `FRP_ASSERT(a_fill_range, fill_q <= FILL_W'(RING_DWS))
+  `FRP_ASSERT(a_both_fits_dllp, fits_both |-> fits_dllp)
+  `FRP_ASSERT(a_wr_step, wr_d == wr_q + RING_W'(added))
+  `FRP_ASSERT(a_fill_step, fill_d == fill_q + added - (emit ? FILL_W'(BEAT_DWS) : FILL_W'(0)))
+  `FRP_ASSERT(a_tlp_end_sum, tlp_end == tlp_at + RING_W'(frag_len) - RING_W'(1))
   `FRP_ASSERT(
       a_marks_range,
       (sop_count_q[wr_region] <= MARK_W'(SLOTS)) && (eop_count_q[wr_region] <= MARK_W'(SLOTS)))
-  `FRP_ASSERT(a_start_has_sop, (do_tlp && !open_q) |-> frag.sop)
-  `FRP_ASSERT(a_middle_no_sop, (do_tlp && open_q) |-> !frag.sop)
+  `FRP_ASSERT(a_start_has_sop, (do_tlp && !open_q) |-> frag_sop)
+  `FRP_ASSERT(a_middle_no_sop, (do_tlp && open_q) |-> !frag_sop)
   `FRP_ASSERT(a_pad_mid_region, pad |-> (wr_pos != '0))
   `FRP_ASSERT(a_flush_in_read_region, flush |-> (wr_region == rd_q))
   `FRP_ASSERT(a_emit_whole_or_flush, (emit && (fill_q < FILL_W'(BEAT_DWS))) |-> flush)
