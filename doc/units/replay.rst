@@ -35,6 +35,8 @@ The following table gives the state.
 State                  Meaning
 ====================== =========================================================
 ``ackd_seq_q``         ACKD_SEQ, FFFh after reset and clear
+``unacked_q``          TLPs stored and not acknowledged, the store's sequence
+                       less ACKD_SEQ less 1
 ``tail_q``             Start of the oldest unacknowledged TLP
 ``write_ptr_q``        Next DW to store
 ``stored_end_q``       End of the last completely stored TLP
@@ -85,6 +87,12 @@ cycle. A Nak then also requests a replay. Every purge, by an Ack or a Nak,
 resets REPLAY_NUM and REPLAY_TIMER, as the PCI Express Base Specification
 does for any acknowledgement that shows progress.
 
+The count of unacknowledged TLPs (``unacked_q``) is kept in a register and
+updated from the purged distance and the stored TLP end of the same cycle. The
+stored end depends on the buffer room, so the four possible next counts are
+summed beforehand and the stored end only selects one. The assertion
+``a_unacked_count`` checks the count against the store's sequence number.
+
 Every Ack and Nak of a beat is also checked on its own report in
 ``rx_acknak_slots_i``. One is a data link protocol error when its sequence
 number lies outside that range, or when it lies below an earlier Ack or Nak of
@@ -125,12 +133,24 @@ A start or stop resets the reader with priority over every other update, so
 the reader's fetch, index and hand-over enables leave it out. This keeps the
 sequence subtract and the Ack window compare off the slot count path, at the
 cost of a spare buffer or index read in that cycle whose data is dropped.
-With it the unit's worst slack in the whole design is +239 ps at the slow
-corner (``make synth``). Built alone with the DL_Active condition on the start
-and stop (section 7), the unit meets 360 MHz with a netlist slack of +13.9 ps
-and a layout estimate of +115.1 ps (``make synth-unit UNIT=replay``). The worst
-path runs from ``rx_acknak_i`` through the purge and the start decision to the
-reader's descriptor pointer.
+
+The length of each TLP is taken when its end pointer is read from the index,
+as the end less the end of the TLP before it (or less ``tail_q`` for the
+first TLP of a replay), and it is queued with the end pointer. The realign
+stage counts the DWs left in the TLP down from that length in a register
+(``remain_q``), with a flag for a last beat, so no subtract of the read
+pointer from the end pointer stands in front of the hand-over decision. The
+assertions ``a_remain_same`` and ``a_last_beat_same`` check that the count
+and the flag equal what the subtract gives. The output data register loads
+whenever the output is free, not only on a hand-over, because its data is
+never read while ``replay_valid_o`` is low.
+
+Built alone, the unit meets 360 MHz with a netlist slack of +137.7 ps and a
+layout estimate of +167.4 ps (``make synth-unit UNIT=replay``). The worst path
+starts at ``rx_acknak_i``, which sees a third of the period outside the unit,
+and runs through the purge and the index grant to the reader's descriptor
+sequence (25 levels). Implementation, section 3, gives the paths before and
+after the retiming.
 
 A Nak or an expiry during a replay restarts it from the new tail at the next
 TLP boundary. The TLP being handed over is finished first and no other starts

@@ -24,6 +24,8 @@ Module                        Function
 
 Every queue is a one-read one-write RAM behind ``frp_ram_1r1w`` with a three-entry flop buffer at its head. An entry that arrives while the RAM holds nothing older goes straight into the buffer, so an idle queue adds one cycle. Otherwise it is written to the RAM and read into the buffer as space allows. Three buffer entries sustain one pop per cycle without using the consumer's pop in the RAM read enable.
 
+The three header queues also keep their head in a register of its own (``HEAD_REG``), loaded in every cycle with the entry that the read pointer will select in the next one. The arbiter's credit, order and cancel checks then start at flops rather than behind the read pointer's fan-out into every bit of the head select, and the pop only chooses between two prepared values. The assertion ``a_txq_fifo_head_reg`` checks that the register equals the selected entry whenever the queue holds one. The payload queues keep the plain select, because their rows go to the formatter's data path only.
+
 The following table gives the queue sizes.
 
 =====================  ========  ============  ==============================================
@@ -145,4 +147,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +99.8 ps and a layout estimate of +94.0 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +98.8 ps and a layout estimate of +90.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``ctm_i`` and ``dl_up_i``), which the registers and link control drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop selects the next posted counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
