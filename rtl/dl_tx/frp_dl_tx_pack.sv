@@ -194,27 +194,34 @@ module frp_dl_tx_pack
   // sources off the DLLP sent flags that link control reads.
   assign do_dllp = room && dllp_avail && fits_dllp;
 
+  // The TLP decision is taken for each source, so that each take reads the
+  // region limits of its own source only
+  logic [1:0] src_do_tlp;
+
   always_comb begin
-    do_tlp = 1'b0;
-    pad    = 1'b0;
-    if (room) begin
-      if (open_q) begin
-        do_tlp = frag_avail;
-      end else if (dllp_avail) begin
-        if (!fits_dllp) begin
-          pad = 1'b1;
-        end else if (frag_avail && fits_both) begin
-          do_tlp = 1'b1;
-        end
+    pad = 1'b0;
+    if (room && !open_q) begin
+      if (dllp_avail) begin
+        pad = !fits_dllp;
       end else if (frag_avail) begin
-        if (fits_tlp) begin
-          do_tlp = 1'b1;
+        pad = !fits_tlp;
+      end
+    end
+    for (int src = 0; src < 2; src++) begin
+      src_do_tlp[src] = 1'b0;
+      if (room) begin
+        if (open_q) begin
+          src_do_tlp[src] = frag_avail;
+        end else if (dllp_avail) begin
+          src_do_tlp[src] = fits_dllp && frag_avail && src_fits_both[src];
         end else begin
-          pad = 1'b1;
+          src_do_tlp[src] = frag_avail && src_fits_tlp[src];
         end
       end
     end
   end
+
+  assign do_tlp = src_do_tlp[use_replay];
 
   // A part-filled beat goes out only between packets, when no packet is
   // offered and nothing is queued behind the output register. While beats
@@ -232,8 +239,8 @@ module frp_dl_tx_pack
   assign close = pad || flush;
 
   assign dllp_take_o = do_dllp;
-  assign replay_ready_o = do_tlp && use_replay;
-  assign new_take_o = do_tlp && !use_replay;
+  assign replay_ready_o = use_replay && src_do_tlp[REPLAY];
+  assign new_take_o = !use_replay && src_do_tlp[NEW];
 
   // ===========================================================================
   // Placement
