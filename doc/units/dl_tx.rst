@@ -128,6 +128,9 @@ depend on the TLP sources. The region limits, the end position and the next
 write pointer and fill are worked out for the new and the replayed fragment
 in parallel from flops and the source lengths. The source choice, which
 follows ``replay_valid_i``, and the append decision only select among them.
+The TLP take is decided for each source, so the new TLP take and hence
+``tx_tlp_ready_o`` read only the new fragment's limits, and
+``replay_ready_o`` only the replayed one's.
 The assertions ``a_wr_step``, ``a_fill_step`` and ``a_tlp_end_sum`` check the
 selected values against the sums they replace.
 
@@ -262,9 +265,9 @@ starts taken by the LPHY.
 
 The posted-write throughput with random LPHY acceptance is measured by the
 transmit data link unit tests that ``make test`` runs. Built alone, the unit
-meets 360 MHz at the slow corner with a netlist slack of +102.3 ps and a
-layout estimate of +13.4 ps (``make synth-unit UNIT=dl_tx``). Both are on the
-combinational path from ``replay_beat_i`` through the packer and the LCRC
-stages to ``tx_tlp_ready_o``, which sees a third of the period outside the
-unit at both ends. In the whole design both ends are close to flops of
-replay and the transmit queues.
+meets 360 MHz at the slow corner with a netlist slack of +80.5 ps and a
+layout estimate of +33.0 ps (``make synth-unit UNIT=dl_tx``). Both are on the
+combinational path from ``replay_beat_i`` through the packer's decision to
+``replay_ready_o`` (15 levels), which sees a third of the period outside the
+unit at both ends. In the whole design the path starts at a flop of replay
+and ends in the hand-over decision of replay's reader.
