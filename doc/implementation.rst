@@ -71,7 +71,16 @@ The 229 macros take 72,925 um2 of the design's area.
 
 Two setup slacks are given for each netlist because they answer different questions. The netlist slack is the static timing of the netlist as written, with an ideal clock and wire loads estimated from fan-out and design area. The layout slack is the estimate of synthesis after a rough placement, with the clock tree and port buffers counted and heavy nets repaired. A path that is slow in the first and not in the second is usually one cell driving too much load, such as an adder output on the write pins of several macros, which placement repair would buffer. Status follows the netlist slack, because that is the figure the netlist holds without repair.
 
+The levels of a path are the cells after the launching register or port, as the summary of each run counts them. Buffers and inverters of the fan-out trees count as levels.
+
 Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error.
+
+1.5 Logic Depth
+---------------
+
+Small RTL changes have moved the netlist slack of the whole design by up to 200 ps between runs, on paths the change did not touch, and every run so far missed 360 MHz on another path. The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the false path of section 1.2 stay as they are.
+
+Synthesis joins registers that hold the same value from reset on, so a copy written in the RTL to share out a heavy fan-out does not survive. A net of high fan-out is therefore taken off the path instead, for example by keeping a queue head in its own register rather than behind the read pointer's select.
 
 2 Results
 =========
@@ -79,144 +88,180 @@ Every run also checks the netlist for latches, for cells that no library defines
 2.1 Whole Design
 ----------------
 
-The whole design was synthesized twice, by ``make synth``. The first run found the paths of section 3, and the units were retimed. The following table gives both runs.
+The whole design was synthesized by ``make synth`` on the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge", the RTL at the start of this revision. The following table gives the figures.
 
-=============================  ===============  ===============
-Figure                         First run        Second run
-=============================  ===============  ===============
-Cells                          758,989          762,703
-Registers                      136,745          139,785
-Area, cells and macros         181,883 um2      182,452 um2
-Macros                         229              229
-Netlist slack (WNS)            -415 ps          -43.6 ps
-Total negative slack           -9,053 ps        -50.1 ps
-Failing endpoints              115              3
-Layout slack                   +32 ps           +23.9 ps
-Latches                        0                0
-Cells without a library cell   0                0
-Combinational loops            0                0
-Run time, 8 threads            about 3 minutes  about 3 minutes
-=============================  ===============  ===============
+=============================  =================================
+Figure                         Value
+=============================  =================================
+Cells                          804,741
+Registers                      145,841
+Area, cells and macros         188,039 um2
+Macros                         229
+Netlist slack (WNS)            -98.8 ps
+Total negative slack           -5,736.2 ps
+Failing endpoints              141
+Layout slack                   +31.7 ps
+Latches                        0
+Cells without a library cell   0
+Combinational loops            0
+Run time, 3 threads            about 18 minutes on the loaded machine
+=============================  =================================
 
-In the second run the three failing endpoints are in the outbound tracker's write path: from the write beat address (``u_wr_req.beat_addr_q``) to the count of the B response queue, 56 levels and -44 ps, and from the burst size to the non-posted output queue, -1 ps. 360 MHz is therefore not met by synthesis after two attempts, and the miss is listed among the known issues.
+The failing endpoints are in the outbound tracker and the receive buffers. The tracker's read address decode (``u_rd_req.u_decode.high_q``) reaches the ring credit (``u_ring.credit_q``) through 53 levels at -98.8 ps. The early completion check of the receive buffers reaches its header log (``u_cpl_check.log_hdr_q``) from its record write flags (``wr_valid_q``) through 47 levels at -49.6 ps, and the owed DWs (``wr_dws_q``) and granules (``wr_gran_q``) of the same records at -46.2 ps and -23.6 ps. Neither unit's RTL was changed by this document's retiming, and their designers change both in this revision. 360 MHz is therefore not met by synthesis in this run, and the miss is listed among the known issues.
 
-A third run by ``make synth``, on the RTL of section 4.5 and for the netlist simulation of section 6, gave 762,374 cells and 182,508 um2 with the same 229 macros. Its netlist slack is -114.0 ps (total -290.9 ps) at 4 endpoints, all in the receive buffers' read path from the output count (``u_pread.u_out.count_q``) to ``ret_data_q``, 26 levels. The outbound tracker's write path meets in this run, and the layout slack is +10.8 ps. It ran on two threads in about 16 minutes on the loaded machine.
-
-Two more runs by ``make synth`` were made on the RTL with this revision's fixes merged (the early completion check, the counted errors, the S6 write rule and the retimed tracker front ends). The following table gives them. The second of them differs from the first only by the stray count of the early completion check, which was moved a cycle later, yet its replay paths came out 200 ps slower, so the spread between runs is large.
-
-=============================  ==========================  ==========================
-Figure                         Fourth run                  Fifth run
-=============================  ==========================  ==========================
-Cells                          798,225                     800,615
-Registers                      145,588                     145,593
-Area, cells and macros         188,080 um2                 188,023 um2
-Netlist slack (WNS)            -144.3 ps                   -272.2 ps
-Total negative slack           -3,614.6 ps                 -16,622.1 ps
-Failing endpoints              54                          106
-Layout slack                   +0.2 ps                     +11.3 ps
-Worst path                     early completion check,     replay, store sequence
-                               stray count (41 levels)     to read descriptor (28)
-=============================  ==========================  ==========================
-
-The receive buffers grew by about 45,000 cells for the early completion check, whose 256 records are flops.
-
-The fifth run was repeated by ``make synth`` on the commit "Share one event spreader between link control and the transmit queue for their FCPE events" and gave the same figures to the picosecond, so a run is repeatable on one RTL and the spread comes from small RTL changes. Its worst path starts at the store's sequence number, which fans out to 13 loads from a weak inverter, runs through a ripple subtract of the unacknowledged count (1.33 ns), the Ack compare, the replay start and stop, and the flush of the read descriptor queue (``u_read.u_desc``), which feeds its pointers and the write enable of its 64 entry bits. The early completion check was 80 ps short in the same run, from its record write flags (``wr_valid_q``) through the pass chain to the reservation left at a close (``left_q``), 53 levels.
-
-Both paths were retimed with the cycle behaviour at the ports unchanged. Replay now keeps the count of unacknowledged TLPs in a register, updated from the stored TLP end and the purged Ack distance of the same cycle, with an assertion that it equals the store's sequence less the acknowledged one less 1. The descriptor queue takes its push ahead of the flush, which clears its pointers in the same cycle, so the entry written then is never read. The early completion check selects the reservation left at a close a cycle later, from the pass and write flops it already holds and a copy of the close's own lookup, just before the sum that used it. The sixth run, by ``make synth`` on the commit "Select the early completion check's close reservation a cycle later from the pass flops", gave the figures below.
-
-=============================  ==========================
-Figure                         Sixth run
-=============================  ==========================
-Cells                          798,019
-Registers                      145,615
-Area, cells and macros         187,946 um2
-Netlist slack (WNS)            -87.7 ps
-Total negative slack           -1,234.2 ps
-Failing endpoints              47, all in the outbound tracker
-Layout slack                   +16.2 ps
-Worst path, replay             +214 ps (read descriptor to the output data)
-Worst path, receive buffers    +64 ps (early completion check, write flags to
-                               the owed DWs of the next write, 42 levels)
-Run time, 4 threads            about 20 minutes on the loaded machine
-=============================  ==========================
-
-Replay and the early completion check meet in the sixth run. The 47 failing endpoints are in the outbound tracker, whose RTL was not changed: from the write position (``u_wr_req.pos_q``) to the byte enables (``u_wr_req.bw_q``), 35 levels and -88 ps, of which about 1 ns is four nets of fan-out 66 to 93; from the decoded read address (``u_rd_req.u_decode.addr_q``) to the ring credit (``u_ring.credit_q``), 48 levels and -55 ps; and from the same address to the timeout ticks of the table (``u_table.tick_q``), 37 levels and -28 ps. 360 MHz is therefore not met by synthesis, and the miss is listed among the known issues.
-
-The following table gives cells and area of each kept module in the second run.
+The following table gives cells and area of each kept module in the same run. The area of each module includes its macros.
 
 =================  =========  ==============
 Module             Cells      Area (um2)
 =================  =========  ==============
-frp_link_ctrl      452        74.0
-frp_dl_rx          57,861     8,207.9
-frp_dl_tx          59,764     13,190.3
-frp_replay         42,053     19,107.8
-frp_tx_queue       44,703     20,329.9
-frp_tlp_check      32,048     4,689.8
-frp_rx_buf         216,016    62,378.7
-frp_ob_tracker     234,110    42,705.3
-frp_ib_bridge      61,672     9,611.2
-frp_msg            56         6.5
-frp_regs           13,893     2,144.1
+frp_link_ctrl      535        81.8
+frp_dl_rx          58,915     8,367.4
+frp_dl_tx          59,681     13,160.7
+frp_replay         42,327     19,132.7
+frp_tx_queue       44,698     20,392.7
+frp_tlp_check      32,173     4,677.5
+frp_rx_buf         266,936    69,540.0
+frp_ob_tracker     223,673    40,899.0
+frp_ib_bridge      61,455     9,586.9
+frp_msg            57         6.7
+frp_regs           14,173     2,183.7
 frp_rst_sync       4          0.9
-Top-level glue     71         5.3
+Top-level glue     114        8.9
 =================  =========  ==============
 
-The area of each module includes its macros.
+The retimed data link units of section 3.2 have not been synthesized in the whole design. That run is made on the merged RTL of this revision, with the fixes of the other units.
 
-2.2 Units
+2.2 Earlier Runs
+----------------
+
+Six earlier runs by ``make synth`` missed 360 MHz, each on other paths. The following table gives them in order. The third run gave the netlist of section 6. The fifth was repeated on the same RTL and gave the same figures to the picosecond, so a run is repeatable on one RTL and the spread comes from small RTL changes.
+
+===  =========  ==============  ========  ============================================
+Run  Cells      Netlist slack   Failing   Worst path
+                (ps)            ends
+===  =========  ==============  ========  ============================================
+1    758,989    -415            115       Outbound tracker, chunk end add in the push
+2    762,703    -43.6           3         Outbound tracker, write beat address, 56 levels
+3    762,374    -114.0          4         Receive buffers, read path output count, 26 levels
+4    798,225    -144.3          54        Early completion check, stray count, 41 levels
+5    800,615    -272.2          106       Replay, store sequence to read descriptor, 28 levels
+6    798,019    -87.7           47        Outbound tracker, write position to byte enables, 35 levels
+===  =========  ==============  ========  ============================================
+
+2.3 Units
 ---------
 
-The unit figures below are from the first run, before the retiming. After it, unit runs gave +29.7 ps for the receive buffers, +77.5 ps for replay, +86 ps for the inbound bridge and -17 ps at 2 endpoints for the outbound tracker. The following table gives each unit built alone, measured by ``make synth-unit UNIT=<unit>`` (all of them by ``make synth-units``, about three minutes for the eleven).
+The data link units, the transmit queues and messages were each built alone by ``make synth-unit UNIT=<unit>`` on the RTL of section 2.1 and again after the retiming of section 3.2. The following table gives both. The other six units were not built alone in this revision, because their designers change them in it.
 
-==========  ========  ===========  ==========  ===========  ===========  ========  ===================
-Unit        Cells     Area (um2)   Registers   Netlist      Layout       Failing   Status
+==========  ========  ===========  ==========  ===========  ===========  ========
+Unit        Cells     Area (um2)   Registers   Netlist      Layout       Failing
                                                slack (ps)   slack (ps)   ends
-==========  ========  ===========  ==========  ===========  ===========  ========  ===================
-link_ctrl   467       74.5         117         +932         +1013        0         Met
-dl_rx       57,549    8,199.6      9,001       +63          +183         0         Met
-dl_tx       60,180    13,168.1     8,768       +27          +36          0         Met
-replay      37,887    18,683.2     7,426       +99          +5           0         Met, layout marginal
-tx_queue    43,895    20,307.7     11,315      +111         +70          0         Met
-tlp_check   30,457    4,416.7      4,929       +127         +6           0         Met, layout marginal
-rx_buf      210,305   62,017.5     30,413      -182         +8           1,800     Missed
-ob_tracker  231,012   42,143.2     50,766      -285         -209         884       Missed
-ib_bridge   59,937    8,929.4      11,889      -83          +69          3         Missed at unit ports
-msg         69        7.7          8           +1446        +1442        0         Met
-regs        12,596    2,004.0      3,040       +179         +172         0         Met
-==========  ========  ===========  ==========  ===========  ===========  ========  ===================
+==========  ========  ===========  ==========  ===========  ===========  ========
+dl_rx       58,029    8,280.4      9,181       +162.6       +320.5       0
+  after     58,059    8,285.4      9,181       +619.1       +399.9       0
+dl_tx       60,340    13,187.6     8,768       +128.9       +63.6        0
+  after     59,892    13,160.6     8,773       +80.5        +33.0        0
+replay      42,228    19,104.8     7,463       +201.0       +2.6         0
+  after     42,257    19,126.2     7,487       +137.7       +167.4       0
+tx_queue    43,956    20,428.6     11,320      +57.4        +4.8         0
+  after     45,289    20,688.0     11,931      +98.8        +90.0        0
+msg         69        7.7          8           +1435.8      +1430.5      0
+==========  ========  ===========  ==========  ===========  ===========  ========
 
-No unit holds a latch, a loop or a cell without a library cell. "Layout marginal" marks a layout slack under 3% of the period (83 ps), which is the spread seen between the estimate and routed layouts.
+No unit holds a latch, a loop or a cell without a library cell. The worst netlist slack of each retimed unit now starts at an input port, which a unit run budgets at a third of the period although a flop of the neighbouring unit drives it in the whole design (section 3.3). The transmit queues gained 611 registers for the three header queue heads. Messages were not changed.
 
-The second stage of the LCRC and DLLP CRC check in the receive data link has about 1.4 ns of slack in the unit run. The closest path of that unit is the sequence check after it (``crc2_valid_q`` and ``ctm_i`` to ``next_seq_q``), which meets with +63 ps.
+3 Paths
+=======
 
-3 Paths That Miss 2.778 ns
-==========================
+3.1 Worst Path of Each Unit
+---------------------------
 
-The following table lists the path families with negative netlist slack in the first run, the worst path of each, from ``make synth`` (design) and ``make synth-unit`` (unit). All but the outbound tracker's write path were met in the second run. A family is one pair of start and end registers. "Unit only" marks paths that start at a port driven by a register of another unit and pass in the whole design.
+The following table gives the worst path ending in each kept module in the run of section 2.1 (``make synth``). A path can start in another unit.
 
-==========  ======  ====================================  =======================================  ======  ==========  =========================================================
-Unit        Run     Start                                 End                                      Levels  Slack (ps)  Construct
-==========  ======  ====================================  =======================================  ======  ==========  =========================================================
-ob_tracker  design  ``u_table.cpl_q``                     ``u_ring.arrive_q``                      17      -415        Chunk end add in the push cycle, adder cell on macro pins
-ob_tracker  design  ``u_table.cpl_q``                     ``u_ring.u_end`` macro ``wdata_in``      16      -217        Same sum, written to every register-file row
-ob_tracker  design  ``u_table.cpl_q``                     ``u_ring.credit_q``                      47      -116        Same chunk, then the credit sum
-ob_tracker  design  ``s_axi_arsize``, ``s_axi_arlen``     ``u_rd_req.ar_end_q``                    40      -263        End address from the AXI pins, 64-bit shift and adds
-ob_tracker  design  ``s_axi_awsize``, ``s_axi_awlen``     ``u_wr_req.aw_end_q``                    40      -222        End address from the AXI pins, 64-bit shift and adds
-ob_tracker  design  ``u_rd_req.ar_addr_q``                ``u_rd_req.cur_q``, ``u_np_out``         42-52   -52         Next piece address and window decode in one cycle
-ob_tracker  design  ``u_wr_req.beat_addr_q``              ``u_wr_req.u_np_out``                    50      -21         Next piece address and window decode in one cycle
-ob_tracker  unit    ``cfg_i`` (windows)                   ``u_rd_req``, ``u_wr_req``, ``u_table``  35-45   -261        Unit only, 64-bit window compares and offset add
-ob_tracker  unit    ``cfg_i`` (windows)                   ``s_axi_arready``                        26      -129        Unit only, ready through the window decode
-rx_buf      unit    ``u_front.b_end_data_q``              ``u_job``, ``u_pq``, ``u_npq`` entries   44-46   -182        Five-slot serial credit and space loop, packed writes
-rx_buf      unit    ``p_free_ptr_q``                      ``drop_data_q``                          55      -149        Ring space into the same loop, serial drop sums
-rx_buf      unit    ``u_pread.inflight_q``                ``u_fc.allocated_q``                     21      -147        Pop on 38 loads, then the credit add
-rx_buf      design  ``u_front.b_seg_data_q``              ``u_fc.allocated_q``                     51      -171        Serial credit loop, then the credit add
-rx_buf      design  ``u_front.open_q``                    ``u_front.alloc_c_q``, ``alloc_p_q``     39      -135        Six chained pointer adds over the segments
-replay      design  ``u_store.next_seq_q``                ``u_read.slots_used_q``                  33      -9          Read slot count from the store sequence in one cycle
-ib_bridge   unit    ``cfg_i`` (MSI and firewall windows)  ``u_wr.b_kind_q``, ``u_rd.b_report_q``   37-40   -83         Unit only, 16 window compares in the classify stage
-==========  ======  ====================================  =======================================  ======  ==========  =========================================================
+============  ==========  ======  ====================================================  ============================================
+Module        Slack (ps)  Levels  Start                                                 End
+============  ==========  ======  ====================================================  ============================================
+ob_tracker    -98.8       53      ``u_rd_req.u_decode.high_q``                          ``u_ring.credit_q``
+rx_buf        -49.6       47      ``u_cpl_check.wr_valid_q``                            ``u_cpl_check.log_hdr_q``
+ib_bridge     +166.9      38      ``u_wr.a_hdr_q``                                      ``u_wr.b_desc_q``
+regs          +178.6      19      ``apb_paddr``                                         ``cfg_q``
+dl_rx         +292.8      38      ``u_seq.next_seq_q``                                  ``u_seq.next_seq_q``
+tx_queue      +307.5      38      ``u_cpl_hdr.buf_rd_q``                                ``p_foreign_q``
+dl_tx         +346.3      19      ``u_lcrc.s1_sop_q``                                   ``u_lcrc.s2_data_q``
+replay        +390.7      37      ``u_read.u_desc.rd_ptr_q``                            ``u_read.u_desc.count_q``
+link_ctrl     +410.7      36      ``u_replay/u_read.out_valid_q``, through the          ``resend_q``
+                                  packer and the DLLP sent flags of ``u_dl_tx``
+tlp_check     +547.5      24      ``u_ecrc.state_q``                                    ``err_q``
+msg           +2230.5     6       ``u_regs/u_ctm.clear_q``                              ``intx_q``
+rst_sync      +2585.7     1       ``sync_q[0]``                                         ``sync_q[1]``
+Outputs       +198.6      23      ``u_ob_tracker/u_wr_req.open_q``                      ``s_axi_wready``
+============  ==========  ======  ====================================================  ============================================
 
-Each of these is written up for the unit's designers with a suggested change, and none is eased in the constraints. The figures change with the RTL and are taken again with the targets named above.
+Seven modules have a worst path above 30 levels. The run lists the five worst paths of each module, so deeper paths with more slack are not shown by it.
+
+3.2 Retimed Paths
+-----------------
+
+The following table gives the paths of the data link units and the transmit queues that were changed, with their levels and slack before and after, from ``make synth-unit UNIT=<unit>``. "Layout" marks the layout slack, the other rows give the netlist slack. A slack written as "over" is that of the last path the run lists for the module, when the changed path is no longer among them.
+
+==========  ====================================================  ======  ==========  ======  ==========
+Unit        Path                                                  Levels  Slack (ps)  Levels  Slack (ps)
+                                                                  before  before      after   after
+==========  ====================================================  ======  ==========  ======  ==========
+dl_rx       ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``          43      +162.6      29      +619.1
+tx_queue    ``u_np_hdr.buf_rd_q`` to ``p_foreign_q``              48      +57.4       none    none
+tx_queue    ``u_np_hdr.buf_rd_q`` to ``u_fmt.sel_data_dw_q``      40      +368        none    none
+tx_queue    Layout, ``u_np_hdr.buf_rd_q`` to ``p_foreign_q``      48      +4.8        none    none
+tx_queue    Deepest path from a flop after the change,                                29      +519.2
+            ``g_credit[0].u_credit.data_used_q`` to
+            ``u_cpl_hdr.g_head_reg.head_q``
+replay      ``u_read.read_ptr_q`` to ``u_read.out_pos_q``         34      +201.0      --      over +185
+replay      ``u_read.read_ptr_q`` to ``u_read.u_desc.rd_ptr_q``   33      +212        --      over +185
+replay      Layout, ``u_store.write_ptr_q`` to ``unacked_q``      30      +2.6        27      +167.4
+replay      Layout, ``u_read.read_ptr_q`` to                      --      +140.6      --      over +186
+            ``u_read.out_data_q``
+dl_tx       ``replay_valid_i`` to ``u_pack.eop_pos_q``            31      +157        --      over +284
+==========  ====================================================  ======  ==========  ======  ==========
+
+The changes are these:
+
+- Receive data link. The sequence check compares each lane with NEXT_RCV_SEQ plus each possible count of earlier accepts. The new NEXT_RCV_SEQ was the 12-bit sum of NEXT_RCV_SEQ and the accept count at the end of the lane chain. It is now selected from the same sums (plus 0 to 4), which the compare already needs, so no adder follows the chain. The assertion ``a_next_seq_sum`` checks the select against the sum.
+- Transmit queues. The read pointer of each header queue's three-entry head buffer fanned out into every bit of the head select, and the credit, order and cancel checks, the round robin, the pop and the posted counts followed it in one cycle. Each header queue now keeps its head in a register loaded with the entry that the read pointer will select next, and the pop only chooses between two prepared values (``a_txq_fifo_head_reg``). The pop also selects the next posted sent and foreign counts from sums taken beforehand. Before, the paths from the heads to the formatter and the queue pointers had 37 to 40 levels. After, the deepest path that the run lists from a flop has 29.
+- Replay reader. The realign stage subtracted its 14-bit read pointer from the end pointer, compared the rest with a beat and added the take to the offset before the hand-over decision. The length of each TLP is now taken at its index read and queued with the end pointer, and the rest is counted down in ``remain_q`` with a flag for the last beat (``a_remain_same``, ``a_last_beat_same``). The output data register loads whenever the output is free, so the hand-over decision no longer drives the enable of its 1,024 flops.
+- Replay count. The stored TLP end comes late, behind the buffer room and the write pointer's fan-out into the store's rotate. The four possible next counts of unacknowledged TLPs are summed beforehand, and the stored end and the purge only select (``a_unacked_count``).
+- Transmit data link. A DLLP and a TLP that fit a region together also fit as the DLLP alone, so the packer takes a DLLP whenever it fits, without the fragment (``a_both_fits_dllp``). The region limits, the end position, the next write pointer and the fill are worked out for the new and the replayed fragment in parallel, and the source choice and the append decision only select (``a_wr_step``, ``a_fill_step``, ``a_tlp_end_sum``). The TLP take is decided for each source, so each ready reads only its own source's limits.
+
+In the run of section 2.1 the path from replay's output valid (``u_replay/u_read.out_valid_q``) through the packer and the DLLP sent flags to link control's ``resend_q`` had 36 levels. The DLLP take no longer reads the TLP sources, so that path now starts at the DLLP queue. The whole-design figures after the retiming come from the run on the merged RTL.
+
+The unit figures move between runs on small changes. The transmit data link's worst path, from ``tx_tlp_i`` or ``replay_beat_i`` at a unit port, read +128.9 ps, +51.2 ps, +102.3 ps and +80.5 ps in four runs on changes of the packer that did not touch it.
+
+3.3 Paths Left
+--------------
+
+The following paths of the base run still exceed about 30 levels or miss 360 MHz. They are in units that other designers change in this revision, and the figures are those of section 3.1 (``make synth``).
+
+============  ==========  ======  ===============================================================
+Module        Slack (ps)  Levels  Path
+============  ==========  ======  ===============================================================
+ob_tracker    -98.8       53      ``u_rd_req.u_decode.high_q`` to ``u_ring.credit_q``
+rx_buf        -49.6       47      ``u_cpl_check.wr_valid_q`` to ``u_cpl_check.log_hdr_q``
+ib_bridge     +166.9      38      ``u_wr.a_hdr_q`` to ``u_wr.b_desc_q``
+============  ==========  ======  ===============================================================
+
+The following paths of the retimed units start at a unit port and are worst only in the unit run, which budgets a third of the period outside each port. In the whole design each of these ports is driven from a flop of the neighbouring unit, or close to one. The figures are from ``make synth-unit UNIT=<unit>`` after the retiming.
+
+==========  ==================================================  ======  ==========  ==========
+Unit        Path                                                Levels  Slack (ps)  Layout
+                                                                                    slack (ps)
+==========  ==================================================  ======  ==========  ==========
+dl_tx       ``replay_beat_i`` to ``replay_ready_o``             15      +80.5       +33.0
+dl_tx       ``tx_tlp_i`` to ``u_lcrc.s1_x_q``                   16      +107.1      +34.8
+replay      ``rx_acknak_i`` to ``u_read.desc_seq_q``            25      +137.7      --
+tx_queue    ``ctm_i`` to ``u_p_data.ram_count_q``               12      +98.8       --
+tx_queue    ``dl_up_i`` to ``u_np_hdr.g_head_reg.head_q``       --      --          +90.0
+==========  ==================================================  ======  ==========  ==========
+
+The run lists only the worst paths of each module, so a deeper path with more slack can still be above 30 levels in the whole design, in particular one that crosses from one data link unit into another. The run on the merged RTL gives the levels of the paths that remain.
 
 4 Placement and Routing
 =======================
