@@ -28,8 +28,6 @@ module frp_dl_rx_seq
     output err_cnt_t                   err_o
 );
 
-  localparam int unsigned CNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam logic [SEQ_W-1:0] DUP_WINDOW = SEQ_W'(2048);
   localparam int unsigned TIMER_W = 16;
 
@@ -71,7 +69,7 @@ module frp_dl_rx_seq
   logic [SLOTS-1:0]            nak_event;
   logic                        nak_new;
   logic                        nak_sched_d;
-  logic [CNT_W-1:0]            accepted;
+  logic [SLOTS:0]              accepted;
   logic [SLOTS:0][SEQ_W-1:0]   seq_plus;
   logic [SEQ_W-1:0]            next_seq_d;
 
@@ -100,20 +98,30 @@ module frp_dl_rx_seq
   // only while none is scheduled, and the next accepted TLP clears that.
   // The chain runs whatever the state. Outside DL_Active or in containment
   // the flush below discards its state updates and the outputs are gated,
-  // which keeps ctm_i off the long path into NEXT_RCV_SEQ.
+  // which keeps ctm_i off the long path into NEXT_RCV_SEQ. The count of
+  // accepts is kept one-hot, so each lane and the final select are AND-OR
+  // terms rather than a counter and its decode.
   always_comb begin
     logic sched;
-    accepted  = '0;
+    logic matched;
+    logic behind_here;
+    accepted  = (SLOTS + 1)'(1);
     sched     = nak_sched_q;
     nak_new   = 1'b0;
     accept    = '0;
     duplicate = '0;
     nak_event = '0;
     for (int e = 0; e < SLOTS; e++) begin
+      matched     = 1'b0;
+      behind_here = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        matched     = matched || (accepted[j] && match[e][j]);
+        behind_here = behind_here || (accepted[j] && behind[e][j]);
+      end
       if (tlp_good[e]) begin
-        if (match[e][SLOT_W'(accepted)]) begin
+        if (matched) begin
           accept[e] = 1'b1;
-        end else if (behind[e][SLOT_W'(accepted)]) begin
+        end else if (behind_here) begin
           duplicate[e] = 1'b1;
         end else begin
           nak_event[e] = 1'b1;
@@ -123,7 +131,7 @@ module frp_dl_rx_seq
         nak_event[e] = 1'b1;
       end
       if (accept[e]) begin
-        accepted = accepted + 1'b1;
+        accepted = accepted << 1;
         sched    = 1'b0;
       end
       if (nak_event[e]) begin
@@ -135,11 +143,9 @@ module frp_dl_rx_seq
   end
 
   always_comb begin
-    next_seq_d = seq_plus[0];
-    for (int count = 1; count <= SLOTS; count++) begin
-      if (accepted == CNT_W'(count)) begin
-        next_seq_d = seq_plus[count];
-      end
+    next_seq_d = '0;
+    for (int count = 0; count <= SLOTS; count++) begin
+      next_seq_d = next_seq_d | (seq_plus[count] & {SEQ_W{accepted[count]}});
     end
   end
 
@@ -342,7 +348,8 @@ module frp_dl_rx_seq
 
   `FRP_ASSERT(a_accept_only_active, |seq_o.end_ok |-> (dl_state_i == DL_ACTIVE) && !ctm_active_i)
   `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
-  `FRP_ASSERT(a_next_seq_sum, next_seq_d == next_seq_q + SEQ_W'(accepted))
+  `FRP_ASSERT(a_next_seq_sum, next_seq_d == next_seq_q + SEQ_W'($countones(accept)))
+  `FRP_ASSERT(a_accepted_onehot, $onehot(accepted))
   `FRP_ASSERT(
       a_req_drops_after_sent,
       acknak_sent_i && !timer_expired && !(|duplicate) && !nak_new && !flush |=> !acknak_req_o.valid)

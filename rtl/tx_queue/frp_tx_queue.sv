@@ -230,8 +230,14 @@ module frp_tx_queue
   // stalls mid-TLP on the fabric.
   logic [PAYLOADS_W-1:0] p_payloads_q;
   logic [PAYLOADS_W-1:0] cpl_payloads_q;
+  logic [PAYLOADS_W-1:0] p_payloads_in;
+  logic [PAYLOADS_W-1:0] cpl_payloads_in;
   logic                  p_claim;
   logic                  cpl_claim;
+
+  // The claim comes late from the grant, so it only selects between sums
+  assign p_payloads_in   = p_payloads_q + PAYLOADS_W'(pd_push && ob_pd_i.last);
+  assign cpl_payloads_in = cpl_payloads_q + PAYLOADS_W'(cd_push && ib_cd_i.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,9 +247,8 @@ module frp_tx_queue
       p_payloads_q   <= '0;
       cpl_payloads_q <= '0;
     end else begin
-      p_payloads_q <= p_payloads_q + PAYLOADS_W'(pd_push && ob_pd_i.last) - PAYLOADS_W'(p_claim);
-      cpl_payloads_q <= cpl_payloads_q + PAYLOADS_W'(cd_push && ib_cd_i.last)
-                      - PAYLOADS_W'(cpl_claim);
+      p_payloads_q   <= p_claim ? p_payloads_in - 1'b1 : p_payloads_in;
+      cpl_payloads_q <= cpl_claim ? cpl_payloads_in - 1'b1 : cpl_payloads_in;
     end
   end
 
