@@ -38,6 +38,8 @@ module frp_tx_queue_credit
   logic [FC_DATA_W-1:0] data_limit_q;
   logic [ FC_HDR_W-1:0] hdr_used_q;
   logic [FC_DATA_W-1:0] data_used_q;
+  logic [ FC_HDR_W-1:0] hdr_avail_q;
+  logic [FC_DATA_W-1:0] data_avail_q;
 
   // ===========================================================================
   // Gate
@@ -51,11 +53,13 @@ module frp_tx_queue_credit
   logic                 hdr_ok;
   logic                 data_ok;
 
-  // A TLP fits while (limit - (consumed + needed)) mod 2^N is at most 2^(N-1)
+  // A TLP fits while (limit - (consumed + needed)) mod 2^N is at most 2^(N-1).
+  // The limit less the consumed count is kept in a register of its own, so
+  // the gate takes one subtract from flops ahead of the grant.
   assign hdr_after  = hdr_used_q + FC_HDR_W'(1);
   assign data_after = data_used_q + FC_DATA_W'(need_data_i);
-  assign hdr_room   = hdr_limit_q - hdr_after;
-  assign data_room  = data_limit_q - data_after;
+  assign hdr_room   = hdr_avail_q - FC_HDR_W'(1);
+  assign data_room  = data_avail_q - FC_DATA_W'(need_data_i);
   assign hdr_ok     = hdr_inf_q || (hdr_room <= HDR_HALF);
   assign data_ok    = data_inf_q || (need_data_i == '0) || (data_room <= DATA_HALF);
 
@@ -73,6 +77,7 @@ module frp_tx_queue_credit
   logic       [SLOTS-1:0] update_bad;
   logic                   update_good;
   fc_credit_t             update_value;
+  fc_credit_t             update_avail;
 
   // The credits an UpdateFC would leave available may not exceed half the
   // counter range, and an infinite field must stay zero. A bad UpdateFC is
@@ -83,6 +88,7 @@ module frp_tx_queue_credit
   always_comb begin
     update_good  = 1'b0;
     update_value = '0;
+    update_avail = '0;
     for (int e = 0; e < SLOTS; e++) begin
       logic [ FC_HDR_W-1:0] hdr_offer;
       logic [FC_DATA_W-1:0] data_offer;
@@ -99,6 +105,8 @@ module frp_tx_queue_credit
         update_good       = 1'b1;
         update_value.hdr  = rx_fc_i[e].hdr;
         update_value.data = rx_fc_i[e].data;
+        update_avail.hdr  = hdr_offer;
+        update_avail.data = data_offer;
       end
     end
   end
@@ -121,6 +129,8 @@ module frp_tx_queue_credit
       data_limit_q <= '0;
       hdr_used_q   <= '0;
       data_used_q  <= '0;
+      hdr_avail_q  <= '0;
+      data_avail_q <= '0;
     end else if (clear_i) begin
       loaded_q     <= 1'b0;
       hdr_inf_q    <= 1'b0;
@@ -129,6 +139,8 @@ module frp_tx_queue_credit
       data_limit_q <= '0;
       hdr_used_q   <= '0;
       data_used_q  <= '0;
+      hdr_avail_q  <= '0;
+      data_avail_q <= '0;
     end else if (init_valid_i) begin
       loaded_q     <= 1'b1;
       hdr_inf_q    <= (init_i.hdr == '0);
@@ -137,6 +149,8 @@ module frp_tx_queue_credit
       data_limit_q <= init_limit.data;
       hdr_used_q   <= '0;
       data_used_q  <= '0;
+      hdr_avail_q  <= init_limit.hdr;
+      data_avail_q <= init_limit.data;
     end else begin
       if (update_good) begin
         hdr_limit_q  <= hdr_inf_q ? hdr_limit_q : update_value.hdr;
@@ -145,6 +159,15 @@ module frp_tx_queue_credit
       if (consume_i) begin
         hdr_used_q  <= hdr_after;
         data_used_q <= data_after;
+      end
+
+      // No TLP is granted in the cycle of an UpdateFC
+      if (consume_i) begin
+        hdr_avail_q  <= hdr_room;
+        data_avail_q <= data_room;
+      end else if (update_good) begin
+        hdr_avail_q  <= hdr_inf_q ? hdr_avail_q : update_avail.hdr;
+        data_avail_q <= data_inf_q ? data_avail_q : update_avail.data;
       end
     end
   end
@@ -169,6 +192,7 @@ module frp_tx_queue_credit
   assign update_only = update_good && !clear_i;
 
   `FRP_ASSERT(a_txq_credit_consume_ok, consume_i |-> ok_o)
+  `FRP_ASSERT(a_txq_credit_avail, (hdr_avail_q == hdr_left) && (data_avail_q == data_left))
   `FRP_ASSERT(a_txq_credit_no_race, !(consume_i && update))
   // never more in flight than the partner advertised
   `FRP_ASSERT(a_txq_credit_hdr_within, (consume_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
