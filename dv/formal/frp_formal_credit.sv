@@ -201,7 +201,8 @@ module frp_formal_credit
   end
 
   // Lemmas that make the proof one-step inductive: the design's counters are
-  // the low bits of the wide ones, and a finite gap stays in range.
+  // the low bits of the wide ones, its available credits are their
+  // difference, and a finite gap stays in range.
   always_comb begin
     if (rst_ni && !init_q) begin
       l_loaded : assert (u_dut.loaded_q == loaded_q);
@@ -210,6 +211,8 @@ module frp_formal_credit
       l_hdr_used : assert (u_dut.hdr_used_q == hdr_used_q[FC_HDR_W-1:0]);
       l_data_limit : assert (u_dut.data_limit_q == data_adv_q[FC_DATA_W-1:0]);
       l_data_used : assert (u_dut.data_used_q == data_used_q[FC_DATA_W-1:0]);
+      l_hdr_avail : assert (u_dut.hdr_avail_q == FC_HDR_W'(hdr_adv_q - hdr_used_q));
+      l_data_avail : assert (u_dut.data_avail_q == FC_DATA_W'(data_adv_q - data_used_q));
       l_hdr_gap : assert (!loaded_q || hdr_inf_q || (hdr_gap <= HDR_GAP_MAX));
       l_data_gap : assert (!loaded_q || data_inf_q || (data_gap <= DATA_GAP_MAX));
     end
@@ -262,6 +265,10 @@ module frp_formal_credit
   l_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loaded_q |-> ((hdr_inf_q || (hdr_gap <= HDR_GAP_MAX)) && (data_inf_q || (data_gap <= DATA_GAP_MAX))));
+  l_avail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_dut.hdr_avail_q == FC_HDR_W'(hdr_adv_q - hdr_used_q))
+      && (u_dut.data_avail_q == FC_DATA_W'(data_adv_q - data_used_q)));
 
 `endif
 
