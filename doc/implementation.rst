@@ -129,9 +129,42 @@ frp_rst_sync       4          0.9
 Top-level glue     114        8.9
 =================  =========  ==============
 
-The retimed data link units of section 3.2 have not been synthesized in the whole design. That run is made on the merged RTL of this revision, with the fixes of the other units.
+2.2 Runs With the Retimed Units
+-------------------------------
 
-2.2 Earlier Runs
+The design was synthesized again by ``make synth`` with the retimed data link units and transmit queues of section 3.2, while the other units were still those of section 2.1. The first run is on the RTL of the commit "Decide the packer's TLP take for each source, so each ready reads only its own source's limits". The receive sequence check and the transmit queue's payload counts were changed after it, because they still had 35 and 33 levels there, and the second run is on the commit "Keep the receive sequence check's accept count one-hot, and select the transmit payload counts from precomputed sums". The credit gate register of section 3.2 came after both runs. The following table gives them.
+
+=============================  ==========================  ==========================
+Figure                         First run                   Second run
+=============================  ==========================  ==========================
+Cells                          810,862                     @C2@
+Registers                      146,476                     @R2@
+Area, cells and macros         188,476 um2                 @A2@
+Netlist slack (WNS)            +6.7 ps                     @W2@
+Failing endpoints              0                           @F2@
+Layout slack                   +13.9 ps                    @E2@
+Worst path                     Early completion check,     @P2@
+                               ``wr_valid_q`` to
+                               ``wr_dws_q``, 46 levels
+Run time, 3 threads            about 32 minutes            @T2@
+=============================  ==========================  ==========================
+
+The first run meets 360 MHz at the slow corner, although the outbound tracker and the receive buffers were not changed from section 2.1. Their worst paths moved from -98.8 ps to +78 ps (55 levels) and from -49.6 ps to +6.7 ps (46 levels) between the two runs, which is the spread of section 1.5 and no fix. The following table gives the worst path ending in each retimed module in both runs.
+
+==========  ====================================================  ======  ==========  ======  ==========
+Module      Worst path in the first run                           Levels  Slack (ps)  Levels  Slack (ps)
+                                                                  first   first       second  second
+==========  ====================================================  ======  ==========  ======  ==========
+dl_rx       ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``          35      +360.2      @L_RX@
+dl_tx       ``u_replay/active_q`` to ``u_pack.ring_q``            29      +239.6      @L_TX@
+replay      ``active_q`` to ``u_store.pend_q``                    23      +508        @L_RP@
+tx_queue    ``g_credit[0].u_credit.data_used_q`` to               33      +191.4      @L_TQ@
+            ``cpl_payloads_q``
+link_ctrl   ``u_dl_tx/u_pack.wr_q`` to ``resend_q``               29      +725        @L_LC@
+msg         ``u_regs/u_ctm.clear_q`` to ``intx_q``                7       +2219       @L_MS@
+==========  ====================================================  ======  ==========  ======  ==========
+
+2.3 Earlier Runs
 ----------------
 
 Six earlier runs by ``make synth`` missed 360 MHz, each on other paths. The following table gives them in order. The third run gave the netlist of section 6. The fifth was repeated on the same RTL and gave the same figures to the picosecond, so a run is repeatable on one RTL and the spread comes from small RTL changes.
@@ -148,7 +181,7 @@ Run  Cells      Netlist slack   Failing   Worst path
 6    798,019    -87.7           47        Outbound tracker, write position to byte enables, 35 levels
 ===  =========  ==============  ========  ============================================
 
-2.3 Units
+2.4 Units
 ---------
 
 The data link units, the transmit queues and messages were each built alone by ``make synth-unit UNIT=<unit>`` on the RTL of section 2.1 and again after the retiming of section 3.2. The following table gives both. The other six units were not built alone in this revision, because their designers change them in it.
@@ -158,13 +191,13 @@ Unit        Cells     Area (um2)   Registers   Netlist      Layout       Failing
                                                slack (ps)   slack (ps)   ends
 ==========  ========  ===========  ==========  ===========  ===========  ========
 dl_rx       58,029    8,280.4      9,181       +162.6       +320.5       0
-  after     58,059    8,285.4      9,181       +619.1       +399.9       0
+  after     58,028    8,280.4      9,181       +669.6       +493.7       0
 dl_tx       60,340    13,187.6     8,768       +128.9       +63.6        0
   after     59,892    13,160.6     8,773       +80.5        +33.0        0
 replay      42,228    19,104.8     7,463       +201.0       +2.6         0
   after     42,257    19,126.2     7,487       +137.7       +167.4       0
 tx_queue    43,956    20,428.6     11,320      +57.4        +4.8         0
-  after     45,289    20,688.0     11,931      +98.8        +90.0        0
+  after     45,160    20,663.6     11,931      +141.1       +45.8        0
 msg         69        7.7          8           +1435.8      +1430.5      0
 ==========  ========  ===========  ==========  ===========  ===========  ========
 
@@ -208,13 +241,13 @@ The following table gives the paths of the data link units and the transmit queu
 Unit        Path                                                  Levels  Slack (ps)  Levels  Slack (ps)
                                                                   before  before      after   after
 ==========  ====================================================  ======  ==========  ======  ==========
-dl_rx       ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``          43      +162.6      29      +619.1
+dl_rx       ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``          43      +162.6      --      over +687
+dl_rx       ``u_seq.next_seq_q`` to ``u_seq.ack_timer_q``         32      +316        30      +669.6
 tx_queue    ``u_np_hdr.buf_rd_q`` to ``p_foreign_q``              48      +57.4       none    none
 tx_queue    ``u_np_hdr.buf_rd_q`` to ``u_fmt.sel_data_dw_q``      40      +368        none    none
 tx_queue    Layout, ``u_np_hdr.buf_rd_q`` to ``p_foreign_q``      48      +4.8        none    none
-tx_queue    Deepest path from a flop after the change,                                29      +519.2
-            ``g_credit[0].u_credit.data_used_q`` to
-            ``u_cpl_hdr.g_head_reg.head_q``
+tx_queue    Deepest path from a flop after the change,                                14      +746.3
+            ``u_p_data.inflight_q`` to ``u_p_data.rd_ptr_q``
 replay      ``u_read.read_ptr_q`` to ``u_read.out_pos_q``         34      +201.0      --      over +185
 replay      ``u_read.read_ptr_q`` to ``u_read.u_desc.rd_ptr_q``   33      +212        --      over +185
 replay      Layout, ``u_store.write_ptr_q`` to ``unacked_q``      30      +2.6        27      +167.4
@@ -225,8 +258,8 @@ dl_tx       ``replay_valid_i`` to ``u_pack.eop_pos_q``            31      +157  
 
 The changes are these:
 
-- Receive data link. The sequence check compares each lane with NEXT_RCV_SEQ plus each possible count of earlier accepts. The new NEXT_RCV_SEQ was the 12-bit sum of NEXT_RCV_SEQ and the accept count at the end of the lane chain. It is now selected from the same sums (plus 0 to 4), which the compare already needs, so no adder follows the chain. The assertion ``a_next_seq_sum`` checks the select against the sum.
-- Transmit queues. The read pointer of each header queue's three-entry head buffer fanned out into every bit of the head select, and the credit, order and cancel checks, the round robin, the pop and the posted counts followed it in one cycle. Each header queue now keeps its head in a register loaded with the entry that the read pointer will select next, and the pop only chooses between two prepared values (``a_txq_fifo_head_reg``). The pop also selects the next posted sent and foreign counts from sums taken beforehand. Before, the paths from the heads to the formatter and the queue pointers had 37 to 40 levels. After, the deepest path that the run lists from a flop has 29.
+- Receive data link. The sequence check compares each lane with NEXT_RCV_SEQ plus each possible count of earlier accepts. The new NEXT_RCV_SEQ was the 12-bit sum of NEXT_RCV_SEQ and the accept count at the end of the lane chain. It is now selected from the same sums (plus 0 to 4), which the compare already needs, and the count is carried one-hot along the chain, so neither a counter nor an adder follows it. The assertions ``a_next_seq_sum`` and ``a_accepted_onehot`` check the select against the sum.
+- Transmit queues. The read pointer of each header queue's three-entry head buffer fanned out into every bit of the head select, and the credit, order and cancel checks, the round robin, the pop and the posted counts followed it in one cycle. Each header queue now keeps its head in a register loaded with the entry that the read pointer will select next, and the pop only chooses between two prepared values (``a_txq_fifo_head_reg``). The pop and the payload claim also select the next posted sent, foreign and payload counts from sums taken beforehand. Each credit gate keeps the limit less the consumed count in a register of its own (``a_txq_credit_avail``), so the gate subtracts the need from one flop instead of adding it to the consumed count and subtracting the sum from the limit. Before, the paths from the heads to the formatter and the queue pointers had 37 to 40 levels. After, every path that the run lists for a module of the unit starts at a port but one, of 14 levels.
 - Replay reader. The realign stage subtracted its 14-bit read pointer from the end pointer, compared the rest with a beat and added the take to the offset before the hand-over decision. The length of each TLP is now taken at its index read and queued with the end pointer, and the rest is counted down in ``remain_q`` with a flag for the last beat (``a_remain_same``, ``a_last_beat_same``). The output data register loads whenever the output is free, so the hand-over decision no longer drives the enable of its 1,024 flops.
 - Replay count. The stored TLP end comes late, behind the buffer room and the write pointer's fan-out into the store's rotate. The four possible next counts of unacknowledged TLPs are summed beforehand, and the stored end and the purge only select (``a_unacked_count``).
 - Transmit data link. A DLLP and a TLP that fit a region together also fit as the DLLP alone, so the packer takes a DLLP whenever it fits, without the fragment (``a_both_fits_dllp``). The region limits, the end position, the next write pointer and the fill are worked out for the new and the replayed fragment in parallel, and the source choice and the append decision only select (``a_wr_step``, ``a_fill_step``, ``a_tlp_end_sum``). The TLP take is decided for each source, so each ready reads only its own source's limits.
@@ -250,16 +283,16 @@ ib_bridge     +166.9      38      ``u_wr.a_hdr_q`` to ``u_wr.b_desc_q``
 
 The following paths of the retimed units start at a unit port and are worst only in the unit run, which budgets a third of the period outside each port. In the whole design each of these ports is driven from a flop of the neighbouring unit, or close to one. The figures are from ``make synth-unit UNIT=<unit>`` after the retiming.
 
-==========  ==================================================  ======  ==========  ==========
-Unit        Path                                                Levels  Slack (ps)  Layout
-                                                                                    slack (ps)
-==========  ==================================================  ======  ==========  ==========
-dl_tx       ``replay_beat_i`` to ``replay_ready_o``             15      +80.5       +33.0
-dl_tx       ``tx_tlp_i`` to ``u_lcrc.s1_x_q``                   16      +107.1      +34.8
-replay      ``rx_acknak_i`` to ``u_read.desc_seq_q``            25      +137.7      --
-tx_queue    ``ctm_i`` to ``u_p_data.ram_count_q``               12      +98.8       --
-tx_queue    ``dl_up_i`` to ``u_np_hdr.g_head_reg.head_q``       --      --          +90.0
-==========  ==================================================  ======  ==========  ==========
+==========  ======================================================  ======  ==========  ==========
+Unit        Path                                                    Levels  Slack (ps)  Layout
+                                                                                        slack (ps)
+==========  ======================================================  ======  ==========  ==========
+dl_tx       ``replay_beat_i`` to ``replay_ready_o``                 15      +80.5       +33.0
+dl_tx       ``tx_tlp_i`` to ``u_lcrc.s1_x_q``                       16      +107.1      +34.8
+replay      ``rx_acknak_i`` to ``u_read.desc_seq_q``                25      +137.7      --
+tx_queue    ``rx_fc_i`` to ``g_credit[1].u_credit.data_avail_q``    25      +141.1      --
+tx_queue    ``ctm_i`` to ``u_p_data.buf_q``                         --      --          +45.8
+==========  ======================================================  ======  ==========  ==========
 
 The run lists only the worst paths of each module, so a deeper path with more slack can still be above 30 levels in the whole design, in particular one that crosses from one data link unit into another. The run on the merged RTL gives the levels of the paths that remain.
 

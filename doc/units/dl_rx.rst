@@ -54,7 +54,7 @@ The CRC16 of the DLLP body DW is one constant matrix and a constant, compared wi
 4.1 TLP Outcome
 ---------------
 
-The up to four TLPs that end in a beat are checked in position order. A TLP's expected sequence number is NEXT_RCV_SEQ plus the number of TLPs accepted earlier in the same beat. Every lane is compared with each possible count in parallel, so the lane chain is only a select. The new NEXT_RCV_SEQ is selected from the same sums (NEXT_RCV_SEQ plus 0 to 4) by the count of accepts, so no adder follows the chain. The following table gives the outcome of a TLP in DL_Active (and with containment inactive), where "good" means a matching LCRC and a clear receive-error flag.
+The up to four TLPs that end in a beat are checked in position order. A TLP's expected sequence number is NEXT_RCV_SEQ plus the number of TLPs accepted earlier in the same beat. Every lane is compared with each possible count in parallel, so the lane chain is only a select. The count of earlier accepts is carried one-hot along the chain, and the new NEXT_RCV_SEQ is selected from the same sums (NEXT_RCV_SEQ plus 0 to 4) by that count, so no counter or adder follows the chain. The following table gives the outcome of a TLP in DL_Active (and with containment inactive), where "good" means a matching LCRC and a clear receive-error flag.
 
 =========================================  ===============================================  ==================
 TLP                                        Action                                           Error counted

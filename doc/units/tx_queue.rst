@@ -47,7 +47,7 @@ The queue entry keeps the header, the request's index and NP data DW, its order 
 3 Credit Gates
 ==============
 
-Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one.
+Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one. Each gate keeps CREDIT_LIMIT - CREDITS_CONSUMED in a register of its own beside the two counters, so the test subtracts the need from one register. A grant lowers it by the need, and an UpdateFC sets it to the new limit less the consumed count, which the UpdateFC check already forms. The assertion ``a_txq_credit_avail`` checks it against the limit and the consumed count.
 
 The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i``, which carries every flow control DLLP of a beat in its end slot (kind UPDATE, while DL_Up is high), sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
@@ -147,4 +147,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +98.8 ps and a layout estimate of +90.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``ctm_i`` and ``dl_up_i``), which the registers and link control drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop selects the next posted counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +98.8 ps and a layout estimate of +90.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``ctm_i`` and ``dl_up_i``), which the registers and link control drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
