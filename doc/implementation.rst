@@ -137,32 +137,41 @@ The design was synthesized again by ``make synth`` with the retimed data link un
 =============================  ==========================  ==========================
 Figure                         First run                   Second run
 =============================  ==========================  ==========================
-Cells                          810,862                     @C2@
-Registers                      146,476                     @R2@
-Area, cells and macros         188,476 um2                 @A2@
-Netlist slack (WNS)            +6.7 ps                     @W2@
-Failing endpoints              0                           @F2@
-Layout slack                   +13.9 ps                    @E2@
-Worst path                     Early completion check,     @P2@
-                               ``wr_valid_q`` to
-                               ``wr_dws_q``, 46 levels
-Run time, 3 threads            about 32 minutes            @T2@
+Cells                          810,862                     811,256
+Registers                      146,476                     146,476
+Area, cells and macros         188,476 um2                 188,446 um2
+Netlist slack (WNS)            +6.7 ps                     -76.2 ps
+Total negative slack           0 ps                        -9,143.4 ps
+Failing endpoints              0                           143
+Layout slack                   +13.9 ps                    +32.0 ps
+Worst path                     Early completion check,     Early completion check,
+                               ``wr_valid_q`` to           ``wr_valid_q`` to
+                               ``wr_dws_q``, 46 levels     ``log_hdr_q``, 49 levels
+Run time, 3 threads            about 32 minutes            about 29 minutes
 =============================  ==========================  ==========================
 
-The first run meets 360 MHz at the slow corner, although the outbound tracker and the receive buffers were not changed from section 2.1. Their worst paths moved from -98.8 ps to +78 ps (55 levels) and from -49.6 ps to +6.7 ps (46 levels) between the two runs, which is the spread of section 1.5 and no fix. The following table gives the worst path ending in each retimed module in both runs.
+The first run meets 360 MHz at the slow corner, although the outbound tracker and the receive buffers were not changed from section 2.1. Their worst paths moved from -98.8 ps to +78 ps (55 levels) and from -49.6 ps to +6.7 ps (46 levels). The second run misses 360 MHz by -76.2 ps at 143 endpoints, all in the early completion check of the receive buffers, whose RTL is the same in all three runs. This is the spread of section 1.5 and no fix, so 360 MHz is not met by synthesis in this revision, and the early completion check (49 levels) and the tracker (34 to 55 levels) remain above the depth of section 1.5.
 
-==========  ====================================================  ======  ==========  ======  ==========
-Module      Worst path in the first run                           Levels  Slack (ps)  Levels  Slack (ps)
-                                                                  first   first       second  second
-==========  ====================================================  ======  ==========  ======  ==========
-dl_rx       ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``          35      +360.2      @L_RX@
-dl_tx       ``u_replay/active_q`` to ``u_pack.ring_q``            29      +239.6      @L_TX@
-replay      ``active_q`` to ``u_store.pend_q``                    23      +508        @L_RP@
-tx_queue    ``g_credit[0].u_credit.data_used_q`` to               33      +191.4      @L_TQ@
-            ``cpl_payloads_q``
-link_ctrl   ``u_dl_tx/u_pack.wr_q`` to ``resend_q``               29      +725        @L_LC@
-msg         ``u_regs/u_ctm.clear_q`` to ``intx_q``                7       +2219       @L_MS@
-==========  ====================================================  ======  ==========  ======  ==========
+The following table gives the worst path ending in each retimed module, and in link control and messages, in both runs.
+
+==========  ===  ======  ==========  ============================================================
+Module      Run  Levels  Slack (ps)  Worst path
+==========  ===  ======  ==========  ============================================================
+dl_rx       1    35      +360.2      ``u_seq.next_seq_q`` to ``u_seq.next_seq_q``
+dl_rx       2    23      +615        ``u_align.held_q`` to ``u_align.open_hdr_q``
+dl_tx       1    29      +239.6      ``u_replay/active_q`` to ``u_pack.ring_q``
+dl_tx       2    18      +413        ``u_lcrc.s1_sop_q`` to ``u_lcrc.s2_data_q``
+replay      1    23      +508        ``active_q`` to ``u_store.pend_q``
+replay      2    29      +452        ``active_q`` to ``unacked_q``
+tx_queue    1    33      +191.4      ``g_credit[0].u_credit.data_used_q`` to ``cpl_payloads_q``
+tx_queue    2    12      +363        ``u_p_data.inflight_q`` to ``u_p_data.ram_count_q``
+link_ctrl   1    29      +725        ``u_dl_tx/u_pack.wr_q`` to ``resend_q``
+link_ctrl   2    30      +496        ``u_dl_tx/u_pack.wr_q`` to ``resend_q``
+msg         1    7       +2219       ``u_regs/u_ctm.clear_q`` to ``intx_q``
+msg         2    6       +2192       ``u_regs/u_ctm.clear_q`` to ``intx_q``
+==========  ===  ======  ==========  ============================================================
+
+In the second run every path that the report lists for these modules has 30 levels or fewer and at least +363 ps. The path from replay's output valid to link control's ``resend_q``, 36 levels in section 2.1, now starts at the packer's write pointer.
 
 2.3 Earlier Runs
 ----------------
@@ -264,7 +273,7 @@ The changes are these:
 - Replay count. The stored TLP end comes late, behind the buffer room and the write pointer's fan-out into the store's rotate. The four possible next counts of unacknowledged TLPs are summed beforehand, and the stored end and the purge only select (``a_unacked_count``).
 - Transmit data link. A DLLP and a TLP that fit a region together also fit as the DLLP alone, so the packer takes a DLLP whenever it fits, without the fragment (``a_both_fits_dllp``). The region limits, the end position, the next write pointer and the fill are worked out for the new and the replayed fragment in parallel, and the source choice and the append decision only select (``a_wr_step``, ``a_fill_step``, ``a_tlp_end_sum``). The TLP take is decided for each source, so each ready reads only its own source's limits.
 
-In the run of section 2.1 the path from replay's output valid (``u_replay/u_read.out_valid_q``) through the packer and the DLLP sent flags to link control's ``resend_q`` had 36 levels. The DLLP take no longer reads the TLP sources, so that path now starts at the DLLP queue. The whole-design figures after the retiming come from the run on the merged RTL.
+In the run of section 2.1 the path from replay's output valid (``u_replay/u_read.out_valid_q``) through the packer and the DLLP sent flags to link control's ``resend_q`` had 36 levels. The DLLP take no longer reads the TLP sources, and in both runs of section 2.2 the worst path into ``resend_q`` starts at the packer's write pointer, with 29 and 30 levels. Section 2.2 gives the whole-design figures with the retimed units, except the credit gate register, which is measured by the unit run alone. The run on the merged RTL of this revision gives the final figures.
 
 The unit figures move between runs on small changes. The transmit data link's worst path, from ``tx_tlp_i`` or ``replay_beat_i`` at a unit port, read +128.9 ps, +51.2 ps, +102.3 ps and +80.5 ps in four runs on changes of the packer that did not touch it.
 

@@ -147,4 +147,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +98.8 ps and a layout estimate of +90.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``ctm_i`` and ``dl_up_i``), which the registers and link control drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +141.1 ps and a layout estimate of +45.8 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``rx_fc_i`` and ``ctm_i``), which the receive data link and the registers drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
