@@ -210,7 +210,7 @@ tx_queue    43,956    20,428.6     11,320      +57.4        +4.8         0
 msg         69        7.7          8           +1435.8      +1430.5      0
 ==========  ========  ===========  ==========  ===========  ===========  ========
 
-No unit holds a latch, a loop or a cell without a library cell. The worst netlist slack of each retimed unit now starts at an input port, which a unit run budgets at a third of the period although a flop of the neighbouring unit drives it in the whole design (section 3.3). The transmit queues gained 611 registers for the three header queue heads. Messages were not changed.
+No unit holds a latch, a loop or a cell without a library cell. The worst netlist slack of replay, the transmit data link and the transmit queues now starts at an input port, which a unit run budgets at a third of the period although a flop of the neighbouring unit drives it in the whole design (section 3.3). The transmit queues gained 611 registers for the three header queue heads. Messages were not changed.
 
 3 Paths
 =======
@@ -244,7 +244,7 @@ Seven modules have a worst path above 30 levels. The run lists the five worst pa
 3.2 Retimed Paths
 -----------------
 
-The following table gives the paths of the data link units and the transmit queues that were changed, with their levels and slack before and after, from ``make synth-unit UNIT=<unit>``. "Layout" marks the layout slack, the other rows give the netlist slack. A slack written as "over" is that of the last path the run lists for the module, when the changed path is no longer among them.
+The following table gives the paths of the data link units and the transmit queues that were changed, with their levels and slack before and after, from ``make synth-unit UNIT=<unit>``. "Layout" marks the layout slack, the other rows give the netlist slack. A slack written as "over" is that of the last path the run lists for the module, when the changed path is no longer among them, and "none" marks a path that no longer exists.
 
 ==========  ====================================================  ======  ==========  ======  ==========
 Unit        Path                                                  Levels  Slack (ps)  Levels  Slack (ps)
@@ -268,14 +268,14 @@ dl_tx       ``replay_valid_i`` to ``u_pack.eop_pos_q``            31      +157  
 The changes are these:
 
 - Receive data link. The sequence check compares each lane with NEXT_RCV_SEQ plus each possible count of earlier accepts. The new NEXT_RCV_SEQ was the 12-bit sum of NEXT_RCV_SEQ and the accept count at the end of the lane chain. It is now selected from the same sums (plus 0 to 4), which the compare already needs, and the count is carried one-hot along the chain, so neither a counter nor an adder follows it. The assertions ``a_next_seq_sum`` and ``a_accepted_onehot`` check the select against the sum.
-- Transmit queues. The read pointer of each header queue's three-entry head buffer fanned out into every bit of the head select, and the credit, order and cancel checks, the round robin, the pop and the posted counts followed it in one cycle. Each header queue now keeps its head in a register loaded with the entry that the read pointer will select next, and the pop only chooses between two prepared values (``a_txq_fifo_head_reg``). The pop and the payload claim also select the next posted sent, foreign and payload counts from sums taken beforehand. Each credit gate keeps the limit less the consumed count in a register of its own (``a_txq_credit_avail``), so the gate subtracts the need from one flop instead of adding it to the consumed count and subtracting the sum from the limit. Before, the paths from the heads to the formatter and the queue pointers had 37 to 40 levels. After, every path that the run lists for a module of the unit starts at a port but one, of 14 levels.
+- Transmit queues. The read pointer of each header queue's three-entry head buffer fanned out into every bit of the head select, and the credit, order and cancel checks, the round robin, the pop and the posted counts followed it in one cycle. Each header queue now keeps its head in a register loaded with the entry that the read pointer will select next, and the pop only chooses between two prepared values (``a_txq_fifo_head_reg``). The pop and the payload claim also select the next posted sent, foreign and payload counts from sums taken beforehand. Each credit gate keeps the limit less the consumed count in a register of its own (``a_txq_credit_avail``), so the gate subtracts the need from one flop instead of adding it to the consumed count and subtracting the sum from the limit. Before, the paths from the heads to the formatter and the queue pointers had 37 to 40 levels. After, all the worst paths that the run lists for the unit's modules start at ports but one, of 14 levels.
 - Replay reader. The realign stage subtracted its 14-bit read pointer from the end pointer, compared the rest with a beat and added the take to the offset before the hand-over decision. The length of each TLP is now taken at its index read and queued with the end pointer, and the rest is counted down in ``remain_q`` with a flag for the last beat (``a_remain_same``, ``a_last_beat_same``). The output data register loads whenever the output is free, so the hand-over decision no longer drives the enable of its 1,024 flops.
 - Replay count. The stored TLP end comes late, behind the buffer room and the write pointer's fan-out into the store's rotate. The four possible next counts of unacknowledged TLPs are summed beforehand, and the stored end and the purge only select (``a_unacked_count``).
 - Transmit data link. A DLLP and a TLP that fit a region together also fit as the DLLP alone, so the packer takes a DLLP whenever it fits, without the fragment (``a_both_fits_dllp``). The region limits, the end position, the next write pointer and the fill are worked out for the new and the replayed fragment in parallel, and the source choice and the append decision only select (``a_wr_step``, ``a_fill_step``, ``a_tlp_end_sum``). The TLP take is decided for each source, so each ready reads only its own source's limits.
 
 In the run of section 2.1 the path from replay's output valid (``u_replay/u_read.out_valid_q``) through the packer and the DLLP sent flags to link control's ``resend_q`` had 36 levels. The DLLP take no longer reads the TLP sources, and in both runs of section 2.2 the worst path into ``resend_q`` starts at the packer's write pointer, with 29 and 30 levels. Section 2.2 gives the whole-design figures with the retimed units, except the credit gate register, which is measured by the unit run alone. The run on the merged RTL of this revision gives the final figures.
 
-The unit figures move between runs on small changes. The transmit data link's worst path, from ``tx_tlp_i`` or ``replay_beat_i`` at a unit port, read +128.9 ps, +51.2 ps, +102.3 ps and +80.5 ps in four runs on changes of the packer that did not touch it.
+The unit figures move between runs on small changes. In the transmit data link the path from ``tx_tlp_i`` to the LCRC stage (``u_lcrc.s1_x_q``), which no change touched, read +128.9 ps, +51.2 ps, +117.0 ps and +107.1 ps in four runs that differed only in the packer.
 
 3.3 Paths Left
 --------------
