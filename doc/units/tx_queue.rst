@@ -24,6 +24,8 @@ Module                        Function
 
 Every queue is a one-read one-write RAM behind ``frp_ram_1r1w`` with a three-entry flop buffer at its head. An entry that arrives while the RAM holds nothing older goes straight into the buffer, so an idle queue adds one cycle. Otherwise it is written to the RAM and read into the buffer as space allows. Three buffer entries sustain one pop per cycle without using the consumer's pop in the RAM read enable.
 
+The three header queues also keep their head in a register of its own (``HEAD_REG``), loaded in every cycle with the entry that the read pointer will select in the next one. The arbiter's credit, order and cancel checks then start at flops rather than behind the read pointer's fan-out into every bit of the head select, and the pop only chooses between two prepared values. The assertion ``a_txq_fifo_head_reg`` checks that the register equals the selected entry whenever the queue holds one. The payload queues keep the plain select, because their rows go to the formatter's data path only.
+
 The following table gives the queue sizes.
 
 =====================  ========  ============  ==============================================
@@ -45,7 +47,7 @@ The queue entry keeps the header, the request's index and NP data DW, its order 
 3 Credit Gates
 ==============
 
-Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one.
+Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one. Each gate keeps CREDIT_LIMIT - CREDITS_CONSUMED in a register of its own beside the two counters, so the test subtracts the need from one register. A grant lowers it by the need, and an UpdateFC sets it to the new limit less the consumed count, which the UpdateFC check already forms. The assertion ``a_txq_credit_avail`` checks it against the limit and the consumed count.
 
 The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i``, which carries every flow control DLLP of a beat in its end slot (kind UPDATE, while DL_Up is high), sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
@@ -145,4 +147,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +99.8 ps and a layout estimate of +94.0 ps (``make synth-unit UNIT=tx_queue``). The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +141.1 ps and a layout estimate of +45.8 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``rx_fc_i`` and ``ctm_i``), which the receive data link and the registers drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.

@@ -28,8 +28,6 @@ module frp_dl_rx_seq
     output err_cnt_t                   err_o
 );
 
-  localparam int unsigned CNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam logic [SEQ_W-1:0] DUP_WINDOW = SEQ_W'(2048);
   localparam int unsigned TIMER_W = 16;
 
@@ -71,17 +69,25 @@ module frp_dl_rx_seq
   logic [SLOTS-1:0]            nak_event;
   logic                        nak_new;
   logic                        nak_sched_d;
-  logic [CNT_W-1:0]            accepted;
+  logic [SLOTS:0]              accepted;
+  logic [SLOTS:0][SEQ_W-1:0]   seq_plus;
+  logic [SEQ_W-1:0]            next_seq_d;
+
+  // NEXT_RCV_SEQ plus each possible count of accepts. The new NEXT_RCV_SEQ
+  // is selected from these as well, so no adder follows the lane chain.
+  always_comb begin
+    for (int count = 0; count <= SLOTS; count++) begin
+      seq_plus[count] = next_seq_q + SEQ_W'(count);
+    end
+  end
 
   // Compare every lane against NEXT_RCV_SEQ plus each possible count of
   // earlier accepts, so the lane chain below is only a select.
   always_comb begin
     for (int e = 0; e < SLOTS; e++) begin
       for (int j = 0; j < SLOTS; j++) begin
-        logic [SEQ_W-1:0] expected;
         logic [SEQ_W-1:0] distance;
-        expected     = next_seq_q + SEQ_W'(j);
-        distance     = expected - crc_i.marks.end_seq[e];
+        distance     = seq_plus[j] - crc_i.marks.end_seq[e];
         match[e][j]  = (distance == '0);
         behind[e][j] = (distance != '0) && (distance <= DUP_WINDOW);
       end
@@ -92,20 +98,30 @@ module frp_dl_rx_seq
   // only while none is scheduled, and the next accepted TLP clears that.
   // The chain runs whatever the state. Outside DL_Active or in containment
   // the flush below discards its state updates and the outputs are gated,
-  // which keeps ctm_i off the long path into NEXT_RCV_SEQ.
+  // which keeps ctm_i off the long path into NEXT_RCV_SEQ. The count of
+  // accepts is kept one-hot, so each lane and the final select are AND-OR
+  // terms rather than a counter and its decode.
   always_comb begin
     logic sched;
-    accepted  = '0;
+    logic matched;
+    logic behind_here;
+    accepted  = (SLOTS + 1)'(1);
     sched     = nak_sched_q;
     nak_new   = 1'b0;
     accept    = '0;
     duplicate = '0;
     nak_event = '0;
     for (int e = 0; e < SLOTS; e++) begin
+      matched     = 1'b0;
+      behind_here = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        matched     = matched || (accepted[j] && match[e][j]);
+        behind_here = behind_here || (accepted[j] && behind[e][j]);
+      end
       if (tlp_good[e]) begin
-        if (match[e][SLOT_W'(accepted)]) begin
+        if (matched) begin
           accept[e] = 1'b1;
-        end else if (behind[e][SLOT_W'(accepted)]) begin
+        end else if (behind_here) begin
           duplicate[e] = 1'b1;
         end else begin
           nak_event[e] = 1'b1;
@@ -115,7 +131,7 @@ module frp_dl_rx_seq
         nak_event[e] = 1'b1;
       end
       if (accept[e]) begin
-        accepted = accepted + 1'b1;
+        accepted = accepted << 1;
         sched    = 1'b0;
       end
       if (nak_event[e]) begin
@@ -124,6 +140,13 @@ module frp_dl_rx_seq
       end
     end
     nak_sched_d = sched;
+  end
+
+  always_comb begin
+    next_seq_d = '0;
+    for (int count = 0; count <= SLOTS; count++) begin
+      next_seq_d = next_seq_d | (seq_plus[count] & {SEQ_W{accepted[count]}});
+    end
   end
 
   // ===========================================================================
@@ -156,7 +179,7 @@ module frp_dl_rx_seq
       owe_ack_q     <= 1'b0;
       owe_nak_q     <= 1'b0;
     end else begin
-      next_seq_q  <= next_seq_q + SEQ_W'(accepted);
+      next_seq_q  <= next_seq_d;
       nak_sched_q <= nak_sched_d;
       owe_ack_q   <= (owe_ack_q && !acknak_sent_i) || timer_expired || (|duplicate);
       owe_nak_q   <= (owe_nak_q && !acknak_sent_i) || nak_new;
@@ -325,6 +348,8 @@ module frp_dl_rx_seq
 
   `FRP_ASSERT(a_accept_only_active, |seq_o.end_ok |-> (dl_state_i == DL_ACTIVE) && !ctm_active_i)
   `FRP_ASSERT(a_accept_good, (accept & ~tlp_good) == '0)
+  `FRP_ASSERT(a_next_seq_sum, next_seq_d == next_seq_q + SEQ_W'($countones(accept)))
+  `FRP_ASSERT(a_accepted_onehot, $onehot(accepted))
   `FRP_ASSERT(
       a_req_drops_after_sent,
       acknak_sent_i && !timer_expired && !(|duplicate) && !nak_new && !flush |=> !acknak_req_o.valid)
