@@ -17,7 +17,7 @@ SYN_CELL_LIBS := \
 # Liberty files are in ns and pF, and the first library sets the units.
 SYN_MACRO_LIBS := \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
-  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+  $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 
 SYN_LIBS := $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 

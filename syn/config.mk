@@ -14,9 +14,9 @@ export SDC_FILE            = $(FRP_ROOT)/syn/frp_root_port.sdc
 
 # Slow and fast corners, with the RAM macros in both
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -24,10 +24,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export PLACE_DENSITY    ?= 0.60
-# The register-file macros carry 210 signal pins on M4 along one 33.6 um edge.
+# The register-file macros carry 208 signal pins on M4 along one 28 um edge.
 # Rows and neighbouring macros are kept 6 um from the side edges to leave the
-# pins room. The router still ends with spacing faults at the pins themselves,
-# as the implementation document (Placement and Routing) records.
+# pins room.
 export MACRO_PLACE_HALO  = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
@@ -45,9 +44,11 @@ endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Where macros cover over a quarter of the core, the tree would give every
-# level a non-default rule, the nets into the macro clock pins too. The rule
-# is kept to the upper half of the tree in every unit, so that the wires at
-# those pins, 24 nm from a macro supply rail, keep the plain width.
+# level a non-default rule, the nets into the macro clock pins too. A wire
+# wider than 24 nm is wide metal, which must keep 72 nm from the next pin, and
+# the gap between the pins is exactly 72 nm. The rule is kept to the upper
+# half of the tree in every unit, so that the wires at those pins keep the
+# plain width.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 
 # Timing repair

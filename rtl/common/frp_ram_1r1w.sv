@@ -6,7 +6,7 @@
 
 // Read data one cycle after the read. A read of the address written in the
 // same cycle returns the old data. With FRP_ASAP7_MACROS defined the array
-// maps to fakeregfile_128x64 tiles, so DEPTH must be a multiple of 128.
+// maps to fakeregfile_64x64 tiles, so DEPTH must be a multiple of 64.
 module frp_ram_1r1w #(
     parameter int unsigned WIDTH  = 64,
     parameter int unsigned DEPTH  = 128,
@@ -23,8 +23,12 @@ module frp_ram_1r1w #(
 );
 
 `ifdef FRP_ASAP7_MACROS
+  // The 128-word register file is not used. Its supply rails on the pin
+  // layer run to 24 nm behind the pins, and the router leaves spacing faults
+  // at its read clock pin.
   localparam int unsigned TILE_W = 64;
-  localparam int unsigned TILE_D = 128;
+  localparam int unsigned TILE_D = 64;
+  localparam int unsigned TILE_A = $clog2(TILE_D);
   localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
   localparam int unsigned ROWS = DEPTH / TILE_D;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -41,15 +45,15 @@ module frp_ram_1r1w #(
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col
-      fakeregfile_128x64 u_macro (
+      fakeregfile_64x64 u_macro (
           .wclk     (clk_i),
-          .wen_in   (we_i && (ROWS == 1 || (32'(waddr_i) >> 7) == row)),
-          .waddr_in (waddr_i[6:0]),
+          .wen_in   (we_i && (ROWS == 1 || (32'(waddr_i) >> TILE_A) == row)),
+          .waddr_in (waddr_i[TILE_A-1:0]),
           .wdata_in (wdata_wide[col*TILE_W+:TILE_W]),
           .wmask_in ({TILE_W{1'b1}}),
           .rclk     (clk_i),
-          .ren_in   (re_i && (ROWS == 1 || (32'(raddr_i) >> 7) == row)),
-          .raddr_in (raddr_i[6:0]),
+          .ren_in   (re_i && (ROWS == 1 || (32'(raddr_i) >> TILE_A) == row)),
+          .raddr_in (raddr_i[TILE_A-1:0]),
           .rdata_out(rdata_rows[row][col*TILE_W+:TILE_W])
       );
     end
@@ -60,7 +64,7 @@ module frp_ram_1r1w #(
     if (!rst_ni) begin
       rrow_q <= '0;
     end else if (re_i) begin
-      rrow_q <= ROW_W'(32'(raddr_i) >> 7);
+      rrow_q <= ROW_W'(32'(raddr_i) >> TILE_A);
     end
   end
 

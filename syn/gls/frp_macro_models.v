@@ -6,19 +6,19 @@
 // clock edge, so a read of the word written at the same edge returns the old
 // data, as the RAM wrappers expect.
 
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input             wclk,
     input             wen_in,
-    input      [ 6:0] waddr_in,
+    input      [ 5:0] waddr_in,
     input      [63:0] wdata_in,
     input      [63:0] wmask_in,
     input             rclk,
     input             ren_in,
-    input      [ 6:0] raddr_in,
+    input      [ 5:0] raddr_in,
     output reg [63:0] rdata_out
 );
 
-  reg [63:0] memory[0:127];
+  reg [63:0] memory[0:63];
 
   always @(posedge wclk) begin
     if (wen_in) begin
