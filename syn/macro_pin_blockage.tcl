@@ -2,14 +2,14 @@
 # macro_pin_blockage.tcl : routing blockage over the macro pin edges
 # =============================================================================
 
-# The RAM macros have 24 nm pins at one edge and their own supply rails on the
-# pin layer begin 24 nm behind them. A via from the layer above, dropped on
-# such a pin, has an enclosure on the pin layer 23 nm either side of its
-# centre, so it reaches 11 nm past the pin, and a rail within the end-of-line
-# window of that enclosure is then a spacing fault. The layer above is
+# The register-file macro has 24 nm pins at one edge, and its own supply
+# rails on the pin layer, 96 nm wide, begin 72 nm behind the pins, which is
+# exactly the spacing that the platform asks next to wide metal. A via from
+# the layer above, dropped on such a pin, has an enclosure on the pin layer
+# that reaches 11 nm past the pin, inside that spacing. The layer above is
 # therefore blocked over the pin strip, and the pins are reached on their own
 # layer from outside the macro. The pin layer itself is blocked behind the
-# pins, one spacing clear of them, so that no wire or patch runs past the
+# pins, one spacing clear of them, so that no wire or patch runs towards the
 # rails there.
 #
 # The block on the layer above also reaches 0.2 um out of the macro. A via

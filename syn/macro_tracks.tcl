@@ -2,7 +2,7 @@
 # macro_tracks.tcl : moves placed macros so their pins lie on tracks
 # =============================================================================
 
-# The register-file macro has its pins on M4 every 0.144 um, three M4 tracks,
+# The register-file macro has its pins on M4 every 0.096 um, two M4 tracks,
 # and the macro placer puts macros on the manufacturing grid only. A pin off
 # its track can be reached only by an off-track wire, which breaks spacing to
 # the wires on the tracks beside it. Each macro is therefore moved by less

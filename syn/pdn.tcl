@@ -20,7 +20,7 @@ add_pdn_connect -grid core -layers {M5 M6}
 
 # The macros take their supply on M4 from the M5 straps above them. The core
 # grid stops 6 um from both side edges, where the signal pins sit on every
-# third M4 track, so that no strap or rail stack lies beside them. Above and
+# second M4 track, so that no strap or rail stack lies beside them. Above and
 # below, the rows begin 2 um away, and the grid may not reach under a row.
 define_pdn_grid -name macros -voltage_domains CORE -macro -cells {fake.*} \
   -halo {6.0 2.0 6.0 2.0}
