@@ -5,13 +5,23 @@
 # The register-file macro has its pins on M4 every 0.096 um, two M4 tracks,
 # and the macro placer puts macros on the manufacturing grid only. A pin off
 # its track can be reached only by an off-track wire, which breaks spacing to
-# the wires on the tracks beside it. Each macro is therefore moved by less
-# than one pitch so that the centre of its first signal pin lies on a track of
-# the pin layer (across it) and of the layer above (along it).
+# the wires on the tracks beside it. Each macro is therefore moved so that
+# the centre of its first signal pin lies on a track of the pin layer (across
+# it) and of the layer above (along it).
+#
+# The move also keeps the pin edge at least 0.15 um from the border of the
+# global router's gcells, which are 0.57 um squares from the die origin. Where
+# the edge lay less than 45 nm past a border, the gcell of the pins was nearly
+# all macro, the router gave their nets no way in on the pin layer, and every
+# pin of that macro was reached by a via from above through the blocked strip
+# of macro_pin_blockage.tcl.
 
 set block [ord::get_db_block]
 set tech  [ord::get_db_tech]
 set core  [$block getCoreArea]
+set dbu   [$block getDbUnitsPerMicron]
+set gcell  [expr { round(0.57 * $dbu) }]
+set margin [expr { round(0.15 * $dbu) }]
 
 # Origin and pitch of the first track pattern of a layer
 proc track_step {block layer axis} {
@@ -40,6 +50,32 @@ proc track_shift {coord origin pitch least most} {
     }
   }
   error "macro_tracks: no track within the core"
+}
+
+# Distance from a pin edge to the gcell border on the macro side of it; side
+# is -1 where the macro lies above or right of the edge, 1 where below or left
+proc gcell_room {edge side gcell} {
+  set offset [expr { $edge % $gcell }]
+  if { $side < 0 } {
+    return $offset
+  }
+  return [expr { ($gcell - $offset) % $gcell }]
+}
+
+# Track shift nearest to the first that also keeps the pin edge clear of a
+# gcell border
+proc gcell_shift {shift pitch edge side least most gcell margin} {
+  for {set step 0} {$step <= 16} {incr step} {
+    foreach candidate [list [expr { $shift + $step * $pitch }] [expr { $shift - $step * $pitch }]] {
+      if { $candidate < $least || $candidate > $most } {
+        continue
+      }
+      if { [gcell_room [expr { $edge + $candidate }] $side $gcell] >= $margin } {
+        return $candidate
+      }
+    }
+  }
+  error "macro_tracks: no track shift clear of the gcell borders"
 }
 
 set moved 0
@@ -82,10 +118,23 @@ foreach inst [$block getInsts] {
     lassign [track_step $block $pin_layer x] origin_x pitch_x
     lassign [track_step $block $above y] origin_y pitch_y
   }
-  set shift_x [track_shift $center_x $origin_x $pitch_x \
-    [expr { [$core xMin] - [$box xMin] }] [expr { [$core xMax] - [$box xMax] }]]
-  set shift_y [track_shift $center_y $origin_y $pitch_y \
-    [expr { [$core yMin] - [$box yMin] }] [expr { [$core yMax] - [$box yMax] }]]
+  set least_x [expr { [$core xMin] - [$box xMin] }]
+  set most_x  [expr { [$core xMax] - [$box xMax] }]
+  set least_y [expr { [$core yMin] - [$box yMin] }]
+  set most_y  [expr { [$core yMax] - [$box yMax] }]
+  set shift_x [track_shift $center_x $origin_x $pitch_x $least_x $most_x]
+  set shift_y [track_shift $center_y $origin_y $pitch_y $least_y $most_y]
+
+  # Pin edge clear of the gcell borders
+  if { [$pin_box xMin] == [$box xMin] } {
+    set shift_x [gcell_shift $shift_x $pitch_x [$box xMin] -1 $least_x $most_x $gcell $margin]
+  } elseif { [$pin_box xMax] == [$box xMax] } {
+    set shift_x [gcell_shift $shift_x $pitch_x [$box xMax] 1 $least_x $most_x $gcell $margin]
+  } elseif { [$pin_box yMin] == [$box yMin] } {
+    set shift_y [gcell_shift $shift_y $pitch_y [$box yMin] -1 $least_y $most_y $gcell $margin]
+  } elseif { [$pin_box yMax] == [$box yMax] } {
+    set shift_y [gcell_shift $shift_y $pitch_y [$box yMax] 1 $least_y $most_y $gcell $margin]
+  }
 
   if { $shift_x != 0 || $shift_y != 0 } {
     set status [$inst getPlacementStatus]
