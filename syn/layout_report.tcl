@@ -2,10 +2,12 @@
 # layout_report.tcl : routed layout figures for the layout check
 # =============================================================================
 
-# Sourced after the final report of the flow, with the routed design and its
-# extracted parasitics loaded. Each section starts with a line "== NAME" and
-# holds "key value" lines only, so that syn/check_layout.py can refuse
-# anything it does not expect.
+# The flow's final report gives setup slack over all corners at once, in
+# free text, and no count of unrouted nets. This hook is sourced after it,
+# with the routed design and its extracted parasitics loaded, and writes the
+# figures per corner. Each section starts with a line "== NAME" and holds
+# "key value" lines only, so that syn/check_layout.py can refuse anything it
+# does not expect.
 
 set report_path $::env(REPORTS_DIR)/6_layout_checks.rpt
 set channel [open $report_path w]

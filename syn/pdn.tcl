@@ -2,6 +2,11 @@
 # pdn.tcl : power grid with room at the RAM macro pins
 # =============================================================================
 
+# The platform's grid for a design without blocks has no grid for macros, so
+# its rails and straps run up to the macros and beside their pin edges, and
+# the macros' own M4 rails are left untied. This grid keeps the rows and
+# straps clear of the pins and ties the macro rails to the M5 straps.
+
 # Supplies
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net VSS -inst_pattern {.*} -pin_pattern {^VSS$} -ground
