@@ -11,7 +11,7 @@
 #
 # The move also keeps the pin edge at least 0.15 um from the border of the
 # global router's gcells, which are 0.57 um squares from the die origin. Where
-# the edge lay 24 nm to 42 nm past a border, the gcell of the pins was nearly
+# the edge lay 24 nm to 30 nm past a border, the gcell of the pins was nearly
 # all macro, the router gave their nets no way in on the pin layer, and every
 # pin of that macro was reached by a via from above through the blocked strip
 # of macro_pin_blockage.tcl.
