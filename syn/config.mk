@@ -54,10 +54,8 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 # Timing repair
 # Hold is repaired to 20 ps over the constraint at both corners, because the
 # routed wires and the detailed placement that follow the last repair move
-# the short paths by a few picoseconds. In the inbound bridge detailed routing
-# moved them by up to 26 ps at the fast corner, so it is repaired to 50 ps
-# over.
-export HOLD_SLACK_MARGIN = $(if $(filter ib_bridge,$(FRP_UNIT)),50,20)
+# the short paths by a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT   = 100
 
 # Figures read by syn/check_layout.py
