@@ -19,7 +19,7 @@ Item                        Setting
 ==========================  ===================================================================
 Standard cells              ASAP7 7.5-track RVT, NLDM, SS corner: AO, INVBUF, OA, SEQ, SIMPLE
 Corner                      Slow (SS, 0.63 V, 100 C)
-Macros                      ``fakeram7_256x256``, ``fakeregfile_128x64``
+Macros                      ``fakeram7_256x256``, ``fakeregfile_64x64``
 Cells not used              ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
 Define                      ``FRP_ASAP7_MACROS``
 Registers                   Stored in their source polarity, for the equivalence check
@@ -53,18 +53,35 @@ A unit built alone sees a third of the period outside each of its ports, also on
 1.3 RAM Macros
 --------------
 
-The following table gives the mapping of the RAM wrappers. ``frp_ram_sp`` takes 256-deep arrays in 256-bit tiles. ``frp_ram_1r1w`` takes arrays whose depth is a multiple of 128, in 64-bit columns and 128-word rows.
+The following table gives the mapping of the RAM wrappers. ``frp_ram_sp`` takes 256-deep arrays in 256-bit tiles. ``frp_ram_1r1w`` takes arrays whose depth is a multiple of 64, in 64-bit columns and 64-word rows. With more than one row, the read address selects the row's write and read enables, and a register of the read row selects the read data a cycle later.
 
 ==============  ==================  =================  ===============================
 Wrapper         Macro               Instances          Units
 ==============  ==================  =================  ===============================
 frp_ram_sp      fakeram7_256x256    4                  replay
-frp_ram_1r1w    fakeregfile_128x64  225                dl_tx 17, replay 8, tx_queue 50,
-                                                       rx_buf 120, ob_tracker 28,
-                                                       ib_bridge 2
+frp_ram_1r1w    fakeregfile_64x64   450                dl_tx 34, replay 16,
+                                                       tx_queue 100, rx_buf 240,
+                                                       ob_tracker 56, ib_bridge 4
 ==============  ==================  =================  ===============================
 
-The 229 macros take 72,925 um2 of the design's area.
+The 454 macros take 114,203 um2 by the areas of their Liberty files (2,751.9 um2 for the SRAM, 229.3 um2 for the register file).
+
+``frp_ram_1r1w`` mapped to the 128-word register file (``fakeregfile_128x64``) before this revision, one macro per 128 words and 64 bits. That macro has the same pins but for one address bit, and the same timing in its Liberty file, but its supply rails on M4 begin 24 nm behind its pins, and no unit with it passed the layout check (section 4.8). The 64-word macro has its rails 72 nm behind the pins, and replay, the transmit queues, the transmit data link and the inbound bridge routed with it without a router violation (section 4.7). Every array depth in the design is a multiple of 128, so every array now takes twice the macros, and each former macro costs 183.5 um2 more. The following table gives the change per unit, from ``make synth-unit`` on the RTL of the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the wrapper of that commit (before) and of "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check" (after). Replay's first run was made on that commit itself. For the other units the first run pointed the file list and the macro libraries of ``make synth-unit`` at a copy of the former wrapper and the 128-word library (``FILELIST`` and ``SYN_MACRO_LIBS`` on the make command line). The area includes the macros.
+
+==========  ===========  ===========  ==========  ==========  ==============  ==============
+Unit        Macros,      Macros,      Cells,      Cells,      Area, before    Area, after
+            before       after        before      after       (um2)           (um2)
+==========  ===========  ===========  ==========  ==========  ==============  ==============
+dl_tx       17           34           60,340      60,426      13,187.6        16,363.4
+replay      12           20           42,228      42,094      19,104.8        20,593.1
+tx_queue    50           100          43,956      44,162      20,428.6        29,744.8
+rx_buf      120          240          280,654     295,431     71,067.7        95,690.2
+ib_bridge   2            4            60,541      60,705      9,542.7         9,917.2
+==========  ===========  ===========  ==========  ==========  ==============  ==============
+
+Replay keeps its four SRAM macros, so its count goes from 4 and 8 to 4 and 16. The cell counts move by less than 0.5% in four units and grow by 5.3% in the receive buffers, where the cause was not looked into. The netlist slack of replay fell from +201 ps to -1,064 ps, on one store beat input that now drives the write data pins of 16 macros without a buffer, while its layout slack rose from +2.6 ps to +38.7 ps. Section 1.4 explains the difference, and the layout of section 4.7 meets setup.
+
+The outbound tracker was not synthesized here, and its 56 macros follow from its 28 before. For the whole design the 225 register files of 275.2 um2 (61,917 um2) become 450 of 229.3 um2 (103,196 um2), 41,279 um2 more, by the same Liberty areas. ``make synth`` was not run with this mapping.
 
 1.4 Reported Figures
 --------------------
@@ -235,7 +252,8 @@ Die, link control and messages  70 um x 70 um, sized for about 2,570 port bits
 Pin slots                       Every track for the TLP checks, inbound bridge and registers
 Macro halo                      6 um at the pin edges, 2 um above and below
 Rows and power grid at macros   Kept 6 um from the pin edges (``syn/pdn.tcl``)
-Macro position                  Moved after placement so that the pins lie on M4 and M5 tracks
+Macro position                  Moved after placement so that the pins lie on M4 and M5 tracks,
+                                with the pin edge 0.15 um or more from a gcell border
                                 (``syn/macro_tracks.tcl``)
 Macro pin edges                 M5 blocked from 0.2 um outside to 0.1 um inside each macro's pin
                                 edge, M4 behind the pins (``syn/macro_pin_blockage.tcl``)
@@ -245,13 +263,13 @@ Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
 
-The register-file macro has its 210 signal pins on M4 along one 33.6 um edge, 24 nm squares on a 0.048 um grid. Its own M4 supply rails begin 48 nm from that edge and its M4 obstruction 0.1 um from it, so the router could drop a V4 via from M5 straight onto a pin. The M4 enclosure of that via reaches 23 nm either side of its centre, which is 11 nm past the pin, and a rail inside the end-of-line window of that enclosure is a spacing fault. The SRAM macro has the same pins but an M4 obstruction over its whole outline, which rules out such vias, and it showed no faults. Three settings follow from this, and no rule of the platform is changed.
+The register-file macro (``fakeregfile_64x64``, section 1.3) has its 208 signal pins on M4 along one 28 um edge, 24 nm squares 0.096 um apart. Its own M4 supply rails are 96 nm wide and begin 72 nm behind the pins, and its M4 obstruction begins 0.1 um from the edge. The platform asks 72 nm of spacing next to metal wider than 24 nm, which is exactly the distance from a pin end to a rail and from one pin to the next. Any M4 metal past the end of a pin is therefore a spacing fault against a rail, and so is a wire wider than the pin. A V4 via dropped from M5 straight onto a pin has an M4 enclosure that reaches 11 nm past the pin. The SRAM macro has the same kind of pins but an M4 obstruction over its whole outline, which rules out such vias. Three settings follow from this, and no rule of the platform is changed.
 
-- Each macro is moved, by less than one track pitch, so that its pins lie on M4 tracks across the edge and on M5 tracks along it. The placer puts macros on the manufacturing grid only.
-- M5 is blocked over a strip from the pin edge to the M4 obstruction, so the pins are reached on M4 from outside the macro.
-- The clock tree gives its non-default rule to the upper half of its levels. Where macros cover over a quarter of the core the tree otherwise rules every level, the nets into the macro clock pins too, so that wider wires end at pins 24 nm from a rail.
+- Each macro is moved, by less than a micron, so that its pins lie on M4 tracks across the edge and on M5 tracks along it, and so that its pin edge lies at least 0.15 um from a border of the global router's gcells on the macro side. The placer puts macros on the manufacturing grid only, and section 4.7 gives the fault behind the gcell rule.
+- M5 is blocked over a strip from 0.2 um outside the pin edge to the M4 obstruction, and M4 is blocked behind the pins, so the pins are reached on M4 from outside the macro.
+- The clock tree gives its non-default rule to the upper half of its levels. Where macros cover over a quarter of the core the tree otherwise rules every level, the nets into the macro clock pins too, and a wider wire at a pin breaks the spacing to the next pin.
 
-With the move alone, replay still had 922 router violations in its sixth iteration (321 at the end of the earlier runs). With the M5 block added it ended at 20, all on clock nets at the read clock pins, and the clock rule did not change those (section 4.7). M4 is also blocked behind the pins, and the M5 block reaches 0.2 um out of the macro; neither removed the clock faults either. The rows, neighbouring macros and power grid are still kept 6 um from the pin edges, which costs little area.
+The rows, neighbouring macros and power grid are also kept 6 um from the pin edges, which costs little area. The track move, the blocks and the clock rule were found on the 128-word register file used before (section 4.8), whose rails begin 24 nm behind the pins. With them the router still left faults at every read clock pin of that macro. The 64-word register file took its place, and the gcell rule was added on it (section 4.7).
 
 4.2 Port Delays and Hold
 ------------------------
@@ -301,21 +319,7 @@ Every one of these units passes ``make pnr-check``: every net is routed, the rou
 
 Link control, measured before the settings of section 4.2, missed hold by -87 ps (slow) and -1.8 ps (fast) at four endpoints. With them it holds +70.0 ps and +16.7 ps.
 
-The units with register-file macros do not close routing. The router ends each of them with violations at the M4 pin edges of the macros, where it reports the pins as hemmed in by the macro's obstruction, and the flow stops. Setup after global routing was met, as the table shows, and hold was not read from these runs. The following table gives these runs, made with the settings of section 4.1.
-
-==========  ===========  ======  ==============  ===================================  ============  ========
-Unit        Cells,       Macros  Router          Where the flow stopped               Setup after   Run time
-            synthesis            violations                                           global route  (s)
-                                                                                      (ps)
-==========  ===========  ======  ==============  ===================================  ============  ========
-dl_tx       60,180       17      1,600           Detailed routing, nets left open     +136.8        1,675
-replay      42,019       12      321             Final report, extraction refused     +310.7        765
-ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
-tx_queue    43,895       50      3,862           Final report, extraction refused     +754.6        948
-rx_buf      218,895      120     9,364           Final report, extraction refused     +571.2        1,933
-==========  ===========  ======  ==============  ===================================  ============  ========
-
-The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Section 4.1 gives the cause that was found later and the settings that answer it, and section 4.7 the runs with them.
+The units with RAM macros are given in section 4.7, and their earlier runs on the 128-word register file in section 4.8.
 
 4.6 After the Merge of Main
 ---------------------------
@@ -334,10 +338,67 @@ tlp_check   30,473       50,740       52,562  0     +711.8    +64.9     +1272.7 
 
 Each passes ``make pnr-check``. The netlist simulation of section 6 and the layouts of the other units were not run again on the merged RTL.
 
-4.7 Macro Units With the Pin Access Settings
---------------------------------------------
+4.7 Units With RAM Macros
+-------------------------
 
-Replay was used to find the settings of section 4.1, because it is the smallest unit with both macros. Each run below is ``make pnr-layout UNIT=replay`` and ``make pnr-check UNIT=replay`` (the first also ran ``make synth-unit``), on four cores with the machine loaded at 25 to 37 jobs. The first two runs laid out the netlist of the commit "Share one event spreader between link control and the transmit queue for their FCPE events", the others that of the retimed RTL of "Select the early completion check's close reservation a cycle later from the pass flops" (``make pnr-unit UNIT=replay``). The following table gives the router violations left at the end of each run.
+The units below were laid out with the 64-word register file and the settings of section 4.1, on the RTL of the commit "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check". That RTL is main at "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the new wrapper. Every run used three cores, with the machine shared and loaded at about 30 jobs, and its run time is the wall time of the flow. The following table gives the results, and the list after it names the make targets behind each row.
+
+==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
+Unit        Cells,      Cells,      Macros  Die (um)         Routed  DRC   Setup WC  Hold WC  Setup BC  Hold BC  Run time
+            synthesis   layout                               nets          (ps)      (ps)     (ps)      (ps)     (s)
+==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
+replay      42,094      63,987      20      232.22 x 232.22  66,459  0     +494.8    +15.6    +1171.1   +14.2    1,353
+tx_queue    44,162      88,987      100     278.87 x 278.87  97,731  0     +495.9    +15.7    +743.9    +15.8    2,255
+dl_tx       60,426      95,602      34      207.25 x 207.25  99,925  0     +131.9    +22.5    +507.9    +8.9     953
+==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
+
+The targets behind each row were these:
+
+- replay: ``make pnr-unit UNIT=replay``, before the gcell rule of ``syn/macro_tracks.tcl`` was added (settings of the commit "State the pin geometry of the 64-word register file in the macro hooks"). None of its macros met the fault that the rule answers.
+- tx_queue: ``make pnr-unit UNIT=tx_queue`` (synthesis and a first layout, stopped), then ``make pnr-layout UNIT=tx_queue`` and ``make pnr-check UNIT=tx_queue`` on the same netlist with the gcell rule.
+- dl_tx: ``make synth-unit UNIT=dl_tx``, then ``make pnr-layout UNIT=dl_tx`` and ``make pnr-check UNIT=dl_tx``, with the gcell rule.
+
+Every unit in the table passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The hold slack of +8.9 ps to +22.5 ps is what the routed wires left of the 20 ps aim of ``HOLD_SLACK_MARGIN``.
+
+The first layout of the transmit queues, without the gcell rule, stood at 1,756 router violations after the fourth iteration, when it was stopped (6,972, 2,145, 1,494, 1,763 and 1,756 after iterations 0 to 4). Of the last report, 1,470 lay at the pin edges of six of the 100 macros, 208 to 274 each. There the router had dropped a V4 via from M5 onto every pin, through the M5 block, so that M5 met the block there and the via's M4 enclosure met the M4 block behind the pins. The pin edges of those six macros lay 24 nm to 30 nm past a border of the global router's 0.57 um gcells, and the guides of their nets reached the pin gcell only from above. Two macros at 36 nm and 42 nm had 34 and 19 faults, and the others at most 14 (one, 6 nm past a border, had none). The rule moves every macro, along with the track alignment, so that its pin edge lies at least 0.15 um from a gcell border on the macro side, and with it the same netlist routed with no violation.
+
+The first layout of the inbound bridge (``make synth-unit UNIT=ib_bridge``, ``make pnr-layout UNIT=ib_bridge``, ``make pnr-check UNIT=ib_bridge``) routed with no violation but failed the check on hold at the fast corner. The following table gives it.
+
+==============================  ==================================================================
+Figure                          Value
+==============================  ==================================================================
+Die, cells, macros              161.60 um x 161.60 um, 103,884 cells, 4 macros
+Routed nets, router violations  108,334, none unrouted, 0
+Setup, WC and BC                +378.4 ps, +769.5 ps
+Hold, WC                        +12.0 ps
+Hold, BC                        -5.5 ps, total -4,686.1 ps
+Run time                        1,300 s
+==============================  ==================================================================
+
+The failing paths are short register-to-register paths (``u_cpl.beats_left_q``, ``u_rd.araddr_o``, ``u_wr.b_hdr_q``) whose capture clock arrives 10 ps to 17 ps after the launch clock in the routed tree. Hold repair after global routing aimed at 20 ps over the constraint. Either detailed routing moved these paths by up to 26 ps, or the repair left them short of its aim, and the kept files do not tell which. The second layout (``make pnr-layout UNIT=ib_bridge`` and ``make pnr-check UNIT=ib_bridge`` on the same netlist) repaired hold in the inbound bridge alone to 50 ps over the constraint (``HOLD_SLACK_MARGIN``). It found 16,362 endpoints short of that aim, and the repair stopped at its buffer limit after 14,906 hold buffers, so it ended worse: hold -23.6 ps at the slow corner (total -1,943.0 ps) and -24.7 ps at the fast corner (total -60,938.8 ps), with setup +359.6 ps and +766.2 ps, no router violation and a run time of 560 s. The setting was taken back. Both layouts end with the same 103,884 cells and 108,334 routed nets, so the first very likely reached the same buffer limit, but its logs were not kept. The inbound bridge therefore fails ``make pnr-check`` after two attempts, with the first as its best figure. Hold repair with a higher buffer limit, which the stock flow has no variable for, was not tried.
+
+The receive buffers (``make pnr-unit UNIT=rx_buf``, with the gcell rule) were placed on a die of 496.02 um x 496.02 um with their 240 macros and routed globally, with +433.9 ps of setup slack at the slow corner after global routing and hold repair (8,588 hold buffers). The detailed router then stopped at its start, after 4,613 s of the flow, because it could not allocate its routing grid within the 10 GiB address-space limit under which every layout here was run. No figure of detailed routing, and no slack after routing, stands for this unit.
+
+4.8 The 128-Word Register File
+------------------------------
+
+Until the revision of section 4.7 the register files were ``fakeregfile_128x64``. Its 210 signal pins are 24 nm squares 0.144 um apart on M4, with its M4 supply rails 24 nm behind them, its M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. No unit with these macros passed ``make pnr-check``. The first runs, made with the macro and power grid halos but none of the pin access settings, ended each unit with router violations at the M4 pin edges of the macros, where the router reports the pins as hemmed in by the macro's obstruction. Setup after global routing was met, as the table shows, and hold was not read from these runs. The following table gives these runs.
+
+==========  ===========  ======  ==============  ===================================  ============  ========
+Unit        Cells,       Macros  Router          Where the flow stopped               Setup after   Run time
+            synthesis            violations                                           global route  (s)
+                                                                                      (ps)
+==========  ===========  ======  ==============  ===================================  ============  ========
+dl_tx       60,180       17      1,600           Detailed routing, nets left open     +136.8        1,675
+replay      42,019       12      321             Final report, extraction refused     +310.7        765
+ib_bridge   61,789       2       346             Detailed routing, nets left open     +398.5        1,328
+tx_queue    43,895       50      3,862           Final report, extraction refused     +754.6        948
+rx_buf      218,895      120     9,364           Final report, extraction refused     +571.2        1,933
+==========  ===========  ======  ==============  ===================================  ============  ========
+
+Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them.
+
+Replay was then used to find the pin access settings of section 4.1, because it is the smallest unit with both macros. Each run below is ``make pnr-layout UNIT=replay`` and ``make pnr-check UNIT=replay`` (the first also ran ``make synth-unit``), on four cores with the machine loaded at 25 to 37 jobs. The first two runs laid out the netlist of the commit "Share one event spreader between link control and the transmit queue for their FCPE events", the others that of the retimed RTL of "Select the early completion check's close reservation a cycle later from the pass flops" (``make pnr-unit UNIT=replay``). The following table gives the router violations left at the end of each run.
 
 ===  ==================================================================  ===========  ==================================================
 Run  Settings, in the order added                                        Violations   Where
@@ -389,7 +450,7 @@ rx_buf      271,635      120     2,201 at         Stopped in detailed routing wh
                                  (9,364)
 ==========  ===========  ======  ===============  ==============================================  ========  ========
 
-Both fail ``make pnr-check``. The transmit data link, inbound bridge and outbound tracker were not run with these settings in the time available. Section 7 lists them.
+Both fail ``make pnr-check``. The transmit data link, inbound bridge and outbound tracker were not run with these settings on the 128-word register file.
 
 5 Equivalence
 =============
@@ -400,7 +461,7 @@ The proof compares the outputs and the next state of the netlist against the ref
 
 A deliberately altered copy of the link control netlist, with one AND2 cell changed to an OR2, was reported not equivalent (exit code 1), so the check can fail.
 
-The following table gives the result of each unit that has a routed netlist, by ``make equiv-unit UNIT=<unit>`` on the netlists of section 4.5. Replay, the transmit queue and the receive buffers are included because their router finished and wrote the netlist, although the layout has the faults of section 4.5. The macros are not counted among the cells.
+The following table gives the result of each unit that has a routed netlist, by ``make equiv-unit UNIT=<unit>`` on the netlists of sections 4.5 and 4.8. Replay, the transmit queue and the receive buffers are included because their router finished and wrote the netlist, although the layout has the faults of section 4.8. The macros are not counted among the cells.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -416,13 +477,25 @@ tx_queue    79,286        No                                   Equivalent, exit 
 rx_buf      334,520       Yes, an array read and a constant    Equivalent, exit 0    249
 ==========  ============  ===================================  ====================  ========
 
-The routed netlist of replay run 6 (section 4.7), on the RTL of the commit "Select the early completion check's close reservation a cycle later from the pass flops", was checked again by ``make equiv-unit UNIT=replay``. The following table gives the result. The layout still has the 22 router faults of section 4.7, which do not touch the netlist.
+The routed netlist of replay run 6 (section 4.8), on the RTL of the commit "Select the early completion check's close reservation a cycle later from the pass flops", was checked again by ``make equiv-unit UNIT=replay``. The following table gives the result. The layout still has the 22 router faults of section 4.8, which do not touch the netlist.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
             netlist                                                                  (s)
 ==========  ============  ===================================  ====================  ========
 replay      62,012        No                                   Equivalent, exit 0    165
+==========  ============  ===================================  ====================  ========
+
+The routed netlists of section 4.7, on the 64-word register file, were checked by ``make equiv-unit UNIT=<unit> EQ_CORES=2`` on two threads. The following table gives the results.
+
+==========  ============  ===================================  ====================  ========
+Unit        Cells,        Reference x may take any value       Result                Run time
+            netlist                                                                  (s)
+==========  ============  ===================================  ====================  ========
+replay      63,987        No                                   Equivalent, exit 0    352
+tx_queue    88,987        No                                   Equivalent, exit 0    254
+dl_tx       95,602        Yes, a constant                      Equivalent, exit 0    218
+EQROWS
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
@@ -444,9 +517,9 @@ Target ``make gls``             Fails, on the assertion failures
 Wall time, peak memory          157 s, 2.1 GB
 ==============================  ==================================================================
 
-The largest piece run also takes replay and the transmit queue in gates (``make gls GLS_GATES="link_ctrl dl_rx tlp_check regs msg replay tx_queue"``). Their routed netlists have the router faults of section 4.5 but were proved equal to their RTL (section 5). This piece holds 295,784 cells and 62 RAM macros, which run on the macro models of ``syn/gls/frp_macro_models.v``, so four of the eleven units remain RTL (transmit data link, receive buffers, outbound tracker, inbound bridge). Both tests pass, the control outputs are known after reset, and the same 164 assertion failures of the transmit data link end the simulator with exit code 1, in 73 s and 3.2 GB. With replay alone added the result was the same.
+The largest piece run also takes replay and the transmit queue in gates (``make gls GLS_GATES="link_ctrl dl_rx tlp_check regs msg replay tx_queue"``). Their routed netlists have the router faults of section 4.8 but were proved equal to their RTL (section 5). This piece holds 295,784 cells and 62 RAM macros, which run on the macro models of ``syn/gls/frp_macro_models.v``, so four of the eleven units remain RTL (transmit data link, receive buffers, outbound tracker, inbound bridge). Both tests pass, the control outputs are known after reset, and the same 164 assertion failures of the transmit data link end the simulator with exit code 1, in 73 s and 3.2 GB. With replay alone added the result was the same.
 
-After the transmit start check was gated on valid, ``make gls GLS_GATES=replay`` was run on the RTL of the commit "Reach the M5 block 0.2 um out of the macro pin edges so no pin stub falls under the minimum area", with the routed replay netlist of section 4.7 (run 6) and the other ten units in RTL. The following table gives the result.
+After the transmit start check was gated on valid, ``make gls GLS_GATES=replay`` was run on the RTL of the commit "Reach the M5 block 0.2 um out of the macro pin edges so no pin stub falls under the minimum area", with the routed replay netlist of section 4.8 (run 6) and the other ten units in RTL. The following table gives the result.
 
 ==============================  ==================================================================
 Figure                          Value
@@ -472,9 +545,9 @@ From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design, which is far past what the flow takes in one run
-- Layout with the pin access settings of section 4.1 of the transmit data link and inbound bridge, which keep the router faults of section 4.5
 - Layout of the outbound tracker (about 221,000 cells, 28 macros), which was never laid out
-- The end of the layout of the receive buffers (section 4.7), stopped in detailed routing
+- Detailed routing of the receive buffers on the 64-word register file (section 4.7), which stopped for want of memory
+- Layout of any unit on the 64-word register file but those of section 4.7, and ``make synth`` with it
 - ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
 - ``make gls`` with its default units, and the whole netlist in gates past ten clock cycles (section 6). Only the piece with replay in gates was run on this RTL
