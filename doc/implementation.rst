@@ -66,7 +66,7 @@ frp_ram_1r1w    fakeregfile_64x64   450                dl_tx 34, replay 16,
 
 The 454 macros take 114,203 um2 by the areas of their Liberty files (2,751.9 um2 for the SRAM, 229.3 um2 for the register file).
 
-``frp_ram_1r1w`` mapped to the 128-word register file (``fakeregfile_128x64``) before this revision, one macro per 128 words and 64 bits. That macro has the same pins but for one address bit, and the same timing in its Liberty file, but its supply rails on M4 begin 24 nm behind its pins, and no unit with it passed the layout check (section 4.8). The 64-word macro has its rails 72 nm behind the pins, and replay, the transmit queues, the transmit data link and the inbound bridge routed with it without a router violation (section 4.7). Every array depth in the design is a multiple of 128, so every array now takes twice the macros, and each former macro costs 183.5 um2 more. The following table gives the change per unit, from ``make synth-unit`` on the RTL of the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the wrapper of that commit (before) and of "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check" (after). Replay's first run was made on that commit itself. For the other units the first run pointed the file list and the macro libraries of ``make synth-unit`` at a copy of the former wrapper and the 128-word library (``FILELIST`` and ``SYN_MACRO_LIBS`` on the make command line). The area includes the macros.
+``frp_ram_1r1w`` mapped to the 128-word register file (``fakeregfile_128x64``) before this revision, one macro per 128 words and 64 bits. That macro has the same pins but for one address bit, and the same timing in its Liberty file, but its supply rails on M4 begin 24 nm behind its pins, and no unit with it passed the layout check (section 4.8). The 64-word macro has its rails 72 nm behind the pins, and replay, the transmit queues, the transmit data link and the inbound bridge routed with it without a router violation (section 4.7). Every array depth in the design is a multiple of 128, so every array now takes twice the macros, and each former macro costs 183.5 um2 more. The following table gives the change per unit, from ``make synth-unit`` on the RTL of the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the wrapper of that commit (before) and of "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check" (after). Replay's figures before were taken on that commit itself. For the other units the run before pointed the file list and the macro libraries of ``make synth-unit`` at a copy of the former wrapper and the 128-word library (``FILELIST`` and ``SYN_MACRO_LIBS`` on the make command line). The area includes the macros.
 
 ==========  ===========  ===========  ==========  ==========  ==============  ==============
 Unit        Macros,      Macros,      Cells,      Cells,      Area, before    Area, after
