@@ -348,6 +348,7 @@ Unit        Cells,      Cells,      Macros  Die (um)         Routed  DRC   Setup
             synthesis   layout                               nets          (ps)      (ps)     (ps)      (ps)     (s)
 ==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
 replay      42,094      63,987      20      232.22 x 232.22  66,459  0     +494.8    +15.6    +1171.1   +14.2    1,353
+replay (2)  42,094      64,043      20      232.22 x 232.22  66,518  0     +524.8    +20.1    +1170.8   +14.2    441
 tx_queue    44,162      88,987      100     278.87 x 278.87  97,731  0     +495.9    +15.7    +743.9    +15.8    2,255
 dl_tx       60,426      95,602      34      207.25 x 207.25  99,925  0     +131.9    +22.5    +507.9    +8.9     953
 ==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
@@ -355,6 +356,7 @@ dl_tx       60,426      95,602      34      207.25 x 207.25  99,925  0     +131.
 The targets behind each row were these:
 
 - replay: ``make pnr-unit UNIT=replay``, before the gcell rule of ``syn/macro_tracks.tcl`` was added (settings of the commit "State the pin geometry of the 64-word register file in the macro hooks"). None of its macros met the fault that the rule answers.
+- replay (2): ``make pnr-layout UNIT=replay`` and ``make pnr-check UNIT=replay`` on the same netlist, with the gcell rule and the settings of ``syn/config.mk`` as committed.
 - tx_queue: ``make pnr-unit UNIT=tx_queue`` (synthesis and a first layout, stopped), then ``make pnr-layout UNIT=tx_queue`` and ``make pnr-check UNIT=tx_queue`` on the same netlist with the gcell rule.
 - dl_tx: ``make synth-unit UNIT=dl_tx``, then ``make pnr-layout UNIT=dl_tx`` and ``make pnr-check UNIT=dl_tx``, with the gcell rule.
 
