@@ -341,7 +341,7 @@ Each passes ``make pnr-check``. The netlist simulation of section 6 and the layo
 4.7 Units With RAM Macros
 -------------------------
 
-The units below were laid out with the 64-word register file and the settings of section 4.1, on the RTL of the commit "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check". That RTL is main at "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the new wrapper. Every run used three cores, with the machine shared and loaded at about 30 jobs, and its run time is the wall time of the flow. The following table gives the results, and the list after it names the make targets behind each row.
+The units below were laid out with the 64-word register file and the settings of section 4.1, on the RTL of the commit "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check". That RTL is main at "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the new wrapper. Every run used three cores, with the machine shared at a load of 6 to 34, and its run time is the wall time of the flow. The following table gives the results, and the list after it names the make targets behind each row.
 
 ==========  ==========  ==========  ======  ===============  ======  ====  ========  =======  ========  =======  ========
 Unit        Cells,      Cells,      Macros  Die (um)         Routed  DRC   Setup WC  Hold WC  Setup BC  Hold BC  Run time
@@ -488,7 +488,7 @@ Unit        Cells,        Reference x may take any value       Result           
 replay      62,012        No                                   Equivalent, exit 0    165
 ==========  ============  ===================================  ====================  ========
 
-The routed netlists of section 4.7, on the 64-word register file, were checked by ``make equiv-unit UNIT=<unit> EQ_CORES=2`` on two threads. The following table gives the results.
+The routed netlists of the units that pass ``make pnr-check`` in section 4.7, on the 64-word register file, were checked by ``make equiv-unit UNIT=<unit> EQ_CORES=2`` on two threads, each right after its layout. The inbound bridge and the receive buffers have no netlist that passes and were not checked. The following table gives the results, and the run times vary with the load of the shared machine.
 
 ==========  ============  ===================================  ====================  ========
 Unit        Cells,        Reference x may take any value       Result                Run time
@@ -497,7 +497,7 @@ Unit        Cells,        Reference x may take any value       Result           
 replay      63,987        No                                   Equivalent, exit 0    352
 tx_queue    88,987        No                                   Equivalent, exit 0    254
 dl_tx       95,602        Yes, a constant                      Equivalent, exit 0    218
-EQROWS
+replay (2)  64,043        No                                   Equivalent, exit 0    42
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
