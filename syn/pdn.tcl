@@ -2,6 +2,11 @@
 # pdn.tcl : power grid with room at the RAM macro pins
 # =============================================================================
 
+# The platform's grid for a design without blocks has no grid for macros, so
+# its rails and straps run up to the macros and beside their pin edges, and
+# the macros' own M4 rails are left untied. This grid keeps the rows and
+# straps clear of the pins and ties the macro rails to the M5 straps.
+
 # Supplies
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net VSS -inst_pattern {.*} -pin_pattern {^VSS$} -ground
@@ -20,7 +25,7 @@ add_pdn_connect -grid core -layers {M5 M6}
 
 # The macros take their supply on M4 from the M5 straps above them. The core
 # grid stops 6 um from both side edges, where the signal pins sit on every
-# third M4 track, so that no strap or rail stack lies beside them. Above and
+# second M4 track, so that no strap or rail stack lies beside them. Above and
 # below, the rows begin 2 um away, and the grid may not reach under a row.
 define_pdn_grid -name macros -voltage_domains CORE -macro -cells {fake.*} \
   -halo {6.0 2.0 6.0 2.0}
