@@ -224,7 +224,7 @@ Each of these is written up for the unit's designers with a suggested change, an
 4.1 Flow
 --------
 
-Each unit is placed and routed alone by the stock OpenROAD flow for ASAP7, from the netlist of ``make synth-unit`` and the constraints of section 1.2. All settings are in ``syn/config.mk``, which takes the unit from ``FRP_UNIT``. ``make pnr-unit UNIT=<unit>`` runs synthesis of the unit, the layout and the check of section 4.4, and ``make pnr`` runs every unit, two at a time on four cores each. ``make pnr-layout`` and ``make pnr-check`` run the last two steps alone. The following table gives the settings.
+Each unit is placed and routed alone by the stock OpenROAD flow for ASAP7, from the netlist of ``make synth-unit`` and the constraints of section 1.2. All settings are in ``syn/config.mk``, which takes the unit from ``FRP_UNIT``. ``make pnr-unit UNIT=<unit>`` runs synthesis of the unit, the layout and the check of section 4.4. ``make pnr-layout`` and ``make pnr-check`` run the last two steps alone. ``make pnr`` calls ``make pnr-unit`` for every unit of the unit list in ``syn/asap7.mk``, two at a time on four cores each, and ``make equiv`` calls ``make equiv-unit`` (section 5) for the same list in turn. Both single targets therefore take every unit from ``syn/config.mk`` and ``syn/frp_root_port.sdc`` alone, and each fails when any unit fails, after the other units have run. The following table gives the settings.
 
 ==============================  ==================================================================
 Setting                         Value
@@ -284,22 +284,22 @@ A net counts as unrouted when it has two or more pins and no wire. The slacks co
 4.5 Results
 -----------
 
-The figures below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed", which is also the RTL of "Let the deliberate test bugs of every unit gate the run". The later merge of main at "Merge branch 'main' into wip-formal" changed the RTL of every unit but messages, and only what section 4.6 lists was run again on it. Each unit was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, which are the steps of ``make pnr-unit``. Link control was run by ``make pnr-unit UNIT=link_ctrl`` itself. Run times are wall time of the flow on four cores, with the machine shared and loaded at 20 to 30 jobs. The following table gives the units that were routed to the end.
+The units without RAM macros were run by ``make pnr-unit UNIT=<unit> PNR_CORES=3``, at the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge". The RAM wrapper change merged after it does not touch these units. Link control, the TLP checks and the registers were run again on later RTL (section 4.6). Run times are the wall time of the flow on three cores, with the machine shared and loaded at about 30 jobs. The following table gives the results.
 
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
 Unit        Cells,       Cells,       Die (um)          Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time
             synthesis    layout                         nets          (ps)      (ps)      (ps)      (ps)      (s)
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
-link_ctrl   467          1,030        70.00 x 70.00     1,147   0     +1008.9   +70.0     +1434.3   +16.7     195
-dl_rx       57,549       81,345       169.32 x 169.32   82,558  0     +676.6    +42.2     +1256.4   +9.9      762
-tlp_check   30,457       50,191       109.08 x 109.08   52,004  0     +715.8    +66.7     +1274.7   +16.4     418
-msg         69           108          70.00 x 70.00     124     0     +1404.3   +58.5     +1610.8   +13.5     148
-regs        12,596       20,838       74.78 x 74.78     21,326  0     +672.0    +62.5     +840.2    +17.4     354
+link_ctrl   607          1,280        70.00 x 70.00     1,496   0     +782.1    +59.0     +843.0    +19.2     146
+dl_rx       58,029       81,615       170.14 x 170.14   82,831  0     +1333.8   +50.6     +1581.8   +6.3      1,016
+tlp_check   30,552       50,412       109.17 x 109.17   52,231  0     +705.9    +60.8     +1272.7   +13.6     586
+msg         69           108          70.00 x 70.00     124     0     +1425.6   +67.8     +1629.7   +17.1     154
+regs        13,479       21,986       77.09 x 77.09     23,151  0     +586.1    +65.0     +835.2    +14.9     242
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
 
-Every one of these units passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The cell count after layout includes the clock tree, port buffers and hold buffers (1.4 to 2.2 times the synthesized count).
+Every one of these units passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The cell count after layout includes the clock tree, port buffers and hold buffers (1.4 to 2.1 times the synthesized count). Hold at the fast corner ends below the 20 ps repair margin in every unit, at +6.3 ps in the receive data link.
 
-Link control, measured before the settings of section 4.2, missed hold by -87 ps (slow) and -1.8 ps (fast) at four endpoints. With them it holds +70.0 ps and +16.7 ps.
+The macro units below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed". Each was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, on four cores with the machine loaded at 20 to 30 jobs.
 
 The units with register-file macros do not close routing. The router ends each of them with violations at the M4 pin edges of the macros, where it reports the pins as hemmed in by the macro's obstruction, and the flow stops. Setup after global routing was met, as the table shows, and hold was not read from these runs. The following table gives these runs, made with the settings of section 4.1.
 
@@ -391,6 +391,33 @@ rx_buf      271,635      120     2,201 at         Stopped in detailed routing wh
 
 Both fail ``make pnr-check``. The transmit data link, inbound bridge and outbound tracker were not run with these settings in the time available. Section 7 lists them.
 
+4.8 Outbound Tracker
+--------------------
+
+The outbound tracker was laid out by ``make pnr-unit UNIT=ob_tracker PNR_CORES=4`` at the commit "State the pin geometry of the 64-word register file in the macro hooks". Its RTL is that of "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check", so its 28 arrays of 128 words take 56 macros of ``fakeregfile_64x64``. The unit needed no settings of its own in ``syn/config.mk``. The following table gives the result.
+
+==============================  ==================================================================
+Figure                          Value
+==============================  ==================================================================
+Cells, synthesis                224,259 and 56 macros
+Netlist slack, synthesis        -17.3 ps at 3 endpoints, ``ctm_i`` to ``u_rdata.slot_q``
+                                (layout estimate +40.1 ps)
+Die                             344.76 um x 344.76 um, 40% utilization
+Cells, layout                   345,806
+Routed nets                     353,239, none unrouted
+Router violations               0
+Setup, WC and BC                +393.4 ps, +645.0 ps
+Hold, WC and BC                 +37.0 ps, +0.9 ps
+Run time, peak memory           2,510 s on four cores, 4.6 GB
+``make pnr-check``              Passes
+==============================  ==================================================================
+
+Hold repair added 92,555 buffers, which is most of the growth from the synthesized cell count. The repair after the clock tree found 48,783 endpoints under the 20 ps margin and stopped at the flow's limit on inserted buffers, after 52,604. The repair after global routing added 39,951 more and met the margin. After detailed routing the fast corner keeps +0.9 ps of it, which passes but leaves little for a change of the RTL.
+
+The three endpoints that miss in the netlist start at the port ``ctm_i``, where the unit run places a third of the period outside the unit (section 1.2). They meet after layout, but the netlist figure of ``make synth-unit`` is the one that section 1.4 takes for status.
+
+The router does not count 8 faults between the M5 supply straps and the M5 routing blockages over the macro pin edges (``syn/macro_pin_blockage.tcl``), and a DRC check of the final layout by the router, run by hand and not by a make target, lists the same 8 (3 spacing, 5 shorts). A routing blockage draws no shape on a mask, so these are not faults of the layout, but ``make pnr-check`` does not read them.
+
 5 Equivalence
 =============
 
@@ -406,15 +433,17 @@ The following table gives the result of each unit that has a routed netlist, by 
 Unit        Cells,        Reference x may take any value       Result                Run time
             netlist                                                                  (s)
 ==========  ============  ===================================  ====================  ========
-link_ctrl   1,030         No                                   Equivalent, exit 0    7
-dl_rx       81,345        Yes, a read past an array end        Equivalent, exit 0    559
-tlp_check   50,191        No                                   Equivalent, exit 0    198
-msg         108           No                                   Equivalent, exit 0    7
-regs        20,838        Yes, two ``parallel_case`` choices   Equivalent, exit 0    47
+link_ctrl   1,280         No                                   Equivalent, exit 0    6
+dl_rx       81,615        Yes, a read past an array end        Equivalent, exit 0    302
+tlp_check   50,412        No                                   Equivalent, exit 0    113
+msg         108           No                                   Equivalent, exit 0    6
+regs        21,986        Yes, two ``parallel_case`` choices   Equivalent, exit 0    105
 replay      62,986        No                                   Equivalent, exit 0    204
 tx_queue    79,286        No                                   Equivalent, exit 0    41
 rx_buf      334,520       Yes, an array read and a constant    Equivalent, exit 0    249
 ==========  ============  ===================================  ====================  ========
+
+Link control, the receive data link, the TLP checks, messages and registers were checked with ``EQ_CORES=2`` on the netlists of the commit named in section 4.5.
 
 The routed netlist of replay run 6 (section 4.7), on the RTL of the commit "Select the early completion check's close reservation a cycle later from the pass flops", was checked again by ``make equiv-unit UNIT=replay``. The following table gives the result. The layout still has the 22 router faults of section 4.7, which do not touch the netlist.
 
@@ -423,6 +452,15 @@ Unit        Cells,        Reference x may take any value       Result           
             netlist                                                                  (s)
 ==========  ============  ===================================  ====================  ========
 replay      62,012        No                                   Equivalent, exit 0    165
+==========  ============  ===================================  ====================  ========
+
+The routed netlist of the outbound tracker (section 4.8) was checked by ``make equiv-unit UNIT=ob_tracker EQ_CORES=3 EQ_WALL=2400``, with its 56 macros compared at their pins. The following table gives the result.
+
+==========  ============  ===================================  ====================  ========
+Unit        Cells,        Reference x may take any value       Result                Run time
+            netlist                                                                  (s)
+==========  ============  ===================================  ====================  ========
+ob_tracker  345,806       Yes, a constant left open            Equivalent, exit 0    1,307
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation
@@ -473,9 +511,9 @@ The following were not run, or not run to the end, and no figure above stands fo
 
 - Layout of the whole design, which is far past what the flow takes in one run
 - Layout with the pin access settings of section 4.1 of the transmit data link and inbound bridge, which keep the router faults of section 4.5
-- Layout of the outbound tracker (about 221,000 cells, 28 macros), which was never laid out
+- Netlist simulation with the routed outbound tracker in gates (section 6)
 - The end of the layout of the receive buffers (section 4.7), stopped in detailed routing
-- ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
+- ``make pnr`` and ``make equiv`` as single runs, which would take hours. The figures of sections 4 and 5 come from the unit targets that they call, one unit at a time
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
 - ``make gls`` with its default units, and the whole netlist in gates past ten clock cycles (section 6). Only the piece with replay in gates was run on this RTL
 - A second ``make synth`` after the sixth run, because the paths that still fail are in the outbound tracker, whose RTL was not changed here
