@@ -389,7 +389,7 @@ rx_buf      271,635      120     2,201 at         Stopped in detailed routing wh
                                  (9,364)
 ==========  ===========  ======  ===============  ==============================================  ========  ========
 
-Both fail ``make pnr-check``. The transmit data link, inbound bridge and outbound tracker were not run with these settings in the time available. Section 7 lists them.
+Both fail ``make pnr-check``. The transmit data link and inbound bridge were not run with these settings in the time available. Section 7 lists them. Section 4.8 gives the outbound tracker.
 
 4.8 Outbound Tracker
 --------------------
