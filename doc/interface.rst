@@ -14,6 +14,8 @@ The AXI slave is 1024 bits wide rather than the 256 bits first requested. The po
 2 Ports
 =======
 
+Port names end in ``_i`` or ``_o`` for their direction (``_ni`` for the active-low reset). The AXI4 and APB4 ports are the exception and keep their AMBA signal names without a suffix (``s_axi_awvalid``, ``apb_psel``). Those names bind by name to the AMBA verification models, to the interconnect generators and to the bus wrappers used across the house's designs, which would each need an adapter for suffixed names.
+
 2.1 Clock, reset and levels
 ---------------------------
 
@@ -173,20 +175,30 @@ The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 no
 
 The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
 
-A finite initial value must cover one TLP of the largest payload (512 bytes) and may not leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
+A finite initial posted or completion data value must cover one TLP of the smallest payload (8 credits, 128 bytes), and no initial value may leave more than half the counter range available. After an UpdateFC, the credits available for a type (the new limit minus the credits consumed, modulo the counter range) may not exceed half the range. The following table gives the checks. Each failing DLLP is a flow control protocol error (``ERR_FCPE``), which is fatal by default and starts containment when it is not masked.
 
 =============================================  ===========================================  =============================================
 DLLP and field                                 Error when                                   Action
 =============================================  ===========================================  =============================================
 InitFC1 or InitFC2 in DL_Init, header field    Above 128                                    Limit held at 128 if it is used
-InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 31, or above 2048                  Value used, held at 2048 if above
+InitFC1 or InitFC2 in DL_Init, P or Cpl data   From 1 to 7, or above 2048                   Value used, held at 2048 if above
 InitFC1 or InitFC2 in DL_Init, NP data         Above 2048                                   Value used, held at 2048
 UpdateFC, finite field                         Available credits above 128 (header) or      The UpdateFC is ignored as a whole
                                                2048 (data)
 UpdateFC, infinite field                       Nonzero                                      The UpdateFC is ignored as a whole
 =============================================  ===========================================  =============================================
 
-With the smallest legal credits (1 PH, 32 PD, 1 NPH, 1 NPD) every TLP can be sent once the partner returns its credits, so traffic in both directions never stalls. When ``ERR_FCPE`` is masked after an initial value below the minimum, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
+Each posted write TLP and each completion that the block sends carries at most the outbound payload limit of its kind. The limit is the smaller of the ``CTRL.mps`` setting and the largest of 128, 256 and 512 bytes that fits in the partner's initial data credits of that kind (posted data credits for writes, completion data credits for completions, 16 bytes a credit). Infinite credits limit nothing. The limit is 128 bytes while DL_Up is low and in the first cycle of DL_Active. The following table gives the limit for some advertisements at the reset setting of 512 bytes.
+
+===========================================  ====================
+Initial data credits of the kind             Payload limit
+===========================================  ====================
+Infinite, or 32 and above                    512 bytes
+16 to 31                                     256 bytes
+8 to 15                                      128 bytes
+===========================================  ====================
+
+A setting above what the partner's credits carry (for example 512 bytes against 16 posted data credits) is a misconfiguration. It raises no error, and every TLP is held to the advertised credits, so traffic does not stall. With the smallest legal credits (1 PH, 8 PD, 1 NPH, 1 NPD) every TLP can therefore be sent once the partner returns its credits, in both directions. When ``ERR_FCPE`` is masked after an initial data value from 1 to 7, a TLP of the kind that needs more data credits than were advertised waits until containment or a reset, and only the posted starvation check (``STARVE_LIMIT``) reports it. A read waiting behind it ends in a completion timeout.
 
 4.3 Receive rules
 -----------------
@@ -233,7 +245,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at 512 bytes (MPS) and at 4 KiB boundaries, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded (one cycle after its AW handshake, or later when earlier writes fill the two-burst queue), and every TLP of that write uses it, also when the limit changes before its last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------
@@ -303,7 +315,9 @@ Posted memory writes from the link go to the AXI master in arrival order on writ
 6.2 Reads
 ---------
 
-A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The read data returns as completions on 64-byte RCB and 512-byte MPS boundaries with the Completer ID ``ROOT_ID``. Up to 128 reads are outstanding.
+A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The decision does not depend on how long the read waits: a read held while any number of later posted TLPs arrive and retire (for example while ``m_axi_arready`` is low) is issued once those before it have retired. Up to 128 reads are outstanding.
+
+The read data returns as completions with the Completer ID ``ROOT_ID``. Each completion carries at most the completion payload limit, which is the smaller of the MPS setting and the largest payload that the partner's initial completion data credits allow (section 4). The limit is sampled once for each read, so all completions of a read follow one value. The first completion ends at the next address aligned to the limit and each later one carries the limit or the remainder, so every completion but the last ends on a 64-byte RCB boundary.
 
 6.3 Firewall
 ------------
@@ -347,7 +361,11 @@ An error counter counts every event, not every cycle with an event. Each bad, nu
 9 Containment
 =============
 
-A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR at once, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
+
+During containment the AXI slave takes addresses in turns, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
+
+Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The W beats that accepted writes still owe at T0 count in this bound at one a cycle, so up to four long writes accepted before containment (four bursts of 256 beats) can take longer.
 
 An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
@@ -370,6 +388,7 @@ Outbound write, then outbound read of the same address       The read is not sen
 Outbound read and write on different AXI channels at once    Order free: the block orders them by acceptance
 Outbound completion and an older outbound posted write       The completion waits unless RO is set, or IDO is set and its Completer ID differs from the write's Requester ID
 Inbound write, then inbound read of the same address         The read's AR waits for the write's B
+Inbound read held while later posted writes retire           The read issues once the posted TLPs before it have retired, however many pass it
 Two inbound writes to one address                            Issued in arrival order on one ID
 Inbound write, then MSI                                      The MSI waits for the write's B
 Inbound write, then completion for an outbound read          R data waits for the write's B unless the completion has RO set

@@ -30,7 +30,8 @@ The following table lists the pipeline stages.
    * - 1
      - Start decode of Fmt and Type into ``sop_queue``, DW count of each
        ending TLP from its start and end positions, header rules, ECRC terms
-       of every DW moved to the end of the beat, segment masks
+       of every DW moved to the end of the beat, segment masks, ECRC residue
+       of each end position
    * - 2
      - ECRC segment sums against the residue, error precedence, ``eop_drop``
        and ``eop_ur``, error pulses and header log
@@ -84,7 +85,8 @@ request, poisoned.
        with data) plus one DW when TD is set
      - malformed, drop
    * - Payload size
-     - Length above 128 DW on a TLP with data
+     - Length above the ``CTRL.mps`` setting (32, 64 or 128 DW) on a TLP
+       with data
      - malformed, drop
    * - Traffic class
      - TC not 0
@@ -122,6 +124,13 @@ tracker queue with EP and status untouched. The message codes taken from
 below are LTR, PM_PME, PME_TO_Ack, the eight INTx codes, ERR_COR,
 ERR_NONFATAL and ERR_FATAL.
 
+Each rule instance asserts that the setting never holds a reserved code,
+that a TLP with data above the setting is malformed for each of the three
+settings, that one above 128 DW is malformed whatever the setting, and that
+one within the setting that passes the other rules is not malformed. The
+cover point ``cov_rules_over_setting_below_512`` records a TLP refused at a
+setting of 128 or 256 bytes that 512 bytes would have passed.
+
 5 ECRC
 ======
 
@@ -136,7 +145,9 @@ of the beat. In stage 2 a TLP is the XOR of its DWs under a mask, plus the
 carried state of the TLP open at the beat start moved over one full beat. A
 TLP ending at DW e is compared with the residue moved over 31 - e DWs, so no
 inverse shift is needed. All matrices and the residue table are constants
-computed at elaboration.
+computed at elaboration. The residue of each end is looked up in stage 1 and
+registered, so the stage 2 compare starts from flops and the header log
+path behind it stays short.
 
 6 Errors
 ========
@@ -172,4 +183,6 @@ silent:
 
 * The checker has two stages, so that the ECRC fits the clock.
 * Posted MsgD other than Vendor_Defined Type 1 is answered UR and dropped.
-* ``cfg_i`` is not used, because no checker rule is programmable.
+* Only ``cfg_i.mps`` is read. It is used directly in stage 1 without a
+  register of its own, so a TLP ending in the cycle of a change is checked
+  against the new value.

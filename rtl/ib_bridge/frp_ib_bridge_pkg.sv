@@ -50,8 +50,9 @@ package frp_ib_bridge_pkg;
   // ===========================================================================
 
   // One per non-posted request, in arrival order. A read owes `beats` R beats.
-  // Its first completion runs to the next MPS-aligned address, carries
-  // first_dws DWs and is built from first_in R beats into first_out beats.
+  // Its completions carry at most the payload limit `mps` each. The first
+  // runs to the next limit-aligned address, carries first_dws DWs and is
+  // built from first_in R beats into first_out beats.
   typedef struct packed {
     logic               read;
     logic               lock;
@@ -69,6 +70,7 @@ package frp_ib_bridge_pkg;
     logic [MPS_DW_W:0]  first_dws;
     logic [2:0]         first_in;
     logic [2:0]         first_out;
+    mps_e               mps;
   } np_desc_t;
 
   // ===========================================================================
@@ -83,6 +85,15 @@ package frp_ib_bridge_pkg;
       return {frp_bswap(hdr[2]), frp_bswap(hdr[3])} & ~64'h3;
     end
     return {32'b0, frp_bswap(hdr[2])} & ~64'h3;
+  endfunction
+
+  // Completion payload limit in DWs. The unused code reads as the smallest.
+  function automatic logic [MPS_DW_W:0] limit_dws(input mps_e mps);
+    unique case (mps)
+      MPS_256: return (MPS_DW_W + 1)'(64);
+      MPS_512: return (MPS_DW_W + 1)'(128);
+      default: return (MPS_DW_W + 1)'(32);
+    endcase
   endfunction
 
   // Length field in DWs, 0 meaning 1024
@@ -138,12 +149,34 @@ package frp_ib_bridge_pkg;
     return {32'b0, frp_bswap(dw2), frp_bswap(dw1), frp_bswap(dw0)};
   endfunction
 
+  // Address compare a >= b as a tree of 4-bit groups. Written out, because a
+  // plain compare of 52 or 64 bits was mapped to a ripple chain of some 30
+  // cells.
+  localparam int unsigned ADDR_GROUPS = AXI_ADDR_W / 4;
+
+  function automatic logic addr_ge(input logic [AXI_ADDR_W-1:0] a, input logic [AXI_ADDR_W-1:0] b);
+    logic [ADDR_GROUPS-1:0] gt;
+    logic [ADDR_GROUPS-1:0] eq;
+    for (int g = 0; g < ADDR_GROUPS; g++) begin
+      gt[g] = a[4*g+:4] > b[4*g+:4];
+      eq[g] = a[4*g+:4] == b[4*g+:4];
+    end
+    for (int step = 1; step < ADDR_GROUPS; step = 2 * step) begin
+      for (int g = 0; g + step < ADDR_GROUPS; g = g + 2 * step) begin
+        gt[g] = gt[g+step] || (eq[g+step] && gt[g]);
+        eq[g] = eq[g+step] && eq[g];
+      end
+    end
+    return gt[0] || eq[0];
+  endfunction
+
   // Every touched page must sit in one window that allows the direction
   function automatic logic fw_window_hit(input fw_window_t window, input logic write,
                                          input logic [AXI_ADDR_W-1:PAGE_SHIFT] first_page,
                                          input logic [AXI_ADDR_W-1:PAGE_SHIFT] last_page);
     return window.enable && (write ? window.write_en : window.read_en)
-        && (first_page >= window.base) && (last_page <= window.limit);
+        && addr_ge(AXI_ADDR_W'(first_page), AXI_ADDR_W'(window.base))
+        && addr_ge(AXI_ADDR_W'(window.limit), AXI_ADDR_W'(last_page));
   endfunction
 
   function automatic logic fw_hit(input fw_window_t [FW_WINDOWS-1:0] windows, input logic write,

@@ -23,7 +23,6 @@ package frp_ob_tracker_pkg;
   localparam int unsigned OWED_W = 10;
   localparam int unsigned RBURSTS = 512;
   localparam int unsigned WBURSTS = 64;
-  localparam int unsigned MPS_DWS = MPS_BYTES / 4;
   localparam int unsigned GRAN_DWS = GRANULE_BYTES / 4;
   // Low address bits that hold the span of any burst (256 beats of 128 bytes)
   localparam int unsigned SPAN_W = 16;
@@ -200,6 +199,16 @@ package frp_ob_tracker_pkg;
       propagate_q = propagate_d;
     end
     return (a ^ b) ^ {generate_q[PAGE_W-2:0], 1'b0};
+  endfunction
+
+  // a - b on the page adder with a carry in, because {a, 1} plus {~b, 1} is
+  // twice a - b
+  function automatic logic [31:0] frp_ob_offset(input logic [31:0] a, input logic [31:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */  // the carry-in bit and the zero top
+    logic [PAGE_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = frp_ob_page_add(PAGE_W'({a, 1'b1}), PAGE_W'({~b, 1'b1}));
+    return sum[32:1];
   endfunction
 
   // x + 1 with the carries formed as prefix ANDs

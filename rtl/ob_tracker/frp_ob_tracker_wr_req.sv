@@ -14,6 +14,8 @@ module frp_ob_tracker_wr_req
     input logic                  clear_i,
     input logic                  contain_i,
     input logic                  dl_up_i,
+    input logic                  hold_i,
+    input mps_e                  mps_i,
     input logic     [TICK_W-1:0] tick_i,
 
     // AXI write address and data
@@ -87,6 +89,7 @@ module frp_ob_tracker_wr_req
       .clear_i  (clear_i),
       .contain_i(contain_i),
       .dl_up_i  (dl_up_i),
+      .hold_i   (hold_i),
       .tick_i   (tick_i),
       .a_id_i   (s_axi_awid),
       .a_addr_i (s_axi_awaddr),
@@ -127,6 +130,7 @@ module frp_ob_tracker_wr_req
     logic                  link;
     axi_resp_e             imm_resp;
     win_e                  win;
+    mps_e                  mps;
   } wr_cmd_t;
 
   wr_cmd_t [CMDS-1:0] cmd_q;
@@ -148,6 +152,7 @@ module frp_ob_tracker_wr_req
   assign cmd_in.link     = dec_link;
   assign cmd_in.imm_resp = dec_resp;
   assign cmd_in.win      = dec_win;
+  assign cmd_in.mps      = mps_i;
 
   assign cmd_push        = dec_valid && !cmd_valid_q[CMDS-1];
   assign cmd             = cmd_q[0];
@@ -206,6 +211,7 @@ module frp_ob_tracker_wr_req
   logic      [  TICK_W-1:0] aw_tick_q;
   axi_resp_e                imm_resp_q;
   win_e                     win_q;
+  mps_e                     mps_q;
   logic                     live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +252,7 @@ module frp_ob_tracker_wr_req
       aw_id_q   <= cmd.id;
       aw_size_q <= cmd.size;
       aw_tick_q <= cmd.tick;
+      mps_q     <= cmd.mps;
     end
   end
 
@@ -318,7 +325,8 @@ module frp_ob_tracker_wr_req
     logic                mps_after;
   } beat_win_t;
 
-  function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size);
+  function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size,
+                                            input mps_e mps);
     logic      [LANE_W-1:0] lo;
     logic      [LANE_W-1:0] hi;
     beat_win_t              win;
@@ -330,8 +338,12 @@ module frp_ob_tracker_wr_req
       win.at_hi[dw] = (dw >= 32'(hi));
       win.lo[dw]    = (dw == 32'(lo));
     end
-    // A 512-byte boundary follows the window only at the end of a line
-    win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && (addr[8:7] == 2'b11);
+    // A payload limit boundary follows the window only at the end of a line
+    unique case (mps)
+      MPS_128: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1));
+      MPS_256: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && addr[7];
+      default: win.mps_after = (hi == LANE_W'(BEAT_DWS - 1)) && (addr[8:7] == 2'b11);
+    endcase
     return win;
   endfunction
 
@@ -344,8 +356,8 @@ module frp_ob_tracker_wr_req
 
   assign size_mask  = (AXI_ADDR_W'(1) << aw_size_q) - 1'b1;
   assign beat_next  = frp_ob_increment(beat_addr_q | size_mask);
-  assign bw_promote = beat_window(cmd.addr[8:0], cmd.size);
-  assign bw_next    = beat_window(beat_next[8:0], aw_size_q);
+  assign bw_promote = beat_window(cmd.addr[8:0], cmd.size, cmd.mps);
+  assign bw_next    = beat_window(beat_next[8:0], aw_size_q, mps_q);
 
   // ===========================================================================
   // Segment search
@@ -361,6 +373,16 @@ module frp_ob_tracker_wr_req
     return r;
   endfunction
 
+  // Prefix OR downward: bit i is the OR of bits i and above
+  function automatic logic [BEAT_DWS-1:0] or_down(input logic [BEAT_DWS-1:0] v);
+    logic [BEAT_DWS-1:0] r;
+    r = v;
+    for (int span = 1; span < BEAT_DWS; span = span << 1) begin
+      r = r | (r >> span);
+    end
+    return r;
+  endfunction
+
   function automatic logic [LANE_W-1:0] encode(input logic [BEAT_DWS-1:0] one_hot);
     logic [LANE_W-1:0] index;
     index = '0;
@@ -370,14 +392,28 @@ module frp_ob_tracker_wr_req
     return index;
   endfunction
 
+  // The open flag is kept in three equal registers, for the control terms,
+  // for the segment vectors and for the header selects, because one flop
+  // driving all of them puts a wide fan-out tree at the head of the
+  // segment search.
   logic                open_q;
+  (* keep *) logic     open_seg_q;
+  (* keep *) logic     open_hdr_q;
   logic [BEAT_DWS-1:0] pos_q;
   logic [BEAT_DWS-1:0] nz;
+  logic [BEAT_DWS-1:0] nz_up;
+  logic [BEAT_DWS-1:0] below_top;
   logic [BEAT_DWS-1:0] start_oh;
   logic [BEAT_DWS-1:0] from_start;
   logic [BEAT_DWS-1:0] stop;
+  logic [BEAT_DWS-1:0] stop_from;
+  logic [BEAT_DWS-1:0] stop_up;
   logic [BEAT_DWS-1:0] stop_oh;
   logic [BEAT_DWS-1:0] after_stop;
+  logic [BEAT_DWS-1:0] hi_oh;
+  logic                last_seg;
+  logic                run_to_hi;
+  logic                hi_open;
   logic                seg_found;
   logic                open_found;
   logic [  LANE_W-1:0] seg_start;
@@ -391,8 +427,10 @@ module frp_ob_tracker_wr_req
   // An open TLP continues only from the first DW of the window
   assign open_found = |(bw_q.lo & nz & w_lower_q);
   assign seg_found = open_q ? open_found : |nz;
-  assign start_oh = open_q ? bw_q.lo : (nz & ~(or_up(nz) << 1));
-  assign from_start = or_up(start_oh);
+  assign nz_up = or_up(nz);
+  assign start_oh = open_seg_q ? bw_q.lo : (nz & ~(nz_up << 1));
+  assign from_start = open_seg_q ? or_up(bw_q.lo) : nz_up;
+  assign below_top = or_down(nz) >> 1;
 
   // A TLP stops after a DW at the window end, before an empty DW or one
   // that cannot be its last, after a partial DW that is not its first, and
@@ -401,20 +439,31 @@ module frp_ob_tracker_wr_req
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
       stop[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
               || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]))
-              || (!w_full_q[dw] && (!start_oh[dw] || open_q))
-              || (start_oh[dw] && !open_q && !w_upper_q[dw]);
+              || (!w_full_q[dw] && (!start_oh[dw] || open_seg_q))
+              || (start_oh[dw] && !open_seg_q && !w_upper_q[dw]);
     end
   end
 
-  assign stop_oh = (stop & from_start) & ~(or_up(stop & from_start) << 1);
-  assign after_stop = or_up(stop_oh) << 1;
+  // The segment ends at the first stop from its start. It is the last of
+  // the beat when no stop lies below the last enabled DW.
+  assign stop_from = stop & from_start;
+  assign stop_up = or_up(stop_from);
+  assign stop_oh = stop_from & ~(stop_up << 1);
+  assign after_stop = stop_up << 1;
+  assign last_seg = !(|(stop_from & below_top));
   assign seg_start = encode(start_oh);
   assign seg_stop = encode(stop_oh);
 
-  // The TLP stays open across the beat only if it runs to a w_full_q last DW
-  // of a window that another beat continues
-  assign close = !((|(stop_oh & bw_q.at_hi)) && (|(stop_oh & w_full_q)) && !w_last_q
-                   && !bw_q.mps_after && !np_mode_q && !narrow_q);
+  // The TLP stays open across the beat only if it runs to the last DW of a
+  // window that another beat continues, and that DW is full or is the
+  // TLP's first DW with enables that reach byte 3. Every DW from the window
+  // end up is a stop, so a segment with no stop below the window end stops
+  // at that end.
+  assign hi_oh = bw_q.at_hi & ~(bw_q.at_hi << 1);
+  assign run_to_hi = !(|(stop_from & ~bw_q.at_hi));
+  assign hi_open = (|(hi_oh & w_full_q)) || (!open_seg_q && (|(hi_oh & start_oh & w_upper_q)));
+  assign close = !(run_to_hi && hi_open && !w_last_q && !bw_q.mps_after && !np_mode_q
+                   && !narrow_q);
   assign zero_close = open_q && !open_found;
 
   // ===========================================================================
@@ -443,6 +492,7 @@ module frp_ob_tracker_wr_req
   logic                 pend_valid_q;
   logic [TAG_IDX_W-1:0] pend_index_q;
   logic [ POSTED_W-1:0] posted_q;
+  logic [ POSTED_W-1:0] posted_next;
   logic                 active;
 
   // The last beat waits for room for its burst record and last entry
@@ -454,6 +504,7 @@ module frp_ob_tracker_wr_req
   assign go_zero = active && live && !np_mode_q && zero_close && hdr_ready && seg_ready;
   assign go_p = active && live && !np_mode_q && !zero_close && seg_found && hdr_ready && seg_ready;
   assign hdr_push = (go_p && close) || go_zero;
+  assign posted_next = posted_q + 1'b1;
   // Non-posted DW writes, one per enabled DW
   assign tag_req_o = active && live && np_mode_q && seg_found && np_ready && tag_avail_i
                   && (entry_ready_i || !pend_valid_q);
@@ -462,13 +513,15 @@ module frp_ob_tracker_wr_req
   // nothing left
   assign go_skip = active && (!live || (!seg_found && !zero_close));
 
-  assign beat_end = go_skip || (go_p && !(|(nz & after_stop)));
+  assign beat_end = go_skip || (go_p && last_seg);
   assign burst_end = beat_end && w_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q        <= '1;
       open_q       <= 1'b0;
+      open_seg_q   <= 1'b0;
+      open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
       pend_valid_q <= 1'b0;
@@ -476,6 +529,8 @@ module frp_ob_tracker_wr_req
     end else if (clear_i) begin
       pos_q        <= '1;
       open_q       <= 1'b0;
+      open_seg_q   <= 1'b0;
+      open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
       pend_valid_q <= 1'b0;
@@ -496,17 +551,23 @@ module frp_ob_tracker_wr_req
       // A promoted burst starts with no open TLP and no posted count, even
       // when the burst before it closes its last TLP in the same cycle.
       if (promote) begin
-        open_q <= 1'b0;
+        open_q     <= 1'b0;
+        open_seg_q <= 1'b0;
+        open_hdr_q <= 1'b0;
       end else if (go_p) begin
-        open_q <= !close;
+        open_q     <= !close;
+        open_seg_q <= !close;
+        open_hdr_q <= !close;
       end else if (go_zero) begin
-        open_q <= 1'b0;
+        open_q     <= 1'b0;
+        open_seg_q <= 1'b0;
+        open_hdr_q <= 1'b0;
       end
 
       if (promote) begin
         posted_q <= '0;
       end else if (hdr_push) begin
-        posted_q <= posted_q + 1'b1;
+        posted_q <= posted_next;
       end
 
       if (go_np) begin
@@ -528,25 +589,37 @@ module frp_ob_tracker_wr_req
   end
 
   // Open TLP
-  assign tlp_addr     = open_q ? tlp_addr_q : seg_addr;
-  assign tlp_first_be = open_q ? tlp_first_be_q : seg_first_be;
-  assign tlp_dw       = (open_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
+  assign tlp_addr     = open_hdr_q ? tlp_addr_q : seg_addr;
+  assign tlp_first_be = open_hdr_q ? tlp_first_be_q : seg_first_be;
+  assign tlp_dw       = (open_hdr_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
   assign tlp_last_be  = zero_close ? 4'hF : seg_last_be;
 
   // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
-  // offset add starts from the beat address and is kept for an open TLP
-  // rather than redone behind the open select.
-  logic [AXI_ADDR_W-13:0] seg_page;
-  logic [AXI_ADDR_W-13:0] tlp_page_q;
-  logic [AXI_ADDR_W-13:0] tlp_page;
+  // page is summed when the burst moves up, kept in a register that steps
+  // with the beat address, and kept again for an open TLP rather than
+  // redone behind the open select.
+  (* keep *) logic [PAGE_W-1:0] seg_page_q;
+  logic [PAGE_W-1:0] seg_page_step;
+  logic [PAGE_W-1:0] seg_page;
+  logic [PAGE_W-1:0] tlp_page_q;
+  logic [PAGE_W-1:0] tlp_page;
+  logic              page_cross;
 
-  assign seg_page = frp_ob_page_add(
-      beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
-  );
-  assign tlp_page = open_q ? tlp_page_q : seg_page;
+  assign page_cross    = &(beat_addr_q[11:0] | size_mask[11:0]);
+  assign seg_page_step = frp_ob_page_add(seg_page_q, PAGE_W'(page_cross));
+  assign seg_page      = seg_page_q;
+  assign tlp_page      = open_hdr_q ? tlp_page_q : seg_page;
 
   always_ff @(posedge clk_i) begin
-    if (go_p && !open_q) begin
+    if (promote) begin
+      seg_page_q <= frp_ob_page_add(cmd.addr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]);
+    end else if (beat_end) begin
+      seg_page_q <= seg_page_step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go_p && !open_hdr_q) begin
       tlp_addr_q     <= seg_addr;
       tlp_page_q     <= seg_page;
       tlp_first_be_q <= seg_first_be;
@@ -570,6 +643,7 @@ module frp_ob_tracker_wr_req
   logic         [          31:0] line_off_q;
   logic         [          31:0] line_start;
   logic                          line_cross;
+  logic         [AXI_ADDR_W-1:0] line_step;
   logic         [      LINE_W:0] low_sum;
   logic         [          31:0] np_off;
   logic                          type0;
@@ -596,15 +670,16 @@ module frp_ob_tracker_wr_req
   // line is kept in a register, set when the burst moves up and stepped
   // when a beat crosses a line, so only the DW index is added behind the
   // segment search.
-  assign line_start = {cmd.addr[31:LINE_W], LINE_W'(0)}
-                    - ((cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign line_start = frp_ob_offset({cmd.addr[31:LINE_W], LINE_W'(0)},
+      (cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]});
+  assign line_step = frp_ob_increment(AXI_ADDR_W'(line_off_q[31:LINE_W]));
   assign line_cross = &(beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]);
 
   always_ff @(posedge clk_i) begin
     if (promote) begin
       line_off_q <= line_start;
     end else if (beat_end && line_cross) begin
-      line_off_q <= line_off_q + 32'(BEAT_BYTES);
+      line_off_q <= {line_step[31-LINE_W:0], line_off_q[LINE_W-1:0]};
     end
   end
 
@@ -748,16 +823,16 @@ module frp_ob_tracker_wr_req
   // counted in, so B waits until they have left or been dropped.
   logic [POSTED_W-1:0] posted_total;
 
-  assign posted_total = posted_q + POSTED_W'(hdr_push);
+  assign posted_total = hdr_push ? posted_next : posted_q;
   assign wdone_valid_o = burst_end;
   assign wdone_o.id = aw_id_q;
   assign wdone_o.resp = !w_ok_q ? AXI_SLVERR : (link_q ? AXI_OKAY : imm_resp_q);
   assign wdone_o.posted = posted_total;
   assign wdone_o.kind   = (pend_valid_q || go_np) ? WDONE_NP :
-                          (posted_total != '0) ? WDONE_POSTED : WDONE_IMM;
+                          (hdr_push || (posted_q != '0)) ? WDONE_POSTED : WDONE_IMM;
 
   assign addr_unused = ^{pcie_addr[1:0], np_off[1:0], seg_stop, cfg_i, dec_end_unused,
-                         dec_len_unused};
+                         dec_len_unused, line_step[AXI_ADDR_W-1:32-LINE_W]};
 
   assign idle_o = !dec_busy && !(|cmd_valid_q) && !aw_valid_q && !w_valid_q && !p_out_valid
                && !pd_out_valid && !np_out_valid;
@@ -827,7 +902,25 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
   `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
-  `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= DWCNT_W'(MPS_DWS)))
+  `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
+      beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
+  `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
+  `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
+  `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
+      && (|(stop_oh & (w_full_q | (start_oh & w_upper_q & {BEAT_DWS{!open_q}})))) && !w_last_q
+      && !bw_q.mps_after && !np_mode_q && !narrow_q)))
+  // Every TLP within the payload limit of its write, and never across a
+  // boundary of that limit
+  logic [DWCNT_W-1:0] limit_dws;
+  logic [       11:0] limit_mask;
+
+  assign limit_dws  = DWCNT_W'(32) << mps_q;
+  assign limit_mask = 12'(12'd128 << mps_q) - 12'd1;
+
+  `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= limit_dws))
+  `FRP_ASSERT(a_tlp_mps_boundary, hdr_push |-> ((tlp_addr & ~limit_mask)
+      == ((tlp_addr + 12'({tlp_dw, 2'b00}) - 12'd1) & ~limit_mask)))
+  `FRP_ASSERT(a_mps_known, promote |-> (cmd.mps inside {MPS_128, MPS_256, MPS_512}))
 
   `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && |(cmd_valid_q & cmd_alive_q))
   `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)

@@ -14,12 +14,13 @@ module frp_rx_buf_cpl_check
     input  logic                        tag10_i,
     input  logic         [        15:0] root_id_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the end markers and headers are read
+    // Only the end markers and headers, and the flags of the check, are read
     input  rx_tlp_beat_t                rx_tlp_i,
     input  rx_chk_beat_t                rx_chk_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_open_t                   tag_open_i,
     input  tag_close_t                  tag_close_i,
+    input  logic         [RX_SLOTS-1:0][HDR_W-1:0] beat_hdr_i,
     output logic         [RX_SLOTS-1:0] pass_o,
     output logic         [CPL_GRAN_W:0] resv_return_o,
     output cpl_stray_t                  stray_count_o,
@@ -47,6 +48,7 @@ module frp_rx_buf_cpl_check
 
   // Record writes of the check stage, applied one cycle after it
   logic [  RX_SLOTS-1:0]                wr_valid_q;
+  logic [  RX_SLOTS-1:0][ RX_SLOTS-1:0] take_q;
   logic [  RX_SLOTS-1:0][TAG_IDX_W-1:0] wr_index_q;
   logic [  RX_SLOTS-1:0][    DWS_W-1:0] wr_dws_q;
   logic [  RX_SLOTS-1:0][   GRAN_W-1:0] wr_gran_q;
@@ -164,11 +166,11 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][     DWS_W-1:0]                 s2_owed_dws_q;
   logic [  RX_SLOTS-1:0][    GRAN_W-1:0]                 s2_owed_gran_q;
   logic [  RX_SLOTS-1:0][   AHEAD_W-1:0]                 s2_same_q;
-  logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0]                 s2_near_q;
   logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0]                 s2_near_close_q;
   logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0]                 s2_close_near_q;
   logic [  RX_SLOTS-1:0][   SUBSETS-1:0][ TOT_DWS_W-1:0] s2_tot_dws_q;
   logic [  RX_SLOTS-1:0][   SUBSETS-1:0][TOT_GRAN_W-1:0] s2_tot_gran_q;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0]                 s2_fits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,6 +202,7 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][  RX_SLOTS-1:0] near;
   logic [  RX_SLOTS-1:0][TAG_CLOSES-1:0] near_close;
   logic [TAG_CLOSES-1:0][  RX_SLOTS-1:0] close_near;
+  logic [  RX_SLOTS-1:0][   SUBSETS-1:0] look_fits;
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -218,6 +221,12 @@ module frp_rx_buf_cpl_check
           look_gran[slot] = wr_gran_q[other];
         end
         near[slot][other] = (s2_index_q[other] == s1_index_q[slot]);
+      end
+    end
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < SUBSETS; set++) begin
+        look_fits[slot][set] = (TOT_DWS_W'(look_dws[slot]) >= tot_dws[slot][set])
+                            && (TOT_GRAN_W'(look_gran[slot]) >= tot_gran[slot][set]);
       end
     end
     for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
@@ -241,7 +250,6 @@ module frp_rx_buf_cpl_check
     s2_open_q        <= look_open;
     s2_owed_dws_q    <= look_dws;
     s2_owed_gran_q   <= look_gran;
-    s2_near_q        <= near;
     s2_near_close_q  <= near_close;
     s2_close_index_q <= tag_close_i.index;
     s2_close_gran_q  <= look_close_gran;
@@ -250,6 +258,7 @@ module frp_rx_buf_cpl_check
     s2_close_same_q  <= close_same;
     s2_tot_dws_q     <= tot_dws;
     s2_tot_gran_q    <= tot_gran;
+    s2_fits_q        <= look_fits;
   end
 
   // ===========================================================================
@@ -276,7 +285,7 @@ module frp_rx_buf_cpl_check
       owed_dws[slot] = s2_owed_dws_q[slot];
       owed_gran[slot] = s2_owed_gran_q[slot];
       for (int unsigned other = 0; other < RX_SLOTS; other++) begin
-        if (wr_valid_q[other] && s2_near_q[slot][other]) begin
+        if (take_q[slot][other]) begin
           owed_dws[slot]  = wr_dws_q[other];
           owed_gran[slot] = wr_gran_q[other];
           bypassed[slot]  = 1'b1;
@@ -294,7 +303,35 @@ module frp_rx_buf_cpl_check
   end
 
   // What is left owed after the slot and each set of earlier slots, all
-  // formed at once. A negative value means the set does not fit.
+  // formed at once, for the record writes. Whether a set fits was found in
+  // the lookup stage from the record as read. Where a write of the check one
+  // cycle ahead is taken instead, the set is compared with every write flop
+  // at once and the results are merged by AND-OR, so no select sits ahead of
+  // a compare on the way into the pass decisions. The compares are written
+  // as trees, because plain ones were mapped to ripple chains.
+  localparam int unsigned CMP_GROUPS = (TOT_DWS_W + 3) / 4;
+
+  function automatic logic count_ge(input logic [TOT_DWS_W-1:0] a,
+                                    input logic [TOT_DWS_W-1:0] b);
+    logic [4*CMP_GROUPS-1:0] wide_a;
+    logic [4*CMP_GROUPS-1:0] wide_b;
+    logic [  CMP_GROUPS-1:0] gt;
+    logic [  CMP_GROUPS-1:0] eq;
+    wide_a = (4 * CMP_GROUPS)'(a);
+    wide_b = (4 * CMP_GROUPS)'(b);
+    for (int g = 0; g < CMP_GROUPS; g++) begin
+      gt[g] = wide_a[4*g+:4] > wide_b[4*g+:4];
+      eq[g] = wide_a[4*g+:4] == wide_b[4*g+:4];
+    end
+    for (int step = 1; step < CMP_GROUPS; step = 2 * step) begin
+      for (int g = 0; g + step < CMP_GROUPS; g = g + 2 * step) begin
+        gt[g] = gt[g+step] || (eq[g+step] && gt[g]);
+        eq[g] = eq[g+step] && eq[g];
+      end
+    end
+    return gt[0] || eq[0];
+  endfunction
+
   logic [RX_SLOTS-1:0][SUBSETS-1:0][ TOT_DWS_W-1:0] left_dws;
   logic [RX_SLOTS-1:0][SUBSETS-1:0][TOT_GRAN_W-1:0] left_gran;
   logic [RX_SLOTS-1:0][SUBSETS-1:0]                 fits;
@@ -305,9 +342,14 @@ module frp_rx_buf_cpl_check
     fits      = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       for (int unsigned set = 0; set < (1 << slot); set++) begin
-        left_dws[slot][set] = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
+        left_dws[slot][set]  = TOT_DWS_W'(owed_dws[slot]) - s2_tot_dws_q[slot][set];
         left_gran[slot][set] = TOT_GRAN_W'(owed_gran[slot]) - s2_tot_gran_q[slot][set];
-        fits[slot][set] = !left_dws[slot][set][TOT_DWS_W-1] && !left_gran[slot][set][TOT_GRAN_W-1];
+        fits[slot][set]      = s2_fits_q[slot][set] && !bypassed[slot];
+        for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+          fits[slot][set] = fits[slot][set] || (take_q[slot][other]
+              && count_ge(TOT_DWS_W'(wr_dws_q[other]), s2_tot_dws_q[slot][set])
+              && count_ge(TOT_DWS_W'(wr_gran_q[other]), TOT_DWS_W'(s2_tot_gran_q[slot][set])));
+        end
       end
     end
   end
@@ -332,9 +374,23 @@ module frp_rx_buf_cpl_check
       for (int unsigned ahead = 0; ahead < slot; ahead++) begin
         taken_ahead[slot][ahead] = pass[ahead] && s2_same_q[slot][ahead];
       end
-      pass[slot]    = match[slot] && fits[slot][taken_ahead[slot]];
-      wr_dws[slot]  = DWS_W'(left_dws[slot][taken_ahead[slot]]);
-      wr_gran[slot] = GRAN_W'(left_gran[slot][taken_ahead[slot]]);
+      pass[slot] = match[slot] && fits[slot][taken_ahead[slot]];
+    end
+  end
+
+  // The remaining counts are picked by an AND-OR of decoded sets. Written as
+  // an indexed select, the subtractions were shared into one behind the
+  // select, at the end of the pass decisions.
+  always_comb begin
+    wr_dws  = '0;
+    wr_gran = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned set = 0; set < (1 << slot); set++) begin
+        logic picked;
+        picked        = (taken_ahead[slot] == AHEAD_W'(set));
+        wr_dws[slot]  = wr_dws[slot] | (DWS_W'(left_dws[slot][set]) & {DWS_W{picked}});
+        wr_gran[slot] = wr_gran[slot] | (GRAN_W'(left_gran[slot][set]) & {GRAN_W{picked}});
+      end
     end
   end
 
@@ -366,19 +422,39 @@ module frp_rx_buf_cpl_check
     end
   end
 
+  // The write of this check that each slot of the next check takes, the
+  // last that passed on the same index. It is found here, so that the next
+  // check selects from flops alone.
+  logic [RX_SLOTS-1:0][RX_SLOTS-1:0] take;
+
+  always_comb begin
+    take = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      for (int unsigned other = 0; other < RX_SLOTS; other++) begin
+        if (pass[other] && near[slot][other]) begin
+          take[slot]        = '0;
+          take[slot][other] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q    <= '0;
+      take_q        <= '0;
       shut_valid_q  <= '0;
       left_valid_q  <= '0;
       resv_return_o <= '0;
     end else if (clear_i) begin
       wr_valid_q    <= '0;
+      take_q        <= '0;
       shut_valid_q  <= '0;
       left_valid_q  <= '0;
       resv_return_o <= '0;
     end else begin
       wr_valid_q    <= pass;
+      take_q        <= take;
       shut_valid_q  <= s2_close_q;
       left_valid_q  <= s2_close_q;
       resv_return_o <= resv_return_d;
@@ -452,10 +528,10 @@ module frp_rx_buf_cpl_check
 
   logic       [RX_SLOTS-1:0] stray;
   cpl_stray_t                stray_count;
-  logic                      stray_first;
-  tlp_hdr_t                  stray_hdr;
+  logic       [RX_SLOTS-1:0] stray_pick;
   logic                      log_valid_q;
-  tlp_hdr_t                  log_hdr_q;
+  logic       [RX_SLOTS-1:0] log_pick_q;
+  tlp_hdr_t                  log_hdr;
 
   assign stray = cand & ~pass;
 
@@ -473,19 +549,15 @@ module frp_rx_buf_cpl_check
     end
   end
 
+  // The first stray of the beat is noted, and its header is picked a cycle
+  // later from the front's copy of the beat, which keeps the wide header
+  // select off the end of the pass decisions.
   always_comb begin
     stray_count = '0;
-    stray_first = 1'b0;
-    stray_hdr   = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       stray_count = stray_count + CPL_STRAY_W'(stray_q[slot]);
     end
-    for (int slot = RX_SLOTS - 1; slot >= 0; slot--) begin
-      if (stray[slot]) begin
-        stray_first = 1'b1;
-        stray_hdr   = rx_chk_i.beat.eop_hdr[slot];
-      end
-    end
+    stray_pick = stray & ~(stray - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,17 +569,26 @@ module frp_rx_buf_cpl_check
       log_valid_q   <= 1'b0;
     end else begin
       stray_count_o <= stray_count;
-      log_valid_q   <= stray_first;
+      log_valid_q   <= |stray;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    log_hdr_q <= stray_hdr;
+    log_pick_q <= stray_pick;
+  end
+
+  always_comb begin
+    log_hdr = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (log_pick_q[slot]) begin
+        log_hdr = beat_hdr_i[slot];
+      end
+    end
   end
 
   assign stray_log_o.valid = log_valid_q;
   assign stray_log_o.err   = ERR_UNEXP_CPL;
-  assign stray_log_o.hdr   = log_hdr_q;
+  assign stray_log_o.hdr   = log_hdr;
 
   // ===========================================================================
   // Checks
