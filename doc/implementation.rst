@@ -317,22 +317,33 @@ rx_buf      218,895      120     9,364           Final report, extraction refuse
 
 The pins of ``fakeregfile_128x64`` are 24 nm squares at the macro edge, 0.144 um apart on M4, with the macro's M4 obstruction 76 nm behind them and its M1 to M3 obstructions over them. Moving rows and macros 6 um away raised the transmit data link's count from 1,475 to 1,600, and the power grid halo left it at 1,600 (replay stayed at 321), so the faults sit at the pins themselves and not in the space around them. Section 4.1 gives the cause that was found later and the settings that answer it, and section 4.7 the runs with them.
 
-4.6 After the Merge of Main
----------------------------
+4.6 Link Control, TLP Checks and Registers on Later RTL
+-------------------------------------------------------
 
-The following table gives the units that were run again on the merged RTL by ``make pnr-unit UNIT=<unit>`` and ``make equiv-unit UNIT=<unit>``. The other units were not run again, and their figures in sections 4.5 and 5 are for the RTL before the merge.
+Link control, the TLP checks and the registers were run again by ``make pnr-unit UNIT=<unit> PNR_CORES=3`` and ``make equiv-unit UNIT=<unit> EQ_CORES=2`` after their RTL changed for the Max_Payload_Size checks. The following table gives, for each unit, the last commit that changed its RTL.
 
-==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
-Unit        Cells,       Cells,       Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time  Equivalence
-            synthesis    layout       nets          (ps)      (ps)      (ps)      (ps)      (s)
-==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
-link_ctrl   536          1,128        1,247   0     +785.6    +54.2     +844.4    +19.9     82        Equivalent
-regs        13,182       21,856       22,896  0     +662.0    +61.5     +832.3    +16.4     127       Equivalent
-msg         69           108          124     0     +1404.3   +58.5     +1610.8   +13.5     68        Equivalent
-tlp_check   30,473       50,740       52,562  0     +711.8    +64.9     +1272.7   +15.3     139       Equivalent
-==========  ===========  ===========  ======  ====  ========  ========  ========  ========  ========  ==============
+==========  ==========================================================================================
+Unit        RTL of the commit
+==========  ==========================================================================================
+link_ctrl   "Shorten the name of the payload limit cover point"
+tlp_check   "Look up the ECRC residue of each end position in stage 1, taking the table off the stage 2
+            compare and the header log path"
+regs        "Check TLP Length against the MPS setting, lower the InitFC data minimum to one 128-byte
+            payload, and assert the outbound payload limit"
+==========  ==========================================================================================
 
-Each passes ``make pnr-check``. The netlist simulation of section 6 and the layouts of the other units were not run again on the merged RTL.
+The following table gives the results. These figures replace those of section 4.5 for the three units.
+
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========  ===========
+Unit        Cells,       Cells,       Die (um)          Routed  DRC   Setup WC  Hold WC   Setup BC  Hold BC   Run time  Equivalence
+            synthesis    layout                         nets          (ps)      (ps)      (ps)      (ps)      (s)
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========  ===========
+link_ctrl   605          1,279        70.00 x 70.00     1,495   0     +648.3    +77.4     +782.3    +16.8     101       Exit 0, 3 s
+tlp_check   30,646       49,311       109.62 x 109.62   51,132  0     +646.9    +52.0     +1258.6   +16.4     220       Exit 0, 54 s
+regs        13,535       22,202       77.21 x 77.21     23,367  0     +536.0    +59.9     +837.8    +15.8     175       Exit 0, 40 s
+==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========  ===========
+
+Each passes ``make pnr-check`` and is proved equivalent to its RTL. The synthesized netlist of the registers misses setup by -23.9 ps at 15 endpoints, from ``apb_paddr`` through 21 levels to ``u_err.count_q`` (``make synth-unit UNIT=regs``, run by ``make pnr-unit``), with a layout estimate of +34.3 ps. The path starts at a port, where the unit run places a third of the period outside the unit (section 1.2), and it meets with +536.0 ps after layout. On the RTL of section 4.5 the same netlist slack was +9.1 ps.
 
 4.7 Macro Units With the Pin Access Settings
 --------------------------------------------
