@@ -63,52 +63,134 @@ formal-sim-tool:
 # Netlist simulation of the whole design, outside CI
 # -----------------------------------------------------------------------------
 
-# Netlists with the platform's cell models and the macro models, started from
-# unknown values. GLS_GATES names the units taken from their routed netlists
-# (make pnr-unit), with the rest of the design in RTL; left empty, the whole
-# netlist of make synth is run. The reset test comes first, then one
-# top-level test; both must be in the results and pass.
-GLS_DIR     ?= $(BUILD)/gls
-GLS_NETLIST ?= $(BUILD)/syn/full/$(TOP).v
-GLS_GATES   ?= link_ctrl dl_rx tlp_check regs msg
-GLS_MODULES ?= test_gls_reset,test_dl_bringup
-GLS_TESTS   ?= reset_outputs_known bringup_initfc_exchange
-GLS_THREADS ?= 4
-GLS_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_ROUTED   = $(foreach unit,$(GLS_GATES),$(PNR_DIR)/$(unit)/results/asap7/frp_$(unit)/base/6_final.v)
-GLS_SOURCES  = $(if $(strip $(GLS_GATES)),-f $(GLS_DIR)/rtl.f $(GLS_ROUTED),$(GLS_NETLIST))
+# The whole netlist of make synth, or with GLS_GATES the RTL top with those
+# units in gates (their routed netlists by default), with the platform's cell
+# models and the macro models. gls-reset runs Poppy in four states from
+# unknown values, gls-traffic runs the netlist compiled by poppy verilate.
+GLS_DIR          ?= $(BUILD)/gls
+GLS_NETLIST      ?= $(BUILD)/syn/full/$(TOP).v
+GLS_GATES        ?=
+GLS_UNIT_NETLIST ?= $(PNR_DIR)/%/results/asap7/frp_%/base/6_final.v
+GLS_NICE         ?= 10
+GLS_MEMORY_KB    ?= 14680064
+GLS_THREADS      ?= 2
+GLS_JOBS         ?= 2
 
-.PHONY: gls
+GLS_RESET_MODULES   ?= test_gls_reset
+GLS_RESET_TESTS     ?= reset_outputs_known
+GLS_RESET_WALL      ?= 3600
+GLS_TRAFFIC_MODULES ?= test_gls_traffic
+GLS_TRAFFIC_TESTS   ?= traffic_one_each_way
+GLS_BUILD_WALL      ?= 3600
+GLS_RUN_WALL        ?= 1800
+
+GLS_CELLS     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_UNIT_NETS = $(foreach unit,$(GLS_GATES),$(subst %,$(unit),$(GLS_UNIT_NETLIST)))
+GLS_INPUTS    = $(if $(strip $(GLS_GATES)),$(GLS_UNIT_NETS),$(GLS_NETLIST))
+GLS_SOURCES   = $(if $(strip $(GLS_GATES)),-f $(GLS_DIR)/rtl.f $(GLS_UNIT_NETS),$(GLS_NETLIST)) \
+                syn/gls/frp_macro_models.v $(GLS_CELLS)
+
+GLS_COCOTB_ENV = \
+  COCOTB_TOPLEVEL=$(TOP) \
+  COCOTB_RANDOM_SEED=$(POPPY_SEED) \
+  PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
+  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+  PYTHONPATH=$(CURDIR)/syn/gls:$(CURDIR)/dv/env:$(CURDIR)/dv/model:$(CURDIR)/dv/tests/top:$$PYTHONPATH
+
+# Results of one run in folder $(1), which must hold every test of $(2) and
+# a passing result for each, from a simulator that ended with exit code 0
+define gls_results
+	$(PYTHON) dv/tests/results.py $(1)/results.xml
+	@for test in $(2); do \
+	  grep -q "name=\"$$test\"" $(1)/results.xml || { echo "gls: $$test did not run"; exit 1; }; \
+	done
+	@status=$$(cat $(1)/status.txt 2>/dev/null); \
+	case "$$status" in \
+	  "exit 0") ;; \
+	  "exit 124") echo "gls: time-out, see $(1)"; exit 1 ;; \
+	  *) echo "gls: simulator $${status:-gave no status}"; grep '^ERROR\|%Error' $(1)/sim.log | sort | uniq -c | head; exit 1 ;; \
+	esac
+endef
+
+.PHONY: gls gls-inputs gls-reset gls-traffic
+
+# Both runs, the second even when the first fails
 gls:
+	@status=0; \
+	$(MAKE) --no-print-directory gls-reset || status=1; \
+	$(MAKE) --no-print-directory gls-traffic || status=1; \
+	exit $$status
+
+gls-inputs:
 	@command -v $(POPPY) >/dev/null || { echo "gls: $(POPPY) not found"; exit 1; }
-	@for file in $(if $(strip $(GLS_GATES)),$(GLS_ROUTED),$(GLS_NETLIST)); do \
+	@for file in $(GLS_INPUTS); do \
 	  test -r $$file || { echo "gls: $$file is missing, run make synth or make pnr-unit first"; exit 1; }; \
 	done
 	@test -n "$(filter %RVT_TT_201020.v,$(GLS_CELLS))" || { echo "gls: no cell models under $(ASAP7_DIR)"; exit 1; }
 	@mkdir -p $(GLS_DIR)
-	@rm -f $(GLS_DIR)/results.xml
 	@grep -v $(foreach unit,$(GLS_GATES),-e '^-F rtl/$(unit)/') -e '^$$' $(FILELIST) > $(GLS_DIR)/rtl.f
-	@filter=$$(echo $(GLS_TESTS) | tr ' ' '|'); \
-	COCOTB_TEST_MODULES=$(GLS_MODULES) \
+
+# Four states, with -nospecify and no -initreg, so every register and RAM
+# word starts unknown
+gls-reset: gls-inputs
+	@mkdir -p $(GLS_DIR)/reset
+	@rm -f $(GLS_DIR)/reset/results.xml $(GLS_DIR)/reset/status.txt
+	@filter=$$(echo $(GLS_RESET_TESTS) | tr ' ' '|'); \
+	ulimit -v $(GLS_MEMORY_KB); \
+	COCOTB_TEST_MODULES=$(GLS_RESET_MODULES) \
 	COCOTB_TEST_FILTER="($$filter)$$" \
-	COCOTB_TOPLEVEL=$(TOP) \
-	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_DIR)/results.xml \
-	COCOTB_RANDOM_SEED=$(POPPY_SEED) \
-	PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
-	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
-	PYTHONPATH=$(CURDIR)/syn/gls:$(CURDIR)/dv/env:$(CURDIR)/dv/model:$(CURDIR)/dv/tests/top:$$PYTHONPATH \
-	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_DIR)/time.txt \
-	  $(POPPY) sim $(GLS_SOURCES) syn/gls/frp_macro_models.v $(GLS_CELLS) \
+	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_DIR)/reset/results.xml \
+	$(GLS_COCOTB_ENV) \
+	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_DIR)/reset/time.txt \
+	  timeout $(GLS_RESET_WALL) nice -n $(GLS_NICE) \
+	  $(POPPY) sim $(GLS_SOURCES) \
 	    --top $(TOP) --seed $(POPPY_SEED) --timescale 1ns/1ps -nospecify \
 	    --build-threads $(GLS_THREADS) \
 	    -vpi $$(cocotb-config --lib-name-path vpi icarus) \
-	    > $(GLS_DIR)/sim.log 2>&1; \
+	    > $(GLS_DIR)/reset/sim.log 2>&1; \
 	status=$$?; \
-	echo "gls: simulator exit $$status, $$(tail -1 $(GLS_DIR)/time.txt 2>/dev/null)"; \
-	echo "exit $$status" > $(GLS_DIR)/status.txt
-	$(PYTHON) dv/tests/results.py $(GLS_DIR)/results.xml
-	@for test in $(GLS_TESTS); do \
-	  grep -q "name=\"$$test\"" $(GLS_DIR)/results.xml || { echo "gls: $$test did not run"; exit 1; }; \
-	done
-	@# An assertion of the RTL part that fails ends the simulator with exit 1
-	@grep -q '^exit 0$$' $(GLS_DIR)/status.txt || { grep '^ERROR' $(GLS_DIR)/sim.log | sort | uniq -c | head; exit 1; }
+	echo "gls-reset: simulator exit $$status, $$(tail -1 $(GLS_DIR)/reset/time.txt 2>/dev/null)"; \
+	echo "exit $$status" > $(GLS_DIR)/reset/status.txt
+	$(call gls_results,$(GLS_DIR)/reset,$(GLS_RESET_TESTS))
+
+# Compiled in two states, with every register and RAM word at a random value
+# (+verilator+rand+reset+2). The build folder is removed first so that an old
+# program never runs.
+GLS_TRAFFIC_DIR = $(GLS_DIR)/compiled
+
+gls-traffic: gls-inputs
+	@rm -rf $(GLS_TRAFFIC_DIR)
+	@mkdir -p $(GLS_TRAFFIC_DIR)
+	@libs=$$(cocotb-config --lib-dir); \
+	ulimit -v $(GLS_MEMORY_KB); \
+	env time -f "verilate elapsed_s %e max_rss_kb %M" -o $(GLS_TRAFFIC_DIR)/build_time.txt \
+	timeout $(GLS_BUILD_WALL) nice -n $(GLS_NICE) \
+	$(POPPY) verilate -cc --exe -Mdir $(GLS_TRAFFIC_DIR)/obj --top-module $(TOP) \
+	  --vpi --public-flat-rw --prefix Vtop -o $(TOP) -j $(GLS_JOBS) \
+	  -LDFLAGS "-Wl,-rpath,$$libs -L$$libs -lcocotbvpi_verilator" \
+	  --x-assign unique --x-initial unique -Wno-fatal --timescale 1ns/1ps \
+	  $$(cocotb-config --share)/lib/verilator/verilator.cpp $(GLS_SOURCES) \
+	  > $(GLS_TRAFFIC_DIR)/verilate.log 2>&1 || \
+	{ echo "gls-traffic: compile failed or timed out, see $(GLS_TRAFFIC_DIR)/verilate.log"; exit 1; }; \
+	env time -a -f "make elapsed_s %e max_rss_kb %M" -o $(GLS_TRAFFIC_DIR)/build_time.txt \
+	timeout $(GLS_BUILD_WALL) nice -n $(GLS_NICE) \
+	$(MAKE) --no-print-directory -j$(GLS_JOBS) -C $(GLS_TRAFFIC_DIR)/obj -f Vtop.mk \
+	  > $(GLS_TRAFFIC_DIR)/make.log 2>&1 || \
+	{ echo "gls-traffic: build failed or timed out, see $(GLS_TRAFFIC_DIR)/make.log"; exit 1; }; \
+	test -x $(GLS_TRAFFIC_DIR)/obj/$(TOP) || { echo "gls-traffic: no program was built"; exit 1; }; \
+	echo "gls-traffic: built, $$(tr '\n' ' ' < $(GLS_TRAFFIC_DIR)/build_time.txt)"
+	@filter=$$(echo $(GLS_TRAFFIC_TESTS) | tr ' ' '|'); \
+	ulimit -v $(GLS_MEMORY_KB); \
+	COCOTB_TEST_MODULES=$(GLS_TRAFFIC_MODULES) \
+	COCOTB_TEST_FILTER="($$filter)$$" \
+	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_TRAFFIC_DIR)/results.xml \
+	COCOTB_TRUST_INERTIAL_WRITES=1 \
+	$(GLS_COCOTB_ENV) \
+	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_TRAFFIC_DIR)/time.txt \
+	  timeout $(GLS_RUN_WALL) nice -n $(GLS_NICE) \
+	  $(GLS_TRAFFIC_DIR)/obj/$(TOP) +verilator+rand+reset+2 +verilator+seed+$(POPPY_SEED) \
+	    > $(GLS_TRAFFIC_DIR)/sim.log 2>&1; \
+	status=$$?; \
+	echo "gls-traffic: program exit $$status, $$(tail -1 $(GLS_TRAFFIC_DIR)/time.txt 2>/dev/null)"; \
+	echo "exit $$status" > $(GLS_TRAFFIC_DIR)/status.txt
+	$(call gls_results,$(GLS_TRAFFIC_DIR),$(GLS_TRAFFIC_TESTS))
