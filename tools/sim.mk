@@ -166,10 +166,10 @@ gls-traffic: gls-inputs
 	env time -f "verilate elapsed_s %e max_rss_kb %M" -o $(GLS_TRAFFIC_DIR)/build_time.txt \
 	timeout $(GLS_BUILD_WALL) nice -n $(GLS_NICE) \
 	$(POPPY) verilate -cc --exe -Mdir $(GLS_TRAFFIC_DIR)/obj --top-module $(TOP) \
-	  --vpi --public-flat-rw --prefix Vtop -o $(TOP) -j $(GLS_JOBS) \
+	  --vpi --prefix Vtop -o $(TOP) -j $(GLS_JOBS) \
 	  -LDFLAGS "-Wl,-rpath,$$libs -L$$libs -lcocotbvpi_verilator" \
 	  --x-assign unique --x-initial unique -Wno-fatal --timescale 1ns/1ps \
-	  $$(cocotb-config --share)/lib/verilator/verilator.cpp $(GLS_SOURCES) \
+	  syn/gls/frp_gls_public.vlt $$(cocotb-config --share)/lib/verilator/verilator.cpp $(GLS_SOURCES) \
 	  > $(GLS_TRAFFIC_DIR)/verilate.log 2>&1 || \
 	{ echo "gls-traffic: compile failed or timed out, see $(GLS_TRAFFIC_DIR)/verilate.log"; exit 1; }; \
 	env time -a -f "make elapsed_s %e max_rss_kb %M" -o $(GLS_TRAFFIC_DIR)/build_time.txt \
