@@ -428,43 +428,54 @@ replay      62,012        No                                   Equivalent, exit 
 6 Netlist Simulation
 ====================
 
-The whole netlist of ``make synth`` (762,374 cells, a 110 MB file) was started in the simulator with the cell models of the platform, ``-nospecify`` and no start values. Compiling and elaborating it took about 4.5 minutes and 6.7 GB. In the next 4 minutes the simulation reached 27.8 ns, ten clock cycles, while its memory grew to 10.2 GB. The bring-up test needs 632 ns, so the run would have taken well over an hour and more memory than the shared machine has to spare, and it was stopped. No figure of this section stands for the whole netlist.
+The whole netlist of ``make synth`` is simulated with the platform's ASAP7 RVT cell models and the RAM macro models of ``syn/gls/frp_macro_models.v``. Two runs are made. The four-state run starts from unknown values and covers reset. The compiled run has no unknown values and is fast enough for traffic. ``make gls`` runs both in turn, and each can be run alone. The following table gives the two runs.
 
-By default ``make gls`` runs the RTL top with the routed netlists of the five units that pass their layout check in place of their RTL: link control, the receive data link, the TLP checks, the registers and messages (``GLS_GATES``). These hold 153,512 cells. The other six units are RTL, with behavioural RAMs, and the simulator starts every register and RAM word of both parts unknown. Two cocotb tests run in order in one simulation. ``test_gls_reset.reset_outputs_known`` (``syn/gls``) requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset and 0 or 1 in each of the 32 cycles after reset. ``test_dl_bringup.bringup_initfc_exchange`` then brings the link up and checks a 256-byte write and read back against the model. The following table gives the result.
+========================  ===========================  ============================================================
+Target                    Simulation                   Test
+========================  ===========================  ============================================================
+``make gls-reset``        Four states, event-driven    ``test_gls_reset.reset_outputs_known``
+``make gls-traffic``      Two states, compiled         ``test_gls_traffic.traffic_one_each_way``
+========================  ===========================  ============================================================
 
-==============================  ==================================================================
-Figure                          Value
-==============================  ==================================================================
-Control outputs at start        Unknown (the run starts from unknown values)
-Control outputs after reset     All 24 known in all 32 cycles
-``reset_outputs_known``         Pass, 118 ns
-``bringup_initfc_exchange``     Pass, 632 ns
-Assertions of the RTL part      164 failures, ``a_ready_known`` of the transmit data link
-Target ``make gls``             Fails, on the assertion failures
-Wall time, peak memory          157 s, 2.1 GB
-==============================  ==================================================================
+In the four-state run every register and RAM word starts unknown. The reset test requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset falls, which shows that the run starts from unknown values, and 0 or 1 in each of the 32 cycles after reset. Data, address and response fields are not included, because they are only read under their valid.
 
-The largest piece run also takes replay and the transmit queue in gates (``make gls GLS_GATES="link_ctrl dl_rx tlp_check regs msg replay tx_queue"``). Their routed netlists have the router faults of section 4.5 but were proved equal to their RTL (section 5). This piece holds 295,784 cells and 62 RAM macros, which run on the macro models of ``syn/gls/frp_macro_models.v``, so four of the eleven units remain RTL (transmit data link, receive buffers, outbound tracker, inbound bridge). Both tests pass, the control outputs are known after reset, and the same 164 assertion failures of the transmit data link end the simulator with exit code 1, in 73 s and 3.2 GB. With replay alone added the result was the same.
+In the compiled run every register and RAM word starts at a random value. The traffic test brings the link up with the partner model, then makes one 256-byte outbound AXI write and a read of the same bytes, and one 256-byte inbound memory write and an inbound read of the same bytes. The reference model checks the write and read TLPs at the partner (``check_mem_write_tlps``, ``check_mem_read_tlps``, ``check_read_tlp``), the bytes of the inbound write on AXI (``InboundWriteOrder``) and the completions of the inbound read (``check_completions``), against the bytes that the model expects the inbound write to leave in memory. The outbound read must return the written bytes, and the partner, the link and the DL_Up checks of the testbench must report no fault. A copy of the test whose expected completion data had one bit changed failed on the data (run with link control in gates), so the check can fail.
 
-After the transmit start check was gated on valid, ``make gls GLS_GATES=replay`` was run on the RTL of the commit "Reach the M5 block 0.2 um out of the macro pin edges so no pin stub falls under the minimum area", with the routed replay netlist of section 4.7 (run 6) and the other ten units in RTL. The following table gives the result.
+6.1 Whole Netlist
+-----------------
 
-==============================  ==================================================================
-Figure                          Value
-==============================  ==================================================================
-Units in gates                  Replay (62,012 cells, 12 RAM macros on the macro models)
-Control outputs after reset     All 24 known in all 32 cycles
-``reset_outputs_known``         Pass, 118 ns
-``bringup_initfc_exchange``     Pass, 632 ns
-Assertions of the RTL part      None failed
-Target                          Passes, simulator exit code 0
-Wall time, peak memory          81 s, 0.95 GB
-==============================  ==================================================================
+Both runs took the netlist of ``make synth`` on the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge", with 804,741 cells and 229 macros in a 117 MB file. Each ran under ``nice -n 10`` with its address space limited to 14 GiB. The following table gives the results of one ``make gls``. Each target had also been run alone before, with 212 s for the reset run and 182 s and 9 s for the compile and run of the traffic test.
 
-The 164 failures of ``a_ready_known`` in the transmit data link are gone in this piece. The default piece (``GLS_GATES`` of link control, the receive data link, the TLP checks, registers and messages) and the larger one were not run again, because those units were not laid out again on this RTL.
+==============================  ===========================================  ===========================================
+Figure                          ``make gls-reset``                           ``make gls-traffic``
+==============================  ===========================================  ===========================================
+Result                          Pass                                         Pass
+Control outputs at start        All 24 unknown                               Not checked (two states)
+Control outputs after reset     All 24 known in all 32 cycles                Not checked (two states)
+Simulated                       118 ns (43 cycles)                           974 ns (351 cycles), DL_Up at cycle 47
+Compile                         Within the run                               184 s, peak 6.5 GB
+Run                             163 s wall, peak 7.4 GB                      7 s wall, 0.1 GB
+==============================  ===========================================  ===========================================
 
-The text below describes the runs before that fix.
+A copy of the netlist with one data register of the transmit LCRC stage held at a constant (``u_lcrc.s2_data_q[200]``, a deliberate test fault) was built and run by ``make gls-traffic``. The test failed on the testbench's cycle watchdog (40,000 cycles), because the outbound read never completed. This shows that the compiled program simulates the netlist given and that the test catches a fault in it.
 
-From 34.7 ns to 288.9 ns the transmit data link, still in RTL here, reports ``tx_tlp_ready_o`` or ``replay_ready_o`` unknown out of reset (``a_ready_known`` in ``frp_dl_tx`` and ``frp_dl_tx_lcrc``, 82 times each). RTL simulation from random start values cannot show this. The ready of ``frp_dl_tx_lcrc`` is a function of ``tx_tlp_i.sop`` while ``tx_tlp_valid_i`` is low, and that payload bit is unknown until the transmit queue has written its RAM, which is the likely cause. It is left to the unit's designers and listed among the known issues. The top-level outputs were known throughout.
+The compile of the first attempt stopped after 220 s at 7.0 GB, because the compiled design could not be written within the 14 GiB limit. In that attempt every net of the netlist was made visible to cocotb, as cocotb's own Verilator build does, and the compiler had fallen back to a slower program that needs more address space. A 175,000-cell piece failed the same way with the limit cut to 4.6 GB and built with 7 GB. Only the top ports are now made visible (``syn/gls/frp_gls_public.vlt``), which cuts the compile's memory by about 7 %, and the second attempt built the faster program within the limit.
+
+6.2 Pieces Before the Whole Netlist
+-----------------------------------
+
+The flow was first run with units synthesized alone by ``make synth-unit`` in place of their RTL inside the RTL top (``GLS_GATES`` with ``GLS_UNIT_NETLIST=build/syn/%/frp_%.v``). The compiled pieces were built with every net public, before the change of section 6.1. The following table gives these runs, which all passed.
+
+===============================================  ==========  ==========================  ==========================
+Units in gates                                   Cells       ``make gls-reset``          ``make gls-traffic``
+===============================================  ==========  ==========================  ==========================
+Link control, receive data link                  58,636      14 s, 1.0 GB                Compile 10 s, 0.7 GB,
+                                                                                         run 4 s
+Link control, receive data link, replay,         175,372     43 s, 2.1 GB                Compile 27 s, 1.5 GB,
+transmit queues, TLP checks                                                              run 11 s
+===============================================  ==========  ==========================  ==========================
+
+The routed netlists of the units were not run in this round.
 
 7 Not Run
 =========
@@ -477,8 +488,9 @@ The following were not run, or not run to the end, and no figure above stands fo
 - The end of the layout of the receive buffers (section 4.7), stopped in detailed routing
 - ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
-- ``make gls`` with its default units, and the whole netlist in gates past ten clock cycles (section 6). Only the piece with replay in gates was run on this RTL
+- Traffic on the whole netlist in four states, from unknown values. Only reset was run there (section 6), and traffic ran compiled in two states
+- Netlist simulation with the routed netlists of the units, and of any netlist after layout
 - A second ``make synth`` after the sixth run, because the paths that still fail are in the outbound tracker, whose RTL was not changed here
-- Any synthesis, layout, equivalence or netlist simulation after the merge of main that brought the discard counts (commit "Merge branch 'main' into wip-impl"). Lint passes on the merged RTL
+- Any synthesis, layout or equivalence after the merge of main that brought the discard counts (commit "Merge branch 'main' into wip-impl"). Lint passes on the merged RTL
 - Timing at the fast corner before layout, since synthesis times one corner
 - Recovery and removal timing of the reset tree, which no report of the layout lists apart
