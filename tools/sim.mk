@@ -98,18 +98,22 @@ GLS_COCOTB_ENV = \
   PYTHONPATH=$(CURDIR)/syn/gls:$(CURDIR)/dv/env:$(CURDIR)/dv/model:$(CURDIR)/dv/tests/top:$$PYTHONPATH
 
 # Results of one run in folder $(1), which must hold every test of $(2) and
-# a passing result for each, from a simulator that ended with exit code 0
+# a passing result for each, from a simulator that ended with exit code 0.
+# Every reason is printed before the target fails.
 define gls_results
-	$(PYTHON) dv/tests/results.py $(1)/results.xml
-	@for test in $(2); do \
-	  grep -q "name=\"$$test\"" $(1)/results.xml || { echo "gls: $$test did not run"; exit 1; }; \
-	done
-	@status=$$(cat $(1)/status.txt 2>/dev/null); \
-	case "$$status" in \
+	@status=0; \
+	case "$$(cat $(1)/status.txt 2>/dev/null)" in \
 	  "exit 0") ;; \
-	  "exit 124") echo "gls: time-out, see $(1)"; exit 1 ;; \
-	  *) echo "gls: simulator $${status:-gave no status}"; grep '^ERROR\|%Error' $(1)/sim.log | sort | uniq -c | head; exit 1 ;; \
-	esac
+	  "exit 124") echo "gls: time-out, see $(1)/sim.log"; status=1 ;; \
+	  "") echo "gls: the simulator gave no status"; status=1 ;; \
+	  *) echo "gls: simulator $$(cat $(1)/status.txt)"; \
+	     grep '^ERROR\|%Error' $(1)/sim.log | sort | uniq -c | head; status=1 ;; \
+	esac; \
+	$(PYTHON) dv/tests/results.py $(1)/results.xml || status=1; \
+	for test in $(2); do \
+	  grep -qs "name=\"$$test\"" $(1)/results.xml || { echo "gls: $$test did not run"; status=1; }; \
+	done; \
+	exit $$status
 endef
 
 .PHONY: gls gls-inputs gls-reset gls-traffic
