@@ -459,6 +459,8 @@ Run                             163 s wall, peak 7.4 GB                      7 s
 
 A copy of the netlist with one data register of the transmit LCRC stage held at a constant (``u_lcrc.s2_data_q[200]``, a deliberate test fault) was built and run by ``make gls-traffic``. The test failed on the testbench's cycle watchdog (40,000 cycles), because the outbound read never completed. This shows that the compiled program simulates the netlist given and that the test catches a fault in it.
 
+The traffic test was also started in four states from unknown values (``make gls-reset GLS_RESET_MODULES=test_gls_traffic GLS_RESET_TESTS=traffic_one_each_way``). At 279 ns (cycle 101) the outbound write and read had passed their checks, and the run was then stopped after 345 s at 7.3 GB because the shared machine was running out of memory. Its end checks were not reached, so it stands for nothing beyond those two steps.
+
 The compile of the first attempt stopped after 220 s at 7.0 GB, because the compiled design could not be written within the 14 GiB limit. In that attempt every net of the netlist was made visible to cocotb, as cocotb's own Verilator build does, and the compiler had fallen back to a slower program that needs more address space. A 175,000-cell piece failed the same way with the limit cut to 4.6 GB and built with 7 GB. Only the top ports are now made visible (``syn/gls/frp_gls_public.vlt``), which cuts the compile's memory by about 7 %, and the second attempt built the faster program within the limit.
 
 6.2 Pieces Before the Whole Netlist
@@ -488,7 +490,7 @@ The following were not run, or not run to the end, and no figure above stands fo
 - The end of the layout of the receive buffers (section 4.7), stopped in detailed routing
 - ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
-- Traffic on the whole netlist in four states, from unknown values. Only reset was run there (section 6), and traffic ran compiled in two states
+- Traffic on the whole netlist in four states, from unknown values, past the outbound write and read (section 6.1). Traffic ran to the end only compiled, in two states
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout
 - A second ``make synth`` after the sixth run, because the paths that still fail are in the outbound tracker, whose RTL was not changed here
 - Any synthesis, layout or equivalence after the merge of main that brought the discard counts (commit "Merge branch 'main' into wip-impl"). Lint passes on the merged RTL
