@@ -65,8 +65,9 @@ formal-sim-tool:
 
 # The whole netlist of make synth, or with GLS_GATES the RTL top with those
 # units in gates (their routed netlists by default), with the platform's cell
-# models and the macro models. gls-reset runs Poppy in four states from
-# unknown values, gls-traffic runs the netlist compiled by poppy verilate.
+# models and the macro models. gls-reset and gls-traffic-4state run Poppy in
+# four states from unknown values, gls-traffic runs the netlist compiled by
+# poppy verilate.
 GLS_DIR          ?= $(BUILD)/gls
 GLS_NETLIST      ?= $(BUILD)/syn/full/$(TOP).v
 GLS_GATES        ?=
@@ -78,7 +79,7 @@ GLS_JOBS         ?= 2
 
 GLS_RESET_MODULES   ?= test_gls_reset
 GLS_RESET_TESTS     ?= reset_outputs_known
-GLS_RESET_WALL      ?= 3600
+GLS_FOUR_STATE_WALL ?= 3600
 GLS_TRAFFIC_MODULES ?= test_gls_traffic
 GLS_TRAFFIC_TESTS   ?= traffic_one_each_way
 GLS_BUILD_WALL      ?= 3600
@@ -116,13 +117,14 @@ define gls_results
 	exit $$status
 endef
 
-.PHONY: gls gls-inputs gls-reset gls-traffic
+.PHONY: gls gls-inputs gls-reset gls-traffic gls-traffic-4state
 
-# Both runs, the second even when the first fails
+# Every run, each even when an earlier one fails
 gls:
 	@status=0; \
 	$(MAKE) --no-print-directory gls-reset || status=1; \
 	$(MAKE) --no-print-directory gls-traffic || status=1; \
+	$(MAKE) --no-print-directory gls-traffic-4state || status=1; \
 	exit $$status
 
 gls-inputs:
@@ -135,27 +137,35 @@ gls-inputs:
 	@grep -v $(foreach unit,$(GLS_GATES),-e '^-F rtl/$(unit)/') -e '^$$' $(FILELIST) > $(GLS_DIR)/rtl.f
 
 # Four states, with -nospecify and no -initreg, so every register and RAM
-# word starts unknown
-gls-reset: gls-inputs
-	@mkdir -p $(GLS_DIR)/reset
-	@rm -f $(GLS_DIR)/reset/results.xml $(GLS_DIR)/reset/status.txt
-	@filter=$$(echo $(GLS_RESET_TESTS) | tr ' ' '|'); \
+# word starts unknown. Each test module gets a simulation of its own, so that
+# the traffic test also starts from unknown values.
+gls-reset:          GLS_RUN_DIR     = $(GLS_DIR)/reset
+gls-reset:          GLS_RUN_MODULES = $(GLS_RESET_MODULES)
+gls-reset:          GLS_RUN_TESTS   = $(GLS_RESET_TESTS)
+gls-traffic-4state: GLS_RUN_DIR     = $(GLS_DIR)/traffic-4state
+gls-traffic-4state: GLS_RUN_MODULES = $(GLS_TRAFFIC_MODULES)
+gls-traffic-4state: GLS_RUN_TESTS   = $(GLS_TRAFFIC_TESTS)
+
+gls-reset gls-traffic-4state: gls-inputs
+	@mkdir -p $(GLS_RUN_DIR)
+	@rm -f $(GLS_RUN_DIR)/results.xml $(GLS_RUN_DIR)/status.txt
+	@filter=$$(echo $(GLS_RUN_TESTS) | tr ' ' '|'); \
 	ulimit -v $(GLS_MEMORY_KB); \
-	COCOTB_TEST_MODULES=$(GLS_RESET_MODULES) \
+	COCOTB_TEST_MODULES=$(GLS_RUN_MODULES) \
 	COCOTB_TEST_FILTER="($$filter)$$" \
-	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_DIR)/reset/results.xml \
+	COCOTB_RESULTS_FILE=$(CURDIR)/$(GLS_RUN_DIR)/results.xml \
 	$(GLS_COCOTB_ENV) \
-	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_DIR)/reset/time.txt \
-	  timeout $(GLS_RESET_WALL) nice -n $(GLS_NICE) \
+	  env time -f "elapsed_s %e max_rss_kb %M" -o $(GLS_RUN_DIR)/time.txt \
+	  timeout $(GLS_FOUR_STATE_WALL) nice -n $(GLS_NICE) \
 	  $(POPPY) sim $(GLS_SOURCES) \
 	    --top $(TOP) --seed $(POPPY_SEED) --timescale 1ns/1ps -nospecify \
 	    --build-threads $(GLS_THREADS) \
 	    -vpi $$(cocotb-config --lib-name-path vpi icarus) \
-	    > $(GLS_DIR)/reset/sim.log 2>&1; \
+	    > $(GLS_RUN_DIR)/sim.log 2>&1; \
 	status=$$?; \
-	echo "gls-reset: simulator exit $$status, $$(tail -1 $(GLS_DIR)/reset/time.txt 2>/dev/null)"; \
-	echo "exit $$status" > $(GLS_DIR)/reset/status.txt
-	$(call gls_results,$(GLS_DIR)/reset,$(GLS_RESET_TESTS))
+	echo "$@: simulator exit $$status, $$(tail -1 $(GLS_RUN_DIR)/time.txt 2>/dev/null)"; \
+	echo "exit $$status" > $(GLS_RUN_DIR)/status.txt
+	$(call gls_results,$(GLS_RUN_DIR),$(GLS_RUN_TESTS))
 
 # Compiled in two states, with every register and RAM word at a random value
 # (+verilator+rand+reset+2). The build folder is removed first so that an old
