@@ -428,38 +428,39 @@ replay      62,012        No                                   Equivalent, exit 
 6 Netlist Simulation
 ====================
 
-The whole netlist of ``make synth`` is simulated with the platform's ASAP7 RVT cell models and the RAM macro models of ``syn/gls/frp_macro_models.v``. Two runs are made. The four-state run starts from unknown values and covers reset. The compiled run has no unknown values and is fast enough for traffic. ``make gls`` runs both in turn, and each can be run alone. The following table gives the two runs.
+The whole netlist of ``make synth`` is simulated with the platform's ASAP7 RVT cell models and the RAM macro models of ``syn/gls/frp_macro_models.v``. Three runs are made, each a simulation of its own. The four-state runs start from unknown values, and the compiled run has no unknown values but builds and runs in minutes. ``make gls`` runs all three in turn, and each can be run alone. The following table gives the runs.
 
-========================  ===========================  ============================================================
-Target                    Simulation                   Test
-========================  ===========================  ============================================================
-``make gls-reset``        Four states, event-driven    ``test_gls_reset.reset_outputs_known``
-``make gls-traffic``      Two states, compiled         ``test_gls_traffic.traffic_one_each_way``
-========================  ===========================  ============================================================
+============================  ===========================  ==========================================
+Target                        Simulation                   Test
+============================  ===========================  ==========================================
+``make gls-reset``            Four states, event-driven    ``test_gls_reset.reset_outputs_known``
+``make gls-traffic``          Two states, compiled         ``test_gls_traffic.traffic_one_each_way``
+``make gls-traffic-4state``   Four states, event-driven    ``test_gls_traffic.traffic_one_each_way``
+============================  ===========================  ==========================================
 
-In the four-state run every register and RAM word starts unknown. The reset test requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset falls, which shows that the run starts from unknown values, and 0 or 1 in each of the 32 cycles after reset. Data, address and response fields are not included, because they are only read under their valid.
+In the four-state runs every register and RAM word starts unknown. The reset test requires the 24 control outputs of the top (valid, ready, frame and level outputs) to be unknown before the power-on reset falls, which shows that the run starts from unknown values, and 0 or 1 in each of the 32 cycles after reset. Data, address and response fields are not included, because they are only read under their valid.
 
-In the compiled run every register and RAM word starts at a random value. The traffic test brings the link up with the partner model, then makes one 256-byte outbound AXI write and a read of the same bytes, and one 256-byte inbound memory write and an inbound read of the same bytes. The reference model checks the write and read TLPs at the partner (``check_mem_write_tlps``, ``check_mem_read_tlps``, ``check_read_tlp``), the bytes of the inbound write on AXI (``InboundWriteOrder``) and the completions of the inbound read (``check_completions``), against the bytes that the model expects the inbound write to leave in memory. The outbound read must return the written bytes, and the partner, the link and the DL_Up checks of the testbench must report no fault. A copy of the test whose expected completion data had one bit changed failed on the data (run with link control in gates), so the check can fail.
+In the compiled run every register and RAM word starts at a random value. The traffic test brings the link up with the partner model, then makes one 256-byte outbound AXI write and a read of the same bytes, and one 256-byte inbound memory write and an inbound read of the same bytes. The reference model checks the write and read TLPs at the partner (``check_mem_write_tlps``, ``check_mem_read_tlps``, ``check_read_tlp``), the bytes of the inbound write on AXI (``InboundWriteOrder``) and the completions of the inbound read (``check_completions``), against the bytes that the model expects the inbound write to leave in memory. The outbound read must return the written bytes, and the partner, the link and the DL_Up checks of the testbench must report no fault. In four states the testbench also reports every unknown control value it reads. A copy of the test whose expected completion data had one bit changed failed on the data (run with link control in gates), so the check can fail.
 
 6.1 Whole Netlist
 -----------------
 
-Both runs took the netlist of ``make synth`` on the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge", with 804,741 cells and 229 macros in a 117 MB file. Each ran under ``nice -n 10`` with its address space limited to 14 GiB. The following table gives the results of one ``make gls``. Each target had also been run alone before, with 212 s for the reset run and 182 s and 9 s for the compile and run of the traffic test.
+The runs took the netlist of ``make synth`` on the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge", with 804,741 cells and 229 macros in a 117 MB file. Each ran under ``nice -n 10`` with its address space limited to 14 GiB. The following table gives the results of one ``make gls``, which took 11.7 minutes and passed.
 
-==============================  ===========================================  ===========================================
-Figure                          ``make gls-reset``                           ``make gls-traffic``
-==============================  ===========================================  ===========================================
-Result                          Pass                                         Pass
-Control outputs at start        All 24 unknown                               Not checked (two states)
-Control outputs after reset     All 24 known in all 32 cycles                Not checked (two states)
-Simulated                       118 ns (43 cycles)                           974 ns (351 cycles), DL_Up at cycle 47
-Compile                         Within the run                               184 s, peak 6.5 GB
-Run                             163 s wall, peak 7.4 GB                      7 s wall, 0.1 GB
-==============================  ===========================================  ===========================================
+==============================  ==============================  ==============================  ==============================
+Figure                          ``make gls-reset``              ``make gls-traffic``            ``make gls-traffic-4state``
+==============================  ==============================  ==============================  ==============================
+Result                          Pass                            Pass                            Pass
+Control outputs at start        All 24 unknown                  Not checked (two states)        Not checked
+Control outputs after reset     All 24 known in all 32 cycles   Not checked (two states)        Not checked
+Simulated                       118 ns (43 cycles)              974 ns (351 cycles)             974 ns (351 cycles)
+Compile                         Within the run                  161 s, peak 6.4 GB              Within the run
+Run                             128 s wall, peak 7.0 GB         8 s wall, 0.1 GB                390 s wall, peak 7.1 GB
+==============================  ==============================  ==============================  ==============================
+
+The same runs had been made before on the same netlist, alone and in an earlier ``make gls`` of the first two, and passed each time. The reset run took 212 s and 163 s, the compile of the traffic test 182 s and 184 s, and the traffic test in four states 385 s. DL_Up rose at cycle 47 in every traffic run. A first four-state traffic run was stopped at 279 ns, after the outbound write and read had passed their checks, because the shared machine was running out of memory.
 
 A copy of the netlist with one data register of the transmit LCRC stage held at a constant (``u_lcrc.s2_data_q[200]``, a deliberate test fault) was built and run by ``make gls-traffic``. The test failed on the testbench's cycle watchdog (40,000 cycles), because the outbound read never completed. This shows that the compiled program simulates the netlist given and that the test catches a fault in it.
-
-The traffic test was also started in four states from unknown values (``make gls-reset GLS_RESET_MODULES=test_gls_traffic GLS_RESET_TESTS=traffic_one_each_way``). At 279 ns (cycle 101) the outbound write and read had passed their checks, and the run was then stopped after 345 s at 7.3 GB because the shared machine was running out of memory. Its end checks were not reached, so it stands for nothing beyond those two steps.
 
 The compile of the first attempt stopped after 220 s at 7.0 GB, because the compiled design could not be written within the 14 GiB limit. In that attempt every net of the netlist was made visible to cocotb, as cocotb's own Verilator build does, and the compiler had fallen back to a slower program that needs more address space. A 175,000-cell piece failed the same way with the limit cut to 4.6 GB and built with 7 GB. Only the top ports are now made visible (``syn/gls/frp_gls_public.vlt``), which cuts the compile's memory by about 7 %, and the second attempt built the faster program within the limit.
 
@@ -490,7 +491,6 @@ The following were not run, or not run to the end, and no figure above stands fo
 - The end of the layout of the receive buffers (section 4.7), stopped in detailed routing
 - ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
-- Traffic on the whole netlist in four states, from unknown values, past the outbound write and read (section 6.1). Traffic ran to the end only compiled, in two states
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout
 - A second ``make synth`` after the sixth run, because the paths that still fail are in the outbound tracker, whose RTL was not changed here
 - Any synthesis, layout or equivalence after the merge of main that brought the discard counts (commit "Merge branch 'main' into wip-impl"). Lint passes on the merged RTL
