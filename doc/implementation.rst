@@ -492,6 +492,8 @@ The following were not run, or not run to the end, and no figure above stands fo
 - ``make pnr`` and ``make equiv`` as single runs. Every unit was run by the unit targets they call
 - Equivalence of the units without a routed netlist on this RTL (all but replay)
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout
+- Netlist simulation with delays. Every run is functional, with the timing of the cell models off
+- Traffic on the whole netlist beyond the one write and read each way of section 6, and other seeds
 - A second ``make synth`` after the sixth run, because the paths that still fail are in the outbound tracker, whose RTL was not changed here
 - Any synthesis, layout or equivalence after the merge of main that brought the discard counts (commit "Merge branch 'main' into wip-impl"). Lint passes on the merged RTL
 - Timing at the fast corner before layout, since synthesis times one corner
