@@ -163,10 +163,9 @@ The following table lists the tests in ``dv/tests/top/test_tl_closure.py``. Each
 =====================================  =================================================================  ===========================
 Test                                   Checks                                                             Covers
 =====================================  =================================================================  ===========================
-``illegal_initfc_posted_data``,        InitFC with 7 posted data credits, below the minimum of 8, or 16   Interface Specification 4.2
-``illegal_initfc_completion_data``     completion data credits, below the earlier minimum of 32 and legal
-                                       now (section 4): FCPE, containment, an outcome for every
-                                       outbound request
+``illegal_initfc_posted_data``,        InitFC with 7 posted data credits, or 7 completion data credits,   Interface Specification 4.2
+``illegal_initfc_completion_data``     below the minimum of 8 (one 128-byte payload): FCPE,
+                                       containment, an outcome for every outbound request
 ``over_advertised_*`` (six tests)      UpdateFC that leaves one credit more than half the counter range   Interface Specification 4.2
                                        available, for P, NP and Cpl headers and data: FCPE counted once,
                                        containment, every request answered, traffic after the restart
@@ -363,7 +362,7 @@ Test                                Before                                      
 ``illegal_initfc_posted_data``      pass                                        pass
 ==================================  ==========================================  ==========================================
 
-``illegal_initfc_completion_data`` still advertises 16 completion data credits, which the InitFC minimum of 8 makes legal, so it fails at its own check that the advertisement is illegal. ``test_credit_design.below_minimum_credits_contained`` advertises 16 posted data credits and fails at its wait for containment for the same reason. Both pass only once their advertisements go down to 7 credits or fewer.
+``illegal_initfc_completion_data`` and ``test_credit_design.below_minimum_credits_contained`` advertised 16 completion or posted data credits, which the InitFC minimum of 8 makes legal, so both failed on the design with the MPS setting. Their advertisements were lowered to 7 credits, below the new minimum, as for ``illegal_initfc_posted_data``.
 
 The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
 

@@ -18,8 +18,8 @@ from test_tl_mixed import both_ways
 ERR_FCPE = 9
 CONTAIN = 2
 
-# 16 posted data credits are below one TLP of the 512-byte MPS
-BELOW_MINIMUM = {FC_P: (1, 16), FC_NP: (1, 1), FC_CPL: (0, 0)}
+# 7 posted data credits are below one TLP of the smallest MPS (128 bytes)
+BELOW_MINIMUM = {FC_P: (1, 7), FC_NP: (1, 1), FC_CPL: (0, 0)}
 
 # Smallest legal advertisement with finite completion credits as well
 TINY_FINITE_CPL = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (1, 32)}
@@ -50,7 +50,7 @@ async def minimum_credits_finite_cpl(dut):
 
 @cocotb.test()
 async def below_minimum_credits_contained(dut):
-    """16 posted data credits: ERR_FCPE, containment, and every request answered."""
+    """7 posted data credits: ERR_FCPE, containment, and every request answered."""
     tb = TlTb(dut, seed=2103, budget=60_000, credits=BELOW_MINIMUM)
     await tb.reset()
     tb.lphy.start_link(20)

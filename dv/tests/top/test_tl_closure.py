@@ -285,8 +285,8 @@ async def illegal_initfc_posted_data(dut):
 
 @cocotb.test()
 async def illegal_initfc_completion_data(dut):
-    """InitFC with 16 completion data credits: FCPE, no hang."""
-    await illegal_advertisement(dut, 1102, {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (1, 16)})
+    """InitFC with 7 completion data credits, below one 128-byte payload: FCPE, no hang."""
+    await illegal_advertisement(dut, 1102, {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (1, 7)})
 
 
 # =============================================================================
