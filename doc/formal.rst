@@ -486,11 +486,11 @@ credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Un
                               12 bits                                         (induction 4)
 tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         38 s    Pass
                proof                                                          (induction 2)
-posted         posted.sby,    Posted and non-posted       smtbmc, Yices       Unbounded         16 s    Pass
-               order          paths, 4 writes, 6-bit                          (induction 2)
+posted         posted.sby,    Posted and non-posted       smtbmc, Bitwuzla    Unbounded         242 s   Pass
+               order          paths, 4 writes, 6-bit
                               stamps
-posted_bound   posted.sby,    As posted, write path       smtbmc, Yices       Unbounded         13 s    Pass
-               bound          bound lemmas only                               (induction 2)
+posted_bound   posted.sby,    As posted, write path       smtbmc, Bitwuzla    Unbounded         110 s   Pass
+               bound          bound lemmas only
 ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Unbounded         3 s     Pass
                flush          settle 4, 3-bit counters                        (induction 2)
 =============  =============  ==========================  ==================  ================  ======  ===========
@@ -507,6 +507,8 @@ The times in the table are from the run after the timeout scan change, which
 took 826 seconds in all beside a build of the whole design in the simulator.
 The same target on that design without the build beside it passed in 343
 seconds, with the tracker proof taking 20 seconds.
+
+The posted and posted_bound rows were measured in this revision, after the unbounded read order, by the single-job targets of ``dv/formal/formal.mk`` on a loaded machine. With the machine quieter the same jobs took 27 s and 6 s. Yices did not finish the induction step of the posted job in 10 minutes after that change, so both posted jobs use Bitwuzla.
 
 7. Harness Simulation
 =====================
@@ -562,6 +564,8 @@ posted     1       200,000   5,108 watched TLPs, 3,806 watched writes answered, 
 posted     2       200,000   5,058 watched TLPs, 3,746 watched writes answered, 438 MSIs and 541   Pass
                              messages behind one, 12,451 reads
 =========  ======  ========  ====================================================================  ======
+
+The posted rows are from the harness before the unbounded read order. The harness now holds ``arready`` low for 30,000 to 40,000 cycles at a time, sends stamps that arrive already aged and runs 300,000 cycles. It passes on seeds 1 and 2, with 2 and 3 reads passed by a whole stamp range, and with the old stamp compare put back it fails ``p_read_stays_ordered``.
 
 Every testbench also ran on seeds 1 and 2 in the simulator named in
 ``tools/`` and passed with the same kind of summary. That run is not part of
@@ -658,11 +662,9 @@ Tracker progress                  Proved for the completion timeout only (``p_ti
                                   The quarantine and the free of an entry are not given a bound
 Tracker configuration             Held constant in the proof. A quarantine changed while entries are
                                   in quarantine is not covered
-Posted order and stamp range      The proof assumes fewer than 2^(STAMP_W-3) posted TLPs taken
-                                  behind a read that waits. A read held in the non-posted queue
-                                  while 2,048 or more posted TLPs pass it and retire would see its
-                                  compare wrap the other way and wait for more posted traffic.
-                                  This was found by reasoning and is not fixed
+Posted order and stamp range      The proof takes arriving stamps as the receive buffers age them
+                                  (Receive Buffers, section 5.1). The ageing is checked by
+                                  ``a_rxb_np_stamp_recent`` in simulation, not proved
 Bridge decode                     Cut to free values in the posted order proof. The firewall, the
                                   MSI window and the request split are not proved
 Containment flush                 The flush model stands for the units behind ``drained_i``. The
