@@ -545,7 +545,8 @@ completion that arrives after the timeout finds the outcome known and is
 counted as unexpected.
 
 While ``ctm_i.active`` is high, the AR and AW registers take addresses only
-in turns. Both ready outputs are held low from the first cycle of
+in open cycles, and an AR and an AW can both be taken in the same open
+cycle. Both ready outputs are held low from the first cycle of
 containment until ``drained_o`` has been high for one cycle, then raised
 until the next handshake on either channel, after which both are held low
 again until ``drained_o`` rises. Containment can end only in a cycle in
