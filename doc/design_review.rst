@@ -93,3 +93,29 @@ A second reading of the plan against the requirements found six more cases. The 
      - Minor
      - A TLP with the receive-error flag and an inverted LCRC is discarded with no Nak, no error and no sequence change.
      - ``test_tl_review2.nullified_no_error``, ``test_dl_traffic.nullified_tlps``
+
+3 Review of the Payload Limit, Read Order and Containment Changes
+=================================================================
+
+The Max_Payload_Size setting with its payload limit, the read order that holds however long a read waits, and the address hold of the AXI slave during containment were reviewed from their specification and the unit documents alone, apart from their design. The review found three minor faults and no case of data corruption or hang. It also worked the CTRL reset value, the limit boundaries of the write split, the completion split, the InitFC checks, the ageing compare and the drain loop of the address hold through without a fault. The following table gives each finding and its outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Reads received back to back carry one stamp, and the fabric holds the read address until the posted count is 1,279 past it. Each later head is popped before the ageing compare reaches it and leaves with its own stamp, up to 1,594 behind the posted count, so ``a_rxb_np_stamp_recent`` fires in a legal case. The order stays correct
+     - Minor
+     - A head whose own stamp is 1,280 or more behind the posted count as it leaves takes the aged stamp as well, and the assertion bound is 1,280
+     - ``test_read_wait.*`` and ``test_tl_inbound.*`` with the assertion on every request that leaves. The case of 64 reads at one stamp is not driven by a test
+   * - Four writes of 256 narrow beats are accepted just before LinkUp is lost and have no W beat yet. With W beats offered without gaps, the last W beat cannot be taken before T0 + 1,023, so containment ends after the 1,024 cycles first stated
+     - Minor
+     - The bound of the Interface Specification (section 9) is 1,024 cycles from T0 plus one cycle for each W beat that writes accepted before T0 still owe, at most 1,024 more
+     - Not tested (known issues list)
+   * - The interface specification lets an AW and an AR be taken in the same open cycle of containment, while the tracker document said the two registers take addresses in turns
+     - Minor
+     - Both documents say that an AR and an AW can be taken in the same open cycle, as the RTL does
+     - ``test_ctm_stream.*`` (addresses on both channels every cycle), assertion ``a_ctm_one_take``
