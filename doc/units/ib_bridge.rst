@@ -148,7 +148,7 @@ ordered flag until it leaves stage B. A request that is not yet ordered owes
 at least one posted TLP, so its stamp is at most 1,090 ahead of the retired
 count. The retired count moves by at most 1,024 in a cycle and never passes
 the received count, so the first compare that finds it ordered sees a gap
-well below 2,048. The receive buffers hand over a stamp no more than 1,284
+well below 2,048. The receive buffers hand over a stamp no more than 1,280
 behind their posted count, however long the request waited in their queue
 (Receive Buffers, section 5.1), so the first compare of a request that
 arrives ordered is also exact. A read then issues once every posted TLP

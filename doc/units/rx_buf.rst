@@ -301,10 +301,12 @@ it is read through a second port of the queue and compared in every cycle.
 The posted count rises by at most five in a cycle, so a request is found
 aged at most five past ``STAMP_AGE`` if it was the one compared, and at most
 5 x 64 past it if it waited behind 63 others, far from the 4,096 at which the
-12-bit gap wraps. A head that is known aged leaves with the stamp
-``p_count_q - STAMP_AGE``, which is at or behind the retired count and
-within 1,280 of it, and any other head leaves with its own stamp, less than
-``STAMP_AGE + 5`` behind the posted count. The bridge therefore sees every
+12-bit gap wraps. A head that is known aged, or whose own stamp is
+``STAMP_AGE`` or more behind the posted count as it leaves, leaves with the
+stamp ``p_count_q - STAMP_AGE``, which is at or behind the retired count and
+within 1,280 of it. The second case covers a request that became head
+behind a popped one before it was compared. Any other head leaves with its
+own stamp, less than ``STAMP_AGE`` behind the posted count. The bridge therefore sees every
 stamp well inside the half range that its compare resolves. The assertion
 ``a_rxb_np_stamp_recent`` checks this bound on every request that leaves. In
 containment and at ``ctm_i.clear`` the counter is cleared with the queue.

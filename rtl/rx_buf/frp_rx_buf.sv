@@ -564,9 +564,15 @@ module frp_rx_buf
     end
   end
 
+  // A head that becomes head behind a popped one may not have been compared
+  // yet, so its own age is checked as it leaves as well.
+  logic [STAMP_W-1:0] np_head_age;
+
+  assign np_head_age = p_count_q - npq_head.stamp;
+
   always_comb begin
     npq_o = npq_head;
-    if (np_aged_q != '0) begin
+    if ((np_aged_q != '0) || (np_head_age >= STAMP_W'(STAMP_AGE))) begin
       npq_o.stamp = p_count_q - STAMP_W'(STAMP_AGE);
     end
   end
@@ -795,7 +801,7 @@ module frp_rx_buf
 
   `FRP_ASSERT(a_rxb_pq_stamp_order, pq_valid_o |-> !$isunknown(pq_o.stamp))
   `FRP_ASSERT(a_rxb_np_stamp_recent,
-              npq_valid_o |-> (32'(STAMP_W'(p_count_q - npq_o.stamp)) < STAMP_AGE + RX_SLOTS))
+              npq_valid_o |-> (32'(STAMP_W'(p_count_q - npq_o.stamp)) <= STAMP_AGE))
   `FRP_ASSERT(a_rxb_np_aged_range, np_aged_q <= npq_count)
   `FRP_ASSERT(a_rxb_open_fit_known, !$isunknown(open_fit_q))
   `FRP_ASSERT(a_rxb_places_match, $countones(pq_take) == int'(p_posted))
