@@ -117,6 +117,7 @@ lost_initfc                       the first six InitFC DLLPs lost each way, the 
 repeated_initfc                   every DLLP from the partner arrives twice, link comes up and carries traffic
 partner_ahead_in_fc_init1         UpdateFC and a TLP reach the block in FC_INIT1 and are ignored (the TLP never reaches AXI), credits recorded from InitFC2
 linkup_lost_in_fc_init2           LinkUp lost while the block waits in FC_INIT2: DL_Up never rises, and the next bring-up works
+linkup_lost_in_partner_fc_init1   LinkUp lost while the partner, hearing no DLLP of the block, waits in FC_INIT1 and the block in FC_INIT2: DL_Up never rises, and the next bring-up works
 initfc2_lost_partner_active       partner DL_Active but its InitFC2 and UpdateFC lost: link-disable after ``INIT_TIMEOUT``, then both restart
 dl_up_fall_latency                LinkUp dropped at six random points, idle and under traffic, DL_Up falls within 4 cycles each time
 block_reset_mid_traffic           reset of the block alone with LinkUp held high in mid-traffic: link-disable, LinkUp cycle, both restart, traffic both ways

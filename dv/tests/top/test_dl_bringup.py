@@ -7,7 +7,7 @@ from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env.lphy import DLLP, Packet
 from frp_env import crc
-from frp_env.partner import (DL_ACTIVE, INIT1_TYPES, INIT2_TYPES, UPDATE_TYPES, fc_dllp)
+from frp_env.partner import (DL_ACTIVE, DL_INIT1, INIT1_TYPES, INIT2_TYPES, UPDATE_TYPES, fc_dllp)
 from frp_env.tb import EP_BAR32, FrpTb
 from frp_model import tlp as tlpmod
 
@@ -180,6 +180,42 @@ async def linkup_lost_in_fc_init2(dut):
     assert not tb.dl_up_events, "DL_Up rose during FC_INIT2 or while LinkUp was low"
     await tb.bring_up(limit=20_000)
     await round_trip(tb, EP_BAR32 + 0x4000)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def linkup_lost_in_partner_fc_init1(dut):
+    """LinkUp drops while the partner still waits in FC_INIT1 and the block in FC_INIT2."""
+    tb = FrpTb(dut, seed=108)
+    partner = tb.partner
+    hold = {"on": True}
+    block_init2 = {"count": 0}
+
+    # The partner hears no DLLP of the block, so it stays in FC_INIT1 and
+    # sends only InitFC1, which leaves the block waiting in FC_INIT2.
+    def deaf(packet, p):
+        if hold["on"] and packet.kind == DLLP:
+            if dllp_type(packet) in INIT2_TYPES:
+                block_init2["count"] += 1
+            return []
+        return [packet]
+    partner.rx_filter = deaf
+
+    await tb.reset()
+    tb.lphy.start_link(20)
+    await tb.wait_for(lambda: block_init2["count"] >= 3, 10_000, "InitFC2 from the block")
+    await tb.cycles(100)
+    assert partner.state == DL_INIT1, f"partner in {partner.state}, expected FC_INIT1"
+    assert not tb.dl_up, "DL_Up rose without an InitFC2 or UpdateFC from the partner"
+    tb.lphy.drop_link(300)
+    await tb.cycles(5)
+    hold["on"] = False
+    await tb.cycles(300)
+    assert not tb.dl_up_events, "DL_Up rose during FC_INIT or while LinkUp was low"
+    await tb.bring_up(limit=20_000)
+    await round_trip(tb, EP_BAR32 + 0x5000)
     await tb.quiesce()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
