@@ -708,6 +708,16 @@ A copy of the netlist with one data register of the transmit LCRC stage held at 
 
 The compile of the first attempt stopped after 220 s at 7.0 GB, because the compiled design could not be written within the 14 GiB limit. In that attempt every net of the netlist was made visible to cocotb, as cocotb's own Verilator build does, and the compiler had fallen back to a slower program that needs more address space. A 175,000-cell piece failed the same way with the limit cut to 4.6 GB and built with 7 GB. Only the top ports are now made visible (``syn/gls/frp_gls_public.vlt``), which cuts the compile's memory by about 7 %, and the second attempt built the faster program within the limit.
 
+``make gls`` was run again on the netlist of section 2.3 (847,730 cells, 454 macros), from the merged RTL of this revision before its last receive buffer change, and passed. The following table gives the result.
+
+==============================  ==================================================================
+Run                             Result
+==============================  ==================================================================
+Reset, four states              Pass, all 24 control outputs known after reset, 65 s, 7.2 GB
+Traffic, compiled               Pass, built in 96 s in 7.1 GB, run 4.8 s
+Traffic, four states            Pass, 250 s, 7.1 GB
+==============================  ==================================================================
+
 6.2 Pieces Before the Whole Netlist
 -----------------------------------
 
