@@ -190,45 +190,45 @@ msg         2    6       +2192       ``u_regs/u_ctm.clear_q`` to ``intx_q``
 
 In the second run every path that the report lists for these modules has 30 levels or fewer and at least +363 ps. The path from replay's output valid to link control's ``resend_q``, 36 levels in section 2.1, now starts at the packer's write pointer.
 
-2.3 Run on the Merged RTL
--------------------------
+2.3 Runs on the Merged RTL
+--------------------------
 
-The design was synthesized by ``make synth`` (4 threads, about 16 minutes) on the commit "Lower the completion and posted credit cases of the InitFC minimum tests to 7 data credits, since 16 are legal for a 256-byte partner", whose RTL holds every change of this revision but the last: the retimed tracker, receive buffers, bridge and data link units, the payload limit, and the 1R1W wrapper on the 64-word register file (section 1.3). The last change, a compare that gives an aged stamp to a non-posted request that leaves the receive buffers 1,280 or more behind the posted count (Receive Buffers, section 5.1), came after the run and was not synthesized. The following table gives the figures.
+The design was synthesized twice by ``make synth`` (4 threads, about 16 minutes each) on RTL that holds every change of this revision: the retimed tracker, receive buffers, bridge and data link units, the payload limit, and the 1R1W wrapper on the 64-word register file (section 1.3). The first run is on the commit "Lower the completion and posted credit cases of the InitFC minimum tests to 7 data credits, since 16 are legal for a 256-byte partner". The second is on the commit "Bring the known issues and the README to the measured figures of this revision", whose RTL differs only by a compare that gives an aged stamp to a non-posted request that leaves the receive buffers 1,280 or more behind the posted count (Receive Buffers, section 5.1). The following table gives both.
 
-=============================  =================================
-Figure                         Value
-=============================  =================================
-Cells                          847,730
-Registers                      146,911
-Area, cells and macros         235,060 um2
-Macros                         454 (4 SRAM, 450 register files)
-Netlist slack (WNS)            -766.0 ps
-Total negative slack           -22,871.7 ps
-Failing endpoints              45
-Layout slack                   +1.4 ps
-Latches                        0
-Cells without a library cell   0
-Combinational loops            0
-=============================  =================================
+=============================  ==========================  ==========================
+Figure                         First run                   Second run
+=============================  ==========================  ==========================
+Cells                          847,730                     853,544
+Registers                      146,911                     146,911
+Area, cells and macros         235,060 um2                 235,550 um2
+Macros                         454 (4 SRAM, 450 register   454
+                               files)
+Netlist slack (WNS)            -766.0 ps                   -545.6 ps
+Total negative slack           -22,871.7 ps                -43,616.1 ps
+Failing endpoints              45                          258
+Layout slack                   +1.4 ps                     +1.0 ps
+Latches, unmapped cells,       0, 0, 0                     0, 0, 0
+loops
+=============================  ==========================  ==========================
 
-Two families fail. In replay, the write data of the TLP index (``u_index``), a sum formed from the store's write pointer (``u_store.write_ptr_q``), is driven by one full-adder cell of the weakest drive to the write data pins of all 16 register files of the index, 87 fF, with no buffer. That one net takes 2,690 ps, so the path misses by -766.0 ps although it has 8 levels. The 64-word register file doubles the rows of the index and so the fan-out of that net. Placement repair buffers it, which the layout slack of +1.4 ps and the routed replay layout (section 4.7, +524.8 ps at WC) show. The second family is the early completion check of the receive buffers, from the owed DWs of a record (``u_cpl_check.wr_dws_q``) to the owed DWs and granules of the next write, 35 levels and -48.9 ps, which met by +190 ps (24 levels) in the unit run of its designers. The outbound tracker meets in this run, with its worst path at +42 ps (``u_rdata.lane_q`` to ``u_ring.consumed_q``, 32 levels), as does every other unit. 360 MHz is therefore not met by synthesis on the merged RTL, and the miss is listed among the known issues with the best figure of this revision, +6.7 ps in the first run of section 2.2.
+The worst path of both runs is in replay. The write data of the TLP index (``u_index``), a sum formed from the store's write pointer (``u_store.write_ptr_q``), is driven by one full-adder cell of the weakest drive to the write data pins of all 16 register files of the index, 87 fF, with no buffer. That one net takes about 2,700 ps, so the path misses although it has 7 or 8 levels. The 64-word register file doubles the rows of the index and so the fan-out of that net. Placement repair buffers it, which the layout slack and the routed replay layout (section 4.7, +524.8 ps at WC) show. The other failing paths move between the runs, as section 1.5 describes. In the first run they are the early completion check of the receive buffers (``u_cpl_check.wr_dws_q`` to ``wr_dws_q``, 35 levels, -48.9 ps), and in the second the ring of the outbound tracker (``u_ring.rel_slot_q`` to ``u_ring.consumed_q``, 23 levels, -178 ps, and ``u_rdata.lane_q`` to ``u_ring.consumed_q``, 33 levels, -164 ps), while the receive buffers meet with +33 ps. 360 MHz is therefore not met by synthesis on the merged RTL, and the miss is listed among the known issues with the best figure of this revision, +6.7 ps in the first run of section 2.2.
 
-The following table gives the worst path ending in each kept module in this run.
+The following table gives the worst path ending in each kept module in the second run.
 
 ==========  ======  ==========  ==================================================================
 Module      Levels  Slack (ps)  Worst path
 ==========  ======  ==========  ==================================================================
-replay      8       -766.0      ``u_store.write_ptr_q`` to ``u_index`` register file write data
-rx_buf      35      -48.9       ``u_cpl_check.wr_dws_q`` to ``u_cpl_check.wr_dws_q``
-ob_tracker  32      +42         ``u_rdata.lane_q`` to ``u_ring.consumed_q``
-dl_tx       17      +101        ``u_lcrc.s1_sop_q`` to ``u_lcrc.s2_data_q``
-tx_queue    20      +368        ``u_link_ctrl/dl_up_q`` to ``u_np_hdr`` head register
-regs        19      +381        ``apb_paddr`` to ``u_err.count_q``
-link_ctrl   27      +396        ``u_dl_tx/u_pack.wr_q`` to ``resend_q``
-dl_rx       35      +551        ``u_seq.next_seq_q`` to ``u_seq.ack_timer_q``
-ib_bridge   16      +564        ``m_axi_awready`` to ``u_wr.u_outstanding.count_q``
-tlp_check   21      +702        ``u_ecrc.state_q`` to ``log_hdr_q``
-msg         7       +2,038      ``u_regs/u_ctm.clear_q`` to ``intx_q``
+replay      7       -545.6      ``u_store.write_ptr_q`` to ``u_index`` register file write data
+ob_tracker  23      -178        ``u_ring.rel_slot_q`` to ``u_ring.consumed_q``
+rx_buf      35      +33         ``release_q`` to a completion ring register file write enable
+regs        15      +140        ``apb_paddr`` to ``cfg_q``
+dl_tx       17      +331        ``u_lcrc.s1_sop_q`` to ``u_lcrc.s2_data_q``
+ib_bridge   28      +423        ``u_rx_buf/u_npq.rd_ptr_q`` to ``u_rd.a_stamp_q``
+tx_queue    20      +459        ``u_ob_tracker/u_wr_req.u_np_out.count_q`` to a head register
+tlp_check   23      +553        ``u_ecrc.state_q`` to ``log_hdr_q``
+dl_rx       32      +615        ``u_seq.next_seq_q`` to ``u_seq.ack_timer_q``
+link_ctrl   29      +793        ``u_dl_tx/u_pack.wr_q`` to ``resend_q``
+msg         6       +2,215      ``u_regs/u_ctm.clear_q`` to ``intx_q``
 ==========  ======  ==========  ==================================================================
 
 2.4 Earlier Runs
@@ -708,7 +708,7 @@ A copy of the netlist with one data register of the transmit LCRC stage held at 
 
 The compile of the first attempt stopped after 220 s at 7.0 GB, because the compiled design could not be written within the 14 GiB limit. In that attempt every net of the netlist was made visible to cocotb, as cocotb's own Verilator build does, and the compiler had fallen back to a slower program that needs more address space. A 175,000-cell piece failed the same way with the limit cut to 4.6 GB and built with 7 GB. Only the top ports are now made visible (``syn/gls/frp_gls_public.vlt``), which cuts the compile's memory by about 7 %, and the second attempt built the faster program within the limit.
 
-``make gls`` was run again on the netlist of section 2.3 (847,730 cells, 454 macros), from the merged RTL of this revision before its last receive buffer change, and passed. The following table gives the result.
+``make gls`` was run again on the netlist of the first run of section 2.3 (847,730 cells, 454 macros), from the merged RTL of this revision before its last receive buffer change, and passed. The following table gives the result.
 
 ==============================  ==================================================================
 Run                             Result

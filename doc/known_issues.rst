@@ -22,7 +22,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - Measured by
    * - Setup timing of the whole design at 360 MHz, slow corner
      - 0 ps or more
-     - -766.0 ps on 45 endpoints on the merged RTL: replay's TLP index write data, one full-adder cell driving the write data pins of 16 register files with no buffer (8 levels), and the early completion check of the receive buffers (-48.9 ps, 35 levels). Layout estimate +1.4 ps. The best run of this revision gave +6.7 ps with no failing endpoint, on the RTL with the retimed data link units and the 128-word register file (Implementation, section 2.2)
+     - -545.6 ps on 258 endpoints on the RTL that lands: replay's TLP index write data, one full-adder cell driving the write data pins of 16 register files with no buffer (7 levels), and the ring of the outbound tracker (-178 ps, 23 levels). Layout estimate +1.0 ps. The run before the last receive buffer change gave -766.0 ps on 45 endpoints, with the early completion check at -48.9 ps instead of the tracker. The best run of this revision gave +6.7 ps with no failing endpoint, on the RTL with the retimed data link units and the 128-word register file (Implementation, section 2.2)
      - ``make synth``
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
