@@ -99,6 +99,6 @@ The following parts of the requirements are not built or were not run.
 - The data link feature exchange and scaled flow control are not implemented. The advertised credits fit the unscaled fields.
 - The whole design was not laid out in one run. ``make pnr`` and ``make equiv`` were not run as single targets, because they would take hours; every unit was run through the unit targets that they call, from the one config and SDC. The layouts and equivalence runs name the commit of their RTL, and several predate the last RTL changes of this revision (Implementation, sections 4 and 5).
 - ``make gls`` runs the whole synthesized netlist: from unknown values in four states through reset and through the traffic test, and compiled with random start values through the traffic test. It was run on the netlist of the start of this revision and on that of the merged RTL before its last receive buffer change, and passed on both (Implementation, section 6). Netlists after layout were not simulated.
-- ``.ci/run`` took 23.5 minutes on a clean clone on 8 cores in the previous revision. It was not run on a 2-core machine. Its parallel steps took at most about 110 core-minutes then, about an hour on 2 cores, which is an estimate and not a measurement.
+- ``.ci/run`` took 33 minutes on a clean clone of this revision on 8 cores, with the suite (13 minutes on 6 workers), the mutants (1,654 s on 2 jobs) and the proofs (311 s) side by side. It was not run on a 2-core machine. Its parallel steps took about 145 core-minutes, and the mutant rows that end at the cycle watchdog take about 12 minutes each, so a 2-core run is estimated at about 90 minutes, which is an estimate and not a measurement.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
 - No release is declared, because synthesis misses 360 MHz and the inbound bridge and receive buffers do not close layout (section 2).
