@@ -34,6 +34,20 @@ async def round_trip(tb, address, size=256):
     assert tb.ep_mem32[address - EP_BAR32:address - EP_BAR32 + size] == expected
 
 
+async def drop_in_init_and_recover(tb, hold, address):
+    """Drop LinkUp while held in FC_INIT, release the hold, then bring up and check."""
+    tb.lphy.drop_link(300)
+    await tb.cycles(5)
+    hold["on"] = False
+    await tb.cycles(300)
+    assert not tb.dl_up_events, "DL_Up rose during FC_INIT or while LinkUp was low"
+    await tb.bring_up(limit=20_000)
+    await round_trip(tb, address)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -173,16 +187,7 @@ async def linkup_lost_in_fc_init2(dut):
     await tb.wait_for(lambda: partner.stats["rx_initfc2"] >= 3, 10_000, "InitFC2 from the block")
     await tb.cycles(100)
     assert not tb.dl_up, "DL_Up rose without an InitFC2 or UpdateFC from the partner"
-    tb.lphy.drop_link(300)
-    await tb.cycles(5)
-    hold["on"] = False
-    await tb.cycles(300)
-    assert not tb.dl_up_events, "DL_Up rose during FC_INIT2 or while LinkUp was low"
-    await tb.bring_up(limit=20_000)
-    await round_trip(tb, EP_BAR32 + 0x4000)
-    await tb.quiesce()
-    tb.scoreboard.check_outbound_writes()
-    tb.final_check()
+    await drop_in_init_and_recover(tb, hold, EP_BAR32 + 0x4000)
 
 
 @cocotb.test()
@@ -209,16 +214,7 @@ async def linkup_lost_in_partner_fc_init1(dut):
     await tb.cycles(100)
     assert partner.state == DL_INIT1, f"partner in {partner.state}, expected FC_INIT1"
     assert not tb.dl_up, "DL_Up rose without an InitFC2 or UpdateFC from the partner"
-    tb.lphy.drop_link(300)
-    await tb.cycles(5)
-    hold["on"] = False
-    await tb.cycles(300)
-    assert not tb.dl_up_events, "DL_Up rose during FC_INIT or while LinkUp was low"
-    await tb.bring_up(limit=20_000)
-    await round_trip(tb, EP_BAR32 + 0x5000)
-    await tb.quiesce()
-    tb.scoreboard.check_outbound_writes()
-    tb.final_check()
+    await drop_in_init_and_recover(tb, hold, EP_BAR32 + 0x5000)
 
 
 @cocotb.test()
