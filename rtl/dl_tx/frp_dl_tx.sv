@@ -7,7 +7,12 @@
 module frp_dl_tx
   import frp_pkg::*;
   import frp_dl_tx_pkg::*;
-(
+#(
+    parameter int unsigned ADV_PH  = frp_pkg::ADV_PH,
+    parameter int unsigned ADV_PD  = frp_pkg::ADV_PD,
+    parameter int unsigned ADV_NPH = frp_pkg::ADV_NPH,
+    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD
+) (
     input logic      clk_i,
     input logic      rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -105,7 +110,12 @@ module frp_dl_tx
   // DLLPs
   // ===========================================================================
 
-  frp_dl_tx_dllp u_dllp (
+  frp_dl_tx_dllp #(
+      .ADV_PH (ADV_PH),
+      .ADV_PD (ADV_PD),
+      .ADV_NPH(ADV_NPH),
+      .ADV_NPD(ADV_NPD)
+  ) u_dllp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (flush),

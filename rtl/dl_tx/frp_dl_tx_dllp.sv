@@ -7,7 +7,12 @@
 module frp_dl_tx_dllp
   import frp_pkg::*;
   import frp_dl_tx_crc_pkg::*;
-(
+#(
+    parameter int unsigned ADV_PH  = frp_pkg::ADV_PH,
+    parameter int unsigned ADV_PD  = frp_pkg::ADV_PD,
+    parameter int unsigned ADV_NPH = frp_pkg::ADV_NPH,
+    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD
+) (
     input logic      clk_i,
     input logic      rst_ni,
     input logic      clear_i,

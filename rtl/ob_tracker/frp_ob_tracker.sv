@@ -7,7 +7,9 @@
 module frp_ob_tracker
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
-(
+#(
+    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input frp_cfg_t cfg_i,
@@ -484,7 +486,9 @@ module frp_ob_tracker
   // Completion ring
   // ===========================================================================
 
-  frp_ob_tracker_ring u_ring (
+  frp_ob_tracker_ring #(
+      .RING_GRANULES(CPL_RING_BYTES / GRANULE_BYTES)
+  ) u_ring (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),

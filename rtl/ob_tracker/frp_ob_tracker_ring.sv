@@ -7,7 +7,9 @@
 module frp_ob_tracker_ring
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
-(
+#(
+    parameter int unsigned RING_GRANULES = frp_pkg::RING_GRANULES
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,

@@ -7,7 +7,13 @@
 module frp_rx_buf
   import frp_pkg::*;
   import frp_rx_buf_pkg::*;
-(
+#(
+    parameter int unsigned PQ_HDRS        = frp_pkg::PQ_HDRS,
+    parameter int unsigned PQ_BYTES       = frp_pkg::PQ_BYTES,
+    parameter int unsigned NPQ_HDRS       = frp_pkg::NPQ_HDRS,
+    parameter int unsigned CPLQ_HDRS      = frp_pkg::CPLQ_HDRS,
+    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -47,9 +53,50 @@ module frp_rx_buf
     output err_cnt_t                       err_o
 );
 
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // The sizes below replace those of the packages. Pointer and struct widths
+  // stay those of the full size, and a smaller ring uses their low bits.
+  localparam int unsigned P_GRANULES = PQ_BYTES / GRANULE_BYTES;
+  localparam int unsigned RING_GRANULES = CPL_RING_BYTES / GRANULE_BYTES;
+  localparam int unsigned P_ROWS = PQ_BYTES / BEAT_BYTES;
+  localparam int unsigned C_ROWS = CPL_RING_BYTES / BEAT_BYTES;
+  localparam int unsigned P_DWA_W = $clog2(P_ROWS) + POS_W;
+  localparam int unsigned C_DWA_W = $clog2(C_ROWS) + POS_W;
+  localparam int unsigned HQ_HDRS = (PQ_HDRS > NPQ_HDRS) ? PQ_HDRS : NPQ_HDRS;
+
   localparam int unsigned RET_W = 3;
-  localparam int unsigned HQ_CNT_W = $clog2(PQ_HDRS) + 1;
+  localparam int unsigned HQ_CNT_W = $clog2(HQ_HDRS) + 1;
   localparam int unsigned CQ_CNT_W = $clog2(CPLQ_HDRS) + 1;
+
+  // Refused sizes. Stamp ageing counts on PQ_HDRS + 2 within a sixteenth of
+  // the stamp range, the ring must take the largest reservation of one read,
+  // and the header queue keeps one header per RCB of the ring as at full size.
+  if (PQ_HDRS != 2 ** $clog2(PQ_HDRS) || PQ_HDRS < 16 || PQ_HDRS > 64) begin : g_bad_pq_hdrs
+    $error("frp_rx_buf: PQ_HDRS %0d is not a power of two from 16 to 64", PQ_HDRS);
+  end
+  if (NPQ_HDRS != 2 ** $clog2(NPQ_HDRS) || NPQ_HDRS < 16 || NPQ_HDRS > 64) begin : g_bad_npq_hdrs
+    $error("frp_rx_buf: NPQ_HDRS %0d is not a power of two from 16 to 64", NPQ_HDRS);
+  end
+  if (PQ_HDRS + 2 > 2 ** (STAMP_W - 4)) begin : g_bad_stamp_range
+    $error("frp_rx_buf: PQ_HDRS %0d is too deep for %0d-bit stamps", PQ_HDRS, STAMP_W);
+  end
+  if (PQ_BYTES != 2 ** $clog2(PQ_BYTES) || PQ_BYTES < MPS_BYTES
+      || PQ_BYTES > frp_pkg::PQ_BYTES) begin : g_bad_pq_bytes
+    $error("frp_rx_buf: PQ_BYTES %0d is not a power of two from %0d to %0d", PQ_BYTES,
+           MPS_BYTES, frp_pkg::PQ_BYTES);
+  end
+  if (CPL_RING_BYTES != 2 ** $clog2(CPL_RING_BYTES) || RING_GRANULES < 2 ** CPL_GRAN_W
+      || CPL_RING_BYTES > frp_pkg::CPL_RING_BYTES) begin : g_bad_ring_bytes
+    $error("frp_rx_buf: CPL_RING_BYTES %0d is not a power of two from %0d to %0d",
+           CPL_RING_BYTES, GRANULE_BYTES * 2 ** CPL_GRAN_W, frp_pkg::CPL_RING_BYTES);
+  end
+  if (CPLQ_HDRS * RCB_BYTES < CPL_RING_BYTES || CPLQ_HDRS > 1024) begin : g_bad_cplq_hdrs
+    $error("frp_rx_buf: CPLQ_HDRS %0d is below one per RCB of the ring or above 1024",
+           CPLQ_HDRS);
+  end
 
   logic clear;
   assign clear = ctm_i.clear;
@@ -189,8 +236,8 @@ module frp_rx_buf
   logic [SEGS-1:0]            c_wr_seg;
   logic [SEGS-1:0][POS_W-1:0] seg_lo;
   logic [SEGS-1:0][POS_W-1:0] seg_hi;
-  logic [SEGS-1:0][DWA_W-2:0] p_dst;
-  logic [SEGS-1:0][DWA_W-1:0] c_dst;
+  logic [SEGS-1:0][P_DWA_W-1:0] p_dst;
+  logic [SEGS-1:0][C_DWA_W-1:0] c_dst;
 
   always_comb begin
     for (int unsigned index = 0; index < SEGS; index++) begin
@@ -198,8 +245,8 @@ module frp_rx_buf
       c_wr_seg[index] = seg[index].valid && (seg[index].ring == RING_CPL) && seg_fit[index];
       seg_lo[index]   = seg[index].lo;
       seg_hi[index]   = seg[index].hi;
-      p_dst[index]    = seg[index].dst[DWA_W-2:0];
-      c_dst[index]    = seg[index].dst;
+      p_dst[index]    = seg[index].dst[P_DWA_W-1:0];
+      c_dst[index]    = seg[index].dst[C_DWA_W-1:0];
     end
   end
 
@@ -219,7 +266,7 @@ module frp_rx_buf
       .wr_hi_i     (seg_hi),
       .wr_dst_i    (p_dst),
       .rd_i        (p_rd),
-      .rd_granule_i(p_rd_granule),
+      .rd_granule_i(p_rd_granule[P_DWA_W-3:0]),
       .rd_data_o   (p_rd_data)
   );
 
@@ -235,7 +282,7 @@ module frp_rx_buf
       .wr_hi_i     (seg_hi),
       .wr_dst_i    (c_dst),
       .rd_i        (ring_rd_i),
-      .rd_granule_i(ring_rd_granule_i),
+      .rd_granule_i(ring_rd_granule_i[C_DWA_W-3:0]),
       .rd_data_o   (ring_rd_data_o)
   );
 
@@ -440,7 +487,8 @@ module frp_rx_buf
 
   frp_rx_buf_hdrq #(
       .WIDTH($bits(rx_req_t)),
-      .DEPTH(PQ_HDRS)
+      .DEPTH(PQ_HDRS),
+      .CNT_W(HQ_CNT_W)
   ) u_pq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -460,7 +508,8 @@ module frp_rx_buf
 
   frp_rx_buf_hdrq #(
       .WIDTH($bits(job_t)),
-      .DEPTH(PQ_HDRS)
+      .DEPTH(PQ_HDRS),
+      .CNT_W(HQ_CNT_W)
   ) u_job (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -522,7 +571,8 @@ module frp_rx_buf
 
   frp_rx_buf_hdrq #(
       .WIDTH($bits(rx_req_t)),
-      .DEPTH(NPQ_HDRS)
+      .DEPTH(NPQ_HDRS),
+      .CNT_W(HQ_CNT_W)
   ) u_npq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -534,7 +584,7 @@ module frp_rx_buf
       .out_ready_i (npq_ready_i && !ctm_i.active),
       .out_data_o  (npq_head),
       .count_o     (npq_count),
-      .peek_i      (np_aged_q[HQ_CNT_W-2:0]),
+      .peek_i      (np_aged_q[$clog2(NPQ_HDRS)-1:0]),
       .peek_o      (npq_peek)
   );
 
@@ -577,7 +627,9 @@ module frp_rx_buf
     end
   end
 
-  frp_rx_buf_cplq u_cq (
+  frp_rx_buf_cplq #(
+      .DEPTH(CPLQ_HDRS)
+  ) u_cq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
@@ -719,7 +771,11 @@ module frp_rx_buf
   end
 
   frp_rx_buf_fc #(
-      .RET_W(RET_W)
+      .RET_W  (RET_W),
+      .ADV_PH (PQ_HDRS),
+      .ADV_PD (P_GRANULES),
+      .ADV_NPH(NPQ_HDRS),
+      .ADV_NPD(NPQ_HDRS)
   ) u_fc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -7,7 +7,11 @@
 module frp_rx_buf_fc
   import frp_pkg::*;
 #(
-    parameter int unsigned RET_W = 3
+    parameter int unsigned RET_W   = 3,
+    parameter int unsigned ADV_PH  = frp_pkg::ADV_PH,
+    parameter int unsigned ADV_PD  = frp_pkg::ADV_PD,
+    parameter int unsigned ADV_NPH = frp_pkg::ADV_NPH,
+    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,

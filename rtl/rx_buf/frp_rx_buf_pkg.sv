@@ -14,13 +14,10 @@ package frp_rx_buf_pkg;
   localparam int unsigned SEG_W = $clog2(SEGS);
   localparam int unsigned PUSH_W = $clog2(RX_SLOTS + 1);
   localparam int unsigned GCNT_W = 9;
-  localparam int unsigned P_GRANULES = PQ_BYTES / GRANULE_BYTES;
-  localparam int unsigned P_PTR_W = $clog2(P_GRANULES) + 1;
+  localparam int unsigned P_PTR_W = $clog2(PQ_BYTES / GRANULE_BYTES) + 1;
   localparam int unsigned C_PTR_W = RING_PTR_W;
   localparam int unsigned DWA_W = C_PTR_W + 1;
   localparam int unsigned OFFSET_W = 12;
-  localparam int unsigned P_ROWS = PQ_BYTES / BEAT_BYTES;
-  localparam int unsigned C_ROWS = CPL_RING_BYTES / BEAT_BYTES;
 
   // A non-posted stamp this far behind the posted count is older than every
   // posted TLP not yet retired. The inbound bridge leaves at most a quarter

@@ -6,7 +6,13 @@
 
 module frp_root_port
   import frp_pkg::*;
-(
+#(
+    parameter int unsigned PQ_HDRS        = frp_pkg::PQ_HDRS,
+    parameter int unsigned PQ_BYTES       = frp_pkg::PQ_BYTES,
+    parameter int unsigned NPQ_HDRS       = frp_pkg::NPQ_HDRS,
+    parameter int unsigned CPLQ_HDRS      = frp_pkg::CPLQ_HDRS,
+    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -366,7 +372,13 @@ module frp_root_port
   // Transmit data link
   // ===========================================================================
 
-  frp_dl_tx u_dl_tx (
+  // Advertised credits follow the receive buffer sizes
+  frp_dl_tx #(
+      .ADV_PH (PQ_HDRS),
+      .ADV_PD (PQ_BYTES / GRANULE_BYTES),
+      .ADV_NPH(NPQ_HDRS),
+      .ADV_NPD(NPQ_HDRS)
+  ) u_dl_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
@@ -487,7 +499,13 @@ module frp_root_port
   // Receive buffers
   // ===========================================================================
 
-  frp_rx_buf u_rx_buf (
+  frp_rx_buf #(
+      .PQ_HDRS       (PQ_HDRS),
+      .PQ_BYTES      (PQ_BYTES),
+      .NPQ_HDRS      (NPQ_HDRS),
+      .CPLQ_HDRS     (CPLQ_HDRS),
+      .CPL_RING_BYTES(CPL_RING_BYTES)
+  ) u_rx_buf (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
@@ -528,7 +546,9 @@ module frp_root_port
   // Outbound tracker
   // ===========================================================================
 
-  frp_ob_tracker u_ob_tracker (
+  frp_ob_tracker #(
+      .CPL_RING_BYTES(CPL_RING_BYTES)
+  ) u_ob_tracker (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
