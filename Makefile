@@ -8,6 +8,8 @@ BUILD     := build
 PYTHON    ?= python3
 SHELL     := /bin/bash
 
+include rtl/top/sizes.mk
+
 .PHONY: all lint lint-verilator lint-slang test mutants elab model synth clean
 
 all: lint test elab
@@ -16,13 +18,16 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+# Both builds, full size and reduced
+lint:
+	$(MAKE) --no-print-directory lint-verilator lint-slang SIZE=full
+	$(MAKE) --no-print-directory lint-verilator lint-slang SIZE=reduced
 
 lint-verilator:
-	verilator --lint-only -Wall lint/waivers.vlt -f $(FILELIST) --top-module $(TOP)
+	verilator --lint-only -Wall lint/waivers.vlt -f $(FILELIST) --top-module $(TOP) $(addprefix -G,$(TOP_PARAMS))
 
 lint-slang:
-	slang --top $(TOP) -f $(FILELIST) --error-limit 50
+	slang --top $(TOP) -f $(FILELIST) --error-limit 50 $(addprefix -G ,$(TOP_PARAMS))
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -1,0 +1,16 @@
+# =============================================================================
+# sizes.mk : receive buffer sizes of the reduced build
+# =============================================================================
+
+# Parameters of frp_root_port and frp_rx_buf. The reduced build halves the
+# completion ring and quarters the posted and non-posted header queues. The
+# posted ring keeps its 128 rows, the fewest that still take two rows of
+# register files per bank.
+REDUCED_PARAMS := PQ_HDRS=16 PQ_BYTES=16384 NPQ_HDRS=16 CPLQ_HDRS=256 CPL_RING_BYTES=16384
+
+# SIZE=reduced builds lint, elab and synth-unit with them. The layout of the
+# receive buffers always uses the reduced build.
+SIZE        ?= full
+TOP_PARAMS   = $(if $(filter reduced,$(SIZE)),$(REDUCED_PARAMS))
+UNIT_PARAMS  = $(if $(filter rx_buf,$(UNIT)),$(TOP_PARAMS))
+LAYOUT_SIZE  = $(if $(filter rx_buf,$(UNIT)),reduced,full)
