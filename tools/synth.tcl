@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set opt {keep {} threads 8 paths 5 defines {} dont_use {} stages {}}
+array set opt {keep {} threads 8 paths 5 defines {} params {} dont_use {} stages {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: argument '$word' is not key=value"
@@ -92,6 +92,7 @@ set_thread_count $opt(threads)
 set read_args [list -top $opt(top)]
 foreach dir $incdirs { lappend read_args -include $dir }
 foreach def $defines { lappend read_args -define $def }
+foreach param $opt(params) { lappend read_args -parameter $param }
 read_rtl {*}$read_args {*}$files
 
 if {[llength $opt(keep)] > 0} {

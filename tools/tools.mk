@@ -9,7 +9,8 @@ GATESYN ?= gatesyn
 elab:
 	@command -v $(GATESYN) >/dev/null || { echo "elab: synthesis tool not found"; exit 1; }
 	mkdir -p $(BUILD)/elab
-	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) 2>&1 | tee $(BUILD)/elab/elab.log; \
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) $(addprefix -G ,$(TOP_PARAMS)) \
+	  2>&1 | tee $(BUILD)/elab/elab.log; \
 	  exit $${PIPESTATUS[0]}
 
 # -----------------------------------------------------------------------------
@@ -49,11 +50,12 @@ synth-unit: syn-check
 	mkdir -p $(SYN_DIR)/$(UNIT)
 	grep -v -e '^-F' -e '^rtl/top/' $(FILELIST) > $(SYN_DIR)/$(UNIT)/files.f
 	echo "-F rtl/$(UNIT)/$(UNIT).f" >> $(SYN_DIR)/$(UNIT)/files.f
+	echo "$(if $(UNIT_PARAMS),reduced $(UNIT_PARAMS),full)" > $(SYN_DIR)/$(UNIT)/size.txt
 	$(GATESYN) tools/synth.tcl top=frp_$(UNIT) out=$(SYN_DIR)/$(UNIT) list=$(SYN_DIR)/$(UNIT)/files.f \
-	  paths=10 stages=$(SYN_DIR)/$(UNIT)/stages $(SYN_ARGS) \
+	  paths=10 stages=$(SYN_DIR)/$(UNIT)/stages "params=$(UNIT_PARAMS)" $(SYN_ARGS) \
 	  2>&1 | tee $(SYN_DIR)/$(UNIT)/synth.log; \
 	  exit $${PIPESTATUS[0]}
-	@cat $(SYN_DIR)/$(UNIT)/summary.txt
+	@cat $(SYN_DIR)/$(UNIT)/size.txt $(SYN_DIR)/$(UNIT)/summary.txt
 
 # Every unit in turn; a unit that fails does not stop the others, but the
 # target fails at the end
@@ -95,7 +97,7 @@ pnr-unit-%:
 
 # Synthesis of the unit, layout, then the check: make pnr-unit UNIT=link_ctrl
 pnr-unit:
-	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_THREADS=$(PNR_CORES)
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SIZE=$(LAYOUT_SIZE) SYN_THREADS=$(PNR_CORES)
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
 
@@ -105,6 +107,8 @@ pnr-layout:
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr-layout: router not found"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr-layout: FLOW_HOME is not set"; exit 1; }
 	@test -r $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v || { echo "pnr-layout: run make synth-unit UNIT=$(UNIT) first"; exit 1; }
+	@grep -q '^$(LAYOUT_SIZE)' $(SYN_DIR)/$(UNIT)/size.txt 2> /dev/null \
+	  || { echo "pnr-layout: the netlist is not of the $(LAYOUT_SIZE) size, run make synth-unit UNIT=$(UNIT) SIZE=$(LAYOUT_SIZE)"; exit 1; }
 	rm -rf $(PNR_DIR)/$(UNIT)
 	mkdir -p $(PNR_DIR)/$(UNIT)
 	cd $(PNR_DIR)/$(UNIT) && \
