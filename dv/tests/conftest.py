@@ -18,6 +18,7 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 DV = ROOT / "dv"
 TOP_TESTS = DV / "tests" / "top"
+REDUCED_TESTS = DV / "tests" / "reduced"
 FILELIST = ROOT / "rtl" / "frp_root_port.f"
 KNOWN_FAILURES = DV / "tests" / "known_failures.txt"
 TOPLEVEL = "frp_root_port"
@@ -32,6 +33,7 @@ def _root_path(text):
 # shared one. FRP_COVERAGE_DIR builds with line and user coverage and writes
 # one coverage file per test into that folder.
 BUILD_DIR = _root_path(os.environ.get("FRP_BUILD_DIR", "build/dv/verilator"))
+REDUCED_BUILD_DIR = BUILD_DIR.with_name(BUILD_DIR.name + "_reduced")
 COVERAGE_DIR = (_root_path(os.environ["FRP_COVERAGE_DIR"])
                 if os.environ.get("FRP_COVERAGE_DIR") else None)
 
@@ -125,9 +127,15 @@ if COVERAGE_DIR is not None:
     BUILD_ARGS = BUILD_ARGS + COVERAGE_ARGS
 
 
-def build_digest(sources, includes):
+def reduced_params():
+    """Parameters of the reduced build that differ from the full size."""
+    from frp_env.sizes import FULL_SIZES, reduced_sizes
+    return {name: value for name, value in reduced_sizes().items() if value != FULL_SIZES[name]}
+
+
+def build_digest(sources, includes, build_args=BUILD_ARGS):
     """Hash of every source, header and option, so an unchanged tree is not rebuilt."""
-    digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+    digest = hashlib.sha256(" ".join(build_args).encode())
     files = list(sources)
     for folder in includes:
         files.extend(str(p) for p in sorted(Path(folder).glob("*.svh")))
@@ -163,15 +171,27 @@ def top_build():
         return _top_build()
 
 
-def _top_build():
+# The reduced build has its own folder, and its parameters are part of the
+# hash, so it never replaces the full-size build.
+@pytest.fixture(scope="session")
+def reduced_build():
+    simulator = os.environ.get("SIM", "verilator")
+    if simulator != "verilator":
+        pytest.fail(f"SIM={simulator}: this runner builds with Verilator only")
+    params = [f"-G{name}={value}" for name, value in reduced_params().items()]
+    with build_lock(REDUCED_BUILD_DIR):
+        return _top_build(REDUCED_BUILD_DIR, BUILD_ARGS + params)
+
+
+def _top_build(build_dir=BUILD_DIR, build_args=BUILD_ARGS):
     from cocotb_tools.runner import get_runner
 
     sources, includes = read_filelist(FILELIST, ROOT, [], [])
     runner = get_runner("verilator")
-    stamp = BUILD_DIR / "frp_build.stamp"
-    digest = build_digest(sources, includes)
-    if stamp.exists() and stamp.read_text() == digest and (BUILD_DIR / TOPLEVEL).exists():
-        runner.build_dir = BUILD_DIR
+    stamp = build_dir / "frp_build.stamp"
+    digest = build_digest(sources, includes, build_args)
+    if stamp.exists() and stamp.read_text() == digest and (build_dir / TOPLEVEL).exists():
+        runner.build_dir = build_dir
         runner.hdl_toplevel = TOPLEVEL
         return runner
     if stamp.exists():
@@ -180,26 +200,27 @@ def _top_build():
         sources=sources,
         includes=includes,
         hdl_toplevel=TOPLEVEL,
-        build_dir=BUILD_DIR,
-        build_args=BUILD_ARGS,
-        log_file=BUILD_DIR.parent / "verilator_build.log",
+        build_dir=build_dir,
+        build_args=build_args,
+        log_file=build_dir.parent / f"{build_dir.name}_build.log",
     )
     stamp.write_text(digest)
     return runner
 
 
-def run_cocotb(runner, module, test):
+def run_cocotb(runner, module, test, test_dir=TOP_TESTS):
     """Run one cocotb test and return (passed, message) from its results file."""
-    results = BUILD_DIR.parent / "results" / f"{module}.{test}.xml"
+    build_dir = Path(runner.build_dir)
+    results = build_dir.parent / "results" / f"{module}.{test}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     if results.exists():
         results.unlink()
     seed = test_seed(f"{module}.{test}")
-    env = {"PYTHONPATH": os.pathsep.join([str(DV / "env"), str(DV / "model"), str(TOP_TESTS),
+    env = {"PYTHONPATH": os.pathsep.join([str(DV / "env"), str(DV / "model"), str(test_dir),
                                           os.environ.get("PYTHONPATH", "")])}
-    log = BUILD_DIR.parent / "results" / f"{module}.{test}.log"
+    log = build_dir.parent / "results" / f"{module}.{test}.log"
     try:
-        run_test(runner, module, test, seed, env, results)
+        run_test(runner, module, test, seed, env, results, test_dir)
     except (SystemExit, RuntimeError):
         # The runner exits when a test fails, and raises when the simulator
         # itself stops with an error (an RTL assertion, for one).
@@ -213,19 +234,20 @@ def run_cocotb(runner, module, test):
     return passed, message
 
 
-def run_test(runner, module, test, seed, env, results):
+def run_test(runner, module, test, seed, env, results, test_dir=TOP_TESTS):
+    build_dir = Path(runner.build_dir)
     runner.test(
         test_module=module,
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
-        test_dir=TOP_TESTS,
-        build_dir=BUILD_DIR,
+        test_dir=test_dir,
+        build_dir=build_dir,
         test_filter=f"^{module}\\.{test}$",
         seed=seed,
         plusargs=plusargs(module, test, seed),
         extra_env=env,
         results_xml=str(results),
-        log_file=BUILD_DIR.parent / "results" / f"{module}.{test}.log",
+        log_file=build_dir.parent / "results" / f"{module}.{test}.log",
     )
 
 

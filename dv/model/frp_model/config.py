@@ -66,6 +66,18 @@ class Config:
         return 0 if credits is None else credits[fc_type][1]
 
 
+def advertisement(pq_hdrs, pq_bytes, npq_hdrs):
+    """Credits this side advertises for its receive buffer sizes.
+
+    One posted header credit per posted header entry and one data credit per
+    16 bytes of the posted ring. Non-posted data credits equal the non-posted
+    headers, as the requirements' 64 NPH and 64 NPD do. Completions are
+    infinite.
+    """
+    return {FC_P: (pq_hdrs, pq_bytes // DATA_CREDIT_BYTES), FC_NP: (npq_hdrs, npq_hdrs),
+            FC_CPL: (0, 0)}
+
+
 # =============================================================================
 # Max_Payload_Size
 # =============================================================================
