@@ -46,6 +46,18 @@ The tracker proof with 8 entries and the posted order proof with 12-bit
 stamps did not finish their induction step in several minutes, so the sizes
 above were cut until each proof fits the time of ``make formal``.
 
+The receive buffer sizes are parameters of ``frp_root_port`` and
+``frp_rx_buf`` (Receive Buffers, section 4.1), but no proof reads the
+receive buffers, and none of the sizes above is one of theirs. The copy
+therefore stays. Replay, the tracker table and the bridge keep their sizes
+in the package, because turning them into parameters would change three
+units that are laid out whole and signed off. ``STAMP_W`` is shared by the
+receive buffers, the bridge, the tracker and the transmit queues, and is
+not a parameter either. The posted order and bound jobs take their queue
+bound from the package's ``PQ_HDRS`` (64), capped at 2^(STAMP_W-4). The cap
+is 4 in the proofs, below both the full 64 and the reduced 16 posted
+headers, so the proofs are the same for both sizes.
+
 1. Credit Gate
 ==============
 

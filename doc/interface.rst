@@ -100,6 +100,21 @@ The AXI4 slave takes outbound memory, I/O and configuration accesses. It has the
 
 The APB4 port has a 12-bit byte address and 32-bit data: ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``, ``apb_pready``, ``apb_prdata`` and ``apb_pslverr``. The register map is in section 8.
 
+2.8 Parameters
+--------------
+
+``frp_root_port`` has five parameters, the sizes of the receive buffers. The defaults are the sizes that the requirements give, and the block is specified and signed off at them. Other values are meant for a reduced build, such as the one laid out for the receive buffers, and change the credits advertised in InitFC as the Receive Buffers document gives (section 4.1). A value that cannot work stops elaboration with a message. The following table gives the parameters.
+
+==================  =======  ====================================================
+Parameter           Default  Size
+==================  =======  ====================================================
+``PQ_HDRS``         64       Posted header queue, entries (advertised PH)
+``PQ_BYTES``        16,384   Posted payload ring, bytes (advertised PD x 16)
+``NPQ_HDRS``        64       Non-posted header queue, entries (advertised NPH, NPD)
+``CPLQ_HDRS``       512      Completion header queue, entries
+``CPL_RING_BYTES``  32,768   Completion data ring, bytes
+==================  =======  ====================================================
+
 3 LPHY Interface
 ================
 

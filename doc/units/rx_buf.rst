@@ -252,6 +252,42 @@ The completion check records hold 5,888 bits, above the size at which arrays
 go behind the RAM wrappers. They are kept in flops, as the tracker's entry
 fields are, because every cycle reads seven records and writes up to eight.
 
+4.1 Parameters
+--------------
+
+The sizes of the queues and rings are parameters of ``frp_rx_buf``, set from
+the parameters of the same names on ``frp_root_port``. The defaults are the
+full sizes of the tables above. The reduced build is the one that the layout
+uses, and it also runs one top-level test in ``make test``
+(``test_reduced_size``). The following table gives both.
+
+==================  ===========  ===========  ==========================================
+Parameter           Full size    Reduced      Allowed
+==================  ===========  ===========  ==========================================
+``PQ_HDRS``         64           16           Power of two, 16 to 64
+``PQ_BYTES``        16,384       16,384       Power of two, 512 to 16,384
+``NPQ_HDRS``        64           16           Power of two, 16 to 64
+``CPLQ_HDRS``       512          256          One per 64 bytes of the ring, up to 1,024
+``CPL_RING_BYTES``  32,768       16,384       Power of two, 8,192 to 32,768
+==================  ===========  ===========  ==========================================
+
+The advertised credits follow the sizes: PH is ``PQ_HDRS``, PD is
+``PQ_BYTES`` / 16, and NPH and NPD are both ``NPQ_HDRS``. The transmit data
+link sends the same values in InitFC, and the tracker's ring credit starts
+at ``CPL_RING_BYTES`` / 16 granules. The counters, the queue limits, the
+free-space compares and the ring row counts follow the parameters, while
+the ring pointers, the stamps and the fields of the packed records keep the
+widths of the full size, and a smaller ring is addressed by their low bits.
+The stamp ageing of section 5.1 is unchanged, and ``PQ_HDRS`` + 2 must stay
+within a sixteenth of the stamp range for its bound to hold.
+
+A size outside the allowed range stops elaboration with a message. The lower
+limit of the completion ring is the largest reservation of one read
+(511 granules). The posted ring keeps its 128 rows in the reduced build
+because a smaller ring would have a single row of register files per bank,
+and the reduced build is meant to exercise every structure of the full size.
+The completion header queue keeps its eight banks of 128 rows at every size.
+
 5 Queues
 ========
 
