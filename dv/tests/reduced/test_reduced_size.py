@@ -16,7 +16,6 @@ from test_tl_mixed import both_ways
 
 SIZES = reduced_sizes()
 ADVERTISED = advertisement(SIZES["PQ_HDRS"], SIZES["PQ_BYTES"], SIZES["NPQ_HDRS"])
-ERR_RX_OVERFLOW = 8
 
 
 async def posted_limit(tb):
@@ -38,7 +37,7 @@ async def posted_limit(tb):
     assert partner.tl_queue, "every write was sent, the credits never stopped the partner"
     assert headers <= sent < FULL_SIZES["PQ_HDRS"], \
         f"{sent} writes sent for {headers} posted header credits"
-    overflow = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_RX_OVERFLOW)
+    overflow = await tb.read_reg(tl.REG_ERR_COUNT + 4 * tl.ERR_RX_OVERFLOW)
     assert overflow == 0, f"RX_OVERFLOW counted {overflow} within the credits"
     tb.hold_writes(False)
     await tb.wait_for(tb.inbound_done, 20_000, "the held writes on AXI")
