@@ -192,6 +192,11 @@ InitFC2      as InitFC1 with types C0h, D0h, E0h
 UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that type
 ============ ================================================================
 
+The InitFC values of the table are those of the full-size receive buffers. They are
+parameters of ``frp_dl_tx`` (``ADV_PH``, ``ADV_PD``, ``ADV_NPH``,
+``ADV_NPD``), which the top level sets from the receive buffer sizes
+(Receive Buffers, section 4.1).
+
 The second DW holds the inverted CRC16 (reflected polynomial D008h, seed
 FFFFh, over the four DLLP bytes) in bits [15:0] and zero in bits [31:16].
 

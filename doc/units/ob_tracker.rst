@@ -472,7 +472,8 @@ written before it is read.
 A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
 not start on a 16-byte boundary, because only its first completion can
 start inside a granule. Ring space is a credit that starts at 2,048
-granules. It is reduced by each reservation and increased by each release
+granules, or ``CPL_RING_BYTES`` / 16 where the top level sets a smaller
+ring (Receive Buffers, section 4.1). It is reduced by each reservation and increased by each release
 and by ``resv_return_i``, the reservation that the early check finds unused
 when it closes a request. A read is admitted only while the credit covers
 its reservation, so the credit never falls below zero.
