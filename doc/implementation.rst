@@ -409,7 +409,24 @@ Hold repair pads many paths on the wide units. In the receive data link it added
 4.3 Unit Size
 -------------
 
-None of the units has a size parameter. Tags, queue depths and buffer sizes are constants of ``frp_pkg`` and of the units' own packages, and the 1024-bit datapath sets most of the logic, so no unit can be made smaller through synthesis without editing its RTL. Every unit is therefore laid out at its full size, also the seven units past 40,000 cells (receive and transmit data link, replay, transmit queue, receive buffers, outbound tracker, inbound bridge).
+The receive buffers take the sizes of their queues and rings as parameters of ``frp_root_port`` (Receive Buffers, section 4.1), and their layout uses the reduced build of ``rtl/top/sizes.mk``, which ``make pnr-unit UNIT=rx_buf`` selects. The other units keep their sizes as constants of ``frp_pkg`` and of their own packages, and every one of them is laid out at its full size, also the six others past 40,000 cells (receive and transmit data link, replay, transmit queue, outbound tracker, inbound bridge).
+
+The following table gives the receive buffers at both sizes, from ``make synth-unit UNIT=rx_buf SIZE=reduced`` and ``make synth-unit UNIT=rx_buf`` on the RTL of the commit "Make the receive buffer sizes parameters of the top level", two threads each.
+
+=============================  ===================  ===================
+Figure                         Full size            Reduced
+=============================  ===================  ===================
+Cells                          301,971              202,392
+Registers                      38,363               23,811
+Area, cells and macros         95,901.4 um2         67,582.8 um2
+Register files                 240                  176
+Netlist slack (WNS)            -58.2 ps             +126.2 ps
+Failing endpoints              3                    0
+Layout slack                   +3.5 ps              +49.9 ps
+Run time                       277 s                392 s
+=============================  ===================  ===================
+
+The reduced build has a third fewer cells, not the fourfold cut of its header queues, because about half of the unit's gates are the write rotations of the two payload rings (six segments into 32 DW banks in each ring), which the synthesis run attributes to ``frp_rx_buf_ring.sv`` and which do not depend on the ring depth. It stays above 100,000 cells. Both runs fail or pass on the same path, from ``release_q`` to the write enables of the completion header queue (31 and 32 levels). The full-size netlist is byte for byte the one that ``make synth-unit UNIT=rx_buf`` writes for the RTL before the parameters ("Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper"), so the parameters change nothing at full size there. The transmit data link and the outbound tracker, which also gained parameters, were not synthesized again. The reduced build was not laid out in this revision.
 
 4.4 Layout Check
 ----------------

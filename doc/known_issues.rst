@@ -34,8 +34,8 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make equiv-unit``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
-     - No unit has a size parameter, so every unit was laid out whole
-     - ``make pnr-unit``
+     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 256 completion headers, 16 KiB rings). That build has 202,392 cells and 176 register files against 301,971 and 240 at full size, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. It was synthesized but not laid out. Every other unit is laid out whole
+     - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
      - Paths of 35 to 46 levels remain in the outbound tracker, the receive buffers and the receive data link (Implementation, sections 2.3 and 3)
@@ -90,6 +90,11 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - Mutant rows m11, m13, m15, m16, m28, m32 and m33 give line numbers their text has moved from. The runner applies each where its text now stands once.
+- The size parameters of the receive buffers take the names of the package constants they replace (``PQ_HDRS``, ``PQ_BYTES``, ``NPQ_HDRS``, ``CPLQ_HDRS``, ``CPL_RING_BYTES``), and lint waives the name hiding. A unit that reads one of those names without the parameter gets the full-size package value, with no message, in the reduced build too. Today only the receive buffers, the transmit data link's InitFC values and the tracker's ring credit use them, and each takes the parameter. Found by reasoning.
+- The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
+- At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
+- The lower limit of ``CPLQ_HDRS`` (one header per 64 bytes of the completion ring) is the ratio of the full size, not a bound derived from the tracker's rules. The completion header queue keeps its eight banks of 128 rows (48 register files) at every size.
+- The reduced build runs one top-level test (``test_reduced_size``) on one seed. Every other test runs at full size only.
 
 4 Not Built or Not Run
 ======================
