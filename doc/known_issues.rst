@@ -89,7 +89,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``).
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
-- Mutant rows m11, m13, m15, m16, m28, m32 and m33 give line numbers their text has moved from. The runner applies each where its text now stands once.
+- Mutant rows m03, m11, m13, m15, m16, m28, m30, m32 and m33 give line numbers their text has moved from. The runner applies each where its text now stands once.
 - The size parameters of the receive buffers take the names of the package constants they replace (``PQ_HDRS``, ``PQ_BYTES``, ``NPQ_HDRS``, ``CPLQ_HDRS``, ``CPL_RING_BYTES``), and lint waives the name hiding. A unit that reads one of those names without the parameter gets the full-size package value, with no message, in the reduced build too. Today only the receive buffers, the transmit data link's InitFC values and the tracker's ring credit use them, and each takes the parameter. Found by reasoning.
 - The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
 - At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
