@@ -426,7 +426,7 @@ Layout slack                   +3.5 ps              +49.9 ps
 Run time                       277 s                392 s
 =============================  ===================  ===================
 
-The reduced build has a third fewer cells, not the fourfold cut of its header queues, because about half of the unit's gates are the write rotations of the two payload rings (six segments into 32 DW banks in each ring), which the synthesis run attributes to ``frp_rx_buf_ring.sv`` and which do not depend on the ring depth. It stays above 100,000 cells. Both runs fail or pass on the same path, from ``release_q`` to the write enables of the completion header queue (31 and 32 levels). The full-size netlist is byte for byte the one that ``make synth-unit UNIT=rx_buf`` writes for the RTL before the parameters ("Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper"), so the parameters change nothing at full size there. The transmit data link and the outbound tracker, which also gained parameters, were not synthesized again. The reduced build was not laid out in this revision.
+The reduced build has a third fewer cells, not the fourfold cut of its header queues, because about half of the unit's gates are the write rotations of the two payload rings (six segments into 32 DW banks in each ring), which the synthesis run attributes to ``frp_rx_buf_ring.sv`` and which do not depend on the ring depth. It stays above 100,000 cells. Both runs fail or pass on the same path, from ``release_q`` to the write enables of the completion header queue (31 and 32 levels). The full-size netlist is byte for byte the one that ``make synth-unit UNIT=rx_buf`` writes for the RTL before the parameters ("Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper"), so the parameters change nothing at full size there. The transmit data link and the outbound tracker, which also gained parameters, give the same netlists before and after as well (60,030 and 225,414 cells, ``make synth-unit``). The reduced build was not laid out in this revision.
 
 4.4 Layout Check
 ----------------
