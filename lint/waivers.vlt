@@ -18,9 +18,9 @@ lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: '*Q_HDRS'"
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: '*_BYTES'"
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: 'RING_GRANULES'"
 
-// A completion ring below full size is addressed by the low bits of the
-// tracker's granule
+// A ring below full size is addressed by the low bits of its granule
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_buf/frp_rx_buf.sv" -match "*'ring_rd_granule_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_buf/frp_rx_buf.sv" -match "*'p_rd_granule'*"
 
 // Assertions read the reset in their disable clause, which the linter counts
 // as a synchronous use of a net that also resets flops asynchronously.
