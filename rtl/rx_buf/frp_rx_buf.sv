@@ -113,6 +113,55 @@ module frp_rx_buf
   // Free space
   // ===========================================================================
 
+  // Compare trees
+  //
+  // The room and credit checks are written as compare trees on the pointer
+  // bits rather than as a subtract with a test of its result. Synthesis
+  // builds the subtract as a ripple of 12 full adders, which put the checks
+  // 16 levels deep before the commit decision.
+  localparam int unsigned CMP_W = 16;
+
+  // a <= b, unsigned
+  function automatic logic at_most(input logic [CMP_W-1:0] a, input logic [CMP_W-1:0] b);
+    logic [CMP_W-1:0] less;
+    logic [CMP_W-1:0] same;
+    for (int unsigned index = 0; index < CMP_W; index++) begin
+      less[index] = !a[index] && b[index];
+      same[index] = (a[index] == b[index]);
+    end
+    for (int unsigned span = 1; span < CMP_W; span = span * 2) begin
+      for (int unsigned index = 0; index + span < CMP_W; index = index + 2 * span) begin
+        less[index] = less[index+span] || (same[index+span] && less[index]);
+        same[index] = same[index+span] && same[index];
+      end
+    end
+    return less[0] || same[0];
+  endfunction
+
+  // (tail - free) mod 2^width <= 2^(width - 1), a ring of half the pointer range
+  function automatic logic ring_fit(input logic [CMP_W-1:0] tail, input logic [CMP_W-1:0] free,
+                                    input int unsigned width);
+    logic [CMP_W-1:0] low_mask;
+    low_mask = CMP_W'((1 << (width - 1)) - 1);
+    if (tail[width-1] == free[width-1]) begin
+      return at_most(free & low_mask, tail & low_mask);
+    end
+    return at_most(tail & low_mask, free & low_mask);
+  endfunction
+
+  // Sign of (a - b) mod 2^width
+  function automatic logic diff_negative(input logic [CMP_W-1:0] a, input logic [CMP_W-1:0] b,
+                                         input int unsigned width);
+    logic [CMP_W-1:0] low_mask;
+    low_mask = CMP_W'((1 << (width - 1)) - 1);
+    return a[width-1] ^ b[width-1] ^ !at_most(b & low_mask, a & low_mask);
+  endfunction
+
+  if ((P_GRANULES != 2 ** (P_PTR_W - 1)) || (RING_GRANULES != 2 ** (C_PTR_W - 1))
+      || (C_PTR_W > CMP_W) || (FC_DATA_W > CMP_W)) begin : g_bad_ring
+    $error("frp_rx_buf: each ring must hold half its pointer range");
+  end
+
   // A TLP is written only if all of its payload fits below the oldest unread
   // granule, so a duplicate or a bad TLP never overwrites queued data.
   logic [P_PTR_W-1:0] p_free_ptr_q;
@@ -134,13 +183,10 @@ module frp_rx_buf
 
   always_comb begin
     for (int unsigned index = 0; index < SEGS; index++) begin
-      logic [P_PTR_W-1:0] p_used;
-      logic [C_PTR_W-1:0] c_used;
-      p_used = P_PTR_W'(seg[index].tail) - p_free_ptr_q;
-      c_used = seg[index].tail - release_q;
       unique case (seg[index].ring)
-        RING_P:   seg_fit[index] = (p_used <= P_PTR_W'(P_GRANULES));
-        RING_CPL: seg_fit[index] = (c_used <= C_PTR_W'(RING_GRANULES));
+        RING_P:   seg_fit[index] = ring_fit(CMP_W'(P_PTR_W'(seg[index].tail)), CMP_W'(p_free_ptr_q),
+                                            P_PTR_W);
+        RING_CPL: seg_fit[index] = ring_fit(CMP_W'(seg[index].tail), CMP_W'(release_q), C_PTR_W);
         default:  seg_fit[index] = 1'b1;
       endcase
       if (index == 0) begin
@@ -172,12 +218,12 @@ module frp_rx_buf
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      logic [P_PTR_W-1:0] p_used;
-      logic [C_PTR_W-1:0] c_used;
-      p_used      = P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q;
-      c_used      = tlp_end[slot].tail - release_q;
-      p_fit[slot] = tlp_end[slot].carried ? open_fit_q : (p_used <= P_PTR_W'(P_GRANULES));
-      c_fit[slot] = tlp_end[slot].carried ? open_fit_q : (c_used <= C_PTR_W'(RING_GRANULES));
+      logic p_room;
+      logic c_room;
+      p_room = ring_fit(CMP_W'(P_PTR_W'(tlp_end[slot].tail)), CMP_W'(p_free_ptr_q), P_PTR_W);
+      c_room = ring_fit(CMP_W'(tlp_end[slot].tail), CMP_W'(release_q), C_PTR_W);
+      p_fit[slot] = tlp_end[slot].carried ? open_fit_q : p_room;
+      c_fit[slot] = tlp_end[slot].carried ? open_fit_q : c_room;
     end
   end
 
@@ -249,8 +295,11 @@ module frp_rx_buf
   fc_credit_t [         1:0]                available;
   logic       [ STAMP_W-1:0]                p_count_q;
 
-  logic       [RX_SLOTS-1:0]                commit;
+  logic       [RX_SLOTS-1:0]                commit_p;
+  logic       [RX_SLOTS-1:0]                commit_np;
+  logic       [RX_SLOTS-1:0]                commit_c;
   logic       [RX_SLOTS-1:0]                overflow;
+  logic       [RX_SLOTS-1:0]                credit_bad_tree;
   logic       [RX_SLOTS-1:0]                counted;
   logic       [RX_SLOTS-1:0][          1:0] fc_index;
   logic       [RX_SLOTS-1:0][  STAMP_W-1:0] stamp;
@@ -281,9 +330,6 @@ module frp_rx_buf
       logic ok_p;
       logic ok_np;
       logic ok_c;
-      logic commit_p;
-      logic commit_np;
-      logic commit_c;
       /* verilator lint_off UNUSEDSIGNAL */
       // Local copy of the record, read field by field
       tlp_end_t tlp;
@@ -297,13 +343,15 @@ module frp_rx_buf
       // running sum of this type in the beat formed a stage earlier
       credit_bad = 1'b0;
       for (int unsigned kind = 0; kind < 2; kind++) begin
-        fc_credit_t limit;
-        limit.hdr  = available[kind].hdr - FC_HDR_W'(tlp.cum_hdr);
-        limit.data = available[kind].data - tlp.cum_data;
+        logic hdr_short;
+        logic data_short;
+        hdr_short = diff_negative(CMP_W'(available[kind].hdr), CMP_W'(tlp.cum_hdr), FC_HDR_W);
+        data_short = diff_negative(CMP_W'(available[kind].data), CMP_W'(tlp.cum_data), FC_DATA_W);
         if (counted[slot] && (fc_index[slot] == 2'(kind))) begin
-          credit_bad = limit.hdr[FC_HDR_W-1] || limit.data[FC_DATA_W-1];
+          credit_bad = hdr_short || data_short;
         end
       end
+      credit_bad_tree[slot] = credit_bad;
 
       // Header slots, counted against every kept TLP ahead in the beat
       kept = tlp.valid && tlp.keep;
@@ -311,23 +359,23 @@ module frp_rx_buf
       ok_np = ((npq_count + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(NPQ_HDRS)) && !credit_bad;
       ok_c = ((cq_count + CQ_CNT_W'(tlp.pos)) < CQ_CNT_W'(CPLQ_HDRS)) && c_fit[slot];
 
-      commit_p = kept && (tlp.dest == RXQ_P) && ok_p && !stop_p;
-      commit_np = kept && (tlp.dest == RXQ_NP) && ok_np && !stop_p && !stop_np;
-      commit_c = kept && (tlp.dest == RXQ_CPL) && ok_c && !stop_p && !stop_c;
+      commit_p[slot] = kept && (tlp.dest == RXQ_P) && ok_p && !stop_p;
+      commit_np[slot] = kept && (tlp.dest == RXQ_NP) && ok_np && !stop_p && !stop_np;
+      commit_c[slot] = kept && (tlp.dest == RXQ_CPL) && ok_c && !stop_p && !stop_c;
       stop_p = stop_p || (kept && (tlp.dest == RXQ_P) && !ok_p);
       stop_np = stop_np || (kept && (tlp.dest == RXQ_NP) && !ok_np);
       stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
-      commit[slot] = commit_p || commit_np || commit_c;
 
-      overflow[slot] = counted[slot] && (credit_bad || (tlp.keep && !(commit_p || commit_np)));
+      overflow[slot] = counted[slot]
+                     && (credit_bad || (tlp.keep && !(commit_p[slot] || commit_np[slot])));
 
       // A completion that passed the early check always has its space, so
       // a refusal here is reported rather than lost without trace
-      refused[slot] = kept && (tlp.dest == RXQ_CPL) && !commit_c;
+      refused[slot] = kept && (tlp.dest == RXQ_CPL) && !commit_c[slot];
       stamp[slot] = p_count_q + STAMP_W'(tlp.posted_before);
 
       // Credits of an accepted TLP that is not queued are returned
-      drop[slot] = counted[slot] && !(commit_p || commit_np);
+      drop[slot] = counted[slot] && !(commit_p[slot] || commit_np[slot]);
     end
   end
 
@@ -336,10 +384,12 @@ module frp_rx_buf
   // ===========================================================================
 
   // Entry data is placed by the stage B positions alone, and only the push
-  // counts depend on the commit decisions.
+  // counts depend on the commit decisions. Each queue's takes come from its
+  // own commits, so no other queue's checks reach its count.
   logic    [RX_SLOTS-1:0] pq_take;
   logic    [RX_SLOTS-1:0] npq_take;
   logic    [RX_SLOTS-1:0] job_take;
+  logic    [RX_SLOTS-1:0] job_slot;
   logic    [  PUSH_W-1:0] cq_push;
   rx_req_t [RX_SLOTS-1:0] pq_entry;
   rx_req_t [RX_SLOTS-1:0] npq_entry;
@@ -385,22 +435,50 @@ module frp_rx_buf
     npq_take = '0;
     job_take = '0;
     cq_push  = '0;
-    p_posted = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      logic is_p;
-      is_p     = (tlp_end[slot].dest == RXQ_P);
-      p_posted = p_posted + PUSH_W'(commit[slot] && is_p);
-      cq_push  = cq_push + PUSH_W'(commit[slot] && (tlp_end[slot].dest == RXQ_CPL));
+      job_slot[slot] = (tlp_end[slot].granules != '0);
+      cq_push = cq_push + PUSH_W'(commit_c[slot]);
       for (int unsigned place = 0; place < RX_SLOTS; place++) begin
-        if (commit[slot] && (tlp_end[slot].pos == PUSH_W'(place))) begin
-          pq_take[place]  = pq_take[place] || is_p;
-          npq_take[place] = npq_take[place] || (tlp_end[slot].dest == RXQ_NP);
+        if (tlp_end[slot].pos == PUSH_W'(place)) begin
+          pq_take[place]  = pq_take[place] || commit_p[slot];
+          npq_take[place] = npq_take[place] || commit_np[slot];
         end
-        if (commit[slot] && is_p && (tlp_end[slot].granules != '0)
-            && (tlp_end[slot].job_pos == PUSH_W'(place))) begin
-          job_take[place] = 1'b1;
+        if (job_slot[slot] && (tlp_end[slot].job_pos == PUSH_W'(place))) begin
+          job_take[place] = job_take[place] || commit_p[slot];
         end
       end
+    end
+  end
+
+  // Posted count steps
+  //
+  // The posted takes are packed from place 0, so their count is where they
+  // end. The stamp count and the discard count are formed for every count
+  // from registers, and the takes only pick one.
+  logic [RX_SLOTS:0]                p_end;
+  logic [RX_SLOTS:0][  STAMP_W-1:0] p_count_step;
+  logic [RX_SLOTS:0][DISCARD_W-1:0] discard_step;
+  logic [ STAMP_W-1:0]              p_count_d;
+  logic [DISCARD_W-1:0]             discard_d;
+
+  always_comb begin
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      logic below;
+      logic above;
+      below              = (step == 0) || pq_take[step-1];
+      above              = (step < RX_SLOTS) && pq_take[step];
+      p_end[step]        = below && !above;
+      p_count_step[step] = p_count_q + STAMP_W'(step);
+      discard_step[step] = DISCARD_W'(pq_count) + DISCARD_W'(step);
+    end
+
+    p_posted  = '0;
+    p_count_d = '0;
+    discard_d = '0;
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      p_posted  = p_posted | (PUSH_W'(step) & {PUSH_W{p_end[step]}});
+      p_count_d = p_count_d | (p_count_step[step] & {STAMP_W{p_end[step]}});
+      discard_d = discard_d | (discard_step[step] & {DISCARD_W{p_end[step]}});
     end
   end
 
@@ -417,7 +495,7 @@ module frp_rx_buf
     end else if (clear) begin
       p_count_q <= '0;
     end else begin
-      p_count_q <= p_count_q + STAMP_W'(p_posted);
+      p_count_q <= p_count_d;
     end
   end
 
@@ -793,11 +871,53 @@ module frp_rx_buf
     if (!rst_ni) begin
       discard_q <= '0;
     end else begin
-      discard_q <= ctm_i.active ? DISCARD_W'(pq_count) + DISCARD_W'(p_posted) : '0;
+      discard_q <= ctm_i.active ? discard_d : '0;
     end
   end
 
   assign discard_o = discard_q;
+
+  // Subtract forms of the room and credit checks, read by assertions only
+  logic [    SEGS-1:0] seg_fit_sub;
+  logic [RX_SLOTS-1:0] p_fit_sub;
+  logic [RX_SLOTS-1:0] c_fit_sub;
+  logic [RX_SLOTS-1:0] credit_bad_sub;
+
+  always_comb begin
+    for (int unsigned index = 0; index < SEGS; index++) begin
+      logic [P_PTR_W-1:0] p_used;
+      logic [C_PTR_W-1:0] c_used;
+      p_used = P_PTR_W'(seg[index].tail) - p_free_ptr_q;
+      c_used = seg[index].tail - release_q;
+      unique case (seg[index].ring)
+        RING_P:   seg_fit_sub[index] = (p_used <= P_PTR_W'(P_GRANULES));
+        RING_CPL: seg_fit_sub[index] = (c_used <= C_PTR_W'(RING_GRANULES));
+        default:  seg_fit_sub[index] = 1'b1;
+      endcase
+      if (index == 0) begin
+        seg_fit_sub[index] = open_fit_q;
+      end
+    end
+
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic [P_PTR_W-1:0] p_used;
+      logic [C_PTR_W-1:0] c_used;
+      p_used = P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q;
+      c_used = tlp_end[slot].tail - release_q;
+      p_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (p_used <= P_PTR_W'(P_GRANULES));
+      c_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (c_used <= C_PTR_W'(RING_GRANULES));
+
+      credit_bad_sub[slot] = 1'b0;
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        fc_credit_t limit;
+        limit.hdr  = available[kind].hdr - FC_HDR_W'(tlp_end[slot].cum_hdr);
+        limit.data = available[kind].data - tlp_end[slot].cum_data;
+        if (counted[slot] && (fc_index[slot] == 2'(kind))) begin
+          credit_bad_sub[slot] = limit.hdr[FC_HDR_W-1] || limit.data[FC_DATA_W-1];
+        end
+      end
+    end
+  end
 
   `FRP_ASSERT(a_rxb_pq_stamp_order, pq_valid_o |-> !$isunknown(pq_o.stamp))
   `FRP_ASSERT(a_rxb_np_stamp_recent,
@@ -805,6 +925,16 @@ module frp_rx_buf
   `FRP_ASSERT(a_rxb_np_aged_range, np_aged_q <= npq_count)
   `FRP_ASSERT(a_rxb_open_fit_known, !$isunknown(open_fit_q))
   `FRP_ASSERT(a_rxb_places_match, $countones(pq_take) == int'(p_posted))
+  `FRP_ASSERT(a_rxb_fit_tree,
+              (seg_fit == seg_fit_sub) && (p_fit == p_fit_sub) && (c_fit == c_fit_sub))
+  `FRP_ASSERT(a_rxb_credit_tree, credit_bad_tree == credit_bad_sub)
+  `FRP_ASSERT(a_rxb_posted_packed, (pq_take & (pq_take + 1'b1)) == '0)
+  `FRP_ASSERT(a_rxb_p_count_step, p_count_d == p_count_q + STAMP_W'($countones(commit_p)))
+  `FRP_ASSERT(a_rxb_discard_step,
+              discard_d == DISCARD_W'(pq_count) + DISCARD_W'($countones(commit_p)))
+  `FRP_ASSERT(a_rxb_takes_match,
+              ($countones(npq_take) == $countones(commit_np))
+              && ($countones(job_take) == $countones(commit_p & job_slot)))
   `FRP_ASSERT(a_rxb_lead_range, (lead_q <= LEAD_MAX) && (lead_q >= LEAD_MIN))
   `FRP_ASSERT(a_rxb_front_idle_when_clear, clear |=> !beat_valid)
   `FRP_ASSERT_KNOWN(a_rxb_updfc_known, updfc_req_o)

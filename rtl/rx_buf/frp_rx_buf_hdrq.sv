@@ -61,6 +61,36 @@ module frp_rx_buf_hdrq
   assign peek_index = rd_ptr_q + peek_i;
   assign peek_o     = mem_q[peek_index[BANK_W-1:0]][peek_index[PTR_W-1:BANK_W]];
 
+  // Pointer and count steps
+  //
+  // The pushes are the commit decisions and come late, so the next write
+  // pointer and count are formed for every push count from the registers and
+  // the pushes only pick one. The packed pushes end where the push count is.
+  logic [RX_SLOTS:0]            push_end;
+  logic [RX_SLOTS:0][PTR_W-1:0] wr_step;
+  logic [RX_SLOTS:0][CNT_W-1:0] count_step;
+  logic [   PTR_W-1:0]          wr_ptr_d;
+  logic [   CNT_W-1:0]          count_d;
+
+  always_comb begin
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      logic below;
+      logic above;
+      below            = (step == 0) || push_valid_i[step-1];
+      above            = (step < RX_SLOTS) && push_valid_i[step];
+      push_end[step]   = below && !above;
+      wr_step[step]    = wr_ptr_q + PTR_W'(step);
+      count_step[step] = count_q - CNT_W'(pop) + CNT_W'(step);
+    end
+
+    wr_ptr_d = '0;
+    count_d  = '0;
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      wr_ptr_d = wr_ptr_d | (wr_step[step] & {PTR_W{push_end[step]}});
+      count_d  = count_d | (count_step[step] & {CNT_W{push_end[step]}});
+    end
+  end
+
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,13 +102,13 @@ module frp_rx_buf_hdrq
       rd_ptr_q <= '0;
       count_q  <= '0;
     end else if (flush_i) begin
-      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count);
-      rd_ptr_q <= wr_ptr_q + PTR_W'(push_count);
+      wr_ptr_q <= wr_ptr_d;
+      rd_ptr_q <= wr_ptr_d;
       count_q  <= '0;
     end else begin
-      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count);
+      wr_ptr_q <= wr_ptr_d;
       rd_ptr_q <= rd_ptr_q + PTR_W'(pop);
-      count_q  <= count_q + CNT_W'(push_count) - CNT_W'(pop);
+      count_q  <= count_d;
     end
   end
 
@@ -97,6 +127,8 @@ module frp_rx_buf_hdrq
   `FRP_ASSERT(a_hdrq_no_overflow, CNT_W'(push_count) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
   `FRP_ASSERT(a_hdrq_count_range, count_q <= CNT_W'(DEPTH))
   `FRP_ASSERT(a_hdrq_push_packed, (push_valid_i & (push_valid_i + 1'b1)) == '0)
+  `FRP_ASSERT(a_hdrq_wr_ptr_step, wr_ptr_d == wr_ptr_q + PTR_W'(push_count))
+  `FRP_ASSERT(a_hdrq_count_step, count_d == count_q + CNT_W'(push_count) - CNT_W'(pop))
   // A flush during containment may withdraw the head entry
   `FRP_ASSERT(a_hdrq_out_hold,
               (out_valid_o && !out_ready_i && !flush_i && !clear_i) |=> (out_valid_o && $stable
