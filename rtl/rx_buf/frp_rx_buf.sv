@@ -777,7 +777,6 @@ module frp_rx_buf
     ret_hdr[FC_P]   = ret_hdr[FC_P] + RET_W'(pq_pop && !pq_pop_data) + RET_W'(ph_back);
     ret_data[FC_P]  = ret_data[FC_P] + p_done_data_q;
     ret_hdr[FC_NP]  = ret_hdr[FC_NP] + RET_W'(npq_pop);
-    ret_data[FC_NP] = ret_data[FC_NP] + (npq_pop ? FC_DATA_W'(tlp_granules(npq_o.hdr)) : '0);
   end
 
   // Returned credits reach the counters one cycle late, which keeps the
@@ -796,6 +795,31 @@ module frp_rx_buf
     end
   end
 
+  // The data credits of a popped request are registered beside the other
+  // returns and added to them after the register, which keeps the read of
+  // the queue head off the return adder. They reach the counters in the
+  // same cycle as before.
+  logic [FC_DATA_W-1:0]               np_pop_data;
+  logic [FC_DATA_W-1:0]               np_pop_data_q;
+  logic [         1:0][FC_DATA_W-1:0] ret_data_sum;
+
+  assign np_pop_data = npq_pop ? FC_DATA_W'(tlp_granules(npq_o.hdr)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_pop_data_q <= '0;
+    end else if (clear) begin
+      np_pop_data_q <= '0;
+    end else begin
+      np_pop_data_q <= np_pop_data;
+    end
+  end
+
+  always_comb begin
+    ret_data_sum        = ret_data_q;
+    ret_data_sum[FC_NP] = ret_data_q[FC_NP] + np_pop_data_q;
+  end
+
   frp_rx_buf_fc #(
       .RET_W(RET_W)
   ) u_fc (
@@ -807,7 +831,7 @@ module frp_rx_buf
       .rcv_hdr_i     (rcv_hdr),
       .rcv_data_i    (rcv_data),
       .ret_hdr_i     (ret_hdr_q),
-      .ret_data_i    (ret_data_q),
+      .ret_data_i    (ret_data_sum),
       .available_o   (available),
       .updfc_req_o   (updfc_req_o),
       .updfc_credit_o(updfc_credit_o),
@@ -935,6 +959,9 @@ module frp_rx_buf
   `FRP_ASSERT(a_rxb_takes_match,
               ($countones(npq_take) == $countones(commit_np))
               && ($countones(job_take) == $countones(commit_p & job_slot)))
+  `FRP_ASSERT(a_rxb_np_return,
+              ($past(rst_ni) && !$past(clear)) |->
+              (ret_data_sum[FC_NP] == $past(ret_data[FC_NP] + np_pop_data)))
   `FRP_ASSERT(a_rxb_lead_range, (lead_q <= LEAD_MAX) && (lead_q >= LEAD_MIN))
   `FRP_ASSERT(a_rxb_front_idle_when_clear, clear |=> !beat_valid)
   `FRP_ASSERT_KNOWN(a_rxb_updfc_known, updfc_req_o)
