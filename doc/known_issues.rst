@@ -82,8 +82,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.
 - Synthesis merges registers that hold equal values, so register copies written in the RTL to split a fan-out, such as the three open-TLP flags of the tracker's write path, do not survive. Found by a probe outside the project.
-- A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the realigner and the output queues, 38 to 46 levels, B-side entry count, R-side walker), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
-- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers miss by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``), the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps and replay's store-beat input, which drives 16 register-file write data pins without a buffer, -1,064 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``).
+- A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the realigner and the output queues, 38 to 46 levels, B-side entry count, R-side walker) and the receive buffers (``make synth-unit``). In the receive buffers the stage B allocation reaches 31 levels (``u_front.open_q`` to the end pointers in ``u_front.b_end_data_q``, +500 ps), although the front was not changed and the same path had 27 levels in the run before the commit path was shortened. A timing of every register-to-register path of that netlist, made by a probe outside the project, also finds the early completion check (``u_cpl_check.wr_gran_q`` to itself, 37 levels), the count of aged non-posted requests (``np_aged_q``, 38 levels) and the write pointer of the completion queue behind the commit (``release_q`` to ``u_cq.wr_ptr_q``, 31 levels) above 30. The same timing of the inbound bridge's unit netlist finds no register-to-register path above 23 levels (``u_rd.a_hdr_q`` to ``u_rd.b_desc_q``), but a path that starts in the receive buffers reaches 28 levels in the whole design (Implementation, section 2.3).
+- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers miss by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``), the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps and replay's store-beat input, which drives 16 register-file write data pins without a buffer, -1,064 ps, and in the receive buffers ``ring_rd_granule_i`` misses by -386.9 ps at 16 endpoints, where one cell drives the read address pins of 16 register files of the completion ring without a buffer (layout estimate +24.2 ps). The same path met in an earlier run of this revision on RTL that differed only in the non-posted credit return. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``).
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
 - Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``).

@@ -62,6 +62,46 @@ end headers from ``rx_tlp_i``, the checker's input, two cycles before the
 same beat reaches ``rx_chk_i``, and its verdict enters stage A with the
 checker's drop flags.
 
+2.1 Commit Stage
+----------------
+
+Stage C decides the commit of every ending TLP from flags formed directly
+from registers: the room in its payload ring, the header slots left in its
+queue and the credit limit of its type. The room and credit tests are
+compare trees on the pointer bits rather than a subtraction followed by a
+test of its result, because synthesis builds the subtraction as a ripple of
+full adders. Each queue takes its entries from its own commit decisions
+only, so the room of the completion ring does not reach the posted and
+non-posted counts.
+
+The commit decisions are the late signals of the stage. The next write
+pointer and count of each flop header queue, the posted count that gives
+the stamps and the discard count are formed from their registers for every
+number of pushes from zero to five, and the decisions only select one of
+them. The pushes of a queue are packed from place 0, so the push count is
+the place where they end and no adder follows the decisions.
+
+The following table lists the assertions that check each select or compare
+tree against the form it replaces.
+
+=========================  ===========================================================
+Assertion                  Check
+=========================  ===========================================================
+``a_hdrq_wr_ptr_step``     Next write pointer of a header queue is the pointer plus
+                           the push count
+``a_hdrq_count_step``      Next count is the count plus the push count, less the pop
+``a_rxb_p_count_step``     Next posted count is the count plus the posted commits
+``a_rxb_discard_step``     Discard count is the posted queue count plus the posted
+                           commits
+``a_rxb_posted_packed``    Posted takes are packed from place 0
+``a_rxb_takes_match``      Non-posted and payload job takes match their commits
+``a_rxb_fit_tree``         Ring room by compare tree equals the subtraction form
+``a_rxb_credit_tree``      Credit limit by compare tree equals the subtraction form
+=========================  ===========================================================
+
+Each ring must hold exactly half the range of its pointer for the room test,
+and elaboration stops with an error otherwise.
+
 3 Early Completion Check
 ========================
 
@@ -160,12 +200,15 @@ over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=rx_buf``) meets the 2.78 ns clock with 132.5 ps of netlist slack and
-13.4 ps by the layout estimate, with 276,648 cells, 71,222 um2 and 38,219
-registers. Its worst path is the commit of a completion's ring space into the
-posted queue count (``release_q`` to ``u_pq.count_q``, 35 levels). The worst
-path of the completion check starts at ``rx_chk_i`` and has 190 ps of slack
-and 24 levels. The unit run places a third of the period outside every port.
+UNIT=rx_buf``) gives 267,398 cells, 92,177 um2 including the register files
+and 38,366 registers. The netlist misses the 2.78 ns clock by 386.9 ps at 16
+endpoints, all on the path from ``ring_rd_granule_i`` to the read address
+pins of the completion ring, where one cell drives 16 register-file pins
+without a buffer. The layout estimate, which buffers that net, meets the
+clock with 24.2 ps. The deepest path that the run lists is the stage B
+allocation (``u_front.open_q`` to ``u_front.b_end_data_q``), with 31 levels
+and 500 ps of slack. The unit run places a third of the period outside
+every port.
 
 3.3 Ring space
 --------------
@@ -345,7 +388,11 @@ dropped as a receiver overflow. The check compares each TLP's running sum
 from stage B with a register that holds CREDITS_ALLOCATED minus
 CREDITS_RECEIVED. Returned credits reach the counters one cycle after the pop or the last
 payload read, and two cycles after the commit stage for an accepted TLP that
-is not queued. This only delays the UpdateFC that advertises them. An UpdateFC is requested for a type whenever
+is not queued. This only delays the UpdateFC that advertises them. The data
+credits of a popped non-posted request are registered beside the other
+returns and added to them after the register, which keeps the read of the
+queue head off the return adder without moving the return
+(``a_rxb_np_return``). An UpdateFC is requested for a type whenever
 its credits are returned and at least every ``cfg_i.updfc_interval`` cycles
 while DL_Up is high. The request is raised only while DL_Up is high, and the
 completion request stays low.
