@@ -281,6 +281,28 @@ Test                         Checks                                             
                              the write take effect, also under partial strobes
 ===========================  ==================================================================  ===========================
 
+The following table lists the tests in ``dv/tests/top/test_mps_change.py``, which write ``CTRL.mps`` with the link up. The partner takes TLPs of the larger setting of a change and its endpoint answers at the smaller, so that every TLP that keeps the old limit is legal at the partner. The split and completion limit of each request come from the model at the setting the request was taken with.
+
+==========================================  ==================================================================  ===========================
+Test                                        Checks                                                              Covers
+==========================================  ==================================================================  ===========================
+``mps_change_between_transfers``            The setting changed with nothing in flight from 512 through 128,    Register Map 3.3,
+                                            256, 512, 256 and 128 back to 512 bytes, read back from ``CTRL``,   Interface Specification
+                                            with 12 writes split exactly as the model splits them, 6 AXI        4.2, 5.2, 6.2
+                                            reads and 30 partner writes and reads at each setting, data both
+                                            ways, no error and no containment
+``mps_change_in_flight``                    Changes from 512 to 128, 128 to 256 and 256 to 512 bytes while a    Register Map 3.3,
+                                            3,000-byte AXI write waits with its address decoded and its W       Interface Specification
+                                            beats held, a partner read of 4,032 bytes has sent its first        5.2, 6.2
+                                            completion, an AXI read of 3,500 bytes and 8 partner writes are in
+                                            flight. The held write is split at the old limit and the next
+                                            write at the new one, the partner read's completions keep the old
+                                            limit and the next read's take the new one, the AXI read returns
+                                            the endpoint's data, no error, no partner fault
+``mps_change_in_flight_16_credits``         The same from 128 to 512 and 512 to 128 bytes against P (4, 16)     Interface Specification 4.2
+                                            and Cpl (4, 16), so that 512 bytes is held to 256
+==========================================  ==================================================================  ===========================
+
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
@@ -311,6 +333,25 @@ Test                             Checks                                         
 ===============================  ==================================================================  ===========================
 
 T0 is taken as the later of the first cycle after LinkUp was driven low (and not before containment rose) and the last B of an inbound write during containment. The end is the first cycle in which ``contain_o`` reads low. The stream stops 1,500 cycles past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+
+2.13 Held Completions
+---------------------
+
+The following table lists the tests in ``dv/tests/top/test_cpl_wait.py``. In each, ``s_axi_rready`` is held low while five groups of 40 AXI reads (one of 1 KiB and 39 of 64 bytes) are answered by the partner, each group ahead of 1,300 partner writes of 4 bytes, so that the completions' order stamps lie about a third of the 4,096 range apart. The first completions have 6,500 writes behind them, and the test fails unless at least one held read has half the stamp range of writes behind it when every write has its B.
+
+==========================  ==================================================================  ===========================
+Test                        Checks                                                              Covers
+==========================  ==================================================================  ===========================
+``cpl_wait_5000_writes``    R released while the partner sends 1,500 more writes. Every read    Interface Specification
+                            returns the endpoint's data in one R burst with OKAY on its own     5.3, 11
+                            ARID, its first R beat after the B responses of every write burst
+                            sent ahead of its completions, one response per request
+``cpl_wait_writes_stop``    The writes stop before R is released. The held reads must then      Interface Specification
+                            complete with no write in flight, and a sixth group, answered       5.3, 11
+                            behind 24 writes whose B is held, must not return R until those
+                            B responses are given
+``cpl_wait_one_id``         The last with all 240 reads on one ARID                             Interface Specification 5.3
+==========================  ==================================================================  ===========================
 
 3 Target Measurements
 =====================
@@ -365,5 +406,23 @@ Test                                Before                                      
 ``illegal_initfc_completion_data`` and ``test_credit_design.below_minimum_credits_contained`` advertised 16 completion or posted data credits, which the InitFC minimum of 8 makes legal, so both failed on the design with the MPS setting. Their advertisements were lowered to 7 credits, below the new minimum, as for ``illegal_initfc_posted_data``.
 
 The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
+
+The tests of ``test_mps_change`` (section 2.11) and ``test_cpl_wait`` (section 2.13) were each run on their suite seeds through the pytest entry of ``make test`` with ``-k`` on the design of this revision. The following table gives the outcome, with the simulated length and the wall-clock time of the test reported by cocotb.
+
+====================================  ========  ====================================================================
+Test                                  Outcome   Note
+====================================  ========  ====================================================================
+``mps_change_between_transfers``      pass      5,463 cycles, 32 s
+``mps_change_in_flight``              pass      5,278 cycles, 29 s. With the model told to expect the new limit
+                                                for the requests taken before each change, it fails on the split
+                                                of the held write and on the partner read's completions
+``mps_change_in_flight_16_credits``   pass      3,880 cycles, 9 s
+``cpl_wait_5000_writes``              pass      6,500 writes retired behind 200 held reads by cycle 13,127,
+                                                44.8 us simulated, 55 s
+``cpl_wait_writes_stop``              pass      49.3 us simulated, 60 s
+``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
+====================================  ========  ====================================================================
+
+The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They do not fail or hang on this design, so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
