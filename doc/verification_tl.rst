@@ -301,6 +301,11 @@ Test                                        Checks                              
                                             the endpoint's data, no error, no partner fault
 ``mps_change_in_flight_16_credits``         The same from 128 to 512 and 512 to 128 bytes against P (4, 16)     Interface Specification 4.2
                                             and Cpl (4, 16), so that 512 bytes is held to 256
+``malformed_after_mps_change``              Malformed made non-fatal, the setting changed with the link quiet   Register Map 3.3, 6
+                                            to 128, 512, 256 and 512 bytes: partner writes above the setting
+                                            are Malformed and never reach memory, those at or below it do.
+                                            ``ERR_STATUS`` holds only MALFORMED and its count equals the
+                                            model's
 ==========================================  ==================================================================  ===========================
 
 2.12 Held Reads and the End of Containment
@@ -417,6 +422,7 @@ Test                                  Outcome   Note
                                                 for the requests taken before each change, it fails on the split
                                                 of the held write and on the partner read's completions
 ``mps_change_in_flight_16_credits``   pass      3,880 cycles, 9 s
+``malformed_after_mps_change``        pass      3 Malformed of 9 writes, 2.1 us simulated, 1 s
 ``cpl_wait_5000_writes``              pass      6,500 writes retired behind 200 held reads by cycle 13,127,
                                                 44.8 us simulated, 55 s
 ``cpl_wait_writes_stop``              pass      49.3 us simulated, 60 s

@@ -14,7 +14,8 @@ from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.config import mps_code
 from frp_model.outbound import write_spans
-from test_mps import both_ways, carried, ctrl_with_mps, header_fields, no_errors, write_heads
+from test_mps import REG_SEVERITY, both_ways, carried, ctrl_with_mps, header_fields, no_errors, write_heads
+from test_tl_closure import clear_counters, error_counts
 from test_tl_env import TlTb, pattern
 from test_tl_inbound import REQUESTER, ReadCapture, split_at_pages
 
@@ -96,6 +97,57 @@ async def mps_change_between_transfers(dut):
         await no_errors(tb, f"traffic at MPS {size}")
         tb.log.info("MPS %d: traffic both ways checked by cycle %d", size, tb.cycle)
         forget_outbound(tb)
+    tb.final_check()
+
+
+@cocotb.test()
+async def malformed_after_mps_change(dut):
+    """Received writes against a setting changed with the link up: over it Malformed, at it accepted."""
+    tb = TlTb(dut, seed=3704, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.write_reg(REG_SEVERITY, regmap.SEVERITY_RESET & ~(1 << tl.ERR_MALFORMED))
+    await clear_counters(tb)
+    firewall = regmap.Firewall()
+    inbound = tb.scoreboard.inbound
+    deliver = inbound.link_delivered
+    outcomes = []
+
+    def delivered(raw):
+        outcome = regmap.inbound_write_outcome(tb.cfg, firewall, raw)
+        outcomes.append(outcome)
+        if outcome != "malformed":
+            deliver(raw)
+    inbound.link_delivered = delivered
+
+    # the model's outcome is taken at the setting when the partner sends
+    sent = []
+    expected_malformed = 0
+    for n, (size, lengths) in enumerate(((128, (128, 256, 512)), (512, (256, 512)),
+                                         (256, (512, 256, 128)), (512, (512,)))):
+        await change_mps(tb, size)
+        for k, length in enumerate(lengths):
+            address = RAM_WRITE_BASE + 0x1000 * (4 * n + k) + 0x80
+            data = pattern(3704 + 8 * n + k, length)
+            tb.ram.write(address, bytes(length))
+            tb.partner.send_tlp(tlpmod.mem_write(address, data, requester_id=REQUESTER))
+            sent.append((address, data))
+            expected_malformed += length > size
+        await tb.wait_for(lambda: len(outcomes) == len(sent), 20_000, f"the writes at MPS {size}")
+        await tb.wait_for(tb.inbound_done, 20_000, f"the legal writes at MPS {size} on AXI")
+        await tb.quiesce()
+    counts = await error_counts(tb)
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    malformed = outcomes.count("malformed")
+    assert malformed == expected_malformed, f"model gave {malformed} Malformed writes, {expected_malformed} sent"
+    assert counts[tl.ERR_MALFORMED] == malformed, \
+        f"MALFORMED counted {counts[tl.ERR_MALFORMED]} for {malformed} writes above the setting"
+    assert status == 1 << tl.ERR_MALFORMED, f"ERR_STATUS {status:#x}"
+    for (address, data), outcome in zip(sent, outcomes):
+        want = bytes(len(data)) if outcome == "malformed" else data
+        assert tb.ram.read(address, len(data)) == want, \
+            f"memory at {address:#x}+{len(data)} after a {outcome} write"
+    tb.scoreboard.check_inbound_writes()
     tb.final_check()
 
 
