@@ -20,6 +20,7 @@ HELD_WRITES = 24
 GROUP_READS = 40
 LONG_READ = 1024
 SHORT_READ = 64
+ALL_READS = (GROUPS + 1) * GROUP_READS
 
 
 # =============================================================================
@@ -34,15 +35,15 @@ class HeldReads:
     taken before that many B responses were taken on the AXI master.
     """
 
-    def __init__(self, tb, log):
+    def __init__(self, tb, log, ids):
         self.tb = tb
         self.log = log
+        self.ids = ids
         self.reads = []
         self.final_cpls = 0
         self.first_r = {}
         self.r_bursts = {}
         self.b_count = 0
-        self.ids = None
         self.id_count = 1 << len(tb.dut.s_axi_arid)
         send = tb.partner.send_tlp
 
@@ -135,15 +136,14 @@ class HeldReads:
 # Scenario
 # =============================================================================
 
-async def cpl_wait(dut, seed, writes_stop, ids=GROUPS * GROUP_READS + GROUP_READS):
+async def cpl_wait(dut, seed, writes_stop, ids=ALL_READS):
     tb = TlTb(dut, seed=seed, budget=300_000, slave_backpressure=False, axi_backpressure=False)
     partner = tb.partner
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(FILL_SEED)
     log = PostedLog(tb, regmap.Firewall())
-    reads = HeldReads(tb, log)
-    reads.ids = ids
+    reads = HeldReads(tb, log, ids)
     r_channel = tb.axi.read_if.r_channel
     r_channel.pause = True
 
