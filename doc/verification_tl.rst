@@ -429,6 +429,6 @@ Test                                  Outcome   Note
 ``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
 ====================================  ========  ====================================================================
 
-The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (the RTL of commit 438f295, where the three took 93 s, 89 s and 43 s), so they do not show that such a wait can be reached from the ports.
+The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (the RTL of commit 359413c, where they took 53 s, 44 s and 48 s and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
