@@ -74,10 +74,11 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The credit restart tests (``test_credit_design.restart_*``) were not run against a planted credit fault.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
-- A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. ``test_cpl_wait`` holds ``s_axi_rready`` low while the completions of 200 reads, with stamps about a third of the range apart, have 6,500 writes pass them and retire, and it passes with the writes going on and with them stopped, both before the completion stamp ageing of the receive buffers and with it. No way to hold the completion queue that long was found from the ports, so the tests do not show the wait and would not catch the loss of the ageing.
+- A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
 - The second term of the containment bound of the Interface Specification (section 9), one cycle for each W beat that writes accepted before containment still owe at T0, is not tested. The writes of ``test_ctm_stream`` are of 64 bytes, one W beat each.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The register map does not say when a received read takes its payload limit, so ``test_mps_change`` changes ``CTRL.mps`` only after the partner's read has sent its first completion. A write whose decode waits behind a full two-burst queue is not changed across, because the testbench's AXI manager presents a write's AW only after the W beats of the write before it. The partner's writes around a change are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
+- ``test_cpl_wait`` holds ``s_axi_rready`` low while the completions of 200 reads, with stamps about a third of the 4,096 range apart, have 6,500 writes pass them and retire. It passes with the writes going on and with them stopped, both before the completion stamp ageing of the receive buffers and with it, because the ports cannot hold the completion queue that long. It would therefore not catch the loss of the ageing.
 - The containment address stream of ``test_ctm_stream`` uses 64-byte memory requests only. I/O, configuration and out-of-window addresses are not in it, and its figures from T0 can be off by a cycle or two.
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.
