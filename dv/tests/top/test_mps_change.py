@@ -30,6 +30,7 @@ HELD_READ_BYTES = 4096
 RAM_READ_BASE = 0x60_0000
 RAM_WRITE_BASE = 0x70_0000
 TRICKLE_GAP = 24
+QUEUED_WRITES = 4
 
 
 def trickle(gap):
@@ -58,22 +59,27 @@ def forget_outbound(tb):
     tb.outbound_bytes = 0
 
 
-def check_write(tb, start, data, first, limit, what):
-    """TLPs of one write against the model's split at limit, bytes and rules included."""
-    heads = write_heads(tb, first)
-    want = [discard.byte_enables(a, b) for a, b in write_spans(start, start + len(data), limit)]
-    got = [header_fields(head) for head in heads]
-    if got != want:
-        tb.scoreboard.error(f"{what}: write {start:#x}+{len(data)} TLPs {got[:6]}, "
-                            f"model at {limit} bytes {want[:6]}")
+def check_write(tb, start, data, first, limits, what):
+    """TLPs of one write against the model's split at one of limits, bytes and rules included."""
+    end = start + len(data)
     raws = [raw for _, raw in tb.partner_log[first:]
-            if tlpmod.decode(raw).is_mem and tlpmod.decode(raw).has_data]
+            if tlpmod.decode(raw).is_mem and tlpmod.decode(raw).has_data
+            and start & ~3 <= tlpmod.decode(raw).address < end]
+    got = [header_fields(tlpmod.decode(raw)) for raw in raws]
+    wants = {limit: [discard.byte_enables(a, b) for a, b in write_spans(start, end, limit)]
+             for limit in limits}
+    matched = [limit for limit, want in wants.items() if got == want]
+    if not matched:
+        tb.scoreboard.error(f"{what}: write {start:#x}+{len(data)} TLPs {got[:6]}, model at "
+                            + " or ".join(f"{limit} bytes {want[:6]}" for limit, want in wants.items()))
     try:
+        limit = matched[0] if matched else limits[0]
         obmodel.check_mem_write_tlps(dataclasses.replace(tb.cfg, mps=limit),
                                      [(start + k, b) for k, b in enumerate(data)], raws)
     except obmodel.OutboundError as exc:
         tb.scoreboard.error(f"{what}: {exc}")
     tb.scoreboard.checks += 1
+    return matched[0] if matched else None
 
 
 # =============================================================================
@@ -219,7 +225,7 @@ async def step_in_flight(tb, old, new, index):
     assert result.resp == tl.AXI_OKAY, f"held write: response {result.resp}"
     await tb.wait_for(lambda: carried(write_heads(tb, held_first)) >= HELD_WRITE_BYTES, 20_000,
                       "the TLPs of the held write")
-    check_write(tb, held_start, held_data, held_first, old_cfg.posted_limit,
+    check_write(tb, held_start, held_data, held_first, (old_cfg.posted_limit,),
                 f"write decoded at MPS {old} before the change at cycle {changed_at}")
 
     # a write decoded after the change takes the new limit
@@ -231,7 +237,7 @@ async def step_in_flight(tb, old, new, index):
     assert result.resp == tl.AXI_OKAY, f"write after the change: response {result.resp}"
     await tb.wait_for(lambda: carried(write_heads(tb, new_first)) >= HELD_WRITE_BYTES, 20_000,
                       "the TLPs of the write after the change")
-    check_write(tb, new_start, new_data, new_first, tb.cfg.posted_limit,
+    check_write(tb, new_start, new_data, new_first, (tb.cfg.posted_limit,),
                 f"write decoded at MPS {new} after the change")
 
     # the partner's reads: one started before the change, one after it
@@ -269,6 +275,57 @@ async def changes_in_flight(dut, seed, steps, credits=None):
     for index, (old, new) in enumerate(steps):
         await step_in_flight(tb, old, new, index)
     tb.scoreboard.check_inbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def mps_change_queued_writes(dut):
+    """Four AWs taken with W held, then MPS 512 to 128: the first two keep 512 bytes, the fourth takes 128."""
+    tb = TlTb(dut, seed=3705, budget=200_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(29)
+    tb.partner.max_payload = 512
+
+    # The manager stops making AWs while W beats wait in its bounded
+    # queues, so they are unbounded here to offer every AW with W held.
+    w_channel = tb.axi.write_if.w_channel
+    for channel in (tb.axi.write_if.aw_channel, w_channel):
+        channel.queue_occupancy_limit = -1
+    w_channel.pause = True
+    first = len(tb.partner_log)
+    writes = []
+    for n in range(QUEUED_WRITES):
+        start = EP_BAR32 + 0x2_0000 + 0x1000 * n + 0x40 + 5 * n
+        data = pattern(3705 + n, 1500)
+        tb.scoreboard.axi_slave_write(start, data)
+        writes.append((start, data, cocotb.start_soon(tb.axi.write(start, data, awid=n + 1))))
+    await tb.cycles(200)
+    taken = [cycle for cycle, _ in tb.s_aw]
+    assert len(taken) >= 2, f"{len(taken)} AWs taken with W held, so the burst queue is not filled"
+    await change_mps(tb, 128)
+    tb.partner.max_payload = 512
+    changed_at = tb.cycle
+    await tb.cycles(50)
+    w_channel.pause = False
+    for start, data, task in writes:
+        result = await task
+        assert result.resp == tl.AXI_OKAY, f"write {start:#x}: response {result.resp}"
+    await tb.quiesce()
+    tb.log.info("AWs taken at cycles %s with W held, MPS changed at cycle %d", taken, changed_at)
+    # Interface Specification 5.2 decodes a write one cycle after its AW
+    # unless earlier writes fill the two-burst queue, and does not say
+    # whether the write taking W beats is one of the two. The third write
+    # may therefore keep either limit, but only one.
+    kept = []
+    for n, (start, data, _) in enumerate(writes):
+        limits = (512,) if n < 2 else (512, 128) if n == 2 else (128,)
+        kept.append(check_write(tb, start, data, first, limits,
+                                f"write {n + 1} of {QUEUED_WRITES}, AWs at {taken}, "
+                                f"MPS 512 to 128 at cycle {changed_at}"))
+    tb.log.info("limits kept by the writes: %s", kept)
+    await no_errors(tb, "MPS changed with two writes queued")
     tb.check_exactly_one_outcome()
     tb.final_check()
 
