@@ -77,7 +77,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
 - The second term of the containment bound of the Interface Specification (section 9), one cycle for each W beat that writes accepted before containment still owe at T0, is not tested. The writes of ``test_ctm_stream`` are of 64 bytes, one W beat each.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
-- The register map does not say when a received read takes its payload limit, so ``test_mps_change`` changes ``CTRL.mps`` only after the partner's read has sent its first completion. A write whose decode waits behind a full two-burst queue is not changed across, because the testbench's AXI manager presents a write's AW only after the W beats of the write before it. The partner's writes around a change are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
+- The register map does not say when a received read takes its payload limit, so ``test_mps_change`` changes ``CTRL.mps`` only after the partner's read has sent its first completion. The Interface Specification (section 5.2) does not say whether the write taking W beats counts as one of the two bursts of the queue that delays a decode. With four AWs taken while W was held, the third write kept the old limit and the fourth took the new one, and ``test_mps_change.mps_change_queued_writes`` accepts either limit for the third. The partner's writes around a change are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
 - ``test_cpl_wait`` holds ``s_axi_rready`` low while the completions of 200 reads, with stamps about a third of the 4,096 range apart, have 6,500 writes pass them and retire. It passes with the writes going on and with them stopped, both before the completion stamp ageing of the receive buffers and with it, because the ports cannot hold the completion queue that long. It would therefore not catch the loss of the ageing.
 - The containment address stream of ``test_ctm_stream`` uses 64-byte memory requests only. I/O, configuration and out-of-window addresses are not in it, and its figures from T0 can be off by a cycle or two.
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).

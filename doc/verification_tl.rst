@@ -301,6 +301,10 @@ Test                                        Checks                              
                                             the endpoint's data, no error, no partner fault
 ``mps_change_in_flight_16_credits``         The same from 128 to 512 and 512 to 128 bytes against P (4, 16)     Interface Specification 4.2
                                             and Cpl (4, 16), so that 512 bytes is held to 256
+``mps_change_queued_writes``                Four 1,500-byte writes whose AWs are taken with W held, then a      Register Map 3.3,
+                                            change from 512 to 128 bytes: the first two are split at 512, the   Interface Specification 5.2
+                                            fourth, decoded behind the full burst queue, at 128, and the
+                                            third at either, but at one of them
 ``malformed_after_mps_change``              Malformed made non-fatal, the setting changed with the link quiet   Register Map 3.3, 6
                                             to 128, 512, 256 and 512 bytes: partner writes above the setting
                                             are Malformed and never reach memory, those at or below it do.
@@ -423,12 +427,14 @@ Test                                  Outcome   Note
                                                 of the held write and on the partner read's completions
 ``mps_change_in_flight_16_credits``   pass      3,880 cycles, 9 s
 ``malformed_after_mps_change``        pass      3 Malformed of 9 writes, 2.1 us simulated, 1 s
+``mps_change_queued_writes``          pass      AWs taken at cycles 50 to 53, change at cycle 251, limits kept 512,
+                                                512, 512 and 128 bytes. Expecting 128 for the third fails
 ``cpl_wait_5000_writes``              pass      6,500 writes retired behind 200 held reads by cycle 13,127,
                                                 44.8 us simulated, 55 s
 ``cpl_wait_writes_stop``              pass      49.3 us simulated, 60 s
 ``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
 ====================================  ========  ====================================================================
 
-The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (the RTL of commit 359413c, where they took 53 s, 44 s and 48 s and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
+The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (commits 359413c and 8d752ca, which have the same RTL, where they took 44 s to 64 s each and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
