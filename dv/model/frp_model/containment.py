@@ -7,6 +7,7 @@ from dataclasses import dataclass
 SETTLE_CYCLES = 4
 COUNT_MAX = 0xFFFF
 END_MAX_CYCLES = 1024
+OWED_MAX_BEATS = 1024
 
 IDLE, DRAIN, RELEASE = "IDLE", "DRAIN", "RELEASE"
 
@@ -87,15 +88,33 @@ class ContainmentModel:
         return Step(self.active, clear, clash)
 
 
-def end_deadline(link_low_cycle, last_write_b_cycle=None):
+def bound_start(link_low_cycle, last_write_b_cycle=None):
+    """T0, the later of the first cycle with LinkUp sampled low in a
+    containment and the B of the last inbound write issued on the AXI master.
+    """
+    if last_write_b_cycle is None:
+        return link_low_cycle
+    return max(link_low_cycle, last_write_b_cycle)
+
+
+def owed_w_beats(writes, w_beats, t0):
+    """W beats that the writes accepted before cycle t0 still owe at t0.
+
+    writes holds (AW cycle, beats) of every write in acceptance order and
+    w_beats the cycle of every W handshake. W beats follow AW order, so the
+    first beats taken belong to the first writes, whether or not a beat was
+    taken ahead of its address.
+    """
+    accepted = sum(beats for cycle, beats in writes if cycle < t0)
+    taken = sum(1 for cycle in w_beats if cycle < t0)
+    return max(0, accepted - taken)
+
+
+def end_deadline(link_low_cycle, last_write_b_cycle=None, owed_beats=0):
     """Last cycle in which containment may still be active.
 
-    The bound counts from the later of the first cycle with LinkUp sampled
-    low and the B of the last inbound write issued on the AXI master, and
-    holds while the fabric takes every R and B beat, whatever addresses it
-    offers on the AXI slave.
+    The bound counts from T0 and adds one cycle for each W beat owed at T0.
+    It holds while the fabric takes every R and B beat and offers the owed
+    W beats without gaps, whatever addresses it offers on the AXI slave.
     """
-    start = link_low_cycle
-    if last_write_b_cycle is not None:
-        start = max(start, last_write_b_cycle)
-    return start + END_MAX_CYCLES
+    return bound_start(link_low_cycle, last_write_b_cycle) + END_MAX_CYCLES + owed_beats

@@ -5,9 +5,10 @@
 import collections
 import logging
 import random
+from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from frp_env.tb import EP_BAR32
 from frp_model import containment
@@ -15,8 +16,6 @@ from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern, record
 from test_tl_inbound import REQUESTER, ReadCapture
-
-INTX, PME, CONTAIN, DISABLE, COR, NONFATAL, FATAL = range(7)
 
 STREAM_WRITES = 0x1_0000           # endpoint offsets of the stream's writes
 STREAM_READS = 0x8_0000            # endpoint offsets the stream only reads
@@ -32,18 +31,38 @@ def stream_data(address):
 
 
 # =============================================================================
-# AXI slave monitor
+# Pin monitor
 # =============================================================================
 
+@dataclass
+class Levels:
+    awvalid: int
+    arvalid: int
+    wvalid: int
+    contain: int
+    dl_up: int
+    link_up: int
+    ready: int
+
+
 class SlaveIds:
-    """Handshakes by ID on the AXI slave, and the levels of every cycle."""
+    """Handshakes by ID on the AXI slave, and the levels of every cycle.
+
+    Every pin is read at the falling edge, where it holds the value that the
+    next rising edge samples, so inputs, outputs and handshakes share one
+    cycle count and cycle n ends at the n-th rising edge after the monitor
+    starts. The containment figures are taken from this count only.
+    """
 
     def __init__(self, tb):
         self.tb = tb
+        self.cycle = 0
         self.aw = []
         self.ar = []
+        self.w = []
         self.b = []
         self.r = []
+        self.m_b = []
         self.cycles = {}
         cocotb.start_soon(self._run())
 
@@ -51,25 +70,38 @@ class SlaveIds:
         tb = self.tb
         dut = tb.dut
         while True:
-            await RisingEdge(dut.clk_i)
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
             if tb.in_reset:
                 continue
-            cycle = tb.cycle
+            cycle = self.cycle
             awvalid = int(dut.s_axi_awvalid.value)
             arvalid = int(dut.s_axi_arvalid.value)
-            self.cycles[cycle] = (awvalid, arvalid, int(dut.contain_o.value), int(dut.dl_up_o.value))
+            wvalid = int(dut.s_axi_wvalid.value)
+            bready = int(dut.s_axi_bready.value)
+            rready = int(dut.s_axi_rready.value)
+            self.cycles[cycle] = Levels(awvalid, arvalid, wvalid, int(dut.contain_o.value),
+                                        int(dut.dl_up_o.value), int(dut.lphy_link_up_i.value),
+                                        bready & rready)
             if awvalid and int(dut.s_axi_awready.value):
-                self.aw.append((cycle, int(dut.s_axi_awid.value)))
+                self.aw.append((cycle, int(dut.s_axi_awid.value), int(dut.s_axi_awlen.value) + 1))
             if arvalid and int(dut.s_axi_arready.value):
                 self.ar.append((cycle, int(dut.s_axi_arid.value)))
-            if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+            if wvalid and int(dut.s_axi_wready.value):
+                self.w.append(cycle)
+            if int(dut.s_axi_bvalid.value) and bready:
                 self.b.append((cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
-            if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value) and int(dut.s_axi_rlast.value):
+            if int(dut.s_axi_rvalid.value) and rready and int(dut.s_axi_rlast.value):
                 self.r.append((cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)))
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.m_b.append(cycle)
 
-    def steady(self, cycle, index, value):
-        return all(self.cycles.get(c, (None,) * 4)[index] == value
-                   for c in range(cycle - SETTLE, cycle + 1))
+    def level(self, cycle, name):
+        levels = self.cycles.get(cycle)
+        return None if levels is None else getattr(levels, name)
+
+    def steady(self, first, last, name, value):
+        return all(self.level(c, name) == value for c in range(first, last + 1))
 
     def pairs(self, requests, responses, what, errors):
         """Each request with its response, in order per ID."""
@@ -77,9 +109,11 @@ class SlaveIds:
         for cycle, ident, resp in responses:
             by_id[ident].append((cycle, resp))
         out = []
-        for cycle, ident in requests:
+        for request in requests:
+            cycle, ident = request[:2]
             if not by_id[ident]:
                 errors.append(f"{what} accepted at cycle {cycle} on ID {ident} got no response")
+                out.append((cycle, ident, None, None))
                 continue
             out.append((cycle, ident) + by_id[ident].popleft())
         extra = sum(len(queue) for queue in by_id.values())
@@ -87,24 +121,144 @@ class SlaveIds:
             errors.append(f"{extra} {what} responses with no request")
         return out
 
+    def last_w(self):
+        """Cycle of the last W beat of each write, in AW order."""
+        out = []
+        beats = iter(self.w)
+        for _, _, count in self.aw:
+            cycle = None
+            for _ in range(count):
+                cycle = next(beats, None)
+            out.append(cycle)
+        return out
+
+
+# =============================================================================
+# Containment bound
+# =============================================================================
+
+@dataclass
+class Bound:
+    rise: int
+    fall: int
+    link_low: int
+    last_b: int
+    t0: int
+    owed: int
+    deadline: int
+    w_gaps: list
+    ready_low: list
+
+
+def containment_span(ids, after):
+    """(rise, fall) of contain_o after a cycle, fall None while it is high."""
+    rise = fall = None
+    for cycle in range(after, ids.cycle + 1):
+        contain = ids.level(cycle, "contain")
+        if rise is None and contain:
+            rise = cycle
+        elif rise is not None and contain == 0:
+            fall = cycle
+            break
+    return rise, fall
+
+
+def link_low_in(ids, rise, last):
+    """First cycle from the rise of contain_o on with LinkUp sampled low."""
+    return next((c for c in range(rise, last + 1) if ids.level(c, "link_up") == 0), None)
+
+
+def containment_bound(ids, rise, fall):
+    """T0, the W beats owed at T0 and the deadline, from the pins alone."""
+    link_low = link_low_in(ids, rise, fall - 1)
+    assert link_low is not None, f"containment {rise} to {fall} ended without LinkUp sampled low"
+    last_b = ids.m_b[-1] if ids.m_b and ids.m_b[-1] <= fall else None
+    t0 = containment.bound_start(link_low, last_b)
+    writes = [(cycle, beats) for cycle, _, beats in ids.aw]
+    owed = containment.owed_w_beats(writes, ids.w, t0)
+    deadline = containment.end_deadline(link_low, last_b, owed)
+
+    # the conditions of the bound: W beats of accepted writes without gaps,
+    # and every R and B beat taken, from T0 to the end
+    gaps = []
+    accepted = sum(beats for cycle, beats in writes if cycle < t0)
+    taken = sum(1 for cycle in ids.w if cycle < t0)
+    aw_at = collections.Counter()
+    for cycle, beats in writes:
+        aw_at[cycle] += beats
+    w_at = collections.Counter(ids.w)
+    for cycle in range(t0, fall):
+        if accepted > taken and not ids.level(cycle, "wvalid"):
+            gaps.append(cycle)
+        accepted += aw_at[cycle]
+        taken += w_at[cycle]
+    ready_low = [c for c in range(t0, fall) if not ids.level(c, "ready")]
+    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low)
+
+
+def check_bound(tb, bound, name):
+    """Record the end of containment from T0 and hold it to the bound."""
+    assert not bound.ready_low, \
+        f"testbench: BREADY or RREADY low in {len(bound.ready_low)} cycles after T0, " \
+        f"first {bound.ready_low[0]}"
+    assert not bound.w_gaps, \
+        f"testbench: WVALID low with W beats owed in {len(bound.w_gaps)} cycles after T0, " \
+        f"first {bound.w_gaps[0]}"
+    assert bound.owed <= containment.OWED_MAX_BEATS, \
+        f"{bound.owed} W beats owed at T0, more than {containment.OWED_MAX_BEATS}"
+    allowed = containment.END_MAX_CYCLES + bound.owed
+    tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, T0 %d, %d W beats owed, "
+                "end %d cycles after T0, bound %d", bound.rise, bound.fall, bound.link_low,
+                bound.last_b, bound.t0, bound.owed, bound.fall - bound.t0, allowed)
+    record(tb, name, bound.fall - bound.t0, "cycles", f"<= {allowed}")
+    assert bound.fall <= bound.deadline, \
+        f"containment ended {bound.fall - bound.t0} cycles after T0 (cycle {bound.t0}), " \
+        f"bound {allowed} with {bound.owed} W beats owed"
+
 
 # =============================================================================
 # Address stream
 # =============================================================================
 
+@dataclass
+class Request:
+    kind: str                      # mem, io, cfg0, cfg1 or none
+    address: int
+    length: int
+    size: int = 7
+    data: bytes = b""
+    event: object = None
+
+
+def memory_writes(number):
+    address = EP_BAR32 + STREAM_WRITES + STREAM_BYTES * (number % 2048)
+    return Request("mem", address, STREAM_BYTES, data=stream_data(address))
+
+
+def memory_reads(number):
+    return Request("mem", EP_BAR32 + STREAM_READS + STREAM_BYTES * (number % 4096), STREAM_BYTES)
+
+
 class SlaveStream:
     """A new write and read address offered on the AXI slave every cycle."""
 
-    def __init__(self, tb, ids):
+    def __init__(self, tb, ids, write_source=memory_writes, read_source=memory_reads):
         self.tb = tb
         self.ids = ids
+        self.write_source = write_source
+        self.read_source = read_source
         self.running = False
         self.writes = []
         self.reads = []
-        self.next_write = 0
-        self.next_read = 0
         for channel in (tb.axi.write_if, tb.axi.read_if):
             channel.log.setLevel(logging.WARNING)
+
+        # The manager queues two W beats and stops making AWs while they
+        # wait, so it would leave AWVALID low whenever W beats are owed. Its
+        # queues are unbounded here so that an address is offered every cycle.
+        for channel in (tb.axi.write_if.aw_channel, tb.axi.write_if.w_channel,
+                        tb.axi.read_if.ar_channel):
+            channel.queue_occupancy_limit = -1
 
     def start(self):
         self.running = True
@@ -117,17 +271,17 @@ class SlaveStream:
         tb = self.tb
         while self.running:
             while len(self.writes) - len(self.ids.aw) < AHEAD:
-                address = EP_BAR32 + STREAM_WRITES + STREAM_BYTES * (self.next_write % 2048)
-                self.next_write += 1
-                self.writes.append((address, tb.axi.init_write(address, stream_data(address))))
+                request = self.write_source(len(self.writes))
+                request.event = tb.axi.init_write(request.address, request.data, size=request.size)
+                self.writes.append(request)
             while len(self.reads) - len(self.ids.ar) < AHEAD:
-                address = EP_BAR32 + STREAM_READS + STREAM_BYTES * (self.next_read % 4096)
-                self.next_read += 1
-                self.reads.append((address, tb.axi.init_read(address, STREAM_BYTES)))
+                request = self.read_source(len(self.reads))
+                request.event = tb.axi.init_read(request.address, request.length, size=request.size)
+                self.reads.append(request)
             await RisingEdge(tb.dut.clk_i)
 
     def done(self):
-        return all(event.is_set() for _, event in self.writes + self.reads)
+        return all(request.event.is_set() for request in self.writes + self.reads)
 
 
 # =============================================================================
@@ -167,128 +321,162 @@ async def dma_writes(tb, seed, state):
         await tb.cycles(rng.randint(10, 40))
 
 
-async def release_b(tb, cycles):
+async def release_b(tb, cycles, then=None):
     await tb.cycles(cycles)
+    if then is not None:
+        then()
     tb.hold_b(False)
 
 
-def containment_span(tb, after):
-    """(rise, fall) of contain_o after a cycle, fall None while it is high."""
-    rise = fall = None
-    for cycle, levels in tb.levels:
-        if cycle < after:
-            continue
-        if rise is None and levels[CONTAIN]:
-            rise = cycle
-        elif rise is not None and not levels[CONTAIN]:
-            fall = cycle
-            break
-    return rise, fall
+async def hold_inbound_b(tb):
+    """Hold the B of an inbound write issued from now on."""
+    tb.hold_b(True)
+    issued = len(tb.m_aw)
+    await tb.wait_for(lambda: len(tb.m_aw) > issued, 2000, "an inbound write issued with its B held")
 
 
-def start_of_bound(tb, rise, fall):
-    """T0: LinkUp first sampled low in the containment, or the last inbound write's B."""
-    falls = [cycle for cycle, event in tb.lphy.link_events if event is False and cycle >= rise - 10]
-    assert falls, "LinkUp never fell during the containment"
-    link_low = max(falls[0] + 1, rise)
-    last_b = [cycle for cycle in tb.m_b if rise <= cycle <= (fall or tb.cycle)]
-    return link_low, (last_b[-1] if last_b else None)
+@dataclass
+class Run:
+    bound: Bound
+    give_up: int
+    stopped: int
 
 
-async def stream_through_containment(dut, seed, trigger, held_b):
-    tb = StreamTb(dut, seed)
-    await tb.reset()
-    await tb.bring_up()
-    tb.fill_endpoint(FILL_SEED)
-    fill = pattern(FILL_SEED, 1 << 20)
-    capture = ReadCapture(tb)
-    ids = SlaveIds(tb)
-    stream = SlaveStream(tb, ids)
-    for offset in range(0, 2048 * STREAM_BYTES, STREAM_BYTES):
-        address = EP_BAR32 + STREAM_WRITES + offset
-        for k, value in enumerate(stream_data(address)):
-            tb.written[address + k] = value
-    state = {"dma": True}
-    dma = cocotb.start_soon(dma_writes(tb, seed, state))
-    stream.start()
-    await tb.cycles(600)
+async def through_containment(tb, ids, stream, trigger, held_b, on_release=None):
+    """Trigger containment under the stream and wait for its end."""
+    before = ids.cycle
+    await trigger(tb)
+    await tb.wait_for(lambda: containment_span(ids, before)[0] is not None, 5000, "containment")
+    rise, _ = containment_span(ids, before)
 
     # With held_b, an inbound write waits for its B from before the trigger
     # to 400 cycles into containment, so that T0 is set by the last B.
     if held_b:
-        tb.hold_b(True)
-        issued = len(tb.m_aw)
-        await tb.wait_for(lambda: len(tb.m_aw) > issued, 2000, "an inbound write issued with its B held")
-    before = tb.cycle
-    await trigger(tb)
-    await tb.wait_for(lambda: containment_span(tb, before)[0] is not None, 5000, "containment")
-    rise, _ = containment_span(tb, before)
-    if held_b:
-        cocotb.start_soon(release_b(tb, 400))
-    await tb.wait_for(lambda: any(event is False and cycle >= rise - 10
-                                  for cycle, event in tb.lphy.link_events), 5000,
+        cocotb.start_soon(release_b(tb, 400, on_release))
+    await tb.wait_for(lambda: link_low_in(ids, rise, ids.cycle) is not None, 5000,
                       "LinkUp low in the containment")
-    link_low, _ = start_of_bound(tb, rise, None)
+    link_low = link_low_in(ids, rise, ids.cycle)
 
     # The stream goes on to well past the bound, then stops so that a block
     # that waits for a quiet slave still ends containment and the test can
     # report by how much it missed.
-    give_up = link_low + containment.END_MAX_CYCLES + 1500
-    while containment_span(tb, before)[1] is None and tb.cycle < give_up:
+    give_up = link_low + containment.END_MAX_CYCLES + containment.OWED_MAX_BEATS + 1500
+    while containment_span(ids, before)[1] is None and ids.cycle < give_up:
         await tb.cycles(1)
-    stopped_early = containment_span(tb, before)[1] is None
-    if stopped_early:
+    stopped = None
+    if containment_span(ids, before)[1] is None:
+        stopped = ids.cycle
         stream.stop()
-        await tb.wait_for(lambda: containment_span(tb, before)[1] is not None, 30_000,
+        await tb.wait_for(lambda: containment_span(ids, before)[1] is not None, 30_000,
                           "containment end after the stream stopped")
-    rise, fall = containment_span(tb, before)
-    link_low, last_b = start_of_bound(tb, rise, fall)
-    deadline = containment.end_deadline(link_low, last_b)
-    t0 = deadline - containment.END_MAX_CYCLES
-    tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, end %d cycles after T0",
-                rise, fall, link_low, last_b, fall - t0)
-    name = f"containment_end_{trigger.__name__}" + ("_held_b" if held_b else "")
-    record(tb, name, fall - t0, "cycles", f"<= {containment.END_MAX_CYCLES}")
-
-    # the offer on both channels in every cycle up to the end
-    gaps = [cycle for cycle in range(rise, min(fall, give_up))
-            if ids.cycles.get(cycle, (0, 0))[:2] != (1, 1)]
-    assert not gaps, f"the stream left AWVALID or ARVALID low in {len(gaps)} cycles, first {gaps[0]}"
+    rise, fall = containment_span(ids, before)
+    bound = containment_bound(ids, rise, fall)
     if held_b:
-        assert last_b is not None and last_b > link_low, "no inbound B held past LinkUp low"
-    assert fall <= deadline, \
-        f"containment ended {fall - t0} cycles after T0 (cycle {t0}), bound " \
-        f"{containment.END_MAX_CYCLES}; stream stopped at {tb.cycle if stopped_early else None}"
+        assert bound.last_b is not None and bound.last_b > bound.link_low, \
+            "no inbound B held past LinkUp low"
+    return Run(bound, give_up, stopped)
 
-    # traffic through the restarted link while the stream goes on
+
+def check_offer(ids, run):
+    """Addresses on both channels in every cycle of the containment."""
+    bound = run.bound
+    gaps = [cycle for cycle in range(bound.rise, min(bound.fall, run.give_up))
+            if (ids.level(cycle, "awvalid"), ids.level(cycle, "arvalid")) != (1, 1)]
+    assert not gaps, \
+        f"the stream left AWVALID or ARVALID low in {len(gaps)} cycles, first {gaps[0]} " \
+        f"(AWVALID low in {sum(1 for c in gaps if not ids.level(c, 'awvalid'))}, " \
+        f"containment {bound.rise} to {bound.fall})"
+
+
+async def drain_after_restart(tb, ids, stream, state, dma, fall):
+    """Traffic through the restarted link, then every stream request answered."""
     await tb.bring_up(limit=60_000)
     await tb.cycles(400)
     stream.stop()
     state["dma"] = False
     await tb.wait_for(stream.done, 60_000, "a response to every stream request")
     await dma
-    passed = sum(1 for _, event in stream.writes if event.data.resp == tl.AXI_OKAY)
-    after = [c for c, _ in ids.aw if c > fall and ids.steady(c, 3, 1)]
+    after = [c for c, _, _ in ids.aw if c > fall and ids.level(c, "dl_up") == 1]
     assert after, "no stream write accepted with DL_Up high after the restart"
-
-    # exactly one response each, SLVERR where containment or DL_Up low answered
-    errors = []
-    for what, requests, responses in (("write", ids.aw, ids.b), ("read", ids.ar, ids.r)):
-        for cycle, ident, _, resp in ids.pairs(requests, responses, what, errors):
-            if (ids.steady(cycle, 2, 1) or ids.steady(cycle, 3, 0)) and resp != tl.AXI_SLVERR:
-                errors.append(f"{what} accepted at cycle {cycle} on ID {ident} with DL_Up low "
-                              f"or in containment: response {resp}")
     assert len(ids.aw) == len(stream.writes) and len(ids.ar) == len(stream.reads), \
         f"{len(ids.aw)} AW and {len(ids.ar)} AR for {len(stream.writes)} writes and " \
         f"{len(stream.reads)} reads"
-    assert not errors, "; ".join(errors[:5])
-    wrong = [address for address, event in stream.reads if event.data.resp == tl.AXI_OKAY
-             and event.data.data != fill[address - EP_BAR32:address - EP_BAR32 + STREAM_BYTES]]
-    assert not wrong, f"{len(wrong)} stream reads answered OKAY with wrong data, first {wrong[0]:#x}"
-    tb.log.info("%d writes, %d reads in the stream, %d writes OKAY, %d write TLPs checked",
-                len(stream.writes), len(stream.reads), passed, tb.write_checks)
 
-    # checked traffic after the restart
+
+def first_low(ids, start, last, name):
+    return next((c for c in range(start, last + 1) if ids.level(c, name) == 0), None)
+
+
+def allowed_responses(ids, request, write, accepted, last_w, answered, normal):
+    """Responses that the Interface Specification (sections 5.3 and 9) allows.
+
+    normal is the response with the link up. A request the block takes with
+    DL_Up low or in containment gets SLVERR. A write whose last W beat meets
+    or follows the first cycle with DL_Up low (F) gets SLVERR. A posted or
+    undecodable write finished before F, with containment well clear of its
+    decode, keeps its normal response, and so does any request whose whole
+    life passed with the link up. The rest may also get SLVERR from
+    containment.
+    """
+    if ids.level(accepted, "dl_up") == 0 or ids.level(accepted, "contain") == 1:
+        if not write and request.kind == "none" and not ids.steady(accepted, accepted + 1, "contain", 1):
+            # DL_Up low outside containment: the response table does not
+            # rank the two rows for an address outside every window
+            return {normal, tl.AXI_SLVERR}
+        return {tl.AXI_SLVERR}
+    last = answered if answered is not None else ids.cycle
+    settled = (last_w if write else accepted) + SETTLE
+    down = first_low(ids, accepted, max(last, settled), "dl_up")
+    if write and last_w is not None and down is not None and last_w >= down:
+        return {tl.AXI_SLVERR}
+    if write and request.kind in ("mem", "none") and (down is None or last_w < down) \
+            and ids.steady(accepted, settled, "contain", 0):
+        return {normal}
+    span = (accepted - SETTLE, max(last, settled))
+    if ids.steady(*span, "contain", 0) and ids.steady(*span, "dl_up", 1):
+        return {normal}
+    return {normal, tl.AXI_SLVERR}
+
+
+def check_responses(ids, stream, expect, deadline_for):
+    """Exactly one response per request, with the code the rules allow.
+
+    expect(request, write) gives the normal response and read data, and
+    deadline_for(accepted) the last cycle its response may take, or None.
+    """
+    errors = []
+    last_w = ids.last_w()
+    counts = collections.Counter()
+    for what, write, requests, handshakes, responses in (
+            ("write", True, stream.writes, ids.aw, ids.b),
+            ("read", False, stream.reads, ids.ar, ids.r)):
+        for n, (accepted, ident, answered, resp) in enumerate(
+                ids.pairs(handshakes, responses, what, errors)):
+            if resp is None or n >= len(requests):
+                continue
+            request = requests[n]
+            normal, data = expect(request, write)
+            allowed = allowed_responses(ids, request, write, accepted,
+                                        last_w[n] if write else None, answered, normal)
+            counts[(what, request.kind, resp)] += 1
+            if resp not in allowed:
+                errors.append(f"{what} {request.kind} {request.address:#x} of {request.length} bytes "
+                              f"accepted at cycle {accepted} on ID {ident}: response {resp} at "
+                              f"cycle {answered}, allowed {sorted(allowed)}")
+            if data is not None and resp == normal and request.event.data.data != data:
+                errors.append(f"read {request.kind} {request.address:#x} answered {resp} with wrong data")
+            if request.event.data.resp != resp:
+                errors.append(f"{what} {request.address:#x}: the manager saw response "
+                              f"{int(request.event.data.resp)}, the pins {resp}")
+            deadline = deadline_for(accepted)
+            if deadline is not None and answered > deadline:
+                errors.append(f"{what} accepted at cycle {accepted} answered at cycle {answered}, "
+                              f"after the bound at cycle {deadline}")
+    return errors, counts
+
+
+async def checked_traffic(tb, capture, seed):
+    """Checked writes and reads both ways after the restart."""
     rng = random.Random(seed)
     for n in range(12):
         size = rng.choice((4, 64, 300, 512, 1024))
@@ -309,6 +497,48 @@ async def stream_through_containment(dut, seed, trigger, held_b):
     await tb.quiesce()
     tb.scoreboard.check_inbound_writes()
     tb.scoreboard.checks += 1
+
+
+async def stream_through_containment(dut, seed, trigger, held_b):
+    tb = StreamTb(dut, seed)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(FILL_SEED)
+    fill = pattern(FILL_SEED, 1 << 20)
+    capture = ReadCapture(tb)
+    ids = SlaveIds(tb)
+    stream = SlaveStream(tb, ids)
+    for offset in range(0, 2048 * STREAM_BYTES, STREAM_BYTES):
+        address = EP_BAR32 + STREAM_WRITES + offset
+        for k, value in enumerate(stream_data(address)):
+            tb.written[address + k] = value
+    state = {"dma": True}
+    dma = cocotb.start_soon(dma_writes(tb, seed, state))
+    stream.start()
+    await tb.cycles(600)
+    if held_b:
+        await hold_inbound_b(tb)
+    run = await through_containment(tb, ids, stream, trigger, held_b)
+    bound = run.bound
+    name = f"containment_end_{trigger.__name__}" + ("_held_b" if held_b else "")
+    check_offer(ids, run)
+    check_bound(tb, bound, name)
+    await drain_after_restart(tb, ids, stream, state, dma, bound.fall)
+
+    # exactly one response each, by the rules of the link state it met
+    def expect(request, write):
+        offset = request.address - EP_BAR32
+        return tl.AXI_OKAY, (None if write else fill[offset:offset + request.length])
+
+    def deadline_for(accepted):
+        return bound.deadline if accepted < bound.fall - 1 else None
+
+    errors, counts = check_responses(ids, stream, expect, deadline_for)
+    assert not errors, f"{len(errors)} responses wrong: " + "; ".join(errors[:5])
+    tb.log.info("%d writes, %d reads in the stream, responses %s, %d write TLPs checked",
+                len(stream.writes), len(stream.reads), dict(counts), tb.write_checks)
+
+    await checked_traffic(tb, capture, seed)
     tb.final_check()
 
 
