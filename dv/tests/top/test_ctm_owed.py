@@ -32,6 +32,7 @@ COMPLETER = 0x0100                 # bus 1, device 0, function 0
 # (beats, size) of the memory writes, 64 bytes to 4 KiB wide and 1 KiB narrow
 WRITE_SHAPES = ((1, 6), (1, 7), (2, 7), (4, 7), (8, 7), (16, 7), (32, 7), (32, 7),
                 (64, 4), (256, 2))
+NARROW_SHAPES = ((256, 2),)
 READ_LENGTHS = (4, 64, 200, 512, 1024, 4096)
 
 # share of each address kind on both channels
@@ -60,10 +61,14 @@ def ecam_address(bus, number):
 class MixedSource:
     """Memory, I/O, ECAM and out-of-window requests of mixed lengths."""
 
-    def __init__(self, seed):
+    def __init__(self, seed, shapes=WRITE_SHAPES):
         self.rng = random.Random(seed)
+        self.shapes = shapes
 
-    def kind(self):
+    def kind(self, number):
+        # every kind once at the start, so that a short stream has them all
+        if number < len(KINDS):
+            return KINDS[number][0]
         pick = self.rng.random()
         for kind, share in KINDS:
             if pick < share:
@@ -85,10 +90,10 @@ class MixedSource:
         return Request(kind, address, length, 2, data)
 
     def write(self, number):
-        kind = self.kind()
+        kind = self.kind(number) if len(self.shapes) > 1 else "mem"
         if kind != "mem":
             return self.dw_request(kind, number, True)
-        beats, size = self.rng.choice(WRITE_SHAPES)
+        beats, size = self.rng.choice(self.shapes)
         length = beats << size
         page = EP_BAR32 + WRITE_AREA + 0x1000 * self.rng.randrange(WRITE_PAGES)
         address = page + self.rng.randrange(0, 0x1000 - length + 1, 1 << size)
@@ -96,7 +101,7 @@ class MixedSource:
         return Request("mem", address, length, size, data)
 
     def read(self, number):
-        kind = self.kind()
+        kind = self.kind(number)
         if kind != "mem":
             return self.dw_request(kind, number, False)
         length = self.rng.choice(READ_LENGTHS)
@@ -189,7 +194,7 @@ async def stop_at_link_drop(tb, dribble):
 # Test body
 # =============================================================================
 
-async def owed_through_containment(dut, seed, trigger, held_b):
+async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAPES, gaps_after_t0=False):
     tb = StreamTb(dut, seed)
     await tb.reset()
     await tb.bring_up()
@@ -200,7 +205,7 @@ async def owed_through_containment(dut, seed, trigger, held_b):
     for offset in range(WRITE_AREA, WRITE_AREA + 0x1000 * WRITE_PAGES):
         tb.written[EP_BAR32 + offset] = write_byte(EP_BAR32 + offset)
     ids = SlaveIds(tb)
-    source = MixedSource(seed)
+    source = MixedSource(seed, shapes)
     stream = SlaveStream(tb, ids, source.write, source.read)
     state = {"dma": True}
     dma = cocotb.start_soon(dma_writes(tb, seed, state))
@@ -211,36 +216,52 @@ async def owed_through_containment(dut, seed, trigger, held_b):
         await hold_inbound_b(tb)
 
     # W beats flow without gaps from the last event that can set T0 on
-    if held_b:
+    on_release = None
+    if gaps_after_t0:
+        pass
+    elif held_b:
         on_release = dribble.stop
     elif trigger is surprise_down:
-        on_release = None
         dribble.stop()
     else:
         # LinkUp falls late enough for every inbound B to come first, so
         # that LinkUp sets T0 and the W beats are still owed then
-        on_release = None
         tb.lphy.down_delay = (300, 300)
         cocotb.start_soon(stop_at_link_drop(tb, dribble))
     run = await through_containment(tb, ids, stream, trigger, held_b, on_release)
+    dribble.stop()
     bound = run.bound
     name = f"containment_end_owed_{trigger.__name__}" + ("_held_b" if held_b else "")
     tb.log.info("W gaps stopped at testbench cycle %s", dribble.stop_cycle)
     tb.log.info("T0 %d from LinkUp low %d and inbound B %s", bound.t0, bound.link_low, bound.last_b)
     check_offer(ids, run)
     assert bound.owed > 0, f"no W beat owed at T0 (cycle {bound.t0}), so the second term is not exercised"
-    check_bound(tb, bound, name)
+    if gaps_after_t0:
+        # the bound needs W without gaps, so here only the end itself and
+        # the responses are checked
+        assert bound.w_gaps, "WVALID was never low with W beats owed after T0"
+        tb.log.info("containment %d to %d, T0 %d, %d W beats owed, end %d cycles after T0 with "
+                    "WVALID low in %d cycles of it", bound.rise, bound.fall, bound.t0, bound.owed,
+                    bound.fall - bound.t0, len(bound.w_gaps))
+    else:
+        check_bound(tb, bound, name + ("_narrow" if shapes is NARROW_SHAPES else ""))
     await drain_after_restart(tb, ids, stream, state, dma, bound.fall)
 
     def deadline_for(accepted):
+        if gaps_after_t0:
+            return None
         return bound.deadline if accepted < bound.fall - 1 else None
 
     errors, counts = check_responses(ids, stream, expected(fill), deadline_for)
     tb.log.info("%d writes, %d reads in the stream, responses %s, %d write TLPs checked",
-                len(stream.writes), len(stream.reads), dict(sorted(counts.items())), tb.write_checks)
+                len(stream.writes), len(stream.reads), dict(sorted(counts.items(), key=str)),
+                tb.write_checks)
     assert not errors, f"{len(errors)} responses wrong: " + "; ".join(errors[:5])
-    kinds = {kind for what, kind, _ in counts}
-    assert kinds == {kind for kind, _ in KINDS}, f"address kinds in the stream: {sorted(kinds)}"
+    kinds = {key[1] for key in counts if key[0] == "read"}
+    assert kinds == {kind for kind, _ in KINDS}, f"address kinds of the reads: {sorted(kinds)}"
+    if shapes is WRITE_SHAPES:
+        kinds = {key[1] for key in counts if key[0] == "write"}
+        assert kinds == {kind for kind, _ in KINDS}, f"address kinds of the writes: {sorted(kinds)}"
 
     tb.request_filter = capture.take
     await checked_traffic(tb, capture, seed)
@@ -263,3 +284,15 @@ async def ctm_owed_fatal_error(dut):
 async def ctm_owed_fatal_error_held_b(dut):
     """The same with T0 set by an inbound B held into containment."""
     await owed_through_containment(dut, 3613, fatal_error, held_b=True)
+
+
+@cocotb.test()
+async def ctm_owed_narrow_bursts(dut):
+    """Memory writes of 256 narrow beats only, so that up to four bursts owe at T0."""
+    await owed_through_containment(dut, 3614, surprise_down, held_b=False, shapes=NARROW_SHAPES)
+
+
+@cocotb.test()
+async def ctm_owed_gaps_through(dut):
+    """W beats held back through the whole containment: it still ends, one response each."""
+    await owed_through_containment(dut, 3615, surprise_down, held_b=False, gaps_after_t0=True)

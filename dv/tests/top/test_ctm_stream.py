@@ -148,6 +148,7 @@ class Bound:
     deadline: int
     w_gaps: list
     ready_low: list
+    late_beats: list
 
 
 def containment_span(ids, after):
@@ -193,7 +194,8 @@ def containment_bound(ids, rise, fall):
         accepted += aw_at[cycle]
         taken += w_at[cycle]
     ready_low = [c for c in range(t0, fall) if not ids.level(c, "ready")]
-    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low)
+    late = [beats for cycle, beats in writes if t0 <= cycle < fall]
+    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low, late)
 
 
 def check_bound(tb, bound, name):
@@ -208,8 +210,9 @@ def check_bound(tb, bound, name):
         f"{bound.owed} W beats owed at T0, more than {containment.OWED_MAX_BEATS}"
     allowed = containment.END_MAX_CYCLES + bound.owed
     tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, T0 %d, %d W beats owed, "
-                "end %d cycles after T0, bound %d", bound.rise, bound.fall, bound.link_low,
-                bound.last_b, bound.t0, bound.owed, bound.fall - bound.t0, allowed)
+                "end %d cycles after T0, bound %d, writes of %s beats accepted after T0",
+                bound.rise, bound.fall, bound.link_low, bound.last_b, bound.t0, bound.owed,
+                bound.fall - bound.t0, allowed, bound.late_beats)
     record(tb, name, bound.fall - bound.t0, "cycles", f"<= {allowed}")
     assert bound.fall <= bound.deadline, \
         f"containment ended {bound.fall - bound.t0} cycles after T0 (cycle {bound.t0}), " \
@@ -459,6 +462,7 @@ def check_responses(ids, stream, expect, deadline_for):
             allowed = allowed_responses(ids, request, write, accepted,
                                         last_w[n] if write else None, answered, normal)
             counts[(what, request.kind, resp)] += 1
+            counts["one code allowed" if len(allowed) == 1 else "normal or SLVERR"] += 1
             if resp not in allowed:
                 errors.append(f"{what} {request.kind} {request.address:#x} of {request.length} bytes "
                               f"accepted at cycle {accepted} on ID {ident}: response {resp} at "
