@@ -173,6 +173,10 @@ class Dribble:
         while True:
             yield False
 
+    def hold(self):
+        self.channel.set_pause_generator(None)
+        self.channel.pause = True
+
     def stop(self):
         if self.running:
             self.running = False
@@ -194,7 +198,8 @@ async def stop_at_link_drop(tb, dribble):
 # Test body
 # =============================================================================
 
-async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAPES, gaps_after_t0=False):
+async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAPES, gaps_after_t0=False,
+                                   w_held=False):
     tb = StreamTb(dut, seed)
     await tb.reset()
     await tb.bring_up()
@@ -210,6 +215,8 @@ async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAP
     state = {"dma": True}
     dma = cocotb.start_soon(dma_writes(tb, seed, state))
     dribble = Dribble(tb, seed + 5)
+    if w_held:
+        dribble.hold()
     stream.start()
     await tb.cycles(1500)
     if held_b:
@@ -288,8 +295,9 @@ async def ctm_owed_fatal_error_held_b(dut):
 
 @cocotb.test()
 async def ctm_owed_narrow_bursts(dut):
-    """Memory writes of 256 narrow beats only, so that up to four bursts owe at T0."""
-    await owed_through_containment(dut, 3614, surprise_down, held_b=False, shapes=NARROW_SHAPES)
+    """Memory writes of 256 narrow beats, every W beat held until the trigger, so the most owe at T0."""
+    await owed_through_containment(dut, 3614, surprise_down, held_b=False, shapes=NARROW_SHAPES,
+                                   w_held=True)
 
 
 @cocotb.test()
