@@ -75,10 +75,14 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
-- The second term of the containment bound of the Interface Specification (section 9), one cycle for each W beat that writes accepted before containment still owe at T0, is not tested. The writes of ``test_ctm_stream`` are of 64 bytes, one W beat each.
+- The containment tests bring the W beats owed at T0 to 1,017 (``test_ctm_owed.ctm_owed_narrow_bursts``), and containment then ends 1,022 cycles after T0. No run ends more than 1,024 cycles after T0, so none shows that the second term of the bound (Interface Specification, section 9) is needed, only that the end stays within both terms.
+- The bound counts the W beats of writes accepted before T0 only. A write of 256 beats taken in an open cycle after T0 delays the end by up to 256 cycles, which the first term absorbs only while the rest of the block drains soon after T0. Found by reasoning. No test run took a write after T0, so no test drives it.
+- Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
+- The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
+- The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so the containment tests accept SLVERR or DECERR for an out-of-window read taken with DL_Up low outside containment.
+- The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The rules that ``CTRL.mps`` changes only with nothing in flight, and that the payload limit is taken once per write or read, are not tested. Every MPS test writes the setting before the link comes up.
-- The containment address stream of ``test_ctm_stream`` uses 64-byte memory requests only. I/O, configuration and out-of-window addresses are not in it, and its figures from T0 can be off by a cycle or two.
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.
 - Synthesis merges registers that hold equal values, so register copies written in the RTL to split a fan-out, such as the three open-TLP flags of the tracker's write path, do not survive. Found by a probe outside the project.

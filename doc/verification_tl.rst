@@ -284,7 +284,7 @@ Test                         Checks                                             
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_wait.py`` and ``dv/tests/top/test_ctm_stream.py``.
+The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py`` and ``dv/tests/top/test_ctm_owed.py``.
 
 ===============================  ==================================================================  ===========================
 Test                             Checks                                                              Covers
@@ -298,19 +298,40 @@ Test                             Checks                                         
                                  4,096 range apart
 ``read_wait_dropped_writes``     The same with every third passing write outside every firewall      Interface Specification
                                  window, so that it retires by its drop: UR counted once for each    6.2, 6.3
-``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification 9
-                                 B always taken and partner writes in flight, through a LinkUp
-                                 loss: containment ends within 1,024 cycles of T0, one response
-                                 per request in order per ID, SLVERR for every request taken in
-                                 containment or with DL_Up low, OKAY reads with the endpoint's
-                                 data, every write TLP equal to its write, then the stream through
-                                 the restarted link and checked writes and reads both ways
+``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification
+                                 B always taken and partner writes in flight, through a LinkUp       5.3, 9
+                                 loss: containment ends within the bound, one response per
+                                 request in order per ID with a code the response rules allow,
+                                 OKAY reads with the endpoint's data, every write TLP equal to its
+                                 write, then the stream through the restarted link and checked
+                                 writes and reads both ways
 ``ctm_stream_surprise_down_``    The same with an inbound write issued before the LinkUp loss and    Interface Specification 9
 ``held_b``                       its B held 400 cycles into containment, so that the B sets T0
 ``ctm_stream_fatal_error``       The same as the last through a Malformed TLP, fatal at reset        Interface Specification 9
+``ctm_owed_surprise_down``       The checks of ``ctm_stream_surprise_down`` with memory, I/O, ECAM   Interface Specification
+                                 Type 0 and Type 1 and out-of-window requests of 4 bytes to 4 KiB    5.1, 5.3, 9
+                                 on both channels, writes of up to 256 narrow beats among them,
+                                 and WVALID held low for random stretches until the LinkUp loss, so
+                                 that W beats are owed at T0. The partner answers I/O and Type 0
+                                 requests SC and Type 1 requests UR
+``ctm_owed_fatal_error``         The same through a Malformed TLP, WVALID held low for stretches     Interface Specification 9
+                                 until two cycles before LinkUp falls, 300 cycles after
+                                 link-disable, so that LinkUp sets T0
+``ctm_owed_fatal_error_held_b``  The same with an inbound B held 400 cycles into containment and     Interface Specification 9
+                                 the W stretches ending at its release, so that the B sets T0
+``ctm_owed_narrow_bursts``       Memory writes of 256 beats of 4 bytes only, every W beat held       Interface Specification 9
+                                 until the LinkUp loss, so that four whole bursts owe at T0
+``ctm_owed_gaps_through``        The stream of ``ctm_owed_surprise_down`` with the W stretches       Interface Specification
+                                 going on through containment: the bound does not apply, and the     5.3, 9
+                                 test checks that containment ends and that every request gets
+                                 exactly one response with an allowed code
 ===============================  ==================================================================  ===========================
 
-T0 is taken as the later of the first cycle after LinkUp was driven low (and not before containment rose) and the last B of an inbound write during containment. The end is the first cycle in which ``contain_o`` reads low. The stream stops 1,500 cycles past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+
+The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
+
+A request taken with DL_Up low or ``contain_o`` high must get SLVERR, and so must a write whose last W beat comes in or after the first cycle with DL_Up low. A posted or out-of-window write finished before that cycle, with ``contain_o`` low from its AW until 4 cycles after its last W beat, and every request with DL_Up high and ``contain_o`` low from 4 cycles before it was taken until its response, must get the response it has with the link up (OKAY, DECERR outside every window, and DECERR for a Type 1 write or all ones with OKAY for a Type 1 read completed with UR). The others may also get SLVERR from containment. The 4-cycle margin covers the decode cycle, which the ports do not show. The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so an out-of-window read taken with DL_Up low outside containment may get either SLVERR or DECERR.
 
 3 Target Measurements
 =====================
@@ -328,8 +349,14 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
-T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        8 to 248 cycles, not yet    yes
-address stream                                                               cycles       by ``make test``
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        9 to 248 cycles with 1 or   yes
+address stream                                                               cycles plus  2 W beats owed, by pytest
+                                                                             one per      with ``-k`` only
+                                                                             owed W beat
+The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the same     185 (180 owed), 231 (226),  yes
+                                                                                          200 (195) and 1,022
+                                                                                          (1,017) cycles, by pytest
+                                                                                          with ``-k`` only
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
@@ -337,30 +364,47 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome.
+
+================================  ======  ============================================================
+Test                              Result  Figures
+================================  ======  ============================================================
+``ctm_stream_surprise_down``      pass    end 248 cycles after T0, 2 W beats owed, bound 1,026
+``ctm_stream_surprise_down_``     pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
+``held_b``
+``ctm_stream_fatal_error``        pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
+``ctm_owed_surprise_down``        pass    end 185 cycles after T0, 180 W beats owed, bound 1,204
+``ctm_owed_fatal_error``          pass    end 231 cycles after T0, 226 W beats owed, bound 1,250
+``ctm_owed_fatal_error_held_b``   pass    end 200 cycles after T0, 195 W beats owed, bound 1,219
+``ctm_owed_narrow_bursts``        pass    end 1,022 cycles after T0, 1,017 W beats owed, bound 2,041
+``ctm_owed_gaps_through``         pass    end 5,164 cycles after T0 with WVALID low in 4,746 of them,
+                                          no bound applies
+================================  ======  ============================================================
+
+The eight tests take 94 s of wall time on one worker. No write was taken in an open cycle after T0 in any of them.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
-==================================  ==========================================  ==========================================
-Test                                Before                                      With the changes
-==================================  ==========================================  ==========================================
-``mps_128_partner``                 fail, FCPE on the InitFC of 8 data credits  pass
-``mps_256_partner``                 fail, FCPE on the InitFC of 16 data         pass
-                                    credits
-``mps_512_credits_256``             fail, FCPE                                  pass
-``malformed_over_mps_128``,         fail, MALFORMED counted 0 of 4              pass
+====================================  ==========================================  ==========================================
+Test                                  Before                                      With the changes
+====================================  ==========================================  ==========================================
+``mps_128_partner``                   fail, FCPE on the InitFC of 8 data credits  pass
+``mps_256_partner``                   fail, FCPE on the InitFC of 16 data         pass
+                                      credits
+``mps_512_credits_256``               fail, FCPE                                  pass
+``malformed_over_mps_128``,           fail, MALFORMED counted 0 of 4              pass
 ``malformed_over_mps_256``
-``mps_register``                    fail, ``VERSION`` 0x00010001                pass
-``read_wait_5000_writes``           fail, the third read (stamp 2,603 of        pass
-                                    6,505 writes) never issued after the
-                                    release
-``read_wait_dropped_writes``        fail, the same read                         pass, 2,167 of the writes dropped
-``ctm_stream_surprise_down``        fail, containment ended 3,223 cycles after  pass, 248 cycles
-                                    T0, when the stream stopped
-``ctm_stream_surprise_down_held_b`` fail, 2,820 cycles                          pass, 8 cycles
-``ctm_stream_fatal_error``          fail, 2,923 cycles                          pass, 8 cycles
-``illegal_initfc_posted_data``      pass                                        pass
-==================================  ==========================================  ==========================================
+``mps_register``                      fail, ``VERSION`` 0x00010001                pass
+``read_wait_5000_writes``             fail, the third read (stamp 2,603 of        pass
+                                      6,505 writes) never issued after the
+                                      release
+``read_wait_dropped_writes``          fail, the same read                         pass, 2,167 of the writes dropped
+``ctm_stream_surprise_down``          fail, containment ended 3,223 cycles after  pass, 248 cycles
+                                      T0, when the stream stopped
+``ctm_stream_surprise_down_held_b``   fail, 2,820 cycles                          pass, 8 cycles
+``ctm_stream_fatal_error``            fail, 2,923 cycles                          pass, 8 cycles
+``illegal_initfc_posted_data``        pass                                        pass
+====================================  ==========================================  ==========================================
 
 ``illegal_initfc_completion_data`` and ``test_credit_design.below_minimum_credits_contained`` advertised 16 completion or posted data credits, which the InitFC minimum of 8 makes legal, so both failed on the design with the MPS setting. Their advertisements were lowered to 7 credits, below the new minimum, as for ``illegal_initfc_posted_data``.
 
