@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
-from frp_model import Config, discard, events  # noqa: E402
+from frp_model import Config, containment, discard, events  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
 
@@ -94,3 +94,36 @@ def test_receive_credits_overflow():
     credits.advertised(5, 64)
     assert credits.sent(1, 1)
     assert credits.overflows == 2
+
+
+# =============================================================================
+# Containment bound
+# =============================================================================
+
+def test_bound_starts_at_later_of_link_and_b():
+    assert containment.bound_start(100) == 100
+    assert containment.bound_start(100, 90) == 100
+    assert containment.bound_start(100, 130) == 130
+
+
+def test_owed_beats_count_writes_before_t0_only():
+    writes = [(10, 4), (12, 32), (50, 256)]
+    beats = [11, 12, 13, 20, 21, 30]
+    # at 40 the first two writes owe 36 - 6 beats, the third is not yet accepted
+    assert containment.owed_w_beats(writes, beats, 40) == 30
+    # beats taken in T0 itself are still owed at T0
+    assert containment.owed_w_beats(writes, beats, 30) == 31
+    assert containment.owed_w_beats(writes, beats, 60) == 286
+
+
+def test_owed_beats_ignore_w_ahead_of_its_address():
+    # the fabric sent W beats before the AW: they belong to that write
+    assert containment.owed_w_beats([(20, 2)], [5, 6, 7], 10) == 0
+    assert containment.owed_w_beats([(20, 2)], [5, 6, 7], 21) == 0
+
+
+def test_deadline_adds_owed_beats():
+    end = containment.END_MAX_CYCLES
+    assert containment.end_deadline(100) == 100 + end
+    assert containment.end_deadline(100, 130, 17) == 130 + end + 17
+
