@@ -114,7 +114,7 @@ The Max_Payload_Size setting with its payload limit, the read order that holds h
    * - Four writes of 256 narrow beats are accepted just before LinkUp is lost and have no W beat yet. With W beats offered without gaps, the last W beat cannot be taken before T0 + 1,023, so containment ends after the 1,024 cycles first stated
      - Minor
      - The bound of the Interface Specification (section 9) is 1,024 cycles from T0 plus one cycle for each W beat that writes accepted before T0 still owe, at most 1,024 more
-     - ``test_ctm_owed.*`` (up to 1,017 W beats owed at T0, end 1,022 cycles after T0 at most)
+     - ``test_ctm_owed.*``. With 1,021 W beats owed at T0, containment ends 1,026 cycles after T0 (``ctm_owed_narrow_bursts``)
    * - The interface specification lets an AW and an AR be taken in the same open cycle of containment, while the tracker document said the two registers take addresses in turns
      - Minor
      - Both documents say that an AR and an AW can be taken in the same open cycle, as the RTL does

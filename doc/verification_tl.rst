@@ -320,7 +320,8 @@ Test                             Checks                                         
 ``ctm_owed_fatal_error_held_b``  The same with an inbound B held 400 cycles into containment and     Interface Specification 9
                                  the W stretches ending at its release, so that the B sets T0
 ``ctm_owed_narrow_bursts``       Memory writes of 256 beats of 4 bytes only, every W beat held       Interface Specification 9
-                                 until the LinkUp loss, so that four whole bursts owe at T0
+                                 until the LinkUp loss and no partner writes, so that four whole
+                                 bursts owe at T0 and LinkUp sets it
 ``ctm_owed_gaps_through``        The stream of ``ctm_owed_surprise_down`` with the W stretches       Interface Specification
                                  going on through containment: the bound does not apply, and the     5.3, 9
                                  test checks that containment ends and that every request gets
@@ -354,8 +355,8 @@ address stream                                                               cyc
                                                                              one per      with ``-k`` only
                                                                              owed W beat
 The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the same     185 (180 owed), 231 (226),  yes
-                                                                                          200 (195) and 1,022
-                                                                                          (1,017) cycles, by pytest
+                                                                                          200 (195) and 1,026
+                                                                                          (1,021) cycles, by pytest
                                                                                           with ``-k`` only
 =========================================  ================================  ===========  ==========================  ==========
 
@@ -376,7 +377,7 @@ Test                              Result  Figures
 ``ctm_owed_surprise_down``        pass    end 185 cycles after T0, 180 W beats owed, bound 1,204
 ``ctm_owed_fatal_error``          pass    end 231 cycles after T0, 226 W beats owed, bound 1,250
 ``ctm_owed_fatal_error_held_b``   pass    end 200 cycles after T0, 195 W beats owed, bound 1,219
-``ctm_owed_narrow_bursts``        pass    end 1,022 cycles after T0, 1,017 W beats owed, bound 2,041
+``ctm_owed_narrow_bursts``        pass    end 1,026 cycles after T0, 1,021 W beats owed, bound 2,045
 ``ctm_owed_gaps_through``         pass    end 5,164 cycles after T0 with WVALID low in 4,746 of them,
                                           no bound applies
 ================================  ======  ============================================================

@@ -199,7 +199,7 @@ async def stop_at_link_drop(tb, dribble):
 # =============================================================================
 
 async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAPES, gaps_after_t0=False,
-                                   w_held=False):
+                                   w_held=False, inbound=True):
     tb = StreamTb(dut, seed)
     await tb.reset()
     await tb.bring_up()
@@ -212,7 +212,7 @@ async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAP
     ids = SlaveIds(tb)
     source = MixedSource(seed, shapes)
     stream = SlaveStream(tb, ids, source.write, source.read)
-    state = {"dma": True}
+    state = {"dma": inbound}
     dma = cocotb.start_soon(dma_writes(tb, seed, state))
     dribble = Dribble(tb, seed + 5)
     if w_held:
@@ -295,9 +295,13 @@ async def ctm_owed_fatal_error_held_b(dut):
 
 @cocotb.test()
 async def ctm_owed_narrow_bursts(dut):
-    """Memory writes of 256 narrow beats, every W beat held until the trigger, so the most owe at T0."""
+    """Memory writes of 256 narrow beats, every W beat held until the trigger, so the most owe at T0.
+
+    No partner writes are sent, so that no inbound B moves T0 past LinkUp
+    low while the held W beats start to flow.
+    """
     await owed_through_containment(dut, 3614, surprise_down, held_b=False, shapes=NARROW_SHAPES,
-                                   w_held=True)
+                                   w_held=True, inbound=False)
 
 
 @cocotb.test()
