@@ -330,6 +330,8 @@ Test                             Checks                                         
 
 Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
+Every read must get as many R beats as its ARLEN gives, the last with RLAST.
+
 The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
 
 A request taken with DL_Up low or ``contain_o`` high must get SLVERR, and so must a write whose last W beat comes in or after the first cycle with DL_Up low. A posted or out-of-window write finished before that cycle, with ``contain_o`` low from its AW until 4 cycles after its last W beat, and every request with DL_Up high and ``contain_o`` low from 4 cycles before it was taken until its response, must get the response it has with the link up (OKAY, DECERR outside every window, and DECERR for a Type 1 write or all ones with OKAY for a Type 1 read completed with UR). The others may also get SLVERR from containment. The 4-cycle margin covers the decode cycle, which the ports do not show. The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so an out-of-window read taken with DL_Up low outside containment may get either SLVERR or DECERR.
@@ -382,7 +384,7 @@ Test                              Result  Figures
                                           no bound applies
 ================================  ======  ============================================================
 
-The eight tests take 94 s of wall time on one worker. No write was taken in an open cycle after T0 in any of them.
+The eight tests took 94 to 117 s of wall time on one worker in four runs. No write was taken in an open cycle after T0 in any of them.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 

@@ -63,6 +63,7 @@ class SlaveIds:
         self.b = []
         self.r = []
         self.m_b = []
+        self.r_beats = collections.Counter()
         self.cycles = {}
         cocotb.start_soon(self._run())
 
@@ -86,13 +87,16 @@ class SlaveIds:
             if awvalid and int(dut.s_axi_awready.value):
                 self.aw.append((cycle, int(dut.s_axi_awid.value), int(dut.s_axi_awlen.value) + 1))
             if arvalid and int(dut.s_axi_arready.value):
-                self.ar.append((cycle, int(dut.s_axi_arid.value)))
+                self.ar.append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_arlen.value) + 1))
             if wvalid and int(dut.s_axi_wready.value):
                 self.w.append(cycle)
             if int(dut.s_axi_bvalid.value) and bready:
                 self.b.append((cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
-            if int(dut.s_axi_rvalid.value) and rready and int(dut.s_axi_rlast.value):
-                self.r.append((cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)))
+            if int(dut.s_axi_rvalid.value) and rready:
+                ident = int(dut.s_axi_rid.value)
+                self.r_beats[ident] += 1
+                if int(dut.s_axi_rlast.value):
+                    self.r.append((cycle, ident, int(dut.s_axi_rresp.value), self.r_beats.pop(ident)))
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 self.m_b.append(cycle)
 
@@ -104,18 +108,25 @@ class SlaveIds:
         return all(self.level(c, name) == value for c in range(first, last + 1))
 
     def pairs(self, requests, responses, what, errors):
-        """Each request with its response, in order per ID."""
+        """Each request with its response, in order per ID.
+
+        A read's response is its last R beat, and a burst whose beat count
+        differs from its ARLEN is an error.
+        """
         by_id = collections.defaultdict(collections.deque)
-        for cycle, ident, resp in responses:
-            by_id[ident].append((cycle, resp))
+        for cycle, ident, resp, *beats in responses:
+            by_id[ident].append((cycle, resp, beats))
         out = []
-        for request in requests:
-            cycle, ident = request[:2]
+        for cycle, ident, count in requests:
             if not by_id[ident]:
                 errors.append(f"{what} accepted at cycle {cycle} on ID {ident} got no response")
                 out.append((cycle, ident, None, None))
                 continue
-            out.append((cycle, ident) + by_id[ident].popleft())
+            answered, resp, beats = by_id[ident].popleft()
+            if beats and beats[0] != count:
+                errors.append(f"{what} accepted at cycle {cycle} on ID {ident}: {beats[0]} R beats "
+                              f"for a burst of {count}")
+            out.append((cycle, ident, answered, resp))
         extra = sum(len(queue) for queue in by_id.values())
         if extra:
             errors.append(f"{extra} {what} responses with no request")
