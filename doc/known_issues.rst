@@ -79,7 +79,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The bound counts the W beats of writes accepted before T0 only. A write of 256 beats taken in an open cycle after T0 delays the end by up to 256 cycles, which the first term absorbs only while the rest of the block drains soon after T0. Found by reasoning. No test run took a write after T0, so no test drives it.
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
-- The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so the containment tests accept SLVERR or DECERR for an out-of-window read taken with DL_Up low outside containment.
+- The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so the containment tests accept SLVERR or DECERR for an out-of-window read taken with DL_Up low outside containment. All 10 such reads of ``test_ctm_owed`` got SLVERR.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The rules that ``CTRL.mps`` changes only with nothing in flight, and that the payload limit is taken once per write or read, are not tested. Every MPS test writes the setting before the link comes up.

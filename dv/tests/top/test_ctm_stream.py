@@ -23,7 +23,7 @@ CHECKED_WRITES = 0x4_0000          # endpoint offsets of the writes after the re
 FILL_SEED = 23
 STREAM_BYTES = 64
 AHEAD = 16                         # requests kept queued in the manager per channel
-SETTLE = 4                         # cycles before a handshake that must agree
+SETTLE = 4                         # cycles around a handshake that must agree
 
 
 def stream_data(address):
@@ -380,6 +380,7 @@ async def through_containment(tb, ids, stream, trigger, held_b, on_release=None)
     stopped = None
     if containment_span(ids, before)[1] is None:
         stopped = ids.cycle
+        tb.log.info("stream stopped at cycle %d with containment still on", stopped)
         stream.stop()
         await tb.wait_for(lambda: containment_span(ids, before)[1] is not None, 30_000,
                           "containment end after the stream stopped")
@@ -474,6 +475,9 @@ def check_responses(ids, stream, expect, deadline_for):
                                         last_w[n] if write else None, answered, normal)
             counts[(what, request.kind, resp)] += 1
             counts["one code allowed" if len(allowed) == 1 else "normal or SLVERR"] += 1
+            if not write and request.kind == "none" and ids.level(accepted, "dl_up") == 0 \
+                    and ids.level(accepted, "contain") == 0:
+                counts[("out-of-window read, DL_Up low", resp)] += 1
             if resp not in allowed:
                 errors.append(f"{what} {request.kind} {request.address:#x} of {request.length} bytes "
                               f"accepted at cycle {accepted} on ID {ident}: response {resp} at "
