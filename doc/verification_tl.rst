@@ -384,7 +384,7 @@ Test                              Result  Figures
                                           no bound applies
 ================================  ======  ============================================================
 
-The eight tests took 94 to 117 s of wall time on one worker in three runs. No write was taken in an open cycle after T0 in any of them. The five owed-beat tests were also run on 24 other seeds (six each for the first three, three each for the last two) from a temporary test file outside the suite, and all passed, with the end from 7 to 1,026 cycles after T0 where the bound applied.
+The eight tests took 75 to 117 s of wall time on one worker in four runs. No write was taken in an open cycle after T0 in any of them. The five owed-beat tests were also run on 24 other seeds (six each for the first three, three each for the last two) from a temporary test file outside the suite, and all passed, with the end from 7 to 1,026 cycles after T0 where the bound applied.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
