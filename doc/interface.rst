@@ -245,7 +245,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded (one cycle after its AW handshake, or later when earlier writes fill the two-burst queue), and every TLP of that write uses it, also when the limit changes before its last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room, and otherwise once the write taking W beats has ended after its last W beat, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------
@@ -265,6 +265,8 @@ DL_Up low, or containment                                   SLVERR at once
 Address outside every window                                DECERR at once
 ==========================================================  =====================
 
+DL_Up low and containment rank above an address outside every window. A read or write whose address is decoded with DL_Up low, in containment, or after DL_Up has been low at any time since its AW or AR handshake gets SLVERR, also when the address lies outside every window.
+
 R data for a read is returned only after every inbound posted write received before its completion has its B response, unless the completion has Relaxed Ordering set.
 
 The response of a write that meets a DL_Up fall is decided by the cycle in which its last W beat is accepted. Let F be the first cycle in which DL_Up is low. A write whose AW and last W beat were both accepted before cycle F keeps the response it would have had with the link up, which is OKAY for a posted memory write, even if some of its TLPs had not yet been sent. Those TLPs are discarded with the link, and each is counted once in the outbound field of ``DISCARD_COUNT``, whether it was still in the AXI slave, in the transmit queues or in the replay buffer. A write whose AW was accepted before cycle F and whose last W beat is accepted in cycle F or later gets SLVERR, whatever its address, and sends no further TLP. A write whose AW is accepted while DL_Up is low gets SLVERR at once. The following table gives the outcomes at the boundary.
@@ -279,7 +281,7 @@ AW accepted while DL_Up is low                              SLVERR at once
 I/O or configuration write, last W beat before F            Response of its completions, or SLVERR from containment
 ==========================================================  =============================================================
 
-From cycle F on, and while DL_Up stays low, the AXI slave passes no TLP to the transmit queue. Posted TLPs that it still holds are discarded. Non-posted requests that it holds are kept, to be dropped by containment or sent when DL_Up rises again without containment. A write whose AW and last W beat fall in one period of DL_Up high is answered as if the link had not fallen, even when that period follows a fall. Containment leaves these responses unchanged, except that a write whose address is decoded while containment is active (one cycle after its AW is accepted, or later when earlier writes fill the two-burst queue) gets SLVERR at once.
+From cycle F on, and while DL_Up stays low, the AXI slave passes no TLP to the transmit queue. Posted TLPs that it still holds are discarded. Non-posted requests that it holds are kept, to be dropped by containment or sent when DL_Up rises again without containment. A write whose AW and last W beat fall in one period of DL_Up high is answered as if the link had not fallen, even when that period follows a fall. Containment leaves these responses unchanged, except that a write whose address is decoded while containment is active (section 5.2) gets SLVERR at once.
 
 5.4 Limits
 ----------
@@ -317,7 +319,7 @@ Posted memory writes from the link go to the AXI master in arrival order on writ
 
 A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The decision does not depend on how long the read waits: a read held while any number of later posted TLPs arrive and retire (for example while ``m_axi_arready`` is low) is issued once those before it have retired. Up to 128 reads are outstanding.
 
-The read data returns as completions with the Completer ID ``ROOT_ID``. Each completion carries at most the completion payload limit, which is the smaller of the MPS setting and the largest payload that the partner's initial completion data credits allow (section 4). The limit is sampled once for each read, so all completions of a read follow one value. The first completion ends at the next address aligned to the limit and each later one carries the limit or the remainder, so every completion but the last ends on a 64-byte RCB boundary.
+The read data returns as completions with the Completer ID ``ROOT_ID``. Each completion carries at most the completion payload limit, which is the smaller of the MPS setting and the largest payload that the partner's initial completion data credits allow (section 4). The limit is sampled once for each read, when the bridge decodes its header, which is before its AR is raised on the AXI master, so all completions of a read follow one value and a change of the setting after its AR has been raised does not alter them. The first completion ends at the next address aligned to the limit and each later one carries the limit or the remainder, so every completion but the last ends on a 64-byte RCB boundary.
 
 6.3 Firewall
 ------------
@@ -365,7 +367,7 @@ A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FA
 
 During containment the AXI slave takes addresses only in open cycles, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
 
-Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0 plus one cycle for each W beat that writes accepted before T0 still owe at T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The second term is at most 1,024 cycles, for four bursts of 256 beats accepted before containment and not yet written.
+Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0 plus one cycle for each W beat that writes accepted before T0 still owe at T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The second term is at most 1,024 cycles, for four bursts of 256 beats accepted before containment and not yet written. A request taken in an open cycle after T0 holds the outbound side until its own burst has passed, so the bound adds one cycle for each beat of the longest burst (W beats of a write, R beats of a read) accepted on the AXI slave after T0, at most 256.
 
 An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 

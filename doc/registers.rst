@@ -178,8 +178,10 @@ only while no TLP is in flight in either direction, for example before the
 link comes up or while containment holds. The field holds the new value
 from the cycle after the access phase of its write, and a TLP formed or
 checked in the cycles around a change may follow either value. An outbound
-write takes the limit once, when its address is decoded, and a received
-read takes it once, so all TLPs of one request use one value.
+write takes the limit once, when its address is decoded (Interface
+Specification, section 5.2), and a received read takes it once, when its
+header is decoded before its AR is raised on the AXI master (section 6.2),
+so all TLPs of one request use one value.
 
 A write of ``retrain`` pulses ``lphy_retrain_o`` while the link is in
 DL_Active, and is ignored in every other state.
@@ -272,13 +274,17 @@ Offset  Register            Bits     Reset        Unit    Meaning
 0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets
 0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a link-disable
 0x030   ``UPDFC_INTERVAL``  15:0     4,096        cycle   Longest gap between UpdateFCs
-0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout
+0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout (0 = off)
 0x038   ``QUARANTINE``      15:0     4            tick    Time before a tag index is reused
 0x03C   ``STARVE_LIMIT``    23:0     0            tick    Posted TLP credit wait that counts
                                                           as starvation (0 = off)
 ======  ==================  =======  ===========  ======  ===================================
 
 All timer fields are RW.
+
+A ``CPL_TIMEOUT`` of 0 turns the completion timeout off. An outbound request
+then waits for its completions until they arrive or containment answers it
+with SLVERR.
 
 ``UPDFC_INTERVAL`` bounds the gap between two UpdateFCs of one type (P or NP)
 at the LPHY transmit interface while DL_Up is high and no TLP is sent or
