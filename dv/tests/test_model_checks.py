@@ -8,6 +8,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_model import Config, containment, discard, events  # noqa: E402
+from frp_model import outbound, transaction  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
 
@@ -127,3 +128,43 @@ def test_deadline_adds_owed_beats():
     assert containment.end_deadline(100) == 100 + end
     assert containment.end_deadline(100, 130, 17) == 130 + end + 17
 
+
+def test_deadline_adds_longest_late_burst():
+    end = containment.END_MAX_CYCLES
+    assert containment.end_deadline(100, 130, 17, 256) == 130 + end + 17 + 256
+
+
+# =============================================================================
+# Outbound decode
+# =============================================================================
+
+def test_link_down_ranks_above_out_of_window():
+    assert outbound.immediate_response(False, False, None) == outbound.AXI_SLVERR
+    assert outbound.immediate_response(True, True, None) == outbound.AXI_SLVERR
+    assert outbound.immediate_response(True, False, None, incr=False) == outbound.AXI_SLVERR
+    assert outbound.immediate_response(True, False, None) == outbound.AXI_DECERR
+    assert outbound.immediate_response(True, False, "mem") is None
+
+
+def test_fourth_write_waits_for_first_last_beat():
+    aw = [10, 11, 12, 13]
+    last_w = [500, 900, 1300]
+    assert outbound.write_decode_earliest(aw, last_w) == [11, 12, 13, 501]
+    assert [outbound.write_decoded_at_once(aw, last_w, n) for n in range(4)] == [True, True, True, False]
+    assert outbound.write_decoded_at_once([10, 11, 12, 600], last_w, 3)
+
+
+
+def test_exact_completion_split_names_the_limit():
+    head = tlpmod.decode(transaction.mem_read(0x1040, 960, tag=3))
+    memory = lambda address, count: bytes((address + k) & 0xFF for k in range(count))  # noqa: E731
+    cfg = Config(mps=128, root_id=0x0000)
+    small = transaction.completions_for_read(head, memory, cfg.root_id, chunk=128)
+    transaction.check_completions(cfg, head, small, memory, exact=True)
+    wide = Config(mps=512, root_id=0x0000)
+    transaction.check_completions(wide, head, small, memory)
+    try:
+        transaction.check_completions(wide, head, small, memory, exact=True)
+    except transaction.RuleError:
+        return
+    raise AssertionError("a split at 128 bytes passed the exact check at 512")

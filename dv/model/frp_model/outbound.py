@@ -25,6 +25,51 @@ def decode_window(cfg: Config, address):
     return None
 
 
+def immediate_response(link_up, contain, window, incr=True):
+    """Response of a request answered at its decode, or None when it goes to the link.
+
+    link_up is false when DL_Up was low at the decode or at any time since
+    the address handshake. DL_Up low, containment and a burst that is not
+    INCR rank above an address outside every window.
+    """
+    if not link_up or contain or not incr:
+        return AXI_SLVERR
+    if window is None:
+        return AXI_DECERR
+    return None
+
+
+# =============================================================================
+# Write decode and payload limit
+# =============================================================================
+
+QUEUED_BURSTS = 2
+
+
+def write_decode_earliest(aw_cycles, last_w_cycles):
+    """Earliest decode cycle of each write, in AW order.
+
+    Two decoded writes wait behind the write taking W beats, so write n is
+    decoded one cycle after its AW, but not before write n - 3 has taken its
+    last W beat. last_w_cycles gives that cycle, or a lower bound of it, for
+    every write that has one.
+    """
+    ahead = QUEUED_BURSTS + 1
+    out = []
+    for n, aw in enumerate(aw_cycles):
+        earliest = aw + 1
+        if n >= ahead:
+            earliest = max(earliest, last_w_cycles[n - ahead] + 1)
+        out.append(earliest)
+    return out
+
+
+def write_decoded_at_once(aw_cycles, last_w_cycles, n):
+    """True when write n is decoded exactly one cycle after its AW."""
+    ahead = QUEUED_BURSTS + 1
+    return n < ahead or last_w_cycles[n - ahead] < aw_cycles[n]
+
+
 def axi_write_bytes(address, beats, strobes, size=7):
     """(address, value) of every enabled byte of an INCR write burst."""
     width = 1 << size

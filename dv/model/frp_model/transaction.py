@@ -300,16 +300,19 @@ class TagModel:
 # Inbound reads and their completions
 # =============================================================================
 
-def check_completions(cfg: Config, request, completions, memory, rcb=64):
+def check_completions(cfg: Config, request, completions, memory, rcb=64, exact=False):
     """Completions of an inbound read against the request and the memory model.
 
     Every completion carries the root ID, status SC, the request's ID and tag,
     Byte Count of the bytes left and Lower Address of its first byte. Every one
-    but the last ends on an RCB boundary and none exceeds MPS.
+    but the last ends on an RCB boundary and none exceeds MPS. With exact set,
+    each one ends at the next address aligned to the completion payload limit
+    or at the end of the read, so the split shows which limit the read took.
     """
     wanted = tlpmod.requested_bytes(request)
     address = wanted[0]
     remaining = len(wanted)
+    limit = cfg.cpl_limit
     for n, raw in enumerate(completions):
         head = tlpmod.decode(raw)
         where = f"completion {n} of read {request.address:#x}+{len(wanted)} tag {request.tag:#x}"
@@ -333,6 +336,9 @@ def check_completions(cfg: Config, request, completions, memory, rcb=64):
         end = address + count
         if count < remaining and end % rcb:
             raise RuleError(f"{where}: ends at {end:#x}, not on the RCB")
+        split_end = min((address // limit + 1) * limit, address + remaining)
+        if exact and end != split_end:
+            raise RuleError(f"{where}: ends at {end:#x}, the split at {limit} bytes ends it at {split_end:#x}")
         if (end + 3) & ~3 != dw_start + size:
             raise RuleError(f"{where}: Length {head.dw_length} DWs does not fit the bytes left")
         want = bytes(memory(address, count))

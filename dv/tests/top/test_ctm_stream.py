@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from frp_env.tb import EP_BAR32
 from frp_model import containment
+from frp_model import outbound as obmodel
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern, record
@@ -160,6 +161,7 @@ class Bound:
     w_gaps: list
     ready_low: list
     late_beats: list
+    longest_late: int
 
 
 def containment_span(ids, after):
@@ -188,7 +190,9 @@ def containment_bound(ids, rise, fall):
     t0 = containment.bound_start(link_low, last_b)
     writes = [(cycle, beats) for cycle, _, beats in ids.aw]
     owed = containment.owed_w_beats(writes, ids.w, t0)
-    deadline = containment.end_deadline(link_low, last_b, owed)
+    late_bursts = [beats for cycle, _, beats in ids.aw + ids.ar if t0 <= cycle < fall]
+    longest_late = max(late_bursts, default=0)
+    deadline = containment.end_deadline(link_low, last_b, owed, longest_late)
 
     # the conditions of the bound: W beats of accepted writes without gaps,
     # and every R and B beat taken, from T0 to the end
@@ -206,7 +210,7 @@ def containment_bound(ids, rise, fall):
         taken += w_at[cycle]
     ready_low = [c for c in range(t0, fall) if not ids.level(c, "ready")]
     late = [beats for cycle, beats in writes if t0 <= cycle < fall]
-    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low, late)
+    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low, late, longest_late)
 
 
 def check_bound(tb, bound, name):
@@ -219,15 +223,18 @@ def check_bound(tb, bound, name):
         f"first {bound.w_gaps[0]}"
     assert bound.owed <= containment.OWED_MAX_BEATS, \
         f"{bound.owed} W beats owed at T0, more than {containment.OWED_MAX_BEATS}"
-    allowed = containment.END_MAX_CYCLES + bound.owed
+    assert bound.longest_late <= containment.LATE_MAX_BEATS, \
+        f"a burst of {bound.longest_late} beats accepted after T0"
+    allowed = containment.END_MAX_CYCLES + bound.owed + bound.longest_late
     tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, T0 %d, %d W beats owed, "
-                "end %d cycles after T0, bound %d, writes of %s beats accepted after T0",
+                "end %d cycles after T0, bound %d, writes of %s beats accepted after T0, "
+                "longest burst after T0 %d beats",
                 bound.rise, bound.fall, bound.link_low, bound.last_b, bound.t0, bound.owed,
-                bound.fall - bound.t0, allowed, bound.late_beats)
+                bound.fall - bound.t0, allowed, bound.late_beats, bound.longest_late)
     record(tb, name, bound.fall - bound.t0, "cycles", f"<= {allowed}")
     assert bound.fall <= bound.deadline, \
         f"containment ended {bound.fall - bound.t0} cycles after T0 (cycle {bound.t0}), " \
-        f"bound {allowed} with {bound.owed} W beats owed"
+        f"bound {allowed} with {bound.owed} W beats owed and {bound.longest_late} after T0"
 
 
 # =============================================================================
@@ -426,19 +433,19 @@ def allowed_responses(ids, request, write, accepted, last_w, answered, normal):
     """Responses that the Interface Specification (sections 5.3 and 9) allows.
 
     normal is the response with the link up. A request the block takes with
-    DL_Up low or in containment gets SLVERR. A write whose last W beat meets
-    or follows the first cycle with DL_Up low (F) gets SLVERR. A posted or
+    DL_Up low or in containment gets SLVERR, also outside every window. A
+    write whose last W beat meets or follows the first cycle with DL_Up low
+    (F) gets SLVERR. A posted or
     undecodable write finished before F, with containment well clear of its
     decode, keeps its normal response, and so does any request whose whole
     life passed with the link up. The rest may also get SLVERR from
     containment.
     """
-    if ids.level(accepted, "dl_up") == 0 or ids.level(accepted, "contain") == 1:
-        if not write and request.kind == "none" and not ids.steady(accepted, accepted + 1, "contain", 1):
-            # DL_Up low outside containment: the response table does not
-            # rank the two rows for an address outside every window
-            return {normal, tl.AXI_SLVERR}
-        return {tl.AXI_SLVERR}
+    link_up = ids.level(accepted, "dl_up") == 1
+    contain = ids.level(accepted, "contain") == 1
+    if not link_up or contain:
+        window = None if request.kind == "none" else request.kind
+        return {obmodel.immediate_response(link_up, contain, window)}
     last = answered if answered is not None else ids.cycle
     settled = (last_w if write else accepted) + SETTLE
     down = first_low(ids, accepted, max(last, settled), "dl_up")

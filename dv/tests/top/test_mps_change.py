@@ -247,7 +247,8 @@ async def step_in_flight(tb, old, new, index):
     tb.ram.read_if.r_channel.set_pause_generator(None)
     for tag, cfg, what in ((old_read, old_cfg, "before"), (new_read, tb.cfg, "after")):
         try:
-            tl.check_completions(cfg, capture.requests[tag], capture.by_tag.get(tag, []), tb.ram.read)
+            tl.check_completions(cfg, capture.requests[tag], capture.by_tag.get(tag, []), tb.ram.read,
+                                 exact=True)
         except tl.RuleError as exc:
             tb.scoreboard.error(f"partner's read started {what} the change to MPS {new}: {exc}")
         tb.scoreboard.checks += 1
@@ -281,7 +282,7 @@ async def changes_in_flight(dut, seed, steps, credits=None):
 
 @cocotb.test()
 async def mps_change_queued_writes(dut):
-    """Four AWs taken with W held, then MPS 512 to 128: the first two keep 512 bytes, the fourth takes 128."""
+    """Four AWs taken with W held, then MPS 512 to 128: the first three keep 512 bytes, the fourth takes 128."""
     tb = TlTb(dut, seed=3705, budget=200_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
@@ -295,6 +296,7 @@ async def mps_change_queued_writes(dut):
         channel.queue_occupancy_limit = -1
     w_channel.pause = True
     first = len(tb.partner_log)
+    first_aw = len(tb.s_aw)
     writes = []
     for n in range(QUEUED_WRITES):
         start = EP_BAR32 + 0x2_0000 + 0x1000 * n + 0x40 + 5 * n
@@ -302,31 +304,83 @@ async def mps_change_queued_writes(dut):
         tb.scoreboard.axi_slave_write(start, data)
         writes.append((start, data, cocotb.start_soon(tb.axi.write(start, data, awid=n + 1))))
     await tb.cycles(200)
-    taken = [cycle for cycle, _ in tb.s_aw]
-    assert len(taken) >= 2, f"{len(taken)} AWs taken with W held, so the burst queue is not filled"
+    taken = [cycle for cycle, _ in tb.s_aw[first_aw:]]
+    assert len(taken) == QUEUED_WRITES, f"{len(taken)} AWs taken with W held, so the burst queue is not filled"
+    change_from = tb.cycle
     await change_mps(tb, 128)
     tb.partner.max_payload = 512
     changed_at = tb.cycle
     await tb.cycles(50)
+    released_at = tb.cycle
     w_channel.pause = False
     for start, data, task in writes:
         result = await task
         assert result.resp == tl.AXI_OKAY, f"write {start:#x}: response {result.resp}"
     await tb.quiesce()
     tb.log.info("AWs taken at cycles %s with W held, MPS changed at cycle %d", taken, changed_at)
-    # Interface Specification 5.2 decodes a write one cycle after its AW
-    # unless earlier writes fill the two-burst queue, and does not say
-    # whether the write taking W beats is one of the two. The third write
-    # may therefore keep either limit, but only one.
+    # No W beat is taken before the release, which bounds every last W
+    # beat from below. A write decoded before the change keeps 512 bytes.
+    last_w = [released_at] * QUEUED_WRITES
+    decoded = obmodel.write_decode_earliest(taken, last_w)
     kept = []
     for n, (start, data, _) in enumerate(writes):
-        limits = (512,) if n < 2 else (512, 128) if n == 2 else (128,)
+        if obmodel.write_decoded_at_once(taken, last_w, n) and decoded[n] < change_from:
+            limits = (512,)
+        elif decoded[n] > changed_at:
+            limits = (128,)
+        else:
+            tb.scoreboard.error(f"write {n + 1} decoded from cycle {decoded[n]}, inside the change "
+                                f"from cycle {change_from} to {changed_at}")
+            limits = (512, 128)
         kept.append(check_write(tb, start, data, first, limits,
                                 f"write {n + 1} of {QUEUED_WRITES}, AWs at {taken}, "
                                 f"MPS 512 to 128 at cycle {changed_at}"))
     tb.log.info("limits kept by the writes: %s", kept)
     await no_errors(tb, "MPS changed with two writes queued")
     tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+@cocotb.test()
+async def mps_change_read_ar_held(dut):
+    """MPS 512 to 128 while a partner read waits with its AR raised: its completions keep 512 bytes."""
+    tb = TlTb(dut, seed=3706, budget=200_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.partner.max_payload = 512
+    capture = ReadCapture(tb)
+    old_cfg = dataclasses.replace(tb.cfg, mps=512)
+    read_base = RAM_READ_BASE + 0x8_0000
+    tb.ram.write(read_base, pattern(3706, 2 * HELD_READ_BYTES))
+
+    # the AR is raised and held, so the read has been decoded
+    ar_channel = tb.ram.read_if.ar_channel
+    ar_channel.set_pause_generator(None)
+    ar_channel.pause = True
+    old_read = capture.send(read_base + 0x40, HELD_READ_BYTES - 0x40)
+    await tb.wait_for(lambda: int(dut.m_axi_arvalid.value) == 1, 20_000, "the AR of the partner's read")
+    await tb.cycles(20)
+    assert not capture.by_tag.get(old_read), "the partner's read sent a completion with its AR held"
+    await change_mps(tb, 128)
+    tb.partner.max_payload = 512
+    assert int(dut.m_axi_arvalid.value) == 1, "the AR was taken before the change"
+    ar_channel.pause = False
+
+    # a read sent after the change takes the new limit
+    await tb.wait_for(lambda: capture.done(old_read), 60_000, "completions of the read held at its AR")
+    new_read = capture.send(read_base + HELD_READ_BYTES + 0x40, HELD_READ_BYTES - 0x40)
+    await tb.wait_for(lambda: capture.done(new_read), 60_000, "completions of the read after the change")
+    for tag, cfg, what in ((old_read, old_cfg, "with its AR held across"), (new_read, tb.cfg, "after")):
+        try:
+            tl.check_completions(cfg, capture.requests[tag], capture.by_tag.get(tag, []), tb.ram.read,
+                                 exact=True)
+        except tl.RuleError as exc:
+            tb.scoreboard.error(f"partner's read {what} the change to MPS 128: {exc}")
+        tb.scoreboard.checks += 1
+    sizes = {tag: max(len(raw) for raw in capture.by_tag[tag]) for tag in (old_read, new_read)}
+    tb.log.info("largest completion TLP in bytes, read held at AR and read after: %s", sizes)
+    await tb.quiesce()
+    await no_errors(tb, "MPS changed with a partner read held at its AR")
     tb.final_check()
 
 
