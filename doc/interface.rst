@@ -245,7 +245,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room, and otherwise once the write taking W beats has ended after its last W beat, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room. Otherwise it is decoded once the write taking W beats has ended, which is after that write's last W beat is accepted, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
 
 5.3 Responses
 -------------

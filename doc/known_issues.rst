@@ -76,13 +76,13 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
-- The bound counts the W beats of writes accepted before T0 only. A write of 256 beats taken in an open cycle after T0 delays the end by up to 256 cycles, which the first term absorbs only while the rest of the block drains soon after T0. Found by reasoning. No test run took a write after T0, so no test drives it.
+- The third term of the containment bound (Interface Specification, section 9), one cycle for each beat of the longest burst taken in an open cycle after T0, rests on reasoning. It was not shown whether the first term alone would cover it, and no test is shown to take a long burst after T0.
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
-- The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so the containment tests accept SLVERR or DECERR for an out-of-window read taken with DL_Up low outside containment. All 10 such reads of ``test_ctm_owed`` got SLVERR.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
-- The register map does not say when a received read takes its payload limit, so ``test_mps_change`` changes ``CTRL.mps`` only after the partner's read has sent its first completion. The Interface Specification (section 5.2) does not say whether the write taking W beats counts as one of the two bursts of the queue that delays a decode. With four AWs taken while W was held, the third write kept the old limit and the fourth took the new one, and ``test_mps_change.mps_change_queued_writes`` accepts either limit for the third. The partner's writes around a change are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
+- The partner's writes around a change of ``CTRL.mps`` are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
+- The rule for a ``CPL_TIMEOUT`` of 0 (Register Map, section 4) was read from the RTL, and no test holds a request with the timeout off to show that it never times out.
 - ``test_cpl_wait`` holds ``s_axi_rready`` low while the completions of 200 reads, with stamps about a third of the 4,096 range apart, have 6,500 writes pass them and retire. It passes with the writes going on and with them stopped, both before the completion stamp ageing of the receive buffers and with it, because the ports cannot hold the completion queue that long. It would therefore not catch the loss of the ageing.
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.

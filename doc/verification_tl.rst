@@ -297,14 +297,19 @@ Test                                        Checks                              
                                             completion, an AXI read of 3,500 bytes and 8 partner writes are in
                                             flight. The held write is split at the old limit and the next
                                             write at the new one, the partner read's completions keep the old
-                                            limit and the next read's take the new one, the AXI read returns
+                                            limit and the next read's take the new one, both compared with the
+                                            exact split of the model, the AXI read returns
                                             the endpoint's data, no error, no partner fault
 ``mps_change_in_flight_16_credits``         The same from 128 to 512 and 512 to 128 bytes against P (4, 16)     Interface Specification 4.2
                                             and Cpl (4, 16), so that 512 bytes is held to 256
 ``mps_change_queued_writes``                Four 1,500-byte writes whose AWs are taken with W held, then a      Register Map 3.3,
-                                            change from 512 to 128 bytes: the first two are split at 512, the   Interface Specification 5.2
-                                            fourth, decoded behind the full burst queue, at 128, and the
-                                            third at either, but at one of them
+                                            change from 512 to 128 bytes: the first three, decoded one cycle    Interface Specification 5.2
+                                            after their AWs, are split at 512, and the fourth, decoded after
+                                            the first write's last W beat, at 128, each limit taken from the
+                                            model's decode cycle
+``mps_change_read_ar_held``                 A partner read of 4,032 bytes held with its AR raised while the     Register Map 3.3,
+                                            setting changes from 512 to 128 bytes: its completions are split    Interface Specification 6.2
+                                            exactly at 512 and those of the next read at 128, no error
 ``malformed_after_mps_change``              Malformed made non-fatal, the setting changed with the link quiet   Register Map 3.3, 6
                                             to 128, 512, 256 and 512 bytes: partner writes above the setting
                                             are Malformed and never reach memory, those at or below it do.
@@ -359,13 +364,13 @@ Test                             Checks                                         
                                  exactly one response with an allowed code
 ===============================  ==================================================================  ===========================
 
-Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat and one for each beat of the longest burst accepted after T0, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
 Every read must get as many R beats as its ARLEN gives, the last with RLAST.
 
 The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
 
-A request taken with DL_Up low or ``contain_o`` high must get SLVERR, and so must a write whose last W beat comes in or after the first cycle with DL_Up low. A posted or out-of-window write finished before that cycle, with ``contain_o`` low from its AW until 4 cycles after its last W beat, and every request with DL_Up high and ``contain_o`` low from 4 cycles before it was taken until its response, must get the response it has with the link up (OKAY, DECERR outside every window, and DECERR for a Type 1 write or all ones with OKAY for a Type 1 read completed with UR). The others may also get SLVERR from containment. The 4-cycle margin covers the decode cycle, which the ports do not show. The response table of the Interface Specification (section 5.3) does not rank DL_Up low against an address outside every window, so an out-of-window read taken with DL_Up low outside containment may get either SLVERR or DECERR.
+A request taken with DL_Up low or ``contain_o`` high must get SLVERR, also outside every window, and so must a write whose last W beat comes in or after the first cycle with DL_Up low. A posted or out-of-window write finished before that cycle, with ``contain_o`` low from its AW until 4 cycles after its last W beat, and every request with DL_Up high and ``contain_o`` low from 4 cycles before it was taken until its response, must get the response it has with the link up (OKAY, DECERR outside every window, and DECERR for a Type 1 write or all ones with OKAY for a Type 1 read completed with UR). The others may also get SLVERR from containment. The 4-cycle margin covers the decode cycle, which the ports do not show.
 
 2.13 Held Completions
 ---------------------
