@@ -487,6 +487,24 @@ Test                                  Outcome   Note
 ``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
 ====================================  ========  ====================================================================
 
+After the response ranking, the write decode point, the received read's limit and the third term of the containment bound were written into the specifications, the tests that check them were run again on their suite seeds with ``-k`` on the same design, and all passed. The following table gives their outcome.
+
+====================================  ========  ====================================================================
+Test                                  Outcome   Note
+====================================  ========  ====================================================================
+``ctm_owed_*`` (five tests)           pass      Ends 185, 231, 200 and 1,026 cycles after T0 as before, and 5,164
+                                                with gaps. The 10 out-of-window reads taken with DL_Up low outside
+                                                containment (7, 2 and 1 in three tests) all got SLVERR
+``ctm_stream_*`` (three tests)        pass      Ends 248, 9 and 9 cycles after T0. No request was taken after T0
+                                                in any of the eight tests, so the third term was 0
+``mps_change_queued_writes``          pass      Limits 512, 512, 512 and 128 bytes, each from the model's decode
+                                                cycle. Expecting 128 bytes for the third write fails
+``mps_change_in_flight``,             pass      Every partner read's completions match the exact split
+``mps_change_in_flight_16_credits``
+``mps_change_read_ar_held``           pass      Largest completion payload 512 bytes for the read held at its AR
+                                                and 128 for the next. Expecting 128 for the held read fails
+====================================  ========  ====================================================================
+
 The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (commits 359413c and 8d752ca, which have the same RTL, where they took 44 s to 64 s each and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
