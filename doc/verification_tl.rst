@@ -496,7 +496,7 @@ Test                                  Outcome   Note
                                                 with gaps. The 10 out-of-window reads taken with DL_Up low outside
                                                 containment (7, 2 and 1 in three tests) all got SLVERR
 ``ctm_stream_*`` (three tests)        pass      Ends 248, 9 and 9 cycles after T0. No request was taken after T0
-                                                in any of the eight tests, so the third term was 0
+                                                in any of the seven tests with a bound, so the third term was 0
 ``mps_change_queued_writes``          pass      Limits 512, 512, 512 and 128 bytes, each from the model's decode
                                                 cycle. Expecting 128 bytes for the third write fails
 ``mps_change_in_flight``,             pass      Every partner read's completions match the exact split
