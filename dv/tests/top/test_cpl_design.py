@@ -161,6 +161,42 @@ async def split_reads_with_strays_in_beat(dut):
 
 
 # =============================================================================
+# Completion timeout off
+# =============================================================================
+
+TIMEOUT_OFF_HOLD_TICKS = 6
+
+
+@cocotb.test()
+async def cpl_timeout_off(dut):
+    """CPL_TIMEOUT of 0: a read held at the partner for 6 ticks gets its data, and no timeout is counted."""
+    tb = TlTb(dut, seed=1207, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(47)
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
+    held = held_reads(tb)
+    address = EP_BAR32 + 0x3000
+    task = cocotb.start_soon(tb.axi.read(address, 256))
+    await tb.wait_for(lambda: held, 5000, "the read at the partner")
+    before = await tb.error_counts()
+    await tb.cycles(TIMEOUT_OFF_HOLD_TICKS * tl.TICK_CYCLES)
+    assert not task.done(), "the read was answered while its completions were held"
+    answer(tb, held[0][1], chunk=64)
+    result = await task
+    assert result.resp == tl.AXI_OKAY, f"read held with the timeout off answered {result.resp}"
+    assert result.data == tb.endpoint_bytes(address, 256), "read held with the timeout off: data differs"
+    tb.request_filter = None
+    after = await tb.error_counts()
+    for error in (tl.ERR_CPL_TIMEOUT, tl.ERR_UNEXP_CPL):
+        assert after[error] == before[error], f"error {error} counted with the timeout off"
+    tb.scoreboard.checks += 1
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+    tb.final_check()
+
+
+# =============================================================================
 # A late completion after its timeout
 # =============================================================================
 
