@@ -82,7 +82,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The partner's writes around a change of ``CTRL.mps`` are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
-- The rule for a ``CPL_TIMEOUT`` of 0 (Register Map, section 4) was read from the RTL, and no test holds a request with the timeout off to show that it never times out.
+- ``test_cpl_design.cpl_timeout_off`` holds a read for 6 ticks with ``CPL_TIMEOUT`` at 0 (Register Map, section 4). A longer hold, and a non-posted write with the timeout off, are not tested.
 - ``test_cpl_wait`` holds ``s_axi_rready`` low while the completions of 200 reads, with stamps about a third of the 4,096 range apart, have 6,500 writes pass them and retire. It passes with the writes going on and with them stopped, both before the completion stamp ageing of the receive buffers and with it, because the ports cannot hold the completion queue that long. It would therefore not catch the loss of the ageing.
 - The unbounded read order is shown by test at one point only, five reads passed by 6,505 posted writes (``test_read_wait``). Beyond that it rests on the posted order proof, which takes the ageing of the receive buffers as given (``a_rxb_np_stamp_recent`` checks it in simulation).
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.

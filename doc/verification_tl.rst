@@ -207,7 +207,7 @@ Test                                       Checks
 2.9 Directed tests of the designs
 ---------------------------------
 
-The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
+The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout, a read held for 6 ticks with ``CPL_TIMEOUT`` at 0), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
 
 2.10 Gaps and discard counts
 ----------------------------
@@ -487,7 +487,7 @@ Test                                  Outcome   Note
 ``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
 ====================================  ========  ====================================================================
 
-After the response ranking, the write decode point, the received read's limit and the third term of the containment bound were written into the specifications, the tests that check them were run again on their suite seeds with ``-k`` on the same design, and all passed. The following table gives their outcome.
+After the response ranking, the write decode point, the received read's limit and the third term of the containment bound were written into the specifications, the tests that check them, and a new test of ``CPL_TIMEOUT`` at 0, were run on their suite seeds with ``-k`` on the same design, and all passed. The following table gives their outcome.
 
 ====================================  ========  ====================================================================
 Test                                  Outcome   Note
@@ -503,6 +503,10 @@ Test                                  Outcome   Note
 ``mps_change_in_flight_16_credits``
 ``mps_change_read_ar_held``           pass      Largest completion payload 512 bytes for the read held at its AR
                                                 and 128 for the next. Expecting 128 for the held read fails
+``cpl_timeout_off``                   pass      With ``CPL_TIMEOUT`` at 0 a read held 6 ticks at the partner gets
+                                                OKAY with the endpoint's data and no timeout is counted. With 2
+                                                ticks written instead, the read is answered while held and the
+                                                test fails
 ====================================  ========  ====================================================================
 
 The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (commits 359413c and 8d752ca, which have the same RTL, where they took 44 s to 64 s each and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
