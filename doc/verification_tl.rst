@@ -207,7 +207,7 @@ Test                                       Checks
 2.9 Directed tests of the designs
 ---------------------------------
 
-The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
+The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout, a read held for 6 ticks with ``CPL_TIMEOUT`` at 0), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
 
 2.10 Gaps and discard counts
 ----------------------------
@@ -281,10 +281,46 @@ Test                         Checks                                             
                              the write take effect, also under partial strobes
 ===========================  ==================================================================  ===========================
 
+The following table lists the tests in ``dv/tests/top/test_mps_change.py``, which write ``CTRL.mps`` with the link up. The partner takes TLPs of the larger setting of a change and its endpoint answers at the smaller, so that every TLP that keeps the old limit is legal at the partner. The split and completion limit of each request come from the model at the setting the request was taken with.
+
+==========================================  ==================================================================  ===========================
+Test                                        Checks                                                              Covers
+==========================================  ==================================================================  ===========================
+``mps_change_between_transfers``            The setting changed with nothing in flight from 512 through 128,    Register Map 3.3,
+                                            256, 512, 256 and 128 back to 512 bytes, read back from ``CTRL``,   Interface Specification
+                                            with 12 writes split exactly as the model splits them, 6 AXI        4.2, 5.2, 6.2
+                                            reads and 30 partner writes and reads at each setting, data both
+                                            ways, no error and no containment
+``mps_change_in_flight``                    Changes from 512 to 128, 128 to 256 and 256 to 512 bytes while a    Register Map 3.3,
+                                            3,000-byte AXI write waits with its address decoded and its W       Interface Specification
+                                            beats held, a partner read of 4,032 bytes has sent its first        5.2, 6.2
+                                            completion, an AXI read of 3,500 bytes and 8 partner writes are in
+                                            flight. The held write is split at the old limit and the next
+                                            write at the new one, the partner read's completions keep the old
+                                            limit and the next read's take the new one, both compared with the
+                                            exact split of the model, the AXI read returns
+                                            the endpoint's data, no error, no partner fault
+``mps_change_in_flight_16_credits``         The same from 128 to 512 and 512 to 128 bytes against P (4, 16)     Interface Specification 4.2
+                                            and Cpl (4, 16), so that 512 bytes is held to 256
+``mps_change_queued_writes``                Four 1,500-byte writes whose AWs are taken with W held, then a      Register Map 3.3,
+                                            change from 512 to 128 bytes: the first three, decoded one cycle    Interface Specification 5.2
+                                            after their AWs, are split at 512, and the fourth, decoded after
+                                            the first write's last W beat, at 128, each limit taken from the
+                                            model's decode cycle
+``mps_change_read_ar_held``                 A partner read of 4,032 bytes held with its AR raised while the     Register Map 3.3,
+                                            setting changes from 512 to 128 bytes: its completions are split    Interface Specification 6.2
+                                            exactly at 512 and those of the next read at 128, no error
+``malformed_after_mps_change``              Malformed made non-fatal, the setting changed with the link quiet   Register Map 3.3, 6
+                                            to 128, 512, 256 and 512 bytes: partner writes above the setting
+                                            are Malformed and never reach memory, those at or below it do.
+                                            ``ERR_STATUS`` holds only MALFORMED and its count equals the
+                                            model's
+==========================================  ==================================================================  ===========================
+
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_wait.py`` and ``dv/tests/top/test_ctm_stream.py``.
+The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py`` and ``dv/tests/top/test_ctm_owed.py``.
 
 ===============================  ==================================================================  ===========================
 Test                             Checks                                                              Covers
@@ -298,19 +334,62 @@ Test                             Checks                                         
                                  4,096 range apart
 ``read_wait_dropped_writes``     The same with every third passing write outside every firewall      Interface Specification
                                  window, so that it retires by its drop: UR counted once for each    6.2, 6.3
-``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification 9
-                                 B always taken and partner writes in flight, through a LinkUp
-                                 loss: containment ends within 1,024 cycles of T0, one response
-                                 per request in order per ID, SLVERR for every request taken in
-                                 containment or with DL_Up low, OKAY reads with the endpoint's
-                                 data, every write TLP equal to its write, then the stream through
-                                 the restarted link and checked writes and reads both ways
+``ctm_stream_surprise_down``     A new address on both AXI slave channels every cycle, with R and    Interface Specification
+                                 B always taken and partner writes in flight, through a LinkUp       5.3, 9
+                                 loss: containment ends within the bound, one response per
+                                 request in order per ID with a code the response rules allow,
+                                 OKAY reads with the endpoint's data, every write TLP equal to its
+                                 write, then the stream through the restarted link and checked
+                                 writes and reads both ways
 ``ctm_stream_surprise_down_``    The same with an inbound write issued before the LinkUp loss and    Interface Specification 9
 ``held_b``                       its B held 400 cycles into containment, so that the B sets T0
 ``ctm_stream_fatal_error``       The same as the last through a Malformed TLP, fatal at reset        Interface Specification 9
+``ctm_owed_surprise_down``       The checks of ``ctm_stream_surprise_down`` with memory, I/O, ECAM   Interface Specification
+                                 Type 0 and Type 1 and out-of-window requests of 4 bytes to 4 KiB    5.1, 5.3, 9
+                                 on both channels, writes of up to 256 narrow beats among them,
+                                 and WVALID held low for random stretches until the LinkUp loss, so
+                                 that W beats are owed at T0. The partner answers I/O and Type 0
+                                 requests SC and Type 1 requests UR
+``ctm_owed_fatal_error``         The same through a Malformed TLP, WVALID held low for stretches     Interface Specification 9
+                                 until two cycles before LinkUp falls, 300 cycles after
+                                 link-disable, so that LinkUp sets T0
+``ctm_owed_fatal_error_held_b``  The same with an inbound B held 400 cycles into containment and     Interface Specification 9
+                                 the W stretches ending at its release, so that the B sets T0
+``ctm_owed_narrow_bursts``       Memory writes of 256 beats of 4 bytes only, every W beat held       Interface Specification 9
+                                 until the LinkUp loss and no partner writes, so that four whole
+                                 bursts owe at T0 and LinkUp sets it
+``ctm_owed_gaps_through``        The stream of ``ctm_owed_surprise_down`` with the W stretches       Interface Specification
+                                 going on through containment: the bound does not apply, and the     5.3, 9
+                                 test checks that containment ends and that every request gets
+                                 exactly one response with an allowed code
 ===============================  ==================================================================  ===========================
 
-T0 is taken as the later of the first cycle after LinkUp was driven low (and not before containment rose) and the last B of an inbound write during containment. The end is the first cycle in which ``contain_o`` reads low. The stream stops 1,500 cycles past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat and one for each beat of the longest burst accepted after T0, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+
+Every read must get as many R beats as its ARLEN gives, the last with RLAST.
+
+The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
+
+A request taken with DL_Up low or ``contain_o`` high must get SLVERR, also outside every window, and so must a write whose last W beat comes in or after the first cycle with DL_Up low. A posted or out-of-window write finished before that cycle, with ``contain_o`` low from its AW until 4 cycles after its last W beat, and every request with DL_Up high and ``contain_o`` low from 4 cycles before it was taken until its response, must get the response it has with the link up (OKAY, DECERR outside every window, and DECERR for a Type 1 write or all ones with OKAY for a Type 1 read completed with UR). The others may also get SLVERR from containment. The 4-cycle margin covers the decode cycle, which the ports do not show.
+
+2.13 Held Completions
+---------------------
+
+The following table lists the tests in ``dv/tests/top/test_cpl_wait.py``. In each, ``s_axi_rready`` is held low while five groups of 40 AXI reads (one of 1 KiB and 39 of 64 bytes) are answered by the partner, each group ahead of 1,300 partner writes of 4 bytes, so that the completions' order stamps lie about a third of the 4,096 range apart. The first completions have 6,500 writes behind them, and the test fails unless at least one held read has half the stamp range of writes behind it when every write has its B.
+
+==========================  ==================================================================  ===========================
+Test                        Checks                                                              Covers
+==========================  ==================================================================  ===========================
+``cpl_wait_5000_writes``    R released while the partner sends 1,500 more writes. Every read    Interface Specification
+                            returns the endpoint's data in one R burst with OKAY on its own     5.3, 11
+                            ARID, its first R beat after the B responses of every write burst
+                            sent ahead of its completions, one response per request
+``cpl_wait_writes_stop``    The writes stop before R is released. The held reads must then      Interface Specification
+                            complete with no write in flight, and a sixth group, answered       5.3, 11
+                            behind 24 writes whose B is held, must not return R until those
+                            B responses are given
+``cpl_wait_one_id``         The last with all 240 reads on one ARID                             Interface Specification 5.3
+==========================  ==================================================================  ===========================
 
 3 Target Measurements
 =====================
@@ -328,8 +407,14 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
-T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        8 to 248 cycles, not yet    yes
-address stream                                                               cycles       by ``make test``
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        9 to 248 cycles with 1 or   yes
+address stream                                                               cycles plus  2 W beats owed, by pytest
+                                                                             one per      with ``-k`` only
+                                                                             owed W beat
+The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the same     185 (180 owed), 231 (226),  yes
+                                                                                          200 (195) and 1,026
+                                                                                          (1,021) cycles, by pytest
+                                                                                          with ``-k`` only
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
@@ -337,33 +422,93 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome.
+
+================================  ======  ============================================================
+Test                              Result  Figures
+================================  ======  ============================================================
+``ctm_stream_surprise_down``      pass    end 248 cycles after T0, 2 W beats owed, bound 1,026
+``ctm_stream_surprise_down_``     pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
+``held_b``
+``ctm_stream_fatal_error``        pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
+``ctm_owed_surprise_down``        pass    end 185 cycles after T0, 180 W beats owed, bound 1,204
+``ctm_owed_fatal_error``          pass    end 231 cycles after T0, 226 W beats owed, bound 1,250
+``ctm_owed_fatal_error_held_b``   pass    end 200 cycles after T0, 195 W beats owed, bound 1,219
+``ctm_owed_narrow_bursts``        pass    end 1,026 cycles after T0, 1,021 W beats owed, bound 2,045
+``ctm_owed_gaps_through``         pass    end 5,164 cycles after T0 with WVALID low in 4,746 of them,
+                                          no bound applies
+================================  ======  ============================================================
+
+The eight tests took 75 to 117 s of wall time on one worker in four runs. No write was taken in an open cycle after T0 in any of them. The five owed-beat tests were also run on 24 other seeds (six each for the first three, three each for the last two) from a temporary test file outside the suite, and all passed, with the end from 7 to 1,026 cycles after T0 where the bound applied.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
-==================================  ==========================================  ==========================================
-Test                                Before                                      With the changes
-==================================  ==========================================  ==========================================
-``mps_128_partner``                 fail, FCPE on the InitFC of 8 data credits  pass
-``mps_256_partner``                 fail, FCPE on the InitFC of 16 data         pass
-                                    credits
-``mps_512_credits_256``             fail, FCPE                                  pass
-``malformed_over_mps_128``,         fail, MALFORMED counted 0 of 4              pass
+====================================  ==========================================  ==========================================
+Test                                  Before                                      With the changes
+====================================  ==========================================  ==========================================
+``mps_128_partner``                   fail, FCPE on the InitFC of 8 data credits  pass
+``mps_256_partner``                   fail, FCPE on the InitFC of 16 data         pass
+                                      credits
+``mps_512_credits_256``               fail, FCPE                                  pass
+``malformed_over_mps_128``,           fail, MALFORMED counted 0 of 4              pass
 ``malformed_over_mps_256``
-``mps_register``                    fail, ``VERSION`` 0x00010001                pass
-``read_wait_5000_writes``           fail, the third read (stamp 2,603 of        pass
-                                    6,505 writes) never issued after the
-                                    release
-``read_wait_dropped_writes``        fail, the same read                         pass, 2,167 of the writes dropped
-``ctm_stream_surprise_down``        fail, containment ended 3,223 cycles after  pass, 248 cycles
-                                    T0, when the stream stopped
-``ctm_stream_surprise_down_held_b`` fail, 2,820 cycles                          pass, 8 cycles
-``ctm_stream_fatal_error``          fail, 2,923 cycles                          pass, 8 cycles
-``illegal_initfc_posted_data``      pass                                        pass
-==================================  ==========================================  ==========================================
+``mps_register``                      fail, ``VERSION`` 0x00010001                pass
+``read_wait_5000_writes``             fail, the third read (stamp 2,603 of        pass
+                                      6,505 writes) never issued after the
+                                      release
+``read_wait_dropped_writes``          fail, the same read                         pass, 2,167 of the writes dropped
+``ctm_stream_surprise_down``          fail, containment ended 3,223 cycles after  pass, 248 cycles
+                                      T0, when the stream stopped
+``ctm_stream_surprise_down_held_b``   fail, 2,820 cycles                          pass, 8 cycles
+``ctm_stream_fatal_error``            fail, 2,923 cycles                          pass, 8 cycles
+``illegal_initfc_posted_data``        pass                                        pass
+====================================  ==========================================  ==========================================
 
 ``illegal_initfc_completion_data`` and ``test_credit_design.below_minimum_credits_contained`` advertised 16 completion or posted data credits, which the InitFC minimum of 8 makes legal, so both failed on the design with the MPS setting. Their advertisements were lowered to 7 credits, below the new minimum, as for ``illegal_initfc_posted_data``.
 
 The tests of section 2.10 that failed before the fixes of this revision are ``posted_order_wrap`` (the inbound bridge's assertion ``a_wr_retired_behind`` fired while the first write's B was held), ``fcpe_four_per_beat``, ``dlpe_two_per_beat`` and ``rx_overflow_per_beat`` (one event counted per cycle). They pass now, and so do the two 64 KiB tests and the discard count tests.
+
+The tests of ``test_mps_change`` (section 2.11) and ``test_cpl_wait`` (section 2.13) were each run on their suite seeds through the pytest entry of ``make test`` with ``-k`` on the design of this revision. The following table gives the outcome, with the simulated length and the wall-clock time of the test reported by cocotb.
+
+====================================  ========  ====================================================================
+Test                                  Outcome   Note
+====================================  ========  ====================================================================
+``mps_change_between_transfers``      pass      5,463 cycles, 32 s
+``mps_change_in_flight``              pass      5,278 cycles, 29 s. With the model told to expect the new limit
+                                                for the requests taken before each change, it fails on the split
+                                                of the held write and on the partner read's completions
+``mps_change_in_flight_16_credits``   pass      3,880 cycles, 9 s
+``malformed_after_mps_change``        pass      3 Malformed of 9 writes, 2.1 us simulated, 1 s
+``mps_change_queued_writes``          pass      AWs taken at cycles 50 to 53, change at cycle 251, limits kept 512,
+                                                512, 512 and 128 bytes. Expecting 128 for the third fails
+``cpl_wait_5000_writes``              pass      6,500 writes retired behind 200 held reads by cycle 13,127,
+                                                44.8 us simulated, 55 s
+``cpl_wait_writes_stop``              pass      49.3 us simulated, 60 s
+``cpl_wait_one_id``                   pass      49.3 us simulated, 41 s
+====================================  ========  ====================================================================
+
+After the response ranking, the write decode point, the received read's limit and the third term of the containment bound were written into the specifications, the tests that check them, and a new test of ``CPL_TIMEOUT`` at 0, were run on their suite seeds with ``-k`` on the same design, and all passed. The following table gives their outcome.
+
+====================================  ========  ====================================================================
+Test                                  Outcome   Note
+====================================  ========  ====================================================================
+``ctm_owed_*`` (five tests)           pass      Ends 185, 231, 200 and 1,026 cycles after T0 as before, and 5,164
+                                                with gaps. The 10 out-of-window reads taken with DL_Up low outside
+                                                containment (7, 2 and 1 in three tests) all got SLVERR
+``ctm_stream_*`` (three tests)        pass      Ends 248, 9 and 9 cycles after T0. No request was taken after T0
+                                                in any of the seven tests with a bound, so the third term was 0
+``mps_change_queued_writes``          pass      Limits 512, 512, 512 and 128 bytes, each from the model's decode
+                                                cycle. Expecting 128 bytes for the third write fails
+``mps_change_in_flight``,             pass      Every partner read's completions match the exact split
+``mps_change_in_flight_16_credits``
+``mps_change_read_ar_held``           pass      Largest completion payload 512 bytes for the read held at its AR
+                                                and 128 for the next. Expecting 128 for the held read fails
+``cpl_timeout_off``                   pass      With ``CPL_TIMEOUT`` at 0 a read held 6 ticks at the partner gets
+                                                OKAY with the endpoint's data and no timeout is counted. With 2
+                                                ticks written instead, the read is answered while held and the
+                                                test fails
+====================================  ========  ====================================================================
+
+The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (commits 359413c and 8d752ca, which have the same RTL, where they took 44 s to 64 s each and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
