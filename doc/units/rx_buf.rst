@@ -310,7 +310,7 @@ Parameter           Full size    Reduced      Allowed
 ``PQ_HDRS``         64           16           Power of two, 16 to 64
 ``PQ_BYTES``        16,384       16,384       Power of two, 512 to 16,384
 ``NPQ_HDRS``        64           16           Power of two, 16 to 64
-``CPLQ_HDRS``       512          256          One per 64 bytes of the ring, up to 1,024
+``CPLQ_HDRS``       512          512          512 to 1,024
 ``CPL_RING_BYTES``  32,768       16,384       Power of two, 8,192 to 32,768
 ==================  ===========  ===========  ==========================================
 
@@ -325,8 +325,12 @@ The stamp ageing of section 5.1 is unchanged, and ``PQ_HDRS`` + 2 must stay
 within a sixteenth of the stamp range for its bound to hold.
 
 A size outside the allowed range stops elaboration with a message. The lower
-limit of the completion ring is the largest reservation of one read
-(511 granules). The posted ring keeps its 128 rows in the reduced build
+limit of the completion ring is the range of the 9-bit granule count of a
+reservation (512 granules). The completion header queue keeps its full
+depth at every size, because no credit covers it. Short reads split on the
+RCB give completions of one DW, which arrive at up to 3.6 a cycle while the
+tracker takes one a cycle, and 512 entries hold the backlog of the 256 tags
+answered back to back. The posted ring keeps its 128 rows in the reduced build
 because a smaller ring would have a single row of register files per bank,
 and the reduced build is meant to exercise every structure of the full size.
 The completion header queue keeps its eight banks of 128 rows at every size.

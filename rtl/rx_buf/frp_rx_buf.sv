@@ -93,9 +93,11 @@ module frp_rx_buf
     $error("frp_rx_buf: CPL_RING_BYTES %0d is not a power of two from %0d to %0d",
            CPL_RING_BYTES, GRANULE_BYTES * 2 ** CPL_GRAN_W, frp_pkg::CPL_RING_BYTES);
   end
-  if (CPLQ_HDRS * RCB_BYTES < CPL_RING_BYTES || CPLQ_HDRS > 1024) begin : g_bad_cplq_hdrs
-    $error("frp_rx_buf: CPLQ_HDRS %0d is below one per RCB of the ring or above 1024",
-           CPLQ_HDRS);
+  // No credit covers the completion headers, and small completions of short
+  // reads arrive faster than the tracker takes them, whatever the ring's size.
+  // The full depth holds the worst burst, so no size goes below it.
+  if (CPLQ_HDRS < frp_pkg::CPLQ_HDRS || CPLQ_HDRS > 1024) begin : g_bad_cplq_hdrs
+    $error("frp_rx_buf: CPLQ_HDRS %0d is outside %0d to 1024", CPLQ_HDRS, frp_pkg::CPLQ_HDRS);
   end
 
   logic clear;
@@ -185,7 +187,7 @@ module frp_rx_buf
     return less[0] || same[0];
   endfunction
 
-  // (tail - free) mod 2^width <= 2^(width - 1), a ring of half the pointer range
+  // (tail - free) mod 2^width <= 2^(width - 1), a ring of half the compare range
   function automatic logic ring_fit(input logic [CMP_W-1:0] tail, input logic [CMP_W-1:0] free,
                                     input int unsigned width);
     logic [CMP_W-1:0] low_mask;
@@ -204,9 +206,16 @@ module frp_rx_buf
     return a[width-1] ^ b[width-1] ^ !at_most(b & low_mask, a & low_mask);
   endfunction
 
-  if ((P_GRANULES != 2 ** (P_PTR_W - 1)) || (RING_GRANULES != 2 ** (C_PTR_W - 1))
+  // A ring smaller than the full size keeps full-width pointers and uses their
+  // low bits, so its room is compared over the ring's own width. The used
+  // count never reaches twice the ring, so the low bits hold it exactly.
+  localparam int unsigned P_FIT_W = $clog2(P_GRANULES) + 1;
+  localparam int unsigned C_FIT_W = $clog2(RING_GRANULES) + 1;
+
+  if ((P_GRANULES != 2 ** (P_FIT_W - 1)) || (RING_GRANULES != 2 ** (C_FIT_W - 1))
+      || (P_FIT_W > P_PTR_W) || (C_FIT_W > C_PTR_W)
       || (C_PTR_W > CMP_W) || (FC_DATA_W > CMP_W)) begin : g_bad_ring
-    $error("frp_rx_buf: each ring must hold half its pointer range");
+    $error("frp_rx_buf: each ring must be a power of two within its pointer range");
   end
 
   // A TLP is written only if all of its payload fits below the oldest unread
@@ -232,8 +241,8 @@ module frp_rx_buf
     for (int unsigned index = 0; index < SEGS; index++) begin
       unique case (seg[index].ring)
         RING_P:   seg_fit[index] = ring_fit(CMP_W'(P_PTR_W'(seg[index].tail)), CMP_W'(p_free_ptr_q),
-                                            P_PTR_W);
-        RING_CPL: seg_fit[index] = ring_fit(CMP_W'(seg[index].tail), CMP_W'(release_q), C_PTR_W);
+                                            P_FIT_W);
+        RING_CPL: seg_fit[index] = ring_fit(CMP_W'(seg[index].tail), CMP_W'(release_q), C_FIT_W);
         default:  seg_fit[index] = 1'b1;
       endcase
       if (index == 0) begin
@@ -267,8 +276,8 @@ module frp_rx_buf
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       logic p_room;
       logic c_room;
-      p_room = ring_fit(CMP_W'(P_PTR_W'(tlp_end[slot].tail)), CMP_W'(p_free_ptr_q), P_PTR_W);
-      c_room = ring_fit(CMP_W'(tlp_end[slot].tail), CMP_W'(release_q), C_PTR_W);
+      p_room = ring_fit(CMP_W'(P_PTR_W'(tlp_end[slot].tail)), CMP_W'(p_free_ptr_q), P_FIT_W);
+      c_room = ring_fit(CMP_W'(tlp_end[slot].tail), CMP_W'(release_q), C_FIT_W);
       p_fit[slot] = tlp_end[slot].carried ? open_fit_q : p_room;
       c_fit[slot] = tlp_end[slot].carried ? open_fit_q : c_room;
     end

@@ -3,10 +3,11 @@
 # =============================================================================
 
 # Parameters of frp_root_port and frp_rx_buf. The reduced build halves the
-# completion ring and quarters the posted and non-posted header queues. The
+# completion ring and quarters the posted and non-posted header queues, and
+# keeps the completion header queue whole, because no credit covers it. The
 # posted ring keeps its 128 rows, the fewest that still take two rows of
 # register files per bank.
-REDUCED_PARAMS := PQ_HDRS=16 PQ_BYTES=16384 NPQ_HDRS=16 CPLQ_HDRS=256 CPL_RING_BYTES=16384
+REDUCED_PARAMS := PQ_HDRS=16 PQ_BYTES=16384 NPQ_HDRS=16 CPL_RING_BYTES=16384
 
 # SIZE=reduced builds lint, elab and synth-unit with them. The layout of the
 # receive buffers always uses the reduced build.
