@@ -382,7 +382,7 @@ A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FA
 
 During containment the AXI slave takes addresses only in open cycles, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
 
-Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0 plus one cycle for each W beat that writes accepted before T0 still owe at T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The second term is at most 1,024 cycles, for four bursts of 256 beats accepted before containment and not yet written. A request taken in an open cycle after T0 holds the outbound side until its own burst has passed, so the bound adds one cycle for each beat of the longest burst (W beats of a write, R beats of a read) accepted on the AXI slave after T0, at most 256.
+Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0 plus one cycle for each W beat that writes accepted before T0 still owe at T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The second term is at most 1,024 cycles, for four bursts of 256 beats accepted before containment and not yet written.
 
 An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 

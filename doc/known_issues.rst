@@ -76,7 +76,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
-- The third term of the containment bound (Interface Specification, section 9), one cycle for each beat of the longest burst taken in an open cycle after T0, rests on reasoning. It was not shown whether the first term alone would cover it, and no test is shown to take a long burst after T0.
+- A burst of up to 256 beats taken in an open cycle after T0 holds the outbound side until it has passed, and the containment bound of the Interface Specification (section 9) counts only the W beats owed by writes accepted before T0. If the drain takes most of the 1,024 cycles, such a burst could end containment after the stated bound. Found by reasoning, not shown by a test, and no test takes a long burst after T0.
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.

@@ -364,7 +364,7 @@ Test                             Checks                                         
                                  exactly one response with an allowed code
 ===============================  ==================================================================  ===========================
 
-Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat and one for each beat of the longest burst accepted after T0, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
 Every read must get as many R beats as its ARLEN gives, the last with RLAST.
 

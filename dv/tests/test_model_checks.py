@@ -129,11 +129,6 @@ def test_deadline_adds_owed_beats():
     assert containment.end_deadline(100, 130, 17) == 130 + end + 17
 
 
-def test_deadline_adds_longest_late_burst():
-    end = containment.END_MAX_CYCLES
-    assert containment.end_deadline(100, 130, 17, 256) == 130 + end + 17 + 256
-
-
 # =============================================================================
 # Outbound decode
 # =============================================================================

@@ -8,7 +8,6 @@ SETTLE_CYCLES = 4
 COUNT_MAX = 0xFFFF
 END_MAX_CYCLES = 1024
 OWED_MAX_BEATS = 1024
-LATE_MAX_BEATS = 256
 
 IDLE, DRAIN, RELEASE = "IDLE", "DRAIN", "RELEASE"
 
@@ -111,13 +110,11 @@ def owed_w_beats(writes, w_beats, t0):
     return max(0, accepted - taken)
 
 
-def end_deadline(link_low_cycle, last_write_b_cycle=None, owed_beats=0, late_beats=0):
+def end_deadline(link_low_cycle, last_write_b_cycle=None, owed_beats=0):
     """Last cycle in which containment may still be active.
 
-    The bound counts from T0 and adds one cycle for each W beat owed at T0
-    and one for each beat of the longest burst accepted after T0 (late_beats,
-    at most 256). It holds while the fabric takes every R and B beat and
-    offers the owed W beats without gaps, whatever addresses it offers on
-    the AXI slave.
+    The bound counts from T0 and adds one cycle for each W beat owed at T0.
+    It holds while the fabric takes every R and B beat and offers the owed W
+    beats without gaps, whatever addresses it offers on the AXI slave.
     """
-    return bound_start(link_low_cycle, last_write_b_cycle) + END_MAX_CYCLES + owed_beats + late_beats
+    return bound_start(link_low_cycle, last_write_b_cycle) + END_MAX_CYCLES + owed_beats

@@ -192,7 +192,7 @@ def containment_bound(ids, rise, fall):
     owed = containment.owed_w_beats(writes, ids.w, t0)
     late_bursts = [beats for cycle, _, beats in ids.aw + ids.ar if t0 <= cycle < fall]
     longest_late = max(late_bursts, default=0)
-    deadline = containment.end_deadline(link_low, last_b, owed, longest_late)
+    deadline = containment.end_deadline(link_low, last_b, owed)
 
     # the conditions of the bound: W beats of accepted writes without gaps,
     # and every R and B beat taken, from T0 to the end
@@ -223,9 +223,7 @@ def check_bound(tb, bound, name):
         f"first {bound.w_gaps[0]}"
     assert bound.owed <= containment.OWED_MAX_BEATS, \
         f"{bound.owed} W beats owed at T0, more than {containment.OWED_MAX_BEATS}"
-    assert bound.longest_late <= containment.LATE_MAX_BEATS, \
-        f"a burst of {bound.longest_late} beats accepted after T0"
-    allowed = containment.END_MAX_CYCLES + bound.owed + bound.longest_late
+    allowed = containment.END_MAX_CYCLES + bound.owed
     tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, T0 %d, %d W beats owed, "
                 "end %d cycles after T0, bound %d, writes of %s beats accepted after T0, "
                 "longest burst after T0 %d beats",
@@ -234,7 +232,8 @@ def check_bound(tb, bound, name):
     record(tb, name, bound.fall - bound.t0, "cycles", f"<= {allowed}")
     assert bound.fall <= bound.deadline, \
         f"containment ended {bound.fall - bound.t0} cycles after T0 (cycle {bound.t0}), " \
-        f"bound {allowed} with {bound.owed} W beats owed and {bound.longest_late} after T0"
+        f"bound {allowed} with {bound.owed} W beats owed, longest burst after T0 " \
+        f"{bound.longest_late} beats"
 
 
 # =============================================================================
