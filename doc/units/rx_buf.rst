@@ -276,7 +276,8 @@ The queue outputs are listed in the following table.
        count once aged (section 5.1)
    * - ``cq_o``
      - completion header, ``granule`` of its first data granule
-     - posted TLPs queued before it
+     - posted TLPs queued before it, or ``STAMP_AGE`` behind the posted
+       count once aged (section 5.2)
 
 The payload stream runs independently of ``pq_o`` and may lead it. Payload
 beats are read one per cycle into a four-entry FIFO. The reader takes each
@@ -310,6 +311,65 @@ own stamp, less than ``STAMP_AGE`` behind the posted count. The bridge therefore
 stamp well inside the half range that its compare resolves. The assertion
 ``a_rxb_np_stamp_recent`` checks this bound on every request that leaves. In
 containment and at ``ctm_i.clear`` the counter is cleared with the queue.
+
+5.2 Completion Stamp Ageing
+---------------------------
+
+A completion waits in its queue while the tracker's chunk ring is full, and
+the ring stays full for as long as the fabric holds ``s_axi_rready`` low.
+Posted TLPs keep arriving and retiring meanwhile, so a completion's stamp
+would fall a whole stamp range behind the posted count like a request's. The
+completion queue is 512 entries of banked RAM with one read port, so it is
+not searched. Marks are taken instead.
+
+Every ``CPL_MARK_GAP`` (512) posted TLPs a mark records the completions then
+queued and the posted count. Every completion a mark counts has a stamp at
+or behind the mark's count. Pops lower the count of every open mark. Once
+the oldest mark is ``STAMP_AGE`` behind the posted count, its count becomes
+the number of aged completions at the head, and the mark is closed. Up to
+``CPL_MARKS`` (3) marks are open. A new mark is due only when the newest is
+512 old, and three open marks then span at least 1,536, so the oldest has
+already closed. Both constants are derived from ``STAMP_W``.
+
+A completion is counted by the first mark taken after it arrives, at most
+512 plus five posted TLPs after its stamp, and that mark closes at most
+1,280 plus five later. A completion is therefore known aged before its stamp
+is 1,807 behind the posted count, short of the 2,048 at which the tracker's
+compare would wrap. Until then its own stamp is read correctly. A head that
+is known aged, or whose own stamp is ``STAMP_AGE`` or more behind as it
+leaves, leaves with the stamp ``p_count_q - STAMP_AGE`` as a request does.
+The tracker sees it as ordered on entry and keeps that in a flag (Outbound
+Tracker, section 4.1). An aged completion owes no posted TLP, so it never
+waits for a posted TLP received after it.
+
+The following assertions check the marks.
+
+==============================  ==============================================================
+Assertion                       Check
+==============================  ==============================================================
+``a_rxb_cq_stamp_recent``       Every completion leaves at most ``STAMP_AGE`` behind the count
+``a_rxb_cpl_aged_range``        The aged count never passes the oldest mark or the queue
+``a_rxb_cpl_mark_room``         A mark is never due with every mark open and none closing
+``a_rxb_cpl_mark_young``        The oldest mark is never more than ``STAMP_AGE`` + 4 old
+``a_rxb_cpl_mark_gap``          The newest mark is never more than ``CPL_MARK_GAP`` + 4 old
+``a_rxb_cpl_cover_bound``       ``CPL_MARK_GAP + STAMP_AGE + 15`` is less than half the range
+==============================  ==============================================================
+
+The marks run through containment, because the completion queue is not
+flushed then, and are cleared with the queue at ``ctm_i.clear``.
+
+5.3 Other Wrapping Compares
+---------------------------
+
+The commit's receiver overflow check reads the sign of the available
+credits less the credits of the beat. The available credits are the
+allocated count less the received count, at most the 64 headers and 1,024
+data credits advertised. A beat carries at most five TLPs of at most 256
+data credits each, so the difference lies between -5 and 64 headers and
+between -1,280 and 1,024 data credits, inside half of the 8-bit and 12-bit
+ranges. The ageing compares
+above take the unsigned difference of the posted count and a stamp or mark,
+which stays below 4,096 for as long as it is compared.
 
 6 Credits
 =========
@@ -431,4 +491,5 @@ Cover point                      Event
 ``cov_rx_posted_full``           The posted queue holds 64 headers, or no posted credit is left
 ``cov_rx_overflow``              A receiver overflow is detected
 ``cov_rx_cpl_refused``           A completion that passed the check is refused at the commit
+``cov_rx_cpl_aged``              A completion leaves the queue with the aged count above zero
 ===============================  ==============================================================

@@ -28,6 +28,12 @@ package frp_rx_buf_pkg;
   // bridge stages hold PQ_HDRS + 2 more.
   localparam int unsigned STAMP_AGE = 2 ** (STAMP_W - 2) + 2 ** (STAMP_W - 4);
 
+  // Completion queue marks, one each CPL_MARK_GAP posted TLPs. The oldest
+  // mark has reached STAMP_AGE whenever CPL_MARKS are open and a new one is
+  // due, so CPL_MARKS never overflow.
+  localparam int unsigned CPL_MARK_GAP = 2 ** (STAMP_W - 3);
+  localparam int unsigned CPL_MARKS = (STAMP_AGE + CPL_MARK_GAP - 1) / CPL_MARK_GAP;
+
   typedef enum logic [1:0] {
     RING_NONE,
     RING_P,
