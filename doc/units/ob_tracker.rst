@@ -447,6 +447,48 @@ and ``err_o[ERR_UNEXP_CPL]`` pulses once a cycle while the count is not
 zero, so each one is counted once. The header log output takes this stage's
 header, or otherwise the one on ``cpl_log_i``.
 
+4.1 Completion Order
+--------------------
+
+A completion without RO may reach R only after every inbound posted TLP
+received before it has retired. Its stamp, the posted count at its arrival,
+is compared with ``p_retired`` by taking the 12-bit difference and reading
+its sign, which is exact only while the two lie within 2,048 of each other.
+The entry keeps the stamp of its last completion and an ordered flag, and
+the flag, once set, stands until a later completion of the same entry brings
+a new stamp.
+
+A completion can wait in three places: the completion queue of the receive
+buffers, the entry and the R walker. The receive buffers age a completion
+that waits in their queue, so it arrives at most ``STAMP_AGE`` (1,280)
+behind the posted count (Receive Buffers, section 5.2). Its stamp is
+compared as it is written into the entry, and the result is the ordered
+flag. An aged completion is always ordered there. A completion whose stamp
+is still ahead of ``p_retired`` is at most 1,090 ahead, because the bridge
+issues no more than 1,024 posted TLPs past a write that is owed a B and the
+posted queue and bridge stages hold 66 more. The scan visits the entry every
+256 cycles and sets the flag once ``p_retired`` has reached the stamp.
+``p_retired`` can jump by at most 1,024 in a cycle and then rises by at most
+one a cycle, so it is at most 1,281 past the stamp when the scan arrives.
+The R walker reads the flag or the live compare of the entry it waits on,
+and both are exact within that bound. No completion therefore reads a
+wrapped gap, however long the fabric holds ``s_axi_rready`` low.
+
+The following assertions check the completion order.
+
+==========================  ==================================================================
+Assertion                   Check
+==========================  ==================================================================
+``a_rd_stays_ordered``      A walked entry found ordered stays ordered until a new stamp
+``a_ordered_needs_stamp``   No entry is flagged ordered without a stamp
+==========================  ==================================================================
+
+The timeout scan subtracts the 16-bit tick of an entry from the current
+tick. The tick advances once every 1,024 cycles and the scan visits each
+entry every 256 cycles, so the scan sees every elapsed value, and a 16-bit
+``cpl_timeout`` or ``quarantine`` is reached before the difference can
+wrap.
+
 5 Completion ring
 =================
 
@@ -489,9 +531,8 @@ that follows the rules always finds its space.
 
 The R side walks the read bursts in request order. For each entry it waits
 for the outcome and, if the entry has data and no RO attribute, for
-``p_retired`` to reach the stamp of its last completion. The stamp check is
-made for the entry being walked and is also latched by the timeout scan, so
-a long R stall cannot wrap the 12-bit compare.
+``p_retired`` to reach the stamp of its last completion, through the
+entry's ordered flag or its live compare (section 4.1).
 
 Each walk step issues one ring read of up to 32 DWs that stays inside one
 chunk, one 128-byte line and one ring read. Two cycles later the data is

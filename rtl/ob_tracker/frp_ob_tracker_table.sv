@@ -420,6 +420,16 @@ module frp_ob_tracker_table
   logic [TAG_IDX_W-1:0] alloc_index;
   logic [          1:0] alloc_gen;
 
+  // A completion's order is taken as it enters, while its stamp is at most
+  // STAMP_AGE behind the retired count, and is then kept in ordered_q. A stamp
+  // still ahead is caught by the scan before the count can pass it by half
+  // the stamp range.
+  logic [STAMP_W-1:0] c_stamp_gap;
+  logic               c_stamp_ordered;
+
+  assign c_stamp_gap     = p_retired_i - cpl_q.stamp;
+  assign c_stamp_ordered = !c_stamp_gap[STAMP_W-1];
+
   assign alloc_index = tag_index_o;
   assign alloc_gen   = tag_gen_o;
 
@@ -521,7 +531,7 @@ module frp_ob_tracker_table
             chunks_q[i] <= chunks_q[i] + 1'b1;
             if (!c_ro) begin
               stamp_valid_q[i] <= 1'b1;
-              ordered_q[i]     <= 1'b0;
+              ordered_q[i]     <= c_stamp_ordered;
             end
           end
           if (c_outcome) begin
@@ -648,6 +658,16 @@ module frp_ob_tracker_table
   `FRP_ASSERT(a_free_count, 32'(free_count) <= 32'(fresh_q))
   `FRP_ASSERT(a_gen_nonzero, (alloc_i && cfg_i.tag10_en) |-> (alloc_gen != 2'b00))
   `FRP_ASSERT_KNOWN(a_cq_known, cq_valid_i)
+
+  // A read found ordered stays ordered until its entry takes a new stamp
+  logic rd_restamp;
+
+  assign rd_restamp = c_we && c_append && !c_ro && (c_index == rd_index_i);
+
+  `FRP_ASSERT(a_rd_stays_ordered,
+              (rd_ordered_o && !rd_restamp && !clear_i && !contain_i && busy_q[rd_index_i])
+              |=> (rd_ordered_o || $changed(rd_index_i) || !busy_q[rd_index_i]))
+  `FRP_ASSERT(a_ordered_needs_stamp, (ordered_q & ~stamp_valid_q) == '0)
 
   // Completion stage on the entry under the scan, with its timeout due
   logic s_meet;
