@@ -70,6 +70,22 @@ A passing UpdateFC may also lower the limit, as long as the limit stays at or ab
 
 The unit counts posted TLPs in (accepted into the posted queue) and out (picked). A non-posted request or completion records the count in at its arrival as its stamp. It may be picked when the count out minus its stamp, taken as a signed 12-bit number, is zero or more. A posted TLP accepted in the same cycle as a non-posted request or completion is not counted as ahead of it. Posted TLPs are never held by non-posted requests or completions, because the arbiter only chooses among eligible heads.
 
+The signed compare is exact only while the count out lies within 2,048 of the stamp. A request can wait at the head of its queue for non-posted credits, and a completion for completion credits, while posted TLPs go on being sent, so the count out could pass its stamp by a whole stamp range, and the entry would then wait for posted TLPs queued after it. Each of the two queues therefore takes marks. A mark records the entries then queued and the count in. Once the count out reaches the mark's count, those entries are ordered, their number is kept in ``np_ordered_q`` or ``cpl_ordered_q`` and lowered by each pop, and the next mark is taken in the following cycle. An entry counted there is ordered whatever its stamp reads. An entry is counted by a mark taken no later than the count out reaching its stamp, and that mark closes when the count out has passed the stamp by at most the 131 posted TLPs the queue and its prefetch hold and two more, so every stamp that is still compared is read correctly. The count out only rises, so an entry found ordered stays ordered until it leaves.
+
+The following assertions check the marks.
+
+============================  ======================================================================
+Assertion                     Check
+============================  ======================================================================
+``a_txq_np_ordered_range``    The ordered count never exceeds the entries in the non-posted queue
+``a_txq_cpl_ordered_range``   The ordered count never exceeds the entries in the completion queue
+``a_txq_mark_near``           An open non-posted mark is never more than 133 ahead of the count out
+``a_txq_np_stays_ordered``    An ordered non-posted head stays ordered until it is popped
+``a_txq_cpl_stays_ordered``   An ordered completion head stays ordered until it is popped
+============================  ======================================================================
+
+The credit gates of section 3 use the modular rule of the specification, which a partner keeping to the flow control rules never carries past half the counter range. An offer that would do so is an ERR_FCPE (section 3).
+
 4.2 Relaxed Ordering and IDO
 ----------------------------
 

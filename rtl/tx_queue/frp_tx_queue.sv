@@ -355,12 +355,19 @@ module frp_tx_queue
   logic               np_order_ok;
   logic               cpl_order_ok;
 
+  localparam int unsigned NP_CNT_W = $clog2(NP_HDRS + 1);
+  localparam int unsigned CPL_CNT_W = $clog2(CPL_HDRS + 1);
+
+  logic [ NP_CNT_W-1:0] np_ordered_q;
+  logic [CPL_CNT_W-1:0] cpl_ordered_q;
+
   // Sent minus stamp is negative while a posted TLP queued before the entry
-  // has not been picked.
+  // has not been picked. An entry counted in np_ordered_q or cpl_ordered_q
+  // is ordered whatever its stamp reads (Order marks below).
   assign np_ahead = p_sent_q - np_head.stamp;
   assign cpl_ahead = p_sent_q - cpl_head.stamp;
-  assign np_stamp_ok = !np_ahead[STAMP_W-1];
-  assign cpl_stamp_ok = !cpl_ahead[STAMP_W-1];
+  assign np_stamp_ok = (np_ordered_q != '0) || !np_ahead[STAMP_W-1];
+  assign cpl_stamp_ok = (cpl_ordered_q != '0) || !cpl_ahead[STAMP_W-1];
 
   // Every outbound posted TLP carries the root as requester, so an entry can
   // pass them by IDO only if its own ID differs from the root ID and no queued
@@ -485,6 +492,93 @@ module frp_tx_queue
       p_queued_q  <= p_queued_q + STAMP_W'(p_push);
       p_sent_q    <= p_pop ? p_sent_step : p_sent_q;
       p_foreign_q <= p_pop_foreign ? p_foreign_out : p_foreign_in;
+    end
+  end
+
+  // ===========================================================================
+  // Order marks
+  // ===========================================================================
+
+  // A request or completion can wait at its head for credits while posted
+  // TLPs go on being sent, so its stamp would fall a whole stamp range behind
+  // the sent count. A mark records the entries queued and the queued count.
+  // Once the sent count reaches the mark, those entries are ordered and are
+  // counted as such from the head, and the next mark is taken. An entry is
+  // covered before the sent count passes its stamp by more than the posted
+  // queue holds, so its stamp is read correctly until then.
+  logic                 np_mark_valid_q;
+  logic [ NP_CNT_W-1:0] np_mark_count_q;
+  logic [  STAMP_W-1:0] np_mark_stamp_q;
+  logic [ NP_CNT_W-1:0] np_count_q;
+  logic [  STAMP_W-1:0] np_mark_gap;
+  logic                 np_mark_ripe;
+  logic                 cpl_push;
+  logic                 cpl_mark_valid_q;
+  logic [CPL_CNT_W-1:0] cpl_mark_count_q;
+  logic [  STAMP_W-1:0] cpl_mark_stamp_q;
+  logic [CPL_CNT_W-1:0] cpl_count_q;
+  logic [  STAMP_W-1:0] cpl_mark_gap;
+  logic                 cpl_mark_ripe;
+
+  assign cpl_push      = ib_cpl_valid_i && ib_cpl_ready_o;
+  assign np_mark_gap   = p_sent_q - np_mark_stamp_q;
+  assign np_mark_ripe  = np_mark_valid_q && !np_mark_gap[STAMP_W-1];
+  assign cpl_mark_gap  = p_sent_q - cpl_mark_stamp_q;
+  assign cpl_mark_ripe = cpl_mark_valid_q && !cpl_mark_gap[STAMP_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_count_q       <= '0;
+      np_ordered_q     <= '0;
+      np_mark_valid_q  <= 1'b0;
+      np_mark_count_q  <= '0;
+      np_mark_stamp_q  <= '0;
+      cpl_count_q      <= '0;
+      cpl_ordered_q    <= '0;
+      cpl_mark_valid_q <= 1'b0;
+      cpl_mark_count_q <= '0;
+      cpl_mark_stamp_q <= '0;
+    end else if (clear) begin
+      np_count_q       <= '0;
+      np_ordered_q     <= '0;
+      np_mark_valid_q  <= 1'b0;
+      np_mark_count_q  <= '0;
+      np_mark_stamp_q  <= '0;
+      cpl_count_q      <= '0;
+      cpl_ordered_q    <= '0;
+      cpl_mark_valid_q <= 1'b0;
+      cpl_mark_count_q <= '0;
+      cpl_mark_stamp_q <= '0;
+    end else begin
+      // Non-posted queue
+      np_count_q <= np_count_q + NP_CNT_W'(np_push) - NP_CNT_W'(np_pop);
+      if (np_mark_ripe) begin
+        np_ordered_q    <= np_mark_count_q - NP_CNT_W'(np_pop && (np_mark_count_q != '0));
+        np_mark_valid_q <= 1'b0;
+      end else begin
+        np_ordered_q    <= np_ordered_q - NP_CNT_W'(np_pop && (np_ordered_q != '0));
+        np_mark_count_q <= np_mark_count_q - NP_CNT_W'(np_pop && (np_mark_count_q != '0));
+      end
+      if (!np_mark_valid_q) begin
+        np_mark_valid_q <= 1'b1;
+        np_mark_count_q <= np_count_q - NP_CNT_W'(np_pop);
+        np_mark_stamp_q <= p_queued_q;
+      end
+
+      // Completion queue
+      cpl_count_q <= cpl_count_q + CPL_CNT_W'(cpl_push) - CPL_CNT_W'(cpl_pop);
+      if (cpl_mark_ripe) begin
+        cpl_ordered_q    <= cpl_mark_count_q - CPL_CNT_W'(cpl_pop && (cpl_mark_count_q != '0));
+        cpl_mark_valid_q <= 1'b0;
+      end else begin
+        cpl_ordered_q    <= cpl_ordered_q - CPL_CNT_W'(cpl_pop && (cpl_ordered_q != '0));
+        cpl_mark_count_q <= cpl_mark_count_q - CPL_CNT_W'(cpl_pop && (cpl_mark_count_q != '0));
+      end
+      if (!cpl_mark_valid_q) begin
+        cpl_mark_valid_q <= 1'b1;
+        cpl_mark_count_q <= cpl_count_q - CPL_CNT_W'(cpl_pop);
+        cpl_mark_stamp_q <= p_queued_q;
+      end
     end
   end
 
@@ -660,6 +754,19 @@ module frp_tx_queue
   `FRP_ASSERT(a_txq_np_done_queued, done_valid |-> np_queued_q[done_index])
   `FRP_ASSERT(a_txq_np_cancel_skip, grant[FC_NP] |-> !np_cancelled)
   `FRP_ASSERT(a_txq_p_foreign_range, p_foreign_q <= PENDING_W'(P_HDRS + PREFETCH))
+  `FRP_ASSERT(a_txq_np_ordered_range, np_ordered_q <= np_count_q)
+  `FRP_ASSERT(a_txq_cpl_ordered_range, cpl_ordered_q <= cpl_count_q)
+  `FRP_ASSERT(a_txq_np_count_empty, (np_count_q == '0) |-> !np_head_valid)
+  `FRP_ASSERT(a_txq_cpl_count_empty, (cpl_count_q == '0) |-> !cpl_head_valid)
+  `FRP_ASSERT(a_txq_mark_near,
+              32'(STAMP_W'(np_mark_stamp_q - p_sent_q)) <= P_HDRS + PREFETCH + 2
+              || !np_mark_gap[STAMP_W-1])
+
+  // An ordered head stays ordered until it leaves
+  `FRP_ASSERT(a_txq_np_stays_ordered,
+              (np_head_valid && np_stamp_ok && !np_pop && !clear) |=> np_stamp_ok)
+  `FRP_ASSERT(a_txq_cpl_stays_ordered,
+              (cpl_head_valid && cpl_stamp_ok && !cpl_pop && !clear) |=> cpl_stamp_ok)
 
   // A non-posted request or completion passes an older posted TLP only by RO
   // or IDO, and an IDO completion never passes the root's own posted TLP,
