@@ -66,6 +66,8 @@ Bad LCRC, or error flag with other LCRC    Drop, Nak owed unless NAK_SCHEDULED  
 Error flag and inverted LCRC (nullified)   Drop silently, no sequence change                ``ERR_NULLIFIED``
 =========================================  ===============================================  ==================
 
+The duplicate window reads the 12-bit difference against half the sequence range, as the PCI Express Base Specification (section 3.6.3) does. It cannot misread a sequence number from a partner that keeps to the specification, because a transmitter never holds 2,048 or more unacknowledged TLPs.
+
 Outside DL_Active every TLP is dropped with no Ack, Nak or error pulse, which includes TLPs sent by a partner that is ahead of this side in DL_Init. ``rx_tlp_seen_o`` still pulses for a TLP with a good LCRC in any state, for FI2 in link control.
 
 4.2 Ack and Nak Requests

@@ -93,6 +93,11 @@ stored end depends on the buffer room, so the four possible next counts are
 summed beforehand and the stored end only selects one. The assertion
 ``a_unacked_count`` checks the count against the store's sequence number.
 
+The Ack distance (the Ack's sequence number less ACKD_SEQ) is taken as an
+unsigned 12-bit number and compared with ``unacked_q``, which never exceeds
+the 1,024 TLPs of the index. The compare reads no sign, so it cannot wrap,
+and an Ack or Nak from outside the window is dropped.
+
 Every Ack and Nak of a beat is also checked on its own report in
 ``rx_acknak_slots_i``. One is a data link protocol error when its sequence
 number lies outside that range, or when it lies below an earlier Ack or Nak of
