@@ -338,6 +338,9 @@ is 1,807 behind the posted count, short of the 2,048 at which the tracker's
 compare would wrap. Until then its own stamp is read correctly. A head that
 is known aged, or whose own stamp is ``STAMP_AGE`` or more behind as it
 leaves, leaves with the stamp ``p_count_q - STAMP_AGE`` as a request does.
+That stamp moves forward with the posted count while the head waits on
+``cq_ready_i``, so only the header and granule of ``cq_o`` hold until the
+handshake, and the tracker's check ``a_cq_hs`` covers those two.
 The tracker sees it as ordered on entry and keeps that in a flag (Outbound
 Tracker, section 4.1). An aged completion owes no posted TLP, so it never
 waits for a posted TLP received after it.

@@ -680,6 +680,8 @@ module frp_ob_tracker_table
   `FRP_COVER(cov_cpl_meets_timeout, s_meet)
   `FRP_COVER(cov_poisoned_last_at_timeout,
              s_meet && c_sc && !c_malformed && c_poisoned && c_final && c_split)
-  `FRP_ASSERT_HANDSHAKE(a_cq_hs, cq_valid_i, cq_ready_o, cq_i)
+  // The receive buffers move a waiting head's stamp forward once it is aged,
+  // so only the header and granule must hold
+  `FRP_ASSERT_HANDSHAKE(a_cq_hs, cq_valid_i, cq_ready_o, {cq_i.hdr, cq_i.granule})
 
 endmodule
