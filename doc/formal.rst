@@ -392,6 +392,13 @@ keeps it owing. The bound job proves seven (``l_pending``, ``l_aw_owed``,
 step of the order job with the read path counts did not finish within the
 time limit with Yices.
 
+The harness holds the inbound bridge alone, so completions to the root's
+own reads are outside it. Their order rests on the completion queue's stamp
+ageing in the receive buffers and the entry's ordered flag in the outbound
+tracker, neither of which is in any proof. Both are checked by assertions in
+simulation (Receive Buffers, section 5.2, and Outbound Tracker, section
+4.1). The transmit queue's order marks are likewise outside every proof.
+
 5. Containment Flush
 ====================
 
