@@ -37,9 +37,9 @@ Package constant  Full size    Proofs    Read by
 ================  ===========  ========  ======================================
 ``REPLAY_BYTES``  32,768       1,024     Replay tail and wrap jobs
 ``REPLAY_TLPS``   1,024        16        Replay tail and wrap jobs
-``TAGS``          256          4         Tracker job
+``TAGS``          256          4         Tracker and tracker order jobs
 ``M_WR_OUT``      128          4         Posted order and bound jobs
-``STAMP_W``       12           6         Posted order and bound jobs
+``STAMP_W``       12           6         Posted order, bound and tracker order jobs
 ================  ===========  ========  ======================================
 
 The tracker proof with 8 entries and the posted order proof with 12-bit
@@ -300,6 +300,43 @@ out, the table's flags follow the watched life cycle, a quarantine
 started no earlier than the life cycle ended, and a due entry has waited no
 longer than the scan has taken to come round to it.
 
+3.3 Completion Order
+--------------------
+
+The order job (``tracker_order``) adds the completion order of the watched
+entry to the same harness. The retired count is driven as the inbound bridge
+moves it: it never moves backward, never passes an issue count that rises by
+at most one a cycle, and never falls more than ``BEHIND_MAX`` (16 at 6-bit
+stamps, a quarter of the range) behind it. A completion that writes a new
+stamp into the watched entry has it at most ``AGED_MAX`` (20, the narrowed
+``STAMP_AGE``) behind the retired count or ``AHEAD_MAX`` (22) ahead of it,
+which is what the receive buffers and the bridge give (Receive Buffers,
+section 5.2, and Inbound Bridge, section 2.4). The harness keeps the posted
+TLPs that the entry's stamp still owes, a count that stops at zero and stays
+exact however long the entry waits. Clear is held low, so the job covers
+one run between clears, and completions, containment and the lookups are
+otherwise free.
+
+The following table gives the properties.
+
+=====================  ======================================================================
+Property               Statement
+=====================  ======================================================================
+``p_cpl_ordered``      The watched entry reads as ordered on the R side only when its stamp
+                       owes no posted TLP
+``p_cpl_released``     The watched entry reads as ordered on the R side whenever its stamp
+                       owes no posted TLP, so it never waits for one received after it
+=====================  ======================================================================
+
+The job also proves three lemmas: the bridge's lead stays within
+``BEHIND_MAX``, a count above zero equals the gap of the stamp with no
+ordered flag, and an entry that owes nothing and has no flag has a retired
+count at most ``BEHIND_MAX`` plus the cycles since past its stamp and is met
+by the scan within TAGS cycles. With the entry's flag written as 0 on every
+new stamp, as before the entry compare was added, a copy of the table fails
+``l_passed`` three cycles from reset in a 30-cycle bounded run. The job does
+not cover the receive buffers, whose ageing it takes as given.
+
 4. Inbound Posted Order
 =======================
 
@@ -393,11 +430,11 @@ step of the order job with the read path counts did not finish within the
 time limit with Yices.
 
 The harness holds the inbound bridge alone, so completions to the root's
-own reads are outside it. Their order rests on the completion queue's stamp
-ageing in the receive buffers and the entry's ordered flag in the outbound
-tracker, neither of which is in any proof. Both are checked by assertions in
-simulation (Receive Buffers, section 5.2, and Outbound Tracker, section
-4.1). The transmit queue's order marks are likewise outside every proof.
+own reads are outside it. The tracker entry's side of their order is proved
+by the order job of section 3.3. The completion queue's stamp ageing in the
+receive buffers is in no proof and is checked by assertions in simulation
+(Receive Buffers, section 5.2). The transmit queue's order marks are
+likewise outside every proof.
 
 5. Containment Flush
 ====================
@@ -471,7 +508,8 @@ clashes to the sequencer's.
 ==========
 
 The following table gives the jobs and their results, as measured by
-``make formal`` on a two-core share of a loaded machine. A job passes only
+``make formal`` on a two-core share of a loaded machine, and for
+``tracker_order`` by its own job target (``make formal-job-tracker_order``). A job passes only
 when SymbiYosys returns PASS. A failed assertion, an unknown result (a failed
 induction step), an error or a time-out of 600 seconds fails the target. An
 unbounded proof by k-induction holds for every reachable state from reset,
@@ -493,6 +531,8 @@ credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Un
                               12 bits                                         (induction 4)
 tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         38 s    Pass
                proof                                                          (induction 2)
+tracker_order  tracker.sby,   As tracker, 6-bit stamps,   smtbmc, Yices       Unbounded         16 s    Pass
+               order          clear held low                                  (induction 2)
 posted         posted.sby,    Posted and non-posted       smtbmc, Bitwuzla    Unbounded         242 s   Pass
                order          paths, 4 writes, 6-bit
                               stamps

@@ -75,7 +75,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The completion queue of the receive buffers is held only while the tracker's chunk ring reads as full (1,022 of 1,024 slots). The ring's data space is reserved at issue, so reads can hold at most about 768 chunks (512 of 64 bytes and one for each of the other 256 tags), and the ports cannot hold the queue for long. Found by reasoning, not by a test. The completion order no longer depends on this bound, because the queue ages completion stamps (Receive Buffers, section 5.2) and the tracker keeps an ordered flag from the completion's entry (Outbound Tracker, section 4.1). ``test_cpl_hold`` therefore holds the tracker's intake by setting the ring's write slot ahead from the testbench, which is a write to an internal register and not traffic from the ports. On the design before the fix it failed as the 12-bit compare predicts: with the writes going on, a read waited for 1,692 posted writes received after its completion, and with them stopped a read never returned. Both cases pass now.
-- The posted order proof was not extended to completions. The tracker entry's ordered flag and the completion queue's marks are checked by assertions in simulation (``a_rd_stays_ordered``, ``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold`` at one point, five completions passed by 6,505 posted writes.
+- The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold`` at one point, five completions passed by 6,505 posted writes.
 - The transmit queue's order compare of a non-posted request or completion waiting for credits while 2,048 or more outbound posted TLPs were sent wrapped in the same way, and the entry then waited for posted TLPs queued after it. Found by reasoning and fixed by marks in the transmit queue (Transmit Queues, section 4.1). ``test_np_wait`` withholds the partner's non-posted credits while 2,600 writes are sent. On the design before the fix the first waiting read never issued once the credits returned, with the writes stopped or followed by 200 more, and both cases pass now.
 - The mark counts of the completion queue and the transmit queues are checked only by assertions and by the two tests above. The tracker's stability check of ``cq_i`` now leaves out the stamp, which the receive buffers move forward while an aged head waits.
 - The second term of the containment bound of the Interface Specification (section 9), one cycle for each W beat that writes accepted before containment still owe at T0, is not tested. The writes of ``test_ctm_stream`` are of 64 bytes, one W beat each.

@@ -14,6 +14,7 @@ FORMAL_JOBS := replay_tail:replay:tail \
                replay_wrap:replay:wrap \
                credit:credit: \
                tracker:tracker:proof \
+               tracker_order:tracker:order \
                posted:posted:order \
                posted_bound:posted:bound \
                ctm_flush:ctm:flush

@@ -322,6 +322,105 @@ module frp_formal_tracker
     end
   end
 
+`ifdef FRP_TRACKER_ORDER
+
+  // ===========================================================================
+  // Completion order of the watched entry
+  // ===========================================================================
+
+  // The retired count moves as the inbound bridge moves it: never past the
+  // issue count, which rises by at most one a cycle, and never more than
+  // BEHIND_MAX behind it. The lead over the retired count is kept at its
+  // largest. A completion reaches the entry with its stamp at most AGED_MAX
+  // behind the retired count or AHEAD_MAX ahead of it, as the receive buffers
+  // and the bridge bound it. The harness keeps the posted TLPs the entry's
+  // stamp still owes, which stays exact however long the entry waits.
+  localparam int unsigned BEHIND_MAX = 2 ** (STAMP_W - 2);
+  localparam int unsigned AGED_MAX = 2 ** (STAMP_W - 2) + 2 ** (STAMP_W - 4);
+  localparam int unsigned AHEAD_MAX = BEHIND_MAX + 6;
+
+  logic [STAMP_W-1:0] retired_q;
+  logic [STAMP_W-1:0] lead_q;
+  logic [STAMP_W-1:0] step;
+  logic [STAMP_W-1:0] lead_next;
+  logic [STAMP_W-1:0] owed_q;
+  logic [STAMP_W-1:0] owed_now;
+  logic [STAMP_W-1:0] passed_gap;
+  logic [STAMP_W-1:0] entry_ahead;
+  logic [STAMP_W-1:0] entry_behind;
+  logic [TAG_IDX_W:0] since_q;
+  logic               restamp;
+  logic               watch_stamped;
+
+  assign step          = p_retired_i - retired_q;
+  assign lead_next     = ((lead_q + 1'b1 - step) > STAMP_W'(BEHIND_MAX)) ? STAMP_W'(BEHIND_MAX)
+                                                                       : lead_q + 1'b1 - step;
+  assign owed_now      = (owed_q > step) ? owed_q - step : '0;
+  assign restamp       = u_dut.c_we && (u_dut.c_index == watch_i) && u_dut.c_append && !u_dut.c_ro;
+  assign entry_ahead   = u_dut.cpl_q.stamp - p_retired_i;
+  assign entry_behind  = p_retired_i - u_dut.cpl_q.stamp;
+  assign watch_stamped = u_dut.busy_q[watch_i] && u_dut.stamp_valid_q[watch_i];
+  assign passed_gap    = p_retired_i - u_dut.stamp_q[watch_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+      lead_q    <= '0;
+      owed_q    <= '0;
+      since_q   <= '0;
+    end else begin
+      retired_q <= p_retired_i;
+      lead_q    <= lead_next;
+      if (restamp) begin
+        owed_q  <= (entry_ahead <= STAMP_W'(AHEAD_MAX)) ? entry_ahead : '0;
+        since_q <= '0;
+      end else begin
+        owed_q  <= owed_now;
+        since_q <= ((owed_now == '0) && !u_dut.ordered_q[watch_i]) ? since_q + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init_q && rst_ni) begin
+      assume (step <= lead_q + 1'b1);
+      assume (!clear_i);
+      if (restamp) begin
+        assume ((entry_ahead <= STAMP_W'(AHEAD_MAX)) || (entry_behind <= STAMP_W'(AGED_MAX)));
+      end
+    end
+    if (init_q) begin
+      assume (p_retired_i == '0);
+    end
+  end
+
+  // Proved: the entry reads as ordered exactly when its stamp owes nothing
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      p_cpl_ordered : assert (!(watch_stamped && (rd_index_i == watch_i) && rd_ordered)
+          || (owed_now == '0));
+      p_cpl_released : assert (!(watch_stamped && (rd_index_i == watch_i) && (owed_now == '0))
+          || rd_ordered);
+    end
+  end
+
+  // Lemmas: a count above zero is the stamp's exact gap, the flag is kept
+  // only once nothing is owed, and an entry that owes nothing and has no
+  // flag is near the retired count and met by the scan within TAGS cycles.
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      l_lead : assert (lead_q <= STAMP_W'(BEHIND_MAX));
+      l_owed : assert (!watch_stamped || (owed_q == '0)
+          || ((STAMP_W'(u_dut.stamp_q[watch_i] - retired_q) == owed_q)
+              && (owed_q <= STAMP_W'(AHEAD_MAX)) && !u_dut.ordered_q[watch_i]));
+      l_passed : assert (!watch_stamped || (owed_now != '0) || u_dut.ordered_q[watch_i]
+          || ((32'(passed_gap) + 32'(lead_next) <= BEHIND_MAX + 32'(since_q))
+              && (32'(since_q) + 32'(scan_distance) <= TAGS)));
+    end
+  end
+
+`endif
+
   // Lemmas: the table's flags follow the watched life cycle, the watched
   // index is held exactly once, and the free list never overflows.
   always_comb begin

@@ -3,13 +3,17 @@
 # =============================================================================
 
 # proof: unbounded, every property
+# order: unbounded, the completion order of the watched entry as well
 
 [tasks]
 proof
+order
 
 [options]
 proof: mode  prove
 proof: depth 2
+order: mode  prove
+order: depth 2
 timeout 600
 
 [engines]
@@ -17,6 +21,7 @@ smtbmc yices
 
 [script]
 proof: read_slang -DFORMAL -DFRP_NO_ASSERT --top frp_formal_tracker frp_pkg.sv frp_fifo.sv frp_ob_tracker_pkg.sv frp_ob_tracker_table.sv frp_formal_tracker.sv
+order: read_slang -DFORMAL -DFRP_NO_ASSERT -DFRP_TRACKER_ORDER --top frp_formal_tracker frp_pkg.sv frp_fifo.sv frp_ob_tracker_pkg.sv frp_ob_tracker_table.sv frp_formal_tracker.sv
 prep -top frp_formal_tracker
 
 [files]
