@@ -334,8 +334,11 @@ ordered flag, and an entry that owes nothing and has no flag has a retired
 count at most ``BEHIND_MAX`` plus the cycles since past its stamp and is met
 by the scan within TAGS cycles. With the entry's flag written as 0 on every
 new stamp, as before the entry compare was added, a copy of the table fails
-``l_passed`` three cycles from reset in a 30-cycle bounded run. The job does
-not cover the receive buffers, whose ageing it takes as given.
+``l_passed`` three cycles from reset in a 30-cycle bounded run. Without the
+lemmas, the same run reached 11 cycles in its 600 seconds with no failure of
+``p_cpl_released``, whose failure needs the bridge's lead to build up over
+about 16 cycles first. The job does not cover the receive buffers, whose
+ageing it takes as given.
 
 4. Inbound Posted Order
 =======================
