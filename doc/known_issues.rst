@@ -74,12 +74,15 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The credit restart tests (``test_credit_design.restart_*``) were not run against a planted credit fault.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
-- A completion held in the completion queue of the receive buffers while 2,048 or more posted TLPs pass it and retire is not covered by the ageing of non-posted stamps, and its stamp compare in the tracker would wrap and wait for more posted traffic. Found by reasoning. Whether the completion queue can be held that long was not shown.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
 - A burst of up to 256 beats taken in an open cycle after T0 holds the outbound side until it has passed, and the containment bound of the Interface Specification (section 9) counts only the W beats owed by writes accepted before T0. If the drain takes most of the 1,024 cycles, such a burst could end containment after the stated bound. Found by reasoning, not shown by a test, and no test takes a long burst after T0.
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
+- The completion queue of the receive buffers is held only while the tracker's chunk ring reads as full (1,022 of 1,024 slots). The ring's data space is reserved at issue, so reads can hold at most about 768 chunks (512 of 64 bytes and one for each of the other 256 tags), and the ports cannot hold the queue for long. Found by reasoning, not by a test. The completion order no longer depends on this bound, because the queue ages completion stamps (Receive Buffers, section 5.2) and the tracker keeps an ordered flag from the completion's entry (Outbound Tracker, section 4.1). ``test_cpl_hold`` therefore holds the tracker's intake by setting the ring's write slot ahead from the testbench, which is a write to an internal register and not traffic from the ports. On the design before the fix it failed as the 12-bit compare predicts: with the writes going on, a read waited for 1,692 posted writes received after its completion, and with them stopped a read never returned. Both cases pass now.
+- The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold`` at one point, five completions passed by 6,505 posted writes.
+- The transmit queue's order compare of a non-posted request or completion waiting for credits while 2,048 or more outbound posted TLPs were sent wrapped in the same way, and the entry then waited for posted TLPs queued after it. Found by reasoning and fixed by marks in the transmit queue (Transmit Queues, section 4.1). ``test_np_wait`` withholds the partner's non-posted credits while 2,600 writes are sent. On the design before the fix the first waiting read never issued once the credits returned, with the writes stopped or followed by 200 more, and both cases pass now.
+- The mark counts of the completion queue and the transmit queues are checked only by assertions and by the two tests above. The tracker's stability check of ``cq_i`` now leaves out the stamp, which the receive buffers move forward while an aged head waits.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The partner's writes around a change of ``CTRL.mps`` are no larger than either setting, so the Malformed check in the cycles around a change is not tested.
 - ``test_cpl_design.cpl_timeout_off`` holds a read for 6 ticks with ``CPL_TIMEOUT`` at 0 (Register Map, section 4). A longer hold, and a non-posted write with the timeout off, are not tested.
