@@ -56,10 +56,23 @@ module frp_ob_tracker_ring
   logic                  pop_q;
   logic [     END_W-1:0] end_rdata;
 
+  logic                  head_consumed_q;
+  logic                  full_q;
+  logic                  full_d;
+
   assign used = wr_slot_q - rel_slot_q;
   assign slot_o = wr_slot_q[CHUNK_W-1:0];
-  assign full_o = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
-  assign pop = (used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]];
+  assign full_o = full_q;
+  assign pop = (wr_slot_q != rel_slot_q) && head_consumed_q;
+
+  // Full flag for the next count, chosen by the push and the release
+  always_comb begin
+    unique case ({push_i, pop})
+      2'b10:   full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 3));
+      2'b01:   full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 1));
+      default: full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
+    endcase
+  end
 
   // ===========================================================================
   // Chunk end stage
@@ -169,6 +182,34 @@ module frp_ob_tracker_ring
     end
   end
 
+  // The mark of the oldest chunk is kept in a register of its own, so the
+  // release does not wait on a 1,024-way select. A late consume from the R
+  // side only picks between the marks of this slot and the next.
+  logic [CHUNK_W-1:0] rel_next;
+  logic               head_stay;
+  logic               head_step;
+
+  assign rel_next  = rel_slot_q[CHUNK_W-1:0] + 1'b1;
+  assign head_stay = head_consumed_q
+                   || (end_garbage_q && (end_slot_q == rel_slot_q[CHUNK_W-1:0]))
+                   || (consume_i && (consume_slot_i == rel_slot_q[CHUNK_W-1:0]));
+  assign head_step = consumed_q[rel_next]
+                   || (end_garbage_q && (end_slot_q == rel_next))
+                   || (consume_i && (consume_slot_i == rel_next));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_consumed_q <= 1'b0;
+      full_q          <= 1'b0;
+    end else if (clear_i) begin
+      head_consumed_q <= 1'b0;
+      full_q          <= 1'b0;
+    end else begin
+      head_consumed_q <= pop ? head_step : head_stay;
+      full_q          <= full_d;
+    end
+  end
+
   // ===========================================================================
   // Chunk RAMs
   // ===========================================================================
@@ -272,6 +313,10 @@ module frp_ob_tracker_ring
   `FRP_ASSERT(
       a_ring_consume_live,
       consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
+
+  `FRP_ASSERT(a_ring_head_consumed, head_consumed_q == consumed_q[rel_slot_q[CHUNK_W-1:0]])
+  `FRP_ASSERT(a_ring_full_reg, full_q == (used >= (CHUNK_W + 1)'(CHUNKS - 2)))
+  `FRP_ASSERT(a_ring_pop_same, pop == ((used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]]))
 
   `FRP_COVER(cov_ring_fully_reserved, credit_q == '0)
 
