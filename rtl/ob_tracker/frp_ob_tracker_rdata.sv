@@ -213,27 +213,40 @@ module frp_ob_tracker_rdata
   assign src_room   = (LANE_W + 1)'(BEAT_DWS) - (LANE_W + 1)'(ck_off_q[1:0]);
   assign burst_last = entry_q.last;
 
+  // The take is the least of four limits, and each end flag asks whether its
+  // own limit is that least. The limits are compared in parallel from flops
+  // and the take only selects the least, because the consume, the entry end
+  // and the line close feed the ring marks and the walker counts in the
+  // same cycle.
+  logic [DWCNT_W-1:0] lane_limit;
+  logic [DWCNT_W-1:0] src_limit;
+  logic               lane_least;
+
+  assign lane_limit     = DWCNT_W'(lane_room);
+  assign src_limit      = DWCNT_W'(src_room);
+  assign chunk_end      = (ck_left_q <= lane_limit) && (ck_left_q <= src_limit)
+                       && (ck_left_q <= dw_left_q);
+  assign lane_least     = (lane_limit <= ck_left_q) && (lane_limit <= src_limit)
+                       && (lane_limit <= dw_left_q);
+  assign entry_end_data = (dw_left_q <= ck_left_q) && (dw_left_q <= lane_limit)
+                       && (dw_left_q <= src_limit);
+  assign entry_end_skip = (dw_left_q <= lane_limit);
+
   always_comb begin
-    take_data = ck_left_q;
-    if (take_data > DWCNT_W'(lane_room)) begin
-      take_data = DWCNT_W'(lane_room);
-    end
-    if (take_data > DWCNT_W'(src_room)) begin
-      take_data = DWCNT_W'(src_room);
-    end
-    if (take_data > dw_left_q) begin
+    if (chunk_end) begin
+      take_data = ck_left_q;
+    end else if (lane_least) begin
+      take_data = lane_limit;
+    end else if (entry_end_data) begin
       take_data = dw_left_q;
+    end else begin
+      take_data = src_limit;
     end
-    take_skip = (dw_left_q > DWCNT_W'(lane_room)) ? DWCNT_W'(lane_room) : dw_left_q;
+    take_skip = entry_end_skip ? dw_left_q : lane_limit;
   end
 
-  assign entry_end_data = (take_data == dw_left_q);
-  assign entry_end_skip = (take_skip == dw_left_q);
-  assign chunk_end = (take_data == ck_left_q);
-  assign close_data     = (DWCNT_W'(lane_q) + take_data == DWCNT_W'(BEAT_DWS))
-                       || (entry_end_data && burst_last);
-  assign close_skip     = (DWCNT_W'(lane_q) + take_skip == DWCNT_W'(BEAT_DWS))
-                       || (entry_end_skip && burst_last);
+  assign close_data = lane_least || (entry_end_data && burst_last);
+  assign close_skip = (lane_limit <= dw_left_q) || (entry_end_skip && burst_last);
 
   // ===========================================================================
   // Walker
@@ -455,13 +468,15 @@ module frp_ob_tracker_rdata
     end
   end
 
+  // The slot loads without looking at containment, which sends the walker
+  // to W_ERRLINES, and every later walk loads it again in W_WAIT
   always_ff @(posedge clk_i) begin
     if ((state_q == W_WAIT) && entry_ok) begin
       slot_q <= rd_chunk_head_i;
-    end else if ((state_q == W_STEP) && step.valid && chunk_end) begin
+    end else if ((state_q == W_STEP) && meta_room && data_room && chunk_end) begin
       slot_q <= walk_next_q;
-    end else if ((state_q == W_DISCARD) && walk_rd_o) begin
-      slot_q <= walk_slot_o;
+    end else if ((state_q == W_DISCARD) && (chunks_left_q != '0) && dis_pending_q) begin
+      slot_q <= walk_next_i;
     end
 
     if (state_q == W_LOAD) begin
@@ -688,5 +703,34 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_line_data_order, (meta_valid && meta_head.has_data) |-> data_valid)
   `FRP_ASSERT(a_step_in_line, step.valid |-> ((32'(step.lane) + 32'(step.take)) <= BEAT_DWS))
   `FRP_ASSERT(a_lines_match, (s_axi_rvalid && s_axi_rlast) |-> meta_valid)
+
+`ifdef FRP_ASSERT_ON
+  // Step sizes as a chain of limits
+  logic [DWCNT_W-1:0] check_take;
+
+  always_comb begin
+    check_take = ck_left_q;
+    if (check_take > lane_limit) begin
+      check_take = lane_limit;
+    end
+    if (check_take > src_limit) begin
+      check_take = src_limit;
+    end
+    if (check_take > dw_left_q) begin
+      check_take = dw_left_q;
+    end
+  end
+
+  `FRP_ASSERT(a_walk_take, (take_data == check_take)
+              && (take_skip == ((dw_left_q > lane_limit) ? lane_limit : dw_left_q)))
+  `FRP_ASSERT(a_walk_ends, (chunk_end == (check_take == ck_left_q))
+              && (entry_end_data == (check_take == dw_left_q))
+              && (entry_end_skip == (take_skip == dw_left_q)))
+  `FRP_ASSERT(a_walk_close,
+              (close_data == ((DWCNT_W'(lane_q) + check_take == DWCNT_W'(BEAT_DWS))
+                              || (entry_end_data && burst_last)))
+              && (close_skip == ((DWCNT_W'(lane_q) + take_skip == DWCNT_W'(BEAT_DWS))
+                                 || (entry_end_skip && burst_last))))
+`endif
 
 endmodule
