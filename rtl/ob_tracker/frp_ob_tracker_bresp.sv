@@ -81,8 +81,16 @@ module frp_ob_tracker_bresp
     end
   end
 
+  logic                               store_push;
+  logic                               store_valid;
+  logic                               store_pop;
+  entry_ref_t                         store_head;
+  logic       [   $clog2(TAGS+1)-1:0] store_count;
+  logic                               head_load_input;
+
   assign wdone_ready_o = (32'(burst_count) + 32'(wdone_valid_q)) < WBURSTS;
   assign entry_ready_o = (32'(entry_count) + 32'(entry_valid_q)) < TAGS;
+  assign entry_count   = store_count + ($clog2(TAGS + 1))'(el_valid);
 
   frp_fifo #(
       .WIDTH($bits(wr_burst_t)),
@@ -100,6 +108,13 @@ module frp_ob_tracker_bresp
       .count_o    (burst_count)
   );
 
+  // The head of the entry list is kept in a register of its own, so the
+  // tracker lookup starts from a flop and the pop only selects between the
+  // head behind it and the input.
+  assign head_load_input = !store_valid && (!el_valid || el_pop);
+  assign store_push      = entry_valid_q && !head_load_input;
+  assign store_pop       = el_pop && store_valid;
+
   frp_fifo #(
       .WIDTH($bits(entry_ref_t)),
       .DEPTH(TAGS)
@@ -107,14 +122,34 @@ module frp_ob_tracker_bresp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (entry_valid_q),
+      .in_valid_i (store_push),
       .in_ready_o (entry_in_ready),
       .in_data_i  (entry_q),
-      .out_valid_o(el_valid),
-      .out_ready_i(el_pop),
-      .out_data_o (el_head),
-      .count_o    (entry_count)
+      .out_valid_o(store_valid),
+      .out_ready_i(store_pop),
+      .out_data_o (store_head),
+      .count_o    (store_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      el_valid <= 1'b0;
+    end else if (clear_i) begin
+      el_valid <= 1'b0;
+    end else if (store_valid) begin
+      el_valid <= 1'b1;
+    end else if (!el_valid || el_pop) begin
+      el_valid <= entry_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (el_pop && store_valid) begin
+      el_head <= store_head;
+    end else if (head_load_input && entry_valid_q) begin
+      el_head <= entry_q;
+    end
+  end
 
   // ===========================================================================
   // Posted acceptance
@@ -212,7 +247,35 @@ module frp_ob_tracker_bresp
   `FRP_ASSERT(a_wdone_fits, wdone_valid_i |-> wdone_ready_o)
   `FRP_ASSERT(a_entry_fits, entry_valid_i |-> entry_ready_o)
   `FRP_ASSERT(a_burst_room, wdone_valid_q |-> burst_in_ready)
-  `FRP_ASSERT(a_entry_room, entry_valid_q |-> entry_in_ready)
+  `FRP_ASSERT(a_entry_room, store_push |-> entry_in_ready)
+  `FRP_ASSERT(a_entry_head_first, store_valid |-> el_valid)
+
+`ifdef FRP_ASSERT_ON
+  // Plain list beside the head register
+  logic                             check_valid;
+  entry_ref_t                       check_head;
+  logic       [$clog2(TAGS+1)-1:0] check_count;
+  logic                             check_ready_unused;
+
+  frp_fifo #(
+      .WIDTH($bits(entry_ref_t)),
+      .DEPTH(TAGS)
+  ) u_entries_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (entry_valid_q),
+      .in_ready_o (check_ready_unused),
+      .in_data_i  (entry_q),
+      .out_valid_o(check_valid),
+      .out_ready_i(el_pop),
+      .out_data_o (check_head),
+      .count_o    (check_count)
+  );
+
+  `FRP_ASSERT(a_entry_head_reg, (el_valid == check_valid) && (entry_count == check_count)
+              && (!el_valid || (el_head == check_head)))
+`endif
   `FRP_ASSERT(a_posted_order, posted_ready <= POSTED_W'(1 << (POSTED_W - 1)))
 
 endmodule
