@@ -12,9 +12,11 @@ module frp_ob_tracker_realign
     input logic rst_ni,
     input logic clear_i,
 
-    input  logic     seg_valid_i,
-    output logic     seg_ready_o,
-    input  segment_t seg_i,
+    input  logic                seg_valid_i,
+    output logic                seg_ready_o,
+    input  segment_t            seg_i,
+    input  logic                seg_over_i,
+    output logic     [LANE_W:0] fill_o,
 
     output logic          pd_valid_o,
     input  logic          pd_ready_i,
@@ -48,7 +50,11 @@ module frp_ob_tracker_realign
   assign rot_wide   = {seg_i.data, seg_i.data} << (32'(shift) * DW_W);
   assign rotated    = rot_wide[2*BEAT_W-1:BEAT_W];
   assign total      = (LANE_W + 2)'(fill) + (LANE_W + 2)'(seg_i.count);
-  assign over       = (total > (LANE_W + 2)'(BEAT_DWS));
+  assign fill_o     = fill;
+
+  // The write side finds the overflow from its stop vector and this fill,
+  // ahead of the segment count
+  assign over       = seg_over_i;
 
   always_comb begin
     merged = rotated;
@@ -119,6 +125,7 @@ module frp_ob_tracker_realign
   `FRP_ASSERT(a_seg_fits,
               (seg_valid_i && seg_ready_o) |-> ((32'(seg_i.lane) + 32'(seg_i.count)) <= BEAT_DWS))
   `FRP_ASSERT(a_no_empty_last, (take && seg_i.last) |-> (total != '0))
+  `FRP_ASSERT(a_realign_over, seg_valid_i |-> (seg_over_i == (total > (LANE_W + 2)'(BEAT_DWS))))
   `FRP_ASSERT(a_flush_take_quiet, (flush_q && take) |-> (!over && !seg_i.last))
   `FRP_ASSERT_HANDSHAKE(a_pd_hs, pd_valid_o, pd_ready_i, pd_o)
 

@@ -683,12 +683,19 @@ module frp_ob_tracker_wr_req
     end
   end
 
-  assign low_sum = {1'b0, line_off_q[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
-  assign np_off = {
-    low_sum[LINE_W] ? line_off_q[31:LINE_W] + 1'b1 : line_off_q[31:LINE_W], low_sum[LINE_W-1:0]
+  // The carry of the DW index only selects the line offset or its step, and
+  // the Type 0 compare is made on both ahead of it
+  logic type0_line;
+  logic type0_step;
+
+  assign low_sum    = {1'b0, line_off_q[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
+  assign np_off     = {
+    low_sum[LINE_W] ? line_step[31-LINE_W:0] : line_off_q[31:LINE_W], low_sum[LINE_W-1:0]
   };
-  assign gen = cfg_i.tag10_en ? tag_gen_i : 2'b00;
-  assign type0 = (np_off[27:20] == cfg_i.secondary_bus);
+  assign gen        = cfg_i.tag10_en ? tag_gen_i : 2'b00;
+  assign type0_line = (line_off_q[27:20] == cfg_i.secondary_bus);
+  assign type0_step = (line_step[27-LINE_W:20-LINE_W] == cfg_i.secondary_bus);
+  assign type0      = low_sum[LINE_W] ? type0_step : type0_line;
 
   always_comb begin
     cfg_dw2         = '0;
@@ -767,6 +774,25 @@ module frp_ob_tracker_wr_req
   assign seg.count = zero_close ? '0 : seg_count;
   assign seg.last  = zero_close || close;
 
+  // The segment overflows the realigner when its stop lies at or above the
+  // start plus the room left there. Asking whether any stop lies below
+  // that bound takes the stop encode and the count sums off the path.
+  logic [    LANE_W:0] realign_fill;
+  logic [  LANE_W+1:0] over_bound;
+  logic [BEAT_DWS-1:0] below_bound;
+  logic                seg_over;
+
+  assign over_bound = (LANE_W + 2)'(seg_start) + (LANE_W + 2)'(BEAT_DWS)
+                    - (LANE_W + 2)'(realign_fill);
+
+  always_comb begin
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      below_bound[dw] = ((LANE_W + 2)'(dw) < over_bound);
+    end
+  end
+
+  assign seg_over = !zero_close && !(|(stop_from & below_bound));
+
   // The realigner is emptied while DL_Up is low, because the TLP it holds a
   // part of will not be finished
   frp_ob_tracker_realign u_realign (
@@ -776,6 +802,8 @@ module frp_ob_tracker_wr_req
       .seg_valid_i(go_p || go_zero),
       .seg_ready_o(seg_ready),
       .seg_i      (seg),
+      .seg_over_i (seg_over),
+      .fill_o     (realign_fill),
       .pd_valid_o (pd_out_valid),
       .pd_ready_i (pd_ready_i || !dl_up_i),
       .pd_o       (pd_o)
@@ -905,6 +933,8 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
+  `FRP_ASSERT(a_np_off, go_np |-> ((np_off == (line_off_q + 32'({seg_start, 2'b00})))
+                                    && (type0 == (np_off[27:20] == cfg_i.secondary_bus))))
   `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
   `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
       && (|(stop_oh & (w_full_q | (start_oh & w_upper_q & {BEAT_DWS{!open_q}})))) && !w_last_q
