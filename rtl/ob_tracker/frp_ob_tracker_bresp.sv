@@ -81,16 +81,31 @@ module frp_ob_tracker_bresp
     end
   end
 
-  logic                               store_push;
-  logic                               store_valid;
-  logic                               store_pop;
-  entry_ref_t                         store_head;
-  logic       [   $clog2(TAGS+1)-1:0] store_count;
-  logic                               head_load_input;
+  // The head of each list is kept in a register of its own in front of its
+  // FIFO, so the response checks and the tracker lookup start from flops and
+  // a pop only selects between the FIFO head and the input.
+  logic                               burst_store_push;
+  logic                               burst_store_valid;
+  logic                               burst_store_pop;
+  wr_burst_t                          burst_store_head;
+  logic       [$clog2(WBURSTS+1)-1:0] burst_store_count;
+  logic                               burst_head_load;
+  logic                               entry_store_push;
+  logic                               entry_store_valid;
+  logic                               entry_store_pop;
+  entry_ref_t                         entry_store_head;
+  logic       [   $clog2(TAGS+1)-1:0] entry_store_count;
+  logic                               entry_head_load;
 
   assign wdone_ready_o = (32'(burst_count) + 32'(wdone_valid_q)) < WBURSTS;
   assign entry_ready_o = (32'(entry_count) + 32'(entry_valid_q)) < TAGS;
-  assign entry_count   = store_count + ($clog2(TAGS + 1))'(el_valid);
+  assign burst_count   = burst_store_count + ($clog2(WBURSTS + 1))'(wl_valid);
+  assign entry_count   = entry_store_count + ($clog2(TAGS + 1))'(el_valid);
+
+  // Burst records
+  assign burst_head_load  = !burst_store_valid && (!wl_valid || wl_pop);
+  assign burst_store_push = wdone_valid_q && !burst_head_load;
+  assign burst_store_pop  = wl_pop && burst_store_valid;
 
   frp_fifo #(
       .WIDTH($bits(wr_burst_t)),
@@ -99,21 +114,19 @@ module frp_ob_tracker_bresp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (wdone_valid_q),
+      .in_valid_i (burst_store_push),
       .in_ready_o (burst_in_ready),
       .in_data_i  (wdone_q),
-      .out_valid_o(wl_valid),
-      .out_ready_i(wl_pop),
-      .out_data_o (wl_head),
-      .count_o    (burst_count)
+      .out_valid_o(burst_store_valid),
+      .out_ready_i(burst_store_pop),
+      .out_data_o (burst_store_head),
+      .count_o    (burst_store_count)
   );
 
-  // The head of the entry list is kept in a register of its own, so the
-  // tracker lookup starts from a flop and the pop only selects between the
-  // head behind it and the input.
-  assign head_load_input = !store_valid && (!el_valid || el_pop);
-  assign store_push      = entry_valid_q && !head_load_input;
-  assign store_pop       = el_pop && store_valid;
+  // Entries
+  assign entry_head_load  = !entry_store_valid && (!el_valid || el_pop);
+  assign entry_store_push = entry_valid_q && !entry_head_load;
+  assign entry_store_pop  = el_pop && entry_store_valid;
 
   frp_fifo #(
       .WIDTH($bits(entry_ref_t)),
@@ -122,31 +135,46 @@ module frp_ob_tracker_bresp
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (store_push),
+      .in_valid_i (entry_store_push),
       .in_ready_o (entry_in_ready),
       .in_data_i  (entry_q),
-      .out_valid_o(store_valid),
-      .out_ready_i(store_pop),
-      .out_data_o (store_head),
-      .count_o    (store_count)
+      .out_valid_o(entry_store_valid),
+      .out_ready_i(entry_store_pop),
+      .out_data_o (entry_store_head),
+      .count_o    (entry_store_count)
   );
 
+  // Head registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wl_valid <= 1'b0;
       el_valid <= 1'b0;
     end else if (clear_i) begin
+      wl_valid <= 1'b0;
       el_valid <= 1'b0;
-    end else if (store_valid) begin
-      el_valid <= 1'b1;
-    end else if (!el_valid || el_pop) begin
-      el_valid <= entry_valid_q;
+    end else begin
+      if (burst_store_valid) begin
+        wl_valid <= 1'b1;
+      end else if (burst_head_load) begin
+        wl_valid <= wdone_valid_q;
+      end
+      if (entry_store_valid) begin
+        el_valid <= 1'b1;
+      end else if (entry_head_load) begin
+        el_valid <= entry_valid_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (el_pop && store_valid) begin
-      el_head <= store_head;
-    end else if (head_load_input && entry_valid_q) begin
+    if (burst_store_pop) begin
+      wl_head <= burst_store_head;
+    end else if (burst_head_load && wdone_valid_q) begin
+      wl_head <= wdone_q;
+    end
+    if (entry_store_pop) begin
+      el_head <= entry_store_head;
+    end else if (entry_head_load && entry_valid_q) begin
       el_head <= entry_q;
     end
   end
@@ -155,11 +183,15 @@ module frp_ob_tracker_bresp
   // Posted acceptance
   // ===========================================================================
 
-  logic [POSTED_W-1:0] accepted_q;
-  logic [POSTED_W-1:0] used_q;
-  logic [POSTED_W-1:0] posted_ready;
+  // Headers accepted and not yet used for a B, kept as one count so the
+  // response check compares flops. Both next counts are formed ahead and
+  // the response only selects one.
+  logic [POSTED_W-1:0] posted_ready_q;
+  logic [POSTED_W-1:0] posted_keep;
+  logic [POSTED_W-1:0] posted_use;
 
-  assign posted_ready = accepted_q - used_q;
+  assign posted_keep = posted_ready_q + POSTED_W'(posted_accept_i);
+  assign posted_use  = posted_keep - wl_head.posted;
 
   // ===========================================================================
   // Response selection
@@ -185,7 +217,7 @@ module frp_ob_tracker_bresp
     wr_taken_o = 1'b0;
     if (wl_valid && b_free) begin
       unique case (wl_head.kind)
-        WDONE_POSTED: b_go = (posted_ready >= wl_head.posted);
+        WDONE_POSTED: b_go = (posted_ready_q >= wl_head.posted);
         WDONE_NP: begin
           entry_go = el_valid && wr_done_i;
           b_go     = entry_go && el_head.last;
@@ -200,24 +232,19 @@ module frp_ob_tracker_bresp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q   <= '0;
-      used_q       <= '0;
-      worst_q      <= AXI_OKAY;
-      s_axi_bvalid <= 1'b0;
-      s_axi_bid    <= '0;
-      s_axi_bresp  <= AXI_OKAY;
+      posted_ready_q <= '0;
+      worst_q        <= AXI_OKAY;
+      s_axi_bvalid   <= 1'b0;
+      s_axi_bid      <= '0;
+      s_axi_bresp    <= AXI_OKAY;
     end else if (clear_i) begin
-      accepted_q   <= '0;
-      used_q       <= '0;
-      worst_q      <= AXI_OKAY;
-      s_axi_bvalid <= 1'b0;
-      s_axi_bid    <= '0;
-      s_axi_bresp  <= AXI_OKAY;
+      posted_ready_q <= '0;
+      worst_q        <= AXI_OKAY;
+      s_axi_bvalid   <= 1'b0;
+      s_axi_bid      <= '0;
+      s_axi_bresp    <= AXI_OKAY;
     end else begin
-      accepted_q <= accepted_q + POSTED_W'(posted_accept_i);
-      if (b_go && (wl_head.kind == WDONE_POSTED)) begin
-        used_q <= used_q + wl_head.posted;
-      end
+      posted_ready_q <= (b_go && (wl_head.kind == WDONE_POSTED)) ? posted_use : posted_keep;
 
       if (entry_go) begin
         worst_q <= el_head.last ? AXI_OKAY : worst;
@@ -246,16 +273,58 @@ module frp_ob_tracker_bresp
   `FRP_ASSERT_HANDSHAKE(a_b_hs, s_axi_bvalid, s_axi_bready, {s_axi_bid, s_axi_bresp})
   `FRP_ASSERT(a_wdone_fits, wdone_valid_i |-> wdone_ready_o)
   `FRP_ASSERT(a_entry_fits, entry_valid_i |-> entry_ready_o)
-  `FRP_ASSERT(a_burst_room, wdone_valid_q |-> burst_in_ready)
-  `FRP_ASSERT(a_entry_room, store_push |-> entry_in_ready)
-  `FRP_ASSERT(a_entry_head_first, store_valid |-> el_valid)
+  `FRP_ASSERT(a_burst_room, burst_store_push |-> burst_in_ready)
+  `FRP_ASSERT(a_entry_room, entry_store_push |-> entry_in_ready)
+  `FRP_ASSERT(a_head_first, (!burst_store_valid || wl_valid) && (!entry_store_valid || el_valid))
+  `FRP_ASSERT(a_posted_order, posted_ready_q <= POSTED_W'(1 << (POSTED_W - 1)))
 
 `ifdef FRP_ASSERT_ON
-  // Plain list beside the head register
-  logic                             check_valid;
-  entry_ref_t                       check_head;
-  logic       [$clog2(TAGS+1)-1:0] check_count;
-  logic                             check_ready_unused;
+  // Accepted and used counts beside the posted count
+  logic [POSTED_W-1:0] check_accepted_q;
+  logic [POSTED_W-1:0] check_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_accepted_q <= '0;
+      check_used_q     <= '0;
+    end else if (clear_i) begin
+      check_accepted_q <= '0;
+      check_used_q     <= '0;
+    end else begin
+      check_accepted_q <= check_accepted_q + POSTED_W'(posted_accept_i);
+      if (b_go && (wl_head.kind == WDONE_POSTED)) begin
+        check_used_q <= check_used_q + wl_head.posted;
+      end
+    end
+  end
+
+  `FRP_ASSERT(a_posted_ready_reg, posted_ready_q == (check_accepted_q - check_used_q))
+
+  // Plain lists beside the head registers
+  logic                               check_burst_valid;
+  wr_burst_t                          check_burst_head;
+  logic       [$clog2(WBURSTS+1)-1:0] check_burst_count;
+  logic                               check_burst_ready_unused;
+  logic                               check_entry_valid;
+  entry_ref_t                         check_entry_head;
+  logic       [   $clog2(TAGS+1)-1:0] check_entry_count;
+  logic                               check_entry_ready_unused;
+
+  frp_fifo #(
+      .WIDTH($bits(wr_burst_t)),
+      .DEPTH(WBURSTS)
+  ) u_bursts_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (wdone_valid_q),
+      .in_ready_o (check_burst_ready_unused),
+      .in_data_i  (wdone_q),
+      .out_valid_o(check_burst_valid),
+      .out_ready_i(wl_pop),
+      .out_data_o (check_burst_head),
+      .count_o    (check_burst_count)
+  );
 
   frp_fifo #(
       .WIDTH($bits(entry_ref_t)),
@@ -265,17 +334,20 @@ module frp_ob_tracker_bresp
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .in_valid_i (entry_valid_q),
-      .in_ready_o (check_ready_unused),
+      .in_ready_o (check_entry_ready_unused),
       .in_data_i  (entry_q),
-      .out_valid_o(check_valid),
+      .out_valid_o(check_entry_valid),
       .out_ready_i(el_pop),
-      .out_data_o (check_head),
-      .count_o    (check_count)
+      .out_data_o (check_entry_head),
+      .count_o    (check_entry_count)
   );
 
-  `FRP_ASSERT(a_entry_head_reg, (el_valid == check_valid) && (entry_count == check_count)
-              && (!el_valid || (el_head == check_head)))
+  `FRP_ASSERT(a_burst_head_reg, (wl_valid == check_burst_valid)
+              && (burst_count == check_burst_count)
+              && (!wl_valid || (wl_head == check_burst_head)))
+  `FRP_ASSERT(a_entry_head_reg, (el_valid == check_entry_valid)
+              && (entry_count == check_entry_count)
+              && (!el_valid || (el_head == check_entry_head)))
 `endif
-  `FRP_ASSERT(a_posted_order, posted_ready <= POSTED_W'(1 << (POSTED_W - 1)))
 
 endmodule
