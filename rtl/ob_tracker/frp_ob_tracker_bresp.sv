@@ -189,6 +189,7 @@ module frp_ob_tracker_bresp
   logic [POSTED_W-1:0] posted_ready_q;
   logic [POSTED_W-1:0] posted_keep;
   logic [POSTED_W-1:0] posted_use;
+  logic                posted_take;
 
   assign posted_keep = posted_ready_q + POSTED_W'(posted_accept_i);
   assign posted_use  = posted_keep - wl_head.posted;
@@ -208,6 +209,11 @@ module frp_ob_tracker_bresp
 
   // DECERR ranks above SLVERR, which ranks above OKAY
   assign worst      = (wr_resp_i > worst_q) ? wr_resp_i : worst_q;
+
+  // Written apart from b_go, so the count does not follow the tracker lookup
+  // of the non-posted case
+  assign posted_take = wl_valid && b_free && (wl_head.kind == WDONE_POSTED)
+                    && (posted_ready_q >= wl_head.posted);
 
   always_comb begin
     b_go       = 1'b0;
@@ -244,7 +250,7 @@ module frp_ob_tracker_bresp
       s_axi_bid      <= '0;
       s_axi_bresp    <= AXI_OKAY;
     end else begin
-      posted_ready_q <= (b_go && (wl_head.kind == WDONE_POSTED)) ? posted_use : posted_keep;
+      posted_ready_q <= posted_take ? posted_use : posted_keep;
 
       if (entry_go) begin
         worst_q <= el_head.last ? AXI_OKAY : worst;
@@ -298,7 +304,8 @@ module frp_ob_tracker_bresp
     end
   end
 
-  `FRP_ASSERT(a_posted_ready_reg, posted_ready_q == (check_accepted_q - check_used_q))
+  `FRP_ASSERT(a_posted_ready_reg, (posted_ready_q == (check_accepted_q - check_used_q))
+              && (posted_take == (b_go && (wl_head.kind == WDONE_POSTED))))
 
   // Plain lists beside the head registers
   logic                               check_burst_valid;
