@@ -212,11 +212,20 @@ W side runs at one beat per cycle. A 256-byte TLP therefore takes two
 cycles when it is aligned to 128 bytes and three when it is not, against
 0.297 TLP per cycle needed for the posted-write target.
 
+Whether a segment overflows the realigner's beat is found on the write
+side, as a stop of the segment below the start plus the room left in the
+realigner. This needs the encoded start and the realigner's fill but not
+the encoded stop or the segment length, so the accumulator select does not
+wait on the length sums (assertion ``a_realign_over``).
+
 I/O and configuration writes send one request per DW with nonzero strobes,
 with the DW in ``np_data``. The window offset of the request is the offset
 of the beat's 128-byte line plus the DW index, added as a 7-bit sum with a
 carry select. The line offset is kept in a register that is set when the
-burst moves up and stepped by 128 when a beat crosses a line.
+burst moves up and stepped by 128 when a beat crosses a line. The carry of
+the DW index selects between the line offset and its step, which are both
+formed from that register, and the Type 0 bus compare is made on both
+ahead of the carry (``a_np_off``).
 
 Posted writes get B OKAY once every TLP header of the burst has left the
 write side, accepted on ``ob_p`` or discarded with the link. I/O and
@@ -225,7 +234,14 @@ arrived, with the worst status (DECERR above SLVERR above OKAY). A write
 burst with no enabled byte gets OKAY without a TLP. The burst records and
 entries for B are registered once on their way into the B lists, so B
 comes one cycle later than the last header and the list counts start from
-flops.
+flops. The head of each list is kept in a register of its own in front of
+its FIFO (64 burst records, 256 entries), so the response checks and the
+tracker lookup of a non-posted write start from flops. The posted headers
+accepted and not yet answered are kept as one count, whose next values with
+and without a posted B are both formed ahead of the response. In
+simulation a plain FIFO beside each list and the two counters that the
+count replaces check these registers (``a_burst_head_reg``,
+``a_entry_head_reg``, ``a_posted_ready_reg``).
 
 2.5 DL_Up fall
 --------------
@@ -461,6 +477,22 @@ per cycle, and
 ``ring_release_o`` is the end of the last released chunk. Chunk records,
 links and ends are kept in three 1,024-deep one-read one-write RAMs.
 
+The consumed mark of the chunk at the release pointer is kept in a register
+of its own, so the release does not wait on a 1,024-way select. Its next
+value is the mark of the same slot or of the next one, chosen by the
+release, and each includes a consume from the R side or a garbage mark in
+the same cycle. The full flag toward ``cq`` is also a register, loaded with
+the compare for the count after the push and the release. The following
+assertions check these registers.
+
+=========================  ==================================================================
+Assertion                  Check
+=========================  ==================================================================
+``a_ring_head_consumed``   the head register equals the consumed mark at the release pointer
+``a_ring_pop_same``        the release equals the one formed from the count and the mark
+``a_ring_full_reg``        the full flag equals the compare of the chunk count
+=========================  ==================================================================
+
 The slot, the record and the link are written in the push cycle. The end
 granule of a chunk is formed one cycle later from registers, and the end is written to the end RAM, together with the
 consumed mark of a chunk that is not linked, one cycle after that from
@@ -500,6 +532,13 @@ leaves when it is full or at the end of the burst. Lines go through an
 8-deep response FIFO and a 4-deep data FIFO, and the beat emitter repeats a
 line for every narrow beat that falls in it. An entry in error skips its
 ring reads and walks its chunk list only to mark the chunks consumed.
+
+The size of a walk step is the least of the DWs left in the chunk, the
+room left in the line, the room left in the ring read and the DWs left in
+the entry. The four are compared in parallel, the chunk end, entry end and
+line close flags each test whether their own limit is the least, and the
+step size only selects it (assertions ``a_walk_take``, ``a_walk_ends`` and
+``a_walk_close`` compare them with the chained minimum).
 
 Each R beat carries the response of the last entry in error that supplied
 its line, or OKAY. A burst split into several TLPs can therefore return
@@ -650,15 +689,52 @@ credits withheld past the timeout with cancel and reuse, and the inbound
 ordering stamp.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=ob_tracker``) meets the 2.78 ns clock with 14.5 ps of netlist slack and
-15.2 ps by the layout estimate. The worst path starts at the ``dl_up_i``
-port, which the unit run times with a third of the period outside the
-unit (``dl_up_i`` to ``u_rd_req.page_q``, 26 levels), so it is a unit-only
-path. The worst path between registers of the unit is the write segment
-search into the realigner (``u_wr_req.open_seg_q`` to
-``u_wr_req.u_realign.acc_q``, 36 levels, 131 ps). The completion side has
-219 ps (``u_bresp``) and 267 ps (``u_ring``) at its worst endpoints.
-Synthesis sizes and restructures paths only until they meet the clock, so
-paths with slack to spare can show more levels than their logic needs, and
-the results of this target move by up to 120 ps between runs on small RTL
-changes. Placement and routing have not been run.
+UNIT=ob_tracker``, 2 threads) meets the 2.78 ns clock with 63.3 ps of
+netlist slack and 0.4 ps by the layout estimate, with no failing endpoint.
+The worst path starts at the ``dl_up_i`` port, which the unit run times
+with a third of the period outside the unit. Synthesis sizes and
+restructures paths only until they meet the clock, so paths with slack to
+spare can show more levels than their logic needs, and the results of this
+target move between runs on small RTL changes. A run on the same write
+path, with only the B side different, built the line offset subtract of
+the write side (``u_wr_req.cmd_q`` to ``u_wr_req.line_off_q``) as a ripple
+of full adders with 55 levels and missed by 18.6 ps. The final run gives
+44 levels and +301 ps there, and the run before the change 30 levels and
++560 ps.
+
+The summary of the target lists only the worst paths of each module. The
+following table therefore gives the paths that were restructured for
+depth, each timed by start and end on the netlist that the target wrote,
+before the change and on the final RTL. Timed this way the netlist before
+the change shows -16 ps into the realigner's output FIFO, which the summary
+of the same run does not list as failing.
+
+=============================================================  ======  ======  ======  ======
+Path                                                           Levels  Slack   Levels  Slack
+                                                               before  before  after   after
+                                                                       (ps)            (ps)
+=============================================================  ======  ======  ======  ======
+``u_ring.rel_slot_q`` to ``u_ring.consumed_q``                 21      +404    10      +822
+``u_rdata.lane_q`` to ``u_ring.consumed_q``                    32      +594    18      +793
+R-side walker to ``u_rdata.dw_left_q``                         39      +437    30      +574
+R-side walker to ``u_rdata.ck_left_q``                         35      +639    24      +1,010
+R-side walker to ``u_rdata.lines_left_q``                      37      +550    28      +947
+B-side entry list to ``u_bresp.u_entries.count_q``             35      +419    29      +877
+B-side lists to ``u_bresp.u_bursts.count_q``                   31      +700    28      +847
+Write segment search to ``u_wr_req.u_np_out``                  40      +388    19      +841
+Write segment search to the realigner's ``acc_q``              29      +94     24      +165
+Write segment search to the realigner's output FIFO            33      -16     25      +107
+=============================================================  ======  ======  ======  ======
+
+The following paths of the unit remain above about 30 levels on the final
+RTL. The write segment search feeds the posted header FIFO
+(``u_wr_req.u_p_out``, 41 levels, +231 ps), the open TLP length
+(``u_wr_req.tlp_dw_q``, 38 levels, +378 ps) and the realigner fill (34
+levels, +526 ps). Before the change these three had 31, 31 and 29 levels
+with +354 ps, +652 ps and +661 ps, so they grew with the change, although
+the realigner overflow no longer follows the segment length. The ring credit takes the read admission of the read
+side (``u_rdata.u_bursts.stored_q`` to ``u_ring.credit_q``, 37 levels,
++515 ps) and its own sum of four terms (``u_ring.credit_q`` to itself, 37
+levels, +579 ps). The timeout scan reaches the free list of the table
+(``tick_scan_q`` to ``u_table.u_free.count_q``, 41 levels, +427 ps).
+Placement and routing were not run on this RTL.
