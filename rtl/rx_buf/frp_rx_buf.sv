@@ -1085,15 +1085,24 @@ module frp_rx_buf
   logic [RX_SLOTS-1:0] c_fit_sub;
   logic [RX_SLOTS-1:0] credit_bad_sub;
 
+  // The room compares read the low bits of the used count, which hold it
+  // only while a written segment ends within twice its ring of the oldest
+  // unread granule.
+  logic [SEGS-1:0] seg_span_ok;
+
   always_comb begin
     for (int unsigned index = 0; index < SEGS; index++) begin
       logic [P_PTR_W-1:0] p_used;
       logic [C_PTR_W-1:0] c_used;
       p_used = P_PTR_W'(seg[index].tail) - p_free_ptr_q;
       c_used = seg[index].tail - release_q;
+      seg_span_ok[index] = !seg[index].valid
+                         || ((seg[index].ring == RING_P) && (32'(p_used) < 2 * P_GRANULES))
+                         || ((seg[index].ring == RING_CPL) && (32'(c_used) < 2 * RING_GRANULES))
+                         || ((seg[index].ring != RING_P) && (seg[index].ring != RING_CPL));
       unique case (seg[index].ring)
-        RING_P:   seg_fit_sub[index] = (p_used <= P_PTR_W'(P_GRANULES));
-        RING_CPL: seg_fit_sub[index] = (c_used <= C_PTR_W'(RING_GRANULES));
+        RING_P:   seg_fit_sub[index] = (P_FIT_W'(p_used) <= P_FIT_W'(P_GRANULES));
+        RING_CPL: seg_fit_sub[index] = (C_FIT_W'(c_used) <= C_FIT_W'(RING_GRANULES));
         default:  seg_fit_sub[index] = 1'b1;
       endcase
       if (index == 0) begin
@@ -1106,8 +1115,10 @@ module frp_rx_buf
       logic [C_PTR_W-1:0] c_used;
       p_used = P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q;
       c_used = tlp_end[slot].tail - release_q;
-      p_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (p_used <= P_PTR_W'(P_GRANULES));
-      c_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (c_used <= C_PTR_W'(RING_GRANULES));
+      p_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q
+                      : (P_FIT_W'(p_used) <= P_FIT_W'(P_GRANULES));
+      c_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q
+                      : (C_FIT_W'(c_used) <= C_FIT_W'(RING_GRANULES));
 
       credit_bad_sub[slot] = 1'b0;
       for (int unsigned kind = 0; kind < 2; kind++) begin
@@ -1140,6 +1151,7 @@ module frp_rx_buf
   `FRP_ASSERT(a_rxb_fit_tree,
               (seg_fit == seg_fit_sub) && (p_fit == p_fit_sub) && (c_fit == c_fit_sub))
   `FRP_ASSERT(a_rxb_credit_tree, credit_bad_tree == credit_bad_sub)
+  `FRP_ASSERT(a_rxb_ring_span, &seg_span_ok)
   `FRP_ASSERT(a_rxb_posted_packed, (pq_take & (pq_take + 1'b1)) == '0)
   `FRP_ASSERT(a_rxb_p_count_step, p_count_d == p_count_q + STAMP_W'($countones(commit_p)))
   `FRP_ASSERT(a_rxb_discard_step,
