@@ -1111,14 +1111,12 @@ module frp_rx_buf
     end
 
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      logic [P_PTR_W-1:0] p_used;
-      logic [C_PTR_W-1:0] c_used;
-      p_used = P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q;
-      c_used = tlp_end[slot].tail - release_q;
-      p_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q
-                      : (P_FIT_W'(p_used) <= P_FIT_W'(P_GRANULES));
-      c_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q
-                      : (C_FIT_W'(c_used) <= C_FIT_W'(RING_GRANULES));
+      logic [P_FIT_W-1:0] p_used;
+      logic [C_FIT_W-1:0] c_used;
+      p_used = P_FIT_W'(P_PTR_W'(tlp_end[slot].tail) - p_free_ptr_q);
+      c_used = C_FIT_W'(tlp_end[slot].tail - release_q);
+      p_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (p_used <= P_FIT_W'(P_GRANULES));
+      c_fit_sub[slot] = tlp_end[slot].carried ? open_fit_q : (c_used <= C_FIT_W'(RING_GRANULES));
 
       credit_bad_sub[slot] = 1'b0;
       for (int unsigned kind = 0; kind < 2; kind++) begin
