@@ -340,9 +340,12 @@ module frp_replay
   );
 
   // End pointer of each stored TLP, by sequence number. Purge reads win.
+  // The write is staged in the wrapper, because the end pointer is a sum
+  // that would otherwise drive the write data of every index tile.
   frp_ram_1r1w #(
-      .WIDTH(PTR_W),
-      .DEPTH(REPLAY_TLPS)
+      .WIDTH      (PTR_W),
+      .DEPTH      (REPLAY_TLPS),
+      .WRITE_STAGE(1'b1)
   ) u_index (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -142,8 +142,7 @@ module frp_replay_store
   assign index_we_o  = fire && store_beat_i.eop;
   assign index_addr_o = next_seq_q[INDEX_W-1:0];
   // The index is written only on a TLP's last beat, so its end needs no
-  // length select. A separate adder also keeps the eight index tiles off the
-  // write pointer's net.
+  // length select
   assign index_end_o = write_ptr_q + PTR_W'(store_beat_i.eop_pos) + 1'b1;
 
   assign write_ptr_o  = write_ptr_q;
