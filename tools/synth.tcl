@@ -106,7 +106,10 @@ set_reset_inputs rst_ni
 
 # Fan-out trees are built here instead of being left to placement, so the
 # netlist as written can be timed on its own. Placement may rebuild them.
-set_layout_estimate -figures {hand_over 0}
+# pin_trees 2 extends this to nets into data pins of registers and macros,
+# which are otherwise left to layout, so that no logic cell drives the input
+# pins of many macros without a buffer.
+set_layout_estimate -figures {hand_over 0 pin_trees 2}
 
 read_sdc $opt(sdc)
 
@@ -136,6 +139,9 @@ if {$opt(stages) ne ""} {
   synthesize
 }
 write_netlist $opt(out)/$opt(top).v
+
+# Fate of each register bit of the source, for the check of kept copies
+write_register_record $opt(out)/registers.txt
 
 # -----------------------------------------------------------------------------
 # Reports
@@ -201,6 +207,76 @@ set macros {}
 foreach cell [get_cells -quiet -filter "is_macro == true" *] {
   lappend macros [get_property [get_property $cell liberty_cell] name]
 }
+
+# -----------------------------------------------------------------------------
+# Macro input nets
+# -----------------------------------------------------------------------------
+
+# One line for each net into a data or control pin of a macro: its driver,
+# the kind of driver, the macros and pins that it reaches, fan-out and load.
+# The check of the synthesis step reads this file.
+set register_cells {}
+foreach cell [all_registers -cells] {
+  dict set register_cells [get_full_name $cell] 1
+}
+
+proc driver_kind {pin register_cells} {
+  if {[get_property $pin is_port]} { return port }
+  set cell [get_cells -of_objects $pin]
+  set name [get_full_name $cell]
+  if {[dict exists $register_cells $name]} { return register }
+  if {[get_property $cell is_macro]} { return macro }
+  if {[get_property $cell is_buffer]} { return buffer }
+  if {[get_property $cell is_inverter]} { return inverter }
+  if {[string match -nocase TIE* [get_property $cell ref_name]]} { return tie }
+  return logic
+}
+
+set macro_nets {}
+foreach cell [get_cells -quiet -filter "is_macro == true" *] {
+  set cell_name [get_full_name $cell]
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin direction] ne "input" || [get_property $pin is_clock]} continue
+    set net [get_nets -quiet -of_objects $pin]
+    if {[llength $net] == 0} { fail "macro pin [get_full_name $pin] has no net" }
+    set net_name [get_full_name $net]
+    if {![dict exists $macro_nets $net_name]} {
+      set drivers {}
+      set iterator [$net pin_iterator]
+      while {[$iterator has_next]} {
+        set other [$iterator next]
+        if {[$other is_driver]} { lappend drivers $other }
+      }
+      $iterator finish
+      if {[llength $drivers] != 1} {
+        fail "macro input net $net_name has [llength $drivers] drivers"
+      }
+      set driver [lindex $drivers 0]
+      dict set macro_nets $net_name [dict create \
+        driver [get_full_name $driver] \
+        cell [expr {[get_property $driver is_port] ? "-" : [get_property [get_cells -of_objects $driver] ref_name]}] \
+        kind [driver_kind $driver $register_cells] \
+        fanout [format %.0f [get_property $net fanout]] \
+        load [format %.1f [get_property $net capacitance]] \
+        macros {} pins 0]
+    }
+    set entry [dict get $macro_nets $net_name]
+    dict set entry pins [expr {[dict get $entry pins] + 1}]
+    if {[lsearch -exact [dict get $entry macros] $cell_name] < 0} {
+      dict lappend entry macros $cell_name
+    }
+    dict set macro_nets $net_name $entry
+  }
+}
+
+set channel [open $reports/macro_inputs.txt w]
+puts $channel [join {net driver cell kind macros pins fanout load_ff} \t]
+dict for {net_name entry} $macro_nets {
+  puts $channel [join [list $net_name [dict get $entry driver] [dict get $entry cell] \
+    [dict get $entry kind] [llength [dict get $entry macros]] [dict get $entry pins] \
+    [dict get $entry fanout] [dict get $entry load]] \t]
+}
+close $channel
 
 # -----------------------------------------------------------------------------
 # Paths by unit

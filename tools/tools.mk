@@ -23,6 +23,7 @@ elab:
 
 SYN_DIR     := $(BUILD)/syn
 SYN_THREADS ?= $(shell nproc)
+SYN_COPIES  ?= syn/register_copies.txt
 SYN_ARGS     = sdc=$(SYN_SDC) "libs=$(SYN_LIBS)" "dont_use=$(SYN_DONT_USE)" \
                "defines=$(SYN_DEFINES)" threads=$(SYN_THREADS)
 
@@ -34,6 +35,7 @@ syn-check:
 	@for lib in $(SYN_LIBS); do \
 	  test -r $$lib || { echo "synth: library $$lib not found (is FLOW_HOME set?)"; exit 1; }; \
 	done
+	@test -r $(SYN_COPIES) || { echo "synth: register copy list $(SYN_COPIES) not found"; exit 1; }
 
 # Whole design, each unit kept as its own module for the area and path tables
 synth: syn-check
@@ -43,6 +45,7 @@ synth: syn-check
 	  2>&1 | tee $(SYN_DIR)/full/synth.log; \
 	  exit $${PIPESTATUS[0]}
 	@cat $(SYN_DIR)/full/summary.txt
+	$(PYTHON) tools/check_synth.py $(SYN_DIR)/full $(SYN_COPIES) full rtl
 
 # One unit with the shared package and common blocks: make synth-unit UNIT=dl_rx
 synth-unit: syn-check
@@ -56,6 +59,7 @@ synth-unit: syn-check
 	  2>&1 | tee $(SYN_DIR)/$(UNIT)/synth.log; \
 	  exit $${PIPESTATUS[0]}
 	@cat $(SYN_DIR)/$(UNIT)/size.txt $(SYN_DIR)/$(UNIT)/summary.txt
+	$(PYTHON) tools/check_synth.py $(SYN_DIR)/$(UNIT) $(SYN_COPIES) $(UNIT) rtl
 
 # Every unit in turn; a unit that fails does not stop the others, but the
 # target fails at the end

@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_synth.py : checks of a gatesyn run on its log and reports
+# =============================================================================
+"""Fails a synthesis run that relaxed its clock, left a macro input net on
+logic that reaches several macros, or merged a register copy of the RTL.
+
+Usage: check_synth.py RUN_DIR COPIES_LIST UNIT RTL_DIR
+UNIT is "full" for the whole design or the name of one unit.
+Exit 0 when every check passes, 1 when one fails, 2 when an input cannot be
+read or parsed.
+"""
+
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+MACRO_HEADER = ["net", "driver", "cell", "kind", "macros", "pins", "fanout", "load_ff"]
+DRIVER_KINDS = {"register", "buffer", "inverter", "tie", "port", "macro", "logic"}
+FATES = {"kept", "merged", "copied", "removed", "moved", "made", "unknown"}
+
+
+class Unreadable(Exception):
+    pass
+
+
+def read_lines(path):
+    try:
+        return Path(path).read_text().splitlines()
+    except OSError as error:
+        raise Unreadable(f"{path}: {error.strerror}") from error
+
+
+# =============================================================================
+# Clock
+# =============================================================================
+
+def check_clock(run):
+    """FLOW-040 must be present; FLOW-042 means the tool relaxed the clock."""
+    lines = read_lines(run / "synth.log")
+    final = [line for line in lines if "[FLOW-040]" in line]
+    relaxed = [line for line in lines if "[FLOW-042]" in line]
+    if not final:
+        raise Unreadable("synth.log holds no FLOW-040 note, so the run did not end")
+    problems = [f"clock relaxed: {line.strip()}" for line in relaxed]
+    return problems, [f"final note: {final[-1].strip()}",
+                      f"clock relaxed: {'yes' if relaxed else 'no'}"]
+
+
+# =============================================================================
+# Macro input nets
+# =============================================================================
+
+def check_macro_inputs(run):
+    """A net into macro pins that reaches two or more macros must not be
+    driven by a logic cell. Registers, buffers and inverters of a tree, tie
+    cells and (in unit runs) ports may drive any number."""
+    lines = read_lines(run / "macro_inputs.txt")
+    if not lines or lines[0].split("\t") != MACRO_HEADER:
+        raise Unreadable("macro_inputs.txt has no header line")
+    summary = read_lines(run / "summary.txt")
+    macro_line = [line for line in summary if line.startswith("macros ")]
+    if len(macro_line) != 1:
+        raise Unreadable("summary.txt has no macros line")
+    macro_count = int(macro_line[0].split()[1])
+
+    rows = []
+    for number, line in enumerate(lines[1:], start=2):
+        fields = line.split("\t")
+        if len(fields) != len(MACRO_HEADER) or fields[3] not in DRIVER_KINDS:
+            raise Unreadable(f"macro_inputs.txt line {number} cannot be parsed: {line!r}")
+        try:
+            row = dict(zip(MACRO_HEADER, fields))
+            row["macros"] = int(row["macros"])
+            row["pins"] = int(row["pins"])
+            row["fanout"] = int(row["fanout"])
+            row["load_ff"] = float(row["load_ff"])
+        except ValueError as error:
+            raise Unreadable(f"macro_inputs.txt line {number}: {error}") from error
+        rows.append(row)
+    if macro_count > 0 and not rows:
+        raise Unreadable(f"{macro_count} macros but no macro input net is listed")
+
+    problems = []
+    for row in rows:
+        if row["kind"] == "logic" and row["macros"] >= 2:
+            problems.append(
+                f"macro input net {row['net']} is driven by {row['cell']} ({row['driver']}) "
+                f"and reaches {row['macros']} macros, {row['load_ff']} fF")
+
+    kinds = Counter(row["kind"] for row in rows)
+    notes = [f"macro input nets: {len(rows)} on {macro_count} macros, by driver: "
+             + ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items()))]
+    for kind in sorted(kinds):
+        worst = max((row for row in rows if row["kind"] == kind),
+                    key=lambda row: (row["macros"], row["load_ff"]))
+        notes.append(f"  {kind:9s} most macros on one net: {worst['macros']} "
+                     f"({worst['net']}, {worst['cell']}, {worst['load_ff']} fF)")
+    return problems, notes
+
+
+# =============================================================================
+# Register copies
+# =============================================================================
+
+def read_copies(path, unit):
+    """Entries of the copies list that apply to this run: (unit, path)."""
+    entries = []
+    for number, line in enumerate(read_lines(path), start=1):
+        text = line.split("#")[0].strip()
+        if not text:
+            continue
+        fields = text.split()
+        if len(fields) != 2:
+            raise Unreadable(f"{path} line {number} is not 'unit path': {line!r}")
+        entries.append((fields[0], fields[1]))
+    if not entries:
+        raise Unreadable(f"{path} lists no register copy")
+    return [entry for entry in entries if unit == "full" or entry[0] == unit], entries
+
+
+def keep_registers(rtl):
+    """Bare names of variables that the RTL declares with the keep attribute."""
+    names = set()
+    pattern = re.compile(r"\(\*\s*keep\s*\*\)\s*logic\b[^;]*?(\w+)\s*;")
+    files = sorted(Path(rtl).rglob("*.sv"))
+    if not files:
+        raise Unreadable(f"no RTL source under {rtl}")
+    for path in files:
+        for match in pattern.finditer(path.read_text()):
+            names.add(match.group(1))
+    return names
+
+
+def bit_matches(source, unit, path, run_unit):
+    """The record names a bit by its hierarchical source name; the list gives
+    the register's path inside its unit, whose instance in the top is u_UNIT."""
+    base = re.sub(r"(\[[^]]*\])+$", "", source).replace("/", ".")
+    return base == (f"u_{unit}.{path}" if run_unit == "full" else path)
+
+
+def check_copies(run, copies_path, unit, rtl):
+    applicable, entries = read_copies(copies_path, unit)
+    listed = {path.split(".")[-1] for _, path in entries}
+    problems = [f"register {name} has the keep attribute but is not in the copies list"
+                for name in sorted(keep_registers(rtl) - listed)]
+
+    lines = read_lines(run / "registers.txt")
+    record = []
+    for number, line in enumerate(lines, start=1):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) < 6 or fields[1] not in FATES:
+            raise Unreadable(f"registers.txt line {number} cannot be parsed: {line!r}")
+        record.append(fields)
+    if not record:
+        raise Unreadable("registers.txt lists no register")
+
+    notes = []
+    for entry_unit, path in applicable:
+        bits = [fields for fields in record if bit_matches(fields[0], entry_unit, path, unit)]
+        if not bits:
+            raise Unreadable(f"register {entry_unit} {path} is not in registers.txt")
+        merged = [fields for fields in bits if fields[1] != "kept"]
+        for fields in merged:
+            problems.append(f"register copy {fields[0]} is {fields[1]} ({fields[5]})")
+        notes.append(f"copy {entry_unit} {path}: {len(bits) - len(merged)} of {len(bits)} bits kept")
+    if not applicable:
+        notes.append(f"no register copy listed for {unit}")
+    return problems, notes
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main(argv):
+    if len(argv) != 5:
+        print(__doc__.strip(), file=sys.stderr)
+        return 2
+    run, copies, unit, rtl = Path(argv[1]), Path(argv[2]), argv[3], Path(argv[4])
+    problems, notes = [], []
+    try:
+        for found, told in (check_clock(run), check_macro_inputs(run),
+                            check_copies(run, copies, unit, rtl)):
+            problems += found
+            notes += told
+    except Unreadable as error:
+        print(f"check_synth: cannot check: {error}", file=sys.stderr)
+        return 2
+    report = notes + [f"FAIL {problem}" for problem in problems]
+    report.append(f"checks: {'failed, ' + str(len(problems)) + ' findings' if problems else 'passed'}")
+    (run / "checks.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
