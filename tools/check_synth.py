@@ -16,7 +16,15 @@ import sys
 from collections import Counter
 from pathlib import Path
 
-MACRO_HEADER = ["net", "driver", "cell", "kind", "macros", "pins", "fanout", "load_ff"]
+MACRO_HEADER = ["net", "driver", "cell", "kind", "macros", "pins", "fanout", "load_ff",
+                "pin_names"]
+
+# A logic cell of the smallest drive may reach the input pins of this many
+# macros. The replay index write data, one full-adder cell of drive 1 on 16
+# macros (87 fF), took about 2,700 ps; four pins of the register file are
+# about 22 fF.
+SMALL_DRIVE_MACROS = 4
+DRIVE = re.compile(r"x(\d+)(?:p(\d+))?_")
 DRIVER_KINDS = {"register", "buffer", "inverter", "tie", "port", "macro", "logic"}
 FATES = {"kept", "merged", "copied", "removed", "moved", "made", "unknown"}
 
@@ -52,10 +60,19 @@ def check_clock(run):
 # Macro input nets
 # =============================================================================
 
+def drive_of(cell):
+    """Drive strength from the cell name (AO21x1_..: 1, AND2x4_..: 4)."""
+    match = DRIVE.search(cell)
+    if not match:
+        raise Unreadable(f"macro_inputs.txt: no drive strength in cell name {cell}")
+    return float(f"{match.group(1)}.{match.group(2) or 0}")
+
+
 def check_macro_inputs(run):
-    """A net into macro pins that reaches two or more macros must not be
-    driven by a logic cell. Registers, buffers and inverters of a tree, tie
-    cells and (in unit runs) ports may drive any number."""
+    """A net into macro pins that reaches more than SMALL_DRIVE_MACROS macros
+    must not be driven by a logic cell of drive 1 or less. Registers, buffers
+    and inverters of a tree, tie cells, (in unit runs) ports and logic cells
+    that synthesis sized up may drive any number."""
     lines = read_lines(run / "macro_inputs.txt")
     if not lines or lines[0].split("\t") != MACRO_HEADER:
         raise Unreadable("macro_inputs.txt has no header line")
@@ -84,7 +101,8 @@ def check_macro_inputs(run):
 
     problems = []
     for row in rows:
-        if row["kind"] == "logic" and row["macros"] >= 2:
+        if (row["kind"] == "logic" and row["macros"] > SMALL_DRIVE_MACROS
+                and drive_of(row["cell"]) <= 1):
             problems.append(
                 f"macro input net {row['net']} is driven by {row['cell']} ({row['driver']}) "
                 f"and reaches {row['macros']} macros, {row['load_ff']} fF")
@@ -92,6 +110,9 @@ def check_macro_inputs(run):
     kinds = Counter(row["kind"] for row in rows)
     notes = [f"macro input nets: {len(rows)} on {macro_count} macros, by driver: "
              + ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items()))]
+    spread = Counter(row["macros"] for row in rows if row["kind"] == "logic")
+    notes.append("  logic-driven nets by macros reached: "
+                 + ", ".join(f"{macros}: {count}" for macros, count in sorted(spread.items())))
     for kind in sorted(kinds):
         worst = max((row for row in rows if row["kind"] == kind),
                     key=lambda row: (row["macros"], row["load_ff"]))
@@ -121,7 +142,8 @@ def read_copies(path, unit):
 
 
 def keep_registers(rtl):
-    """Bare names of variables that the RTL declares with the keep attribute."""
+    """Bare names of registers (named *_q) that the RTL declares with the keep
+    attribute. Kept nets of other names hold logic apart and are not copies."""
     names = set()
     pattern = re.compile(r"\(\*\s*keep\s*\*\)\s*logic\b[^;]*?(\w+)\s*;")
     files = sorted(Path(rtl).rglob("*.sv"))
@@ -129,7 +151,8 @@ def keep_registers(rtl):
         raise Unreadable(f"no RTL source under {rtl}")
     for path in files:
         for match in pattern.finditer(path.read_text()):
-            names.add(match.group(1))
+            if match.group(1).endswith("_q"):
+                names.add(match.group(1))
     return names
 
 

@@ -258,10 +258,15 @@ foreach cell [get_cells -quiet -filter "is_macro == true" *] {
         kind [driver_kind $driver $register_cells] \
         fanout [format %.0f [get_property $net fanout]] \
         load [format %.1f [get_property $net capacitance]] \
-        macros {} pins 0]
+        macros {} pins 0 names {}]
     }
     set entry [dict get $macro_nets $net_name]
     dict set entry pins [expr {[dict get $entry pins] + 1}]
+    regsub {\[[0-9]+\]$} [get_name $pin] {} pin_name
+    regsub {^.*/} $pin_name {} pin_name
+    if {[lsearch -exact [dict get $entry names] $pin_name] < 0} {
+      dict lappend entry names $pin_name
+    }
     if {[lsearch -exact [dict get $entry macros] $cell_name] < 0} {
       dict lappend entry macros $cell_name
     }
@@ -270,11 +275,11 @@ foreach cell [get_cells -quiet -filter "is_macro == true" *] {
 }
 
 set channel [open $reports/macro_inputs.txt w]
-puts $channel [join {net driver cell kind macros pins fanout load_ff} \t]
+puts $channel [join {net driver cell kind macros pins fanout load_ff pin_names} \t]
 dict for {net_name entry} $macro_nets {
   puts $channel [join [list $net_name [dict get $entry driver] [dict get $entry cell] \
     [dict get $entry kind] [llength [dict get $entry macros]] [dict get $entry pins] \
-    [dict get $entry fanout] [dict get $entry load]] \t]
+    [dict get $entry fanout] [dict get $entry load] [join [dict get $entry names] ,]] \t]
 }
 close $channel
 
