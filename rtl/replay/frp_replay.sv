@@ -98,9 +98,9 @@ module frp_replay
   logic [PTR_W-1:0] tail_q;
   logic             purge_wait_q;
   logic [SEQ_W-1:0] unacked;
-  logic [SEQ_W-1:0] unacked_step;
-  logic [SEQ_W-1:0] unacked_purged;
-  logic [SEQ_W-1:0] unacked_purged_step;
+  (* keep *) logic [SEQ_W-1:0] unacked_step;
+  (* keep *) logic [SEQ_W-1:0] unacked_purged;
+  (* keep *) logic [SEQ_W-1:0] unacked_purged_step;
   logic [SEQ_W-1:0] unacked_d;
   logic [SEQ_W-1:0] ack_dist;
   logic             ack_in;
@@ -121,7 +121,9 @@ module frp_replay
 
   // Next count, the same as the store's next sequence less the next Ack less 1.
   // The stored TLP end comes late, behind the buffer room, so it only selects
-  // between sums taken beforehand.
+  // between sums taken beforehand. The sums are kept as nets, because
+  // synthesis otherwise folds the select into the carry of one adder and the
+  // late select then runs the whole carry chain.
   assign unacked_step        = unacked_q + 1'b1;
   assign unacked_purged      = unacked_q - ack_dist;
   assign unacked_purged_step = unacked_step - ack_dist;
