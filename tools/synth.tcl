@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set opt {keep {} threads 8 paths 5 defines {} params {} dont_use {} stages {}}
+array set opt {keep {} threads 8 paths 5 deep 2000 defines {} params {} dont_use {} stages {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: argument '$word' is not key=value"
@@ -343,6 +343,13 @@ foreach pattern $groups {
 report_checks -to [all_outputs] -path_count $opt(paths) -format full > $reports/paths_outputs.txt
 lappend unit_rows outputs [path_lines $reports/paths_outputs.txt]
 
+# Deepest paths among the worst endpoints of the whole run. Paths to other
+# endpoints are not searched, so a deep path with much slack can be missed.
+report_checks -path_count $opt(deep) -format full > $reports/paths_deep.txt
+set deep_all [path_lines $reports/paths_deep.txt]
+if {[llength $deep_all] == 0} { fail "paths_deep.txt holds no path" }
+set deep_rows [lrange [lsort -integer -decreasing -index 3 $deep_all] 0 4]
+
 # Failing paths by family: the worst endpoint of each pair of start and end
 # registers, with bit indices and cell tags taken off
 set families {}
@@ -388,6 +395,7 @@ puts $channel "wns_ps             [format %.1f $wns]"
 puts $channel "tns_ps             [format %.1f $tns]"
 puts $channel "estimate_slack_ps  $estimate_slack"
 puts $channel "failing_endpoints  $failing"
+puts $channel "deep_search        [llength $deep_all] endpoints"
 puts $channel "latches            $latches"
 puts $channel "unmapped           [llength $unmapped] $unmapped"
 puts $channel "loops              0 (refused by the design rules)"
@@ -412,6 +420,10 @@ foreach row [path_lines $reports/paths.txt] {
 foreach row $family_rows {
   lassign $row slack start end levels delay
   puts $channel [format "%-10s %8s %6s %8s  %s -> %s" failing $slack $levels $delay $start $end]
+}
+foreach row $deep_rows {
+  lassign $row slack start end levels delay
+  puts $channel [format "%-10s %8s %6s %8s  %s -> %s" deepest $slack $levels $delay $start $end]
 }
 foreach {inst rows} $unit_rows {
   foreach row $rows {
