@@ -118,6 +118,7 @@ module frp_regs
   logic [APB_DATA_W-1:0] rdata_err;
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  pslverr_q;
+  logic [APB_ADDR_W-1:0] waddr_q;
 
   // pready waits for the cycle after reset releases. A transfer whose setup
   // phase fell in reset takes its read data in that waiting access cycle.
@@ -136,20 +137,24 @@ module frp_regs
   assign access = apb_psel && apb_penable;
   assign done   = access && live_q;
   assign hit    = (apb_paddr[1:0] == 2'b00) && (hit_local || hit_err);
-  assign wr     = done && apb_pwrite && hit;
+  assign wr     = done && apb_pwrite && !pslverr_q;
   assign rdata  = hit_err ? rdata_err : rdata_local;
 
   for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_wmask
     assign wmask[8*b+:8] = {8{apb_pstrb[b]}};
   end
 
+  // The write decode also works from the setup phase's address and hit,
+  // because the address port carries a third of the period before it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
+      waddr_q   <= '0;
     end else if (apb_psel && !done) begin
       prdata_q  <= (hit && !apb_pwrite) ? rdata : '0;
       pslverr_q <= !hit;
+      waddr_q   <= apb_paddr;
     end
   end
 
@@ -250,6 +255,15 @@ module frp_regs
   logic sel_msi_base;
   logic sel_msi_limit;
   logic half;
+  logic wr_sel_mem_base;
+  logic wr_sel_mem_limit;
+  logic wr_sel_mem_offset;
+  logic wr_sel_io_base;
+  logic wr_sel_io_limit;
+  logic wr_sel_ecam_base;
+  logic wr_sel_msi_base;
+  logic wr_sel_msi_limit;
+  logic wr_half;
 
   // A 64-bit register pair shares its address above bit 2
   assign half           = apb_paddr[2];
@@ -266,10 +280,28 @@ module frp_regs
   logic                          sel_fw;
   logic [$clog2(FW_WINDOWS)-1:0] fw_index;
   logic [                   2:0] fw_reg;
+  logic                          wr_sel_fw;
+  logic [$clog2(FW_WINDOWS)-1:0] wr_fw_index;
+  logic [                   2:0] wr_fw_reg;
 
   assign fw_index = apb_paddr[8:5];
   assign fw_reg = apb_paddr[4:2];
   assign sel_fw = (apb_paddr[APB_ADDR_W-1:9] == OFF_FW[APB_ADDR_W-1:9]) && (32'(fw_reg) < FW_REGS);
+
+  // The same decode for writes, from the setup phase's address
+  assign wr_half           = waddr_q[2];
+  assign wr_sel_mem_base   = (waddr_q[APB_ADDR_W-1:3] == OFF_MEM_BASE[APB_ADDR_W-1:3]);
+  assign wr_sel_mem_limit  = (waddr_q[APB_ADDR_W-1:3] == OFF_MEM_LIMIT[APB_ADDR_W-1:3]);
+  assign wr_sel_mem_offset = (waddr_q[APB_ADDR_W-1:3] == OFF_MEM_OFFSET[APB_ADDR_W-1:3]);
+  assign wr_sel_io_base    = (waddr_q[APB_ADDR_W-1:3] == OFF_IO_BASE[APB_ADDR_W-1:3]);
+  assign wr_sel_io_limit   = (waddr_q[APB_ADDR_W-1:3] == OFF_IO_LIMIT[APB_ADDR_W-1:3]);
+  assign wr_sel_ecam_base  = (waddr_q[APB_ADDR_W-1:3] == OFF_ECAM_BASE[APB_ADDR_W-1:3]);
+  assign wr_sel_msi_base   = (waddr_q[APB_ADDR_W-1:3] == OFF_MSI_BASE[APB_ADDR_W-1:3]);
+  assign wr_sel_msi_limit  = (waddr_q[APB_ADDR_W-1:3] == OFF_MSI_LIMIT[APB_ADDR_W-1:3]);
+
+  assign wr_fw_index = waddr_q[8:5];
+  assign wr_fw_reg = waddr_q[4:2];
+  assign wr_sel_fw = (waddr_q[APB_ADDR_W-1:9] == OFF_FW[APB_ADDR_W-1:9]) && (32'(wr_fw_reg) < FW_REGS);
 
   // Merged write values
   /* verilator lint_off UNUSEDSIGNAL */  // page offsets and reserved bits are dropped
@@ -279,9 +311,9 @@ module frp_regs
   logic [APB_DATA_W-1:0] ecam_bus_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fw_base_lo_next = merge({cfg_q.fw[fw_index].base[31:PAGE_W], 12'h000}, apb_pwdata, wmask);
+  assign fw_base_lo_next = merge({cfg_q.fw[wr_fw_index].base[31:PAGE_W], 12'h000}, apb_pwdata, wmask);
   assign fw_limit_lo_next = merge(
-      {cfg_q.fw[fw_index].limit[31:PAGE_W], 12'h000}, apb_pwdata, wmask
+      {cfg_q.fw[wr_fw_index].limit[31:PAGE_W], 12'h000}, apb_pwdata, wmask
   );
   assign ctrl_next = merge(ctrl_value, apb_pwdata, wmask);
   assign ecam_bus_next = merge({16'b0, cfg_q.secondary_bus, cfg_q.ecam_buses}, apb_pwdata, wmask);
@@ -292,7 +324,7 @@ module frp_regs
       fatal_msg_contain_q <= 1'b0;
     end else if (wr) begin
       unique case (1'b1)
-        (apb_paddr == OFF_CTRL): begin
+        (waddr_q == OFF_CTRL): begin
           cfg_q.tag10_en      <= ctrl_next[0];
           cfg_q.ro_en         <= ctrl_next[1];
           cfg_q.ido_en        <= ctrl_next[2];
@@ -305,83 +337,83 @@ module frp_regs
             cfg_q.mps <= mps_e'(ctrl_next[13:12]);
           end
         end
-        (apb_paddr == OFF_ROOT_ID): begin
+        (waddr_q == OFF_ROOT_ID): begin
           cfg_q.root_id <= 16'(merge(32'(cfg_q.root_id), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_ACK_LATENCY): begin
+        (waddr_q == OFF_ACK_LATENCY): begin
           cfg_q.ack_latency <= 16'(merge(32'(cfg_q.ack_latency), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_REPLAY_TIMEOUT): begin
+        (waddr_q == OFF_REPLAY_TIMEOUT): begin
           cfg_q.replay_timeout <= 16'(merge(32'(cfg_q.replay_timeout), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_FC_RESEND): begin
+        (waddr_q == OFF_FC_RESEND): begin
           cfg_q.fc_resend <= 16'(merge(32'(cfg_q.fc_resend), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_INIT_TIMEOUT): begin
+        (waddr_q == OFF_INIT_TIMEOUT): begin
           cfg_q.init_timeout <= 24'(merge(32'(cfg_q.init_timeout), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_UPDFC_INTERVAL): begin
+        (waddr_q == OFF_UPDFC_INTERVAL): begin
           cfg_q.updfc_interval <= 16'(merge(32'(cfg_q.updfc_interval), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_CPL_TIMEOUT): begin
+        (waddr_q == OFF_CPL_TIMEOUT): begin
           cfg_q.cpl_timeout <= 16'(merge(32'(cfg_q.cpl_timeout), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_QUARANTINE): begin
+        (waddr_q == OFF_QUARANTINE): begin
           cfg_q.quarantine <= 16'(merge(32'(cfg_q.quarantine), apb_pwdata, wmask));
         end
-        (apb_paddr == OFF_STARVE_LIMIT): begin
+        (waddr_q == OFF_STARVE_LIMIT): begin
           cfg_q.starve_limit <= 24'(merge(32'(cfg_q.starve_limit), apb_pwdata, wmask));
         end
-        sel_mem_base: begin
-          cfg_q.mem_base <= wr64(cfg_q.mem_base, half, apb_pwdata, wmask);
+        wr_sel_mem_base: begin
+          cfg_q.mem_base <= wr64(cfg_q.mem_base, wr_half, apb_pwdata, wmask);
         end
-        sel_mem_limit: begin
-          cfg_q.mem_limit <= wr64(cfg_q.mem_limit, half, apb_pwdata, wmask);
+        wr_sel_mem_limit: begin
+          cfg_q.mem_limit <= wr64(cfg_q.mem_limit, wr_half, apb_pwdata, wmask);
         end
-        sel_mem_offset: begin
+        wr_sel_mem_offset: begin
           // Whole 4 KiB pages only, so bits [11:0] read as zero
-          cfg_q.mem_offset <= wr64(cfg_q.mem_offset, half, apb_pwdata, wmask) & ~64'hFFF;
+          cfg_q.mem_offset <= wr64(cfg_q.mem_offset, wr_half, apb_pwdata, wmask) & ~64'hFFF;
         end
-        sel_io_base: begin
-          cfg_q.io_base <= wr64(cfg_q.io_base, half, apb_pwdata, wmask);
+        wr_sel_io_base: begin
+          cfg_q.io_base <= wr64(cfg_q.io_base, wr_half, apb_pwdata, wmask);
         end
-        sel_io_limit: begin
-          cfg_q.io_limit <= wr64(cfg_q.io_limit, half, apb_pwdata, wmask);
+        wr_sel_io_limit: begin
+          cfg_q.io_limit <= wr64(cfg_q.io_limit, wr_half, apb_pwdata, wmask);
         end
-        sel_ecam_base: begin
-          cfg_q.ecam_base <= wr64(cfg_q.ecam_base, half, apb_pwdata, wmask);
+        wr_sel_ecam_base: begin
+          cfg_q.ecam_base <= wr64(cfg_q.ecam_base, wr_half, apb_pwdata, wmask);
         end
-        (apb_paddr == OFF_ECAM_BUS): begin
+        (waddr_q == OFF_ECAM_BUS): begin
           cfg_q.ecam_buses    <= ecam_bus_next[7:0];
           cfg_q.secondary_bus <= ecam_bus_next[15:8];
         end
-        sel_msi_base: begin
-          cfg_q.msi_base <= wr64(cfg_q.msi_base, half, apb_pwdata, wmask);
+        wr_sel_msi_base: begin
+          cfg_q.msi_base <= wr64(cfg_q.msi_base, wr_half, apb_pwdata, wmask);
         end
-        sel_msi_limit: begin
-          cfg_q.msi_limit <= wr64(cfg_q.msi_limit, half, apb_pwdata, wmask);
+        wr_sel_msi_limit: begin
+          cfg_q.msi_limit <= wr64(cfg_q.msi_limit, wr_half, apb_pwdata, wmask);
         end
-        sel_fw: begin
-          unique case (fw_reg)
+        wr_sel_fw: begin
+          unique case (wr_fw_reg)
             3'd0: begin
-              cfg_q.fw[fw_index].base[31:PAGE_W] <= fw_base_lo_next[31:PAGE_W];
+              cfg_q.fw[wr_fw_index].base[31:PAGE_W] <= fw_base_lo_next[31:PAGE_W];
             end
             3'd1: begin
-              cfg_q.fw[fw_index].base[63:32] <=
-                  merge(cfg_q.fw[fw_index].base[63:32], apb_pwdata, wmask);
+              cfg_q.fw[wr_fw_index].base[63:32] <=
+                  merge(cfg_q.fw[wr_fw_index].base[63:32], apb_pwdata, wmask);
             end
             3'd2: begin
-              cfg_q.fw[fw_index].limit[31:PAGE_W] <= fw_limit_lo_next[31:PAGE_W];
+              cfg_q.fw[wr_fw_index].limit[31:PAGE_W] <= fw_limit_lo_next[31:PAGE_W];
             end
             3'd3: begin
-              cfg_q.fw[fw_index].limit[63:32] <=
-                  merge(cfg_q.fw[fw_index].limit[63:32], apb_pwdata, wmask);
+              cfg_q.fw[wr_fw_index].limit[63:32] <=
+                  merge(cfg_q.fw[wr_fw_index].limit[63:32], apb_pwdata, wmask);
             end
             default: begin
               if (apb_pstrb[0]) begin
-                cfg_q.fw[fw_index].enable   <= apb_pwdata[0];
-                cfg_q.fw[fw_index].read_en  <= apb_pwdata[1];
-                cfg_q.fw[fw_index].write_en <= apb_pwdata[2];
+                cfg_q.fw[wr_fw_index].enable   <= apb_pwdata[0];
+                cfg_q.fw[wr_fw_index].read_en  <= apb_pwdata[1];
+                cfg_q.fw[wr_fw_index].write_en <= apb_pwdata[2];
               end
             end
           endcase
@@ -402,16 +434,16 @@ module frp_regs
       release_q <= 1'b0;
       retrain_q <= 1'b0;
     end else begin
-      release_q <= wr && (apb_paddr == OFF_CTRL) && apb_pwdata[CTRL_RELEASE]
+      release_q <= wr && (waddr_q == OFF_CTRL) && apb_pwdata[CTRL_RELEASE]
                 && apb_pstrb[CTRL_RELEASE/8];
-      retrain_q <= wr && (apb_paddr == OFF_CTRL) && apb_pwdata[CTRL_RETRAIN]
+      retrain_q <= wr && (waddr_q == OFF_CTRL) && apb_pwdata[CTRL_RETRAIN]
                 && apb_pstrb[CTRL_RETRAIN/8];
     end
   end
 
   assign retrain_o = retrain_q;
 
-  assign ctm_count_clear = wr && (apb_paddr == OFF_CTM_COUNT) && (apb_pstrb != '0);
+  assign ctm_count_clear = wr && (waddr_q == OFF_CTM_COUNT) && (apb_pstrb != '0);
 
   // ===========================================================================
   // Errors and containment
@@ -586,6 +618,8 @@ module frp_regs
 
 
   `FRP_ASSERT(a_regs_setup_then_access, setup |=> access)
+  `FRP_ASSERT(a_regs_waddr_held, done |-> (waddr_q == apb_paddr))
+  `FRP_ASSERT(a_regs_hit_held, done |-> (pslverr_q == !hit))
   `FRP_ASSERT(a_regs_contain_level, contain_o == ctm_o.active)
   `FRP_ASSERT_KNOWN(a_regs_prdata_known, apb_prdata)
   `FRP_ASSERT_KNOWN(a_regs_cfg_known, cfg_o)
