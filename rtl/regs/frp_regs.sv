@@ -462,6 +462,7 @@ module frp_regs
       .rst_ni             (rst_ni),
       .wr_i               (wr),
       .addr_i             (apb_paddr),
+      .waddr_i            (waddr_q),
       .wdata_i            (apb_pwdata),
       .wmask_i            (wmask),
       .hit_o              (hit_err),

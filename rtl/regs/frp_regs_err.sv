@@ -17,6 +17,7 @@ module frp_regs_err
     // register access
     input  logic                  wr_i,
     input  logic [APB_ADDR_W-1:0] addr_i,
+    input  logic [APB_ADDR_W-1:0] waddr_i,
     input  logic [APB_DATA_W-1:0] wdata_i,
     input  logic [APB_DATA_W-1:0] wmask_i,
     output logic                  hit_o,
@@ -120,6 +121,26 @@ module frp_regs_err
   assign hit_o = sel_status || sel_mask || sel_severity || sel_root || sel_log_ctrl
               || sel_pme || sel_intx || sel_log_dw || sel_count;
 
+  // Write decode, from the address of the setup phase
+  logic       wr_sel_status;
+  logic       wr_sel_mask;
+  logic       wr_sel_severity;
+  logic       wr_sel_root;
+  logic       wr_sel_log_ctrl;
+  logic       wr_sel_pme;
+  logic       wr_sel_count;
+  logic [4:0] wr_count_index;
+
+  assign wr_sel_status   = (waddr_i == OFF_STATUS);
+  assign wr_sel_mask     = (waddr_i == OFF_MASK);
+  assign wr_sel_severity = (waddr_i == OFF_SEVERITY);
+  assign wr_sel_root     = (waddr_i == OFF_ROOT);
+  assign wr_sel_log_ctrl = (waddr_i == OFF_LOG_CTRL);
+  assign wr_sel_pme      = (waddr_i == OFF_PME);
+  assign wr_count_index  = waddr_i[6:2];
+  assign wr_sel_count    = (waddr_i[APB_ADDR_W-1:7] == OFF_COUNT[APB_ADDR_W-1:7])
+                        && (32'(wr_count_index) < ERRS);
+
   // ===========================================================================
   // Status, mask and severity
   // ===========================================================================
@@ -133,7 +154,7 @@ module frp_regs_err
   logic     [ROOT_BITS-1:0] root_set;
 
   assign wr_bits  = err_vec_t'(wdata_i & wmask_i);
-  assign w1c      = (wr_i && sel_status) ? wr_bits : '0;
+  assign w1c      = (wr_i && wr_sel_status) ? wr_bits : '0;
   assign root_set = {err_seen[ERR_MSG_FATAL], err_seen[ERR_MSG_NONFATAL], err_seen[ERR_MSG_COR]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,13 +165,13 @@ module frp_regs_err
       root_q     <= '0;
     end else begin
       status_q <= (status_q & ~w1c) | err_seen;
-      if (wr_i && sel_mask) begin
+      if (wr_i && wr_sel_mask) begin
         mask_q <= (mask_q & ~err_vec_t'(wmask_i)) | wr_bits;
       end
-      if (wr_i && sel_severity) begin
+      if (wr_i && wr_sel_severity) begin
         severity_q <= (severity_q & ~(err_vec_t'(wmask_i) & CLASS_UNCOR)) | (wr_bits & CLASS_UNCOR);
       end
-      if (wr_i && sel_root) begin
+      if (wr_i && wr_sel_root) begin
         root_q <= (root_q & ~wr_bits[ROOT_BITS-1:0]) | root_set;
       end else begin
         root_q <= root_q | root_set;
@@ -209,7 +230,7 @@ module frp_regs_err
 
   assign count_table = $bits(count_table)'(count_q);
 
-  assign count_clear = wr_i && sel_count && (wmask_i != '0);
+  assign count_clear = wr_i && wr_sel_count && (wmask_i != '0);
 
   // A write to a counter clears it, and errors reported in the same cycle
   // count from zero.
@@ -217,7 +238,7 @@ module frp_regs_err
     logic             clear;
     logic [COUNT_W:0] sum;
 
-    assign clear = count_clear && (count_index == 5'(e));
+    assign clear = count_clear && (wr_count_index == 5'(e));
     assign sum   = (COUNT_W + 1)'(clear ? '0 : count_q[e]) + (COUNT_W + 1)'(err_inc[e]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,7 +272,7 @@ module frp_regs_err
     end
   end
 
-  assign log_rearm = wr_i && sel_log_ctrl && wdata_i[0] && wmask_i[0];
+  assign log_rearm = wr_i && wr_sel_log_ctrl && wdata_i[0] && wmask_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +303,7 @@ module frp_regs_err
     if (!rst_ni) begin
       pme_clear_q <= 1'b0;
     end else begin
-      pme_clear_q <= wr_i && sel_pme && wdata_i[0] && wmask_i[0];
+      pme_clear_q <= wr_i && wr_sel_pme && wdata_i[0] && wmask_i[0];
     end
   end
 
