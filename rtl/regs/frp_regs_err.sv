@@ -235,17 +235,22 @@ module frp_regs_err
   // A write to a counter clears it, and errors reported in the same cycle
   // count from zero.
   for (genvar e = 0; e < ERRS; e++) begin : g_count
-    logic             clear;
-    logic [COUNT_W:0] sum;
+    logic                          clear;
+    logic [COUNT_W:0]              sum;
+    (* keep *) logic [COUNT_W-1:0] next_count;
 
-    assign clear = count_clear && (wr_count_index == 5'(e));
-    assign sum   = (COUNT_W + 1)'(clear ? '0 : count_q[e]) + (COUNT_W + 1)'(err_inc[e]);
+    // The clear comes late from the APB access, so it only selects between
+    // the saturated sum and the new errors. The net is kept so that synthesis
+    // does not fold the clear back into the adder.
+    assign clear      = count_clear && (wr_count_index == 5'(e));
+    assign sum        = (COUNT_W + 1)'(count_q[e]) + (COUNT_W + 1)'(err_inc[e]);
+    assign next_count = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[e] <= '0;
       end else if (clear || err_seen[e]) begin
-        count_q[e] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+        count_q[e] <= clear ? COUNT_W'(err_inc[e]) : next_count;
       end
     end
 
