@@ -81,23 +81,52 @@ ib_bridge   2            4            60,541      60,705      9,542.7         9,
 
 Replay keeps its four SRAM macros, so its count goes from 4 and 8 to 4 and 16. The cell counts move by less than 0.5% in four units and grow by 5.3% in the receive buffers, where the cause was not looked into. The netlist slack of replay fell from +201 ps to -1,064 ps, on one store beat input that now drives the write data pins of 16 macros without a buffer, while its layout slack rose from +2.6 ps to +38.7 ps. Section 1.4 explains the difference, and the layout of section 4.7 meets setup.
 
+The following table gives the parameters of ``frp_ram_1r1w`` that decide the mapping and the write timing.
+
+===============  =========  ===================================================================
+Parameter        Default    Meaning
+===============  =========  ===================================================================
+``WIDTH``        64         Word width, in 64-bit columns of tiles
+``DEPTH``        128        Words, a multiple of 64 with the macros
+``WRITE_STAGE``  0          1 writes the array a cycle after the write port, from registers of
+                            each row of tiles, and bypasses reads of the staged address
+===============  =========  ===================================================================
+
+With ``WRITE_STAGE`` set, each row of tiles loads its own write enable, address and data registers on a write to that row, and the tiles are written from them a cycle later. A register of the last write and its address is compared with the read address, and a read of that address returns the staged data, so the wrapper's ports behave as without the stage. A port model in simulation (``a_ram_1r1w_stage_rdata``) writes an array at the port and checks every read against it. Replay's TLP index uses the stage, since its write data is a sum that otherwise drove the write data pins of all 16 index tiles from one cell.
+
+Every write data, write enable, write address and read address pin of a macro is driven by a register, by a buffer or inverter tree, or by a logic cell that synthesis has sized for the load. Synthesis builds these trees itself (Team tools, section 2), and the synthesis step fails if a logic cell of the smallest drive reaches more than four macros. Each run lists every macro input net with its driver, load and pins in ``macro_inputs.txt``.
+
 The outbound tracker was not synthesized here, and its 56 macros follow from its 28 before. For the whole design the 225 register files of 275.2 um2 (61,917 um2) become 450 of 229.3 um2 (103,196 um2), 41,279 um2 more, by the same Liberty areas. ``make synth`` was not run with this mapping.
 
 1.4 Reported Figures
 --------------------
 
-Two setup slacks are given for each netlist because they answer different questions. The netlist slack is the static timing of the netlist as written, with an ideal clock and wire loads estimated from fan-out and design area. The layout slack is the estimate of synthesis after a rough placement, with the clock tree and port buffers counted and heavy nets repaired. A path that is slow in the first and not in the second is usually one cell driving too much load, such as an adder output on the write pins of several macros, which placement repair would buffer. Status follows the netlist slack, because that is the figure the netlist holds without repair.
+Two setup slacks are given for each netlist because they answer different questions. The netlist slack is the static timing of the netlist as written, with an ideal clock and wire loads estimated from fan-out and design area. The layout slack is the estimate of synthesis after a rough placement, with the clock tree and port buffers counted and heavy nets repaired. A path that was slow in the first and not in the second was usually one cell driving too much load, such as an adder output on the write pins of several macros, which placement repair would buffer. Synthesis now builds the trees into register and macro data pins itself, so such a net is buffered or sized in the netlist. Status follows the netlist slack, because that is the figure the netlist holds without repair.
 
 The levels of a path are the cells after the launching register or port, as the summary of each run counts them. Buffers and inverters of the fan-out trees count as levels.
 
-Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error.
+Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error. After each run the synthesis step fails if the tool relaxed the clock because a path was out of reach, if a macro input net breaks the rule of section 1.3, or if a register copy of section 1.5 was merged.
 
 1.5 Logic Depth
 ---------------
 
 Small RTL changes have moved the netlist slack of the whole design by up to 200 ps between runs, on paths the change did not touch, and every run so far missed 360 MHz on another path. The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the false path of section 1.2 stay as they are.
 
-Synthesis joins registers that hold the same value from reset on, so a copy written in the RTL to share out a heavy fan-out does not survive. A net of high fan-out is therefore taken off the path instead, for example by keeping a queue head in its own register rather than behind the read pointer's select.
+Synthesis joins registers that hold the same value from reset on. A copy written in the RTL to share out a heavy fan-out is therefore declared with the ``keep`` attribute and listed in ``syn/register_copies.txt``, and the synthesis step fails if any bit of a listed register is merged or if a register (``*_q``) with the attribute is missing from the list. The following table gives the listed registers, all of the outbound tracker.
+
+=============================  ==============================================================
+Register                       Purpose
+=============================  ==============================================================
+``u_wr_req.open_q``            Open-TLP flag for the control terms
+``u_wr_req.open_seg_q``        Copy for the segment vectors
+``u_wr_req.open_hdr_q``        Copy for the header selects
+``u_wr_req.seg_page_q``        Write page, kept beside the open TLP's page
+``tick_q``                     Coarse tick, loaded into each request
+``tick_scan_q``                Copy of the tick for the table scan
+``u_table.scan_tick_q``        Tick of the entry under the scan, read a cycle ahead
+=============================  ==============================================================
+
+A sum that a late select should only choose between is kept as a net the same way. Synthesis otherwise folds the select into the carry of one adder, as it did with replay's unacknowledged count.
 
 2 Results
 =========
@@ -211,7 +240,7 @@ Latches, unmapped cells,       0, 0, 0                     0, 0, 0
 loops
 =============================  ==========================  ==========================
 
-The worst path of both runs is in replay. The write data of the TLP index (``u_index``), a sum formed from the store's write pointer (``u_store.write_ptr_q``), is driven by one full-adder cell of the weakest drive to the write data pins of all 16 register files of the index, 87 fF, with no buffer. That one net takes about 2,700 ps, so the path misses although it has 7 or 8 levels. The 64-word register file doubles the rows of the index and so the fan-out of that net. Placement repair buffers it, which the layout slack and the routed replay layout (section 4.7, +524.8 ps at WC) show. The other failing paths move between the runs, as section 1.5 describes. In the first run they are the early completion check of the receive buffers (``u_cpl_check.wr_dws_q`` to ``wr_dws_q``, 35 levels, -48.9 ps), and in the second the ring of the outbound tracker (``u_ring.rel_slot_q`` to ``u_ring.consumed_q``, 23 levels, -178 ps, and ``u_rdata.lane_q`` to ``u_ring.consumed_q``, 33 levels, -164 ps), while the receive buffers meet with +33 ps. 360 MHz is therefore not met by synthesis on the merged RTL, and the miss is listed among the known issues with the best figure of this revision, +6.7 ps in the first run of section 2.2.
+The worst path of both runs is in replay. The write data of the TLP index (``u_index``), a sum formed from the store's write pointer (``u_store.write_ptr_q``), is driven by one full-adder cell of the weakest drive to the write data pins of all 16 register files of the index, 87 fF, with no buffer. That one net takes about 2,700 ps, so the path misses although it has 7 or 8 levels. The 64-word register file doubles the rows of the index and so the fan-out of that net. Placement repair buffers it, which the layout slack and the routed replay layout (section 4.7, +524.8 ps at WC) show. The other failing paths move between the runs, as section 1.5 describes. In the first run they are the early completion check of the receive buffers (``u_cpl_check.wr_dws_q`` to ``wr_dws_q``, 35 levels, -48.9 ps), and in the second the ring of the outbound tracker (``u_ring.rel_slot_q`` to ``u_ring.consumed_q``, 23 levels, -178 ps, and ``u_rdata.lane_q`` to ``u_ring.consumed_q``, 33 levels, -164 ps), while the receive buffers meet with +33 ps. 360 MHz is therefore not met by synthesis on the merged RTL, and the miss is listed among the known issues with the best figure of this revision, +6.7 ps in the first run of section 2.2. Section 2.6 gives the runs after the replay index, replay count and register decode fixes.
 
 The following table gives the worst path ending in each kept module in the second run.
 
@@ -269,6 +298,84 @@ msg         69        7.7          8           +1435.8      +1430.5      0
 ==========  ========  ===========  ==========  ===========  ===========  ========
 
 No unit holds a latch, a loop or a cell without a library cell. The worst netlist slack of replay, the transmit data link and the transmit queues now starts at an input port, which a unit run budgets at a third of the period although a flop of the neighbouring unit drives it in the whole design (section 3.3). The transmit queues gained 611 registers for the three header queue heads. Messages were not changed.
+
+2.6 Runs With Staged Macro Inputs
+---------------------------------
+
+The whole design was synthesized five times by ``make synth`` (3 threads, 12 to 17 minutes each) after the replay index write was staged (section 1.3) and synthesis was set to build the trees into register and macro data pins. Each run was checked by the synthesis step of Team tools (section 2). The runs are on these commits:
+
+1. "Stage the write of the 1R1W RAM wrapper per row of tiles as an option, and use it for replay's TLP index"
+2. "Keep replay's unacknowledged count sums as nets so the late store select stays a select"
+3. "Decode register writes from the address taken in the APB setup phase"
+4. "Decode the error registers' writes from the setup-phase address as well"
+5. "Let the error counter clear select between the saturated sum and the new errors"
+
+The following table gives the five runs.
+
+=============================  ==========  ==========  ==========  ==========  ==========
+Figure                         1           2           3           4           5
+=============================  ==========  ==========  ==========  ==========  ==========
+Cells                          847,097     846,349     848,542     848,374     849,626
+Area, cells and macros (um2)   234,859.8   234,783.7   235,082.0   235,095.2   235,158.3
+Netlist slack (WNS, ps)        -11.3       -106.7      -184.5      -24.6       +19.2
+Total negative slack (ps)      -11.3       -4,720.3    -6,819.5    -98.0       0.0
+Failing endpoints              1           122         96          25          0
+Layout slack (ps)              +25.8       +16.6       +0.4        +15.0       +7.1
+Clock relaxed (FLOW-042)       no          no          no          no          no
+Check of the synthesis step    passed      passed      passed      passed      passed
+=============================  ==========  ==========  ==========  ==========  ==========
+
+The first run was checked afterwards with the check of the second, which passed. Every run has 454 macros, no latch, no cell without a library cell and no loop, and keeps every bit of the register copies of section 1.5. The replay index path of section 2.3 (-545.6 ps) is gone from every run, and replay's worst path has +318 ps or more from the second run on. The worst path of the first run was replay's unacknowledged count (``active_q`` to ``unacked_q``, 32 levels), where synthesis had folded the late select on the stored TLP's last beat into the carry of one adder behind the buffer room. The sums are kept as nets from the second run on. The next runs missed on the register block's write decode, from the APB ports, which carry a third of the period before the block, to the configuration registers (run 2, 18 levels, -106.7 ps) and to the error counts (run 3, 28 levels, -184.5 ps, and run 4, from ``apb_psel``, 31 levels, -24.6 ps). In the first run the first of these had +108 ps, which is the spread of section 1.5. The write decodes now take the address and the hit of the APB setup phase, and the counter clear only selects. Run 4 also missed by -2 ps on the transmit data link's LCRC stage (``u_lcrc.s1_sop_q`` to ``u_lcrc.s2_data_q``, 18 levels), which had +127 ps to +205 ps in the other runs and was not changed.
+
+The fifth run meets 360 MHz at the slow corner with +19.2 ps and no failing endpoint, and the tool did not relax the clock. Its worst path is in the outbound tracker's write path (``u_wr_req.open_seg_q`` to ``u_wr_req.cmd_q``, 27 levels). The clock, its uncertainty, the port budgets and the false path of section 1.2 are those of every earlier run. The margin is smaller than the spread of section 1.5, so a later RTL change can miss again.
+
+The macro input nets of the fifth run are summarized in the following table, from ``macro_inputs.txt`` and ``checks.txt`` of the run.
+
+=====================================  ====================================================
+Item                                   Fifth run
+=====================================  ====================================================
+Macro input nets (clocks aside)        9,419 on 454 macros
+Driven by inverters                    3,553
+Driven by logic cells                  5,864
+Driven by tie cells                    2
+Logic nets by macros reached           277 on 1, 4,236 on 2, 31 on 3, 1,207 on 4,
+                                       48 on 6, 35 on 8, 18 on 16, 12 on 17
+Most macros on one logic net           17 (``AND2x4``, 93.5 fF)
+Most macros on one tree net            48 (``INVx11``, 263.1 fF)
+Logic cells of drive 1 on >4 macros    0
+=====================================  ====================================================
+
+No macro pin is driven straight from a flip-flop, because the flip-flops of the library have an inverted output and registers are kept in their source polarity, so an inverter stands between them. The replay index tiles are written from their own row registers, and the read address of the 16 index tiles runs through inverters of drive 3 (88 fF). The largest load on a logic cell is the write or read enable of a 17-tile row in the transmit data link and the transmit queues (``AND2x4``, 93.5 fF). In the receive buffers, cells of drive 2 (``XOR2x2``, ``OA21x2``) drive the read address of 16 register files at 87.1 fF, and one ``AO21x2`` of the outbound tracker drives a write address of 16. The rule of section 1.3 lets these pass, and only the netlist timing covers them.
+
+The following table gives the worst path ending in each kept module in the fifth run.
+
+==========  ======  ==========  ======================================================================
+Module      Levels  Slack (ps)  Worst path
+==========  ======  ==========  ======================================================================
+link_ctrl   31      +540        ``u_dl_tx/u_pack.wr_q`` to ``u_link_ctrl/resend_q``
+dl_rx       34      +496        ``u_dl_rx/u_seq.next_seq_q`` to ``u_dl_rx/u_seq.ack_timer_q``
+dl_tx       16      +153        ``u_dl_tx/u_lcrc.s1_sop_q`` to ``u_dl_tx/u_lcrc.s2_data_q``
+replay      26      +479        ``u_replay/ackd_seq_q`` to ``u_replay/u_read.out_sop_q``
+tx_queue    37      +443        ``u_replay/active_q`` to ``u_tx_queue/np_cancel_q``
+tlp_check   20      +882        ``u_tlp_check/u_ecrc.state_q`` to ``u_tlp_check/log_hdr_q``
+rx_buf      32      +100        ``u_rx_buf/release_q`` to ``u_rx_buf/u_cq.count_q``
+ob_tracker  27      +19         ``u_ob_tracker/u_wr_req.open_seg_q`` to ``u_ob_tracker/u_wr_req.cmd_q``
+ib_bridge   15      +736        ``u_ib_bridge/u_wdata.u_desc.rd_ptr_q`` to ``u_ib_bridge/u_wdata.u_w.mem_q``
+msg         7       +2,174      ``u_regs/u_ctm.clear_q`` to ``u_msg/intx_q``
+regs        12      +300        ``apb_paddr`` to ``u_regs/in_count_q``
+==========  ======  ==========  ======================================================================
+
+The following table gives the five deepest paths among the 2,000 worst endpoints of the fifth run.
+
+======  ==========  ======================================================================
+Levels  Slack (ps)  Path
+======  ==========  ======================================================================
+51      +225        ``u_ob_tracker/cfg_q`` to ``u_ob_tracker/u_wr_req.seg_page_q``
+42      +226        ``u_rx_buf/release_q`` to ``u_rx_buf/p_count_q``
+41      +253        ``u_rx_buf/release_q`` to ``u_rx_buf/p_count_q``
+38      +236        ``u_ob_tracker/u_bresp.u_entries.rd_ptr_q`` to ``u_ob_tracker/u_bresp.u_entries.count_q``
+37      +67         ``u_ob_tracker/u_wr_req.open_seg_q`` to ``u_ob_tracker/u_wr_req.u_realign.acc_q``
+======  ==========  ======================================================================
 
 3 Paths
 =======

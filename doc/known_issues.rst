@@ -20,10 +20,6 @@ The following targets of the requirements are not met. Each figure names the mak
      - Required
      - Best figure
      - Measured by
-   * - Setup timing of the whole design at 360 MHz, slow corner
-     - 0 ps or more
-     - -545.6 ps on 258 endpoints on the RTL that lands: replay's TLP index write data, one full-adder cell driving the write data pins of 16 register files with no buffer (7 levels), and the ring of the outbound tracker (-178 ps, 23 levels). Layout estimate +1.0 ps. The run before the last receive buffer change gave -766.0 ps on 45 endpoints, with the early completion check at -48.9 ps instead of the tracker. The best run of this revision gave +6.7 ps with no failing endpoint, on the RTL with the retimed data link units and the 128-word register file (Implementation, section 2.2)
-     - ``make synth``
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
      - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge routes with no violation but misses hold at the fast corner by -5.5 ps (total -4,686 ps) after two attempts. The receive buffers (240 register files, 496 um die) were not detailed-routed, because the router could not allocate its routing grid under the 10 GiB limit of a shared run
@@ -38,7 +34,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - Paths of 35 to 46 levels remain in the outbound tracker, the receive buffers and the receive data link (Implementation, sections 2.3 and 3)
+     - Among the 2,000 worst endpoints of the last whole-design run, paths of 37 to 51 levels remain in the outbound tracker (write page, B-side entry count, realigner) and the receive buffers (commit path into the posted count), with +67 ps to +253 ps (Implementation, section 2.6). The receive data link has 34 levels
      - ``make synth``, ``make synth-unit``
 
 3 Weaknesses
@@ -91,11 +87,16 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.
 - Synthesis rebuilds some adders that the RTL writes as parallel-prefix logic as ripple chains where it finds slack. On the tracker's RTL with the B-side head registers, one unit run built the write side's line offset subtract (``u_wr_req.cmd_q`` to ``u_wr_req.line_off_q``) with 55 levels and missed by 18.6 ps, while the runs before and after gave 25 to 44 levels and met (``make synth-unit``). The level count of an adder path therefore depends on the run.
 - The registers that the outbound tracker added for depth (ring head mark and full flag, B-side list heads and posted count) are checked only by simulation assertions against the values they replace. The tracker proof covers the table alone. The R-side walker's slot register also loads in the cycle containment starts, which is harmless only because every later walk loads it again before a ring read. This was found by reasoning, and no assertion checks it.
-- Synthesis merges registers that hold equal values, so register copies written in the RTL to split a fan-out, such as the three open-TLP flags of the tracker's write path, do not survive. Found by a probe outside the project.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
-- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers miss by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``), the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps and replay's store-beat input, which drives 16 register-file write data pins without a buffer, -1,064 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``).
+- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers missed by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``) before their write decode moved to the setup phase, and were not built alone since, the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), and the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``). Replay, whose store-beat input drove 16 register-file write data pins without a buffer at -1,064 ps, now meets with +79.8 ps.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
+- Setup timing of the whole design at 360 MHz is met with +19.2 ps and no failing endpoint (``make synth``, Implementation, section 2.6), less than the spread of up to 200 ps between runs after small RTL changes. The four runs before it missed by -11.3 ps to -184.5 ps, each on another path. The run is on the RTL of this branch, and the RTL that other changes bring with it has to be run again.
+- The register block's write decode takes the address and the hit of the APB setup phase (assertions ``a_regs_waddr_held`` and ``a_regs_hit_held``). An APB requester that changes the address between the setup and the access phase, against the protocol, would write the register of the setup phase's address.
+- The bypass of the RAM wrapper's write stage, which serves a read of the address written in the cycle before, is not reached by the replay tests. With the bypass taken out on a copy of the RTL, the seven replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` still passed. A replay index read one cycle after its write needs a Nak or a reader that catches up with the store within a cycle. The port model assertion ``a_ram_1r1w_stage_rdata`` checks every read that does happen. Found by a probe.
+- The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
+- The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
+- The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
 - Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``).
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
@@ -116,4 +117,4 @@ The following parts of the requirements are not built or were not run.
 - ``make gls`` runs the whole synthesized netlist: from unknown values in four states through reset and through the traffic test, and compiled with random start values through the traffic test. It was run on the netlist of the start of this revision and on that of the merged RTL before its last receive buffer change, and passed on both (Implementation, section 6). Netlists after layout were not simulated.
 - ``.ci/run`` took 33 minutes on a clean clone of this revision on 8 cores, with the suite (13 minutes on 6 workers), the mutants (1,654 s on 2 jobs) and the proofs (311 s) side by side. It was not run on a 2-core machine. Its parallel steps took about 145 core-minutes, and the mutant rows that end at the cycle watchdog take about 12 minutes each, so a 2-core run is estimated at about 90 minutes, which is an estimate and not a measurement.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- No release is declared, because synthesis misses 360 MHz and the inbound bridge and receive buffers do not close layout (section 2).
+- No release is declared, because the inbound bridge and receive buffers do not close layout (section 2).
