@@ -5,7 +5,28 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-No test of the suite fails on the current design, so ``dv/tests/known_failures.txt``, which marks a test as an expected failure, lists none. The tests of the Max_Payload_Size setting, of reads held while 6,505 posted writes retire and of containment under an address every cycle failed or hung on the design before this revision and pass now (``make test``).
+Two tests of the suite fail on the current design. Both are listed in ``dv/tests/known_failures.txt``, which marks a test as an expected failure, so ``make test`` does not fail on them. The designs that fix them are not yet in this revision. The following table gives the stimulus, the outcome that the reference model expects and the outcome seen. Each was run on its suite seed through the pytest entry of ``make test`` with ``-k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 18 26
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test_cpl_ring_hold.split_read_held_while_ring_laps`` (full size)
+     - 256 reads of 8 bytes across a 64-byte boundary (R0 to R255). R255's first completion is sent, then both completions of R0 to R254, holding R255's second. After R0 to R254 return, five 4 KiB reads and 128 more 8-byte reads are answered in full by the partner (576 completions of 64 bytes or one DW), then R255's second completion is sent. ``CPL_TIMEOUT`` stays at its reset value of 1,024 ticks
+     - Every read OKAY with the endpoint's data exactly once, no error counted
+     - R0 to R254 return. None of the 133 later reads returns after their completions arrive, and neither they nor R255 return after R255's second completion. No error is counted and containment does not start. The cycle watchdog ends the test at cycle 16,983, 10,000 cycles after the last completion
+   * - ``test_reduced_cpl_burst.reduced_completion_burst`` (reduced size)
+     - 256 reads of 8 bytes across a 64-byte boundary, held at the partner and then answered back to back with two one-DW completions each. The R-beat limit admits 224 reads first, so the first burst is 448 completions against 256 completion headers
+     - Every read OKAY with the endpoint's data, no Receiver Overflow, no containment
+     - 7 completions refused as Receiver Overflow (fatal), containment from cycle 1,018, 240 of the 256 reads SLVERR
+
+A completion that follows the rules is never refused (Interface Specification, section 5.5), and completions are advertised with infinite credits, so the partner has no credit that holds the burst of the second test back. In the first test the reads admitted after R255 also stay unanswered while R255 waits, although all their completions have arrived. AXI allows a read of another ID to wait, but the Interface Specification (section 5.3) returns a read's data when all its completions have arrived, so this wait is listed as a weakness in section 3 as well.
+
+The tests of the Max_Payload_Size setting, of reads held while 6,505 posted writes retire and of containment under an address every cycle failed or hung on the design before this revision and pass now (``make test``).
 
 2 Missed Targets
 ================
@@ -46,6 +67,7 @@ The following targets of the requirements are not met. Each figure names the mak
 
 The following weaknesses were found by tests, proofs, synthesis or reasoning and are not fixed.
 
+- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test. One slow completer can therefore hold the R data of every later read until its completion arrives or times out.
 - Posted TLPs that containment drops between the data link and the posted header queue of the receive buffers, if there are any, are not counted in ``DISCARD_COUNT``. Found by reasoning. The outbound tracker counts the TLPs that a write would still have made at a DL_Up fall by repeating the rules of its segment search, and no assertion ties the two.
 - Replay's purge and replay request follow only the last Ack or Nak of a beat. An earlier valid Ack in a beat whose last Ack is invalid purges nothing until the next valid one. Every invalid one is counted as DLPE. The credit gate and replay proofs drive one DLLP a cycle into the first slot, so the per-slot checks of a beat are shown only by ``test_rxerr_design`` and ``test_tl_gaps``.
 - A completion that passes the early completion check but breaks the tracker's rules ends its read at once with SLVERR and closes its tag. Such completions sent to many open reads at once, before the tracker has handled the first of each, can still fill the 512-entry completion header queue, and a completion refused then is a fatal Receiver Overflow, counted and logged. Found by reasoning, no test drives it.
