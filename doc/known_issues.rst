@@ -116,7 +116,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
 - At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
 - The lower limit of ``CPLQ_HDRS`` (one header per 64 bytes of the completion ring) is the ratio of the full size, not a bound derived from the tracker's rules. The completion header queue keeps its eight banks of 128 rows (48 register files) at every size.
-- The reduced build runs one top-level test (``test_reduced_size``) on one seed. Every other test runs at full size only. Two other size sets inside the allowed ranges (the smallest, and 32 posted headers with 8 KiB rings) pass lint and the smallest passes elab, but no size other than those of the two builds was simulated, and the reduced build keeps the posted ring at full size, so no test addresses a smaller posted ring by the low bits of its pointers.
+- The reduced build runs two top-level tests (``test_reduced_size`` and ``test_reduced_cpl_burst``), each on one seed. Every other test runs at full size only. Two other size sets inside the allowed ranges (the smallest, and 32 posted headers with 8 KiB rings) pass lint and the smallest passes elab, but no size other than those of the two builds was simulated, and the reduced build keeps the posted ring at full size, so no test addresses a smaller posted ring by the low bits of its pointers.
 
 4 Not Built or Not Run
 ======================

@@ -312,6 +312,30 @@ Test                             Checks                                         
 
 T0 is taken as the later of the first cycle after LinkUp was driven low (and not before containment rose) and the last B of an inbound write during containment. The end is the first cycle in which ``contain_o`` reads low. The stream stops 1,500 cycles past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
+2.13 Completion Order and the Completion Header Queue
+-----------------------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_cpl_ring_hold.py`` and ``dv/tests/reduced/test_reduced_cpl_burst.py``. Every read is 8 bytes at 60 bytes past a 64-byte block, issued as 4-byte AXI beats, so that it is one MRd of two DWs answered by two one-DW completions. Blocks whose end is a 512-byte boundary are skipped, because the MRRS split at reset would make two MRds of them. Every completion is checked against the model's completion rules before it is sent. ``s_axi_rready`` is always high, and ``CPL_TIMEOUT`` stays at its reset value of 1,024 ticks, far beyond the cycle budget, so a read that is never answered ends at the cycle watchdog rather than in SLVERR.
+
+====================================  ==================================================================  ===========================
+Test                                  Checks                                                              Covers
+====================================  ==================================================================  ===========================
+``split_read_held_while_ring_laps``   256 reads R0 to R255. R255's first completion is sent, then both    Interface Specification
+                                      completions of R0 to R254, holding R255's second. After R0 to       5.3, 5.5
+                                      R254 return, five 4 KiB reads (64 completions each) and 128 more
+                                      8-byte reads are answered in full, which with R255 reserves the
+                                      whole 32 KiB completion buffer. Then R255's second completion:
+                                      every read OKAY with the endpoint's data exactly once, no
+                                      Receiver Overflow, Malformed TLP, Unexpected Completion or
+                                      completion timeout, no containment. Cycle budget 60,000
+``reduced_completion_burst``          Reduced build: 256 reads held at the partner, then answered back    Interface Specification
+                                      to back, two one-DW completions each, more than the 256             4, 5.5
+                                      completion headers. Every read OKAY with the endpoint's data, no
+                                      Receiver Overflow, no containment
+====================================  ==================================================================  ===========================
+
+Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. Both tests fail on this design and are listed as expected failures (frp_root_port Known Issues, section 1).
+
 3 Target Measurements
 =====================
 
@@ -337,7 +361,7 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The two tests of section 2.13 were run alone on their suite seeds, and both fail.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
