@@ -323,11 +323,12 @@ Test                                  Checks                                    
 ``split_read_held_while_ring_laps``   256 reads R0 to R255. R255's first completion is sent, then both    Interface Specification
                                       completions of R0 to R254, holding R255's second. After R0 to       5.3, 5.5
                                       R254 return, five 4 KiB reads (64 completions each) and 128 more
-                                      8-byte reads are answered in full, which with R255 reserves the
-                                      whole 32 KiB completion buffer. Then R255's second completion:
-                                      every read OKAY with the endpoint's data exactly once, no
-                                      Receiver Overflow, Malformed TLP, Unexpected Completion or
-                                      completion timeout, no containment. Cycle budget 60,000
+                                      8-byte reads are answered in full. With R0 to R255 their space
+                                      adds up to the 2,048 granules of the 32 KiB completion buffer.
+                                      Then R255's second completion: every read OKAY with the
+                                      endpoint's data exactly once, no Receiver Overflow, Malformed
+                                      TLP, Unexpected Completion or completion timeout, no
+                                      containment. Cycle budget 60,000
 ``reduced_completion_burst``          Reduced build: 256 reads held at the partner, then answered back    Interface Specification
                                       to back, two one-DW completions each, more than the 256             4, 5.5
                                       completion headers. Every read OKAY with the endpoint's data, no

@@ -40,8 +40,8 @@ async def reduced_completion_burst(dut):
     issued = await wait_steady(tb, lambda: len(held), 300, 20_000, "reads at the partner")
 
     # The held reads alone must owe more completions than the queue has headers
-    tb.log.info("%d reads held, %d completions in the first burst, %d completion headers",
-                issued, 2 * issued, SIZES["CPLQ_HDRS"])
+    tb.log.info("%d reads held, %d completions in the first burst from cycle %d, %d completion headers",
+                issued, 2 * issued, tb.cycle, SIZES["CPLQ_HDRS"])
     assert 2 * issued > SIZES["CPLQ_HDRS"], f"only {issued} reads issued before the burst"
 
     # every held read answered at once, the rest on arrival

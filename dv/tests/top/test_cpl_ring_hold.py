@@ -94,7 +94,7 @@ def start_reads(tb, spans, first_id, size=None):
             for n, (address, length) in enumerate(spans)]
 
 
-async def check_reads(tb, reads, limit, what, progress=""):
+async def check_reads(tb, reads, limit, what, progress=None):
     """Every read returns the model's response for a successful completion, with the endpoint's data."""
     try:
         await tb.wait_for(lambda: all(task.done() for _, _, task in reads), limit, what)
@@ -153,6 +153,7 @@ async def split_read_held_while_ring_laps(dut):
     # Two R beats a read against the 448 owed R beats leave the last reads
     # unissued, so the oldest are answered in full until R255 is issued.
     index = {tlpmod.requested_bytes(head)[0]: head for _, head in held}
+    assert set(index) <= {address for address, _ in spans}, "a read was not issued as one MRd"
     early = FIRST_READS - issued
     tb.log.info("%d reads issued before the R beat limit, %d answered early", issued, early)
     for n in range(early):
