@@ -59,7 +59,9 @@ async def reduced_completion_burst(dut):
     after = await tb.error_counts()
     for error in QUIET_ERRORS:
         assert after[error] == before[error], f"error {error} counted {after[error] - before[error]} times"
-    assert not tb.level(CONTAIN) and tb.dl_up, "containment during legal completions"
+    contained = [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
+    assert not contained, f"containment from cycle {contained[0]} under legal completions"
+    assert tb.dl_up, "DL_Up fell under legal completions"
     tb.scoreboard.checks += 1
     tb.check_exactly_one_outcome()
     tb.request_filter = None

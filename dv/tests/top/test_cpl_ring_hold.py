@@ -203,7 +203,9 @@ async def split_read_held_while_ring_laps(dut):
     after = await tb.error_counts()
     for error in QUIET_ERRORS:
         assert after[error] == before[error], f"error {error} counted {after[error] - before[error]} times"
-    assert not tb.level(CONTAIN) and tb.dl_up, "containment during legal completions"
+    contained = [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
+    assert not contained, f"containment from cycle {contained[0]} under legal completions"
+    assert tb.dl_up, "DL_Up fell under legal completions"
     held_id = FIRST_READS - 1
     answers = [entry for entry in tb.s_r_last if entry[1] == held_id]
     assert len(answers) == 1, f"R255 answered {len(answers)} times"
