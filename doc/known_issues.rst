@@ -24,7 +24,9 @@ Two tests of the suite fail on the current design. Both are listed in ``dv/tests
      - Every read OKAY with the endpoint's data, no Receiver Overflow, no containment
      - 7 completions refused as Receiver Overflow (fatal), containment from cycle 1,018 (the burst starts at cycle 852), 240 of the 256 reads SLVERR
 
-The same burst on the full-size build (512 completion headers) passed in a probe run that is not in the suite, with every read OKAY by cycle 3,175. A completion that follows the rules is never refused (Interface Specification, section 5.5), and completions are advertised with infinite credits, so the partner has no credit that holds the burst of the second test back. Two variants of the first test were run once as probes and are not in the suite. With R255's second completion sent together with its first, the whole sequence passes. With R255 held and only the five 4 KiB reads behind it, so that the reservations since R0 stop 256 granules short of the 2,048 of the buffer, every read returns once R255's second completion arrives. The hang therefore needs the reservations made while R255 waits to reach the whole buffer. In the first test the reads admitted after R255 also stay unanswered while R255 waits, although all their completions have arrived. AXI allows a read of another ID to wait, but the Interface Specification (section 5.3) returns a read's data when all its completions have arrived, so this wait is listed as a weakness in section 3 as well.
+Two variants of the first test were run once as probes and are not in the suite. With R255's second completion sent together with its first, the whole sequence passes. With R255 held and only the five 4 KiB reads behind it, so that the reservations since R0 stop 256 granules short of the 2,048 of the buffer, every read returns once R255's second completion arrives. The hang therefore needs the reservations made while R255 waits to reach the whole buffer. In the first test the reads admitted after R255 also stay unanswered while R255 waits, although all their completions have arrived. AXI allows a read of another ID to wait, but the Interface Specification (section 5.3) returns a read's data when all its completions have arrived, so this wait is listed as a weakness in section 3 as well.
+
+A completion that follows the rules is never refused (Interface Specification, section 5.5), and completions are advertised with infinite credits, so the partner has no credit that holds the burst of the second test back. The same burst on the full-size build (512 completion headers) passed in a probe run that is not in the suite, with every read OKAY by cycle 3,175.
 
 The tests of the Max_Payload_Size setting, of reads held while 6,505 posted writes retire and of containment under an address every cycle failed or hung on the design before this revision and pass now (``make test``).
 
