@@ -391,6 +391,31 @@ Test                        Checks                                              
 ``cpl_wait_one_id``         The last with all 240 reads on one ARID                             Interface Specification 5.3
 ==========================  ==================================================================  ===========================
 
+2.13 Completion Order and the Completion Header Queue
+-----------------------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_cpl_ring_hold.py`` and ``dv/tests/reduced/test_reduced_cpl_burst.py``. Every read is 8 bytes at 60 bytes past a 64-byte block, issued as 4-byte AXI beats, so that it is one MRd of two DWs answered by two one-DW completions. Blocks whose end is a 512-byte boundary are skipped, because the MRRS split at reset would make two MRds of them. Every completion is checked against the model's completion rules before it is sent. ``s_axi_rready`` is always high, and ``CPL_TIMEOUT`` stays at its reset value of 1,024 ticks, far beyond the cycle budget, so a read that is never answered ends at the cycle watchdog rather than in SLVERR.
+
+====================================  ==================================================================  ===========================
+Test                                  Checks                                                              Covers
+====================================  ==================================================================  ===========================
+``split_read_held_while_ring_laps``   256 reads R0 to R255. R255's first completion is sent, then both    Interface Specification
+                                      completions of R0 to R254, holding R255's second. After R0 to       5.3, 5.5
+                                      R254 return, five 4 KiB reads (64 completions each) and 128 more
+                                      8-byte reads are answered in full. With R0 to R255 their space
+                                      adds up to the 2,048 granules of the 32 KiB completion buffer.
+                                      Then R255's second completion: every read OKAY with the
+                                      endpoint's data exactly once, no Receiver Overflow, Malformed
+                                      TLP, Unexpected Completion or completion timeout, no
+                                      containment. Cycle budget 60,000
+``reduced_completion_burst``          Reduced build: 256 reads held at the partner, then answered back    Interface Specification
+                                      to back, two one-DW completions each, more than the 256             4, 5.5
+                                      completion headers. Every read OKAY with the endpoint's data, no
+                                      Receiver Overflow, no containment
+====================================  ==================================================================  ===========================
+
+Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. Both tests fail on this design and are listed as expected failures (frp_root_port Known Issues, section 1).
+
 3 Target Measurements
 =====================
 
@@ -422,25 +447,9 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes.
 
-================================  ======  ============================================================
-Test                              Result  Figures
-================================  ======  ============================================================
-``ctm_stream_surprise_down``      pass    end 248 cycles after T0, 2 W beats owed, bound 1,026
-``ctm_stream_surprise_down_``     pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
-``held_b``
-``ctm_stream_fatal_error``        pass    end 9 cycles after T0, 1 W beat owed, bound 1,025
-``ctm_owed_surprise_down``        pass    end 185 cycles after T0, 180 W beats owed, bound 1,204
-``ctm_owed_fatal_error``          pass    end 231 cycles after T0, 226 W beats owed, bound 1,250
-``ctm_owed_fatal_error_held_b``   pass    end 200 cycles after T0, 195 W beats owed, bound 1,219
-``ctm_owed_narrow_bursts``        pass    end 1,026 cycles after T0, 1,021 W beats owed, bound 2,045
-``ctm_owed_gaps_through``         pass    end 5,164 cycles after T0 with WVALID low in 4,746 of them,
-                                          no bound applies
-================================  ======  ============================================================
-
-The eight tests took 75 to 117 s of wall time on one worker in four runs. No write was taken in an open cycle after T0 in any of them. The five owed-beat tests were also run on 24 other seeds (six each for the first three, three each for the last two) from a temporary test file outside the suite, and all passed, with the end from 7 to 1,026 cycles after T0 where the bound applied.
-
+================================  ======  =====================================================
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
 ====================================  ==========================================  ==========================================
