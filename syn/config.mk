@@ -58,6 +58,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT   = 100
 
+# The stock hold repair after the clock tree stops at a fifth of the
+# instances in added buffers, which the wide units reach
+export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
+
 # Figures read by syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 
