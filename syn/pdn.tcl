@@ -2,10 +2,10 @@
 # pdn.tcl : power grid with room at the RAM macro pins
 # =============================================================================
 
-# The platform's grid for a design without blocks has no grid for macros, so
-# its rails and straps run up to the macros and beside their pin edges, and
-# the macros' own M4 rails are left untied. This grid keeps the rows and
-# straps clear of the pins and ties the macro rails to the M5 straps.
+# The platform's grid keeps only 2 um clear around each macro, and its macro
+# halo cannot be set from the flow, so its rails and straps run beside the pin
+# edges. This grid keeps them 6 um from the pin edges and ties the macro rails
+# to the M5 straps.
 
 # Supplies
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
