@@ -6,11 +6,12 @@
 # rails on the pin layer, 96 nm wide, begin 72 nm behind the pins, which is
 # exactly the spacing that the platform asks next to wide metal. A via from
 # the layer above, dropped on such a pin, has an enclosure on the pin layer
-# that reaches 11 nm past the pin, inside that spacing. The layer above is
-# therefore blocked over the pin strip, and the pins are reached on their own
-# layer from outside the macro. The pin layer itself is blocked behind the
-# pins, one spacing clear of them, so that no wire or patch runs towards the
-# rails there.
+# that reaches 11 nm past the pin, inside that spacing. The stock flow blocks
+# nothing there, and its router dropped such vias onto the pins. The layer
+# above is therefore blocked over the pin strip, and the pins are reached on
+# their own layer from outside the macro. The pin layer itself is blocked
+# behind the pins, one spacing clear of them, so that no wire or patch runs
+# towards the rails there.
 #
 # The block on the layer above also reaches 0.2 um out of the macro. A via
 # on the next track out leaves 83 nm of pin-layer metal up to the pin end,
