@@ -387,6 +387,8 @@ Macro pin edges                 M5 blocked from 0.2 um outside to 0.1 um inside 
                                 edge, M4 behind the pins (``syn/macro_pin_blockage.tcl``)
 Clock non-default rule          Upper half of the tree only (``-apply_ndr half``)
 Hold repair                     20 ps over the constraint (``HOLD_SLACK_MARGIN``)
+Hold repair after the tree      Repeated with a cap of half the instances in added buffers
+                                (``syn/hold_repair.tcl``)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
@@ -405,6 +407,8 @@ The rows, neighbouring macros and power grid are also kept 6 um from the pin edg
 In the first layout of link control, hold failed at four endpoints: -87 ps at the slow corner from ``cfg_i`` to ``resend_q`` and -1.8 ps at the fast corner from ``link_up_q`` to ``link_up_prev_q``. Two settings were changed, and no constraint was eased. The port delays now count from the clock at a register of the block (section 1.2), so an input is timed as the register of the neighbouring unit that drives it. Before, a 20 ps minimum input delay arrived one tree latency before the capture edge, which is 81 ps to 89 ps at the slow corner and 42 ps to 45 ps at the fast corner in link control. Hold repair now aims 20 ps over the constraint, because the detailed placement and routing that follow the last repair move short paths by a few picoseconds, which left the fast-corner miss. The clock uncertainty of 50 ps still applies to hold.
 
 Hold repair pads many paths on the wide units. In the receive data link it added 13,569 hold buffers to 6,339 endpoints, which is most of the growth from the synthesized to the laid-out cell count in section 4.5.
+
+The clock uncertainty of 50 ps applies to hold as well as to setup, so every path shorter than about 65 ps at the fast corner is padded, also one that has no logic. Two kinds of path make up most of these. An input port that goes straight to a register arrives 20 ps after the reference edge and needs about 40 ps to 75 ps. An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin. Section 4.10 gives the inbound bridge with it.
 
 4.3 Unit Size
 -------------
@@ -516,7 +520,7 @@ Hold, BC                        -5.5 ps, total -4,686.1 ps
 Run time                        1,300 s
 ==============================  ==================================================================
 
-The failing paths are short register-to-register paths (``u_cpl.beats_left_q``, ``u_rd.araddr_o``, ``u_wr.b_hdr_q``) whose capture clock arrives 10 ps to 17 ps after the launch clock in the routed tree. Hold repair after global routing aimed at 20 ps over the constraint. Either detailed routing moved these paths by up to 26 ps, or the repair left them short of its aim, and the kept files do not tell which. The second layout (``make pnr-layout UNIT=ib_bridge`` and ``make pnr-check UNIT=ib_bridge`` on the same netlist) repaired hold in the inbound bridge alone to 50 ps over the constraint (``HOLD_SLACK_MARGIN``). It found 16,362 endpoints short of that aim, and the repair stopped at its buffer limit after 14,906 hold buffers, so it ended worse: hold -23.6 ps at the slow corner (total -1,943.0 ps) and -24.7 ps at the fast corner (total -60,938.8 ps), with setup +359.6 ps and +766.2 ps, no router violation and a run time of 560 s. The setting was taken back. Both layouts end with the same 103,884 cells and 108,334 routed nets, so the first very likely reached the same buffer limit, but its logs were not kept. The inbound bridge therefore fails ``make pnr-check`` after two attempts, with the first as its best figure. Hold repair with a higher buffer limit, which the stock flow has no variable for, was not tried.
+The failing paths are short register-to-register paths (``u_cpl.beats_left_q``, ``u_rd.araddr_o``, ``u_wr.b_hdr_q``) whose capture clock arrives 10 ps to 17 ps after the launch clock in the routed tree. Hold repair after global routing aimed at 20 ps over the constraint. Either detailed routing moved these paths by up to 26 ps, or the repair left them short of its aim, and the kept files do not tell which. The second layout (``make pnr-layout UNIT=ib_bridge`` and ``make pnr-check UNIT=ib_bridge`` on the same netlist) repaired hold in the inbound bridge alone to 50 ps over the constraint (``HOLD_SLACK_MARGIN``). It found 16,362 endpoints short of that aim, and the repair stopped at its buffer limit after 14,906 hold buffers, so it ended worse: hold -23.6 ps at the slow corner (total -1,943.0 ps) and -24.7 ps at the fast corner (total -60,938.8 ps), with setup +359.6 ps and +766.2 ps, no router violation and a run time of 560 s. The setting was taken back. Both layouts end with the same 103,884 cells and 108,334 routed nets, so the first very likely reached the same buffer limit, but its logs were not kept. The inbound bridge therefore fails ``make pnr-check`` after two attempts, with the first as its best figure. Hold repair with a higher buffer limit, which the stock flow has no variable for, was not tried in these two runs. Section 4.10 gives the layout with it, which passes.
 
 The receive buffers (``make pnr-unit UNIT=rx_buf``, with the gcell rule) were placed on a die of 496.02 um x 496.02 um with their 240 macros and routed globally, with +433.9 ps of setup slack at the slow corner after global routing and hold repair (8,588 hold buffers). The detailed router then stopped at its start, after 4,613 s of the flow, because it could not allocate its routing grid within the 10 GiB address-space limit under which every layout here was run. No figure of detailed routing, and no slack after routing, stands for this unit.
 
@@ -620,6 +624,43 @@ The three endpoints that miss in the netlist start at the port ``ctm_i``, where 
 
 The router does not count 8 faults between the M5 supply straps and the M5 routing blockages over the macro pin edges (``syn/macro_pin_blockage.tcl``), and a DRC check of the final layout by the router, run by hand and not by a make target, lists the same 8 (3 spacing, 5 shorts). A routing blockage draws no shape on a mask, so these are not faults of the layout, but ``make pnr-check`` does not read them.
 
+4.10 Inbound Bridge Hold
+------------------------
+
+The inbound bridge was laid out twice more on the RTL of the commit "Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper". The first run, by ``make pnr-unit UNIT=ib_bridge PNR_CORES=4`` with the settings of that commit and ``CTS_SNAPSHOTS=1``, repeated the earlier miss and kept its logs. The second, by ``make pnr-layout UNIT=ib_bridge PNR_CORES=4`` and ``make pnr-check UNIT=ib_bridge`` on the same netlist, added ``syn/hold_repair.tcl`` (commit "Repair hold again after the clock tree with a higher buffer cap, since the stock repair stops at a fifth of the instances with the inbound bridge's port and enable-loop ends still short"). Both ran on four cores under a 10 GiB address-space limit. Synthesis gave 65,066 cells and 4 macros with a netlist slack of +363.5 ps. The following table gives the two layouts.
+
+==============================  ==============================  ==============================
+Figure                          Stock hold repair               With ``syn/hold_repair.tcl``
+==============================  ==============================  ==============================
+Die                             164.32 um x 164.32 um           164.32 um x 164.32 um
+Cells, layout                   110,194                         117,891
+Routed nets, router violations  114,653, none unrouted, 0       122,350, none unrouted, 0
+Setup, WC and BC                +716.0 ps, +794.6 ps            +672.9 ps, +774.3 ps
+Hold, WC                        +19.2 ps                        +57.1 ps
+Hold, BC                        -7.2 ps, total -10,999.1 ps     +16.3 ps
+Hold buffers, after the tree    15,757, stopped at the cap      15,757 and 24,142, margin met
+Hold buffers, after global      18,908, stopped at the cap      2,463, margin met
+routing
+Run time, peak memory           340 s, 1.5 GB                   447 s, 1.5 GB
+``make pnr-check``              Fails on hold at BC             Passes
+==============================  ==============================  ==============================
+
+The short ends were counted on the placement saved before the first hold repair, at the fast corner with the placement's wire estimate. Of the 13,662 ends below the 20 ps margin, 7,241 start at input ports that go straight to a register, 5,631 are registers whose own output returns to their input through the enable select, and about 790 lie between two registers with little logic. The following table gives the largest groups. The shortfall is measured against the margin.
+
+=================================  ==================================  ==========  ===================
+Start                              End                                 Ends        Mean shortfall (ps)
+=================================  ==================================  ==========  ===================
+``m_axi_rdata``                    ``u_cpl.buf_data_q``                4,096       46.2
+``u_wdata.u_w.mem_q``              The same register                   2,306       26.6
+``cfg_i``                          ``cfg_q``                           1,856       72.0
+``u_wr.u_outstanding.mem_q``       The same register                   1,536       25.6
+``pqd_i``                          ``u_wdata.prev_q``                  1,019       52.5
+``u_cpl.cd_o``                     The same register, mostly           1,017       18.5
+``pq_i``, ``npq_i``                Header registers                    270         55.4
+=================================  ==================================  ==========  ===================
+
+The tree reports a skew of 225.7 ps, but that is between the macro clock pins and the registers. The registers' clocks arrive between 357.2 ps and 364.2 ps at the slow corner, so skew across the die is not the cause. The ends miss because the 50 ps uncertainty applies to hold (section 4.2). The second run repaired the ends that the stock repair left at its cap, and the repair after global routing only topped up ends that the routes had moved.
+
 5 Equivalence
 =============
 
@@ -667,6 +708,15 @@ tx_queue    88,987        No                                   Equivalent, exit 
 dl_tx       95,602        Yes, a constant                      Equivalent, exit 0    218
 replay (2)  64,043        No                                   Equivalent, exit 0    42
 ob_tracker  345,806       Yes, a constant left open            Equivalent, exit 0    1,307
+==========  ============  ===================================  ====================  ========
+
+The routed netlist of the second inbound bridge layout of section 4.10 was checked by ``make equiv-unit UNIT=ib_bridge EQ_CORES=4``. The following table gives the result.
+
+==========  ============  ===================================  ====================  ========
+Unit        Cells,        Reference x may take any value       Result                Run time
+            netlist                                                                  (s)
+==========  ============  ===================================  ====================  ========
+ib_bridge   117,891       Yes, a constant                      Equivalent, exit 0    92
 ==========  ============  ===================================  ====================  ========
 
 6 Netlist Simulation

@@ -26,11 +26,11 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth``
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
-     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge routes with no violation but misses hold at the fast corner by -5.5 ps (total -4,686 ps) after two attempts. The receive buffers (240 register files, 496 um die) were not detailed-routed, because the router could not allocate its routing grid under the 10 GiB limit of a shared run
+     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers (240 register files, 496 um die) were not detailed-routed, because the router could not allocate its routing grid under the 10 GiB limit of a shared run
      - ``make pnr-unit``, ``make pnr-check``
    * - Equivalence of every routed netlist with its RTL
      - every unit proved
-     - Proved (exit 0) for the nine units that pass the layout check. The inbound bridge and the receive buffers have no netlist that passes, and were not checked
+     - Proved (exit 0) for the ten units that pass the layout check, the inbound bridge among them. The receive buffers have no netlist that passes, and were not checked
      - ``make equiv-unit``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
@@ -86,7 +86,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers miss by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``), the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps and replay's store-beat input, which drives 16 register-file write data pins without a buffer, -1,064 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``).
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
-- Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``).
+- Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``). These units were laid out before ``syn/hold_repair.tcl`` was added and were not run again with it.
+- The 50 ps clock uncertainty applies to hold too, so every path under about 65 ps at the fast corner is padded, also an enabled register's path from its own output back through the select. In the inbound bridge 13,662 ends were short before repair, 7,241 of them input ports straight into registers and 5,631 such enable loops, and hold repair inserted about 42,000 buffers, 36% of its routed cells. Whether the uncertainty is meant for hold was not decided, and only an issue may change it.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - Mutant rows m11, m13, m15, m16, m28, m32 and m33 give line numbers their text has moved from. The runner applies each where its text now stands once.
@@ -101,4 +102,4 @@ The following parts of the requirements are not built or were not run.
 - ``make gls`` runs the whole synthesized netlist: from unknown values in four states through reset and through the traffic test, and compiled with random start values through the traffic test. It was run on the netlist of the start of this revision and on that of the merged RTL before its last receive buffer change, and passed on both (Implementation, section 6). Netlists after layout were not simulated.
 - ``.ci/run`` took 33 minutes on a clean clone of this revision on 8 cores, with the suite (13 minutes on 6 workers), the mutants (1,654 s on 2 jobs) and the proofs (311 s) side by side. It was not run on a 2-core machine. Its parallel steps took about 145 core-minutes, and the mutant rows that end at the cycle watchdog take about 12 minutes each, so a 2-core run is estimated at about 90 minutes, which is an estimate and not a measurement.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- No release is declared, because synthesis misses 360 MHz and the inbound bridge and receive buffers do not close layout (section 2).
+- No release is declared, because synthesis misses 360 MHz and the receive buffers do not close layout (section 2).
