@@ -639,8 +639,7 @@ Setup, WC and BC                +716.0 ps, +794.6 ps            +672.9 ps, +774.
 Hold, WC                        +19.2 ps                        +57.1 ps
 Hold, BC                        -7.2 ps, total -10,999.1 ps     +16.3 ps
 Hold buffers, after the tree    15,757, stopped at the cap      15,757 and 24,142, margin met
-Hold buffers, after global      18,908, stopped at the cap      2,463, margin met
-routing
+Hold buffers, global routes     18,908, stopped at the cap      2,463, margin met
 Run time, peak memory           340 s, 1.5 GB                   447 s, 1.5 GB
 ``make pnr-check``              Fails on hold at BC             Passes
 ==============================  ==============================  ==============================
