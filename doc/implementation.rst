@@ -660,6 +660,33 @@ Start                              End                                 Ends     
 
 The tree reports a skew of 225.7 ps, but that is between the macro clock pins and the registers. The registers' clocks arrive between 357.2 ps and 364.2 ps at the slow corner, so skew across the die is not the cause. The ends miss because the 50 ps uncertainty applies to hold (section 4.2). The second run repaired the ends that the stock repair left at its cap, and the repair after global routing only topped up ends that the routes had moved.
 
+4.11 Receive Buffers at the Reduced Size
+----------------------------------------
+
+The receive buffers were laid out at the reduced size of the size parameters (``PQ_HDRS=16``, ``PQ_BYTES=16384``, ``NPQ_HDRS=16``, ``CPLQ_HDRS=256``, ``CPL_RING_BYTES=16384``), on the RTL of the commit "Describe the parameter overrides of elab, synthesis and layout in the tools notes" with the layout settings of section 4.10. ``make pnr-unit UNIT=rx_buf PNR_CORES=4`` synthesized the unit at that size and ran the flow under a 10 GiB address-space limit. Detailed routing stopped in its fourth pass (401 violations left) when an allocation of 94 MB failed, with 5.6 GB resident, 1,519 s into the flow. The flow's own steps from detailed routing on (``do-5_2_route`` to ``do-finish`` of the stock Makefile) were then run again on the same global routes, with the resident memory of the router held under 10 GiB instead of its address space, and ``make pnr-check UNIT=rx_buf`` read the result. The following table gives it.
+
+==============================  ==================================================================
+Figure                          Value
+==============================  ==================================================================
+Cells, synthesis                202,392 and 176 macros
+Netlist slack, synthesis        +126.2 ps (layout estimate +49.9 ps)
+Die                             417.58 um x 417.58 um, 40% utilization
+Cells, layout                   301,551
+Routed nets                     311,957, none unrouted
+Router violations               0
+Setup, WC and BC                +603.0 ps, +752.0 ps
+Hold, WC and BC                 +43.2 ps, +8.4 ps
+Hold buffers                    35,612 after the tree, 7,887 after global routing, margin met
+Run time                        1,188 s to global routing, 557 s of detailed routing, 659 s from
+                                detailed routing to the end, on four cores
+Peak memory                     5.6 GB resident in detailed routing, over 10 GiB of address space
+``make pnr-check``              Passes
+==============================  ==================================================================
+
+The repair of ``syn/hold_repair.tcl`` found no end short of the margin, because the stock repair met it before its cap.
+
+The full size was laid out before this revision on a die of 496.02 um with 240 macros and 295,431 cells (section 4.7), and stopped where detailed routing allocates its grid, under the same 10 GiB address-space limit. The reduced run shows that the router reserves about twice its resident memory as address space, so that limit, and not the memory in use, stopped both runs. Detailed routing needed 1.5 GB resident on the 25,661 um2 core of the inbound bridge and 5.6 GB on the 170,919 um2 core of the reduced receive buffers. Taken in proportion to the core, the full-size core of about 242,000 um2 needs about 7.6 GB resident and about 15 GiB of address space. Taken in proportion to the cells, its flow needs about 45 minutes on four cores on a quiet machine. Both are estimates, and the full size was not run again.
+
 5 Equivalence
 =============
 
@@ -717,6 +744,8 @@ Unit        Cells,        Reference x may take any value       Result           
 ==========  ============  ===================================  ====================  ========
 ib_bridge   117,891       Yes, a constant                      Equivalent, exit 0    92
 ==========  ============  ===================================  ====================  ========
+
+The routed netlist of the reduced receive buffers of section 4.11 was checked by ``make equiv-unit UNIT=rx_buf EQ_CORES=4`` against the reference of the same reduced synthesis, with its 176 macros compared at their pins. It is equivalent (exit 0) in 236 s, with 301,551 cells and the reference's ``x`` of an array read and of a constant free to take any value. The checker's peak was 6.3 GB resident. The full size has no routed netlist and was not checked.
 
 6 Netlist Simulation
 ====================
@@ -789,7 +818,7 @@ The routed netlists of the units were not run in this round.
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design in one run, which is far past what the flow takes
-- Detailed routing of the receive buffers on the 64-word register file (section 4.7), which stopped for want of memory
+- Detailed routing of the receive buffers at full size on the 64-word register file (section 4.7), which stopped at the limit on address space. The reduced size was laid out and checked (section 4.11)
 - ``make pnr`` and ``make equiv`` as single runs, which would take hours. The figures of sections 4 and 5 come from the unit targets that they call, one unit at a time
 - Layout and equivalence of each unit on the final RTL of this revision, where sections 4 and 5 name an earlier commit
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout

@@ -26,11 +26,11 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth``
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
-     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers (240 register files, 496 um die) were not detailed-routed, because the router could not allocate its routing grid under the 10 GiB limit of a shared run
+     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers pass at the reduced size of their size parameters (176 register files, 417.58 um die, hold +8.4 ps at the fast corner), on the RTL of the branch that adds them and with the router's resident memory held under 10 GiB. At full size (240 register files, 496 um die) they were not detailed-routed, because the router could not allocate its routing grid under a 10 GiB address-space limit
      - ``make pnr-unit``, ``make pnr-check``
    * - Equivalence of every routed netlist with its RTL
      - every unit proved
-     - Proved (exit 0) for the ten units that pass the layout check, the inbound bridge among them. The receive buffers have no netlist that passes, and were not checked
+     - Proved (exit 0) for the ten units that pass the layout check, the inbound bridge among them, and for the receive buffers at the reduced size. The receive buffers at full size have no routed netlist
      - ``make equiv-unit``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
@@ -102,4 +102,4 @@ The following parts of the requirements are not built or were not run.
 - ``make gls`` runs the whole synthesized netlist: from unknown values in four states through reset and through the traffic test, and compiled with random start values through the traffic test. It was run on the netlist of the start of this revision and on that of the merged RTL before its last receive buffer change, and passed on both (Implementation, section 6). Netlists after layout were not simulated.
 - ``.ci/run`` took 33 minutes on a clean clone of this revision on 8 cores, with the suite (13 minutes on 6 workers), the mutants (1,654 s on 2 jobs) and the proofs (311 s) side by side. It was not run on a 2-core machine. Its parallel steps took about 145 core-minutes, and the mutant rows that end at the cycle watchdog take about 12 minutes each, so a 2-core run is estimated at about 90 minutes, which is an estimate and not a measurement.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- No release is declared, because synthesis misses 360 MHz and the receive buffers do not close layout (section 2).
+- No release is declared, because synthesis misses 360 MHz (section 2).
