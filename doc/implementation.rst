@@ -685,7 +685,30 @@ Peak memory                     5.6 GB resident in detailed routing, over 10 GiB
 
 The repair of ``syn/hold_repair.tcl`` found no end short of the margin, because the stock repair met it before its cap.
 
-The full size was laid out before this revision on a die of 496.02 um with 240 macros and 295,431 cells (section 4.7), and stopped where detailed routing allocates its grid, under the same 10 GiB address-space limit. The reduced run shows that the router reserves about twice its resident memory as address space, so that limit, and not the memory in use, stopped both runs. Detailed routing needed 1.5 GB resident on the 25,661 um2 core of the inbound bridge and 5.6 GB on the 170,919 um2 core of the reduced receive buffers. Taken in proportion to the core, the full-size core of about 242,000 um2 needs about 7.6 GB resident and about 15 GiB of address space. Taken in proportion to the cells, its flow needs about 45 minutes on four cores on a quiet machine. Both are estimates, and the full size was not run again.
+The full size was laid out before this revision on a die of 496.02 um with 240 macros and 295,431 cells (section 4.7), and stopped where detailed routing allocates its grid, under the same 10 GiB address-space limit. The reduced run shows that the router reserves about twice its resident memory as address space, so that limit, and not the memory in use, stopped both runs. Detailed routing needed 1.5 GB resident on the 25,661 um2 core of the inbound bridge and 5.6 GB on the 170,919 um2 core of the reduced receive buffers, which in proportion to the core gave an estimate of 7.6 GB for the full size.
+
+The full size was then laid out by ``make pnr-unit UNIT=rx_buf PNR_CORES=4`` on the RTL of the commit "Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper", which has no size parameters, with the settings of section 4.10. The router's resident memory was held under 10 GiB and its address space was not limited. The following table gives the result.
+
+==============================  ==================================================================
+Figure                          Value
+==============================  ==================================================================
+Cells, synthesis                301,971 and 240 macros
+Netlist slack, synthesis        -58.2 ps at 3 endpoints, ``release_q`` to the write enables of
+                                three register files, 31 levels (layout estimate +3.5 ps)
+Die                             496.55 um x 496.55 um, 40% utilization
+Cells, layout                   429,532
+Routed nets                     441,991, none unrouted
+Router violations               0
+Setup, WC and BC                +590.8 ps, +750.2 ps
+Hold, WC and BC                 +21.4 ps, +11.3 ps
+Hold buffers                    49,657 after the tree, 5,225 after global routing, margin met
+Run time                        1,108 s of flow, 1,256 s with synthesis, on four cores
+Peak memory                     7.3 GB resident (7.1 GB in detailed routing), 12.1 GB of address
+                                space at the start of detailed routing
+``make pnr-check``              Passes
+==============================  ==================================================================
+
+The full size therefore needs about 7.3 GB of memory and 21 minutes on a quiet machine, and fails only under a limit on address space. ``make equiv-unit UNIT=rx_buf EQ_CORES=4`` proved its routed netlist equivalent to the full-size RTL (exit 0) in 349 s, with its 240 macros compared at their pins and the reference's ``x`` of an array read and of a constant free to take any value, at a peak of 8.8 GB resident. Its netlist misses setup by 58.2 ps on three paths, which meet after layout, and status follows the netlist slack (section 1.4).
 
 5 Equivalence
 =============
@@ -745,7 +768,7 @@ Unit        Cells,        Reference x may take any value       Result           
 ib_bridge   117,891       Yes, a constant                      Equivalent, exit 0    92
 ==========  ============  ===================================  ====================  ========
 
-The routed netlist of the reduced receive buffers of section 4.11 was checked by ``make equiv-unit UNIT=rx_buf EQ_CORES=4`` against the reference of the same reduced synthesis, with its 176 macros compared at their pins. It is equivalent (exit 0) in 236 s, with 301,551 cells and the reference's ``x`` of an array read and of a constant free to take any value. The checker's peak was 6.3 GB resident. The full size has no routed netlist and was not checked.
+The routed netlist of the reduced receive buffers of section 4.11 was checked by ``make equiv-unit UNIT=rx_buf EQ_CORES=4`` against the reference of the same reduced synthesis, with its 176 macros compared at their pins. It is equivalent (exit 0) in 236 s, with 301,551 cells and the reference's ``x`` of an array read and of a constant free to take any value. The checker's peak was 6.3 GB resident. The full size is given in section 4.11.
 
 6 Netlist Simulation
 ====================
@@ -818,7 +841,6 @@ The routed netlists of the units were not run in this round.
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design in one run, which is far past what the flow takes
-- Detailed routing of the receive buffers at full size on the 64-word register file (section 4.7), which stopped at the limit on address space. The reduced size was laid out and checked (section 4.11)
 - ``make pnr`` and ``make equiv`` as single runs, which would take hours. The figures of sections 4 and 5 come from the unit targets that they call, one unit at a time
 - Layout and equivalence of each unit on the final RTL of this revision, where sections 4 and 5 name an earlier commit
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout

@@ -26,11 +26,11 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth``
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
-     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers pass at the reduced size of their size parameters (176 register files, 417.58 um die, hold +8.4 ps at the fast corner), on the RTL of the branch that adds them and with the router's resident memory held under 10 GiB. At full size (240 register files, 496 um die) they were not detailed-routed, because the router could not allocate its routing grid under a 10 GiB address-space limit
+     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers pass at the reduced size of their size parameters (176 register files, 417.58 um die, hold +8.4 ps at the fast corner) and at full size (240 register files, 496.55 um die, hold +11.3 ps), with the router's resident memory held under 10 GiB. Under a 10 GiB limit on address space their detailed routing stops, because the router reserves about twice its resident memory. The full-size netlist misses setup by -58.2 ps at 3 endpoints (``release_q`` to register-file write enables, 31 levels) and meets after layout
      - ``make pnr-unit``, ``make pnr-check``
    * - Equivalence of every routed netlist with its RTL
      - every unit proved
-     - Proved (exit 0) for the ten units that pass the layout check, the inbound bridge among them, and for the receive buffers at the reduced size. The receive buffers at full size have no routed netlist
+     - Proved (exit 0) for every unit that passes the layout check, the inbound bridge and the receive buffers at both sizes among them
      - ``make equiv-unit``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
