@@ -45,11 +45,11 @@ The following targets of the requirements are not met. Each figure names the mak
      - Measured by
    * - Layout of every unit, every net routed, no router violation, setup and hold met at both corners
      - 0 violations, no negative slack
-     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge routes with no violation but misses hold at the fast corner by -5.5 ps (total -4,686 ps) after two attempts. The receive buffers (240 register files, 496 um die) were not detailed-routed, because the router could not allocate its routing grid under the 10 GiB limit of a shared run
+     - Link control, receive data link, TLP checks, registers, messages, replay, transmit queues, transmit data link and the outbound tracker pass ``make pnr-check``, each on the RTL of the commit the implementation document names. The inbound bridge passes with the second hold repair of ``syn/hold_repair.tcl`` (+16.3 ps at the fast corner), on the RTL of the start of this revision and not on its retimed RTL. The receive buffers pass at the reduced size of their size parameters (176 register files, 417.58 um die, hold +8.4 ps at the fast corner) and at full size (240 register files, 496.55 um die, hold +11.3 ps), with the router's resident memory held under 10 GiB. Under a 10 GiB limit on address space their detailed routing stops, because the router reserves about twice its resident memory. The full-size netlist misses setup by -58.2 ps at 3 endpoints (``release_q`` to register-file write enables, 31 levels) and meets after layout
      - ``make pnr-unit``, ``make pnr-check``
    * - Equivalence of every routed netlist with its RTL
      - every unit proved
-     - Proved (exit 0) for the nine units that pass the layout check. The inbound bridge and the receive buffers have no netlist that passes, and were not checked
+     - Proved (exit 0) for every unit that passes the layout check, the inbound bridge and the receive buffers at both sizes among them
      - ``make equiv-unit``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
@@ -121,7 +121,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
-- Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``).
+- Hold at the fast corner ends below the 20 ps repair margin in every unit without macros (lowest +6.3 ps, receive data link) and in the outbound tracker (+0.9 ps, after repair stopped at the flow's buffer limit once), which pass but leave little margin (``make pnr-unit``). These units were laid out before ``syn/hold_repair.tcl`` was added and were not run again with it. With it, the inbound bridge ends at +16.3 ps and the receive buffers at +8.4 ps (reduced) and +11.3 ps (full size).
+- The 50 ps clock uncertainty applies to hold too, so every path under about 65 ps at the fast corner is padded, also an enabled register's path from its own output back through the select. In the inbound bridge 13,662 ends were short before repair, 7,241 of them input ports straight into registers and 5,631 such enable loops, and hold repair inserted about 42,000 buffers, 36% of its routed cells. Whether the uncertainty is meant for hold was not decided, and only an issue may change it.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - Mutant rows m03, m11, m13, m15, m16, m28, m30, m32 and m33 give line numbers their text has moved from. The runner applies each where its text now stands once.
