@@ -484,8 +484,11 @@ is still ahead of ``p_retired`` is at most 1,090 ahead, because the bridge
 issues no more than 1,024 posted TLPs past a write that is owed a B and the
 posted queue and bridge stages hold 66 more. The scan visits the entry every
 256 cycles and sets the flag once ``p_retired`` has reached the stamp.
-``p_retired`` can jump by at most 1,024 in a cycle and then rises by at most
-one a cycle, so it is at most 1,281 past the stamp when the scan arrives.
+``p_retired`` never passes the bridge's issued count, which was within 1,024
+of the stamp while the stamp was still ahead and rises by at most one a
+cycle, so ``p_retired`` is at most 1,281 past the stamp when the scan
+arrives. Note that ``p_retired`` itself can rise by several hundred in
+consecutive cycles, when B responses retire the dropped TLPs behind them.
 The R walker reads the flag or the live compare of the entry it waits on,
 and both are exact within that bound. No completion therefore reads a
 wrapped gap, however long the fabric holds ``s_axi_rready`` low.
