@@ -119,3 +119,69 @@ The Max_Payload_Size setting with its payload limit, the read order that holds h
      - Minor
      - Both documents say that an AR and an AW can be taken in the same open cycle, as the RTL does
      - ``test_ctm_stream.*`` (addresses on both channels every cycle), assertion ``a_ctm_one_take``
+
+4 Review of the Completion Order, Size Parameter and Timing Changes
+===================================================================
+
+The completion order that holds however long a completion waits, the size parameters of the receive buffers and the retimed units were reviewed from their unit documents by a reviewer who had no part in them, and the faults found while building and testing them were added. The following table gives each finding, its fix and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 256 reads of 8 bytes across a 64-byte boundary, R255's second completion held while the other reads return and free their tags, and 133 new reads fill the completion ring. Chunks are released in arrival order, so the consumed chunks of the returned reads stay held behind R255's first one, the chunk ring of 1,024 slots reads full, and R255's second completion waits in the completion queue for ever
+     - Critical
+     - CHUNK_ROW
+     - ``test_cpl_ring_hold.split_read_held_while_ring_laps``
+   * - At the reduced size, 256 short reads answered back to back with two one-DW completions each. No credit covers the completion header queue, completions arrive at up to 3.6 a cycle against one a cycle taken, and a queue of 256 entries refuses some as Receiver Overflow
+     - Critical
+     - The completion header queue keeps its full depth of 512 entries at every size, and elaboration refuses a smaller one
+     - ``test_reduced_cpl_burst.reduced_completion_burst``
+   * - A completion held in the completion queue while 2,048 or more posted TLPs pass it and retire. The tracker's 12-bit stamp compare wraps, and the read waits for posted TLPs received after it, for ever once they stop
+     - Major
+     - The completion queue takes marks of its count every 512 posted TLPs and ages the completions a mark covers, and the tracker sets the entry's ordered flag as the completion is written
+     - ``test_cpl_hold.*`` (the ring's write slot set ahead from the testbench), proof ``tracker_order``, assertions ``a_rxb_cq_stamp_recent`` and ``a_rd_stays_ordered``
+   * - A non-posted request or completion waits at a transmit queue head for credits while 2,048 or more outbound posted TLPs are sent. Its order compare wraps and it waits for posted TLPs queued after it
+     - Major
+     - Order marks in the non-posted and completion queues of the transmit queues
+     - ``test_np_wait.*``
+   * - The shortened commit path of the receive buffers compares ring room over half the pointer range, which a reduced ring addressed by the low bits of full-width pointers does not fill, so the reduced build was refused at elaboration
+     - Major
+     - Room is compared over the ring's own width, and an assertion checks that a written segment ends within twice its ring of the oldest unread granule
+     - ``test_reduced_size.*``, assertions ``a_rxb_fit_tree`` and ``a_rxb_ring_span``
+   * - The tracker document bounded ``p_retired`` by a rise of one a cycle after a jump, but B responses can move it by hundreds in consecutive cycles
+     - Minor
+     - The bound of 1,281 is stated from the bridge's issued count, which ``p_retired`` never passes
+     - Outbound Tracker, section 4.1
+   * - An out-of-window request decoded with DL_Up low matched both the SLVERR and the DECERR rows of the response table
+     - Minor
+     - DL_Up low and containment rank above an address outside every window (Interface Specification, section 5.3)
+     - ``test_ctm_owed.*``, ``test_ctm_stream.*``
+   * - Four AWs taken while W is held and ``CTRL.mps`` changed, the limit of the third write undefined, and the point at which a received read takes its limit unstated
+     - Minor
+     - The write taking W beats is not one of the two queued bursts, and a received read samples the limit at its header decode (Interface Specification, sections 5.2 and 6.2)
+     - ``test_mps_change.mps_change_queued_writes``, ``mps_change_read_ar_held``
+   * - ``CPL_TIMEOUT`` of 0 had no stated meaning
+     - Minor
+     - 0 turns the completion timeout off (Register Map, section 4)
+     - ``test_cpl_design.cpl_timeout_off``
+   * - A burst of up to 256 beats taken in an open cycle of containment after T0 is not counted by the containment bound
+     - Minor
+     - None. The bound is unchanged and the case is listed among the known issues
+     - Not driven by a test
+   * - Replay's TLP index write data came from one full adder of the smallest drive on the write data pins of 16 register files (-545.6 ps)
+     - Major
+     - The 1R1W wrapper can register its write per row of tiles, with a bypass for a read of the address just written, and synthesis builds fan-out trees into macro pins. The synthesis step fails on a relaxed clock, on a logic cell of the smallest drive reaching more than four macros and on a merged register copy
+     - ``make synth``, assertion ``a_ram_1r1w_stage_rdata``, the replay tests
+   * - APB address to the configuration and error count registers, -184.5 ps in the whole design
+     - Major
+     - Writes decode the address and hit taken in the setup phase, and the count clear only selects
+     - ``make synth``, ``test_regs_*``, ``test_err_design``, assertions ``a_regs_waddr_held`` and ``a_regs_hit_held``
+   * - Inbound bridge layout, hold repair stopped at the flow's buffer limit with 13,662 ends short at the fast corner
+     - Major
+     - A second hold repair after the clock tree with a higher buffer limit (``syn/hold_repair.tcl``)
+     - ``make pnr-unit UNIT=ib_bridge``, ``make pnr-check``, ``make equiv-unit``
