@@ -41,6 +41,7 @@ module frp_formal_tracker
   logic                       np_cancel_valid;
   logic       [TAG_IDX_W-1:0] np_cancel_index;
   logic                       cq_ready;
+  logic                       chunk_claim;
   logic                       chunk_push;
   chunk_t                     chunk;
   logic                       chunk_garbage;
@@ -80,6 +81,7 @@ module frp_formal_tracker
       .cq_i             (cq_i),
       .p_retired_i      (p_retired_i),
       .chunk_full_i     (chunk_full_i),
+      .chunk_claim_o    (chunk_claim),
       .chunk_slot_i     (chunk_slot_i),
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),

@@ -188,6 +188,7 @@ module frp_ob_tracker
   alloc_t                        wr_alloc_info;
 
   logic                          chunk_full;
+  logic                          chunk_claim;
   logic          [  CHUNK_W-1:0] chunk_slot;
   logic                          chunk_push;
   chunk_t                        chunk;
@@ -456,6 +457,7 @@ module frp_ob_tracker
       .cq_i             (cq_i),
       .p_retired_i      (p_retired_i),
       .chunk_full_i     (chunk_full),
+      .chunk_claim_o    (chunk_claim),
       .chunk_slot_i     (chunk_slot),
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
@@ -488,6 +490,7 @@ module frp_ob_tracker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),
+      .claim_i         (chunk_claim),
       .push_i          (chunk_push),
       .chunk_i         (chunk),
       .garbage_i       (chunk_garbage),

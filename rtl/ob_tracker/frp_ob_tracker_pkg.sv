@@ -10,7 +10,9 @@ package frp_ob_tracker_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned CHUNKS = 1024;
+  // One chunk slot per ring granule, because every chunk holds at least one
+  // granule. The granule credit then also bounds the chunks in the ring.
+  localparam int unsigned CHUNKS = RING_GRANULES;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS);
   localparam int unsigned BYTES_W = 13;
   localparam int unsigned DWCNT_W = 11;

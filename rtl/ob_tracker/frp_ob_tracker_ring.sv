@@ -13,6 +13,7 @@ module frp_ob_tracker_ring
     input logic clear_i,
 
     // chunks from the completion stage, in arrival order
+    input  logic                 claim_i,
     input  logic                 push_i,
     input  chunk_t               chunk_i,
     input  logic                 garbage_i,
@@ -57,6 +58,7 @@ module frp_ob_tracker_ring
   logic [     END_W-1:0] end_rdata;
 
   logic                  head_consumed_q;
+  logic                  claim_q;
   logic                  full_q;
   logic                  full_d;
 
@@ -65,12 +67,16 @@ module frp_ob_tracker_ring
   assign full_o = full_q;
   assign pop = (wr_slot_q != rel_slot_q) && head_consumed_q;
 
-  // Full flag for the next count, chosen by the push and the release
+  // The completion taken from cq in this cycle is counted as a chunk already,
+  // so the flag rises only when every slot is held or claimed. With one slot
+  // per granule, a completion with data waiting in cq then always finds its
+  // slot, whatever the R side does.
   always_comb begin
-    unique case ({push_i, pop})
-      2'b10:   full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 3));
-      2'b01:   full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 1));
-      default: full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
+    unique case ({push_i, claim_i, pop})
+      3'b110:                 full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
+      3'b100, 3'b010, 3'b111: full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 1));
+      3'b001:                 full_d = 1'b0;
+      default:                full_d = (used >= (CHUNK_W + 1)'(CHUNKS));
     endcase
   end
 
@@ -183,7 +189,7 @@ module frp_ob_tracker_ring
   end
 
   // The mark of the oldest chunk is kept in a register of its own, so the
-  // release does not wait on a 1,024-way select. A late consume from the R
+  // release does not wait on a 2,048-way select. A late consume from the R
   // side only picks between the marks of this slot and the next.
   logic [CHUNK_W-1:0] rel_next;
   logic               head_stay;
@@ -200,12 +206,15 @@ module frp_ob_tracker_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_consumed_q <= 1'b0;
+      claim_q         <= 1'b0;
       full_q          <= 1'b0;
     end else if (clear_i) begin
       head_consumed_q <= 1'b0;
+      claim_q         <= 1'b0;
       full_q          <= 1'b0;
     end else begin
       head_consumed_q <= pop ? head_step : head_stay;
+      claim_q         <= claim_i;
       full_q          <= full_d;
     end
   end
@@ -303,8 +312,10 @@ module frp_ob_tracker_ring
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT(a_ring_slots_fit, used <= (CHUNK_W + 1)'(CHUNKS))
+  `FRP_ASSERT(a_ring_slots_fit, used + (CHUNK_W + 1)'(claim_q) <= (CHUNK_W + 1)'(CHUNKS))
   `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_W + 1)'(CHUNKS)))
+  `FRP_ASSERT(a_ring_push_claimed, push_i |-> claim_q)
+  `FRP_ASSERT(a_ring_full_no_credit, full_q |-> (credit_q == '0))
   `FRP_ASSERT(a_ring_credit_range, (credit_q <= $signed(CREDIT_W'(RING_GRANULES))
               ) && (credit_q >= $signed(CREDIT_W'(0))))
   `FRP_ASSERT(
@@ -315,7 +326,7 @@ module frp_ob_tracker_ring
       consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
 
   `FRP_ASSERT(a_ring_head_consumed, head_consumed_q == consumed_q[rel_slot_q[CHUNK_W-1:0]])
-  `FRP_ASSERT(a_ring_full_reg, full_q == (used >= (CHUNK_W + 1)'(CHUNKS - 2)))
+  `FRP_ASSERT(a_ring_full_reg, full_q == (used + (CHUNK_W + 1)'(claim_q) >= (CHUNK_W + 1)'(CHUNKS)))
   `FRP_ASSERT(a_ring_pop_same, pop == ((used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]]))
 
   `FRP_COVER(cov_ring_fully_reserved, credit_q == '0)

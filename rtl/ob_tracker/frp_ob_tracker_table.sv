@@ -36,6 +36,7 @@ module frp_ob_tracker_table
 
     // ring chunks
     input  logic                 chunk_full_i,
+    output logic                 chunk_claim_o,
     input  logic   [CHUNK_W-1:0] chunk_slot_i,
     output logic                 chunk_push_o,
     output chunk_t               chunk_o,
@@ -189,6 +190,9 @@ module frp_ob_tracker_table
   assign in_final = (in_bcount <= in_avail);
   assign in_bytes = in_final ? in_bcount : in_avail;
   assign in_end_la = 8'(in_dw2.lower_addr) + 8'(in_bytes[6:0]);
+
+  // A completion with data claims its chunk slot as it is taken
+  assign chunk_claim_o = cq_valid_i && cq_ready_o && in_has_data;
 
   always_ff @(posedge clk_i) begin
     if (cq_valid_i && cq_ready_o) begin
