@@ -468,38 +468,14 @@ header, or otherwise the one on ``cpl_log_i``.
 
 The receive buffers write completion data into the 32 KiB ring in arrival
 order, each completion from a new 16-byte granule. The completion stage
-gives every completion with data a chunk slot in arrival order (1,024
-slots). A chunk that belongs to a live entry is linked to that entry's list
-of chunks, and any other chunk is marked consumed two cycles later. The R
-side marks a chunk consumed when it has issued its last ring read. The
-release pointer advances over consumed chunks in arrival order, one chunk
-per cycle, and
+gives every completion with data a chunk slot in arrival order. A chunk
+that belongs to a live entry is linked to that entry's list of chunks, and
+any other chunk is marked consumed two cycles later. The R side marks a
+chunk consumed when it has issued its last ring read. The release pointer
+advances over consumed chunks in arrival order, one chunk per cycle, and
 ``ring_release_o`` is the end of the last released chunk. Chunk records,
-links and ends are kept in three 1,024-deep one-read one-write RAMs.
-
-The consumed mark of the chunk at the release pointer is kept in a register
-of its own, so the release does not wait on a 1,024-way select. Its next
-value is the mark of the same slot or of the next one, chosen by the
-release, and each includes a consume from the R side or a garbage mark in
-the same cycle. The full flag toward ``cq`` is also a register, loaded with
-the compare for the count after the push and the release. The following
-assertions check these registers.
-
-=========================  ==================================================================
-Assertion                  Check
-=========================  ==================================================================
-``a_ring_head_consumed``   the head register equals the consumed mark at the release pointer
-``a_ring_pop_same``        the release equals the one formed from the count and the mark
-``a_ring_full_reg``        the full flag equals the compare of the chunk count
-=========================  ==================================================================
-
-The slot, the record and the link are written in the push cycle. The end
-granule of a chunk is formed one cycle later from registers, and the end is written to the end RAM, together with the
-consumed mark of a chunk that is not linked, one cycle after that from
-flops. The completion checks take most of the push cycle, and the end add
-with the load of the end RAM inputs does not fit behind them at 360 MHz. A
-chunk is released only after it is marked consumed, so its end is always
-written before it is read.
+links and ends are kept in three one-read one-write RAMs of ``CHUNKS``
+words.
 
 A read TLP of n DWs reserves ceil(n / 4) granules, plus one when it does
 not start on a 16-byte boundary, because only its first completion can
@@ -515,6 +491,66 @@ credit. A chunk that the completion stage does not link (unexpected after a
 timeout, malformed, poisoned) is released like the others. The ring
 therefore never holds more than the credit has given out, and a completion
 that follows the rules always finds its space.
+
+5.1 Chunk slots
+---------------
+
+The ring has one chunk slot for each granule (``CHUNKS`` equals the ring's
+granule count, 2,048 at 32 KiB). Every chunk holds at least one granule,
+because a completion with data carries at least one DW and starts a new
+granule, and completions without data take no slot. Granules and chunks
+are released in the same order. The chunks held, together with a
+completion that has claimed a slot, therefore never outnumber the granules
+that the credit has given out (2,048 less the credit), and never exceed
+``CHUNKS``.
+
+The full flag toward ``cq`` rises only when every slot is held or claimed.
+A completion with data claims its slot in the cycle it is taken from
+``cq``, one cycle before it is pushed, so the flag needs no margin for the
+completion stage. When the flag is high the credit is zero, and no read
+that still owes data can be open, because such a read still holds at
+least one reserved granule. Whatever is then waiting in ``cq`` is not
+needed to release the oldest chunk, which waits only for the R side.
+``cq`` can still be held while R beats wait for the fabric, but never while
+a read waits for a completion held there.
+
+With fewer slots than granules, a consumed chunk stays held behind an
+older one whose read waits for a completion, and reads admitted by the
+credit alone can fill the slots with completions that arrived after it.
+The completion that the oldest read waits for is then held in ``cq``, and
+the reads behind it wait until the completion timeout, or without end when
+the timeout is off.
+
+5.2 Registers and checks
+------------------------
+
+The consumed mark of the chunk at the release pointer is kept in a register
+of its own, so the release does not wait on a 2,048-way select. Its next
+value is the mark of the same slot or of the next one, chosen by the
+release, and each includes a consume from the R side or a garbage mark in
+the same cycle. The full flag toward ``cq`` is also a register, loaded with
+the compare for the count after the push, the claim and the release.
+
+The slot, the record and the link are written in the push cycle. The end
+granule of a chunk is formed one cycle later from registers, and the end is
+written to the end RAM, together with the consumed mark of a chunk that is
+not linked, one cycle after that from flops. The completion checks take
+most of the push cycle, and the end add with the load of the end RAM inputs
+does not fit behind them at 360 MHz. A chunk is released only after it is
+marked consumed, so its end is always written before it is read.
+
+The following assertions check the slot count and these registers.
+
+===========================  ==================================================================
+Assertion                    Check
+===========================  ==================================================================
+``a_ring_slots_fit``         the chunks held and the claimed completion fit in ``CHUNKS``
+``a_ring_push_claimed``      every push was claimed in the cycle before
+``a_ring_full_no_credit``    the full flag is high only while the ring credit is zero
+``a_ring_head_consumed``     the head register equals the consumed mark at the release pointer
+``a_ring_pop_same``          the release equals the one formed from the count and the mark
+``a_ring_full_reg``          the full flag equals the compare of the chunks held and claimed
+===========================  ==================================================================
 
 6 Read data and R responses
 ===========================
@@ -738,3 +774,48 @@ side (``u_rdata.u_bursts.stored_q`` to ``u_ring.credit_q``, 37 levels,
 levels, +579 ps). The timeout scan reaches the free list of the table
 (``tick_scan_q`` to ``u_table.u_free.count_q``, 41 levels, +427 ps).
 Placement and routing were not run on this RTL.
+
+With one chunk slot per granule the same target gives the figures below,
+on the RTL before and after the change. The ring RAMs grow from 16 to 32
+register files each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 1,024 slots
+     - 2,048 slots
+   * - cells
+     - 225,564
+     - 234,085
+   * - registers
+     - 50,013
+     - 51,604
+   * - area (um2)
+     - 46,362.2
+     - 58,543.7
+   * - register files (``fakeregfile_64x64``)
+     - 56
+     - 104
+   * - netlist slack (ps)
+     - +63.3
+     - -767.6
+   * - failing endpoints
+     - 0
+     - 696
+   * - layout estimate (ps)
+     - +0.4
+     - +4.7
+
+Every failing endpoint lies behind a single cell that drives the address
+pins of the ring's register files with no buffer, because synthesis does
+not buffer these nets. The walker's read address drives the 64 register
+files of the record and link RAMs (384 endpoints from ``ctm_i``, -767.6 ps,
+5 levels, of which the last cell takes 2,268 ps). ``u_ring.rel_slot_q``
+drives the 32 register files of the end RAM through one inverter (1,242 ps)
+ahead of the release paths (``u_ring.head_consumed_q``, -459.8 ps, 19
+levels, ``u_ring.consumed_q``, -122.9 ps, 16 levels, and ``u_ring.full_q``,
+-119.3 ps, 19 levels). Six endpoints of the completion stage
+(``u_table.cpl_q`` to ``u_table.ordered_q``, -16.2 ps, 14 levels) are not
+on a changed path. The layout estimate, which buffers these nets, meets
+the clock. Placement and routing were not run on this RTL.
