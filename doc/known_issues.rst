@@ -85,7 +85,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Synthesis merges registers that hold equal values, so register copies written in the RTL to split a fan-out, such as the three open-TLP flags of the tracker's write path, do not survive. Found by a probe outside the project.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
 - In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers miss by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``), the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps and replay's store-beat input, which drives 16 register-file write data pins without a buffer, -1,064 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``).
-- The tracker's chunk ring now has 2,048 slots, and its three RAMs use 32 register files each, 48 more than before. Synthesis does not buffer the nets that drive their address pins, so the unit run misses by -767.6 ps at 696 endpoints (the walker's read address into 64 register files, and ``u_ring.rel_slot_q`` into the end RAM ahead of the release paths, -459.8 ps), while its layout estimate meets at +4.7 ps (Outbound Tracker, section 10). The layout of the tracker was not run on this RTL (``make synth-unit``).
+- The tracker's chunk ring now has 2,048 slots, and its three RAMs use 32 register files each, 48 more than before. Synthesis does not buffer the nets that drive their address pins, so the unit run misses by -721.0 ps at 384 endpoints (``ctm_i`` to the address pins of the 64 register files of the record and link RAMs, 3 levels), while its layout estimate meets at +30.3 ps (Outbound Tracker, section 10). The layout of the tracker was not run on this RTL (``make synth-unit``).
 - No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.

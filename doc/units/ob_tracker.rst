@@ -529,7 +529,9 @@ of its own, so the release does not wait on a 2,048-way select. Its next
 value is the mark of the same slot or of the next one, chosen by the
 release, and each includes a consume from the R side or a garbage mark in
 the same cycle. The full flag toward ``cq`` is also a register, loaded with
-the compare for the count after the push, the claim and the release.
+the compare for the count after the push, the claim and the release. The
+end RAM reads at a copy of the release slot that has no reset, so that its
+address pins do not load ``rel_slot_q`` and synthesis does not merge the two.
 
 The slot, the record and the link are written in the push cycle. The end
 granule of a chunk is formed one cycle later from registers, and the end is
@@ -550,6 +552,7 @@ Assertion                    Check
 ``a_ring_head_consumed``     the head register equals the consumed mark at the release pointer
 ``a_ring_pop_same``          the release equals the one formed from the count and the mark
 ``a_ring_full_reg``          the full flag equals the compare of the chunks held and claimed
+``a_ring_end_addr``          the end RAM's address copy equals the release slot at each release
 ===========================  ==================================================================
 
 6 Read data and R responses
@@ -787,35 +790,34 @@ register files each.
      - 2,048 slots
    * - cells
      - 225,564
-     - 234,085
+     - 234,080
    * - registers
      - 50,013
-     - 51,604
+     - 51,615
    * - area (um2)
      - 46,362.2
-     - 58,543.7
+     - 58,560.3
    * - register files (``fakeregfile_64x64``)
      - 56
      - 104
    * - netlist slack (ps)
      - +63.3
-     - -767.6
+     - -721.0
    * - failing endpoints
      - 0
-     - 696
+     - 384
    * - layout estimate (ps)
      - +0.4
-     - +4.7
+     - +30.3
 
-Every failing endpoint lies behind a single cell that drives the address
-pins of the ring's register files with no buffer, because synthesis does
-not buffer these nets. The walker's read address drives the 64 register
-files of the record and link RAMs (384 endpoints from ``ctm_i``, -767.6 ps,
-5 levels, of which the last cell takes 2,268 ps). ``u_ring.rel_slot_q``
-drives the 32 register files of the end RAM through one inverter (1,242 ps)
-ahead of the release paths (``u_ring.head_consumed_q``, -459.8 ps, 19
-levels, ``u_ring.consumed_q``, -122.9 ps, 16 levels, and ``u_ring.full_q``,
--119.3 ps, 19 levels). Six endpoints of the completion stage
-(``u_table.cpl_q`` to ``u_table.ordered_q``, -16.2 ps, 14 levels) are not
-on a changed path. The layout estimate, which buffers these nets, meets
-the clock. Placement and routing were not run on this RTL.
+Every failing endpoint is an address pin of the record and link RAMs,
+reached from the ``ctm_i`` port in 3 levels. The last cell drives the 64
+register files of both RAMs with no buffer, because synthesis does not
+buffer these nets, and takes most of the path. The layout estimate, which
+buffers them, meets the clock. The end RAM reads at its own copy of the
+release slot (``u_ring.end_raddr_q``). With ``u_ring.rel_slot_q`` driving
+its 32 register files directly, a run missed by -459.8 ps into
+``u_ring.head_consumed_q`` (19 levels), by -122.9 ps into
+``u_ring.consumed_q`` and by -119.3 ps into ``u_ring.full_q``, all behind
+one inverter of 1,242 ps on that net. Placement and routing were not run
+on this RTL.

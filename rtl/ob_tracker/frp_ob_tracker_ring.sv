@@ -251,6 +251,15 @@ module frp_ob_tracker_ring
       .rdata_o(walk_next_o)
   );
 
+  // The end RAM reads at a copy of the release slot that has no reset. The
+  // address pins of its 32 register files load the net heavily, and a copy
+  // with the same reset as rel_slot_q would be merged back into it.
+  logic [CHUNK_W-1:0] end_raddr_q;
+
+  always_ff @(posedge clk_i) begin
+    end_raddr_q <= clear_i ? '0 : (rel_slot_q[CHUNK_W-1:0] + CHUNK_W'(pop));
+  end
+
   frp_ram_1r1w #(
       .WIDTH(END_W),
       .DEPTH(CHUNKS)
@@ -261,7 +270,7 @@ module frp_ob_tracker_ring
       .waddr_i(end_slot_q),
       .wdata_i(end_wdata_q),
       .re_i   (pop),
-      .raddr_i(rel_slot_q[CHUNK_W-1:0]),
+      .raddr_i(end_raddr_q),
       .rdata_o(end_rdata)
   );
 
@@ -325,6 +334,7 @@ module frp_ob_tracker_ring
       a_ring_consume_live,
       consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
 
+  `FRP_ASSERT(a_ring_end_addr, pop |-> (end_raddr_q == rel_slot_q[CHUNK_W-1:0]))
   `FRP_ASSERT(a_ring_head_consumed, head_consumed_q == consumed_q[rel_slot_q[CHUNK_W-1:0]])
   `FRP_ASSERT(a_ring_full_reg, full_q == (used + (CHUNK_W + 1)'(claim_q) >= (CHUNK_W + 1)'(CHUNKS)))
   `FRP_ASSERT(a_ring_pop_same, pop == ((used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]]))
