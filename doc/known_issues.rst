@@ -113,6 +113,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The registers that the outbound tracker added for depth (ring head mark and full flag, B-side list heads and posted count) are checked only by simulation assertions against the values they replace. The tracker proof covers the table alone. The R-side walker's slot register also loads in the cycle containment starts, which is harmless only because every later walk loads it again before a ring read. This was found by reasoning, and no assertion checks it.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
 - In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers missed by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``) before their write decode moved to the setup phase, and were not built alone since, the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), and the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``). Replay, whose store-beat input drove 16 register-file write data pins without a buffer at -1,064 ps, now meets with +79.8 ps.
+- The tracker's chunk ring now has 2,048 slots, and its three RAMs use 32 register files each, 48 more than before. Synthesis does not buffer the nets that drive their address pins, so the unit run misses by -721.0 ps at 384 endpoints (``ctm_i`` to the address pins of the 64 register files of the record and link RAMs, 3 levels), while its layout estimate meets at +30.3 ps (Outbound Tracker, section 10). The layout of the tracker was not run on this RTL (``make synth-unit``).
+- No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
 - Setup timing of the whole design at 360 MHz is met with +19.2 ps and no failing endpoint (``make synth``, Implementation, section 2.6), less than the spread of up to 200 ps between runs after small RTL changes. The four runs before it missed by -11.3 ps to -184.5 ps, each on another path. The run is on the RTL of this branch, and the RTL that other changes bring with it has to be run again.
