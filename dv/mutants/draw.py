@@ -312,6 +312,14 @@ def main():
         sys.exit(f"{TABLE.name} exists; rows are only added (--add N)")
     wanted = args.add if rows else COUNT
     taken = {f"{row['file']}:{row['line']}" for row in rows}
+    # A row whose text has moved is applied where it now stands, so that
+    # line is taken as well.
+    for row in rows:
+        path = ROOT / row["file"]
+        if path.exists():
+            lines = path.read_text().splitlines()
+            taken |= {f"{row['file']}:{number}" for number, text in enumerate(lines, 1)
+                      if text == row["old_text"]}
     control, datapath = candidates()
     control = [entry for entry in control if entry not in taken]
     datapath = [entry for entry in datapath if entry not in taken]
