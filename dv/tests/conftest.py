@@ -23,6 +23,10 @@ FILELIST = ROOT / "rtl" / "frp_root_port.f"
 KNOWN_FAILURES = DV / "tests" / "known_failures.txt"
 TOPLEVEL = "frp_root_port"
 
+# The cocotb modules of these folders run inside the simulator through
+# test_top.py and test_reduced.py, and pytest does not import them itself.
+collect_ignore = ["top", "reduced"]
+
 
 def _root_path(text):
     path = Path(text)

@@ -15,6 +15,7 @@ from test_tl_review import held_reads
 
 CONTAIN = 2
 SIZES = reduced_sizes()
+OWED_R_BEATS = 448
 ADVERTISED = advertisement(SIZES["PQ_HDRS"], SIZES["PQ_BYTES"], SIZES["NPQ_HDRS"])
 READS = 256
 READ_BYTES = 8
@@ -39,10 +40,12 @@ async def reduced_completion_burst(dut):
     reads = start_reads(tb, spans, 0, size=2)
     issued = await wait_steady(tb, lambda: len(held), 300, 20_000, "reads at the partner")
 
-    # The held reads alone must owe more completions than the queue has headers
+    # The held reads must be as many as the owed R beats admit (Interface
+    # Specification, section 5.4), the largest burst of one-DW completions
+    # that legal traffic can send
     tb.log.info("%d reads held, %d completions in the first burst from cycle %d, %d completion headers",
                 issued, 2 * issued, tb.cycle, SIZES["CPLQ_HDRS"])
-    assert 2 * issued > SIZES["CPLQ_HDRS"], f"only {issued} reads issued before the burst"
+    assert 2 * issued == OWED_R_BEATS, f"only {issued} reads issued before the burst"
 
     # every held read answered at once, the rest on arrival
     counts = []
