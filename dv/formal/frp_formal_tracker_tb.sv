@@ -256,7 +256,9 @@ module frp_formal_tracker_tb;
       end
       chunk_full = (pick(10) == 0);
       chunk_slot = CHUNK_W'(pick(1 << CHUNK_W));
-      p_retired  = STAMP_W'(pick(1 << STAMP_W));
+      // The retired count only rises, by at most one a cycle, as the
+      // bridge's issue count bounds it
+      p_retired  = p_retired + STAMP_W'(pick(2));
 
       #1;
       if (u_harness.alloc_watch && u_harness.used_q) begin

@@ -7,7 +7,10 @@
 module frp_ram_1r1w #(
     parameter int unsigned WIDTH  = 64,
     parameter int unsigned DEPTH  = 128,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned ADDR_W = $clog2(DEPTH),
+    /* verilator lint_off UNUSEDPARAM */  // read data is free with or without it
+    parameter bit          WRITE_STAGE = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
