@@ -135,8 +135,8 @@ The completion order that holds however long a completion waits, the size parame
      - Test or run
    * - 256 reads of 8 bytes across a 64-byte boundary, R255's second completion held while the other reads return and free their tags, and 133 new reads fill the completion ring. Chunks are released in arrival order, so the consumed chunks of the returned reads stay held behind R255's first one, the chunk ring of 1,024 slots reads full, and R255's second completion waits in the completion queue for ever
      - Critical
-     - CHUNK_ROW
-     - ``test_cpl_ring_hold.split_read_held_while_ring_laps``
+     - The chunk ring has one slot per granule of the completion ring (2,048), so the granule credit bounds the chunks, and a completion claims its slot as it is taken from the queue, so the ring reads full only while the credit is zero
+     - ``test_cpl_ring_hold.split_read_held_while_ring_laps``, assertions ``a_ring_full_no_credit`` and ``a_ring_slots_fit``
    * - At the reduced size, 256 short reads answered back to back with two one-DW completions each. No credit covers the completion header queue, completions arrive at up to 3.6 a cycle against one a cycle taken, and a queue of 256 entries refuses some as Receiver Overflow
      - Critical
      - The completion header queue keeps its full depth of 512 entries at every size, and elaboration refuses a smaller one

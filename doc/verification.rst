@@ -224,7 +224,7 @@ The table ``dv/mutants/mutants.csv`` holds deliberate test bugs (mutants), one-l
 
 The rows of the top level are applied together to copies of their files, and each row's line in the copy chooses between the faulty and the original text on the row's own plusarg (``+frp_mutant_<id>``). An if condition or the right-hand side of an assignment is chosen whole, so both versions keep the same expression context. The top is built once from these copies, and each row's test runs on that model with its plusarg alone, so exactly one fault is live in a run and no row needs a build of its own. The most used test of these rows also runs on that model with no plusarg, and when it fails no row of that build counts as killed. A row whose line has neither form, and every row of a unit testbench, is applied alone to a copy of its one file and built alone (``run.py --alone`` builds every row that way).
 
-A row leaves the table only when its fault does not build or its line is gone, and a later draw only adds rows. Row m04 left the table because its line is gone from the outbound write request unit, and row m38 was drawn in its place. Rows m08 and m34 left the table with the last merge of the integration, because the condition of m08's line in the containment sequencer gained a term and m34's line in the transmit arbiter now stands at two places. Rows m39 and m40 were drawn in their place.
+A row leaves the table only when its fault does not build or its line is gone, and a later draw only adds rows. Row m04 left the table because its line is gone from the outbound write request unit, and row m38 was drawn in its place. Rows m08 and m34 left the table with the last merge of the integration, because the condition of m08's line in the containment sequencer gained a term and m34's line in the transmit arbiter now stands at two places. Rows m39 and m40 were drawn in their place. Rows m16, m33 and m38 left the table when the register block's write decode moved to the address of the APB setup phase, because their lines are gone, and rows m42, m43 and m44 were drawn in their place. The draw now also counts as taken the line at which a moved row's text stands, because without it the draw took row m02's line a second time. Row m42 stops the retrain request of replay, which the drawn test ``nak_mid_replay`` never raises, so it runs ``replay_num_rollover_retrain`` from its first run.
 
 7.1 Build Time
 --------------
@@ -275,7 +275,7 @@ The module ``test_tl_unsupported`` also holds ``unsupported_message_reserved_rou
 7.3 Waivers
 -----------
 
-No row is waived. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
+Row m44 is waived. It forces the end flag of a new TLP's beat in the transmit packer, and ``test_dl_tx_random_traffic`` passed with it. A beat that does not end its TLP carries a whole beat, so the forced end can count only where the write position is 0, in a region that was emptied when it was last sent and holds no end yet, and one more end still fits there. The row is therefore equivalent by reasoning, which no equivalence run has confirmed. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
 
 7.4 Results
 -----------
