@@ -302,7 +302,7 @@ No unit holds a latch, a loop or a cell without a library cell. The worst netlis
 2.6 Runs With Staged Macro Inputs
 ---------------------------------
 
-The whole design was synthesized five times by ``make synth`` (3 threads, 12 to 17 minutes each) after the replay index write was staged (section 1.3) and synthesis was set to build the trees into register and macro data pins. Each run was checked by the synthesis step of Team tools (section 2). The runs are on these commits:
+The whole design was synthesized five times by ``make synth`` (3 threads, 12 to 17 minutes each) after the replay index write was staged (section 1.3) and synthesis was set to build the trees into register and macro data pins. Each run was checked by the synthesis step's own check, which the tool notes in ``tools/`` describe. The runs are on these commits:
 
 1. "Stage the write of the 1R1W RAM wrapper per row of tiles as an option, and use it for replay's TLP index"
 2. "Keep replay's unacknowledged count sums as nets so the late store select stays a select"
@@ -376,6 +376,50 @@ Levels  Slack (ps)  Path
 38      +236        ``u_ob_tracker/u_bresp.u_entries.rd_ptr_q`` to ``u_ob_tracker/u_bresp.u_entries.count_q``
 37      +67         ``u_ob_tracker/u_wr_req.open_seg_q`` to ``u_ob_tracker/u_wr_req.u_realign.acc_q``
 ======  ==========  ======================================================================
+
+2.7 Runs on the Merged RTL
+--------------------------
+
+The whole design was synthesized by ``make synth`` (3 threads, about 8 minutes each) on the merged RTL of this revision, with every change of sections 2.6 and 3, the completion order marks, the size parameters at their full defaults and the shortened commit path of the receive buffers. Run A is on the commit "Merge branch 'wip-verif-ring' into integ", before the chunk ring of the outbound tracker grew to one slot per granule. Run B is on the commit "Merge branch 'wip-chunks' into integ", which adds that change. RUN_C_INTRO The following table gives the runs.
+
+RUN_TABLE
+
+Neither run relaxed the clock, and the check of the synthesis step passed in both. Every register copy of section 1.5 was kept. The worst path of run B is the outbound tracker's write segment search into the posted output queue (``u_wr_req.narrow_q`` to ``u_wr_req.u_p_out.mem_q``, 47 levels). In run A the same path family had 41 levels and +270 ps, and the chunk ring change did not touch it, so synthesis built its prefix ORs and the segment length subtract as longer chains in run B. RUN_C_TEXT
+
+The following table gives the worst path ending in each kept module in run B.
+
+==========  ======  ==========  ======================================================================
+Module      Levels  Slack (ps)  Worst path
+==========  ======  ==========  ======================================================================
+link_ctrl   34      +175        ``u_dl_tx/u_pack.wr_q`` to ``u_link_ctrl/resend_q``
+dl_rx       35      +535        ``u_dl_rx/u_seq.next_seq_q`` to ``u_dl_rx/u_seq.ack_timer_q``
+dl_tx       22      +412        ``u_dl_tx/u_pack.wr_q`` to ``u_dl_tx/u_pack.ring_q``
+replay      27      +279        ``u_replay/ackd_seq_q`` to ``u_replay/u_read.out_sop_q``
+tx_queue    36      +335        ``u_replay/active_q`` to ``u_tx_queue/u_np_hdr.g_head_reg.head_q``
+tlp_check   26      +544        ``u_tlp_check/u_ecrc.state_q`` to ``u_tlp_check/err_q``
+rx_buf      28      +131        ``u_rx_buf/p_free_ptr_q`` to the write enable of ``u_rx_buf/u_cq`` register files
+ob_tracker  47      -242        ``u_ob_tracker/u_wr_req.narrow_q`` to ``u_ob_tracker/u_wr_req.u_p_out.mem_q``
+ib_bridge   17      +481        ``m_axi_awready`` to ``u_ib_bridge/u_wr.u_outstanding.count_q``
+msg         8       +2,047      ``u_regs/u_ctm.clear_q`` to ``u_msg/intx_q``
+regs        13      +437        ``apb_paddr`` to ``u_regs/prdata_q``
+==========  ======  ==========  ======================================================================
+
+The five deepest paths among the 2,000 worst endpoints of run B all start at ``u_wr_req.narrow_q`` and end in ``u_wr_req.u_p_out.mem_q``, with 47 levels and -242 ps to -237 ps. In run A they were the same family with 41 levels and +270 ps to +301 ps. The next deepest paths of run A are the early completion check (``u_cpl_check.wr_gran_q`` to ``wr_dws_q``, 39 levels, +187 ps) and the transmit queue's cancel flags (35 levels, +287 ps).
+
+The macro input nets of run B are summarized in the following table, from ``macro_inputs.txt`` and ``checks.txt``. The chunk ring's three RAMs of 32 register files each bring the nets that reach 32 and 64 macros, and synthesis drives them through an inverter of drive 13 or a logic cell of drive 6.
+
+=====================================  ====================================================
+Item                                   Run B
+=====================================  ====================================================
+Macro input nets (clocks aside)        9,507 on 502 macros
+Driven by inverters                    3,258
+Driven by logic cells                  6,247
+Logic nets by macros reached           314 on 1, 4,476 on 2, 31 on 3, 1,324 on 4,
+                                       48 on 6, 35 on 8, 4 on 16, 11 on 17, 4 on 32
+Most macros on one logic net           32 (``OR2x6``, 174.2 fF)
+Most macros on one tree net            64 (``INVx13``, 348.3 fF)
+Logic cells of drive 1 on >4 macros    0
+=====================================  ====================================================
 
 3 Paths
 =======
