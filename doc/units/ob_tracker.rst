@@ -177,8 +177,15 @@ registers. It is formed for the next beat and for the burst that moves up
 ahead of the selects that load it. The segment search then works on one-hot
 and thermometer vectors with prefix ORs, from the beat register, the window
 registers and a thermometer of the position already sent in the beat, and
-encodes the first and last DW of the segment only for the header and the
-realigner. Whether a segment is the last of its beat and whether its TLP
+encodes the first DW of the segment only for the header and the
+realigner. The stop at the start DW and the stop above it are both formed
+from registers, and the one-hot start only selects between them. The two
+prefix ORs of the search are built as log-depth stages that are kept as
+nets. The segment length, and the length of an open TLP plus the DWs from
+the window's first DW, are summed for every possible stop DW, and the
+one-hot stop selects one sum, so no encode or subtract follows the search
+(assertions ``a_stop_same``, ``a_scan_same``, ``a_seg_count_same`` and
+``a_tlp_dw_same``). Whether a segment is the last of its beat and whether its TLP
 closes are found from the stops below the last enabled DW and below the
 window end, without the one-hot stop, so the beat advance that loads the
 window, position and address registers comes early. The flag of an open TLP
@@ -214,9 +221,12 @@ cycles when it is aligned to 128 bytes and three when it is not, against
 
 Whether a segment overflows the realigner's beat is found on the write
 side, as a stop of the segment below the start plus the room left in the
-realigner. This needs the encoded start and the realigner's fill but not
-the encoded stop or the segment length, so the accumulator select does not
-wait on the length sums (assertion ``a_realign_over``).
+realigner. The bound is a thermometer of the room, formed from the
+realigner's fill register and moved up to the start by the one-hot start,
+so the accumulator select waits on neither the encoded start nor the
+length sums (assertions ``a_realign_over`` and ``a_seg_over_same``). The
+page of the next beat is the page register plus one, with carries from a
+prefix AND kept as nets (assertion ``a_page_step_same``).
 
 I/O and configuration writes send one request per DW with nonzero strobes,
 with the DW in ``np_data``. The window offset of the request is the offset

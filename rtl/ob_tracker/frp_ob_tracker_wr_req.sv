@@ -427,27 +427,51 @@ module frp_ob_tracker_wr_req
   // An open TLP continues only from the first DW of the window
   assign open_found = |(bw_q.lo & nz & w_lower_q);
   assign seg_found = open_q ? open_found : |nz;
-  assign nz_up = or_up(nz);
+
+  // The two prefix ORs on the search path are built as Kogge-Stone stages
+  // kept as nets. Synthesis otherwise ripples them as AND chains.
+  localparam int unsigned SCAN = $clog2(BEAT_DWS);
+
+  (* keep *) logic [SCAN:0][BEAT_DWS-1:0] nz_scan;
+  (* keep *) logic [SCAN:0][BEAT_DWS-1:0] stop_scan;
+
+  assign nz_scan[0]   = nz;
+  assign stop_scan[0] = stop_from;
+
+  for (genvar level = 0; level < SCAN; level++) begin : g_scan
+    assign nz_scan[level+1]   = nz_scan[level] | (nz_scan[level] << (1 << level));
+    assign stop_scan[level+1] = stop_scan[level] | (stop_scan[level] << (1 << level));
+  end
+
+  assign nz_up = nz_scan[SCAN];
   assign start_oh = open_seg_q ? bw_q.lo : (nz & ~(nz_up << 1));
   assign from_start = open_seg_q ? or_up(bw_q.lo) : nz_up;
   assign below_top = or_down(nz) >> 1;
 
   // A TLP stops after a DW at the window end, before an empty DW or one
   // that cannot be its last, after a partial DW that is not its first, and
-  // after a first DW whose enables do not reach its top byte
+  // after a first DW whose enables do not reach its top byte. Both the stop
+  // at the start and the stop above it are formed from flops, and the start
+  // only selects between them.
+  logic [BEAT_DWS-1:0] stop_base;
+  logic [BEAT_DWS-1:0] stop_at_start;
+  logic [BEAT_DWS-1:0] stop_above;
+
   always_comb begin
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      stop[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
-              || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]))
-              || (!w_full_q[dw] && (!start_oh[dw] || open_seg_q))
-              || (start_oh[dw] && !open_seg_q && !w_upper_q[dw]);
+      stop_base[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
+          || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]));
+      stop_above[dw] = stop_base[dw] || !w_full_q[dw];
+      stop_at_start[dw] = stop_base[dw] || (open_seg_q ? !w_full_q[dw] : !w_upper_q[dw]);
     end
   end
+
+  assign stop = (start_oh & stop_at_start) | (~start_oh & stop_above);
 
   // The segment ends at the first stop from its start. It is the last of
   // the beat when no stop lies below the last enabled DW.
   assign stop_from = stop & from_start;
-  assign stop_up = or_up(stop_from);
+  assign stop_up = stop_scan[SCAN];
   assign stop_oh = stop_from & ~(stop_up << 1);
   assign after_stop = stop_up << 1;
   assign last_seg = !(|(stop_from & below_top));
@@ -497,7 +521,39 @@ module frp_ob_tracker_wr_req
 
   // The last beat waits for room for its burst record and last entry
   assign active = aw_valid_q && w_valid_q && (!w_last_q || (wdone_ready_i && entry_ready_i));
-  assign seg_count = (LANE_W + 1)'(seg_stop) - (LANE_W + 1)'(seg_start) + 1'b1;
+
+  // Segment length and TLP length
+  // The length from the start, and the open TLP's length plus the length
+  // from the window's first DW, are summed for every stop DW, and the
+  // one-hot stop only selects a sum. Encoding the stop and subtracting puts
+  // a carry chain behind the search. The sums are kept as nets so that
+  // synthesis does not fold the selects back into one adder.
+  logic              [  LANE_W-1:0] lo_index;
+  logic              [   DWCNT_W:0] open_base;
+  (* keep *) logic   [BEAT_DWS-1:0][LANE_W:0] span_at;
+  (* keep *) logic   [BEAT_DWS-1:0][DWCNT_W-1:0] joined_at;
+  logic              [ DWCNT_W-1:0] joined;
+
+  assign lo_index  = encode(bw_q.lo);
+  assign open_base = (DWCNT_W + 1)'(tlp_dw_q) + (DWCNT_W + 1)'(1)
+                   - (DWCNT_W + 1)'(lo_index);
+
+  always_comb begin
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      span_at[dw]   = (LANE_W + 1)'(dw + 1) - (LANE_W + 1)'(seg_start);
+      joined_at[dw] = DWCNT_W'(open_base + (DWCNT_W + 1)'(dw));
+    end
+  end
+
+  always_comb begin
+    seg_count = '0;
+    joined    = '0;
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      seg_count = seg_count | (stop_oh[dw] ? span_at[dw] : '0);
+      joined    = joined | (stop_oh[dw] ? joined_at[dw] : '0);
+    end
+  end
+
   assign seg_addr = {beat_addr_q[11:LINE_W], seg_start, 2'b00};
 
   // Posted memory write pieces
@@ -591,14 +647,21 @@ module frp_ob_tracker_wr_req
   // Open TLP
   assign tlp_addr     = open_hdr_q ? tlp_addr_q : seg_addr;
   assign tlp_first_be = open_hdr_q ? tlp_first_be_q : seg_first_be;
-  assign tlp_dw       = (open_hdr_q ? tlp_dw_q : '0) + (zero_close ? '0 : DWCNT_W'(seg_count));
+  assign tlp_dw       = zero_close ? (open_hdr_q ? tlp_dw_q : '0)
+                                    : (open_hdr_q ? joined : DWCNT_W'(seg_count));
   assign tlp_last_be  = zero_close ? 4'hF : seg_last_be;
 
   // PCIe page of the segment. A beat never crosses a 4 KiB page, so the
   // page is summed when the burst moves up, kept in a register that steps
   // with the beat address, and kept again for an open TLP rather than
-  // redone behind the open select.
+  // redone behind the open select. The step is an increment whose carries
+  // come from a prefix AND kept as nets, because synthesis otherwise builds
+  // a ripple incrementer and folds the late beat advance into it.
   (* keep *) logic [PAGE_W-1:0] seg_page_q;
+  localparam int unsigned PAGE_SCAN = $clog2(PAGE_W);
+
+  (* keep *) logic [PAGE_SCAN:0][PAGE_W-1:0] page_ones;
+  logic [PAGE_W-1:0] page_carry;
   logic [PAGE_W-1:0] seg_page_step;
   logic [PAGE_W-1:0] seg_page;
   logic [PAGE_W-1:0] tlp_page_q;
@@ -606,7 +669,15 @@ module frp_ob_tracker_wr_req
   logic              page_cross;
 
   assign page_cross    = &(beat_addr_q[11:0] | size_mask[11:0]);
-  assign seg_page_step = frp_ob_page_add(seg_page_q, PAGE_W'(page_cross));
+  assign page_ones[0]  = seg_page_q;
+
+  for (genvar level = 0; level < PAGE_SCAN; level++) begin : g_page_scan
+    assign page_ones[level+1] = page_ones[level]
+                              & {page_ones[level][PAGE_W-1-(1<<level):0], {(1 << level){1'b1}}};
+  end
+
+  assign page_carry    = {page_ones[PAGE_SCAN][PAGE_W-2:0], 1'b1};
+  assign seg_page_step = seg_page_q ^ (page_carry & {PAGE_W{page_cross}});
   assign seg_page      = seg_page_q;
   assign tlp_page      = open_hdr_q ? tlp_page_q : seg_page;
 
@@ -776,18 +847,29 @@ module frp_ob_tracker_wr_req
 
   // The segment overflows the realigner when its stop lies at or above the
   // start plus the room left there. Asking whether any stop lies below
-  // that bound takes the stop encode and the count sums off the path.
+  // that bound takes the stop encode and the count sums off the path. The
+  // bound is a thermometer of the room, from the fill register, moved up
+  // to the start by the one-hot start, so no sum of the encoded start is
+  // on the path either. It is valid only at and above the start, which is
+  // all that the stops from the start need.
   logic [    LANE_W:0] realign_fill;
-  logic [  LANE_W+1:0] over_bound;
+  logic [BEAT_DWS-1:0] room;
   logic [BEAT_DWS-1:0] below_bound;
   logic                seg_over;
 
-  assign over_bound = (LANE_W + 2)'(seg_start) + (LANE_W + 2)'(BEAT_DWS)
-                    - (LANE_W + 2)'(realign_fill);
+  always_comb begin
+    for (int offset = 0; offset < BEAT_DWS; offset++) begin
+      room[offset] = ((LANE_W + 2)'(offset) + (LANE_W + 2)'(realign_fill))
+                   < (LANE_W + 2)'(BEAT_DWS);
+    end
+  end
 
   always_comb begin
+    below_bound = '0;
     for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      below_bound[dw] = ((LANE_W + 2)'(dw) < over_bound);
+      for (int start = 0; start <= dw; start++) begin
+        below_bound[dw] = below_bound[dw] | (start_oh[start] & room[dw-start]);
+      end
     end
   end
 
@@ -929,6 +1011,34 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_cmd_order, cmd_valid_q[1] |-> cmd_valid_q[0])
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos_q))
+  // Segment and TLP length as encode and subtract
+  logic [LANE_W:0] seg_count_sum;
+
+  assign seg_count_sum = (LANE_W + 1)'(seg_stop) - (LANE_W + 1)'(seg_start) + 1'b1;
+
+  `FRP_ASSERT(a_stop_same, stop == (bw_q.at_hi | {BEAT_DWS{np_mode_q || narrow_q}}
+      | ~({1'b1, nz[BEAT_DWS-1:1] & w_lower_q[BEAT_DWS-1:1]})
+      | (~w_full_q & (~start_oh | {BEAT_DWS{open_seg_q}}))
+      | (start_oh & {BEAT_DWS{!open_seg_q}} & ~w_upper_q)))
+  // Realigner bound as a compare with the start plus the room
+  logic [  LANE_W+1:0] over_bound;
+  logic [BEAT_DWS-1:0] below_sum;
+
+  assign over_bound = (LANE_W + 2)'(seg_start) + (LANE_W + 2)'(BEAT_DWS)
+                    - (LANE_W + 2)'(realign_fill);
+
+  always_comb begin
+    for (int dw = 0; dw < BEAT_DWS; dw++) begin
+      below_sum[dw] = ((LANE_W + 2)'(dw) < over_bound);
+    end
+  end
+
+  `FRP_ASSERT(a_seg_over_same, seg_over == (!zero_close && !(|(stop_from & below_sum))))
+  `FRP_ASSERT(a_page_step_same, seg_page_step == frp_ob_page_add(seg_page_q, PAGE_W'(page_cross)))
+  `FRP_ASSERT(a_scan_same, (nz_up == or_up(nz)) && (stop_up == or_up(stop_from)))
+  `FRP_ASSERT(a_seg_count_same, seg_found |-> (seg_count == seg_count_sum))
+  `FRP_ASSERT(a_tlp_dw_same, (go_p || go_zero) |-> (tlp_dw == ((open_hdr_q ? tlp_dw_q : '0)
+      + (zero_close ? '0 : DWCNT_W'(seg_count_sum)))))
   `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
   `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
