@@ -380,11 +380,24 @@ Levels  Slack (ps)  Path
 2.7 Runs on the Merged RTL
 --------------------------
 
-The whole design was synthesized by ``make synth`` (3 threads, about 8 minutes each) on the merged RTL of this revision, with every change of sections 2.6 and 3, the completion order marks, the size parameters at their full defaults and the shortened commit path of the receive buffers. Run A is on the commit "Merge branch 'wip-verif-ring' into integ", before the chunk ring of the outbound tracker grew to one slot per granule. Run B is on the commit "Merge branch 'wip-chunks' into integ", which adds that change. RUN_C_INTRO The following table gives the runs.
+The whole design was synthesized by ``make synth`` (3 threads, about 8 minutes each) on the merged RTL of this revision, with every change of sections 2.6 and 3, the completion order marks, the size parameters at their full defaults and the shortened commit path of the receive buffers. Run A is on the commit "Merge branch 'wip-verif-ring' into integ", before the chunk ring of the outbound tracker grew to one slot per granule. Run B is on the commit "Merge branch 'wip-chunks' into integ", which adds that change. Run C is on the commit "Merge branch 'wip-wrpath' into integ", the final RTL of this revision, in which the tracker's write segment search selects precomputed lengths instead of encoding and subtracting. The following table gives the runs.
 
-RUN_TABLE
+=============================  ==============  ==============  ==============
+Figure                         Run A           Run B           Run C
+=============================  ==============  ==============  ==============
+Cells                          794,842         816,687         803,546
+Registers                      147,495         149,097         149,097
+Area, cells and macros (um2)   228,842.1       242,438.4       240,997.1
+Macros                         454             502             502
+Netlist slack (WNS, ps)        +72.5           -241.5          -41.8
+Total negative slack (ps)      0.0             -3,917.0        -140.0
+Failing endpoints              0               26              11
+Layout slack (ps)              +9.9            +11.2           +4.1
+Clock relaxed (FLOW-042)       no              no              no
+Check of the synthesis step    passed          passed          failed, 2 nets
+=============================  ==============  ==============  ==============
 
-Neither run relaxed the clock, and the check of the synthesis step passed in both. Every register copy of section 1.5 was kept. The worst path of run B is the outbound tracker's write segment search into the posted output queue (``u_wr_req.narrow_q`` to ``u_wr_req.u_p_out.mem_q``, 47 levels). In run A the same path family had 41 levels and +270 ps, and the chunk ring change did not touch it, so synthesis built its prefix ORs and the segment length subtract as longer chains in run B. RUN_C_TEXT
+No run relaxed the clock. The check of the synthesis step passed in runs A and B and failed in run C, where two read-address nets of the receive buffers' register files are each driven by one ``OAI21x1`` that reaches six macros (32.7 fF), against the rule of section 1.3. Every register copy of section 1.5 was kept. The worst path of run B is the outbound tracker's write segment search into the posted output queue (``u_wr_req.narrow_q`` to ``u_wr_req.u_p_out.mem_q``, 47 levels). In run A the same path family had 41 levels and +270 ps, and the chunk ring change did not touch it, so synthesis built its prefix ORs and the segment length subtract as longer chains in run B. In run C that path family is gone from the worst paths. Its worst path is ``u_wr_req.open_seg_q`` to ``u_wr_req.cmd_q`` (25 levels, -41.8 ps), where the end of a burst fans out through nets of 66 to 123 loads into the load enable of the wide command register, and the deepest paths are the write position into the ring credit (``u_wr_req.pos_q`` to ``u_ring.credit_q``, 41 to 43 levels, +205 ps to +364 ps). The final RTL therefore misses 360 MHz in synthesis after these two runs, by -41.8 ps at 11 endpoints in the better one.
 
 The following table gives the worst path ending in each kept module in run B.
 

@@ -39,7 +39,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - Measured by
    * - Setup timing of the whole design at 360 MHz, slow corner, on the final RTL
      - 0 ps or more, no clock relaxed
-     - TIMING_FIGURE
+     - Missed after two runs on the final RTL: -241.5 ps at 26 endpoints before the tracker's write segment search was restructured, and -41.8 ps at 11 endpoints after it (``u_wr_req.open_seg_q`` to ``u_wr_req.cmd_q``, 25 levels, burst-end enable of 66 to 123 loads), where the synthesis step's check also failed on two receive buffer read-address nets driven by one ``OAI21x1`` on six register files. The best figure of this revision is +72.5 ps with no failing endpoint, on the merged RTL before the chunk ring change (Implementation, section 2.7)
      - ``make synth``
    * - Layout, equivalence and netlist simulation of every unit on one release commit
      - every unit on one commit
@@ -51,7 +51,7 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - DEPTH_FIGURE
+     - Among the 2,000 worst endpoints of the final run, paths of 38 to 43 levels remain in the outbound tracker (write position into the ring credit, 41 to 43 levels, and into the read page, 38 levels) and the receive buffers (the count of aged non-posted requests, 38 levels), with +165 ps or more (Implementation, section 2.7)
      - ``make synth``, ``make synth-unit``
 
 3 Weaknesses
@@ -134,6 +134,6 @@ The following parts of the requirements are not built or were not run.
 
 - The data link feature exchange and scaled flow control are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr``, ``make equiv`` and ``make gls`` were not run on the final RTL of this revision, so no release commit has every unit laid out, proved and simulated from one commit. The layouts and equivalence runs of the implementation document name the commit of their RTL.
-- ``.ci/run`` on two cores was measured once, on a clean clone of the revision at the start of this revision, with the run pinned to two cores while other work used the other six: exit 0 in 2,690 s (44.8 minutes), the suite on one worker in 2,464 s, the mutants on one job in 2,631 s and the proofs in 659 s. A second two-core run on the merged RTL before the chunk ring change, with the tests added here, is given in the closing figures of the README.
+- ``.ci/run`` on two cores was measured once, on a clean clone of the revision at the start of this revision, with the run pinned to two cores while other work used the other six: exit 0 in 2,690 s (44.8 minutes), the suite on one worker in 2,464 s, the mutants on one job in 2,631 s and the proofs in 659 s. A second run on two cores, on the merged RTL before the chunk ring change and with the tests added in this revision, took 3,105 s (51.8 minutes): the suite on one worker in 3,011 s, 28 mutant rows on one job in 2,733 s and the proofs in 659 s. It exited 1, because on that RTL the replay proof did not elaborate, the tracker harness simulation failed and pytest could not import the reduced-build modules, all three mended afterwards. The final RTL was not run on two cores, so no two-core figure of it exists.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
 - No release is declared, because the layouts, equivalence runs and netlist simulation of section 2 were not run on one release commit, and synthesis of the final RTL is given in section 2.
