@@ -59,7 +59,7 @@ The following targets of the requirements are not met. Each figure names the mak
 
 The following weaknesses were found by tests, proofs, synthesis or reasoning and are not fixed.
 
-- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test on the design before the chunk ring change, and not measured since. R data leaves in the order the walker takes the tracker's entries, so one slow completer can hold the R data of later reads until its completion arrives or times out.
+- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test on the design before the chunk ring change, and not measured since. A slow completer may therefore hold the R data of later reads until its completion arrives or times out.
 - Posted TLPs that containment drops between the data link and the posted header queue of the receive buffers, if there are any, are not counted in ``DISCARD_COUNT``. Found by reasoning. The outbound tracker counts the TLPs that a write would still have made at a DL_Up fall by repeating the rules of its segment search, and no assertion ties the two.
 - Replay's purge and replay request follow only the last Ack or Nak of a beat. An earlier valid Ack in a beat whose last Ack is invalid purges nothing until the next valid one. Every invalid one is counted as DLPE. The credit gate and replay proofs drive one DLLP a cycle into the first slot, so the per-slot checks of a beat are shown only by ``test_rxerr_design`` and ``test_tl_gaps``.
 - A completion that passes the early completion check but breaks the tracker's rules ends its read at once with SLVERR and closes its tag. Such completions sent to many open reads at once, before the tracker has handled the first of each, can still fill the 512-entry completion header queue, and a completion refused then is a fatal Receiver Overflow, counted and logged. Found by reasoning, no test drives it.
