@@ -66,6 +66,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The early completion check keeps its 256 records (5,888 bits) in flops, because seven records are read and eight written each cycle, and it relies on the TLP checker taking exactly two cycles (assertions ``a_ccheck_aligned`` and ``a_ccheck_ok_matches``).
 - A TLP that the LPHY has partly taken when DL_Up falls is cut off and never ended, because the transmit interface has no nullify flag. The interface specification (Transmit when DL_Up falls) requires the LPHY to discard it.
 - With ``ERR_FCPE`` masked after an initial data value from 1 to 7, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset. Only ``STARVE_LIMIT`` reports it.
+- The cover point of completion ageing in the receive buffers (``cov_rx_cpl_aged``) is waived in ``dv/tests/cover_waivers.txt``, because no port traffic holds the completion queue long enough since the chunk ring change, and the only tests that reached it (``test_cpl_hold``) are expected failures (section 1). The ageing is therefore shown by no passing test. The waiver was added with the chunk ring change and not by a decision on the test plan.
 - The transmit queue's IDO cover point cannot be hit at the top level, because every outbound TLP carries the root's ID, so nothing passes by IDO there (``dv/tests/cover_waivers.txt``).
 - Coverage merges the instances of a generate loop, so the 16 per-window and 23 per-error cover points each count as one. The per-window hits are shown by ``test_err_design.firewall_every_window``.
 - ``s_axi_arready`` waits on the read decode. The layout estimate of ``make synth`` gave -1.2 ps on ``u_rd_req.u_decode.high_q`` to ``s_axi_arready`` in one run, with a netlist slack of +214 ps.

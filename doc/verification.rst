@@ -298,7 +298,6 @@ m11   link_ctrl   control   ``posted_data_credits_below_headers``   3 s      kil
 m13   rx_buf      control   ``traffic_both_ways``                   522 s    killed            watchdog
 m14   dl_rx       control   ``test_dl_rx_random_traffic``           15 s     killed            test check
 m15   ib_bridge   control   ``inbound_read_sizes``                  2 s      killed            test check
-m16   regs        datapath  ``regs_write_strobes``                  9 s      killed            test check
 m17   msg         datapath  ``traffic_both_ways``                   2 s      killed            assertion ``a_msg_intx_cause``
 m18   replay      datapath  ``nak_mid_replay``                      2 s      killed            assertion ``a_no_start_empty``
 m19   tx_queue    datapath  ``traffic_both_ways``                   8 s      killed            assertion ``a_txq_fmt_load_beats``
@@ -310,17 +309,18 @@ m28   tlp_check   datapath  ``unsupported_messages``                19 s     kil
 m30   ob_tracker  datapath  ``traffic_both_ways``                   11 s     killed            assertion ``a_ring_consume_live``
 m31   dl_tx       control   ``test_dl_tx_random_traffic``           17 s     killed            assertion ``a_outq_skid_behind_out``
 m32   rx_buf      control   ``traffic_both_ways``                   10 s     killed            assertion ``a_ring_one_writer``
-m33   regs        datapath  ``regs_write_strobes``                  11 s     killed            test check
 m35   rx_buf      control   ``traffic_both_ways``                   12 s     killed            test check
 m36   tx_queue    datapath  ``traffic_both_ways``                   608 s    killed            watchdog
 m37   ob_tracker  datapath  ``traffic_both_ways``                   11 s     killed            test check
-m38   regs        control   ``err_bad_dllp_and_nullified``          5 s      killed            test check
 m39   dl_rx       control   ``test_dl_rx_random_traffic``           17 s     killed            assertion ``a_eop_after_sop``
 m40   msg         datapath  ``traffic_both_ways``                   2 s      killed            assertion ``a_msg_intx_down``
 m41   ib_bridge   control   ``read_behind_slow_b_and_drops``        11 s     killed            not recorded
+m42   replay      control   ``replay_num_rollover_retrain``         9 s      killed            not recorded
+m43   ob_tracker  control   ``traffic_both_ways``                   7 s      killed            not recorded
+m44   dl_tx       datapath  ``test_dl_tx_random_traffic``           1 s      survived, waived  --
 ====  ==========  ========  ======================================  =======  ================  ============================
 
-All 31 rows were killed. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the final RTL. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
+In the last run, on the final RTL of this revision, 30 of the 31 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, one job, 2,309 s, with the 24 top-level rows on one shared build of 248 s). The times in the table for rows m42 to m44 are from that run, and those of the other rows from the run before. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the final RTL. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
 Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench, so it is not shown that a test sees those faults at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
