@@ -32,29 +32,29 @@ A test that fails still counts its coverage, because its stimulus ran up to the 
 2 Results
 =========
 
-The following table gives the figures measured by ``make coverage`` on the RTL of this revision, in the run of ``.ci/run`` on a clean clone. The suite ran 173 tests with coverage counters on 6 workers in 10 minutes with the build, and every test wrote its coverage file.
+The following table gives the figures measured by ``make coverage`` on the final RTL of this revision, in the run of ``.ci/run`` on a clean clone with 8 cores. The suite ran 254 tests with coverage counters on 6 workers in 12 minutes, two of them expected failures, and every test wrote its coverage file.
 
 ============  =================  =======  ==================  =======
 Unit          Lines hit/total    Lines    Branches hit/total  Branches
 ============  =================  =======  ==================  =======
-common        51/51              100.0 %  20/20               100.0 %
-dl_rx         394/437            90.2 %   92/92               100.0 %
-dl_tx         410/410            100.0 %  134/134             100.0 %
-ib_bridge     472/478            98.7 %   127/140             90.7 %
-link_ctrl     117/118            99.2 %   43/44               97.7 %
+common        80/80              100.0 %  40/40               100.0 %
+dl_rx         406/449            90.4 %   92/92               100.0 %
+dl_tx         441/441            100.0 %  148/148             100.0 %
+ib_bridge     505/514            98.2 %   133/146             91.1 %
+link_ctrl     134/135            99.3 %   45/46               97.8 %
 msg           34/34              100.0 %  16/16               100.0 %
-ob_tracker    1102/1112          99.1 %   349/356             98.0 %
-regs          355/356            99.7 %   88/92               95.7 %
-replay        251/251            100.0 %  76/76               100.0 %
-rx_buf        878/881            99.7 %   114/114             100.0 %
-tlp_check     249/265            94.0 %   53/56               94.6 %
-tx_queue      320/320            100.0 %  88/90               97.8 %
-Total         4633/4713          98.3 %   1200/1230           97.6 %
+ob_tracker    1274/1283          99.3 %   393/398             98.7 %
+regs          361/362            99.7 %   92/96               95.8 %
+replay        263/263            100.0 %  84/84               100.0 %
+rx_buf        1057/1061          99.6 %   141/142             99.3 %
+tlp_check     250/266            94.0 %   53/56               94.6 %
+tx_queue      394/394            100.0 %  118/122             96.7 %
+Total         5199/5282          98.4 %   1355/1386           97.8 %
 ============  =================  =======  ==================  =======
 
-Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.2 %) and the branches of ``ib_bridge`` (90.7 %). In both, most of the misses are in functions of the unit package (``frp_dl_rx_pkg.sv`` and ``frp_ib_bridge_pkg.sv``) that run only at elaboration. The summary lists every line and branch arm that no test reached, by file and line.
+Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.4 %) and the branches of ``ib_bridge`` (91.1 %). In both, most of the misses are in functions of the unit package (``frp_dl_rx_pkg.sv`` and ``frp_ib_bridge_pkg.sv``) that run only at elaboration. The summary lists every line and branch arm that no test reached, by file and line.
 
-65 of the 66 RTL cover points were hit. The transmit queue's IDO pass point is waived in ``dv/tests/cover_waivers.txt``, because every outbound TLP of the block carries the root's own ID. No test failed in the run.
+70 of the 72 cover points were hit. Two RTL points are waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID, and the receive buffers' completion ageing point, because no port traffic holds the completion queue long enough since the tracker's chunk ring has one slot per granule.
 
 3 Limits
 ========
