@@ -107,6 +107,20 @@ def known_failures():
     return table
 
 
+def cocotb_params(folder=TOP_TESTS):
+    """pytest parameters of the cocotb tests of a folder, known failures marked."""
+    known = known_failures()
+    params = []
+    for module, test in cocotb_tests(folder):
+        marks = []
+        if test in known:
+            marks.append(pytest.mark.xfail(reason=known[test], strict=False))
+        params.append(pytest.param(module, test, id=f"{module}::{test}", marks=marks))
+    if not params:
+        params.append(pytest.param(None, None, id="no-tests"))
+    return params
+
+
 def test_seed(name):
     return zlib.crc32(name.encode()) & 0x7FFFFFFF
 
