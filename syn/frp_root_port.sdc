@@ -5,7 +5,9 @@
 # Clock, 360 MHz (times in ps for ASAP7)
 set clk_period 2778
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold launches and captures on one edge, so the jitter term cancels there
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
 
 # Port budgets: a third of the period outside the block on each side
 set in_max  [expr {$clk_period * 0.33}]

@@ -7,8 +7,8 @@
 # Wide units need more. In the inbound bridge about half the short ends are
 # input ports with a 20 ps minimum delay, and about two fifths are enabled
 # registers whose own output returns through the enable select. Both fall
-# under the 50 ps uncertainty that also applies to hold, and the stock
-# repair stopped with thousands of ends short. Hold is therefore repaired
+# under the hold uncertainty and margin, and the stock repair stopped with
+# thousands of ends short. Hold is therefore repaired
 # again here to the same margin with a higher cap. Where the stock repair
 # met the margin, nothing is added.
 
