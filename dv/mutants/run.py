@@ -31,6 +31,7 @@ waived, and a waived row still runs. An enabled unit with no row in the
 table also gives a non-zero status, because it would gate nothing.
 
 Usage: run.py [ID ...] [--unit UNIT] [--jobs N] [--timeout SECONDS] [--alone]
+With FRP_MUTANT_TABLE set, the rows come from that table instead.
 """
 
 import argparse
@@ -47,9 +48,11 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-TABLE = HERE / "mutants.csv"
+# FRP_MUTANT_TABLE names another table of deliberate test bugs, such as the
+# probes of probes.csv, which then build under a folder of their own.
+TABLE = Path(os.environ.get("FRP_MUTANT_TABLE", HERE / "mutants.csv")).resolve()
 ENABLED = HERE / "enabled.txt"
-WORK = ROOT / "build" / "mutants"
+WORK = ROOT / "build" / ("mutants" if TABLE.name == "mutants.csv" else TABLE.stem)
 SHARED = WORK / "shared"
 TOP_TESTS = ROOT / "dv" / "tests" / "top"
 # A row whose test hangs runs to the testbench's 300,000-cycle watchdog, which
