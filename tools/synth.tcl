@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set opt {keep {} threads 8 paths 5 deep 2000 defines {} params {} dont_use {} stages {}}
+array set opt {keep {} threads 8 paths 5 deep 2000 defines {} params {} dont_use {} stages {} ref_only 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: argument '$word' is not key=value"
@@ -132,8 +132,12 @@ if {[llength $opt(keep)] > 0} {
 
 # With stages=DIR the run also writes the reference and the inner stages that
 # guide the equivalence check. Neither changes the netlist.
-if {$opt(stages) ne ""} {
+# ref_only=1 stops after the reference, for a check of one RTL against another.
+if {$opt(stages) ne "" || $opt(ref_only)} {
   write_reference -findings $opt(out)/ref.findings $opt(out)/ref.v
+  if {$opt(ref_only)} {
+    exit 0
+  }
   synthesize -stages $opt(stages)
 } else {
   synthesize

@@ -182,6 +182,69 @@ equiv:
 	done; \
 	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }
 
+# The RTL of a unit against the RTL of an earlier commit: the netlist of
+# synth-unit (HEAD's RTL) is proved equal to the reference of BASE's RTL and
+# to the reference of HEAD's, so a change such as a file split is shown to
+# keep the behaviour. BASE's rtl/ is taken from git into the run folder.
+# make equiv-rtl UNIT=rx_buf BASE=<commit> [SIZE=reduced]
+ERTL_DIR := $(BUILD)/eq-rtl
+
+.PHONY: equiv-rtl
+
+equiv-rtl: syn-check
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "equiv-rtl: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
+	@test -n "$(BASE)" || { echo "equiv-rtl: BASE=<commit> is required"; exit 1; }
+	@command -v $(EQCHECK) >/dev/null || { echo "equiv-rtl: equivalence checker not found"; exit 1; }
+	@git -C $(CURDIR) rev-parse --verify -q $(BASE)^{commit} > /dev/null || { echo "equiv-rtl: $(BASE) is not a commit"; exit 1; }
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SIZE=$(SIZE)
+	rm -rf $(ERTL_DIR)/$(UNIT)
+	mkdir -p $(ERTL_DIR)/$(UNIT)/base $(ERTL_DIR)/$(UNIT)/base_ref $(ERTL_DIR)/$(UNIT)/in
+	$(call record_commit,$(ERTL_DIR)/$(UNIT))
+	echo "base $$(git -C $(CURDIR) rev-parse $(BASE))" >> $(ERTL_DIR)/$(UNIT)/commit.txt
+	git -C $(CURDIR) archive $(BASE) rtl | tar -x -C $(ERTL_DIR)/$(UNIT)/base
+	grep -v -e '^-F' -e '^rtl/top/' $(ERTL_DIR)/$(UNIT)/base/$(FILELIST) > $(ERTL_DIR)/$(UNIT)/base/files.f
+	echo "-F rtl/$(UNIT)/$(UNIT).f" >> $(ERTL_DIR)/$(UNIT)/base/files.f
+	cd $(ERTL_DIR)/$(UNIT)/base && $(GATESYN) $(CURDIR)/tools/synth.tcl top=frp_$(UNIT) out=$(CURDIR)/$(ERTL_DIR)/$(UNIT)/base_ref \
+	  list=files.f ref_only=1 "params=$(UNIT_PARAMS)" sdc=$(CURDIR)/$(SYN_SDC) "libs=$(SYN_LIBS)" \
+	  "dont_use=$(SYN_DONT_USE)" "defines=$(SYN_DEFINES)" threads=$(SYN_THREADS) > $(CURDIR)/$(ERTL_DIR)/$(UNIT)/base_ref.log 2>&1 \
+	  || { tail -20 $(CURDIR)/$(ERTL_DIR)/$(UNIT)/base_ref.log; echo "equiv-rtl: no reference of $(BASE)"; exit 1; }
+	cp $(ERTL_DIR)/$(UNIT)/base_ref/ref.v $(ERTL_DIR)/$(UNIT)/in/base.v
+	cp $(ERTL_DIR)/$(UNIT)/base_ref/ref.v.boxes $(ERTL_DIR)/$(UNIT)/in/base.v.boxes
+	cp $(ERTL_DIR)/$(UNIT)/base_ref/ref.findings $(ERTL_DIR)/$(UNIT)/in/base.findings
+	cp $(SYN_DIR)/$(UNIT)/ref.v $(ERTL_DIR)/$(UNIT)/in/head.v
+	cp $(SYN_DIR)/$(UNIT)/ref.v.boxes $(ERTL_DIR)/$(UNIT)/in/head.v.boxes
+	cp $(SYN_DIR)/$(UNIT)/ref.findings $(ERTL_DIR)/$(UNIT)/in/head.findings
+	cp $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v $(ERTL_DIR)/$(UNIT)/in/net.v
+	cp -r $(SYN_DIR)/$(UNIT)/stages $(ERTL_DIR)/$(UNIT)/in/stages
+	@status=0; for golden in base head; do \
+	  golden_x=free; \
+	  grep -qE '^(x|undriven|full_case|parallel_case) ' $(ERTL_DIR)/$(UNIT)/in/$$golden.findings && golden_x=dont_care; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/$$golden.v', 'in/$$golden.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/$$golden.v.boxes']"; \
+	    echo "verilog_design1_top: 'frp_$(UNIT)'"; \
+	    echo "verilog_design2_top: 'frp_$(UNIT)'"; \
+	    echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: $$golden_x"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: ['clk_i']"; \
+	    echo "hints: ['in/stages']"; \
+	    echo "budget_wall_s: $(EQ_WALL)"; \
+	    echo "threads: $(EQ_CORES)"; \
+	    echo "report_json: 'report_$$golden.json'"; \
+	    echo "log_file: 'eqcheck_$$golden.log'"; \
+	  } > $(ERTL_DIR)/$(UNIT)/job_$$golden.yaml; \
+	  ( cd $(ERTL_DIR)/$(UNIT) && start=$$(date +%s); \
+	    env time -f "elapsed_s %e max_rss_kb %M" -o time_$$golden.txt \
+	    $(EQCHECK) --config job_$$golden.yaml > eqcheck_$$golden.out 2>&1; \
+	    code=$$?; echo "$$golden exit $$code run_time_s $$(( $$(date +%s) - start )) $$(cat time_$$golden.txt)" >> status.txt; \
+	    grep -h 'Verdict' eqcheck_$$golden.out || tail -5 eqcheck_$$golden.out; exit $$code ) || status=1; \
+	done; \
+	cd $(ERTL_DIR)/$(UNIT) && $(call record_end,.); cat status.txt; grep '^commit \|^tree \|^base ' commit.txt; \
+	test $$status -eq 0 || { echo "equiv-rtl: $(UNIT) not proved equal to $(BASE)"; exit 1; }; \
+	echo "equiv-rtl: $(UNIT) at HEAD proved equal to $(BASE)"
+
 # The reference, its black boxes and the stages come from synth-unit, the
 # netlist from pnr-unit. The checker refuses inputs in its working folder and
 # paths through links, so copies go one folder below. An x of the reference
