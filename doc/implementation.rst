@@ -37,7 +37,7 @@ The following table gives the constraints of ``syn/frp_root_port.sdc``. The same
 Constraint                     Value
 =============================  ==========================================================
 Clock ``clk`` on ``clk_i``     2778 ps
-Clock uncertainty              50 ps
+Clock uncertainty              50 ps for setup, 20 ps for hold
 Input delay, data and reset    max 917 ps (a third of the period), min 20 ps
 Output delay                   max 917 ps, min 20 ps
 Reference of the port delays   clock arrival at the first flip-flop of the block by name
@@ -633,7 +633,7 @@ In the first layout of link control, hold failed at four endpoints: -87 ps at th
 
 Hold repair pads many paths on the wide units. In the receive data link it added 13,569 hold buffers to 6,339 endpoints, which is most of the growth from the synthesized to the laid-out cell count in section 4.5.
 
-The clock uncertainty of 50 ps applies to hold as well as to setup, so every path shorter than about 65 ps at the fast corner is padded, also one that has no logic. Two kinds of path make up most of these. An input port that goes straight to a register arrives 20 ps after the reference edge and needs about 40 ps to 75 ps. An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin. Section 4.10 gives the inbound bridge with it.
+The layouts of sections 4 to 7 were run with a clock uncertainty of 50 ps for hold as well as for setup, so every path shorter than about 65 ps at the fast corner was padded, also one that has no logic. The constraints now set 20 ps for hold (section 1.2), because a hold check launches and captures on one edge and the jitter term cancels, and the hold repair margin is unchanged. Two kinds of path make up most of these. An input port that goes straight to a register arrives 20 ps after the reference edge and needs about 40 ps to 75 ps. An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin. Section 4.10 gives the inbound bridge with it.
 
 4.3 Unit Size
 -------------
