@@ -386,9 +386,18 @@ An error counter counts every event, not every cycle with an event. Each bad, nu
 
 A fatal error that is not masked, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment. Containment drops DL_Up within four cycles of its trigger and raises ``contain_o`` and ``lphy_link_disable_o``. It blocks every new inbound TLP, lets AXI master transactions already issued finish and discards the data of issued reads, answers every outstanding outbound read and non-posted write with SLVERR at one response beat per cycle (posted writes as section 5.3 gives), answers new AXI slave requests with SLVERR, and discards queued TLPs and the replay buffer. It ends when everything has drained and LinkUp has been sampled low. The data link and transaction state is then cleared, and the block restarts at once when ``AUTO_RESTART`` is set, or when software writes the release bit.
 
-During containment the AXI slave takes addresses only in open cycles, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
+During containment the AXI slave takes addresses only in open cycles, so that a stream of new requests cannot postpone the end of containment. From the first cycle of containment ``s_axi_awready`` and ``s_axi_arready`` are held low until the outbound side has drained, which is when every AXI slave request it has accepted has had its response and no TLP of it is left. Both are then raised, and after the next address handshake on either channel both are held low again until the outbound side has drained once more. An AW and an AR can be taken in the same cycle. Containment ends in a cycle in which the outbound side has drained and the rest of the block has too. An open cycle comes only after such a cycle of the outbound side, so once the rest of the block has drained, the requests of at most one open cycle are still held, and containment ends as soon as they have been answered. Every request accepted during containment gets exactly one response, SLVERR (for a write, after its last W beat).
 
-Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. If the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 cycles of T0 plus one cycle for each W beat that writes accepted before T0 still owe at T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. The second term is at most 1,024 cycles, for four bursts of 256 beats accepted before containment and not yet written.
+The following table gives the response times of requests taken in an open cycle O with ``s_axi_rready`` and ``s_axi_bready`` high, for a burst of B beats (``AWLEN`` or ``ARLEN`` plus one) whose W beats are offered without gaps. The first W beat is taken in cycle O + 3. The last column applies when the rest of the block has drained, and an AW and an AR taken in the same cycle are answered side by side. A burst that crosses a 64 KiB boundary, which AXI does not allow, is answered two cycles later.
+
+=======  ================================  =====================================
+Request  Last response                     First cycle with ``contain_o`` low
+=======  ================================  =====================================
+Write    B handshake in cycle O + B + 6    O + B + 8
+Read     Last R beat in cycle O + B + 8    O + B + 10
+=======  ================================  =====================================
+
+Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. With ``AUTO_RESTART`` set, if the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 + W + L cycles of T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. W is the number of W beats that writes accepted before T0 still owe at T0. It is at most 1,024, for four bursts of 256 beats accepted before containment and not yet written. L is 0 when no address is taken in or after T0. Otherwise L covers the requests taken in the last cycle of the containment with an address handshake, and it is 10 cycles plus the larger of their burst lengths B (12 cycles for a burst that crosses a 64 KiB boundary). L is at most 268 cycles, so the bound is at most 2,316 cycles from T0 (1,024 + 1,024 + 268).
 
 An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
