@@ -732,7 +732,9 @@ Bridge decode                     Cut to free values in the posted order proof. 
 Containment flush                 The flush model stands for the units behind ``drained_i``. The
                                   proof shows that the sequencer ends the drain within the bound and
                                   never early, not that the units drain in time, which the top-level
-                                  containment tests measure
+                                  containment tests measure. The model owes only the responses of
+                                  the trigger, so the term of the Interface Specification (section
+                                  9) for requests taken in an open cycle is not in the proof
 Internal signals                  The lemmas and several properties read internal signals: ACKD_SEQ
                                   and the purge and reader requests of the replay unit, the outcome
                                   writes, scan pointer, flags and free FIFO of the tracker table,

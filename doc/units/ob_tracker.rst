@@ -694,7 +694,12 @@ until the next handshake on either channel, after which both are held low
 again until ``drained_o`` rises. Containment can end only in a cycle in
 which it sees the unit drained, and no address is taken in such a cycle,
 so a stream of addresses one a cycle cannot postpone the end. A request
-taken in an open cycle is answered with SLVERR as below. Assertions in
+taken in an open cycle is answered with SLVERR as below. With the W beats
+offered without gaps and ``s_axi_bready`` and ``s_axi_rready`` high, a write
+of B beats taken in open cycle O has its B handshake in cycle O + B + 6 and
+``drained_o`` is high again in O + B + 7, and a read has its last R beat in
+O + B + 8 and ``drained_o`` high in O + B + 9. A burst that crosses a
+64 KiB boundary takes two cycles more in the decode. Assertions in
 ``frp_ob_tracker`` check the rule: both ready outputs are low while the
 hold is on, the hold is on in the first cycle of containment and stays on
 until ``drained_o``, both are low in the cycle after a handshake during

@@ -115,6 +115,20 @@ has seen ``active``. A release written before the drain completes is
 remembered and acts once the drain completes. A release written outside
 containment is ignored.
 
+``drained_i`` is the AND of the drained outputs of the units. During
+containment the outbound tracker takes AXI slave addresses only in open
+cycles, each of which follows a cycle in which the tracker reported drained
+(Outbound Tracker, section 7). Once the other units have drained and
+``link_idle_i`` is high, the next cycle in which the tracker reports drained
+ends the drain, so the requests of at most one open cycle are still being
+answered at that point. After a request of B beats taken in open cycle O, the
+tracker reports drained again in cycle O + B + 7 for a write and O + B + 9 for
+a read, with the W beats offered without gaps and the response ready inputs
+high. When the other units have drained by then,
+``ctm_o.active`` is low from cycle O + B + 10 at the latest. The end of
+containment at the ports, with this term, is given in the Interface
+Specification (section 9).
+
 A trigger while ``ctm_o.active`` is high, or in the cycle in which the
 sequencer leaves for IDLE, is counted in ``CTM_COUNT.retriggered`` and
 otherwise ignored. The error itself is still recorded in status and counted.
