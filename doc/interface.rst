@@ -150,9 +150,27 @@ Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the 
 3.3 Link control signals
 ------------------------
 
-``lphy_link_disable_o`` is raised on each of three events: leaving reset while LinkUp is high, a DL_Init timeout, and the start of containment. Once raised it stays high until LinkUp has been sampled low, and it falls only while LinkUp is low. The LPHY must take LinkUp low while link-disable is high and may bring it up again once link-disable has fallen. Because a retrain keeps LinkUp high, link-disable is the only way for this side to restart both data link layers together.
+``lphy_link_disable_o`` is raised on each of three events: leaving reset while LinkUp is high, the second DL_Init timeout expiry of one DL_Init period, and the start of containment. Once raised it stays high until LinkUp has been sampled low, and it falls only while LinkUp is low. The LPHY must take LinkUp low while link-disable is high and may bring it up again once link-disable has fallen. Because a retrain keeps LinkUp high, link-disable is the only way for this side to restart both data link layers together.
 
-``lphy_retrain_o`` is a one-cycle pulse on REPLAY_NUM rollover in DL_Active, or on a retrain request written to the control register. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
+``lphy_retrain_o`` is a one-cycle pulse on each of three events: REPLAY_NUM rollover in DL_Active, a retrain request written to the control register in DL_Active, and the first DL_Init timeout expiry of a DL_Init period. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
+
+The DL_Init timeout escalates in two steps. The following table gives the edges at which the ports change when the InitFC exchange does not complete. Edge 0 is the first clock edge at which ``lphy_link_up_i`` is sampled high after being sampled low, and T is the value of ``INIT_TIMEOUT``.
+
+========  ==========================================================================================
+Edge      Event
+========  ==========================================================================================
+1         DL_Init begins in FC_INIT1, and the init timer is loaded with T
+T + 1     First expiry. ``lphy_retrain_o`` rises, the timer is loaded with T again, and the block
+          stays in its FC_INIT stage with the credits recorded so far
+T + 2     ``lphy_retrain_o`` falls
+2T + 1    Second expiry. ``lphy_link_disable_o`` rises and the block enters DL_Inactive
+========  ==========================================================================================
+
+The timer runs in every cycle of DL_Init, across both FC_INIT stages, and only the entry to DL_Init and the first expiry load it. The change from FC_INIT1 to FC_INIT2, received DLLPs and ``lphy_recovery_i`` do not affect it, so ``INIT_TIMEOUT`` must be longer than the LPHY takes to retrain the link. Each load takes the value of ``INIT_TIMEOUT`` at that edge, and a value of 0 loads a timer that never expires. A partner that completes the InitFC exchange after the retrain takes the block to DL_Active, which stops the timer, and no link-disable follows.
+
+The escalation belongs to one DL_Init period, which ends when the block leaves DL_Init for any reason. If LinkUp is lost between the two expiries, the block returns to DL_Inactive with no error and no link-disable, and the next DL_Init starts again with a first expiry. If ``lphy_link_up_i`` was sampled low at the edge before an expiry, the expiry does not take place and the block returns to DL_Inactive with no error.
+
+If the block enters DL_Active at the edge of an expiry, the entry wins. Neither output pulses, and the expiry is not counted as an error. If containment starts at the edge of a first expiry, link-disable rises for the containment and no retrain pulse is sent.
 
 3.4 Transmit when DL_Up falls
 -----------------------------
@@ -181,7 +199,7 @@ InitFC1 or InitFC2 in DL_Active            Ignored
 Ack or Nak outside DL_Active               Ignored
 =========================================  ==========================================================================================
 
-DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error.
+DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, make target ``test``). LinkUp lost in DL_Active is a Surprise Down error and starts containment. LinkUp lost in DL_Init returns the block to DL_Inactive with no error. A DL_Init that does not complete requests a retrain after ``INIT_TIMEOUT`` cycles and raises link-disable after that time again (section 3.3).
 
 4.2 Flow Control
 ----------------
