@@ -73,7 +73,7 @@ module frp_link_ctrl
   logic boot_q;
   logic disable_q;
   logic disable_d;
-  logic init_expired;
+  logic init_give_up;
   logic boot_link_up;
 
   assign boot_link_up = boot_q && lphy_link_up_i;
@@ -85,7 +85,7 @@ module frp_link_ctrl
     if (disable_q && !link_up_q && !ctm_i.active) begin
       disable_d = 1'b0;
     end
-    if (boot_link_up || init_expired || ctm_i.active) begin
+    if (boot_link_up || init_give_up || ctm_i.active) begin
       disable_d = 1'b1;
     end
   end
@@ -225,12 +225,22 @@ module frp_link_ctrl
   // ===========================================================================
 
   logic [TIMEOUT_W-1:0] init_timer_q;
+  logic                 init_retrained_q;
+  logic                 init_done;
+  logic                 init_expired;
+  logic                 init_retry;
   logic                 surprise;
 
-  assign init_expired = (state_q inside {DL_INIT1, DL_INIT2}) && link_up_q
+  // The first expiry of a DL_Init period asks for a retrain and reloads the
+  // timer, and the second takes the link down. An expiry in the cycle in
+  // which FC_INIT2 completes is dropped, so that the entry to DL_Active wins.
+  assign init_done = (state_q == DL_INIT2) && fi2_q && init2_sent_q && set_idle && lphy_link_up_i;
+  assign init_expired = (state_q inside {DL_INIT1, DL_INIT2}) && link_up_q && !init_done
                       && (init_timer_q == TIMEOUT_W'(1));
+  assign init_retry = init_expired && !init_retrained_q;
+  assign init_give_up = init_expired && init_retrained_q;
   assign surprise = (state_q == DL_ACTIVE) && !link_up_q;
-  assign teardown = ctm_i.active || ctm_i.clear || !link_up_q || init_expired;
+  assign teardown = ctm_i.active || ctm_i.clear || !link_up_q || init_give_up;
 
   always_comb begin
     state_d = state_q;
@@ -248,7 +258,7 @@ module frp_link_ctrl
       // LinkUp is sampled a cycle late, so DL_Active is also held off by the
       // pin itself. DL_Up then never rises after LinkUp has fallen.
       DL_INIT2: begin
-        if (fi2_q && init2_sent_q && set_idle && lphy_link_up_i) begin
+        if (init_done) begin
           state_d = DL_ACTIVE;
         end
       end
@@ -262,12 +272,13 @@ module frp_link_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= DL_INACTIVE;
-      fi2_q        <= 1'b0;
-      init2_sent_q <= 1'b0;
-      init_req_q   <= 1'b0;
-      resend_q     <= '0;
-      init_timer_q <= '0;
+      state_q          <= DL_INACTIVE;
+      fi2_q            <= 1'b0;
+      init2_sent_q     <= 1'b0;
+      init_req_q       <= 1'b0;
+      resend_q         <= '0;
+      init_timer_q     <= '0;
+      init_retrained_q <= 1'b0;
     end else begin
       state_q    <= state_d;
       init_req_q <= init_req_d;
@@ -287,12 +298,19 @@ module frp_link_ctrl
       end
 
       // Init timeout counts down from the programmed value, 0 never expires
-      if ((state_q == DL_INACTIVE) && (state_d == DL_INIT1)) begin
-        init_timer_q <= cfg_i.init_timeout;
-      end else if (!in_init_d) begin
+      if (!in_init_d) begin
         init_timer_q <= '0;
+      end else if ((state_q == DL_INACTIVE) || init_retry) begin
+        init_timer_q <= cfg_i.init_timeout;
       end else if (init_timer_q != '0) begin
         init_timer_q <= init_timer_q - 1'b1;
+      end
+
+      // Escalation step, kept for one DL_Init period
+      if (!in_init_d) begin
+        init_retrained_q <= 1'b0;
+      end else if (init_retry) begin
+        init_retrained_q <= 1'b1;
       end
     end
   end
@@ -319,7 +337,7 @@ module frp_link_ctrl
     end else begin
       dl_up_q             <= (state_d == DL_ACTIVE);
       partner_valid_q     <= (state_d == DL_ACTIVE) && (state_q != DL_ACTIVE);
-      retrain_q           <= retrain_req_i && (state_q == DL_ACTIVE) && !teardown;
+      retrain_q           <= ((retrain_req_i && (state_q == DL_ACTIVE)) || init_retry) && !teardown;
       err_q               <= '0;
       err_q[ERR_SURPRISE] <= ERR_CNT_W'(surprise);
       err_q[ERR_INIT_TO]  <= ERR_CNT_W'(init_expired);
@@ -390,6 +408,32 @@ module frp_link_ctrl
               initfc_sent_i |-> init_req_q || !(state_q inside {DL_INIT1, DL_INIT2}))
   `FRP_ASSERT_KNOWN(a_state_known, state_q)
 
+  // Init timeout escalation
+  `FRP_ASSERT(a_init_retry_pulses, init_retry && !teardown |=> retrain_q)
+  `FRP_ASSERT(a_init_retrain_one_cycle, retrain_q && $past(init_retry) |=> !retrain_q)
+  `FRP_ASSERT(a_init_retry_keeps_init,
+              init_retry && !teardown |=> state_q inside {DL_INIT1, DL_INIT2})
+  `FRP_ASSERT(a_init_step_in_init, init_retrained_q |-> state_q inside {DL_INIT1, DL_INIT2})
+
+`ifdef FRP_ASSERT_ON
+  // Retrain pulses seen on the port in this DL_Init period
+  logic check_retrained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_retrained_q <= 1'b0;
+    end else if (!(state_q inside {DL_INIT1, DL_INIT2})) begin
+      check_retrained_q <= 1'b0;
+    end else if (retrain_q) begin
+      check_retrained_q <= 1'b1;
+    end
+  end
+
+  `FRP_ASSERT(a_init_disable_after_retrain, init_give_up |-> check_retrained_q || retrain_q)
+  `FRP_ASSERT(a_init_one_retrain,
+              retrain_q && (state_q inside {DL_INIT1, DL_INIT2}) |-> !check_retrained_q)
+`endif
+
   // Payload limit
   `FRP_ASSERT(a_mps_low_while_down, !dl_up_q || $rose(dl_up_q)
               |-> (tx_mps_q.posted == MPS_128) && (tx_mps_q.cpl == MPS_128))
@@ -429,6 +473,10 @@ module frp_link_ctrl
   `FRP_COVER(cov_enter_init1, (state_q != DL_INIT1) && (state_d == DL_INIT1))
   `FRP_COVER(cov_enter_init2, (state_q != DL_INIT2) && (state_d == DL_INIT2))
   `FRP_COVER(cov_enter_active, (state_q != DL_ACTIVE) && (state_d == DL_ACTIVE))
+  `FRP_COVER(cov_init_retry, init_retry && !teardown)
+  `FRP_COVER(cov_init_give_up, init_give_up)
+  `FRP_COVER(cov_active_after_retry, init_retrained_q && (state_d == DL_ACTIVE))
+  `FRP_COVER(cov_init_link_lost_after_retry, init_retrained_q && !link_up_q)
   `FRP_COVER(cov_mps_posted_256, dl_up_q && (tx_mps_q.posted == MPS_256))
   `FRP_COVER(cov_mps_posted_below, dl_up_q && (tx_mps_q.posted < cfg_i.mps))
   `FRP_ASSERT_KNOWN(a_outputs_known, {dl_up_q, disable_q, init_req_q, partner_valid_q, retrain_q})
