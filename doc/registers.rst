@@ -273,7 +273,9 @@ Offset  Register            Bits     Reset        Unit    Meaning
 0x020   ``ACK_LATENCY``     15:0     128          cycle   Longest wait before an owed Ack
 0x024   ``REPLAY_TIMEOUT``  15:0     1,024        cycle   REPLAY_TIMER expiry
 0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets
-0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a link-disable
+0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a retrain
+                                                          request, and again before a
+                                                          link-disable (0 = off)
 0x030   ``UPDFC_INTERVAL``  15:0     4,096        cycle   Longest gap between UpdateFCs
 0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout (0 = off)
 0x038   ``QUARANTINE``      15:0     4            tick    Time before a tag index is reused
@@ -286,6 +288,17 @@ All timer fields are RW.
 A ``CPL_TIMEOUT`` of 0 turns the completion timeout off. An outbound request
 then waits for its completions until they arrive or containment answers it
 with SLVERR.
+
+``INIT_TIMEOUT`` starts when the link enters DL_Init. Its first expiry
+requests a retrain and starts the timeout again, and a second expiry before
+the link leaves DL_Init raises link-disable (Interface Specification, section
+3.3). The timeout keeps running while the link retrains, so it must be set
+longer than the LPHY takes to retrain. A value of 0 turns the timeout off.
+Each expiry sets the INIT_TO status bit and adds one to its counter. A DL_Init
+that the retrain saves therefore counts one event, and one that ends in
+link-disable counts two. No register field shows the escalation step, and
+``LINK_STATUS.dl_state`` shows whether the link is still in DL_Init after a
+first expiry.
 
 ``UPDFC_INTERVAL`` bounds the gap between two UpdateFCs of one type (P or NP)
 at the LPHY transmit interface while DL_Up is high and no TLP is sent or
@@ -361,7 +374,8 @@ e     Name                Class          Severity    Event
 4     DUP_TLP             counted        --          Duplicate TLP dropped
 5     DLPE                uncorrectable  fatal       Ack or Nak for an unsent sequence number
 6     SURPRISE            uncorrectable  fatal       LinkUp lost in DL_Active
-7     INIT_TO             counted        --          DL_Init timeout
+7     INIT_TO             counted        --          DL_Init timeout expiry, the first and
+                                                     the second of a DL_Init
 8     RX_OVERFLOW         uncorrectable  fatal       TLP beyond the advertised credits
 9     FCPE                uncorrectable  fatal       Flow control protocol error
 10    MALFORMED           uncorrectable  fatal       Malformed TLP
