@@ -177,11 +177,11 @@ LinkUp falling to DL_Up falling            input register, state, output registe
 
 Every detected error has a status bit, a mask, a severity for uncorrectable errors and a saturating counter, and TLP errors also load the first-error header log. The interface specification lists the action for each error. A fatal error, LinkUp lost in DL_Active, or a received ERR_FATAL when enabled starts containment, which the register block sequences: block, flush, drain, wait for LinkUp low, clear, restart.
 
-Link control enters DL_Init only on a rising LinkUp. When the block leaves reset with LinkUp already high, or DL_Init times out, or containment starts, it raises link-disable and holds it until LinkUp has been sampled low. A retrain keeps LinkUp high, and the partner may still be DL_Active, so only a real link-down restarts both data link layers together.
+Link control enters DL_Init only on a rising LinkUp. When the block leaves reset with LinkUp already high, or containment starts, it raises link-disable and holds it until LinkUp has been sampled low. A DL_Init that does not complete within ``INIT_TIMEOUT`` cycles requests a retrain, as the requirements state, and the timeout starts again. A second expiry before the link leaves DL_Init raises link-disable as well. A retrain keeps LinkUp high, and the partner may still be DL_Active, so the second step is needed because only a real link-down restarts both data link layers together. Losing LinkUp between the two expiries ends the DL_Init period, and the next one starts again with a retrain request (Interface Specification, section 3.3).
 
 While the link stays up every TLP accepted from either side is delivered exactly once. A TLP that has been sent but not acknowledged when the link goes down may or may not have reached the partner, and PCIe gives no way to know, so it is discarded and counted and never resent after the link returns. No TLP is ever duplicated or corrupted.
 
 10 Departures from the Requirements
 ===================================
 
-The AXI slave data width is 1024 bits, not 256, because a 256-bit slave at 360 MHz carries 11.5 GB/s, less than half of the outbound posted-write rate of about 27 GB/s that the throughput target needs. The completion ring is 32 KiB so that 256 reads of one full beat each can be in flight. The data link feature exchange and scaled flow control are not implemented, and the advertised credits fit the unscaled fields. The DL_Init timeout raises link-disable rather than a retrain request, because a retrain keeps LinkUp high while the partner may stay DL_Active, and only a link-down restarts both data link layers together (section 9).
+The AXI slave data width is 1024 bits, not 256, because a 256-bit slave at 360 MHz carries 11.5 GB/s, less than half of the outbound posted-write rate of about 27 GB/s that the throughput target needs. The completion ring is 32 KiB so that 256 reads of one full beat each can be in flight. The data link feature exchange and scaled flow control are not implemented, and the advertised credits fit the unscaled fields.

@@ -23,7 +23,7 @@ From            To              Condition
 DL_Inactive     FC_INIT1        Rising LinkUp (registered copy low, then high) and link-disable low
 FC_INIT1        FC_INIT2        FI1 set and no InitFC set in progress
 FC_INIT2        DL_Active       FI2 set, one InitFC2 set sent, no set in progress, LinkUp pin high
-any             DL_Inactive     LinkUp sampled low, ``ctm_i.active``, ``ctm_i.clear`` or init timeout
+any             DL_Inactive     LinkUp sampled low, ``ctm_i.active``, ``ctm_i.clear`` or second init timeout expiry
 ==============  ==============  ===================================================================
 
 A set is in progress while ``initfc_req_o`` is high and the transmit data link has not yet pulsed ``initfc_sent_i``. Waiting for the set to end keeps the phase bit constant during a set. The teardown and the entry to FC_INIT1 use the registered copy of LinkUp, which lags the pin by a cycle. The entry to DL_Active also looks at the pin, so DL_Up never rises in the cycle after LinkUp has fallen.
@@ -70,7 +70,7 @@ Values from 1 to 7 are an FCPE and still give ``MPS_128``. Both fields are regis
 3 Link Disable and Teardown
 ===========================
 
-``lphy_link_disable_o`` rises on any of three triggers: LinkUp high in the first cycle after reset (or after ``ctm_i.clear``), a DL_Init timeout, and ``ctm_i.active``. It stays high while containment is active and until LinkUp has been sampled low, and it falls only in a cycle where the registered LinkUp is low. It is therefore never released while LinkUp is still high. ``link_idle_o`` is the inverse of the registered LinkUp.
+``lphy_link_disable_o`` rises on any of three triggers: LinkUp high in the first cycle after reset (or after ``ctm_i.clear``), the second DL_Init timeout expiry of one DL_Init period, and ``ctm_i.active``. It stays high while containment is active and until LinkUp has been sampled low, and it falls only in a cycle where the registered LinkUp is low. It is therefore never released while LinkUp is still high. ``link_idle_o`` is the inverse of the registered LinkUp.
 
 Both LinkUp sample registers reset high. A link that is already up when reset ends is then not taken for a rising edge, and the block waits in DL_Inactive with link-disable high until the LPHY takes LinkUp down and up again.
 
@@ -81,14 +81,23 @@ Event                          Error pulse       Effect
 =============================  ================  =========================================================
 LinkUp lost in DL_Active       ``ERR_SURPRISE``  DL_Inactive, DL_Up low
 LinkUp lost in DL_Init         none              DL_Inactive, recorded credits and flags cleared
-DL_Init timeout                ``ERR_INIT_TO``   DL_Inactive, link-disable raised
+Second DL_Init timeout expiry  ``ERR_INIT_TO``   DL_Inactive, link-disable raised
 ``ctm_i.active``               none              DL_Inactive, DL_Up low in the next cycle, link-disable
 ``ctm_i.clear``                none              Reset state, LinkUp checked as after reset
 =============================  ================  =========================================================
 
-The DL_Init timeout counts ``cfg_i.init_timeout`` cycles from the entry into FC_INIT1 and spans both FC_INIT stages. A value of zero disables it. The timeout does not fire in a cycle where LinkUp is already sampled low.
+The DL_Init timeout counts ``cfg_i.init_timeout`` cycles from the entry into FC_INIT1 and spans both FC_INIT stages. ``init_timer_q`` is loaded on that entry and counts down to an expiry in the cycle in which it holds 1. The first expiry of a DL_Init period sets ``init_retrained_q``, loads the timer again and pulses ``lphy_retrain_o``, and the state, the recorded credits and the InitFC requests carry on unchanged. A second expiry with ``init_retrained_q`` set is a teardown and raises link-disable. ``init_retrained_q`` is cleared whenever the next state is outside DL_Init, so every DL_Init period starts again from a first expiry. A value of zero disables the timeout. The following table gives what each expiry does.
 
-``lphy_retrain_o`` is a registered one-cycle pulse for each ``retrain_req_i`` pulse received in DL_Active.
+==============  ================  =======================================================================
+Expiry          Error pulse       Effect
+==============  ================  =======================================================================
+First           ``ERR_INIT_TO``   ``lphy_retrain_o`` pulse, timer loaded again, state kept
+Second          ``ERR_INIT_TO``   Teardown to DL_Inactive, link-disable raised
+==============  ================  =======================================================================
+
+The timeout does not fire in a cycle where LinkUp is already sampled low, nor in a cycle in which FC_INIT2 completes, because the entry to DL_Active wins. When containment starts in the cycle of a first expiry the teardown also suppresses the retrain pulse, and the expiry is still counted. ``lphy_recovery_i`` does not reach the unit, so the timer keeps running while the link retrains.
+
+``lphy_retrain_o`` is a registered one-cycle pulse for each ``retrain_req_i`` pulse received in DL_Active and for each first DL_Init timeout expiry.
 
 ``dl_up_fall_o`` is high in the last cycle of DL_Active before DL_Up falls, that is while the state is DL_Active and containment is active, the containment clear is high or the registered LinkUp is low. It is combinational from registers, so that the transmit data link can empty its pipeline at the same edge at which DL_Up falls.
 
@@ -104,6 +113,8 @@ LinkUp falling to ``dl_up_o`` falling  2       input register, state and DL_Up r
 ``ctm_i.active`` to ``dl_up_o`` low    1       state and DL_Up registers
 LinkUp falling to ``dl_up_fall_o``     1       input register
 Error pulses after their cause         1       error register
+Init timeout expiry to retrain pulse   1       retrain register
+Init timeout expiry to link-disable    1       link-disable register
 ``cfg_i.mps`` to ``tx_mps_o``          1       payload limit register
 =====================================  ======  ============================================
 
@@ -112,21 +123,25 @@ The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project tes
 5 Assertions
 ============
 
-The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
+The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the DL_Init timeout they check that a first expiry gives a retrain pulse of exactly one cycle and keeps the state in DL_Init, that the escalation step is set only in DL_Init, and, against a record of the retrain port kept for the assertions alone, that a second expiry comes only after a retrain pulse of the same DL_Init period and that each period sees at most one such pulse. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
 
 The following table gives the cover points.
 
-=========================  ===============================================================
-Cover point                Event
-=========================  ===============================================================
-``cov_init1_initfc2``      An InitFC2 received in FC_INIT1
-``cov_init1_updatefc``     An UpdateFC received in FC_INIT1
-``cov_init1_tlp``          A TLP with a good LCRC received in FC_INIT1
-``cov_init2_link_lost``    LinkUp sampled low in FC_INIT2
-``cov_enter_inactive``     DL_Inactive entered from another state
-``cov_enter_init1``        FC_INIT1 entered
-``cov_enter_init2``        FC_INIT2 entered
-``cov_enter_active``       DL_Active entered
-``cov_mps_posted_256``     Posted payload limit of 256 bytes in DL_Active
-``cov_mps_posted_below``   Posted payload limit below the setting in DL_Active
-=========================  ===============================================================
+==================================  ====================================================
+Cover point                         Event
+==================================  ====================================================
+``cov_init1_initfc2``               An InitFC2 received in FC_INIT1
+``cov_init1_updatefc``              An UpdateFC received in FC_INIT1
+``cov_init1_tlp``                   A TLP with a good LCRC received in FC_INIT1
+``cov_init2_link_lost``             LinkUp sampled low in FC_INIT2
+``cov_enter_inactive``              DL_Inactive entered from another state
+``cov_enter_init1``                 FC_INIT1 entered
+``cov_enter_init2``                 FC_INIT2 entered
+``cov_enter_active``                DL_Active entered
+``cov_init_retry``                  First init timeout expiry with its retrain pulse
+``cov_init_give_up``                Second init timeout expiry
+``cov_active_after_retry``          DL_Active entered after a first init timeout expiry
+``cov_init_link_lost_after_retry``  LinkUp sampled low after a first init timeout expiry
+``cov_mps_posted_256``              Posted payload limit of 256 bytes in DL_Active
+``cov_mps_posted_below``            Posted payload limit below the setting in DL_Active
+==================================  ====================================================
