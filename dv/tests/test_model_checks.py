@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
-from frp_model import Config, containment, discard, events  # noqa: E402
+from frp_model import Config, containment, discard, events, link_control  # noqa: E402
 from frp_model import outbound, transaction  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
@@ -127,6 +127,51 @@ def test_deadline_adds_owed_beats():
     end = containment.END_MAX_CYCLES
     assert containment.end_deadline(100) == 100 + end
     assert containment.end_deadline(100, 130, 17) == 130 + end + 17
+
+
+# =============================================================================
+# DL_Init timeout
+# =============================================================================
+
+def test_init_timeout_retrain_then_disable():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.advance(1000)
+    assert model.events() == [(110, "retrain"), (210, "disable")]
+    assert model.current is None and model.error_count() == 2
+
+
+def test_init_timeout_ends_with_dl_active():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.close(150)
+    model.advance(1000)
+    assert model.events() == [(110, "retrain")]
+
+
+def test_init_timeout_link_loss_starts_over():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.close(160)
+    model.enter(500)
+    model.advance(1000)
+    assert [kind for _, kind in model.events()] == ["retrain", "retrain", "disable"]
+    assert model.disables() == [700]
+
+
+def test_init_timeout_zero_never_expires():
+    model = link_control.InitTimeout(0)
+    model.enter(10)
+    model.advance(1 << 26)
+    assert model.events() == [] and model.next_due() is None
+
+
+def test_init_timeout_pins():
+    links = [(100, True), (600, False), (1200, True)]
+    model = link_control.pin_schedule(300, links, [(1600, 1)], 5000)
+    first = 100 + link_control.ENTRY_EDGES + link_control.READ_EDGES
+    second = 1200 + link_control.ENTRY_EDGES + link_control.READ_EDGES
+    assert link_control.pin_events(model) == [(first + 300, "retrain"), (second + 300, "retrain")]
 
 
 # =============================================================================
