@@ -295,6 +295,7 @@ class LphyModel:
         self.tx_ready_cycles = 0
         self.tx_idle_ready = 0
         self.retrains = 0
+        self.retrain_requests = []
         self.link_events = []
         self.cover = collections.Counter({name: 0 for name in COVER_POINTS})
 
@@ -356,6 +357,7 @@ class LphyModel:
             cycles = self.rng.randint(*self.recovery_cycles)
         self.recovery = max(self.recovery, cycles)
         self.retrains += 1
+        self.partner.retrained(self.cycle)
 
     def _set_link(self, up):
         if up == self.link_up:
@@ -428,9 +430,11 @@ class LphyModel:
 
         # link disable and retrain requests
         disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
-        if read_control(dut.lphy_retrain_o, faults, where) and self.link_up:
-            self.cover["retrain_request"] += 1
-            self.retrain()
+        if read_control(dut.lphy_retrain_o, faults, where):
+            self.retrain_requests.append(cycle)
+            if self.link_up:
+                self.cover["retrain_request"] += 1
+                self.retrain()
         if disable and not self.disable_seen:
             self.cover["link_disable"] += 1
             self.link_events.append((cycle, "disable"))

@@ -22,6 +22,9 @@ DL_INIT1 = "FC_INIT1"
 DL_INIT2 = "FC_INIT2"
 DL_ACTIVE = "DL_Active"
 
+SILENT = "silent"
+SILENT_UNTIL_RETRAIN = "silent until retrain"
+
 INIT1_TYPES = (DllpType.INIT_FC1_P, DllpType.INIT_FC1_NP, DllpType.INIT_FC1_CPL)
 INIT2_TYPES = (DllpType.INIT_FC2_P, DllpType.INIT_FC2_NP, DllpType.INIT_FC2_CPL)
 UPDATE_TYPES = (DllpType.UPDATE_FC_P, DllpType.UPDATE_FC_NP, DllpType.UPDATE_FC_CPL)
@@ -131,6 +134,9 @@ class LinkPartner:
         self.corrupt_next_tlps = 0
         self.tx_filter = None
 
+        # InitFC held back in DL_Init: None, SILENT or SILENT_UNTIL_RETRAIN
+        self.init_silence = None
+
         # fault injection on what the block sends
         self.rx_tlp_error_rate = 0.0
         self.rx_dllp_error_rate = 0.0
@@ -222,6 +228,22 @@ class LinkPartner:
             if self.flush_on_link_down:
                 self.flushed += len(self.tl_queue)
                 self.tl_queue.clear()
+
+    def retrained(self, cycle):
+        """The LPHY starts a retrain, and LinkUp stays high through it.
+
+        A partner held silent until a retrain restarts its InitFC exchange
+        from FC_INIT1, as a partner does whose first sets were lost.
+        """
+        self.cycle = cycle
+        self.stats["retrains"] += 1
+        self.event(f"Recovery in {self.state}")
+        if self.init_silence != SILENT_UNTIL_RETRAIN or self.state not in (DL_INIT1, DL_INIT2):
+            return
+        self.init_silence = None
+        self._reset_dl()
+        self.state = DL_INIT1
+        self._queue_initfc()
 
     def block_phase(self):
         """State of the block as the packets it sent show it."""
@@ -676,6 +698,10 @@ class LinkPartner:
             return None
 
         if self.state in (DL_INIT1, DL_INIT2):
+            if self.init_silence is not None:
+                self.stats["initfc_held"] += len(self.initfc_queue)
+                self.initfc_queue.clear()
+                return None
             if self.initfc_queue:
                 dllp = self.initfc_queue.popleft()
                 if not self.initfc_queue:
