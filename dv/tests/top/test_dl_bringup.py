@@ -9,6 +9,7 @@ from frp_env.lphy import DLLP, Packet
 from frp_env import crc
 from frp_env.partner import (DL_ACTIVE, DL_INIT1, INIT1_TYPES, INIT2_TYPES, UPDATE_TYPES, fc_dllp)
 from frp_env.tb import EP_BAR32, FrpTb
+from frp_model import link_control
 from frp_model import tlp as tlpmod
 
 
@@ -219,10 +220,11 @@ async def linkup_lost_in_partner_fc_init1(dut):
 
 @cocotb.test()
 async def initfc2_lost_partner_active(dut):
-    """The partner goes DL_Active but the block never hears it: init timeout."""
-    tb = FrpTb(dut, seed=106, budget=200_000)
+    """The partner goes DL_Active but the block never hears it: a retrain, then link-disable."""
+    tb = FrpTb(dut, seed=106, budget=240_000)
     partner = tb.partner
     starve = {"on": True}
+    timeout = tb.cfg.init_timeout
 
     def lose(packet, p):
         if starve["on"] and dllp_type(packet) in INIT2_TYPES + UPDATE_TYPES:
@@ -235,13 +237,19 @@ async def initfc2_lost_partner_active(dut):
     await tb.wait_for(lambda: partner.state == DL_ACTIVE, 20_000, "partner DL_Active")
     active_at = tb.cycle
     await tb.wait_for(lambda: any(e == "disable" for _, e in tb.lphy.link_events),
-                      tb.cfg.init_timeout + 20_000, "link disable after the init timeout")
-    disable_at = [c for c, e in tb.lphy.link_events if e == "disable"][0]
+                      2 * timeout + 20_000, "link disable after the second init timeout")
+    await tb.cycles(2)
+    model = link_control.pin_schedule(timeout, tb.lphy.link_events, tb.dl_up_events, tb.cycle)
+    expected = link_control.pin_events(model)
+    seen = sorted([(c, link_control.RETRAIN) for c in tb.lphy.retrain_requests]
+                  + [(c, link_control.DISABLE) for c, e in tb.lphy.link_events if e == "disable"])
     linkup = [c for c, e in tb.lphy.link_events if e is True][0]
-    tb.log.info("link disable %d cycles after LinkUp (init timeout %d)",
-                disable_at - linkup, tb.cfg.init_timeout)
-    assert disable_at - linkup >= tb.cfg.init_timeout - 16, "link disable before the init timeout"
-    assert disable_at - linkup <= tb.cfg.init_timeout + 2 * tb.cfg.fc_resend
+    tb.log.info("retrain and link disable %s cycles after LinkUp (init timeout %d)",
+                [c - linkup for c, _ in seen], timeout)
+    assert seen == expected, f"retrain and link disable at {seen}, model {expected}"
+    falls = [c for c, e in tb.lphy.link_events if e is False]
+    assert not falls or falls[0] > seen[-1][0], f"LinkUp fell at cycle {falls[0]}, before the link disable"
+    assert partner.state == DL_ACTIVE or not tb.lphy.link_up, "the retrain took the partner out of DL_Active"
     assert not tb.dl_up_events
     starve["on"] = False
     await tb.bring_up(limit=20_000)

@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env.tb import EP_BAR32, EP_BAR64
-from frp_model import Config, regmap
+from frp_model import Config, link_control, regmap
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.config import CONTAINMENT_ERRORS_MAX_CYCLES, DL_UP_FALL_MAX_CYCLES
@@ -989,7 +989,7 @@ async def timer_ack_latency(dut):
 
 @cocotb.test()
 async def timer_init_timeout(dut):
-    """INIT_TIMEOUT of 3000 cycles: link-disable when the partner's InitFC never arrives."""
+    """INIT_TIMEOUT of 3000 cycles: a retrain, then link-disable, when the partner's InitFC never arrives."""
     tb = RegsTb(dut, seed=753, budget=80_000)
     await tb.reset()
     timeout = 3000
@@ -997,13 +997,19 @@ async def timer_init_timeout(dut):
     tb.partner.tx_filter = lambda packet, partner: [] if packet.kind == "dllp" else [packet]
     tb.lphy.start_link(20)
     await tb.wait_for(lambda: tb.level_rise(DISABLE, 0) is not None, 4 * timeout,
-                      "link-disable after the DL_Init timeout")
+                      "link-disable after the second DL_Init timeout")
+    await tb.cycles(2)
+    model = link_control.pin_schedule(timeout, tb.lphy.link_events, tb.dl_up_events, tb.cycle)
+    expected = link_control.pin_events(model)
+    seen = sorted([(cycle, link_control.RETRAIN) for cycle in tb.lphy.retrain_requests]
+                  + [(cycle, link_control.DISABLE) for cycle, event in tb.lphy.link_events
+                     if event == "disable"])
     up = tb.link_event_after(0, True)
-    disable = tb.level_rise(DISABLE, 0)
-    tb.log.info("link-disable %d cycles after LinkUp with INIT_TIMEOUT %d", disable - up, timeout)
-    assert timeout <= disable - up <= 2 * timeout, \
-        f"link-disable {disable - up} cycles after LinkUp, INIT_TIMEOUT {timeout}"
-    tb.errors.report(7)
+    tb.log.info("retrain and link-disable %s cycles after LinkUp with INIT_TIMEOUT %d",
+                [cycle - up for cycle, _ in seen], timeout)
+    assert seen == expected, f"retrain and link-disable at {seen}, model {expected}"
+    for _ in range(model.error_count()):
+        tb.errors.report(link_control.ERR_INIT_TO)
     await tb.check_errors("DL_Init timeout")
     tb.partner.tx_filter = None
     await tb.bring_up(limit=20_000)
