@@ -465,7 +465,7 @@ async def slow_b_msi_and_read_fence(dut):
 
 @cocotb.test()
 async def containment_256_reads(dut):
-    """256 reads of mixed lengths outstanding, LinkUp lost: all answered within 512 cycles."""
+    """All 256 reads of mixed lengths outstanding, LinkUp lost: all answered within 512 cycles."""
     tb = TlTb(dut, seed=810, budget=300_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
@@ -477,11 +477,16 @@ async def containment_256_reads(dut):
         beats = (1, 1, 2, 1, 4, 1, 1, 3)[n % 8]
         tasks.append(cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x1000 * (n % 200) + 0x80 * (n % 8),
                                                    32 * beats, size=5)))
-    await tb.wait_for(lambda: len(tb.s_ar) >= 256 or len(held) >= 256, 20_000, "reads accepted")
+    for _ in range(20_000):
+        if len(tb.s_ar) >= 256:
+            break
+        await tb.cycles(1)
     await tb.cycles(500)
-    outstanding = len(tb.s_ar) - len(tb.s_r_last)
-    tb.log.info("%d reads accepted, %d outstanding, %d at the partner",
-                len(tb.s_ar), outstanding, len(held))
+    accepted = len(tb.s_ar)
+    answered = len(tb.s_r_last)
+    outstanding = accepted - answered
+    tb.log.info("%d reads accepted, %d answered, %d outstanding, %d at the partner",
+                accepted, answered, outstanding, len(held))
     tb.lphy.drop_link(2000)
     for task in tasks:
         result = await task
@@ -493,6 +498,8 @@ async def containment_256_reads(dut):
     tb.request_filter = None
     await tb.bring_up(limit=60_000)
     tb.final_check()
-    assert outstanding >= 200, f"only {outstanding} reads were outstanding at the LinkUp loss"
+    assert accepted == 256 and answered == 0, \
+        f"{accepted} of 256 reads accepted and {answered} answered at the LinkUp loss, " \
+        f"so {outstanding} outstanding"
     assert cycles <= CONTAINMENT_ERRORS_MAX_CYCLES, \
         f"last error response {cycles} cycles after LinkUp fell, target {CONTAINMENT_ERRORS_MAX_CYCLES}"
