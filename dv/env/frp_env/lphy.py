@@ -431,7 +431,8 @@ class LphyModel:
         # link disable and retrain requests
         disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
         if read_control(dut.lphy_retrain_o, faults, where):
-            self.retrain_requests.append(cycle)
+            if not in_reset:
+                self.retrain_requests.append(cycle)
             if self.link_up:
                 self.cover["retrain_request"] += 1
                 self.retrain()
