@@ -22,6 +22,11 @@ class InitTb(RegsTb):
     def __init__(self, dut, seed, timeout, budget=120_000):
         super().__init__(dut, seed=seed, budget=budget)
         self.timeout = timeout
+        self.released = None
+
+    async def reset(self, cycles=10):
+        await super().reset(cycles)
+        self.released = self.cycle
 
     async def set_timeout(self):
         await self.write_checked(0x02C, self.timeout)
@@ -38,7 +43,7 @@ class InitTb(RegsTb):
         events = [(cycle, link_control.RETRAIN) for cycle in self.lphy.retrain_requests]
         events += [(cycle, link_control.DISABLE) for cycle, event in self.lphy.link_events
                    if event == "disable"]
-        return sorted(events)
+        return sorted(event for event in events if event[0] > self.released)
 
     def check_schedule(self, what):
         """Retrain pulses and link-disable rises exactly where the model puts them."""
@@ -110,9 +115,14 @@ async def init_timeout_retrain_recovers(dut):
     tb.lphy.start_link(20)
     await tb.wait_events(1, 2 * TIMEOUT, "retrain at the first DL_Init timeout")
     retrain = tb.seen()[0][0]
-    await tb.wait_for(lambda: tb.dl_up and tb.partner.state == DL_ACTIVE, TIMEOUT, "DL_Up after the retrain")
+    await tb.wait_for(lambda: tb.dl_up, TIMEOUT, "DL_Up after the retrain")
     up_at = tb.cycle
     tb.log.info("DL_Up %d cycles after the retrain pulse", up_at - retrain)
+
+    # The partner can take the block's only InitFC2 set in its own FC_INIT1,
+    # and then waits for the first UpdateFC of the block.
+    await tb.wait_for(lambda: tb.partner.state == DL_ACTIVE, tb.cfg.updfc_interval + 1000,
+                      "partner DL_Active")
 
     # stay past the second expiry that the DL_Init would have had
     await tb.cycles(2 * TIMEOUT)
