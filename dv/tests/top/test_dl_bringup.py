@@ -236,14 +236,15 @@ async def initfc2_lost_partner_active(dut):
     tb.lphy.start_link(20)
     await tb.wait_for(lambda: partner.state == DL_ACTIVE, 20_000, "partner DL_Active")
     active_at = tb.cycle
-    await tb.wait_for(lambda: any(e == "disable" for _, e in tb.lphy.link_events),
+    await tb.wait_for(lambda: any(e == "disable" and c > active_at for c, e in tb.lphy.link_events),
                       2 * timeout + 20_000, "link disable after the second init timeout")
     await tb.cycles(2)
     model = link_control.pin_schedule(timeout, tb.lphy.link_events, tb.dl_up_events, tb.cycle)
     expected = link_control.pin_events(model)
-    seen = sorted([(c, link_control.RETRAIN) for c in tb.lphy.retrain_requests]
-                  + [(c, link_control.DISABLE) for c, e in tb.lphy.link_events if e == "disable"])
     linkup = [c for c, e in tb.lphy.link_events if e is True][0]
+    seen = sorted([(c, link_control.RETRAIN) for c in tb.lphy.retrain_requests]
+                  + [(c, link_control.DISABLE) for c, e in tb.lphy.link_events
+                     if e == "disable" and c > linkup])
     tb.log.info("retrain and link disable %s cycles after LinkUp (init timeout %d)",
                 [c - linkup for c, _ in seen], timeout)
     assert seen == expected, f"retrain and link disable at {seen}, model {expected}"

@@ -996,15 +996,15 @@ async def timer_init_timeout(dut):
     await tb.write_checked(0x02C, timeout)
     tb.partner.tx_filter = lambda packet, partner: [] if packet.kind == "dllp" else [packet]
     tb.lphy.start_link(20)
-    await tb.wait_for(lambda: tb.level_rise(DISABLE, 0) is not None, 4 * timeout,
-                      "link-disable after the second DL_Init timeout")
+    await tb.wait_for(lambda: tb.level_rise(DISABLE, tb.link_event_after(0, True) or tb.cycle) is not None,
+                      4 * timeout, "link-disable after the second DL_Init timeout")
     await tb.cycles(2)
     model = link_control.pin_schedule(timeout, tb.lphy.link_events, tb.dl_up_events, tb.cycle)
     expected = link_control.pin_events(model)
+    up = tb.link_event_after(0, True)
     seen = sorted([(cycle, link_control.RETRAIN) for cycle in tb.lphy.retrain_requests]
                   + [(cycle, link_control.DISABLE) for cycle, event in tb.lphy.link_events
-                     if event == "disable"])
-    up = tb.link_event_after(0, True)
+                     if event == "disable" and cycle > up])
     tb.log.info("retrain and link-disable %s cycles after LinkUp with INIT_TIMEOUT %d",
                 [cycle - up for cycle, _ in seen], timeout)
     assert seen == expected, f"retrain and link-disable at {seen}, model {expected}"
