@@ -129,6 +129,19 @@ def test_deadline_adds_owed_beats():
     assert containment.end_deadline(100, 130, 17) == 130 + end + 17
 
 
+def test_late_term_takes_last_open_cycle():
+    assert containment.late_term([(90, 256, False)], 100) == 0
+    assert containment.late_term([(100, 256, False)], 100) == 266
+    # the later open cycle counts, with its longer burst
+    assert containment.late_term([(120, 256, False), (400, 4, False), (400, 32, False)], 100) == 42
+    assert containment.late_term([(150, 256, True)], 100) == containment.LATE_MAX_CYCLES
+
+
+def test_crosses_64k():
+    assert not containment.crosses_64k(0x1_F000, 256, 4)
+    assert containment.crosses_64k(0x1_F800, 256, 4)
+
+
 # =============================================================================
 # DL_Init timeout
 # =============================================================================

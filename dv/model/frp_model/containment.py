@@ -8,6 +8,15 @@ SETTLE_CYCLES = 4
 COUNT_MAX = 0xFFFF
 END_MAX_CYCLES = 1024
 OWED_MAX_BEATS = 1024
+LATE_CYCLES = 10
+LATE_CYCLES_64K = 12
+LATE_MAX_CYCLES = 256 + LATE_CYCLES_64K
+
+# a write of B beats taken in open cycle O, with the rest of the block drained:
+# first W beat in O + 3, B in O + B + 6, contain_o low from O + B + 8
+OPEN_FIRST_W = 3
+OPEN_WRITE_B = 6
+OPEN_WRITE_END = 8
 
 IDLE, DRAIN, RELEASE = "IDLE", "DRAIN", "RELEASE"
 
@@ -118,3 +127,24 @@ def end_deadline(link_low_cycle, last_write_b_cycle=None, owed_beats=0):
     beats without gaps, whatever addresses it offers on the AXI slave.
     """
     return bound_start(link_low_cycle, last_write_b_cycle) + END_MAX_CYCLES + owed_beats
+
+
+def late_term(handshakes, t0):
+    """Cycles that the requests of the last open cycle in or after T0 add to the bound.
+
+    handshakes holds (cycle, beats, crosses_64k) of every AW and AR
+    handshake of the containment. The last cycle in or after t0 with a
+    handshake counts, with the longest burst taken in it, and a burst across
+    a 64 KiB boundary adds two more cycles.
+    """
+    late = [(cycle, beats, crosses) for cycle, beats, crosses in handshakes if cycle >= t0]
+    if not late:
+        return 0
+    last = max(cycle for cycle, _, _ in late)
+    return max(beats + (LATE_CYCLES_64K if crosses else LATE_CYCLES)
+               for cycle, beats, crosses in late if cycle == last)
+
+
+def crosses_64k(address, beats, size):
+    """An INCR burst that runs over a 64 KiB boundary."""
+    return address >> 16 != (address + (beats << size) - 1) >> 16
