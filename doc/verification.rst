@@ -33,7 +33,7 @@ The clock is 2778 ps (360 MHz). Every test derives its random streams from its o
 
 The model packs the partner's packets back to back into 32-DW beats, with at most four starts and four ends per beat, sorted by position and packed from slot 0. It delivers a beat on at most 0.684 of the cycles (an accumulator at the link rate) and drives ``lphy_tx_ready_i`` high on a seeded random 0.684 of the cycles. Transmit beats are unpacked into packets. A framing fault by the block (unsorted or unpacked markers, an end with no start, a DLLP that is not two DWs) is recorded and fails the test.
 
-LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, LinkUp falls 20 to 200 cycles later and stays low while link-disable is high. LinkUp returns 20 to 200 cycles after link-disable falls. A test can drop LinkUp at any cycle for a given time. A pulse on ``lphy_retrain_o`` raises ``lphy_recovery_i`` for a programmable time (64 cycles by default), during which no beat moves in either direction and LinkUp stays high.
+LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, LinkUp falls 20 to 200 cycles later and stays low while link-disable is high. LinkUp returns 20 to 200 cycles after link-disable falls. A test can drop LinkUp at any cycle for a given time. A pulse on ``lphy_retrain_o`` raises ``lphy_recovery_i`` for a programmable time (64 cycles by default), during which no beat moves in either direction and LinkUp stays high. The model records every cycle in which ``lphy_retrain_o`` is high and tells the partner when a retrain begins.
 
 2.2 Link Partner
 ----------------
@@ -72,6 +72,8 @@ Hook                          Effect
 ``tx_filter``, ``rx_filter``  any drop, repeat or change of a packet in either direction
 ``send_raw*``                 any packet in any state, ahead of all others
 ``drop_link`` (LPHY)          LinkUp low at the next cycle
+``init_silence``              no InitFC sent in DL_Init, either always or until the first
+                              retrain, after which the partner starts again in FC_INIT1
 ============================  ============================================================
 
 The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire. The same file drops LinkUp under traffic in six link-up periods, where each period must deliver a prefix of what was sent, and shows that the link-down rule of ``frp_model.linkdown`` fails on a repeat, a reorder, a cut burst, a write answered OKAY that does not arrive and a TLP sent after its period.
@@ -79,7 +81,7 @@ The partner and the LPHY packer and unpacker are also run back to back in Python
 2.3 Reference Model
 -------------------
 
-The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 cycles from T0).
+The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 cycles from T0). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
 
 2.4 Scoreboard
 --------------
@@ -118,7 +120,7 @@ repeated_initfc                   every DLLP from the partner arrives twice, lin
 partner_ahead_in_fc_init1         UpdateFC and a TLP reach the block in FC_INIT1 and are ignored (the TLP never reaches AXI), credits recorded from InitFC2
 linkup_lost_in_fc_init2           LinkUp lost while the block waits in FC_INIT2: DL_Up never rises, and the next bring-up works
 linkup_lost_in_partner_fc_init1   LinkUp lost while the partner, hearing no DLLP of the block, waits in FC_INIT1 and the block in FC_INIT2: DL_Up never rises, and the next bring-up works
-initfc2_lost_partner_active       partner DL_Active but its InitFC2 and UpdateFC lost: link-disable after ``INIT_TIMEOUT``, then both restart
+initfc2_lost_partner_active       partner DL_Active but its InitFC2 and UpdateFC lost: a retrain request at the first expiry of ``INIT_TIMEOUT`` (65,536 cycles) and link-disable at the second, at the cycles of the model, LinkUp high until the link-disable, then both restart
 dl_up_fall_latency                LinkUp dropped at six random points, idle and under traffic, DL_Up falls within 4 cycles each time
 block_reset_mid_traffic           reset of the block alone with LinkUp held high in mid-traffic: link-disable, LinkUp cycle, both restart, traffic both ways
 access_first_cycle_after_reset    AXI read and write and APB read in the first cycle after reset: SLVERR at once while DL_Up is low, no TLP sent
@@ -156,6 +158,32 @@ replay_row_filled_after_replay    pass
 partner_replay_num_rollover       pass
 nak_mid_partner_replay            pass
 ================================  ========  ==========================================================================================
+
+The DL_Init timeout tests compare the cycle of every ``lphy_retrain_o`` pulse and every link-disable rise with the DL_Init timeout model, so a pulse of two cycles, a missing or extra expiry or an expiry one cycle early or late fails. They check ``ERR_STATUS`` and ``ERR_COUNT7`` (INIT_TO) against the error model with one event for each expiry, and end with a write and read back and an inbound write after the link has come up. The following table lists them. The first four are in ``dv/tests/top/test_init_timeout.py`` and use an ``INIT_TIMEOUT`` of 3,000 cycles unless stated.
+
+====================================  ==============================================================================================================================================
+Test                                  Checks
+====================================  ==============================================================================================================================================
+init_timeout_retrain_then_disable     partner silent in DL_Init: one retrain pulse at the first expiry with LinkUp kept high and ``LINK_STATUS.dl_state`` still FC_INIT1, link-disable at the second, two INIT_TO events
+init_timeout_retrain_recovers         partner silent until the retrain, then InitFC from FC_INIT1: DL_Active before the second expiry, no link-disable over two more timeouts, one INIT_TO event
+init_timeout_linkup_loss_restarts     LinkUp dropped for 300 cycles halfway between the expiries: the next DL_Init gets a retrain at its first expiry and link-disable at its second, three INIT_TO events
+init_timeout_zero_never               ``INIT_TIMEOUT`` 0 and a silent partner for 140,000 cycles, more than twice the reset value: no retrain, no link-disable, InitFC1 sets throughout, no INIT_TO event
+timer_init_timeout                    all partner DLLPs lost: retrain at the first expiry and link-disable at the second (``test_regs_ctm``)
+initfc2_lost_partner_active           the case of the data link table above, at the reset value of ``INIT_TIMEOUT``
+====================================  ==============================================================================================================================================
+
+The following table gives the outcome of these tests on the design with the DL_Init timeout escalation. Each was run on its suite seed through the pytest entry of ``make test`` with ``-k`` only. The cycles are counted from the cycle after which the LPHY model drove LinkUp high, so an expiry at edge T + 1 of the Interface Specification (3.3) is read T + 3 cycles after it.
+
+====================================  ======  ============================================================================================
+Test                                  Result  Seen
+====================================  ======  ============================================================================================
+init_timeout_retrain_then_disable     pass    retrain 3,003 and link-disable 6,003 cycles after LinkUp, INIT_TO counted twice
+init_timeout_retrain_recovers         pass    retrain 3,003 cycles after LinkUp, DL_Up 88 cycles after the retrain, INIT_TO counted once
+init_timeout_linkup_loss_restarts     pass    retrain 3,003 cycles after each LinkUp rise, link-disable 6,003 cycles after the second, INIT_TO counted three times
+init_timeout_zero_never               pass    no retrain and no link-disable in 140,000 cycles, FC_INIT1 at the end, no INIT_TO count
+timer_init_timeout                    pass    retrain 3,003 and link-disable 6,003 cycles after LinkUp
+initfc2_lost_partner_active           pass    retrain 65,539 and link-disable 131,075 cycles after LinkUp
+====================================  ======  ============================================================================================
 
 5 Cover Points
 ==============
@@ -215,7 +243,7 @@ The throughput, latency and containment tests belong to the transaction layer su
 
 DL_Up latency is counted from the first clock edge that samples LinkUp low to the edge after which ``dl_up_o`` is low. The link TLP rate for the throughput targets is taken from ``frp_model.config.link_tlp_rate``: 0.684 beats of 32 DWs per cycle divided by the DWs of a TLP with its sequence DW and LCRC.
 
-Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringup_initfc_exchange, and link-disable rose 65,539 cycles after LinkUp with an ``INIT_TIMEOUT`` of 65,536 cycles in initfc2_lost_partner_active.
+Other figures seen by ``make test``: DL_Up rose 19 cycles after LinkUp in bringup_initfc_exchange. The DL_Init timeout figures are in section 4.
 
 7 Deliberate Test Bugs
 ======================
@@ -381,12 +409,13 @@ Bad packets counted, logged, never forwarded     Interface Specification 6.4,  `
 3-DW read to the LPHY in 10 cycles               Interface Specification 5.2   ``read_latency``
 Inbound write to AXI issue in 16 cycles          Interface Specification 6.1   ``inbound_write_latency``
 DL_Up falls within 4 cycles of LinkUp            Interface Specification 4.1   ``dl_up_fall_latency``
-256 outstanding requests answered in 512 cycles  Interface Specification 5.4,  ``containment_256_reads`` (asserts at least 200 reads outstanding at the drop,
-                                                 9                             and SLVERR for all 256)
+256 outstanding requests answered in 512 cycles  Interface Specification 5.4,  ``containment_256_reads`` (asserts all 256 reads accepted and unanswered at the
+                                                 9                             drop, and SLVERR for all 256)
 DL_Inactive, DL_Init and DL_Active, FC_INIT1/2   Interface Specification 4.1   ``bringup_initfc_exchange``, ``lost_initfc``, ``repeated_initfc``
 Programmable InitFC resend interval              Register Map 4                ``fc_resend_spacing``
-Programmable DL_Init timeout                     Interface Specification 3.3,  ``initfc2_lost_partner_active``, ``timer_init_timeout`` (both check
-                                                 Register Map 4                link-disable, not a retrain request)
+DL_Init timeout, retrain then link-disable       Interface Specification 3.3,  ``init_timeout_retrain_then_disable``, ``init_timeout_retrain_recovers``,
+                                                 Register Map 4, 6.1           ``init_timeout_linkup_loss_restarts``, ``init_timeout_zero_never``,
+                                                                               ``timer_init_timeout``, ``initfc2_lost_partner_active``
 Teardown on link down or fatal data link error   Interface Specification 9     ``linkloss_seed_1`` to ``_3``, ``ctm_surprise_down_masked``,
                                                                                ``err_dlpe_register``
 Four packets a beat, pipelined CRC checks        Interface Specification 3.1,  ``err_counts_several_per_beat``, ``exact_counts_bad_lcrc``,
@@ -539,8 +568,6 @@ The memory model on the AXI master queues two B responses and two AW addresses b
 
 The following weaknesses were found while tracing.
 
-* ``containment_256_reads`` asserts that at least 200 of the 256 reads are outstanding when LinkUp falls. Every read ends in SLVERR, so none completed, but a read not yet accepted at the drop is answered at once, and the figure of the target may be measured with fewer than 256 requests in flight.
-* The requirements ask the DL_Init timeout to request a retrain. The Interface Specification (3.3) raises link-disable instead, the Architecture specification (section 10) does not list this departure, and ``initfc2_lost_partner_active`` and ``timer_init_timeout`` check link-disable.
 * The 4 KB crossing rule has no model in ``frp_model``, and ``exact_counts_malformed`` judges it with its own function, as the two new tests do for their rules.
 * Each cited test was judged from its body and, where its checks sit in shared helpers (``run_link_loss``, ``over_mps``, ``credit_restart``, ``np_credits_withheld``, ``issued_writes`` and the ``Traffic`` and ``ReadCapture`` classes), from the test plan's description of those helpers, which were not read in full for this trace.
 * The memory model's default queues noted in section 9.2 limit every existing test that holds B or R on the AXI master to five transactions there, so no existing test fills the outstanding write or read limits of the block under a held response.
