@@ -126,8 +126,9 @@ Test                                   Checks                                   
                                        core's read and a DMA read: both finish, UR counted
 ``slow_b_msi_and_read_fence``          B held for 50 to 400 cycles at a time, writes, MSI writes and     Design review case 8
                                        reads mixed: fence rules, memory and MSI data
-``containment_256_reads``              256 reads of 1 to 4 narrow beats held at the partner, LinkUp      Design review case 9
-                                       lost: every read SLVERR, cycles to the last error response
+``containment_256_reads``              256 reads of 1 to 4 narrow beats held at the partner, all 256     Design review case 9
+                                       accepted and unanswered when LinkUp is lost: every read SLVERR,
+                                       cycles to the last error response
 =====================================  ================================================================  ==============================
 
 2.6 Second review cases
@@ -320,7 +321,7 @@ Test                                        Checks                              
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py`` and ``dv/tests/top/test_ctm_owed.py``.
+The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py``, ``dv/tests/top/test_ctm_owed.py`` and ``dv/tests/top/test_ctm_late.py``.
 
 ===============================  ==================================================================  ===========================
 Test                             Checks                                                              Covers
@@ -362,11 +363,23 @@ Test                             Checks                                         
                                  going on through containment: the bound does not apply, and the     5.3, 9
                                  test checks that containment ends and that every request gets
                                  exactly one response with an allowed code
+``ctm_late_burst_after_t0``      Six containments by a Malformed TLP with 16 reads held at the       Interface Specification
+                                 partner and a 256-beat write whose W beats are held until           5.3, 9
+                                 containment starts. Once the AXI slave is open, LinkUp is dropped
+                                 and the address of a 256-beat write of 16-byte beats is released
+                                 2 cycles before to 3 cycles after the drop. Each containment must
+                                 end within 1,024 + W + L cycles of T0, a burst taken in or after
+                                 T0 must take its first W beat in O + 3, its B in O + 262 and end
+                                 containment in O + 264, every request gets exactly one response,
+                                 SLVERR and after its last W beat, and at least one burst must be
+                                 taken in or after T0 during containment
 ===============================  ==================================================================  ===========================
 
 Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
 Every read must get as many R beats as its ARLEN gives, the last with RLAST.
+
+A burst can be taken in or after T0 only while the outbound side has drained and the rest of the block has not, which lasts a few cycles after LinkUp is sampled low. ``ctm_late_burst_after_t0`` therefore keeps LinkUp high through containment (the LPHY model is given a LinkUp fall delay of 2^30 cycles), waits until ``s_axi_awready`` and ``s_axi_arready`` are both high, and then drops LinkUp itself with the late address held back by the AXI manager for a set number of cycles. L is taken from the handshakes of the containment as the Interface Specification (9) gives it, from the last cycle with an AW or AR handshake in or after T0 and the longest burst taken in it, with 12 cycles in place of 10 for a burst across 64 KiB. Every burst of the test is one aligned 4 KiB or less, so none crosses.
 
 The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
 
@@ -440,6 +453,11 @@ The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the
                                                                                           200 (195) and 1,026
                                                                                           (1,021) cycles, by pytest
                                                                                           with ``-k`` only
+A 256-beat write taken in or after T0      ``ctm_late_burst_after_t0``       1,024 plus   264, 265 and 265 cycles     yes
+                                                                             W plus L     with L of 266 and no W
+                                                                             cycles       owed, the burst taken in
+                                                                                          T0, T0 + 1 and T0 + 1,
+                                                                                          by pytest with ``-k`` only
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
@@ -447,7 +465,7 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes. ``ctm_late_burst_after_t0`` and the present check of ``containment_256_reads`` that all 256 reads are accepted and unanswered at the LinkUp loss came later still. Both were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the design with the DL_Init timeout escalation, and both pass. ``containment_256_reads`` saw all 256 reads outstanding and its last error response 455 cycles after LinkUp fell.
 
 ================================  ======  =====================================================
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
