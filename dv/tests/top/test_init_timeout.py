@@ -5,11 +5,13 @@
 import cocotb
 
 from frp_env.partner import DL_ACTIVE, SILENT, SILENT_UNTIL_RETRAIN
+from frp_env.tb import EP_BAR32
 from frp_model import link_control, regmap
 from test_regs_ctm import RegsTb
 
 TIMEOUT = 3000
 SILENT_WINDOW = 140_000
+FC_INIT1 = 1                       # LINK_STATUS.dl_state
 
 
 # =============================================================================
@@ -80,7 +82,7 @@ async def init_timeout_retrain_then_disable(dut):
     tb.lphy.start_link(20)
     await tb.wait_events(1, 2 * TIMEOUT, "retrain at the first DL_Init timeout")
     state = await tb.dl_state()
-    assert state == 1, f"LINK_STATUS.dl_state {state} after the retrain, expected 1 (FC_INIT1)"
+    assert state == FC_INIT1, f"LINK_STATUS.dl_state {state} after the retrain, expected FC_INIT1"
     assert tb.lphy.link_up, "LinkUp fell at the retrain"
     await tb.wait_events(2, 2 * TIMEOUT, "link-disable at the second DL_Init timeout")
     model = tb.check_schedule("silent partner")
@@ -100,7 +102,7 @@ async def init_timeout_retrain_then_disable(dut):
     await tb.bring_up(limit=20_000)
     tb.check_schedule("after the restart")
     tb.fill_endpoint(41)
-    await tb.round_trip(0x8000_0000 + 0x900, 64, "after the link-disable")
+    await tb.round_trip(EP_BAR32 + 0x900, 64, "after the link-disable")
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
 
@@ -137,7 +139,7 @@ async def init_timeout_retrain_recovers(dut):
     await tb.check_errors("one DL_Init timeout")
 
     tb.fill_endpoint(42)
-    await tb.round_trip(0x8000_0000 + 0xA00, 256, "after the retrain")
+    await tb.round_trip(EP_BAR32 + 0xA00, 256, "after the retrain")
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
 
@@ -169,7 +171,7 @@ async def init_timeout_linkup_loss_restarts(dut):
     tb.partner.init_silence = None
     await tb.bring_up(limit=20_000)
     tb.fill_endpoint(43)
-    await tb.round_trip(0x8000_0000 + 0xB00, 64, "after the escalation")
+    await tb.round_trip(EP_BAR32 + 0xB00, 64, "after the escalation")
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
 
@@ -189,12 +191,12 @@ async def init_timeout_zero_never(dut):
     assert tb.partner.stats["rx_initfc1"] >= SILENT_WINDOW // tb.cfg.fc_resend, \
         f"the block sent {tb.partner.stats['rx_initfc1']} InitFC1 in {SILENT_WINDOW} cycles"
     state = await tb.dl_state()
-    assert state == 1, f"LINK_STATUS.dl_state {state}, expected 1 (FC_INIT1)"
+    assert state == FC_INIT1, f"LINK_STATUS.dl_state {state}, expected FC_INIT1"
     await tb.check_errors("no DL_Init timeout")
 
     tb.partner.init_silence = None
     await tb.bring_up(limit=20_000)
     tb.fill_endpoint(44)
-    await tb.round_trip(0x8000_0000 + 0xC00, 64, "after the long DL_Init")
+    await tb.round_trip(EP_BAR32 + 0xC00, 64, "after the long DL_Init")
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
