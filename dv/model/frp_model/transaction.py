@@ -381,6 +381,112 @@ class FenceModel:
                                f"responses, {bursts_before} earlier write bursts owed")
 
 
+def cpl_may_pass_write(cpl_attr, completer_id, write_requester_id):
+    """True when a completion may go ahead of an older posted write.
+
+    RO on the completion allows it, and so does IDO on the completion when
+    its Completer ID differs from the write's Requester ID.
+    """
+    if cpl_attr & ATTR_RO:
+        return True
+    return bool(cpl_attr & ATTR_IDO) and completer_id != write_requester_id
+
+
+class InboundCplOrder:
+    """R data on the AXI slave against the inbound posted writes received before its completion.
+
+    The link order gives, for each completion, the write bursts received
+    ahead of it. The first R beat carrying its data may not come until all
+    of those have their B, unless the completion has RO set. B cycles are
+    given as a list, and only a B in an earlier cycle counts.
+    """
+
+    def __init__(self):
+        self.bursts = 0
+        self.fence = {}
+        self.relaxed = {}
+        self.errors = []
+        self.checked = 0
+
+    def write_received(self, address, length):
+        self.bursts += write_bursts(address, length)
+
+    def cpl_received(self, key, attr):
+        # the first completion of a read sets the fence of its first R beat
+        if key not in self.fence:
+            self.fence[key] = self.bursts
+            self.relaxed[key] = bool(attr & ATTR_RO)
+
+    def r_data(self, cycle, key, b_cycles):
+        if key not in self.fence:
+            self.errors.append(f"cycle {cycle}: R data of read {key:#x} before any completion of it")
+            return
+        self.checked += 1
+        if self.relaxed[key]:
+            return
+        retired = sum(1 for b in b_cycles if b < cycle)
+        if retired < self.fence[key]:
+            self.errors.append(f"cycle {cycle}: R data of read {key:#x} after {retired} B responses, "
+                               f"{self.fence[key]} write bursts received ahead of its completion")
+
+
+class OutboundCplOrder:
+    """Outbound completions on the link against the posted writes queued before them.
+
+    A posted write is in the transmit queue by its B on the AXI slave. A
+    completion enters it only after the first R beat of its read on the AXI
+    master. Every write with its B in an earlier cycle than that beat must
+    therefore be on the link ahead of the completion, unless the completion
+    may pass it.
+    """
+
+    def __init__(self):
+        self.write_b = {}
+        self.read_first_r = {}
+        self.errors = []
+        self.checked = 0
+
+    def write_queued(self, address, cycle):
+        self.write_b.setdefault(address, cycle)
+
+    def read_data(self, address, cycle):
+        self.read_first_r.setdefault(address, cycle)
+
+    def expected_before(self, read_address):
+        """Addresses of the writes that must precede every completion of a read."""
+        first_r = self.read_first_r[read_address]
+        return {address for address, b in self.write_b.items() if b < first_r}
+
+    def check_link(self, link, read_of):
+        """link: (address, head) of each posted write and completion, in link order.
+
+        read_of maps a completion's head to the AXI master address of its
+        read. A write missing from the link has no Requester ID to compare,
+        so no completion may pass it.
+        """
+        requester = {address: head.requester_id for address, head in link if not head.is_cpl}
+        sent = set()
+        needed = {}
+        for address, head in link:
+            if not head.is_cpl:
+                sent.add(address)
+                continue
+            read = read_of(head)
+            if read not in self.read_first_r:
+                self.errors.append(f"completion of read {read:#x} on the link with no R beat of it seen")
+                continue
+            if read not in needed:
+                needed[read] = self.expected_before(read)
+            self.checked += 1
+            late = sorted(write for write in needed[read] - sent
+                          if write not in requester
+                          or not cpl_may_pass_write(head.attr, head.completer_id, requester[write]))
+            if late:
+                self.errors.append(f"completion of read {read:#x} tag {head.tag:#x} sent ahead of "
+                                   f"{len(late)} posted writes queued before it, the first at {late[0]:#x}")
+        return self.errors
+
+
 def write_bursts(address, length):
     """Number of AXI write bursts an inbound write of length bytes takes."""
     first_page = address // PAGE
