@@ -144,6 +144,7 @@ class LinkPartner:
 
         # transaction layer
         self.on_tlp = None
+        self.on_tlp_sent = None
         self.tl_queue = collections.deque()
         self.tl_stamp = 0
         self.inject = collections.deque()
@@ -775,6 +776,8 @@ class LinkPartner:
             self.tl_queue.appendleft(item)
             return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
         self._tx_consume(fc_type, hdr, data)
+        if self.on_tlp_sent is not None:
+            self.on_tlp_sent(tlp)
         frame = crc.frame_tlp(seq, tlp)
         self.replay.append((seq, frame, note))
         if seq == SEQ_MOD - 1:
