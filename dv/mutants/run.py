@@ -246,7 +246,7 @@ def build_top(conftest, copy, names, build_dir):
     runner = get_runner("verilator")
     try:
         runner.build(sources=sources, includes=includes, hdl_toplevel=conftest.TOPLEVEL,
-                     build_dir=build_dir, build_args=conftest.BUILD_ARGS, log_file=build_dir / "build.log")
+                     build_dir=build_dir, build_args=conftest.TOP_BUILD_ARGS, log_file=build_dir / "build.log")
     except (SystemExit, Exception) as exc:
         raise BuildFailed(f"{type(exc).__name__}: {exc}") from exc
     return runner

@@ -144,6 +144,12 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 if COVERAGE_DIR is not None:
     BUILD_ARGS = BUILD_ARGS + COVERAGE_ARGS
 
+# The simulator ignores a force from the testbench on a net that its
+# configuration does not mark forceable, and reports nothing, so the tests
+# that force a net read it back. Unit builds do not take this file.
+FORCEABLE = DV / "tests" / "forceable.vlt"
+TOP_BUILD_ARGS = BUILD_ARGS + [str(FORCEABLE)]
+
 
 def reduced_params():
     """Parameters of the reduced build that differ from the full size."""
@@ -154,7 +160,7 @@ def reduced_params():
 def build_digest(sources, includes, build_args=BUILD_ARGS):
     """Hash of every source, header and option, so an unchanged tree is not rebuilt."""
     digest = hashlib.sha256(" ".join(build_args).encode())
-    files = list(sources)
+    files = list(sources) + [arg for arg in build_args if arg.endswith(".vlt")]
     for folder in includes:
         files.extend(str(p) for p in sorted(Path(folder).glob("*.svh")))
     for name in files:
@@ -198,10 +204,10 @@ def reduced_build():
         pytest.fail(f"SIM={simulator}: this runner builds with Verilator only")
     params = [f"-G{name}={value}" for name, value in reduced_params().items()]
     with build_lock(REDUCED_BUILD_DIR):
-        return _top_build(REDUCED_BUILD_DIR, BUILD_ARGS + params)
+        return _top_build(REDUCED_BUILD_DIR, TOP_BUILD_ARGS + params)
 
 
-def _top_build(build_dir=BUILD_DIR, build_args=BUILD_ARGS):
+def _top_build(build_dir=BUILD_DIR, build_args=TOP_BUILD_ARGS):
     from cocotb_tools.runner import get_runner
 
     sources, includes = read_filelist(FILELIST, ROOT, [], [])
