@@ -221,3 +221,62 @@ def test_exact_completion_split_names_the_limit():
     except transaction.RuleError:
         return
     raise AssertionError("a split at 128 bytes passed the exact check at 512")
+
+
+# =============================================================================
+# Completion order behind posted writes
+# =============================================================================
+
+def outbound_link(cpl_attr=0):
+    write = tlpmod.decode(tlpmod.mem_write(0x4000, bytes(64), requester_id=0x0000))
+    cpl = tlpmod.decode(transaction.completion(0x0000, tlpmod.CPL_SC, 64, 0x0100, 3, 0, bytes(64)))
+    cpl.attr = cpl_attr
+    order = transaction.OutboundCplOrder()
+    order.write_queued(0x4000, 10)
+    order.read_data(0x8000, 11)
+    return order, write, cpl
+
+
+def test_outbound_cpl_after_older_write_passes():
+    order, write, cpl = outbound_link()
+    assert not order.check_link([(0x4000, write), (None, cpl)], lambda head: 0x8000)
+    assert order.checked == 1 and order.required == 1
+
+
+def test_outbound_cpl_ahead_of_older_write_fails():
+    order, write, cpl = outbound_link()
+    assert order.check_link([(None, cpl), (0x4000, write)], lambda head: 0x8000)
+
+
+def test_outbound_cpl_ahead_by_ro_passes():
+    order, write, cpl = outbound_link(transaction.ATTR_RO)
+    assert not order.check_link([(None, cpl), (0x4000, write)], lambda head: 0x8000)
+
+
+def test_outbound_cpl_ido_same_id_fails():
+    order, write, cpl = outbound_link(transaction.ATTR_IDO)
+    assert order.check_link([(None, cpl), (0x4000, write)], lambda head: 0x8000)
+
+
+def test_outbound_cpl_ahead_of_write_queued_later_passes():
+    order, write, cpl = outbound_link()
+    order.write_b[0x4000] = 11
+    assert not order.check_link([(None, cpl), (0x4000, write)], lambda head: 0x8000)
+
+
+def test_inbound_r_data_in_the_b_cycle_fails():
+    order = transaction.InboundCplOrder()
+    order.write_received(0x1000, 4)
+    order.cpl_received(0x8000, 0)
+    order.r_data(20, 0x8000, [20])
+    assert order.errors
+    order.r_data(21, 0x8000, [20])
+    assert len(order.errors) == 1
+
+
+def test_inbound_r_data_by_ro_passes():
+    order = transaction.InboundCplOrder()
+    order.write_received(0x1000, 4)
+    order.cpl_received(0x8000, transaction.ATTR_RO)
+    order.r_data(20, 0x8000, [])
+    assert not order.errors and order.checked == 1

@@ -445,6 +445,7 @@ class OutboundCplOrder:
         self.read_first_r = {}
         self.errors = []
         self.checked = 0
+        self.required = 0
 
     def write_queued(self, address, cycle):
         self.write_b.setdefault(address, cycle)
@@ -478,6 +479,7 @@ class OutboundCplOrder:
             if read not in needed:
                 needed[read] = self.expected_before(read)
             self.checked += 1
+            self.required += len(needed[read])
             late = sorted(write for write in needed[read] - sent
                           if write not in requester
                           or not cpl_may_pass_write(head.attr, head.completer_id, requester[write]))
