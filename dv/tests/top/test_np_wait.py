@@ -3,13 +3,14 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from frp_env.partner import DEFAULT_CREDITS, FC_CPL, FC_NP
 from frp_env.tb import EP_BAR32
 from frp_model import transaction as tl
 from frp_model import tlp as tlpmod
 from test_tl_env import TlTb, pattern
-from test_tl_inbound import ReadCapture
+from test_tl_inbound import REQUESTER, ReadCapture
 from test_tl_review2 import gate_credits
 
 STAMP_RANGE = 4096
@@ -111,6 +112,55 @@ class PostedCount:
         return self.count
 
 
+class MasterReads:
+    """First R beat of each read on the AXI master, for the completion order model."""
+
+    def __init__(self, tb, order):
+        self.tb = tb
+        self.order = order
+        self.open = []
+        self.first = True
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        # Reads on the AXI master use one ID, so R beats follow AR order
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.open.append(int(dut.m_axi_araddr.value))
+            if not (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)):
+                continue
+            if not self.open:
+                self.tb.scoreboard.error(f"cycle {self.tb.cycle}: R beat on the AXI master with no open read")
+                continue
+            if self.first:
+                self.order.read_data(self.open[0], self.tb.cycle)
+            self.first = bool(int(dut.m_axi_rlast.value))
+            if self.first:
+                self.open.pop(0)
+
+
+def check_cpl_order(tb, capture, order, expected):
+    """Completions on the link against the posted writes queued before them."""
+    link = []
+    for _, raw in tb.partner_log:
+        head = tlpmod.decode(raw)
+        if head.is_mem and head.has_data:
+            link.append((head.address - tb.cfg.mem_offset, head))
+        elif head.is_cpl and head.requester_id == REQUESTER:
+            link.append((None, head))
+    for error in order.check_link(link, lambda head: capture.requests[head.tag].address):
+        tb.scoreboard.error(error)
+    if order.checked != expected:
+        tb.scoreboard.error(f"order checked for {order.checked} of {expected} completions on the link")
+    if not order.required:
+        tb.scoreboard.error("no completion had a posted write queued before it")
+    tb.log.info("%d completions on the link after %d posted writes queued before them",
+                order.checked, order.required)
+    tb.scoreboard.checks += 1
+
+
 async def cpl_wait_wrap(dut, seed, more_writes, cpl_credits=CPL_CREDITS, read_bytes=CPL_READ_BYTES):
     credits = dict(DEFAULT_CREDITS)
     credits[FC_CPL] = cpl_credits
@@ -121,6 +171,8 @@ async def cpl_wait_wrap(dut, seed, more_writes, cpl_credits=CPL_CREDITS, read_by
     tb.ram.write(CPL_READ_BASE, pattern(seed, (CPL_READS + SPREAD_READS) * CPL_READ_STEP))
     state = gate_credits(tb.partner, FC_CPL)
     capture = ReadCapture(tb)
+    order = tl.OutboundCplOrder()
+    MasterReads(tb, order)
 
     # The credits are advertised once and never returned, so the
     # completions of the later reads wait in the transmit queue.
@@ -138,6 +190,7 @@ async def cpl_wait_wrap(dut, seed, more_writes, cpl_credits=CPL_CREDITS, read_by
         tb.scoreboard.axi_slave_write(address, data)
         result = await tb.axi.write(address, data)
         assert result.resp == tl.AXI_OKAY, f"write {address:#x}: response {result.resp}"
+        order.write_queued(address, tb.cycle)
 
     # More reads join the queue among the writes, so that the held
     # completions carry stamps from the whole run of writes.
@@ -187,6 +240,8 @@ async def cpl_wait_wrap(dut, seed, more_writes, cpl_credits=CPL_CREDITS, read_by
         except tl.RuleError as error:
             tb.scoreboard.error(f"read {address:#x}: {error}")
         tb.scoreboard.checks += 1
+    completions = sum(len(capture.by_tag.get(tag, [])) for tag in tags)
+    check_cpl_order(tb, capture, order, completions)
     tb.check_exactly_one_outcome()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
