@@ -3,6 +3,7 @@
 # =============================================================================
 
 import cocotb
+from cocotb.handle import Force, Release
 from cocotb.triggers import RisingEdge
 
 from frp_env.tb import EP_BAR32
@@ -19,30 +20,75 @@ READ_BYTES = 128
 HEAD_READS = 2
 WAIT_READS = 5
 GROUP = 1300
-CHUNKS = 1024
 LATER_LIMIT = 1000
 
 
 class HeldReads:
     """Fabric reads with R held, each answered when the test says so.
 
-    The partner keeps its memory reads. Each answered read records the inbound write bursts sent ahead of its
-    completion, which must all have their B before the read's last R beat.
+    The partner keeps its memory reads. The order model takes the write
+    bursts that the partner sends ahead of each completion from the link,
+    and every one of them must have its B before the first cycle in which
+    the read's R data is offered on the AXI slave.
     """
 
     def __init__(self, tb):
         self.tb = tb
         self.heads = {}
-        self.fence = {}
+        self.by_tag = {}
         self.done = {}
-        self.bursts = 0
+        self.offered = {}
+        self.order = tl.InboundCplOrder()
+        self._bursts = {}
 
         def take(raw, head):
             if head.is_mem and not head.has_data:
                 self.heads[head.address] = head
+                self.by_tag[head.tag] = head.address
                 return True
             return False
         tb.request_filter = take
+        tb.partner.on_tlp_sent = self._sent
+        cocotb.start_soon(self._watch_r())
+
+    @property
+    def bursts(self):
+        return self.order.bursts
+
+    def fence(self, address):
+        return self.order.fence[address]
+
+    def _sent(self, raw):
+        head = tlpmod.decode(raw)
+        if head.is_mem and head.has_data:
+            enabled = tlpmod.enabled_bytes(head)
+            first, last = enabled[0][0], enabled[-1][0]
+            self.order.write_received(first, last - first + 1)
+        elif head.is_cpl and head.tag in self.by_tag:
+            self.order.cpl_received(self.by_tag[head.tag], head.attr)
+
+    async def _watch_r(self):
+        # Reads of one ID return in AR order, so the oldest open burst of
+        # an ID owns its R beats.
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                read_id = int(dut.s_axi_arid.value)
+                self._bursts.setdefault(read_id, []).append(int(dut.s_axi_araddr.value))
+            if not int(dut.s_axi_rvalid.value):
+                continue
+            read_id = int(dut.s_axi_rid.value)
+            open_bursts = self._bursts.get(read_id)
+            if not open_bursts:
+                self.tb.scoreboard.error(f"cycle {self.tb.cycle}: R beat of ID {read_id} with no open read")
+                continue
+            address = open_bursts[0]
+            if address not in self.offered:
+                self.offered[address] = self.tb.cycle
+                self.order.r_data(self.tb.cycle, address, self.tb.m_b)
+            if int(dut.s_axi_rready.value) and int(dut.s_axi_rlast.value):
+                open_bursts.pop(0)
 
     def read(self, address):
         async def run():
@@ -52,10 +98,8 @@ class HeldReads:
 
     def write(self, address, data):
         self.tb.partner.send_tlp(tlpmod.mem_write(address, data, requester_id=REQUESTER))
-        self.bursts += tl.write_bursts(address, len(data))
 
     def answer(self, address):
-        self.fence[address] = self.bursts
         answer(self.tb, self.heads[address], chunk=READ_BYTES)
 
     def check(self, address):
@@ -63,29 +107,41 @@ class HeldReads:
         cycle, result = self.done[address]
         if result.resp != tl.AXI_OKAY or result.data != tb.endpoint_bytes(address, READ_BYTES):
             tb.scoreboard.error(f"read {address:#x}: response {result.resp} or data differs")
-        retired = sum(1 for b in tb.m_b if b <= cycle)
-        if retired < self.fence[address]:
-            tb.scoreboard.error(f"read {address:#x} returned at cycle {cycle} after {retired} B "
-                                f"responses, {self.fence[address]} earlier write bursts owed")
+        if address not in self.offered:
+            tb.scoreboard.error(f"read {address:#x} returned with no R beat seen")
         tb.scoreboard.checks += 1
 
+    def final(self, reads):
+        tb = self.tb
+        tb.scoreboard.errors.extend(self.order.errors)
+        if self.order.checked != len(reads):
+            tb.scoreboard.error(f"R data order checked for {self.order.checked} of {len(reads)} reads")
 
-def hold_intake(tb):
-    """Stop the tracker taking completions, as a full chunk ring does.
 
-    The ring's reservation of read data space at issue keeps its chunks
-    below 768, so the ports cannot fill its 1,024 slots. The write slot is
-    set 1,022 ahead instead, which reads as full while no completion is
-    taken, and set back at the release.
+async def hold_intake(tb):
+    """Hold the completion queue's handshake with the tracker low.
+
+    Both nets are forced, so that the receive buffers see ready low and the
+    tracker sees valid low, and neither side can count a transfer that the
+    other does not. The queue must be empty here, so that no valid is
+    withdrawn, and the nets are read back because the simulator ignores a
+    force on a net it was not built to force.
     """
-    ring = tb.dut.u_ob_tracker.u_ring
-    slot = int(ring.wr_slot_q.value)
-    ring.wr_slot_q.value = (slot + CHUNKS - 2) % (2 * CHUNKS)
-    return slot
+    dut = tb.dut
+    assert int(dut.u_rx_buf.cq_count.value) == 0, "completions queued at the start of the hold"
+    await RisingEdge(dut.clk_i)
+    dut.cq_valid.value = Force(0)
+    dut.cq_ready.value = Force(0)
+    await RisingEdge(dut.clk_i)
+    assert int(dut.cq_valid.value) == 0 and int(dut.cq_ready.value) == 0, \
+        "the completion queue handshake is not held"
 
 
-def release_intake(tb, slot):
-    tb.dut.u_ob_tracker.u_ring.wr_slot_q.value = slot
+async def release_intake(tb):
+    dut = tb.dut
+    await RisingEdge(dut.clk_i)
+    dut.cq_valid.value = Release()
+    dut.cq_ready.value = Release()
 
 
 async def cpl_hold(dut, seed, stop_writes):
@@ -93,6 +149,8 @@ async def cpl_hold(dut, seed, stop_writes):
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(seed & 0xFF)
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
+    errors_before = await tb.error_counts()
     log = HeldReads(tb)
     tb.axi.read_if.r_channel.pause = True
 
@@ -106,10 +164,7 @@ async def cpl_hold(dut, seed, stop_writes):
         log.answer(address)
     await tb.wait_for(lambda: not tb.partner.tl_queue, 20_000, "the head reads' completions sent")
     await tb.cycles(200)
-    await RisingEdge(dut.clk_i)
-    slot = hold_intake(tb)
-    await RisingEdge(dut.clk_i)
-    assert int(dut.u_ob_tracker.chunk_full.value) == 1, "the chunk ring does not read as full"
+    await hold_intake(tb)
 
     # A write and a completion, then 1,300 small writes, five times. The
     # completions' stamps lie about a third of the stamp range apart, so with
@@ -123,10 +178,11 @@ async def cpl_hold(dut, seed, stop_writes):
     await tb.wait_for(lambda: not tb.partner.tl_queue, 200_000, "the partner's writes sent")
     await tb.wait_for(lambda: len(tb.m_b) >= log.bursts, 200_000,
                       f"B responses of all {log.bursts} write bursts with R held")
-    passing = log.bursts - log.fence[wait_reads[0]]
+    passing = log.bursts - log.fence(wait_reads[0])
     assert passing > STAMP_RANGE and passing >= 5000, f"only {passing} writes pass the first completion"
     held = int(dut.u_rx_buf.cq_count.value)
     assert held >= WAIT_READS, f"{held} completions in the completion queue at the end of the writes"
+    assert int(dut.cq_valid.value) == 0, "the tracker sees a completion during the hold"
     assert not log.done, f"reads {sorted(hex(a) for a in log.done)} returned while R was held"
 
     # The last read's completion follows a write whose B is held
@@ -137,9 +193,9 @@ async def cpl_hold(dut, seed, stop_writes):
     await tb.wait_for(lambda: int(dut.u_rx_buf.cq_count.value) >= WAIT_READS + 1, 20_000,
                       "the last completion in the completion queue")
 
+    await release_intake(tb)
     released = tb.cycle
     later = len(tb.m_b)
-    release_intake(tb, slot)
     tb.axi.read_if.r_channel.pause = False
     if not stop_writes:
         # Posted writes received after the completions keep arriving
@@ -166,6 +222,13 @@ async def cpl_hold(dut, seed, stop_writes):
     tb.scoreboard.check_inbound_writes()
     tb.check_exactly_one_outcome()
     await tb.quiesce()
+
+    # The hold raises no error, the completion timeout included
+    errors_after = await tb.error_counts()
+    for error, (before, after) in enumerate(zip(errors_before, errors_after)):
+        if after != before:
+            tb.scoreboard.error(f"error {error} counted {after - before} times under the hold")
+    log.final(reads)
     tb.final_check()
 
 
