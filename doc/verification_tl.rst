@@ -18,7 +18,9 @@ Expected values come from the reference model and from the partner's memory, nev
 - the outbound payload limit of each kind, the smaller of the ``CTRL.mps`` setting and the largest of 128, 256 and 512 bytes that fits in the partner's initial data credits of that kind, and the split of a write with contiguous strobes at every multiple of the posted limit;
 - the strobes of every AXI master W beat, which must enable exactly the bytes of the TLP that its burst carries, so a beat with no strobe where data is owed fails (TLPs that containment discarded are passed over);
 - the AXI master fences (an MSI AW only after every earlier AW has its B, a read AR only after the write bursts received before it have their B), from the handshakes alone, because writes on one ID return B in order;
-- completions built by the tests for held reads, from the endpoint memory, split on a chosen boundary.
+- completions built by the tests for held reads, from the endpoint memory, split on a chosen boundary;
+- the order of a completion for an outbound read behind the inbound posted writes that the partner put on the link ahead of it, whose B responses must all come in an earlier cycle than the first cycle in which the read's R data is offered, unless the completion has RO set;
+- the order of an outbound completion behind the outbound posted writes queued before it. A write is in the transmit queue by its B on the AXI slave, and a completion enters it after the first R beat of its read on the AXI master, so every write with its B in an earlier cycle than that beat must be on the link ahead of the completion, unless RO is set, or IDO is set and the Completer ID differs from the write's Requester ID.
 
 AXI read data is compared with the endpoint memory and inbound writes with the order of the TLPs the partner delivered.
 
@@ -428,6 +430,31 @@ Test                                  Checks                                    
 ====================================  ==================================================================  ===========================
 
 Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. Both tests fail on this design and are listed as expected failures (frp_root_port Known Issues, section 1).
+
+2.14 Completions Held in the Completion Queue
+---------------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_cpl_hold.py``. Each holds the handshake between the completion queue of the receive buffers and the outbound tracker from the testbench, so that completions wait in the queue while posted writes pass them and retire. Both top-level nets of the handshake, ``cq_valid`` and ``cq_ready``, are forced to 0 while the queue is empty and released together. The receive buffers then see ready low and the tracker sees valid low, so neither side counts a transfer the other does not. A force of ``cq_ready`` alone is not enough. In a diagnostic run of ``cpl_held_writes_stop`` with only that net forced, the tracker's ring assertion ``a_ring_credit_range`` stopped the run soon after the hold began, which shows that the tracker does not see that net as its own ready and goes on taking completions that the receive buffers keep. The simulator ignores a force on a net that its build does not mark forceable, without an error, so the top is built with ``dv/tests/forceable.vlt`` and the tests read both nets back. ``CPL_TIMEOUT`` is 0, ``s_axi_rready`` is low until the release, and every read is 128 bytes answered by one completion with RO clear.
+
+============================  ==================================================================  ===========================
+Test                          Checks                                                              Covers
+============================  ==================================================================  ===========================
+``cpl_held_writes_continue``  Two reads answered before the hold. Five times a 64-byte write,     Interface Specification
+                              a completion and 1,300 writes of 4 bytes, 6,505 writes in all, so   5.3, 11
+                              that more than 4,096 pass the first held completion and retire.
+                              A sixth completion follows a write whose B is held. At the
+                              release 3,000 more writes are sent and B is given again. Every
+                              read OKAY with
+                              the endpoint's data, the first cycle in which its R data is
+                              offered after the B of every write burst the partner put on the
+                              link ahead of its completion, no read behind 1,000 or more B
+                              responses of writes sent after the release, no error counted,
+                              every write on the AXI master in order
+``cpl_held_writes_stop``      The same with no writes after the release. The read behind the      Interface Specification
+                              held B must not return in the 2,000 cycles before its B is given    5.3, 11
+============================  ==================================================================  ===========================
+
+Both tests fail on this design and are expected failures (frp_root_port Known Issues, section 1). In both runs the receive buffers' assertion ``a_cplq_out_hold`` stops the simulation during the hold, at 37,143 ns and 37,163 ns of simulated time (about cycle 13,370), as the sixth completion reaches the queue behind the write whose B is held. At least five completions are held then, and no check of the testbench has failed. In a diagnostic run of ``cpl_held_writes_stop`` both nets read back 0 during the hold, while the receive buffers drove ``cq_valid_o`` high with ``cq_ready_i`` low and the tracker drove ``cq_ready_o`` high with ``cq_valid_i`` low, so each side saw the hold on its own input. In the same runs on a coverage build the cover point ``cov_rx_cpl_aged`` was hit 9,558 and 9,559 times before the stop, but neither test passes.
 
 3 Target Measurements
 =====================
