@@ -290,6 +290,9 @@ class LphyModel:
         self.last_fall = None
         self.unknown = []
 
+        # port monitors, each with tx_edge(cycle, ready, beat) and rx_beat(cycle, beat)
+        self.monitors = []
+
         self.rx_beats = 0
         self.tx_beats = 0
         self.tx_ready_cycles = 0
@@ -406,19 +409,19 @@ class LphyModel:
         where = f"cycle {cycle}"
 
         # transmit beat taken at this edge
+        taken = None
         if self.ready and read_control(dut.lphy_tx_valid_o, faults, where):
             self.tx_beats += 1
             if self.link_up:
                 sop = read_control(dut.lphy_tx_sop_o, faults, where)
                 eop = read_control(dut.lphy_tx_eop_o, faults, where)
-                packets = self.unpacker.unpack(
-                    cycle,
-                    read_data(dut.lphy_tx_data_o),
-                    sop,
-                    read_control(dut.lphy_tx_sop_pos_o, faults, where),
-                    read_control(dut.lphy_tx_sop_dllp_o, faults, where),
-                    eop,
-                    read_control(dut.lphy_tx_eop_pos_o, faults, where))
+                taken = (read_data(dut.lphy_tx_data_o),
+                         sop,
+                         read_control(dut.lphy_tx_sop_pos_o, faults, where),
+                         read_control(dut.lphy_tx_sop_dllp_o, faults, where),
+                         eop,
+                         read_control(dut.lphy_tx_eop_pos_o, faults, where))
+                packets = self.unpacker.unpack(cycle, *taken)
                 self._cover_beat("tx", bin(sop).count("1"), bin(eop).count("1"),
                                  self.unpacker.cur is not None)
                 for packet in packets:
@@ -427,6 +430,8 @@ class LphyModel:
             self.tx_idle_ready += 1
         if self.ready:
             self.tx_ready_cycles += 1
+        for monitor in self.monitors:
+            monitor.tx_edge(cycle, self.ready, taken)
 
         # link disable and retrain requests
         disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
@@ -480,6 +485,11 @@ class LphyModel:
                     self.rx_beats += 1
                     self._cover_beat("rx", len(beat.sop), len(beat.eop), self.packer.busy())
         self.drive_beat(beat)
+
+        # the block samples this beat at the next edge
+        if beat is not None:
+            for monitor in self.monitors:
+                monitor.rx_beat(cycle + 1, beat)
 
         # transmit ready for the next edge
         self.ready = int(not self.recovery and self.rng.random() < self.tx_rate)

@@ -1,0 +1,74 @@
+# =============================================================================
+# dl_ports.py : LPHY port monitor feeding the DLLP schedule model
+# =============================================================================
+
+from .lphy import BEAT_DWS, POS_W, SLOTS
+
+
+class DlPortMonitor:
+    """Rebuilds received TLPs and transmitted starts for the schedule model.
+
+    Each received TLP goes to the model at the edge that samples its end,
+    and each taken transmit beat with the first DW of every packet
+    that starts in it.
+    """
+
+    def __init__(self, schedule):
+        self.schedule = schedule
+        self.open = None
+        self.open_dllp = False
+        self.beats = []
+
+    # -------------------------------------------------------------------------
+    # Receive
+    # -------------------------------------------------------------------------
+
+    def rx_beat(self, edge, beat):
+        starts = list(beat.sop)
+        ends = list(beat.eop)
+
+        # continuation of the packet open across the beat boundary
+        if self.open is not None:
+            if ends and (not starts or ends[0][0] < starts[0][0]):
+                end, err = ends.pop(0)
+                self.open.extend(beat.dws[:end + 1])
+                self._ended(edge, err)
+            else:
+                self.open.extend(beat.dws)
+                return
+
+        for index, (start, is_dllp) in enumerate(starts):
+            following = starts[index + 1][0] if index + 1 < len(starts) else BEAT_DWS
+            self.open = list(beat.dws[start:])
+            self.open_dllp = is_dllp
+            if ends and start <= ends[0][0] < following:
+                end, err = ends.pop(0)
+                self.open = list(beat.dws[start:end + 1])
+                self._ended(edge, err)
+
+    def _ended(self, edge, err):
+        words = self.open
+        self.open = None
+        if self.open_dllp:
+            return
+        frame = b"".join(word.to_bytes(4, "little") for word in words)
+        self.schedule.tlp_end(edge, frame, err)
+
+    # -------------------------------------------------------------------------
+    # Transmit
+    # -------------------------------------------------------------------------
+
+    def tx_edge(self, edge, ready, taken):
+        self.schedule.edge(edge, bool(ready))
+        if taken is None:
+            return
+        data, sop, sop_pos, sop_dllp, _, _ = taken
+        starts = []
+        for slot in range(SLOTS):
+            if not (sop >> slot) & 1:
+                break
+            position = (sop_pos >> (POS_W * slot)) & (BEAT_DWS - 1)
+            first = (data >> (32 * position)) & 0xFFFF_FFFF
+            starts.append((position, bool((sop_dllp >> slot) & 1), first))
+        self.beats.append((edge, starts))
+        self.schedule.beat(edge, starts)
