@@ -8,7 +8,8 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_model import Config, containment, discard, events, link_control  # noqa: E402
-from frp_model import outbound, transaction  # noqa: E402
+from frp_model import dl_transmit, outbound, transaction  # noqa: E402
+from frp_model.dl_receive import lcrc  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
 
@@ -280,3 +281,98 @@ def test_inbound_r_data_by_ro_passes():
     order.cpl_received(0x8000, transaction.ATTR_RO)
     order.r_data(20, 0x8000, [])
     assert not order.errors and order.checked == 1
+# Owed Acks, Naks and UpdateFCs
+# =============================================================================
+
+ADVERTISED = Config().advertised
+
+
+def frame(seq, raw, good=True):
+    value = lcrc(seq, raw) ^ (0 if good else 1)
+    return bytes([seq >> 8, seq & 0xFF, 0, 0]) + raw + value.to_bytes(4, "little")
+
+
+def acknak_dw(code, seq):
+    return int.from_bytes(bytes([code, 0, seq >> 8, seq & 0xFF]), "little")
+
+
+def updatefc_dw(fc_type, header, data):
+    word = (dl_transmit.UPDATEFC_CODES[fc_type] << 24) | (header << 14) | data
+    return int.from_bytes(word.to_bytes(4, "big"), "little")
+
+
+def schedule_run(events, last=400, ack_latency=4):
+    """Feed (edge, what, args) events with the LPHY ready at every edge."""
+    schedule = dl_transmit.DllpSchedule(ack_latency, 1, ADVERTISED)
+    schedule.dl_active(0)
+    pending = sorted(events, key=lambda event: event[0])
+    for edge in range(1, last + 1):
+        schedule.edge(edge, True)
+        for at, what, args in [event for event in pending if event[0] == edge]:
+            if what == "rx":
+                schedule.tlp_end(edge, *args)
+            elif what == "tx":
+                schedule.beat(edge, args)
+            elif what == "axi":
+                schedule.posted_written(edge, args)
+    return schedule.finish(last)
+
+
+WRITE = tlpmod.mem_write(0x9_0000, bytes(range(64)))
+WRITE_LAST = max(address for address, _ in tlpmod.enabled_bytes(tlpmod.decode(WRITE)))
+RECEIVED = [(10, "rx", (frame(0, WRITE), False)), (40, "axi", [(WRITE_LAST, 0)])]
+
+
+def test_schedule_ack_in_time_passes():
+    assert not schedule_run(RECEIVED + [(30, "tx", [(0, True, acknak_dw(0x00, 0))]),
+                                        (60, "tx", [(0, True, updatefc_dw(0, 65, 1028))])],
+                            last=200)
+
+
+def test_schedule_ack_late_fails():
+    errors = schedule_run(RECEIVED + [(200, "tx", [(0, True, acknak_dw(0x00, 0))])])
+    assert any("not taken within 104" in text for text in errors)
+
+
+def test_schedule_ack_before_timer_fails():
+    errors = schedule_run(RECEIVED + [(15, "tx", [(0, True, acknak_dw(0x00, 0))])])
+    assert any("latency timer" in text for text in errors)
+
+
+def test_schedule_ack_of_unreceived_tlp_fails():
+    errors = schedule_run(RECEIVED + [(30, "tx", [(0, True, acknak_dw(0x00, 1))])])
+    assert any("has not held" in text for text in errors)
+
+
+def test_schedule_nak_rule():
+    bad = [(10, "rx", (frame(0, WRITE, good=False), False)),
+           (12, "rx", (frame(1, WRITE), False))]
+    assert not schedule_run(bad + [(30, "tx", [(0, True, acknak_dw(0x10, 4095))])])
+    errors = schedule_run(bad + [(30, "tx", [(0, True, acknak_dw(0x10, 4095))]),
+                                 (40, "tx", [(0, True, acknak_dw(0x10, 4095))])])
+    assert any("no Nak owed" in text for text in errors)
+    errors = schedule_run(bad)
+    assert any("Nak owed since edge 10" in text for text in errors)
+
+
+def test_schedule_new_tlp_after_late_ack_fails():
+    errors = schedule_run(RECEIVED + [(150, "tx", [(0, False, 0x00000000)]),
+                                      (151, "tx", [(0, True, acknak_dw(0x00, 0))])])
+    assert any("new TLP 0" in text for text in errors)
+
+
+def updatefcs(first, last, change, before, after):
+    return [(edge, "tx", [(0, True, updatefc_dw(0, *(before if edge < change else after)))])
+            for edge in range(first, last, 4)]
+
+
+def test_schedule_updatefc_repeat_and_return():
+    acked = RECEIVED + [(30, "tx", [(0, True, acknak_dw(0x00, 0))])]
+    errors = schedule_run(acked + updatefcs(2, 300, 300, (64, 1024), None), last=300)
+    assert any("credit return" in text for text in errors)
+    assert not any("UpdateFC owed" in text for text in errors)
+    assert not schedule_run(acked + updatefcs(2, 300, 60, (64, 1024), (65, 1028)), last=300)
+    errors = schedule_run(acked + updatefcs(2, 3, 60, (64, 1024), None), last=300)
+    assert any("UpdateFC owed" in text for text in errors)
+    errors = schedule_run([(5, "tx", [(0, True, updatefc_dw(0, 65, 1024))])], last=20)
+    assert any("above the 64" in text for text in errors)
