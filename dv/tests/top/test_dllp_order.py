@@ -2,98 +2,47 @@
 # test_dllp_order.py : transmit DLLP order at the LPHY
 # =============================================================================
 
+import collections
+
 import cocotb
 
-from frp_env.lphy import BEAT_DWS, POS_W, SLOTS
+from frp_env.dl_ports import DlPortMonitor
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
 from frp_model import tlp as tlpmod
+from frp_model.dl_transmit import ACK, NAK, RETURN, TLP, UPDATEFC, DllpSchedule, classify
 from frp_model.transaction import AXI_OKAY
 from test_regs_ctm import RegsTb
 from test_tl_env import pattern
 
 REG = {name: regmap.BY_NAME[name].offset for name in ("ACK_LATENCY", "UPDFC_INTERVAL")}
 
-ACKNAK, INITFC, UPDATEFC, TLP = range(4)
-RANK_NAMES = ("Ack/Nak", "InitFC", "UpdateFC", "TLP")
-NAK = 0x10
-
-
-def dllp_rank(code):
-    if code in (0x00, NAK):
-        return ACKNAK
-    if code in (0x40, 0x50, 0x60, 0xC0, 0xD0, 0xE0):
-        return INITFC
-    if code in (0x80, 0x90, 0xA0):
-        return UPDATEFC
-    return None
+ACK_LATENCY = 4
+UPDFC_INTERVAL = 1
 
 
 # =============================================================================
-# Transmit beat monitor
+# Exercise counts
 # =============================================================================
 
-class TxOrder:
-    """Every start of every taken transmit beat, with its rank for the rule."""
+def kinds_of(beats, after):
+    return [(edge, {classify(is_dllp, first)[0] for _, is_dllp, first in starts})
+            for edge, starts in beats if edge >= after]
 
-    def __init__(self, tb):
-        self.beats = []
-        self.faults = []
-        unpacker = tb.lphy.unpacker
-        unpack = unpacker.unpack
 
-        def logged(cycle, data, sop, sop_pos, sop_dllp, eop, eop_pos):
-            starts = []
-            for slot in range(SLOTS):
-                if not (sop >> slot) & 1:
-                    break
-                position = (sop_pos >> (POS_W * slot)) & (BEAT_DWS - 1)
-                if (sop_dllp >> slot) & 1:
-                    code = (data >> (32 * position)) & 0xFF
-                    rank = dllp_rank(code)
-                    if rank is None:
-                        self.faults.append(f"cycle {cycle}: DLLP type {code:#x} at DW {position}")
-                        continue
-                    starts.append((position, rank, code))
-                else:
-                    starts.append((position, TLP, None))
-            self.beats.append((cycle, starts))
-            return unpack(cycle, data, sop, sop_pos, sop_dllp, eop, eop_pos)
-        unpacker.unpack = logged
-
-    def violations(self, after=0):
-        found = []
-        for cycle, starts in self.beats:
-            if cycle < after:
-                continue
-            ranks = [rank for _, rank, _ in starts]
-            if ranks != sorted(ranks):
-                names = ", ".join(f"{RANK_NAMES[r]}@{p}" for p, r, _ in starts)
-                found.append(f"cycle {cycle}: {names}")
-        return found
-
-    def contention(self, after=0):
-        """Ack/Nak beats that share a beat with an UpdateFC or sit between two.
-
-        With UpdateFCs owed in every cycle, an Ack or Nak sent between two
-        taken beats that carry UpdateFCs was sent ahead of an owed UpdateFC.
-        """
-        kinds = [(cycle, {rank for _, rank, _ in starts}) for cycle, starts in self.beats]
-        shared = 0
-        between = 0
-        for index in range(1, len(kinds) - 1):
-            cycle, ranks = kinds[index]
-            if cycle < after or ACKNAK not in ranks:
-                continue
-            if UPDATEFC in ranks:
-                shared += 1
-            elif UPDATEFC in kinds[index - 1][1] and UPDATEFC in kinds[index + 1][1]:
-                between += 1
-        return shared, between
-
-    def naks(self, after=0):
-        return [cycle for cycle, starts in self.beats if cycle >= after
-                for _, _, code in starts if code == NAK]
+def contention(kinds):
+    """Ack/Nak beats that share a beat with an UpdateFC or sit between two."""
+    shared = 0
+    between = 0
+    for index in range(1, len(kinds) - 1):
+        _, found = kinds[index]
+        if not found & {ACK, NAK}:
+            continue
+        if UPDATEFC in found:
+            shared += 1
+        elif UPDATEFC in kinds[index - 1][1] and UPDATEFC in kinds[index + 1][1]:
+            between += 1
+    return shared, between
 
 
 # =============================================================================
@@ -102,16 +51,25 @@ class TxOrder:
 
 async def run_order(dut, seed, tx_rate, writes):
     tb = RegsTb(dut, seed=seed, budget=200_000, tx_rate=tx_rate)
-    order = TxOrder(tb)
+    schedule = DllpSchedule(ACK_LATENCY, UPDFC_INTERVAL, tb.cfg.advertised)
+    monitor = DlPortMonitor(schedule)
+    tb.lphy.monitors.append(monitor)
+    written = tb.scoreboard.axi_master_write
+
+    def axi_written(pairs):
+        schedule.posted_written(tb.cycle, pairs)
+        written(pairs)
+    tb.scoreboard.axi_master_write = axi_written
     partner = tb.partner
     await tb.reset()
 
     # frequent Acks and UpdateFCs
-    await tb.write_checked(REG["ACK_LATENCY"], 4)
-    await tb.write_checked(REG["UPDFC_INTERVAL"], 1)
-    tb.cfg.updfc_interval = 1
+    await tb.write_checked(REG["ACK_LATENCY"], ACK_LATENCY)
+    await tb.write_checked(REG["UPDFC_INTERVAL"], UPDFC_INTERVAL)
+    tb.cfg.updfc_interval = UPDFC_INTERVAL
     await tb.bring_up()
     start = tb.cycle
+    schedule.dl_active(start)
 
     # outbound writes, so that TLP starts share beats with DLLPs
     async def outbound(count):
@@ -140,35 +98,39 @@ async def run_order(dut, seed, tx_rate, writes):
     await tb.wait_for(tb.outbound_done, 50_000, "outbound writes at the partner")
     partner.tlp_error_rate = 0.0
     await tb.quiesce()
+    problems = schedule.finish(tb.cycle)
 
-    problems = order.violations(start)
-    fc_first = sum(1 for cycle, starts in order.beats if cycle >= start
-                   and any(rank == ACKNAK and any(other in (INITFC, UPDATEFC)
-                                                  for _, other, _ in starts[:n])
-                           for n, (_, rank, _) in enumerate(starts)))
-    after_tlp = sum(1 for cycle, starts in order.beats if cycle >= start
-                    and any(rank != TLP and any(other == TLP for _, other, _ in starts[:n])
-                            for n, (_, rank, _) in enumerate(starts)))
-    shared, between = order.contention(start)
-    naks = order.naks(start)
-    mixed = sum(1 for cycle, starts in order.beats if cycle >= start
-                and {rank for _, rank, _ in starts} & {ACKNAK, UPDATEFC}
-                and any(rank == TLP for _, rank, _ in starts))
+    kinds = kinds_of(monitor.beats, start)
+    shared, between = contention(kinds)
+    mixed = sum(1 for _, found in kinds if found & {ACK, NAK, UPDATEFC} and TLP in found)
+    counts = schedule.counts
     corrupted = partner.stats["tx_tlp_corrupted"]
+    figures = {kind: (schedule.largest(kind), schedule.bounds[kind])
+               for kind in (ACK, NAK, UPDATEFC, RETURN)}
     tb.log.info("%d beats, %d with Ack/Nak and UpdateFC, %d Ack/Nak between UpdateFC beats, "
                 "%d with a DLLP and a TLP start, %d Naks for %d corrupted TLPs, "
-                "%d beats out of order (%d with a flow control DLLP ahead of an Ack/Nak, "
-                "%d with a DLLP after a TLP start)", len(order.beats), shared, between, mixed,
-                len(naks), corrupted, len(problems), fc_first, after_tlp)
-    assert not order.faults, "unknown DLLPs: " + "; ".join(order.faults[:5])
-    assert corrupted >= 10 and naks, f"{corrupted} TLPs corrupted, {len(naks)} Naks sent"
+                "%d TLPs accepted, %d Acks, %d UpdateFCs, %s",
+                len(kinds), shared, between, mixed, counts[NAK], corrupted,
+                counts["rx accepted"], counts[ACK], counts[UPDATEFC], dict(counts))
+    tb.log.info("largest wait and bound in ready cycles: %s",
+                ", ".join(f"{kind} {wait} of {bound}" for kind, (wait, bound) in figures.items()))
+    tb.log.info("smallest Ack gap %s; Ack waits %s; Nak waits %s; UpdateFC waits %s; return waits %s",
+                min(schedule.gaps, default=None),
+                sorted(collections.Counter(schedule.waits[ACK]).items()),
+                sorted(collections.Counter(schedule.waits[NAK]).items()),
+                sorted(collections.Counter(schedule.waits[UPDATEFC]).items()),
+                sorted(collections.Counter(schedule.waits[RETURN]).items()))
+    assert corrupted >= 10 and counts[NAK], f"{corrupted} TLPs corrupted, {counts[NAK]} Naks sent"
     assert shared + between >= 50, \
         f"only {shared} shared and {between} flanked Ack/Nak beats, the rule was not exercised"
     assert mixed >= 20, f"only {mixed} beats hold a DLLP and a TLP start"
+    assert all(schedule.waits[kind] for kind in (ACK, NAK, UPDATEFC, RETURN)), \
+        f"a kind of DLLP was never measured: {figures}"
+    assert len(schedule.last_update) == 2, f"UpdateFCs seen of types {sorted(schedule.last_update)} only"
     tb.scoreboard.check_inbound_writes()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
-    assert not problems, f"{len(problems)} beats out of order: " + "; ".join(problems[:5])
+    assert not problems, f"{len(problems)} DLLP schedule faults: " + "; ".join(problems[:5])
 
 
 # =============================================================================
@@ -177,11 +139,11 @@ async def run_order(dut, seed, tx_rate, writes):
 
 @cocotb.test()
 async def dllp_order_full_rate(dut):
-    """LPHY takes every beat: Ack or Nak before UpdateFC, DLLPs before new TLPs."""
+    """LPHY takes every beat: every owed Ack, Nak and UpdateFC within its bound."""
     await run_order(dut, seed=4401, tx_rate=1.0, writes=600)
 
 
 @cocotb.test()
 async def dllp_order_backpressure(dut):
-    """Random LPHY back-pressure: the same order in every beat taken."""
+    """Random LPHY back-pressure: the same bounds in ready cycles."""
     await run_order(dut, seed=4402, tx_rate=0.684, writes=600)
