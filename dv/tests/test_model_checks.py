@@ -344,6 +344,14 @@ def test_schedule_ack_of_unreceived_tlp_fails():
     assert any("has not held" in text for text in errors)
 
 
+def test_receive_reserved_sequence_bit_is_bad():
+    model = dl_transmit.DlReceiveModel()
+    sent = bytearray(frame(0, WRITE))
+    sent[0] |= 0x40
+    assert model.tlp(bytes(sent), False) == "bad"
+    assert model.tlp(frame(0, WRITE), False) == "accepted"
+
+
 def test_schedule_nak_rule():
     bad = [(10, "rx", (frame(0, WRITE, good=False), False)),
            (12, "rx", (frame(1, WRITE), False))]

@@ -41,7 +41,10 @@ class DlReceiveModel:
         seq = ((frame[0] & 0x0F) << 8) | frame[1]
         body = frame[4:-4]
         got, = struct.unpack("<L", frame[-4:])
-        want = lcrc(seq, body)
+
+        # The LCRC covers bytes 0 and 1 as received, so a reserved bit set in
+        # byte 0 fails it although the sequence number reads the same.
+        want = zlib.crc32(frame[:2] + body) & 0xFFFFFFFF
         if err_flag and got == want ^ 0xFFFFFFFF:
             self.counts["nullified"] += 1
             return "nullified"
