@@ -19,6 +19,7 @@ REG = {name: regmap.BY_NAME[name].offset for name in ("ACK_LATENCY", "UPDFC_INTE
 
 ACK_LATENCY = 4
 UPDFC_INTERVAL = 1
+STREAM_BYTES = 512
 
 
 # =============================================================================
@@ -49,7 +50,7 @@ def contention(kinds):
 # Shared body
 # =============================================================================
 
-async def run_order(dut, seed, tx_rate, writes):
+async def run_order(dut, seed, tx_rate, writes, stream=0):
     tb = RegsTb(dut, seed=seed, budget=200_000, tx_rate=tx_rate)
     schedule = DllpSchedule(ACK_LATENCY, UPDFC_INTERVAL, tb.cfg.advertised)
     monitor = DlPortMonitor(schedule)
@@ -81,7 +82,21 @@ async def run_order(dut, seed, tx_rate, writes):
             write = await tb.axi.write(address, data)
             assert write.resp == AXI_OKAY, f"write {address:#x} response {write.resp}"
             await tb.cycles(30)
-    writer = cocotb.start_soon(outbound(writes // 4))
+
+    # a steady stream of new TLPs, so that one can start at every boundary
+    async def outbound_stream(count, in_flight):
+        events = []
+        for n in range(count):
+            address = EP_BAR32 + 0x400 * (n % 32)
+            data = pattern(seed + 5000 + n, STREAM_BYTES)
+            tb.scoreboard.axi_slave_write(address, data)
+            events.append(tb.axi.init_write(address, data))
+            while sum(not event.is_set() for event in events) >= in_flight:
+                await tb.cycles(1)
+        for event in events:
+            await event.wait()
+            assert event.data.resp == AXI_OKAY, f"write response {event.data.resp}"
+    writer = cocotb.start_soon(outbound_stream(stream, 16) if stream else outbound(writes // 4))
 
     # inbound writes, one in twelve with a bad LCRC
     partner.tlp_error_rate = 1 / 12
@@ -94,10 +109,18 @@ async def run_order(dut, seed, tx_rate, writes):
             sent += 1
         await tb.cycles(20 + (sent * 13) % 40)
     await writer
-    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
-    await tb.wait_for(tb.outbound_done, 50_000, "outbound writes at the partner")
+
+    # A late DLLP ends the waits at once, with its own message.
+    def faults():
+        return "; ".join(schedule.errors[:5])
+
+    async def settle(predicate, what):
+        await tb.wait_for(lambda: schedule.errors or predicate(), 50_000, what)
+        assert not schedule.errors, f"{len(schedule.errors)} DLLP schedule faults: {faults()}"
+    await settle(tb.inbound_done, "inbound writes on AXI")
+    await settle(tb.outbound_done, "outbound writes at the partner")
     partner.tlp_error_rate = 0.0
-    await tb.quiesce()
+    await settle(lambda: partner.idle() and not partner.replay, "partner idle")
     problems = schedule.finish(tb.cycle)
 
     kinds = kinds_of(monitor.beats, start)
@@ -130,7 +153,7 @@ async def run_order(dut, seed, tx_rate, writes):
     tb.scoreboard.check_inbound_writes()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()
-    assert not problems, f"{len(problems)} DLLP schedule faults: " + "; ".join(problems[:5])
+    assert not problems, f"{len(problems)} DLLP schedule faults: {faults()}"
 
 
 # =============================================================================
@@ -147,3 +170,10 @@ async def dllp_order_full_rate(dut):
 async def dllp_order_backpressure(dut):
     """Random LPHY back-pressure: the same bounds in ready cycles."""
     await run_order(dut, seed=4402, tx_rate=0.684, writes=600)
+
+
+@cocotb.test()
+async def dllp_order_tlp_stream(dut):
+    """New TLPs of 512 bytes back to back: owed DLLPs still within their bounds."""
+    await run_order(dut, seed=4403, tx_rate=1.0, writes=600, stream=800)
+
