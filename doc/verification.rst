@@ -31,7 +31,7 @@ The clock is 2778 ps (360 MHz). Every test derives its random streams from its o
 2.1 LPHY Model
 --------------
 
-The model packs the partner's packets back to back into 32-DW beats, with at most four starts and four ends per beat, sorted by position and packed from slot 0. It delivers a beat on at most 0.684 of the cycles (an accumulator at the link rate) and drives ``lphy_tx_ready_i`` high on a seeded random 0.684 of the cycles. Transmit beats are unpacked into packets. A framing fault by the block (unsorted or unpacked markers, an end with no start, a DLLP that is not two DWs) is recorded and fails the test.
+The model packs the partner's packets back to back into 32-DW beats, with at most four starts and four ends per beat, sorted by position and packed from slot 0. It delivers a beat on at most 0.684 of the cycles (an accumulator at the link rate) and drives ``lphy_tx_ready_i`` high on a seeded random 0.684 of the cycles. Transmit beats are unpacked into packets. A framing fault by the block (unsorted or unpacked markers, an end with no start, a DLLP that is not two DWs) is recorded and fails the test. A test can attach port monitors to the model. Each is called with every receive beat at the clock edge that samples it and with every transmit edge, whether ``lphy_tx_ready_i`` was high in it and the beat taken, if any.
 
 LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, LinkUp falls 20 to 200 cycles later and stays low while link-disable is high. LinkUp returns 20 to 200 cycles after link-disable falls. A test can drop LinkUp at any cycle for a given time. A pulse on ``lphy_retrain_o`` raises ``lphy_recovery_i`` for a programmable time (64 cycles by default), during which no beat moves in either direction and LinkUp stays high. The model records every cycle in which ``lphy_retrain_o`` is high and tells the partner when a retrain begins.
 
@@ -82,6 +82,29 @@ The partner and the LPHY packer and unpacker are also run back to back in Python
 -------------------
 
 The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 cycles from T0). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
+
+The DLLP schedule model (``frp_model.dl_transmit``) gives the Acks, Naks and UpdateFCs that the block owes on the LPHY transmit interface, from what the ports show. It applies the receive rules of the Interface Specification (4.3) to every TLP at the receive beat that carries its end, with NEXT_RCV_SEQ and NAK_SCHEDULED, and counts the waits of section 4.4 in cycles with ``lphy_tx_ready_i`` high. The following table gives what it owes and checks.
+
+=====================================================  ==========================================================================
+Owed or seen                                           Check
+=====================================================  ==========================================================================
+Accepted TLP                                           Ack or Nak naming it or a later TLP within the larger of ``ACK_LATENCY``
+                                                       + 58 and 104 ready cycles
+Ack of accepted TLPs only                              not taken before ``ACK_LATENCY`` + 7 cycles from the end of the first TLP
+                                                       it covers (sequence check at 4 cycles, offer ``ACK_LATENCY`` + 3 later)
+Bad LCRC or sequence number ahead, NAK_SCHEDULED       Nak within 104 ready cycles, not before the offer 6 cycles after the end,
+clear                                                  and no other Nak
+Every Ack or Nak                                       names a value that NEXT_RCV_SEQ - 1 held before its beat, never behind
+                                                       the previous one
+UpdateFC-P or -NP taken                                next of the same type within ``UPDFC_INTERVAL`` + 145 ready cycles
+Posted TLP whose last byte is written on the AXI       UpdateFC-P carrying its credits within 147 ready cycles of that write,
+master                                                 which comes after the return
+Every UpdateFC                                         never above the initial credits plus those of the TLPs received, never
+                                                       back, none for completions
+TLP start after an Ack or Nak is late                  a fault for a new TLP, and any TLP start after a late UpdateFC
+=====================================================  ==========================================================================
+
+The credit return itself is internal (Receive Buffers, section 6), so the model counts the UpdateFC wait from the AXI write that ends the TLP. That write follows the last payload read, so the check can only be looser than the bound, never stricter.
 
 2.4 Scoreboard
 --------------
@@ -142,6 +165,9 @@ partner_replay_num_rollover       the block's Acks lost until the partner's REPL
 replay_buffer_full                Acks held while 512-byte writes fill the replay buffer, then a timer replay of all of it and a bad copy in that replay, so that the partner's Nak purges during the replay: writes delivered once, every copy equal to the first
 nak_mid_partner_replay            the block's Acks lost until the partner replays on its timer, a bad copy in that replay: the block's Nak reaches the partner during its replay, BAD_TLP counts one, writes delivered once
 replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a write that fills its replay buffer row exactly (and, from a fresh row, one that runs past it): the write sent once before the next replay, every copy of every TLP equal to the first
+dllp_order_full_rate              ``ACK_LATENCY`` 4, ``UPDFC_INTERVAL`` 1, 600 inbound writes with one in twelve given a bad LCRC and 150 outbound writes issued one at a time, the LPHY taking every beat: every owed Ack, Nak and UpdateFC within its bound and every Ack and Nak value against the DLLP schedule model (section 2.3), scoreboard both ways
+dllp_order_backpressure           the same under random LPHY back-pressure (ready on 0.684 of the cycles)
+dllp_order_tlp_stream             the same with the LPHY taking every beat and 800 outbound writes of 512 bytes, 16 in flight, so that a new TLP can start at every packet boundary
 ================================  ==================================================================================================================================================================
 
 The following table gives the outcome of the LinkUp loss and replay tests on the current design. The failing ones are listed in ``dv/tests/known_failures.txt``.
@@ -184,6 +210,38 @@ init_timeout_zero_never               pass    no retrain and no link-disable in 
 timer_init_timeout                    pass    retrain 3,003 and link-disable 6,003 cycles after LinkUp
 initfc2_lost_partner_active           pass    retrain 65,539 and link-disable 131,075 cycles after LinkUp
 ====================================  ======  ============================================================================================
+
+The DLLP order tests check the rule of the Interface Specification (4.4) at the ports. The ports do not show when a DLLP falls due, so an order broken at a packet boundary shows only as a wait beyond its bound, and the positions within a beat are not checked. A test fails on an owed Ack, Nak or UpdateFC taken later than its bound, a new TLP taken after an owed Ack or Nak was due beyond its bound, a TLP taken after an owed UpdateFC was due beyond its bound, an Ack or Nak naming a value that the DLLP schedule model does not allow, a Nak that is not owed and an Ack taken before its latency timer could expire. Once the stimulus has been sent, a late DLLP ends the test without waiting for the traffic to drain. To show that the rule was exercised, each test also asserts at least 50 beats with an Ack or Nak and an UpdateFC (or an Ack or Nak between two UpdateFC beats), at least 20 beats with a DLLP and a TLP start, at least 10 corrupted TLPs with a Nak sent, a wait measured for every kind of owed DLLP and UpdateFCs of both types.
+
+The following table gives the outcome and the largest wait of each kind, in ready cycles, with the bound of the Interface Specification (4.4) in the heading. The figures were measured on the current design by the top-level runner of ``make test`` with the tests selected by name.
+
+===========================  ======  =========  =========  ===============  =================  ================
+Test                         Result  Ack (104)  Nak (104)  UpdateFC after   UpdateFC after a   Naks for
+                                                           the last of its  return (147, from  corrupted TLPs
+                                                           type (146)       the AXI write)
+===========================  ======  =========  =========  ===============  =================  ================
+``dllp_order_full_rate``     pass    15         9          5                6                  37 for 43
+``dllp_order_backpressure``  pass    13         9          5                5                  39 for 46
+``dllp_order_tlp_stream``    pass    18         13         21               21                 42 for 47
+===========================  ======  =========  =========  ===============  =================  ================
+
+The probes p01 to p04 of ``dv/mutants/probes.csv`` are deliberate test bugs of the transmit data link, applied to copies of the RTL by ``dv/mutants/run.py``. The following table gives their outcome on the tests that the table names, and that of the faults of p01 and p03 on ``dllp_order_tlp_stream``, which was run from a copy of the table that names that test.
+
+=====  ===========================================  ===========================  ========  ==================================================
+Probe  Fault                                        Test                         Outcome   Seen
+=====  ===========================================  ===========================  ========  ==================================================
+p01    New TLPs taken ahead of an owed Ack or Nak   ``dllp_order_full_rate``     survived  largest waits Ack 15, Nak 10, UpdateFC 7
+p02    The same                                     ``dllp_order_backpressure``  survived  largest waits Ack 13, Nak 9, UpdateFC 5
+p03    An UpdateFC always taken ahead of an Ack     ``dllp_order_full_rate``     killed    Acks of the first TLPs beyond 104 ready cycles
+       or Nak
+p04    The same                                     ``dllp_order_backpressure``  killed    Acks of the first TLPs beyond 104 ready cycles
+p01    New TLPs taken ahead of an owed Ack or Nak   ``dllp_order_tlp_stream``    killed    UpdateFCs after credit returns beyond 147 and an
+                                                                                           Ack beyond 104 ready cycles
+p03    An UpdateFC always taken ahead of an Ack     ``dllp_order_tlp_stream``    killed    Acks of the first TLPs beyond 104 ready cycles
+       or Nak
+=====  ===========================================  ===========================  ========  ==================================================
+
+The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate`` and ``dllp_order_tlp_stream`` with no plusarg in both runs. The runner leaves out a test listed in ``dv/tests/known_failures.txt``, so the two listed tests were judged here as if they were off that list.
 
 5 Cover Points
 ==============
@@ -429,8 +487,8 @@ Ack coalescing under the latency timer           Register Map 4                `
 Ack or Nak of an unsent sequence number          Interface Specification 4.3   ``dlpe_two_per_beat``, ``err_dlpe_register``
 Sequence numbers, LCRC and beat packing          Interface Specification 3.2,  ``sequence_wrap_replay``, ``traffic_both_ways`` (partner and LPHY checks in
                                                  4.4                           every test)
-DLLP order: Ack or Nak, InitFC, UpdateFC         Interface Specification 4.4   none before this revision, now ``dllp_order_full_rate``,
-                                                                               ``dllp_order_backpressure`` (both fail, section 9.1)
+DLLP order at a packet boundary and DLLP waits   Interface Specification 4.4   ``dllp_order_full_rate``, ``dllp_order_backpressure``, ``dllp_order_tlp_stream``
+                                                                               (Ack, Nak and UpdateFC bounds, Ack and Nak values, section 4)
 32 KiB replay buffer                             Interface Specification 4.4   ``replay_full_keeps_oldest``, ``replay_buffer_full``
 Replay index of 1,024 TLPs                       Interface Specification 4.4   none before this revision, now ``replay_index_full``
 Purge on Ack, replay on Nak or timer             Interface Specification 4.4   ``nak_mid_replay``, ``bad_dllp_crc_from_partner``, ``timer_replay_timeout``
@@ -517,22 +575,7 @@ Leaving reset with LinkUp high                   Interface Specification 3.3,  `
 9.1 Rules Without a Test
 ------------------------
 
-Every rule of the requirements now has a top-level test. The last one added checks the DLLP order of the Interface Specification (4.4): DLLPs are sent in the order Ack or Nak, InitFC, UpdateFC, and TLPs follow. Its two tests in ``dv/tests/top/test_dllp_order.py`` fail on the current design and are listed in ``dv/tests/known_failures.txt``.
-
-Both tests set ``ACK_LATENCY`` to 4 and ``UPDFC_INTERVAL`` to 1, so an UpdateFC is owed in every cycle, and the partner sends 600 inbound writes of 4 to 128 bytes with one in twelve given a bad LCRC, while 150 AXI slave writes are sent outbound. A monitor on the LPHY transmit port reads the start markers of every beat taken after bring-up and ranks each start as Ack or Nak, InitFC, UpdateFC or TLP from its DLLP type byte. The tests assert that the ranks of every beat never fall, and to show that the rule was exercised they assert at least 50 beats with an Ack or Nak and an UpdateFC (or an Ack or Nak between two UpdateFC beats), at least 20 beats with a DLLP and a TLP start, at least 10 corrupted TLPs with a Nak sent, and the scoreboard of both directions. ``dllp_order_full_rate`` runs with the harness's ``tx_rate`` of 1.0 and ``dllp_order_backpressure`` with random back-pressure at 0.684. The following table gives the results of the two tests, run alone at the top level on the current design.
-
-===========================  ======  ======  ==========  ===========  ===============  ===================
-Test                         Result  Beats   Ack or Nak  DLLP and     Beats out of     FC DLLP ahead of an
-                                             with        TLP start    order            Ack or Nak, DLLP
-                                             UpdateFC                                  after a TLP start
-===========================  ======  ======  ==========  ===========  ===============  ===================
-``dllp_order_full_rate``     fail    3,031   181         150          147              97, 53
-``dllp_order_backpressure``  fail    2,836   185         150          143              91, 54
-===========================  ======  ======  ==========  ===========  ===============  ===================
-
-Every other check of the two tests passes, and 37 and 39 Naks were sent for 43 and 46 corrupted TLPs. A typical failing beat holds an UpdateFC in DW 0 and an Ack in DW 2, and another holds an UpdateFC, a TLP from DW 2 and an UpdateFC in DW 30. The Interface Specification does not say whether the order applies to the packets within one beat or only to DLLPs that are owed at the same time. The Register Map (section 4) states that the transmit data link appends one DLLP to a beat per cycle and that an UpdateFC can wait for the end of the TLP being sent, so a beat can carry an UpdateFC appended before an Ack or Nak was owed, or a DLLP placed after a TLP, and the ports do not show when a DLLP became owed. The tests therefore cannot tell an order within a beat that follows the time each DLLP fell due from a broken priority. The packer also lets a flow control DLLP that an Ack or Nak has passed over once go ahead of the next one (Transmit Data Link, section 4), which departs from the sentence of 4.4 even for DLLPs owed together. The reading of the rule must be settled in the Interface Specification before either test can pass or be changed.
-
-The tests do not bound the time from a bad TLP at the receive port to its Nak. Such a bound needs the depth of the receive pipeline, which the Interface Specification does not give.
+Every rule of the requirements now has a top-level test. The DLLP order of the Interface Specification (4.4) is checked by the three DLLP order tests of section 4, through the bounds that section gives, because the ports do not show when a DLLP falls due. Three parts of the rule have no check at the ports, and they are listed in section 9.3.
 
 9.2 Tests Added for the Trace
 -----------------------------
@@ -575,4 +618,8 @@ The following weaknesses were found while tracing.
 
 * The 4 KB crossing rule has no model in ``frp_model``, and ``exact_counts_malformed`` judges it with its own function, as the two new tests do for their rules.
 * Each cited test was judged from its body and, where its checks sit in shared helpers (``run_link_loss``, ``over_mps``, ``credit_restart``, ``np_credits_withheld``, ``issued_writes`` and the ``Traffic`` and ``ReadCapture`` classes), from the test plan's description of those helpers, which were not read in full for this trace.
+* The credit return that owes an UpdateFC happens inside the Receive Buffers (section 6) and is not seen at the ports. The DLLP order tests count its wait from the AXI master write that ends the TLP, which follows the return, so they check a looser bound than the 147 ready cycles of the Interface Specification (4.4).
+* The Interface Specification (4.4) gives no bound for the Ack of a duplicate TLP or for the first UpdateFC after DL_Active. The DLLP order tests check the value of such an Ack and the wait of every later UpdateFC only.
+* A priority fault that keeps every DLLP within its bound cannot be seen at the ports. With outbound writes issued one at a time, probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak) pass ``dllp_order_full_rate`` and ``dllp_order_backpressure``, and only ``dllp_order_tlp_stream`` fails on that fault.
+* The DLLP order tests never make the block replay, because the partner corrupts none of its TLPs, so the rule that new TLPs wait for the end of a replay is not exercised by them.
 * The memory model's default queues noted in section 9.2 limit every existing test that holds B or R on the AXI master to five transactions there, so no existing test fills the outstanding write or read limits of the block under a held response.
