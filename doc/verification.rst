@@ -170,14 +170,14 @@ dllp_order_backpressure           the same under random LPHY back-pressure (read
 dllp_order_tlp_stream             the same with the LPHY taking every beat and 800 outbound writes of 512 bytes, 16 in flight, so that a new TLP can start at every packet boundary
 ================================  ==================================================================================================================================================================
 
-The following table gives the outcome of the LinkUp loss and replay tests on the current design. The failing ones are listed in ``dv/tests/known_failures.txt``.
+The following table gives the outcome of the LinkUp loss and replay tests on the current design (``make test``). The first three failed on earlier designs as their last column gives, and pass now.
 
 ================================  ========  ==========================================================================================
 Test                              Result    Seen
 ================================  ========  ==========================================================================================
-linkloss_seed_1 to _3             fail      containment never ends after 12 to 14 of the 24 drops of each seed, TLP beats on the LPHY up to 7 cycles after DL_Up fell, AXI master bursts begun before the drop written with some or all strobes low, SLVERR for writes whose last W beat came 1 to 3 cycles before DL_Up fell, AWVALID or ARVALID rising 0 or 1 cycles after DL_Up fell
-linkloss_by_traffic               fail      containment never ends in 2 of 4 drops under DMA writes, DMA reads or MSIs alone, and in none under outbound writes or reads alone
-replay_buffer_full                fail      the replay unit's assertion ``a_room_kept`` stops the simulation as the held TLPs reach the size of the replay buffer
+linkloss_seed_1 to _3             pass      earlier: containment never ends after 12 to 14 of the 24 drops of each seed, TLP beats on the LPHY up to 7 cycles after DL_Up fell, AXI master bursts begun before the drop written with some or all strobes low, SLVERR for writes whose last W beat came 1 to 3 cycles before DL_Up fell, AWVALID or ARVALID rising 0 or 1 cycles after DL_Up fell
+linkloss_by_traffic               pass      earlier: containment never ends in 2 of 4 drops under DMA writes, DMA reads or MSIs alone, and in none under outbound writes or reads alone
+replay_buffer_full                pass      earlier: the replay unit's assertion ``a_room_kept`` stops the simulation as the held TLPs reach the size of the replay buffer
 replay_num_rollover_retrain       pass
 recovery_holds_replay_num         pass
 replay_row_filled_after_replay    pass
