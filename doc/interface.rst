@@ -415,9 +415,16 @@ Write    B handshake in cycle O + B + 6    O + B + 8
 Read     Last R beat in cycle O + B + 8    O + B + 10
 =======  ================================  =====================================
 
-Let T0 be the later of the first cycle in which LinkUp is sampled low during a containment and the cycle of the B response of the last inbound write issued on the AXI master. With ``AUTO_RESTART`` set, if the fabric accepts every R and B beat the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high) and offers the W beats of accepted writes without gaps, ``contain_o`` falls within 1,024 + W + L cycles of T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``. W is the number of W beats that writes accepted before T0 still owe at T0. It is at most 1,024, for four bursts of 256 beats accepted before containment and not yet written. L is 0 when no address is taken in or after T0. Otherwise L covers the requests taken in the last cycle of the containment with an address handshake, and it is 10 cycles plus the larger of their burst lengths B (12 cycles for a burst that crosses a 64 KiB boundary). L is at most 268 cycles, so the bound is at most 2,316 cycles from T0 (1,024 + 1,024 + 268).
+Let T0 be the latest of the following cycles of a containment, of those that occur: the first cycle in which LinkUp is sampled low, the cycle of the B response of the last inbound write issued on the AXI master, and the cycle in which the last R beat of the last inbound read issued on the AXI master is taken. ``contain_o`` falls within 1,024 + W + L cycles of T0, whatever the fabric offers on ``s_axi_awvalid`` and ``s_axi_arvalid``, when the following hold:
 
-An inbound write is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
+- ``AUTO_RESTART`` is set throughout the containment.
+- No software release meets a trigger in one cycle while ``contain_o`` is high. Such a release is void, and containment then ends only on a later release whatever ``AUTO_RESTART`` says (section 11). A trigger or a release alone does not change the bound.
+- The fabric accepts every R and B beat that the block offers on the AXI slave (``s_axi_rready`` and ``s_axi_bready`` high).
+- From T0 on, ``s_axi_wvalid`` is high in every cycle in which a write accepted on the AXI slave still owes a W beat, except that a write taken in an open cycle O need not be offered before cycle O + 3.
+
+W is the number of W beats that writes accepted before T0 still owe at T0. It is at most 1,024, for four bursts of 256 beats accepted before containment and not yet written. L is 0 when no address is taken in or after T0. Otherwise L covers the requests taken in the last cycle of the containment with an address handshake, and it is 10 cycles plus the larger of their burst lengths B (12 cycles for a burst that crosses a 64 KiB boundary). L is at most 268 cycles, so the bound is at most 2,316 cycles from T0 (1,024 + 1,024 + 268).
+
+An inbound write, an MSI included, is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. An inbound read is issued once ``m_axi_arvalid`` has been raised for it. Containment waits for every R beat of an issued read and discards them. ``m_axi_bready`` is high in every cycle after reset, and ``m_axi_rready`` is low only while the block holds four R beats that it has not yet discarded. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
 10 Reset
 ========

@@ -123,8 +123,8 @@ cycles, each of which follows a cycle in which the tracker reported drained
 ends the drain, so the requests of at most one open cycle are still being
 answered at that point. After a request of B beats taken in open cycle O, the
 tracker reports drained again in cycle O + B + 7 for a write and O + B + 9 for
-a read, with the W beats offered without gaps and the response ready inputs
-high. When the other units have drained by then,
+a read, with every W beat of the write offered from cycle O + 3 on and the
+response ready inputs high. When the other units have drained by then,
 ``ctm_o.active`` is low from cycle O + B + 10 at the latest. The end of
 containment at the ports, with this term, is given in the Interface
 Specification (section 9).
