@@ -424,7 +424,7 @@ Let T0 be the latest of the following cycles of a containment, of those that occ
 
 W is the number of W beats that writes accepted before T0 still owe at T0. It is at most 1,024, for four bursts of 256 beats accepted before containment and not yet written. L is 0 when no address is taken in or after T0. Otherwise L covers the requests taken in the last cycle of the containment with an address handshake, and it is 10 cycles plus the larger of their burst lengths B (12 cycles for a burst that crosses a 64 KiB boundary). L is at most 268 cycles, so the bound is at most 2,316 cycles from T0 (1,024 + 1,024 + 268).
 
-An inbound write, an MSI included, is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. An inbound read is issued once ``m_axi_arvalid`` has been raised for it. Containment waits for every R beat of an issued read and discards them. ``m_axi_bready`` is high in every cycle after reset, and ``m_axi_rready`` is low only while the block holds four R beats that it has not yet discarded. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
+An inbound write, an MSI included, is issued once ``m_axi_awvalid`` or ``m_axi_wvalid`` has been raised for it. An issued write completes during containment with the full data and strobes of its TLP, and containment waits for its B response. An inbound read is issued once ``m_axi_arvalid`` has been raised for it. Containment waits for every R beat of an issued read and discards them. ``m_axi_bready`` is high in every cycle after reset. During containment ``m_axi_rready`` is low only while the block holds four R beats that it has not yet discarded. A posted TLP that has not been issued when containment starts is discarded, never reaches the AXI master and is counted in the inbound field of ``DISCARD_COUNT``. Fabric memory therefore sees every inbound write either whole or not at all, and the number of whole writes equals the number of AW handshakes.
 
 10 Reset
 ========
