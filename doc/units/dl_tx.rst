@@ -117,9 +117,24 @@ Order Packet
 4     New TLP, only in DL_Active and while ``replay_active_i`` is low
 ===== ====================================================================
 
-A flow control DLLP that has been passed over once by an Ack or Nak goes
-ahead of the next one, so an owed UpdateFC enters the ring within two DLLP
-slots of the next packet boundary, whatever the TLP load.
+The order applies among the packets that can be taken at one boundary. A
+DLLP that falls due while a TLP is being packed waits for the end of that
+TLP, and one that falls due after its region was started stands behind the
+packets already appended there. Positions within a beat carry no order,
+because the LPHY and the partner take a beat whole. A flow control DLLP that
+has been passed over once by an Ack or Nak goes ahead of the next one
+(``fc_aged_q``), so each class is taken at the latest with the second DLLP
+after it is offered, whatever the TLP load.
+
+From its offer a DLLP is taken into the ring within 12 appends: at most four
+more fragments of the TLP being packed (a TLP of 135 DWs with its sequence DW
+and LCRC takes five), a region closed on its marker limits, the DLLP of the
+other class with the TLP start appended beside it, that TLP's four further
+fragments, another closed region, and the DLLP itself. Its region is then
+full, closed or sealed within four more appends. It enters the ring with at
+most 20 beats ahead of it (section 5), and at most 31 beats lie ahead of it
+from its offer on. The longest waits that follow are given in the Interface
+Specification, section 4.4, in cycles in which the LPHY is ready.
 
 A DLLP and a TLP fragment that fit a region together also fit as the DLLP
 alone, so the DLLP is appended whenever it fits, without looking at the
@@ -247,6 +262,9 @@ Stored TLP not yet taken by the packer  Its new copy is dropped when a replay
 when a replay sends it                  sends it (section 3)
 Depth of the beat queue                 16 beats, to bound the DLLP wait
                                         (section 5)
+Order within a beat                     None. A DLLP that falls due after
+                                        its region was started follows the
+                                        packets already appended there
 TLP partly taken by the LPHY when       Never ended. The interface
 DL_Up falls                             specification (section 3.4) leaves
                                         its disposal to the LPHY
