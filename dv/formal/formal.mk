@@ -33,12 +33,20 @@ FORMAL_SEEDS := 1 2
 FORMAL_NARROW := $(FORMAL_BUILD_DIR)/narrow/frp_pkg.sv
 FORMAL_SIZES  := REPLAY_BYTES=1024 REPLAY_TLPS=16 TAGS=4 M_WR_OUT=4 STAMP_W=6
 
+# Proofs that a mutant of the table equals the design. Each reads a copy of
+# the row's file with the row applied and the module renamed. They run by
+# hand (make formal-mutants) and are not part of make formal.
+FORMAL_MUTANT_JOBS := pack_m44:pack_m44:
+FORMAL_MUTANT_DIR  := $(FORMAL_BUILD_DIR)/mutant
+FORMAL_MUTANT_LIMIT := 1800
+
 formal_name = $(firstword $(subst :, ,$(1)))
-formal_job  = $(filter $(1):%,$(FORMAL_JOBS) $(FORMAL_KNOWN))
+formal_job  = $(filter $(1):%,$(FORMAL_JOBS) $(FORMAL_KNOWN) $(FORMAL_MUTANT_JOBS))
 
 FORMAL_PROOF_NAMES := $(foreach job,$(FORMAL_JOBS) $(FORMAL_KNOWN),$(call formal_name,$(job)))
+FORMAL_MUTANT_NAMES := $(foreach job,$(FORMAL_MUTANT_JOBS),$(call formal_name,$(job)))
 
-.PHONY: formal formal-proof formal-sim
+.PHONY: formal formal-proof formal-sim formal-mutants
 
 # Proofs, then the harness simulations. Both run, and either fails the target.
 formal:
@@ -76,6 +84,30 @@ formal-proof: $(FORMAL_NARROW)
 	@status=0; \
 	for name in $(FORMAL_PROOF_NAMES); do \
 	  result=$(FORMAL_BUILD_DIR)/$$name.result; \
+	  if [ -s $$result ]; then cat $$result; else echo "formal $$name: FAIL, no result"; status=1; fi; \
+	  grep -q FAIL $$result 2> /dev/null && status=1; \
+	done; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Mutant equivalence
+# -----------------------------------------------------------------------------
+
+$(FORMAL_MUTANT_DIR)/frp_dl_tx_pack_m44.sv: rtl/dl_tx/frp_dl_tx_pack.sv dv/mutants/mutants.csv \
+                                            $(FORMAL_SRC_DIR)/mutant_copy.py
+	@python3 $(FORMAL_SRC_DIR)/mutant_copy.py m44 $@
+
+formal-job-pack_m44: $(FORMAL_MUTANT_DIR)/frp_dl_tx_pack_m44.sv
+
+# Same result lines as formal-proof, one job at a time
+formal-mutants:
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(FORMAL_BUILD_DIR)
+	@status=0; \
+	for name in $(FORMAL_MUTANT_NAMES); do \
+	  result=$(FORMAL_BUILD_DIR)/$$name.result; rm -f $$result; \
+	  $(MAKE) --no-print-directory FORMAL_LIMIT=$(FORMAL_MUTANT_LIMIT) formal-job-$$name \
+	    > /dev/null 2>&1 || true; \
 	  if [ -s $$result ]; then cat $$result; else echo "formal $$name: FAIL, no result"; status=1; fi; \
 	  grep -q FAIL $$result 2> /dev/null && status=1; \
 	done; \
