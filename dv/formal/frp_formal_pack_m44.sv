@@ -6,20 +6,20 @@ module frp_formal_pack_m44
   import frp_pkg::*;
   import frp_dl_tx_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              clear_i,
-    input logic              start_en_i,
-    input logic              tlp_en_i,
-    input logic              dllp_valid_i,
-    input logic [2*DW_W-1:0] dllp_i,
-    input logic              replay_valid_i,
-    input tx_tlp_beat_t      replay_beat_i,
-    input logic              replay_active_i,
-    input logic              new_valid_i,
-    input tx_tlp_beat_t      new_beat_i,
-    input logic              beat_ready_i,
-    input logic              beat_idle_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      clear_i,
+    input logic                      start_en_i,
+    input logic                      tlp_en_i,
+    input logic                      dllp_valid_i,
+    input logic         [2*DW_W-1:0] dllp_i,
+    input logic                      replay_valid_i,
+    input tx_tlp_beat_t              replay_beat_i,
+    input logic                      replay_active_i,
+    input logic                      new_valid_i,
+    input tx_tlp_beat_t              new_beat_i,
+    input logic                      beat_ready_i,
+    input logic                      beat_idle_i
 );
 
   localparam int unsigned REGIONS = 4;
@@ -144,13 +144,16 @@ module frp_formal_pack_m44
   always_comb begin
     p_ring_next : assert (u_mutant.ring_d == u_gold.ring_d);
     p_pointer_next : assert ((u_mutant.wr_d == u_gold.wr_d) && (u_mutant.fill_d == u_gold.fill_d));
-    p_start_next : assert ((u_mutant.sop_count_d == u_gold.sop_count_d)
+    p_start_next :
+    assert ((u_mutant.sop_count_d == u_gold.sop_count_d)
                            && (u_mutant.sop_pos_d == u_gold.sop_pos_d)
                            && (u_mutant.sop_dllp_d == u_gold.sop_dllp_d));
-    p_end_next : assert ((u_mutant.eop_count_d == u_gold.eop_count_d)
+    p_end_next :
+    assert ((u_mutant.eop_count_d == u_gold.eop_count_d)
                          && (u_mutant.eop_pos_d == u_gold.eop_pos_d));
     p_read_next : assert (u_mutant.emit == u_gold.emit);
-    p_open_next : assert ((u_mutant.do_tlp == u_gold.do_tlp)
+    p_open_next :
+    assert ((u_mutant.do_tlp == u_gold.do_tlp)
                           && (u_mutant.frag_eop == u_gold.frag_eop)
                           && (u_mutant.use_replay == u_gold.use_replay));
   end
@@ -160,8 +163,8 @@ module frp_formal_pack_m44
   // does not reach holds no start or end.
   always_comb begin
     l_fill_range : assert (u_gold.fill_q <= FILL_W'(RING_DWS));
-    l_fill_distance : assert (RING_W'(u_gold.fill_q)
-                              == RING_W'(u_gold.wr_q - {u_gold.rd_q, POS_W'(0)}));
+    l_fill_distance :
+    assert (RING_W'(u_gold.fill_q) == RING_W'(u_gold.wr_q - {u_gold.rd_q, POS_W'(0)}));
     l_free_empty : assert (free_empty);
   end
 
