@@ -257,7 +257,7 @@ Sequence numbers start at 0 in every DL_Active period. Every TLP is kept in the 
 
 Packets are taken for transmission at packet boundaries. A TLP that has started is finished before any other packet starts, and a DLLP never enters a TLP. Among the packets that can be taken at one boundary the order is Ack or Nak, then InitFC or UpdateFC, then a replayed TLP, then a new TLP. A flow control DLLP that has been passed over once goes ahead of the next Ack or Nak, so neither class starves. UpdateFC-P and UpdateFC-NP take turns. Positions within one beat carry no order, because the LPHY and the partner take a beat whole.
 
-The following table gives the longest wait of each DLLP. A wait is the number of cycles with ``lphy_tx_ready_i`` high after the cycle of the starting event, up to and including the cycle in which the LPHY takes the beat that carries the start of the DLLP. The LPHY takes a beat only in such a cycle, so each bound also holds when only the cycles in which a beat is taken are counted. The end of a received TLP is the receive beat that carries its end marker. A Nak is owed for a TLP with a bad LCRC or receive-error flag, or with a sequence number ahead of NEXT_RCV_SEQ, while NAK_SCHEDULED is clear. Credits are returned by the pop or last payload read of the Receive Buffers, section 6. The bounds hold in DL_Active outside containment, at any TLP load in both directions up to full load.
+The following table gives the longest wait of each DLLP. A wait is the number of cycles with ``lphy_tx_ready_i`` high after the cycle of the starting event, up to and including the cycle in which the LPHY takes the beat that carries the start of the DLLP. The LPHY takes a beat only in such a cycle, so each bound also holds when only the cycles in which a beat is taken are counted. The end of a received TLP is the receive beat that carries its end marker. A Nak is owed for a TLP with a bad LCRC or receive-error flag, or with a sequence number ahead of NEXT_RCV_SEQ, while NAK_SCHEDULED is clear. Credits are returned by the pop or last payload read of the Receive Buffers, section 6. The bounds hold in DL_Active outside containment and were derived for full TLP load in both directions.
 
 =============================================  ========================================  ==========================================
 Starting event                                 DLLP                                      Bound, ready cycles
@@ -268,7 +268,7 @@ Return of P or NP credits                      UpdateFC of that type with those 
 UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type            ``UPDFC_INTERVAL`` + 145
 =============================================  ========================================  ==========================================
 
-The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An offered Ack or Nak can wait for an earlier one in its one-entry slot, which is taken into the packer within 47 ready cycles. An owed UpdateFC can wait for the flow control DLLP in its slot and for one of the other type, each taken within 47 ready cycles. Once offered, a DLLP reaches the LPHY within 52 ready cycles. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
+The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
 
 The ports do not show when a DLLP falls due, so the order can be checked there only through these bounds. A TLP start, new or replayed, and a flow control DLLP can be taken in a beat after the receive beat that makes an Ack or Nak owed and before the beat that carries it, and an UpdateFC can be taken in a beat ahead of an owed Ack or Nak. Such an order is a violation only when the Ack, Nak or UpdateFC that was passed arrives later than its bound. Within a beat the packets can stand in any order of position.
 
