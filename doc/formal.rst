@@ -557,6 +557,8 @@ ctm_flush      ctm.sby,       Containment sequencer,      smtbmc, Yices       Un
                flush          settle 4, 3-bit counters                        (induction 2)
 =============  =============  ==========================  ==================  ================  ======  ===========
 
+``make formal`` also runs the equivalence proof of mutant row m44 last (``formal-mutants``, Verification, section 7.3). Its job ``pack_m44`` holds the transmit packer and a copy with the row applied on the same inputs from reset and proves by induction that their outputs and next register values are equal in every reachable state (smtbmc with Bitwuzla, unbounded, induction 1, 50 s in its own run). A failure or an undecided result fails the target.
+
 ``make formal`` took 181 seconds in all, with the simulator builds taken
 from the compiler cache. With the cache off, the harness simulations alone
 took 249 seconds, beside four proofs run for a check, so a first run stays

@@ -361,7 +361,7 @@ The module ``test_tl_unsupported`` also holds ``unsupported_message_reserved_rou
 7.3 Waivers
 -----------
 
-Row m44 is waived because it is equivalent to the design. It forces the end flag of a new TLP's beat in the transmit packer, and ``test_dl_tx_random_traffic`` passed with it. A beat that does not end its TLP carries a whole beat, so the forced end can count only where the write position is 0, in a region that the fill does not reach and that holds no end, where one more end still fits. ``make formal-mutants`` proves this with SymbiYosys (smtbmc with Bitwuzla). Its job ``pack_m44`` holds the packer and a copy with the row applied on the same inputs from reset, ties every register of the copy to the original's, and proves by one-step induction that every output and the next value of every register are equal in each reachable state. The lemmas that make the proof inductive are that the fill is the distance from the read region to the write pointer and that a region the fill does not reach holds no start or end. The job passed in 50 s. The same job fails on a copy that forces the end flag to 0 instead, with a difference three cycles after reset in bounded checking. The job reads the row from the table and counts the registers it ties, so it stops when the row's line or the packer's registers change. It is not part of ``make formal``, so CI does not run it. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
+Row m44 is waived because it is equivalent to the design. It forces the end flag of a new TLP's beat in the transmit packer, and ``test_dl_tx_random_traffic`` passed with it. A beat that does not end its TLP carries a whole beat, so the forced end can count only where the write position is 0, in a region that the fill does not reach and that holds no end, where one more end still fits. ``make formal-mutants`` proves this with SymbiYosys (smtbmc with Bitwuzla). Its job ``pack_m44`` holds the packer and a copy with the row applied on the same inputs from reset, ties every register of the copy to the original's, and proves by one-step induction that every output and the next value of every register are equal in each reachable state. The lemmas that make the proof inductive are that the fill is the distance from the read region to the write pointer and that a region the fill does not reach holds no start or end. The job passed in 50 s. The same job fails on a copy that forces the end flag to 0 instead, with a difference three cycles after reset in bounded checking. The job reads the row from the table and counts the registers it ties, so it stops when the row's line or the packer's registers change. ``make formal`` runs it after the other proofs, so CI runs it too. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
 
 7.4 Results
 -----------

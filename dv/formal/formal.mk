@@ -34,8 +34,8 @@ FORMAL_NARROW := $(FORMAL_BUILD_DIR)/narrow/frp_pkg.sv
 FORMAL_SIZES  := REPLAY_BYTES=1024 REPLAY_TLPS=16 TAGS=4 M_WR_OUT=4 STAMP_W=6
 
 # Proofs that a mutant of the table equals the design. Each reads a copy of
-# the row's file with the row applied and the module renamed. They run by
-# hand (make formal-mutants) and are not part of make formal.
+# the row's file with the row applied and the module renamed. make formal
+# runs them last, since a waiver of the mutant table rests on them.
 FORMAL_MUTANT_JOBS := pack_m44:pack_m44:
 FORMAL_MUTANT_DIR  := $(FORMAL_BUILD_DIR)/mutant
 FORMAL_MUTANT_LIMIT := 1800
@@ -53,6 +53,7 @@ formal:
 	@status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory formal-proof || status=1; \
 	$(MAKE) --no-print-directory formal-sim || status=1; \
+	$(MAKE) --no-print-directory formal-mutants || status=1; \
 	echo "formal: $$(( $$(date +%s) - start )) s in all"; \
 	exit $$status
 
