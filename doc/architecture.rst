@@ -184,4 +184,4 @@ While the link stays up every TLP accepted from either side is delivered exactly
 10 Departures from the Requirements
 ===================================
 
-The AXI slave data width is 1024 bits, not 256, because a 256-bit slave at 360 MHz carries 11.5 GB/s, less than half of the outbound posted-write rate of about 27 GB/s that the throughput target needs. The completion ring is 32 KiB so that 256 reads of one full beat each can be in flight. The data link feature exchange and scaled flow control are not implemented, and the advertised credits fit the unscaled fields.
+The AXI slave data width is 1024 bits, not 256, because a 256-bit slave at 360 MHz carries 11.5 GB/s, less than half of the outbound posted-write rate of about 27 GB/s that the throughput target needs. The completion ring is 32 KiB so that 256 reads of one full beat each can be in flight. The data link feature exchange and scaled flow control are not implemented, and the advertised credits fit the unscaled fields. The transmit data link sends Acks and Naks ahead of flow control DLLPs, but a flow control DLLP that has been passed over once goes ahead of the next Ack or Nak, so that a steady stream of Acks cannot hold back the UpdateFCs (Interface Specification, section 4.4).

@@ -255,9 +255,9 @@ A Nak names NEXT_RCV_SEQ-1 and sets NAK_SCHEDULED, which clears when the next TL
 
 Sequence numbers start at 0 in every DL_Active period. Every TLP is kept in the 32 KiB replay buffer until acknowledged, and the buffer holds up to 1,024 TLPs. A Nak, or the replay timer expiring after ``REPLAY_TIMEOUT`` cycles without an Ack that purges, starts a replay of every unacknowledged TLP in order, and new TLPs wait until it ends. A Nak that arrives during a replay purges what it acknowledges, and the replay restarts from the oldest remaining TLP at the next TLP boundary. The fourth replay without an intervening purge requests a retrain and is a correctable error. Only an Ack or Nak that purges resets REPLAY_NUM and restarts the replay timer. The timer is held while a replay is in progress and while ``lphy_recovery_i`` is high, and a ``REPLAY_TIMEOUT`` of 0 disables it. The protocol models of the model-checking document let the timer expire during a replay as well, so their proofs cover this narrower behaviour. The remaining Ack, Nak and replay rules are those of that document, section 3.
 
-Packets are taken for transmission at packet boundaries. A TLP that has started is finished before any other packet starts, and a DLLP never enters a TLP. Among the packets that can be taken at one boundary the order is Ack or Nak, then InitFC or UpdateFC, then a replayed TLP, then a new TLP. A flow control DLLP that has been passed over once goes ahead of the next Ack or Nak, so neither class starves. UpdateFC-P and UpdateFC-NP take turns. Positions within one beat carry no order, because the LPHY and the partner take a beat whole.
+Packets are taken for transmission at packet boundaries. A TLP that has started is finished before any other packet starts, and a DLLP never enters a TLP. Among the packets that can be taken at one boundary the order is Ack or Nak, then InitFC or UpdateFC, then a replayed TLP, then a new TLP. A flow control DLLP that has been passed over once goes ahead of the next Ack or Nak, so neither class starves. UpdateFC-P and UpdateFC-NP take turns. The position of a DLLP within one beat carries no order against the other packets of that beat, because the LPHY and the partner take a beat whole. TLPs leave in sequence order, by DW position within a beat and from beat to beat.
 
-The following table gives the longest wait of each DLLP. A wait is the number of cycles with ``lphy_tx_ready_i`` high after the cycle of the starting event, up to and including the cycle in which the LPHY takes the beat that carries the start of the DLLP. The LPHY takes a beat only in such a cycle, so each bound also holds when only the cycles in which a beat is taken are counted. The end of a received TLP is the receive beat that carries its end marker. A Nak is owed for a TLP with a bad LCRC or receive-error flag, or with a sequence number ahead of NEXT_RCV_SEQ, while NAK_SCHEDULED is clear. Credits are returned by the pop or last payload read of the Receive Buffers, section 6. The bounds hold in DL_Active outside containment and were derived for full TLP load in both directions.
+The following table gives the longest wait of each DLLP. A wait is the number of cycles with ``lphy_tx_ready_i`` high after the cycle of the starting event, up to and including the cycle in which the LPHY takes the beat that carries the start of the DLLP. The LPHY takes a beat only in such a cycle, so each bound also holds when only the cycles in which a beat is taken are counted. The end of a received TLP is the receive beat that carries its end marker. A Nak is owed for a TLP with a bad LCRC or receive-error flag, or with a sequence number ahead of NEXT_RCV_SEQ, while NAK_SCHEDULED is clear. Credits are returned by the pop or last payload read of the Receive Buffers, section 6, which the ports do not show. The credits of a posted TLP are returned before its last data beat on the AXI master, so the third bound also holds from that beat. The bounds hold in DL_Active outside containment and were derived for full TLP load in both directions.
 
 =============================================  ========================================  ==========================================
 Starting event                                 DLLP                                      Bound, ready cycles
@@ -265,12 +265,13 @@ Starting event                                 DLLP                             
 End of an accepted TLP                         Ack or Nak naming it or a later TLP       The larger of ``ACK_LATENCY`` + 58 and 104
 End of a TLP for which a Nak is owed           Nak                                       104
 Return of P or NP credits                      UpdateFC of that type with those credits  147
-UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type            ``UPDFC_INTERVAL`` + 145
+UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type            ``UPDFC_INTERVAL`` + 145, for an interval
+                                                                                         of 1 or more
 =============================================  ========================================  ==========================================
 
-The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
+The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer, counted from and including the cycle of the offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles, again counted from the cycle of its offer. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The replay reader was not shown to offer a started TLP in consecutive cycles, so during a replay the bounds rest on that assumption. An ``UPDFC_INTERVAL`` of 0 stops the timed UpdateFCs, and then only the third bound applies. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
 
-The ports do not show when a DLLP falls due, so the order can be checked there only through these bounds. A TLP start, new or replayed, and a flow control DLLP can be taken in a beat after the receive beat that makes an Ack or Nak owed and before the beat that carries it, and an UpdateFC can be taken in a beat ahead of an owed Ack or Nak. Such an order is a violation only when the Ack, Nak or UpdateFC that was passed arrives later than its bound. Within a beat the packets can stand in any order of position.
+The ports do not show when a DLLP falls due, so the order can be checked there only through these bounds. A TLP start, new or replayed, and a flow control DLLP can be taken in a beat after the receive beat that makes an Ack or Nak owed and before the beat that carries it, and an UpdateFC can be taken in a beat ahead of an owed Ack or Nak. Such an order is a violation only when the Ack, Nak or UpdateFC that was passed arrives later than its bound. Within a beat the DLLPs can stand at any position, and the TLPs stand in sequence order.
 
 A TLP that has been sent and not acknowledged when the link goes down may or may not have reached the partner, so it is discarded and is never sent again after the link returns. Every TLP discarded with the link is counted in the outbound field of ``DISCARD_COUNT`` (register map document, section 3.7).
 

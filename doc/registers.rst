@@ -301,15 +301,14 @@ link-disable counts two. No register field shows the escalation step, and
 first expiry.
 
 ``UPDFC_INTERVAL`` bounds the gap between two UpdateFCs of one type (P or NP)
-at the LPHY transmit interface while DL_Up is high and no TLP is sent or
-received. The transmit data link appends one DLLP to a beat per cycle, and
+at the LPHY transmit interface while DL_Up is high, no TLP is sent or
+received and the LPHY is ready in every cycle. The transmit data link appends one DLLP to a beat per cycle, and
 UpdateFC-P and UpdateFC-NP share it, so one type can repeat at most every
 second cycle. The longest gap is therefore the larger of ``UPDFC_INTERVAL``
 and 2 cycles, and a value of 1 acts as 2. A value of 0 stops the timed
-UpdateFCs, and UpdateFCs are then sent only when credits are returned. Under traffic an
-UpdateFC can also wait for one Ack or Nak, for the end of the TLP being sent
-and for the beats queued ahead of it (at most 20), so the gap can exceed the
-bound by that wait.
+UpdateFCs, and UpdateFCs are then sent only when credits are returned. Under traffic the
+gap is at most ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready
+(Interface Specification, section 4.4).
 
 5. Address Windows
 ==================
