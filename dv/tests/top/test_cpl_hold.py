@@ -4,7 +4,7 @@
 
 import cocotb
 from cocotb.handle import Force, Release
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from frp_env.tb import EP_BAR32
 from frp_model import tlp as tlpmod
@@ -130,6 +130,11 @@ async def hold_intake(tb):
     dut = tb.dut
     assert int(dut.u_rx_buf.cq_count.value) == 0, "completions queued at the start of the hold"
     await RisingEdge(dut.clk_i)
+
+    # A force or release takes effect at once, so it is applied between
+    # edges. At a rising edge the registers would see the new value while
+    # the assertions sample the old one.
+    await FallingEdge(dut.clk_i)
     dut.cq_valid.value = Force(0)
     dut.cq_ready.value = Force(0)
     await RisingEdge(dut.clk_i)
@@ -140,6 +145,7 @@ async def hold_intake(tb):
 async def release_intake(tb):
     dut = tb.dut
     await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
     dut.cq_valid.value = Release()
     dut.cq_ready.value = Release()
 
