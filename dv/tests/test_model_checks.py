@@ -102,10 +102,17 @@ def test_receive_credits_overflow():
 # Containment bound
 # =============================================================================
 
-def test_bound_starts_at_later_of_link_and_b():
+def test_bound_starts_at_latest_of_link_and_b():
     assert containment.bound_start(100) == 100
     assert containment.bound_start(100, 90) == 100
     assert containment.bound_start(100, 130) == 130
+
+
+def test_bound_starts_at_last_r_beat():
+    assert containment.bound_start(100, None, 5020) == 5020
+    assert containment.bound_start(100, 130, 120) == 130
+    assert containment.bound_start(100, 90, 95) == 100
+    assert containment.bound_start(100, 4000, 5020) == 5020
 
 
 def test_owed_beats_count_writes_before_t0_only():
@@ -127,7 +134,36 @@ def test_owed_beats_ignore_w_ahead_of_its_address():
 def test_deadline_adds_owed_beats():
     end = containment.END_MAX_CYCLES
     assert containment.end_deadline(100) == 100 + end
-    assert containment.end_deadline(100, 130, 17) == 130 + end + 17
+    assert containment.end_deadline(containment.bound_start(100, 130), 17) == 130 + end + 17
+
+
+def test_deadline_adds_late_term():
+    end = containment.END_MAX_CYCLES
+    t0 = containment.bound_start(100, 130, 5020)
+    late = containment.late_term([(5000, 256, False), (5022, 4, False), (5022, 64, True)], t0)
+    assert late == 64 + containment.LATE_CYCLES_64K
+    assert containment.end_deadline(t0, 3, late) == 5020 + end + 3 + 76
+    # the worst case of the Interface Specification, section 9
+    assert containment.end_deadline(0, containment.OWED_MAX_BEATS,
+                                    containment.LATE_MAX_CYCLES) == 2316
+
+
+def test_w_offer_gaps_follow_open_cycles():
+    def low(*cycles):
+        return lambda cycle: cycle not in cycles
+
+    # a write taken before containment owes from the next cycle
+    assert containment.w_offer_gaps([(10, 2, False)], [], low(11, 12), 11, 14) == [11, 12]
+    # taken in open cycle 20, first beat due in 23
+    writes = [(20, 2, True)]
+    assert containment.w_offer_gaps(writes, [], low(21, 22), 20, 24) == []
+    assert containment.w_offer_gaps(writes, [], low(21, 22, 23), 20, 24) == [23]
+    assert containment.w_offer_gaps(writes, [23], low(24), 20, 26) == [24]
+    # an older write still owing takes no grace from a newer one
+    writes = [(10, 1, False), (20, 1, True)]
+    assert containment.w_offer_gaps(writes, [], low(21), 20, 22) == [21]
+    # nothing owed, no gap
+    assert containment.w_offer_gaps([(10, 1, False)], [11], low(12, 13), 12, 13) == []
 
 
 def test_late_term_takes_last_open_cycle():

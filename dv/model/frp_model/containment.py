@@ -97,13 +97,14 @@ class ContainmentModel:
         return Step(self.active, clear, clash)
 
 
-def bound_start(link_low_cycle, last_write_b_cycle=None):
-    """T0, the later of the first cycle with LinkUp sampled low in a
-    containment and the B of the last inbound write issued on the AXI master.
+def bound_start(link_low_cycle, last_write_b_cycle=None, last_read_r_cycle=None):
+    """T0, the latest of the first cycle with LinkUp sampled low in a
+    containment, the B of the last inbound write issued on the AXI master and
+    the last R beat taken of the last inbound read issued there. A cycle
+    given as None did not occur in the containment.
     """
-    if last_write_b_cycle is None:
-        return link_low_cycle
-    return max(link_low_cycle, last_write_b_cycle)
+    return max(cycle for cycle in (link_low_cycle, last_write_b_cycle, last_read_r_cycle)
+               if cycle is not None)
 
 
 def owed_w_beats(writes, w_beats, t0):
@@ -119,14 +120,16 @@ def owed_w_beats(writes, w_beats, t0):
     return max(0, accepted - taken)
 
 
-def end_deadline(link_low_cycle, last_write_b_cycle=None, owed_beats=0):
-    """Last cycle in which containment may still be active.
+def end_deadline(t0, owed_beats=0, late_cycles=0):
+    """Latest first cycle with contain_o low that the bound allows.
 
-    The bound counts from T0 and adds one cycle for each W beat owed at T0.
-    It holds while the fabric takes every R and B beat and offers the owed W
-    beats without gaps, whatever addresses it offers on the AXI slave.
+    The bound counts from T0 (bound_start), adds one cycle for each W beat
+    owed at T0 (owed_w_beats) and the late term of the requests of the last
+    open cycle in or after T0 (late_term). It holds with AUTO_RESTART set, no
+    release clash, every R and B beat taken on the AXI slave and the W offer
+    of w_offer_gaps kept, whatever addresses the fabric offers.
     """
-    return bound_start(link_low_cycle, last_write_b_cycle) + END_MAX_CYCLES + owed_beats
+    return t0 + END_MAX_CYCLES + owed_beats + late_cycles
 
 
 def late_term(handshakes, t0):
@@ -148,3 +151,39 @@ def late_term(handshakes, t0):
 def crosses_64k(address, beats, size):
     """An INCR burst that runs over a 64 KiB boundary."""
     return address >> 16 != (address + (beats << size) - 1) >> 16
+
+
+def w_offer_gaps(writes, w_beats, wvalid, first, last):
+    """Cycles from first to last that break the W offer of the bound.
+
+    writes holds (AW cycle, beats, open) of every write in acceptance order,
+    open telling whether its AW was taken in an open cycle of a containment,
+    w_beats the cycle of every W handshake and wvalid(cycle) the WVALID
+    level. A cycle is a gap when WVALID is low while beats are owed, unless
+    the oldest write still owing was taken in an open cycle O and the cycle
+    is O + 2 or earlier.
+    """
+    w_sorted = sorted(w_beats)
+    gaps = []
+    taken = 0
+    accepted = 0
+    index = 0
+    for cycle in range(first, last + 1):
+        while taken < len(w_sorted) and w_sorted[taken] < cycle:
+            taken += 1
+        while index < len(writes) and writes[index][0] < cycle:
+            accepted += writes[index][1]
+            index += 1
+        if wvalid(cycle) or accepted <= taken:
+            continue
+
+        # oldest write with beats still owed
+        covered = 0
+        for aw_cycle, beats, open_cycle in writes[:index]:
+            covered += beats
+            if covered > taken:
+                break
+        if open_cycle and cycle <= aw_cycle + OPEN_FIRST_W - 1:
+            continue
+        gaps.append(cycle)
+    return gaps
