@@ -137,12 +137,13 @@ class LateBurst:
         assert not bound.ready_low and not bound.w_gaps, \
             f"testbench: ready low in {bound.ready_low[:3]}, WVALID gaps in {bound.w_gaps[:3]} after T0"
         late = containment.late_term(self.handshakes(rise, fall - 1), bound.t0)
+        assert late == bound.late, \
+            f"late term {late} from the requests sent, {bound.late} from the pin monitor"
         index = len(self.writes) - 1
         taken, ident, _ = ids.aw[index]
         burst_b = [b for b in ids.b if b[1] == ident and b[0] >= taken]
         await tb.bring_up(limit=60_000)
-        return Round(offset, rise, fall, bound.t0, bound.owed, late,
-                     bound.t0 + containment.END_MAX_CYCLES + bound.owed + late, taken, burst_b)
+        return Round(offset, rise, fall, bound.t0, bound.owed, late, bound.deadline, taken, burst_b)
 
 
 @cocotb.test()

@@ -233,7 +233,8 @@ async def owed_through_containment(dut, seed, trigger, held_b, shapes=WRITE_SHAP
     bound = run.bound
     name = f"containment_end_owed_{trigger.__name__}" + ("_held_b" if held_b else "")
     tb.log.info("W gaps stopped at testbench cycle %s", dribble.stop_cycle)
-    tb.log.info("T0 %d from LinkUp low %d and inbound B %s", bound.t0, bound.link_low, bound.last_b)
+    tb.log.info("T0 %d from LinkUp low %d, inbound B %s and inbound R %s", bound.t0, bound.link_low,
+                bound.last_b, bound.last_r)
     check_offer(ids, run)
     assert bound.owed > 0, f"no W beat owed at T0 (cycle {bound.t0}), so the second term is not exercised"
     if gaps_after_t0:

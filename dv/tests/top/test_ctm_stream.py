@@ -44,6 +44,7 @@ class Levels:
     dl_up: int
     link_up: int
     ready: int
+    open: int
 
 
 class SlaveIds:
@@ -64,6 +65,8 @@ class SlaveIds:
         self.b = []
         self.r = []
         self.m_b = []
+        self.m_r = []
+        self.requests = []
         self.r_beats = collections.Counter()
         self.cycles = {}
         cocotb.start_soon(self._run())
@@ -82,13 +85,22 @@ class SlaveIds:
             wvalid = int(dut.s_axi_wvalid.value)
             bready = int(dut.s_axi_bready.value)
             rready = int(dut.s_axi_rready.value)
-            self.cycles[cycle] = Levels(awvalid, arvalid, wvalid, int(dut.contain_o.value),
+            awready = int(dut.s_axi_awready.value)
+            arready = int(dut.s_axi_arready.value)
+            contain = int(dut.contain_o.value)
+            self.cycles[cycle] = Levels(awvalid, arvalid, wvalid, contain,
                                         int(dut.dl_up_o.value), int(dut.lphy_link_up_i.value),
-                                        bready & rready)
-            if awvalid and int(dut.s_axi_awready.value):
-                self.aw.append((cycle, int(dut.s_axi_awid.value), int(dut.s_axi_awlen.value) + 1))
-            if arvalid and int(dut.s_axi_arready.value):
-                self.ar.append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_arlen.value) + 1))
+                                        bready & rready, contain & awready & arready)
+            if awvalid and awready:
+                beats = int(dut.s_axi_awlen.value) + 1
+                self.aw.append((cycle, int(dut.s_axi_awid.value), beats))
+                self.requests.append((cycle, beats, containment.crosses_64k(
+                    int(dut.s_axi_awaddr.value), beats, int(dut.s_axi_awsize.value))))
+            if arvalid and arready:
+                beats = int(dut.s_axi_arlen.value) + 1
+                self.ar.append((cycle, int(dut.s_axi_arid.value), beats))
+                self.requests.append((cycle, beats, containment.crosses_64k(
+                    int(dut.s_axi_araddr.value), beats, int(dut.s_axi_arsize.value))))
             if wvalid and int(dut.s_axi_wready.value):
                 self.w.append(cycle)
             if int(dut.s_axi_bvalid.value) and bready:
@@ -100,6 +112,8 @@ class SlaveIds:
                     self.r.append((cycle, ident, int(dut.s_axi_rresp.value), self.r_beats.pop(ident)))
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 self.m_b.append(cycle)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                self.m_r.append(cycle)
 
     def level(self, cycle, name):
         levels = self.cycles.get(cycle)
@@ -155,8 +169,10 @@ class Bound:
     fall: int
     link_low: int
     last_b: int
+    last_r: int
     t0: int
     owed: int
+    late: int
     deadline: int
     w_gaps: list
     ready_low: list
@@ -182,35 +198,34 @@ def link_low_in(ids, rise, last):
     return next((c for c in range(rise, last + 1) if ids.level(c, "link_up") == 0), None)
 
 
+def last_in(cycles, rise, fall):
+    """Last cycle of a handshake list inside the containment, or None."""
+    return max((c for c in cycles if rise <= c < fall), default=None)
+
+
 def containment_bound(ids, rise, fall):
-    """T0, the W beats owed at T0 and the deadline, from the pins alone."""
+    """T0, the W beats owed at T0, the late term and the deadline, from the pins alone."""
     link_low = link_low_in(ids, rise, fall - 1)
     assert link_low is not None, f"containment {rise} to {fall} ended without LinkUp sampled low"
-    last_b = ids.m_b[-1] if ids.m_b and ids.m_b[-1] <= fall else None
-    t0 = containment.bound_start(link_low, last_b)
+    last_b = last_in(ids.m_b, rise, fall)
+    last_r = last_in(ids.m_r, rise, fall)
+    t0 = containment.bound_start(link_low, last_b, last_r)
     writes = [(cycle, beats) for cycle, _, beats in ids.aw]
     owed = containment.owed_w_beats(writes, ids.w, t0)
+    late = containment.late_term([r for r in ids.requests if rise <= r[0] < fall], t0)
     late_bursts = [beats for cycle, _, beats in ids.aw + ids.ar if t0 <= cycle < fall]
     longest_late = max(late_bursts, default=0)
-    deadline = containment.end_deadline(link_low, last_b, owed)
+    deadline = containment.end_deadline(t0, owed, late)
 
-    # the conditions of the bound: W beats of accepted writes without gaps,
-    # and every R and B beat taken, from T0 to the end
-    gaps = []
-    accepted = sum(beats for cycle, beats in writes if cycle < t0)
-    taken = sum(1 for cycle in ids.w if cycle < t0)
-    aw_at = collections.Counter()
-    for cycle, beats in writes:
-        aw_at[cycle] += beats
-    w_at = collections.Counter(ids.w)
-    for cycle in range(t0, fall):
-        if accepted > taken and not ids.level(cycle, "wvalid"):
-            gaps.append(cycle)
-        accepted += aw_at[cycle]
-        taken += w_at[cycle]
+    # the conditions of the bound: the W offer, and every R and B beat
+    # taken, from T0 to the end
+    offered = [(cycle, beats, ids.level(cycle, "open") == 1) for cycle, _, beats in ids.aw]
+    gaps = containment.w_offer_gaps(offered, ids.w, lambda c: ids.level(c, "wvalid") == 1,
+                                    t0, fall - 1)
     ready_low = [c for c in range(t0, fall) if not ids.level(c, "ready")]
-    late = [beats for cycle, beats in writes if t0 <= cycle < fall]
-    return Bound(rise, fall, link_low, last_b, t0, owed, deadline, gaps, ready_low, late, longest_late)
+    late_writes = [beats for cycle, beats in writes if t0 <= cycle < fall]
+    return Bound(rise, fall, link_low, last_b, last_r, t0, owed, late, deadline, gaps, ready_low,
+                 late_writes, longest_late)
 
 
 def check_bound(tb, bound, name):
@@ -223,17 +238,18 @@ def check_bound(tb, bound, name):
         f"first {bound.w_gaps[0]}"
     assert bound.owed <= containment.OWED_MAX_BEATS, \
         f"{bound.owed} W beats owed at T0, more than {containment.OWED_MAX_BEATS}"
-    allowed = containment.END_MAX_CYCLES + bound.owed
-    tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, T0 %d, %d W beats owed, "
-                "end %d cycles after T0, bound %d, writes of %s beats accepted after T0, "
-                "longest burst after T0 %d beats",
-                bound.rise, bound.fall, bound.link_low, bound.last_b, bound.t0, bound.owed,
-                bound.fall - bound.t0, allowed, bound.late_beats, bound.longest_late)
+    allowed = bound.deadline - bound.t0
+    tb.log.info("containment %d to %d, LinkUp low %d, last inbound B %s, last inbound R %s, T0 %d, "
+                "%d W beats owed, L %d, end %d cycles after T0, bound %d, writes of %s beats "
+                "accepted after T0, longest burst after T0 %d beats",
+                bound.rise, bound.fall, bound.link_low, bound.last_b, bound.last_r, bound.t0,
+                bound.owed, bound.late, bound.fall - bound.t0, allowed, bound.late_beats,
+                bound.longest_late)
     record(tb, name, bound.fall - bound.t0, "cycles", f"<= {allowed}")
     assert bound.fall <= bound.deadline, \
         f"containment ended {bound.fall - bound.t0} cycles after T0 (cycle {bound.t0}), " \
-        f"bound {allowed} with {bound.owed} W beats owed, longest burst after T0 " \
-        f"{bound.longest_late} beats"
+        f"bound {allowed} with {bound.owed} W beats owed and L {bound.late}, longest burst " \
+        f"after T0 {bound.longest_late} beats"
 
 
 def response_deadline(bound):
