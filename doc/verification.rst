@@ -81,7 +81,7 @@ The partner and the LPHY packer and unpacker are also run back to back in Python
 2.3 Reference Model
 -------------------
 
-The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 cycles from T0). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
+The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 + W + L cycles from T0, at most 2,316, with T0 the latest of the first cycle with LinkUp sampled low, the last inbound B and the last inbound R beat of the containment). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
 
 The DLLP schedule model (``frp_model.dl_transmit``) gives the Acks, Naks and UpdateFCs that the block owes on the LPHY transmit interface, from what the ports show. It applies the receive rules of the Interface Specification (4.3) to every TLP at the receive beat that carries its end, with NEXT_RCV_SEQ and NAK_SCHEDULED, and counts the waits of section 4.4 in cycles with ``lphy_tx_ready_i`` high. The following table gives what it owes and checks.
 
@@ -549,6 +549,8 @@ Error status, mask, severity and counters        Interface Specification 8,    `
                                                  Register Map 6                ``err_status_clear_strobes``
 Containment: block, answer, drain, restart       Interface Specification 9     ``ctm_malformed_auto_restart``, ``ctm_manual_release``,
                                                                                ``issued_writes_fatal_error_1``, ``ctm_owed_surprise_down``
+Containment end within 1,024 + W + L of T0,      Interface Specification 9     ``ctm_stream_*``, ``ctm_owed_*``, ``ctm_late_burst_after_t0``,
+T0 from LinkUp, inbound B and inbound R                                        ``ctm_read_held_r``
 Containment retrigger and release meeting        Interface Specification 11,   ``ctm_release_meets_fatal_error``
                                                  Register Map 3.6
 DISCARD_COUNT                                    Interface Specification 4.4,  ``discard_at_dl_up_fall``, ``discard_in_containment``,
@@ -623,3 +625,5 @@ The following weaknesses were found while tracing.
 * A priority fault that keeps every DLLP within its bound cannot be seen at the ports. With outbound writes issued one at a time, probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak) pass ``dllp_order_full_rate`` and ``dllp_order_backpressure``, and only ``dllp_order_tlp_stream`` fails on that fault.
 * The DLLP order tests never make the block replay, because the partner corrupts none of its TLPs, so the rule that new TLPs wait for the end of a replay is not exercised by them.
 * The memory model's default queues noted in section 9.2 limit every existing test that holds B or R on the AXI master to five transactions there, so no existing test fills the outstanding write or read limits of the block under a held response.
+* The containment bound tests check the release clash condition of the Interface Specification (9) only by writing no release, because the ports do not show the trigger cycle. ``ctm_read_held_r`` holds one read of four R beats per round, so the back-pressure of ``m_axi_rready`` with four undiscarded beats is not reached, and no bound test has an inbound B and R that both fall after LinkUp low in one containment.
+* ``ctm_issued_writes_whole_a`` to ``_c`` check that containment does not end before the last inbound B. They issue no inbound reads, so they have no R counterpart.

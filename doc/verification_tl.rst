@@ -323,7 +323,7 @@ Test                                        Checks                              
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py``, ``dv/tests/top/test_ctm_owed.py`` and ``dv/tests/top/test_ctm_late.py``.
+The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py``, ``dv/tests/top/test_ctm_owed.py``, ``dv/tests/top/test_ctm_late.py`` and ``dv/tests/top/test_ctm_read_held.py``.
 
 ===============================  ==================================================================  ===========================
 Test                             Checks                                                              Covers
@@ -375,13 +375,22 @@ Test                             Checks                                         
                                  containment in O + 264, every request gets exactly one response,
                                  SLVERR and after its last W beat, and at least one burst must be
                                  taken in or after T0 during containment
+``ctm_read_held_r``              Three containments by a LinkUp loss in DL_Active one cycle after    Interface Specification 9
+                                 the AR of a 512-byte inbound read, with ``m_axi_rvalid`` held for
+                                 3,000, 4,000 and 5,000 cycles from the rise of ``contain_o``. No R
+                                 beat may be taken while held, every R beat owed must be taken
+                                 before the end, the last one must set T0, more than 1,024 cycles
+                                 after LinkUp low, and containment must end within 1,024 cycles of
+                                 it. After each restart no completion for the read may reach the
+                                 partner and no TLP may be sent on the link, and checked writes and
+                                 reads both ways follow the last round
 ===============================  ==================================================================  ===========================
 
-Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the later of the first cycle of containment in which ``lphy_link_up_i`` is sampled low and the cycle of the last B handshake on the AXI master. The W beats owed at T0 are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. The end must come within 1,024 cycles of T0 plus one cycle for each owed beat, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound: ``s_axi_bready`` and ``s_axi_rready`` high and WVALID high whenever an accepted write still owes a beat, from T0 to the end. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
+Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the latest of the first cycle of containment in which ``lphy_link_up_i`` is sampled low, the last cycle of containment with a B handshake on the AXI master and the last cycle of containment with an R handshake on the AXI master. The W beats owed at T0 (W) are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. L is taken from the AW and AR handshakes of the containment as given below. The first cycle with ``contain_o`` low must come no later than T0 + 1,024 + W + L, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound from T0 to the end: ``s_axi_bready`` and ``s_axi_rready`` high, and WVALID high in every cycle in which an accepted write owes a beat. A cycle with WVALID low is allowed only while the oldest write still owing was taken in an open cycle O (``contain_o``, ``s_axi_awready`` and ``s_axi_arready`` high) and the cycle is O + 2 or earlier. This is the W offer condition of the Interface Specification (9) exactly, so a legal run cannot fail it. AUTO_RESTART is left at its reset value and no release is written in these tests, so the release clash condition holds. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
 
 Every read must get as many R beats as its ARLEN gives, the last with RLAST.
 
-A burst can be taken in or after T0 only while the outbound side has drained and the rest of the block has not, which lasts a few cycles after LinkUp is sampled low. ``ctm_late_burst_after_t0`` therefore keeps LinkUp high through containment (the LPHY model is given a LinkUp fall delay of 2^30 cycles), waits until ``s_axi_awready`` and ``s_axi_arready`` are both high, and then drops LinkUp itself with the late address held back by the AXI manager for a set number of cycles. L is taken from the handshakes of the containment as the Interface Specification (9) gives it, from the last cycle with an AW or AR handshake in or after T0 and the longest burst taken in it, with 12 cycles in place of 10 for a burst across 64 KiB. Every burst of the test is one aligned 4 KiB or less, so none crosses.
+A burst can be taken in or after T0 only while the outbound side has drained and the rest of the block has not, which lasts a few cycles after LinkUp is sampled low. ``ctm_late_burst_after_t0`` therefore keeps LinkUp high through containment (the LPHY model is given a LinkUp fall delay of 2^30 cycles), waits until ``s_axi_awready`` and ``s_axi_arready`` are both high, and then drops LinkUp itself with the late address held back by the AXI manager for a set number of cycles. L is taken from the AW and AR handshakes of the containment, with each burst's address, length and size read at the pins, as the Interface Specification (9) gives it, from the last cycle with an AW or AR handshake in or after T0 and the longest burst taken in it, with 12 cycles in place of 10 for a burst across 64 KiB. Every burst of the test is one aligned 4 KiB or less, so none crosses. The test also computes L from the requests it sent and fails if that differs from the figure of the pin monitor.
 
 The AXI manager makes the next AW only once the W beats of the last write are queued, and queues two W beats, so it is run with unbounded queues to offer an address on both channels every cycle while W beats are held.
 
@@ -472,10 +481,9 @@ The same with errors, share of the         ``throughput_under_errors``       85%
 error-free rate
 LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
 responses
-T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024        9 to 248 cycles with 1 or   yes
-address stream                                                               cycles plus  2 W beats owed, by pytest
-                                                                             one per      with ``-k`` only
-                                                                             owed W beat
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024 + W +  9 to 248 cycles with 1 or   yes
+address stream                                                               L cycles     2 W beats owed and L of 0,
+                                                                                          by pytest with ``-k`` only
 The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the same     185 (180 owed), 231 (226),  yes
                                                                                           200 (195) and 1,026
                                                                                           (1,021) cycles, by pytest
@@ -485,6 +493,11 @@ A 256-beat write taken in or after T0      ``ctm_late_burst_after_t0``       1,0
                                                                              cycles       owed, the burst taken in
                                                                                           T0, T0 + 1 and T0 + 1,
                                                                                           by pytest with ``-k`` only
+T0 set by the last inbound R beat, R held  ``ctm_read_held_r``               the same     4 cycles in each of three   yes
+3,000 to 5,000 cycles into containment                                                    rounds, T0 3,008 to 5,008
+                                                                                          cycles after LinkUp low,
+                                                                                          no W owed and L of 0, by
+                                                                                          pytest with ``-k`` only
 =========================================  ================================  ===========  ==========================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
@@ -494,7 +507,6 @@ The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with
 
 ``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes. ``ctm_late_burst_after_t0`` and the present check of ``containment_256_reads`` that all 256 reads are accepted and unanswered at the LinkUp loss came later still. Both were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the design with the DL_Init timeout escalation, and both pass. ``containment_256_reads`` saw all 256 reads outstanding and its last error response 455 cycles after LinkUp fell.
 
-================================  ======  =====================================================
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
 ====================================  ==========================================  ==========================================
@@ -566,3 +578,19 @@ Test                                  Outcome   Note
 The held-completion tests were written for a completion that waits in the completion queue while 2,048 or more posted TLPs pass it and retire, found by reasoning. They pass on the design before the completion stamp ageing of the receive buffers and also with it (commits 359413c and 8d752ca, which have the same RTL, where they took 44 s to 64 s each and the ``test_mps_change`` tests passed as well), so they do not show that such a wait can be reached from the ports.
 
 The under-errors figure is a ratio to the error-free rate of the same run.
+
+When the last inbound R beat was added to T0 in the Interface Specification (9), the reference model and the test helpers were brought to the new T0 and given the L term and the W offer rule of open cycles, and ``ctm_read_held_r`` was added. The containment tests and ``test_regs_ctm`` were then run on their suite seeds through the pytest entry of ``make test`` with ``-k`` on two workers, together with ``dv/tests/test_model_checks.py``, and all 72 passed. In the tests of ``test_ctm_stream.py`` and ``test_ctm_owed.py`` no R handshake of the AXI master came during containment, and their figures equal those of the earlier runs. The following table gives their outcome, as cycles from T0 to the first cycle with ``contain_o`` low against the bound.
+
+=================================  ========  ====================================================================
+Test                               Outcome   Note
+=================================  ========  ====================================================================
+``ctm_read_held_r``                pass      4 of 1,024 cycles in each round, T0 set by the last R beat 3,008,
+                                             4,008 and 5,008 cycles after LinkUp low
+``ctm_stream_*`` (three tests)     pass      248 of 1,026, 9 of 1,025 (T0 set by the held B) and 9 of 1,025
+``ctm_owed_*`` (four with a        pass      185 of 1,204, 231 of 1,250, 200 of 1,219 (T0 set by the held B)
+bound)                                       and 1,026 of 2,045
+``ctm_owed_gaps_through``          pass      5,164 cycles with WVALID low in 4,746 of them, no bound claimed
+``ctm_late_burst_after_t0``        pass      263 of 1,280 (burst before T0, 256 W owed), 264, 265 and 265 of
+                                             1,290 (L of 266), 2 and 2 of 1,024 (burst after containment)
+``test_regs_ctm`` (22 tests)       pass
+=================================  ========  ====================================================================
