@@ -225,18 +225,23 @@ module frp_link_ctrl
   // ===========================================================================
 
   logic [TIMEOUT_W-1:0] init_timer_q;
+  logic                 init_timer_last;
   logic                 init_retrained_q;
+  logic                 init_pending;
   logic                 init_done;
   logic                 init_expired;
   logic                 init_retry;
   logic                 surprise;
 
   // The first expiry of a DL_Init period asks for a retrain and reloads the
-  // timer, and the second takes the link down. An expiry in the cycle in
-  // which FC_INIT2 completes is dropped, so that the entry to DL_Active wins.
-  assign init_done = (state_q == DL_INIT2) && fi2_q && init2_sent_q && set_idle && lphy_link_up_i;
-  assign init_expired = (state_q inside {DL_INIT1, DL_INIT2}) && link_up_q && !init_done
-                      && (init_timer_q == TIMEOUT_W'(1));
+  // timer, and the second takes the link down. While the entry to DL_Active
+  // waits only for an open InitFC2 set, the timer holds at 1 and does not
+  // expire, so that the entry wins when the set ends.
+  assign init_pending = (state_q == DL_INIT2) && fi2_q && init2_sent_q && lphy_link_up_i;
+  assign init_done = init_pending && set_idle;
+  assign init_timer_last = (init_timer_q == TIMEOUT_W'(1));
+  assign init_expired = (state_q inside {DL_INIT1, DL_INIT2}) && link_up_q && !init_pending
+                      && init_timer_last;
   assign init_retry = init_expired && !init_retrained_q;
   assign init_give_up = init_expired && init_retrained_q;
   assign surprise = (state_q == DL_ACTIVE) && !link_up_q;
@@ -302,7 +307,7 @@ module frp_link_ctrl
         init_timer_q <= '0;
       end else if ((state_q == DL_INACTIVE) || init_retry) begin
         init_timer_q <= cfg_i.init_timeout;
-      end else if (init_timer_q != '0) begin
+      end else if ((init_timer_q != '0) && !(init_timer_last && init_pending)) begin
         init_timer_q <= init_timer_q - 1'b1;
       end
 
@@ -414,6 +419,10 @@ module frp_link_ctrl
   `FRP_ASSERT(a_init_retry_keeps_init,
               init_retry && !teardown |=> state_q inside {DL_INIT1, DL_INIT2})
   `FRP_ASSERT(a_init_step_in_init, init_retrained_q |-> state_q inside {DL_INIT1, DL_INIT2})
+  `FRP_ASSERT(a_init_pending_no_expiry, (state_q == DL_INIT2) && fi2_q && init2_sent_q
+              && lphy_link_up_i |-> !init_retry && !init_give_up)
+  `FRP_ASSERT(a_init_timer_holds_last,
+              init_timer_last && !init_expired && in_init_d |=> init_timer_last)
 
 `ifdef FRP_ASSERT_ON
   // Retrain pulses seen on the port in this DL_Init period
@@ -475,6 +484,8 @@ module frp_link_ctrl
   `FRP_COVER(cov_enter_active, (state_q != DL_ACTIVE) && (state_d == DL_ACTIVE))
   `FRP_COVER(cov_init_retry, init_retry && !teardown)
   `FRP_COVER(cov_init_give_up, init_give_up)
+  `FRP_COVER(cov_init_entry_held, init_pending && set_open && init_timer_last)
+  `FRP_COVER(cov_active_after_hold, init_done && init_timer_last)
   `FRP_COVER(cov_active_after_retry, init_retrained_q && (state_d == DL_ACTIVE))
   `FRP_COVER(cov_init_link_lost_after_retry, init_retrained_q && !link_up_q)
   `FRP_COVER(cov_mps_posted_256, dl_up_q && (tx_mps_q.posted == MPS_256))
