@@ -150,7 +150,7 @@ Flow control DLLPs carry HdrFC in bits [21:14] and DataFC in bits [11:0] of the 
 3.3 Link control signals
 ------------------------
 
-``lphy_link_disable_o`` is raised on each of three events: leaving reset while LinkUp is high, the second DL_Init timeout expiry of one DL_Init period, and the start of containment. Once raised it stays high until LinkUp has been sampled low, and it falls only while LinkUp is low. The LPHY must take LinkUp low while link-disable is high and may bring it up again once link-disable has fallen. Because a retrain keeps LinkUp high, link-disable is the only way for this side to restart both data link layers together.
+``lphy_link_disable_o`` is raised on each of three events: leaving reset while LinkUp is high, the second DL_Init timeout expiry of one DL_Init period, and the start of containment. Once raised it stays high while containment is active and until LinkUp has been sampled low. It falls at the first clock edge that follows an edge at which ``lphy_link_up_i`` was sampled low, provided containment is not active in the cycle between the two edges. It is therefore never released while LinkUp is high. The LPHY must take LinkUp low while link-disable is high and may bring it up again once link-disable has fallen. Because a retrain keeps LinkUp high, link-disable is the only way for this side to restart both data link layers together.
 
 ``lphy_retrain_o`` is a one-cycle pulse on each of three events: REPLAY_NUM rollover in DL_Active, a retrain request written to the control register in DL_Active, and the first DL_Init timeout expiry of a DL_Init period. ``lphy_recovery_i`` must be high while the LTSSM is in Recovery. While it is high the replay timer is held and REPLAY_NUM does not change.
 
@@ -166,11 +166,15 @@ T + 2     ``lphy_retrain_o`` falls
 2T + 1    Second expiry. ``lphy_link_disable_o`` rises and the block enters DL_Inactive
 ========  ==========================================================================================
 
-The timer runs in every cycle of DL_Init, across both FC_INIT stages, and only the entry to DL_Init and the first expiry load it. The change from FC_INIT1 to FC_INIT2, received DLLPs and ``lphy_recovery_i`` do not affect it, so ``INIT_TIMEOUT`` must be longer than the LPHY takes to retrain the link. Each load takes the value of ``INIT_TIMEOUT`` at that edge, and a value of 0 loads a timer that never expires. A partner that completes the InitFC exchange after the retrain takes the block to DL_Active, which stops the timer, and no link-disable follows.
+The timer runs in every cycle of DL_Init, across both FC_INIT stages, and only the entry to DL_Init and the first expiry load it. The change from FC_INIT1 to FC_INIT2, received DLLPs and ``lphy_recovery_i`` do not affect it. The second expiry therefore comes T cycles after the first whatever the LPHY does, and a retrain after which the InitFC exchange has not completed by then ends in link-disable. Software must set ``INIT_TIMEOUT`` longer than the longest retrain of the LPHY. The reset value of 65,536 cycles is about 182 us at 360 MHz.
+
+A load takes the value that ``INIT_TIMEOUT`` held before the load edge, so a write that lands at that edge first applies at the next load. A load of 0 gives a timer that never expires, and a later write of 0 does not affect a count already running. A partner that completes the InitFC exchange after the retrain takes the block to DL_Active, which stops the timer, and no link-disable follows.
+
+An entry to DL_Active that waits only for an InitFC2 set in progress is not lost to an expiry (section 4.1). While FI2 is set, an InitFC2 set has been sent and ``lphy_link_up_i`` is high, the timer does not expire, and once it reaches 1 it holds there. The entry then takes place when the set ends. A set held open by LPHY back-pressure holds the timer for as long as it lasts. If ``lphy_link_up_i`` is sampled low while the timer holds 1, the expiry takes place at that edge. A first expiry then pulses ``lphy_retrain_o`` and the block enters DL_Inactive at the next edge because LinkUp was lost. A second expiry raises link-disable and enters DL_Inactive at once.
 
 The escalation belongs to one DL_Init period, which ends when the block leaves DL_Init for any reason. If LinkUp is lost between the two expiries, the block returns to DL_Inactive with no error and no link-disable, and the next DL_Init starts again with a first expiry. If ``lphy_link_up_i`` was sampled low at the edge before an expiry, the expiry does not take place and the block returns to DL_Inactive with no error.
 
-If the block enters DL_Active at the edge of an expiry, the entry wins. Neither output pulses, and the expiry is not counted as an error. If containment starts at the edge of a first expiry, link-disable rises for the containment and no retrain pulse is sent.
+If the block enters DL_Active at the edge of an expiry, the entry wins. Neither output pulses, and the expiry is not counted as an error. Containment that starts in DL_Init takes the block to DL_Inactive at that edge and raises link-disable. This ends the DL_Init period and clears the timer, so no later expiry follows. If containment starts at the edge of a first expiry, no retrain pulse is sent.
 
 3.4 Transmit when DL_Up falls
 -----------------------------
@@ -185,7 +189,14 @@ The containment clear is the only other case in which ``lphy_tx_valid_o`` falls 
 4.1 States
 ----------
 
-The data link control state machine follows the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). DL_Inactive is left only on a rising edge of LinkUp. In DL_Init the block sends InitFC1 sets in FC_INIT1 and InitFC2 sets in FC_INIT2, one set (P, NP, Cpl) every ``FC_RESEND`` cycles. FC_INIT1 ends when InitFC1 or InitFC2 of all three types has been received. FC_INIT2 ends, and DL_Active begins, when an InitFC2, an UpdateFC or a TLP with a good LCRC has been received and at least one InitFC2 set has been sent. DL_Up is high only in DL_Active.
+The data link control state machine follows the PCI Express Base Specification (Data Link Layer, Data Link Control and Management State Machine). DL_Inactive is left only on a rising edge of LinkUp. In DL_Init the block sends InitFC1 sets in FC_INIT1 and InitFC2 sets in FC_INIT2, one set (P, NP, Cpl) every ``FC_RESEND`` cycles. FC_INIT1 ends when InitFC1 or InitFC2 of all three types has been received. FC_INIT2 ends, and DL_Active begins, at the first clock edge at which all of the following hold:
+
+* FI2 is set, that is an InitFC2, an UpdateFC or a TLP with a good LCRC was received in FC_INIT2 before this cycle.
+* At least one InitFC2 set has been sent in FC_INIT2 before this cycle.
+* No InitFC set is in progress, or the set in progress ends in this cycle.
+* ``lphy_link_up_i`` is high in this cycle.
+
+A set counts as sent in the cycle in which its third DLLP (Cpl) enters the transmit path, not when the LPHY takes it. A set is in progress from the cycle in which it is requested to that cycle, which is at least three cycles and longer under LPHY back-pressure. An InitFC2 set that starts before the other conditions are met therefore delays the entry until it ends, and the DL_Init timeout does not expire meanwhile (section 3.3). DL_Up is high only in DL_Active.
 
 The following table gives the rules for packets that arrive in a state that does not expect them.
 

@@ -275,7 +275,8 @@ Offset  Register            Bits     Reset        Unit    Meaning
 0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets
 0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a retrain
                                                           request, and again before a
-                                                          link-disable (0 = off)
+                                                          link-disable. A load of 0 never
+                                                          expires
 0x030   ``UPDFC_INTERVAL``  15:0     4,096        cycle   Longest gap between UpdateFCs
 0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout (0 = off)
 0x038   ``QUARANTINE``      15:0     4            tick    Time before a tag index is reused
@@ -293,7 +294,9 @@ with SLVERR.
 requests a retrain and starts the timeout again, and a second expiry before
 the link leaves DL_Init raises link-disable (Interface Specification, section
 3.3). The timeout keeps running while the link retrains, so it must be set
-longer than the LPHY takes to retrain. A value of 0 turns the timeout off.
+longer than the longest retrain of the LPHY. A load of 0 gives a timeout that
+never expires, and a later write of 0 does not affect a count already running.
+A write that lands at a load edge first applies at the next load.
 Each expiry sets the INIT_TO status bit and adds one to its counter. A DL_Init
 that the retrain saves therefore counts one event, and one that ends in
 link-disable counts two. No register field shows the escalation step, and
