@@ -95,7 +95,7 @@ First           ``ERR_INIT_TO``   ``lphy_retrain_o`` pulse, timer loaded again, 
 Second          ``ERR_INIT_TO``   Teardown to DL_Inactive, link-disable raised
 ==============  ================  =======================================================================
 
-The timeout does not fire in a cycle where LinkUp is already sampled low, nor in a cycle in which FC_INIT2 completes, because the entry to DL_Active wins. When containment starts in the cycle of a first expiry the teardown also suppresses the retrain pulse, and the expiry is still counted. ``lphy_recovery_i`` does not reach the unit, so the timer keeps running while the link retrains.
+The timeout does not fire in a cycle where LinkUp is already sampled low, nor while ``init_pending`` is high. That signal is high in FC_INIT2 while FI2 is set, one InitFC2 set has been sent and the LinkUp pin is high, so that the entry to DL_Active waits only for ``set_idle``. The timer then holds at 1 instead of passing to 0, which would mean a timeout that never expires, and the entry takes place when the set ends. If the LinkUp pin falls during the hold, the expiry fires at that edge and the registered LinkUp tears the block down at the next. Containment in DL_Init is a teardown, which clears the timer and ``init_retrained_q``, so no later expiry follows. When containment starts in the cycle of a first expiry the teardown also suppresses the retrain pulse, and the expiry is still counted. ``lphy_recovery_i`` does not reach the unit, so the timer keeps running while the link retrains.
 
 ``lphy_retrain_o`` is a registered one-cycle pulse for each ``retrain_req_i`` pulse received in DL_Active and for each first DL_Init timeout expiry.
 
@@ -123,7 +123,7 @@ The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project tes
 5 Assertions
 ============
 
-The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the DL_Init timeout they check that a first expiry gives a retrain pulse of exactly one cycle and keeps the state in DL_Init, that the escalation step is set only in DL_Init, and, against a record of the retrain port kept for the assertions alone, that a second expiry comes only after a retrain pulse of the same DL_Init period and that each period sees at most one such pulse. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
+The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the DL_Init timeout they check that a first expiry gives a retrain pulse of exactly one cycle and keeps the state in DL_Init, that the escalation step is set only in DL_Init, that no expiry fires while the entry to DL_Active is pending, that the timer does not leave 1 while DL_Init continues without an expiry, and, against a record of the retrain port kept for the assertions alone, that a second expiry comes only after a retrain pulse of the same DL_Init period and that each period sees at most one such pulse. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
 
 The following table gives the cover points.
 
@@ -140,6 +140,8 @@ Cover point                         Event
 ``cov_enter_active``                DL_Active entered
 ``cov_init_retry``                  First init timeout expiry with its retrain pulse
 ``cov_init_give_up``                Second init timeout expiry
+``cov_init_entry_held``             Init timer held at 1 for an open InitFC2 set
+``cov_active_after_hold``           DL_Active entered with the init timer at 1
 ``cov_active_after_retry``          DL_Active entered after a first init timeout expiry
 ``cov_init_link_lost_after_retry``  LinkUp sampled low after a first init timeout expiry
 ``cov_mps_posted_256``              Posted payload limit of 256 bytes in DL_Active
