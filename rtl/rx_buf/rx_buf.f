@@ -6,4 +6,8 @@ frp_rx_buf_fc.sv
 frp_rx_buf_pread.sv
 frp_rx_buf_cpl_check.sv
 frp_rx_buf_front.sv
+frp_rx_buf_commit.sv
+frp_rx_buf_np_age.sv
+frp_rx_buf_cpl_age.sv
+frp_rx_buf_credit.sv
 frp_rx_buf.sv
