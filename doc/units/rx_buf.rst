@@ -27,6 +27,26 @@ Each TLP's payload starts on a 16-byte granule. Its granule count is
 ceil(Length / 4), which equals its data credits, so the 1,024-granule posted
 ring holds exactly the 1,024 advertised PD credits.
 
+The following table lists the modules of the unit.
+
+==========================  ===========================================================
+Module                      Function
+==========================  ===========================================================
+``frp_rx_buf``              Unit top with the payload rings, header queues and status
+``frp_rx_buf_pkg``          Sizes, stage records and the granule count function
+``frp_rx_buf_cpl_check``    Early completion check against the open tags
+``frp_rx_buf_front``        Stages A and B, with framing, payload runs and allocation
+``frp_rx_buf_commit``       Room and credit compares, commit and queue placement
+``frp_rx_buf_ring``         DW-banked payload ring with granule-aligned reads
+``frp_rx_buf_hdrq``         Flop header queue for the posted headers, jobs and requests
+``frp_rx_buf_cplq``         Completion header queue in banked RAM
+``frp_rx_buf_pread``        Posted payload reader towards the bridge
+``frp_rx_buf_np_age``       Stamp ageing of the non-posted requests
+``frp_rx_buf_cpl_age``      Stamp ageing of the completions by queue marks
+``frp_rx_buf_credit``       Credit returns of dropped, popped and read TLPs
+``frp_rx_buf_fc``           Credit counters and UpdateFC requests
+==========================  ===========================================================
+
 2 Pipeline
 ==========
 
@@ -48,7 +68,7 @@ The following table lists the pipeline stages after ``rx_chk_i``.
        end pointer, credits received in the beat, each ending TLP's running
        credit sum of its own type, its place in its queue and its stamp
    * - C
-     - ``frp_rx_buf``
+     - ``frp_rx_buf_commit``, ``frp_rx_buf``, ``frp_rx_buf_credit``
      - free-space and credit compares, ring writes, commit, queue writes,
        credit counts and returns
 
