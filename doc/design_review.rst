@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - ``test_tl_review.firewall_miss_ordering``
    * - The block alone is reset, or DL_Init times out, while the partner stays DL_Active behind a LinkUp that never falls
      - Major
-     - DL_Init is entered only on a rising LinkUp. Leaving reset with LinkUp high, or a DL_Init timeout, raises link-disable.
+     - DL_Init is entered only on a rising LinkUp. Leaving reset with LinkUp high raises link-disable. A DL_Init timeout first requests a retrain and raises link-disable at its second expiry (section 6).
      - ``test_dl_linkdown.block_reset_mid_traffic``, ``test_dl_bringup.initfc2_lost_partner_active``
    * - An MSI overtakes the data it announces on one AXI write ID
      - Major
@@ -228,6 +228,6 @@ The release candidate was reviewed against the requirements, the known issues an
      - New tests with completion header or data credits withheld; on the transmit queues before the order marks they hung
      - ``test_np_wait.cpl_wait_posted_wrap`` and its two variants
    * - The transmit DLLP order of Interface Specification 4.4 had no top-level test, and the new tests find UpdateFCs ahead of Acks and DLLPs after TLP starts within a beat
-     - Open
-     - None. The packer keeps the order at each append, and whether the specification or the packer changes is not decided (known issues, section 1)
-     - ``test_dllp_order.*``, expected failures
+     - Decided
+     - The specification takes the packer's rule and bounds the wait of each DLLP (section 6)
+     - ``test_dllp_order.*``
