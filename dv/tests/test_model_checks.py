@@ -209,6 +209,46 @@ def test_init_timeout_link_loss_starts_over():
     assert model.disables() == [700]
 
 
+def test_init_timeout_held_entry_wins():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.pend(90)
+    model.advance(400)
+    assert model.events() == []
+    model.close(400)
+    model.advance(1000)
+    assert model.events() == [] and model.error_count() == 0
+
+
+def test_init_timeout_held_second_expiry():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.pend(190)
+    model.close(260)
+    assert model.events() == [(110, "retrain")]
+
+
+def test_init_timeout_held_then_link_loss():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.pend(90)
+    model.close(302, loss=True)
+    assert model.events() == [(301, "retrain")]
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.pend(190)
+    model.close(302, loss=True)
+    assert model.events() == [(110, "retrain"), (301, "disable")]
+
+
+def test_init_timeout_pending_after_due():
+    model = link_control.InitTimeout(100)
+    model.enter(10)
+    model.pend(150)
+    model.close(160)
+    assert model.events() == [(110, "retrain")]
+
+
 def test_init_timeout_zero_never_expires():
     model = link_control.InitTimeout(0)
     model.enter(10)

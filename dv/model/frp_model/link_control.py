@@ -16,6 +16,7 @@ class Period:
 
     entry: int
     end: int = None
+    pending: int = None
     expiries: list = field(default_factory=list)
 
 
@@ -29,6 +30,10 @@ class InitTimeout:
     DL_Active or on LinkUp lost ends the period, and the next DL_Init starts
     again from a first expiry. A timeout of 0 never expires. ERR_INIT_TO
     counts every expiry.
+
+    While the entry to DL_Active is pending (FI2 set, an InitFC2 set sent,
+    LinkUp high) an expiry due is held. The entry then drops it, and a LinkUp
+    loss takes it at the edge at which LinkUp is sampled low.
     """
 
     def __init__(self, timeout):
@@ -46,13 +51,30 @@ class InitTimeout:
         self.close(cycle)
         self.periods.append(Period(cycle))
 
-    def close(self, cycle):
-        """DL_Init left at edge cycle, where an expiry due is not taken."""
+    def close(self, cycle, loss=False):
+        """DL_Init left at edge cycle, where an expiry due is not taken.
+
+        For a LinkUp loss, LinkUp was sampled low at edge cycle - 1, where a
+        held expiry is taken.
+        """
         period = self.current
         if period is None:
             return
         self._expire(period, cycle)
+        if loss and period.end is None and period.pending is not None:
+            held = self._due(period)
+            if held is not None and held < cycle:
+                self._take(period, cycle - 1)
         period.end = cycle
+
+    def pend(self, cycle):
+        """The entry to DL_Active is pending from edge cycle on."""
+        period = self.current
+        if period is None:
+            return
+        self._expire(period, cycle + 1)
+        if period.end is None and period.pending is None:
+            period.pending = cycle
 
     def advance(self, cycle):
         """Take every expiry due before cycle in the open DL_Init."""
@@ -60,18 +82,26 @@ class InitTimeout:
         if period is not None:
             self._expire(period, cycle)
 
+    def _due(self, period):
+        if not self.timeout or len(period.expiries) >= 2:
+            return None
+        return period.entry + self.timeout * (len(period.expiries) + 1)
+
+    def _take(self, period, edge):
+        kind = RETRAIN if not period.expiries else DISABLE
+        period.expiries.append((edge, kind))
+        if kind == DISABLE:
+            period.end = edge
+
     def _expire(self, period, before):
-        if not self.timeout:
-            return
-        while len(period.expiries) < 2:
-            due = period.entry + self.timeout * (len(period.expiries) + 1)
-            if due >= before:
+        while period.end is None:
+            due = self._due(period)
+            if due is None or due >= before:
                 return
-            kind = RETRAIN if not period.expiries else DISABLE
-            period.expiries.append((due, kind))
-            if kind == DISABLE:
-                period.end = due
+            # held while the entry is pending
+            if period.pending is not None and due > period.pending:
                 return
+            self._take(period, due)
 
     def events(self):
         """(cycle, kind) of every expiry taken, in order."""
@@ -90,10 +120,9 @@ class InitTimeout:
     def next_due(self):
         """Cycle and kind of the next expiry of the open DL_Init, or None."""
         period = self.current
-        if period is None or not self.timeout or len(period.expiries) >= 2:
+        if period is None or self._due(period) is None:
             return None
-        count = len(period.expiries)
-        return period.entry + self.timeout * (count + 1), RETRAIN if not count else DISABLE
+        return self._due(period), RETRAIN if not period.expiries else DISABLE
 
 
 def disable_at_reset(link_up):
@@ -115,13 +144,15 @@ LOSS_EDGES = 2
 READ_EDGES = 1
 
 
-def pin_schedule(timeout, link_events, dl_up_events, until):
+def pin_schedule(timeout, link_events, dl_up_events, until, pending=()):
     """The model run on the LinkUp and DL_Up changes seen at the pins.
 
     link_events holds (cycle, True or False) for each LinkUp change driven
     after that edge, and dl_up_events (cycle, level) for each DL_Up change
-    read after that edge. Other entries are skipped. Expiry cycles are given
-    as the cycle after whose edge the output is read high, up to until.
+    read after that edge. Other entries are skipped. pending holds the edges
+    from which the test knows the entry to DL_Active to be pending. Expiry
+    cycles are given as the cycle after whose edge the output is read high,
+    up to until.
     """
     model = InitTimeout(timeout)
     changes = []
@@ -129,15 +160,18 @@ def pin_schedule(timeout, link_events, dl_up_events, until):
         if event is True:
             changes.append((cycle + ENTRY_EDGES, "enter"))
         elif event is False:
-            changes.append((cycle + LOSS_EDGES, "close"))
+            changes.append((cycle + LOSS_EDGES, "loss"))
     for cycle, level in dl_up_events:
         if level:
             changes.append((cycle - READ_EDGES, "close"))
+    changes.extend((cycle, "pend") for cycle in pending)
     for cycle, action in sorted(changes):
         if action == "enter":
             model.enter(cycle)
+        elif action == "pend":
+            model.pend(cycle)
         else:
-            model.close(cycle)
+            model.close(cycle, loss=action == "loss")
     model.advance(until - READ_EDGES + 1)
     return model
 
