@@ -4,7 +4,8 @@
 
 import cocotb
 
-from frp_env.partner import DL_ACTIVE, SILENT, SILENT_UNTIL_RETRAIN
+from frp_env.lphy import DLLP
+from frp_env.partner import DL_ACTIVE, INIT2_TYPES, SILENT, SILENT_UNTIL_RETRAIN, fc_dllp
 from frp_env.tb import EP_BAR32
 from frp_model import link_control, regmap
 from test_regs_ctm import RegsTb
@@ -12,6 +13,17 @@ from test_regs_ctm import RegsTb
 TIMEOUT = 3000
 SILENT_WINDOW = 140_000
 FC_INIT1 = 1                       # LINK_STATUS.dl_state
+FC_INIT2 = 2
+
+# Entry held over an expiry
+HELD_RESEND   = 16                 # FC_RESEND
+READY_LEAD    = 1500               # ready low this many cycles before the expiry
+FI2_LEAD      = 300                # partner InitFC2 this many cycles before it
+FI2_MARGIN    = 100                # receive latency allowed for FI2
+HOLD_AFTER    = 400                # ready low this many cycles after it
+LOSS_AFTER    = 200                # LinkUp dropped this many cycles after it
+PHASE2_CODES  = (0xC0, 0xD0, 0xE0, 0x80, 0x90, 0xA0)
+INIT2_CPL     = 0xE0
 
 
 # =============================================================================
@@ -66,6 +78,132 @@ class InitTb(RegsTb):
 
     async def dl_state(self):
         return await self.read_checked(0x018) & regmap.LS_DL_STATE
+
+
+class HeldTb(InitTb):
+    """InitTb with the partner's FI2 trigger gated and the transmit ready timed.
+
+    The ready-low window is longer than the transmit path can absorb in
+    InitFC2 sets, so the set requested last stays open until ready returns.
+    The path holds at most 22 beats of four DLLPs (Interface Specification,
+    section 4.4), fewer than 31 sets, and READY_LEAD - FI2_LEAD is over 60
+    set periods at HELD_RESEND.
+    """
+
+    def __init__(self, dut, seed, timeout, budget=60_000):
+        super().__init__(dut, seed=seed, timeout=timeout, budget=budget)
+        self.gate_closed = False
+        self.pending = []
+        self.ready_edges = []
+        self.init2_cpl = []
+        self.lphy.monitors.append(self)
+        self.partner.rx_filter = self._note_block_dllp
+
+    # LPHY monitor
+    def tx_edge(self, cycle, ready, taken):
+        self.ready_edges.append((cycle, ready))
+
+    def rx_beat(self, cycle, beat):
+        pass
+
+    def _note_block_dllp(self, packet, partner):
+        if packet.kind == DLLP and packet.data[0] & 0xF8 == INIT2_CPL:
+            self.init2_cpl.append(partner.cycle)
+        return [packet]
+
+    def _gate_partner_dllp(self, packet, partner):
+        if self.gate_closed and packet.kind == DLLP and packet.data[0] & 0xF8 in PHASE2_CODES:
+            partner.stats["phase2_held"] += 1
+            return []
+        return [packet]
+
+    def hold_fi2(self):
+        """No InitFC2, UpdateFC or TLP from the partner until release_fi2."""
+        self.gate_closed = True
+        self.partner.tx_filter = self._gate_partner_dllp
+
+    def release_fi2(self):
+        """The partner's InitFC2 set now, and FI2 set within FI2_MARGIN cycles."""
+        self.gate_closed = False
+        for fc_type in range(3):
+            hdr, data = self.partner.credits[fc_type]
+            self.partner.send_raw_dllp(fc_dllp(INIT2_TYPES, fc_type, hdr, data))
+        self.pending.append(self.cycle + FI2_MARGIN)
+
+    def model(self):
+        return link_control.pin_schedule(self.timeout, self.lphy.link_events, self.dl_up_events,
+                                         self.cycle, self.pending)
+
+    async def set_resend(self, value):
+        await self.write_checked(0x028, value)
+        assert await self.read_checked(0x028) == value, "FC_RESEND read back"
+
+    async def until(self, cycle, what):
+        assert self.cycle < cycle, f"{what}: cycle {cycle} already passed at {self.cycle}"
+        while self.cycle < cycle:
+            await self.cycles(1)
+
+    def ready_rise_after(self, cycle):
+        """First edge after cycle at which ready is sampled high again."""
+        low = False
+        for edge, ready in self.ready_edges:
+            if edge <= cycle:
+                continue
+            if not ready:
+                low = True
+            elif low:
+                return edge
+        return None
+
+    def dl_up_rise(self):
+        rises = [cycle for cycle, level in self.dl_up_events if level]
+        return rises[0] if rises else None
+
+    async def start_held(self, expiry):
+        """LinkUp, then the entry made pending with a set held open over expiry."""
+        await self.reset()
+        await self.set_timeout()
+        await self.set_resend(HELD_RESEND)
+        self.lphy.tx_rate = 1.0
+        self.hold_fi2()
+        self.lphy.start_link(20)
+        await self.wait_for(lambda: self.linkup_rises(), 200, "LinkUp")
+        edge = self.linkup_rises()[0] + link_control.ENTRY_EDGES + expiry * self.timeout
+        await self.wait_for(lambda: self.partner.block_init2_sets >= 1, 2000,
+                            "an InitFC2 set of the block at the LPHY")
+        await self.until(edge - READY_LEAD, "ready-low window")
+        self.lphy.tx_rate = 0.0
+        await self.until(edge - FI2_LEAD, "partner InitFC2")
+        self.release_fi2()
+        assert self.pending[-1] < edge, "FI2 margin reaches the expiry"
+        return edge
+
+    async def end_held(self, edge, what):
+        """Ready back after the window, and DL_Up within the window the spec allows."""
+        await self.until(edge + 100, what)
+        state = await self.dl_state()
+        assert state == FC_INIT2, f"{what}: LINK_STATUS.dl_state {state} during the hold"
+        await self.until(edge + HOLD_AFTER, what)
+        assert not self.dl_up_events, f"{what}: DL_Up {self.dl_up_events} with the set held open"
+        window_end = self.cycle
+        self.lphy.tx_rate = 1.0
+        await self.wait_for(lambda: self.dl_up, 2000, f"{what}: DL_Up after the set")
+        await self.cycles(200)
+
+        # The set ends at the earliest in the cycle before the first ready
+        # edge, and the entry edge is never after the edge at which the LPHY
+        # takes its Cpl. DL_Up is read one cycle after the entry edge.
+        rise = self.dl_up_rise()
+        ready = self.ready_rise_after(edge - READY_LEAD)
+        assert ready is not None and ready >= window_end, f"{what}: ready rise {ready}"
+        last_cpl = max(self.init2_cpl)
+        self.log.info("%s: expiry edge %d, ready back at edge %d, DL_Up read at %d, "
+                      "last InitFC2-Cpl taken at %d", what, edge, ready, rise, last_cpl)
+        assert last_cpl >= ready, \
+            f"{what}: no InitFC2 set left for the LPHY after the window (last Cpl {last_cpl})"
+        assert ready + link_control.READ_EDGES <= rise <= last_cpl + link_control.READ_EDGES, \
+            f"{what}: DL_Up read at {rise}, expected from {ready + 1} to {last_cpl + 1}"
+        self.scoreboard.checks += 1
 
 
 # =============================================================================
@@ -198,5 +336,79 @@ async def init_timeout_zero_never(dut):
     await tb.bring_up(limit=20_000)
     tb.fill_endpoint(44)
     await tb.round_trip(EP_BAR32 + 0xC00, 64, "after the long DL_Init")
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def init_held_first_expiry(dut):
+    """An InitFC2 set held open over the first expiry: no retrain, DL_Up when the set ends."""
+    tb = HeldTb(dut, seed=4105, timeout=TIMEOUT)
+    edge = await tb.start_held(1)
+    await tb.end_held(edge, "held first expiry")
+    model = tb.check_schedule("entry pending at the first expiry")
+    assert not tb.seen(), f"retrain or link-disable at {tb.seen()}"
+    assert model.error_count() == 0, "model counted an expiry"
+    assert tb.lphy.retrains == 0, f"the LPHY model retrained {tb.lphy.retrains} times"
+    await tb.check_errors("no DL_Init timeout")
+
+    await tb.wait_for(lambda: tb.partner.state == DL_ACTIVE, 1000, "partner DL_Active")
+    tb.fill_endpoint(45)
+    await tb.round_trip(EP_BAR32 + 0xD00, 256, "after the held entry")
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def init_held_second_expiry(dut):
+    """An InitFC2 set held open over the second expiry: one retrain, no link-disable."""
+    tb = HeldTb(dut, seed=4106, timeout=TIMEOUT)
+    edge = await tb.start_held(2)
+    await tb.end_held(edge, "held second expiry")
+    model = tb.check_schedule("entry pending at the second expiry")
+    assert [kind for _, kind in tb.seen()] == [link_control.RETRAIN], \
+        f"expiries {tb.seen()}, expected one retrain"
+    for _ in range(model.error_count()):
+        tb.errors.report(link_control.ERR_INIT_TO)
+    await tb.check_errors("one DL_Init timeout")
+
+    await tb.wait_for(lambda: tb.partner.state == DL_ACTIVE, 1000, "partner DL_Active")
+    await tb.cycles(2 * TIMEOUT)
+    assert tb.dl_up and tb.lphy.link_up, "DL_Up or LinkUp fell after the held entry"
+    assert [kind for _, kind in tb.seen()] == [link_control.RETRAIN], \
+        f"expiries {tb.seen()} after the held entry"
+    tb.fill_endpoint(46)
+    await tb.round_trip(EP_BAR32 + 0xE00, 256, "after the held entry")
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+
+
+@cocotb.test()
+async def init_held_linkup_lost(dut):
+    """LinkUp lost while the held timer waits: the first expiry at that edge, then DL_Inactive."""
+    tb = HeldTb(dut, seed=4107, timeout=TIMEOUT)
+    edge = await tb.start_held(1)
+    await tb.until(edge + LOSS_AFTER, "LinkUp drop")
+    assert not tb.seen() and not tb.dl_up_events, \
+        f"expiry {tb.seen()} or DL_Up {tb.dl_up_events} before the drop"
+    tb.lphy.drop_link(300)
+    await tb.cycles(20)
+    state = await tb.dl_state()
+    assert state == 0, f"LINK_STATUS.dl_state {state} after the LinkUp loss, expected DL_Inactive"
+    model = tb.check_schedule("LinkUp lost in the hold")
+    assert [kind for _, kind in tb.seen()] == [link_control.RETRAIN], \
+        f"expiries {tb.seen()}, expected one retrain at the loss"
+    assert not tb.dl_up_events, f"DL_Up {tb.dl_up_events} with LinkUp lost in the hold"
+    for _ in range(model.error_count()):
+        tb.errors.report(link_control.ERR_INIT_TO)
+    await tb.check_errors("one DL_Init timeout at the loss")
+
+    # normal DL_Init once LinkUp returns
+    tb.lphy.tx_rate = 1.0
+    tb.partner.tx_filter = None
+    await tb.bring_up(limit=20_000)
+    tb.check_schedule("after the loss")
+    tb.fill_endpoint(47)
+    await tb.round_trip(EP_BAR32 + 0xF00, 64, "after the loss in the hold")
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
