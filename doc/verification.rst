@@ -185,7 +185,7 @@ partner_replay_num_rollover       pass
 nak_mid_partner_replay            pass
 ================================  ========  ==========================================================================================
 
-The DL_Init timeout tests compare the cycle of every ``lphy_retrain_o`` pulse and every link-disable rise with the DL_Init timeout model, so a pulse of two cycles, a missing or extra expiry or an expiry one cycle early or late fails. They check ``ERR_STATUS`` and ``ERR_COUNT7`` (INIT_TO) against the error model with one event for each expiry, and end with a write and read back and an inbound write after the link has come up. The following table lists them. The first four are in ``dv/tests/top/test_init_timeout.py`` and use an ``INIT_TIMEOUT`` of 3,000 cycles unless stated.
+The DL_Init timeout tests compare the cycle of every ``lphy_retrain_o`` pulse and every link-disable rise with the DL_Init timeout model, so a pulse of two cycles, a missing or extra expiry or an expiry one cycle early or late fails. They check ``ERR_STATUS`` and ``ERR_COUNT7`` (INIT_TO) against the error model with one event for each expiry, and end with a write and read back and an inbound write after the link has come up. The following table lists them. The first four and the three ``init_held_`` tests are in ``dv/tests/top/test_init_timeout.py`` and use an ``INIT_TIMEOUT`` of 3,000 cycles unless stated.
 
 ====================================  ==============================================================================================================================================
 Test                                  Checks
@@ -196,7 +196,12 @@ init_timeout_linkup_loss_restarts     LinkUp dropped for 300 cycles halfway betw
 init_timeout_zero_never               ``INIT_TIMEOUT`` 0 and a silent partner for 140,000 cycles, more than twice the reset value: no retrain, no link-disable, InitFC1 sets throughout, no INIT_TO event
 timer_init_timeout                    all partner DLLPs lost: retrain at the first expiry and link-disable at the second (``test_regs_ctm``)
 initfc2_lost_partner_active           the case of the data link table above, at the reset value of ``INIT_TIMEOUT``
+init_held_first_expiry                entry to DL_Active pending over the first expiry, with an InitFC2 set held open by ``lphy_tx_ready_i`` low: no retrain, no link-disable, FC_INIT2 during the hold, DL_Up within the window below, no INIT_TO event
+init_held_second_expiry               the same over the second expiry after a retrain at the first: one retrain, no link-disable, DL_Up within the window, DL_Up and LinkUp still high two timeouts later, one INIT_TO event
+init_held_linkup_lost                 the first expiry held as above, then LinkUp dropped 200 cycles after it: the retrain pulse at the edge at which LinkUp is sampled low, DL_Inactive, no DL_Up, one INIT_TO event
 ====================================  ==============================================================================================================================================
+
+The ``init_held_`` tests set ``FC_RESEND`` to 16 and hold back the partner's InitFC2 and UpdateFC DLLPs until 300 cycles before the expiry, when an InitFC2 set of the partner is sent. ``lphy_tx_ready_i`` is held low from 1,500 cycles before the expiry to 400 cycles after it. The transmit path holds at most 22 beats of four DLLPs (Interface Specification, 4.4), so it is full well before the partner's InitFC2 arrives, and the InitFC2 set requested next stays open until ready returns. The model is given the entry as pending from 100 cycles after the partner's InitFC2, which allows that long for the receive path to set FI2. The set ends at the earliest in the cycle before the first edge R at which ready is sampled high again, and the entry is never later than the edge at which the LPHY takes the Cpl DLLP of the last InitFC2 set (edge C). DL_Up must therefore be read high in the window from R + 1 to C + 1, and never while ready is low.
 
 The following table gives the outcome of these tests on the design with the DL_Init timeout escalation. Each was run on its suite seed through the pytest entry of ``make test`` with ``-k`` only. The cycles are counted from the cycle after which the LPHY model drove LinkUp high, so an expiry at edge T + 1 of the Interface Specification (3.3) is read T + 3 cycles after it.
 
@@ -209,7 +214,12 @@ init_timeout_linkup_loss_restarts     pass    retrain 3,003 cycles after each Li
 init_timeout_zero_never               pass    no retrain and no link-disable in 140,000 cycles, FC_INIT1 at the end, no INIT_TO count
 timer_init_timeout                    pass    retrain 3,003 and link-disable 6,003 cycles after LinkUp
 initfc2_lost_partner_active           pass    retrain 65,539 and link-disable 131,075 cycles after LinkUp
+init_held_first_expiry                pass    no retrain or link-disable, ready back at edge 3,404, DL_Up read 3,407 cycles after LinkUp, last InitFC2-Cpl at edge 3,425, no INIT_TO count
+init_held_second_expiry               pass    retrain 3,003 cycles after LinkUp, ready back at edge 6,404, DL_Up read 6,411 cycles after LinkUp, last InitFC2-Cpl at edge 6,425, INIT_TO counted once
+init_held_linkup_lost                 pass    LinkUp dropped 3,203 cycles after LinkUp, retrain read 2 cycles after the drop, DL_Inactive, no DL_Up, INIT_TO counted once
 ====================================  ======  ============================================================================================
+
+The ``init_held_`` rows come from a run of ``-k test_init_timeout`` on two workers with the build of ``make test``, which has coverage counters. In that run the link control cover point ``cov_init_entry_held`` was hit in all three ``init_held_`` tests and in no other DL_Init timeout test, and ``cov_active_after_hold`` in ``init_held_first_expiry`` and ``init_held_second_expiry`` only. ``make coverage`` was not run on it.
 
 The DLLP order tests check the rule of the Interface Specification (4.4) at the ports. The ports do not show when a DLLP falls due, so an order broken at a packet boundary shows only as a wait beyond its bound, and the positions within a beat are not checked. A test fails on an owed Ack, Nak or UpdateFC taken later than its bound, a new TLP taken after an owed Ack or Nak was due beyond its bound, a TLP taken after an owed UpdateFC was due beyond its bound, an Ack or Nak naming a value that the DLLP schedule model does not allow, a Nak that is not owed and an Ack taken before its latency timer could expire. Once the stimulus has been sent, a late DLLP ends the test without waiting for the traffic to drain. To show that the rule was exercised, each test also asserts at least 50 beats with an Ack or Nak and an UpdateFC (or an Ack or Nak between two UpdateFC beats), at least 20 beats with a DLLP and a TLP start, at least 10 corrupted TLPs with a Nak sent, a wait measured for every kind of owed DLLP and UpdateFCs of both types.
 
@@ -476,6 +486,8 @@ Programmable InitFC resend interval              Register Map 4                `
 DL_Init timeout, retrain then link-disable       Interface Specification 3.3,  ``init_timeout_retrain_then_disable``, ``init_timeout_retrain_recovers``,
                                                  Register Map 4, 6.1           ``init_timeout_linkup_loss_restarts``, ``init_timeout_zero_never``,
                                                                                ``timer_init_timeout``, ``initfc2_lost_partner_active``
+Entry to DL_Active pending over an expiry      Interface Specification 3.3,  ``init_held_first_expiry``, ``init_held_second_expiry``,
+                                                 4.1                           ``init_held_linkup_lost``
 Teardown on link down or fatal data link error   Interface Specification 9     ``linkloss_seed_1`` to ``_3``, ``ctm_surprise_down_masked``,
                                                                                ``err_dlpe_register``
 Four packets a beat, pipelined CRC checks        Interface Specification 3.1,  ``err_counts_several_per_beat``, ``exact_counts_bad_lcrc``,
@@ -627,3 +639,6 @@ The following weaknesses were found while tracing.
 * The memory model's default queues noted in section 9.2 limit every existing test that holds B or R on the AXI master to five transactions there, so no existing test fills the outstanding write or read limits of the block under a held response.
 * The containment bound tests check the release clash condition of the Interface Specification (9) only by writing no release, because the ports do not show the trigger cycle. ``ctm_read_held_r`` holds one read of four R beats per round, so the back-pressure of ``m_axi_rready`` with four undiscarded beats is not reached, and no bound test has an inbound B and R that both fall after LinkUp low in one containment.
 * ``ctm_issued_writes_whole_a`` to ``_c`` check that containment does not end before the last inbound B. They issue no inbound reads, so they have no R counterpart.
+* The ports do not show when FI2 is set or when an InitFC2 set enters the transmit path. The ``init_held_`` tests therefore allow 100 cycles for the receive path to set FI2, rely on the transmit path capacity of the Interface Specification (4.4), which is stated for DL_Active, to keep the set open, and check DL_Up only within a window (22 cycles wide in both runs) rather than at one cycle.
+* In the ``init_held_`` tests the partner's own InitFC2 is pulled and dropped before the one that is sent, so the harness check that DL_Up does not rise before the partner sent InitFC2 is weaker there. The tests check instead that DL_Up stays low while ready is low.
+* A LinkUp loss during a held second expiry, which raises link-disable at that edge, is held by the model and its unit check only. No top-level test drives it, and none drops LinkUp exactly at the edge at which the timer reaches 1.
