@@ -118,7 +118,7 @@ class HeldTb(InitTb):
         return [packet]
 
     def hold_fi2(self):
-        """No InitFC2, UpdateFC or TLP from the partner until release_fi2."""
+        """No InitFC2 or UpdateFC from the partner until release_fi2."""
         self.gate_closed = True
         self.partner.tx_filter = self._gate_partner_dllp
 
