@@ -90,6 +90,27 @@ package frp_ob_tracker_pkg;
     logic              last;
   } segment_t;
 
+  // Write burst waiting in the command queue
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [2:0]            size;
+    logic [TICK_W-1:0]     tick;
+    logic                  link;
+    axi_resp_e             imm_resp;
+    win_e                  win;
+    mps_e                  mps;
+  } wr_cmd_t;
+
+  // Beat window of the current write beat
+  typedef struct packed {
+    logic [BEAT_DWS-1:0] lanes;
+    logic [BEAT_DWS-1:0] at_hi;
+    logic [BEAT_DWS-1:0] lo;
+    logic [LANE_W-1:0]   lo_index;
+    logic                mps_after;
+  } beat_win_t;
+
   // Issue-order list of tracker entries
   typedef struct packed {
     logic [TAG_IDX_W-1:0] index;

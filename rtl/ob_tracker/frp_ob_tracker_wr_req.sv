@@ -117,36 +117,17 @@ module frp_ob_tracker_wr_req
   // Burst queue
   // ===========================================================================
 
-  // Decoded bursts wait here for the current burst to end. Each entry keeps
-  // an alive bit that clears in any cycle DL_Up is low, so a burst decoded
-  // ahead of a DL_Up fall is not sent after it.
-  localparam int unsigned CMDS = 2;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [2:0]            size;
-    logic [TICK_W-1:0]     tick;
-    logic                  link;
-    axi_resp_e             imm_resp;
-    win_e                  win;
-    mps_e                  mps;
-  } wr_cmd_t;
-
-  wr_cmd_t [CMDS-1:0] cmd_q;
-  logic    [CMDS-1:0] cmd_valid_q;
-  logic    [CMDS-1:0] cmd_valid_d;
-  logic    [CMDS-1:0] cmd_alive_q;
-  logic    [CMDS-1:0] cmd_alive_d;
-  logic               cmd_head_q;
-  logic               cmd_tail_q;
-  logic               cmd_ready;
-  logic               cmd_alive;
-  wr_cmd_t            cmd_in;
-  wr_cmd_t            cmd;
-  logic               promote;
-  logic               aw_valid_q;
-  logic               burst_end;
+  wr_cmd_t              cmd_in;
+  wr_cmd_t              cmd;
+  logic                 cmd_in_ready;
+  logic                 cmd_ready;
+  logic                 cmd_alive;
+  logic                 cmd_alive_ahead;
+  logic    [      31:0] line_start;
+  logic    [PAGE_W-1:0] page_start;
+  logic                 promote;
+  logic                 aw_valid_q;
+  logic                 burst_end;
 
   assign cmd_in.id       = dec_id;
   assign cmd_in.addr     = dec_addr;
@@ -157,116 +138,29 @@ module frp_ob_tracker_wr_req
   assign cmd_in.win      = dec_win;
   assign cmd_in.mps      = mps_i;
 
-  // The entries stay in their slots and head and tail pointers step past
-  // them. A shift register would put the burst end, which comes at the end
-  // of the segment search, on the load enable of every entry bit.
-  assign cmd_ready       = |cmd_valid_q;
-  assign cmd_push        = dec_valid && !(&cmd_valid_q);
-  assign cmd             = cmd_q[cmd_head_q];
-  assign cmd_alive       = cmd_alive_q[cmd_head_q];
+  assign cmd_push        = dec_valid && cmd_in_ready;
 
   // A queued burst moves up when the current one ends, or at once
   assign promote         = cmd_ready && (!aw_valid_q || burst_end);
 
-  always_comb begin
-    cmd_valid_d = cmd_valid_q;
-    cmd_alive_d = cmd_alive_q & {CMDS{dl_up_i}};
-    if (promote) begin
-      cmd_valid_d[cmd_head_q] = 1'b0;
-    end
-    if (cmd_push) begin
-      cmd_valid_d[cmd_tail_q] = 1'b1;
-      cmd_alive_d[cmd_tail_q] = dec_alive;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_valid_q <= '0;
-      cmd_alive_q <= '0;
-      cmd_head_q  <= 1'b0;
-      cmd_tail_q  <= 1'b0;
-    end else if (clear_i) begin
-      cmd_valid_q <= '0;
-      cmd_alive_q <= '0;
-      cmd_head_q  <= 1'b0;
-      cmd_tail_q  <= 1'b0;
-    end else begin
-      cmd_valid_q <= cmd_valid_d;
-      cmd_alive_q <= cmd_alive_d;
-      if (promote) begin
-        cmd_head_q <= !cmd_head_q;
-      end
-      if (cmd_push) begin
-        cmd_tail_q <= !cmd_tail_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cmd_push) begin
-      cmd_q[cmd_tail_q] <= cmd_in;
-    end
-  end
-
-  // ===========================================================================
-  // Window sums per entry
-  // ===========================================================================
-
-  // The line offset in the I/O or ECAM window and the PCIe page are summed
-  // for both entries from their registers, and the head pointer only
-  // selects a sum. Behind the head select the adders made the longest
-  // paths of the block. The prefix stages are kept as nets because
-  // synthesis otherwise ripples the carries.
-  localparam int unsigned LINE_SUM_W = 33;
-  localparam int unsigned LINE_SCAN  = $clog2(LINE_SUM_W);
-  localparam int unsigned PAGE_SCAN  = $clog2(PAGE_W);
-
-  logic [CMDS-1:0][      31:0] entry_line;
-  logic [CMDS-1:0][PAGE_W-1:0] entry_page;
-  logic [CMDS-1:0]             entry_sum_unused;
-
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_entry_sum
-    logic      [      31:0]                     base;
-    logic      [LINE_SUM_W-1:0]                 line_a;
-    logic      [LINE_SUM_W-1:0]                 line_b;
-    (* keep *) logic [LINE_SCAN:0][LINE_SUM_W-1:0] line_gen;
-    (* keep *) logic [LINE_SCAN:0][LINE_SUM_W-1:0] line_prop;
-    (* keep *) logic [PAGE_SCAN:0][PAGE_W-1:0]     page_gen;
-    (* keep *) logic [PAGE_SCAN:0][PAGE_W-1:0]     page_prop;
-
-    // Offset as line address plus the inverted base plus one
-    assign base = (cmd_q[entry].win == WIN_IO) ? cfg_i.io_base[31:0]
-                                                : {4'h0, cfg_i.ecam_base[27:0]};
-    assign line_a = {cmd_q[entry].addr[31:LINE_W], LINE_W'(0), 1'b1};
-    assign line_b = {~base, 1'b1};
-
-    assign line_gen[0]  = line_a & line_b;
-    assign line_prop[0] = line_a ^ line_b;
-    assign page_gen[0]  = cmd_q[entry].addr[AXI_ADDR_W-1:12] & cfg_i.mem_offset[AXI_ADDR_W-1:12];
-    assign page_prop[0] = cmd_q[entry].addr[AXI_ADDR_W-1:12] ^ cfg_i.mem_offset[AXI_ADDR_W-1:12];
-
-    for (genvar level = 0; level < LINE_SCAN; level++) begin : g_line_scan
-      assign line_gen[level+1] = line_gen[level]
-          | (line_prop[level] & (line_gen[level] << (1 << level)));
-      assign line_prop[level+1] = line_prop[level]
-          & {line_prop[level][LINE_SUM_W-1-(1<<level):0], {(1 << level){1'b1}}};
-    end
-
-    for (genvar level = 0; level < PAGE_SCAN; level++) begin : g_page_scan
-      assign page_gen[level+1] = page_gen[level]
-          | (page_prop[level] & (page_gen[level] << (1 << level)));
-      assign page_prop[level+1] = page_prop[level]
-          & {page_prop[level][PAGE_W-1-(1<<level):0], {(1 << level){1'b1}}};
-    end
-
-    assign entry_line[entry] = line_prop[0][LINE_SUM_W-1:1] ^ line_gen[LINE_SCAN][LINE_SUM_W-2:0];
-    assign entry_page[entry] = page_prop[0] ^ {page_gen[PAGE_SCAN][PAGE_W-2:0], 1'b0};
-
-    assign entry_sum_unused[entry] = ^{line_prop[0][0], line_gen[LINE_SCAN][LINE_SUM_W-1],
-                                       line_prop[LINE_SCAN], page_gen[PAGE_SCAN][PAGE_W-1],
-                                       page_prop[PAGE_SCAN]};
-  end
+  frp_ob_tracker_wr_cmd u_cmd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .clear_i      (clear_i),
+      .dl_up_i      (dl_up_i),
+      .in_valid_i   (dec_valid),
+      .in_ready_o   (cmd_in_ready),
+      .in_i         (cmd_in),
+      .in_alive_i   (dec_alive),
+      .valid_o      (cmd_ready),
+      .pop_i        (promote),
+      .head_o       (cmd),
+      .head_alive_o (cmd_alive),
+      .head_line_o  (line_start),
+      .head_page_o  (page_start),
+      .alive_ahead_o(cmd_alive_ahead)
+  );
 
   // ===========================================================================
   // Current burst
@@ -388,14 +282,6 @@ module frp_ob_tracker_wr_req
   // DW, kept in registers for the beat the current burst is at. They are
   // formed for the promoted burst and for the next beat ahead of the
   // selects, so the segment search starts from flops.
-  typedef struct packed {
-    logic [BEAT_DWS-1:0] lanes;
-    logic [BEAT_DWS-1:0] at_hi;
-    logic [BEAT_DWS-1:0] lo;
-    logic [LANE_W-1:0]   lo_index;
-    logic                mps_after;
-  } beat_win_t;
-
   function automatic beat_win_t beat_window(input logic [8:0] addr, input logic [2:0] size,
                                             input mps_e mps);
     logic      [LANE_W-1:0] lo;
@@ -435,35 +321,6 @@ module frp_ob_tracker_wr_req
   // Segment search
   // ===========================================================================
 
-  // Prefix OR upward: bit i is the OR of bits i down to 0
-  function automatic logic [BEAT_DWS-1:0] or_up(input logic [BEAT_DWS-1:0] v);
-    logic [BEAT_DWS-1:0] r;
-    r = v;
-    for (int span = 1; span < BEAT_DWS; span = span << 1) begin
-      r = r | (r << span);
-    end
-    return r;
-  endfunction
-
-  // Prefix OR downward: bit i is the OR of bits i and above
-  function automatic logic [BEAT_DWS-1:0] or_down(input logic [BEAT_DWS-1:0] v);
-    logic [BEAT_DWS-1:0] r;
-    r = v;
-    for (int span = 1; span < BEAT_DWS; span = span << 1) begin
-      r = r | (r >> span);
-    end
-    return r;
-  endfunction
-
-  function automatic logic [LANE_W-1:0] encode(input logic [BEAT_DWS-1:0] one_hot);
-    logic [LANE_W-1:0] index;
-    index = '0;
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      index = index | (one_hot[dw] ? LANE_W'(dw) : '0);
-    end
-    return index;
-  endfunction
-
   // The open flag is kept in three equal registers, for the control terms,
   // for the segment vectors and for the header selects, because one flop
   // driving all of them puts a wide fan-out tree at the head of the
@@ -471,116 +328,70 @@ module frp_ob_tracker_wr_req
   logic                open_q;
   (* keep *) logic     open_seg_q;
   (* keep *) logic     open_hdr_q;
-  logic [BEAT_DWS-1:0] pos_q;
-  logic                beat_start_q;
-  logic [BEAT_DWS-1:0] pos;
   logic [BEAT_DWS-1:0] nz;
-  logic [BEAT_DWS-1:0] nz_up;
-  logic [BEAT_DWS-1:0] below_top;
   logic [BEAT_DWS-1:0] start_oh;
-  logic [BEAT_DWS-1:0] from_start;
-  logic [BEAT_DWS-1:0] stop;
-  logic [BEAT_DWS-1:0] stop_from;
-  logic [BEAT_DWS-1:0] stop_up;
   logic [BEAT_DWS-1:0] stop_oh;
   logic [BEAT_DWS-1:0] after_stop;
-  logic [BEAT_DWS-1:0] hi_oh;
   logic                last_seg;
-  logic                run_to_hi;
-  logic                hi_open;
   logic                seg_found;
   logic                open_found;
   logic [  LANE_W-1:0] seg_start;
   logic [  LANE_W-1:0] seg_stop;
   logic                close;
   logic                zero_close;
+  logic [    LANE_W:0] seg_count;
+  logic [ DWCNT_W-1:0] joined;
+  logic [    LANE_W:0] realign_fill;
+  logic                seg_over;
+  logic                go_p;
+  logic                go_np;
+  logic [ DWCNT_W-1:0] tlp_dw_q;
 
-  // Enabled DWs of the window at or after the position. A new beat is
-  // marked by a flag rather than by setting the position register, so the
-  // beat end, which comes last from the search, never selects its 32 bits.
-  assign pos = pos_q | {BEAT_DWS{beat_start_q}};
-  assign nz  = w_any_q & bw_q.lanes & pos;
-
-  // An open TLP continues only from the first DW of the window
-  assign open_found = |(bw_q.lo & nz & w_lower_q);
-  assign seg_found = open_q ? open_found : |nz;
-
-  // The two prefix ORs on the search path are built as Kogge-Stone stages
-  // kept as nets. Synthesis otherwise ripples them as AND chains.
-  localparam int unsigned SCAN = $clog2(BEAT_DWS);
-
-  (* keep *) logic [SCAN:0][BEAT_DWS-1:0] nz_scan;
-  (* keep *) logic [SCAN:0][BEAT_DWS-1:0] stop_scan;
-
-  assign nz_scan[0]   = nz;
-  assign stop_scan[0] = stop_from;
-
-  for (genvar level = 0; level < SCAN; level++) begin : g_scan
-    assign nz_scan[level+1]   = nz_scan[level] | (nz_scan[level] << (1 << level));
-    assign stop_scan[level+1] = stop_scan[level] | (stop_scan[level] << (1 << level));
-  end
-
-  assign nz_up = nz_scan[SCAN];
-  assign start_oh = open_seg_q ? bw_q.lo : (nz & ~(nz_up << 1));
-  assign from_start = open_seg_q ? or_up(bw_q.lo) : nz_up;
-  assign below_top = or_down(nz) >> 1;
-
-  // A TLP stops after a DW at the window end, before an empty DW or one
-  // that cannot be its last, after a partial DW that is not its first, and
-  // after a first DW whose enables do not reach its top byte. Both the stop
-  // at the start and the stop above it are formed from flops, and the start
-  // only selects between them.
-  logic [BEAT_DWS-1:0] stop_base;
-  logic [BEAT_DWS-1:0] stop_at_start;
-  logic [BEAT_DWS-1:0] stop_above;
-
-  always_comb begin
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      stop_base[dw] = bw_q.at_hi[dw] || np_mode_q || narrow_q
-          || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_q[(dw+1)%BEAT_DWS]));
-      stop_above[dw] = stop_base[dw] || !w_full_q[dw];
-      stop_at_start[dw] = stop_base[dw] || (open_seg_q ? !w_full_q[dw] : !w_upper_q[dw]);
-    end
-  end
-
-  assign stop = (start_oh & stop_at_start) | (~start_oh & stop_above);
-
-  // The segment ends at the first stop from its start. It is the last of
-  // the beat when no stop lies below the last enabled DW.
-  assign stop_from = stop & from_start;
-  assign stop_up = stop_scan[SCAN];
-  assign stop_oh = stop_from & ~(stop_up << 1);
-  assign after_stop = stop_up << 1;
-  assign last_seg = !(|(stop_from & below_top));
-  assign seg_start = encode(start_oh);
-  assign seg_stop = encode(stop_oh);
-
-  // The TLP stays open across the beat only if it runs to the last DW of a
-  // window that another beat continues, and that DW is full or is the
-  // TLP's first DW with enables that reach byte 3. Every DW from the window
-  // end up is a stop, so a segment with no stop below the window end stops
-  // at that end.
-  assign hi_oh = bw_q.at_hi & ~(bw_q.at_hi << 1);
-  assign run_to_hi = !(|(stop_from & ~bw_q.at_hi));
-  assign hi_open = (|(hi_oh & w_full_q)) || (!open_seg_q && (|(hi_oh & start_oh & w_upper_q)));
-  assign close = !(run_to_hi && hi_open && !w_last_q && !bw_q.mps_after && !np_mode_q
-                   && !narrow_q);
-  assign zero_close = open_q && !open_found;
+  frp_ob_tracker_wr_seg u_seg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .start_i     (promote),
+      .beat_end_i  (beat_end),
+      .take_i      (go_p || go_np),
+      .open_i      (open_q),
+      .open_seg_i  (open_seg_q),
+      .bw_i        (bw_q),
+      .w_any_i     (w_any_q),
+      .w_full_i    (w_full_q),
+      .w_upper_i   (w_upper_q),
+      .w_lower_i   (w_lower_q),
+      .w_last_i    (w_last_q),
+      .np_mode_i   (np_mode_q),
+      .narrow_i    (narrow_q),
+      .open_dw_i   (tlp_dw_q),
+      .fill_i      (realign_fill),
+      .nz_o        (nz),
+      .start_oh_o  (start_oh),
+      .stop_oh_o   (stop_oh),
+      .after_stop_o(after_stop),
+      .start_o     (seg_start),
+      .stop_o      (seg_stop),
+      .found_o     (seg_found),
+      .open_found_o(open_found),
+      .last_o      (last_seg),
+      .close_o     (close),
+      .zero_close_o(zero_close),
+      .count_o     (seg_count),
+      .joined_o    (joined),
+      .over_o      (seg_over)
+  );
 
   // ===========================================================================
   // Issue
   // ===========================================================================
 
-  logic [     LANE_W:0] seg_count;
   logic                 hdr_ready;
   logic                 seg_ready;
   logic                 np_ready;
-  logic                 go_p;
-  logic                 go_np;
   logic                 go_zero;
   logic                 go_skip;
   logic                 hdr_push;
-  logic [  DWCNT_W-1:0] tlp_dw_q;
   logic [          3:0] tlp_first_be_q;
   logic [         11:0] tlp_addr_q;
   logic [  DWCNT_W-1:0] tlp_dw;
@@ -598,38 +409,6 @@ module frp_ob_tracker_wr_req
 
   // The last beat waits for room for its burst record and last entry
   assign active = aw_valid_q && w_valid_q && (!w_last_q || (wdone_ready_i && entry_ready_i));
-
-  // Segment length and TLP length
-  // The length from the start, and the open TLP's length plus the length
-  // from the window's first DW, are summed for every stop DW, and the
-  // one-hot stop only selects a sum. Encoding the stop and subtracting puts
-  // a carry chain behind the search. The sums are kept as nets so that
-  // synthesis does not fold the selects back into one adder.
-  // The open TLP's sums add its length register to the span from the
-  // window's first DW, whose index is a register. A shared open length
-  // term built from the encoded first DW drove all 32 sums through weak
-  // inverters and missed the clock in the whole design.
-  (* keep *) logic   [BEAT_DWS-1:0][LANE_W:0] span_at;
-  (* keep *) logic   [BEAT_DWS-1:0][LANE_W:0] open_span_at;
-  (* keep *) logic   [BEAT_DWS-1:0][DWCNT_W-1:0] joined_at;
-  logic              [ DWCNT_W-1:0] joined;
-
-  always_comb begin
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      span_at[dw]      = (LANE_W + 1)'(dw + 1) - (LANE_W + 1)'(seg_start);
-      open_span_at[dw] = (LANE_W + 1)'(dw + 1) - (LANE_W + 1)'(bw_q.lo_index);
-      joined_at[dw]    = tlp_dw_q + DWCNT_W'(open_span_at[dw]);
-    end
-  end
-
-  always_comb begin
-    seg_count = '0;
-    joined    = '0;
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      seg_count = seg_count | (stop_oh[dw] ? span_at[dw] : '0);
-      joined    = joined | (stop_oh[dw] ? joined_at[dw] : '0);
-    end
-  end
 
   assign seg_addr = {beat_addr_q[11:LINE_W], seg_start, 2'b00};
 
@@ -651,8 +430,6 @@ module frp_ob_tracker_wr_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q        <= '1;
-      beat_start_q <= 1'b1;
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
       open_hdr_q   <= 1'b0;
@@ -661,8 +438,6 @@ module frp_ob_tracker_wr_req
       pend_valid_q <= 1'b0;
       posted_q     <= '0;
     end else if (clear_i) begin
-      pos_q        <= '1;
-      beat_start_q <= 1'b1;
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
       open_hdr_q   <= 1'b0;
@@ -677,16 +452,6 @@ module frp_ob_tracker_wr_req
       end else if (beat_end) begin
         beat_addr_q <= beat_next;
         bw_q        <= bw_next;
-      end
-
-      if (go_p || go_np) begin
-        pos_q <= after_stop;
-      end
-
-      if (promote || beat_end) begin
-        beat_start_q <= 1'b1;
-      end else if (go_p || go_np) begin
-        beat_start_q <= 1'b0;
       end
 
       // A promoted burst starts with no open TLP and no posted count, even
@@ -742,6 +507,8 @@ module frp_ob_tracker_wr_req
   // redone behind the open select. The step is an increment whose carries
   // come from a prefix AND kept as nets, because synthesis otherwise builds
   // a ripple incrementer and folds the late beat advance into it.
+  localparam int unsigned PAGE_SCAN = $clog2(PAGE_W);
+
   (* keep *) logic [PAGE_W-1:0] seg_page_q;
   (* keep *) logic [PAGE_SCAN:0][PAGE_W-1:0] page_ones;
   logic [PAGE_W-1:0] page_carry;
@@ -766,7 +533,7 @@ module frp_ob_tracker_wr_req
 
   always_ff @(posedge clk_i) begin
     if (promote) begin
-      seg_page_q <= entry_page[cmd_head_q];
+      seg_page_q <= page_start;
     end else if (beat_end) begin
       seg_page_q <= seg_page_step;
     end
@@ -787,175 +554,68 @@ module frp_ob_tracker_wr_req
   end
 
   // ===========================================================================
-  // Headers
+  // Headers and request queues
   // ===========================================================================
 
-  logic         [AXI_ADDR_W-1:0] pcie_addr;
-  logic                          addr64;
-  tlp_hdr_t                      p_hdr;
-  tlp_hdr_t                      np_hdr;
-  logic         [          31:0] line_off_q;
-  logic         [          31:0] line_start;
-  logic                          line_cross;
-  logic         [AXI_ADDR_W-1:0] line_step;
-  logic         [      LINE_W:0] low_sum;
-  logic         [          31:0] np_off;
-  logic                          type0;
-  hdr_cfg_dw2_t                  cfg_dw2;
-  logic         [           1:0] gen;
+  logic       line_cross;
+  logic [2:0] p_queued;
+  logic       p_out_valid;
+  logic       np_out_valid;
 
-  assign pcie_addr = {tlp_page, tlp_addr};
-  assign addr64 = (pcie_addr[AXI_ADDR_W-1:32] != '0);
-
-  always_comb begin
-    p_hdr = '0;
-    p_hdr[0] = frp_ob_dw0(addr64 ? FMT_4DW_DATA : FMT_3DW_DATA, TYPE_MEM, 2'b00, tlp_dw[LEN_W-1:0]);
-    p_hdr[1] = frp_ob_dw1(cfg_i.root_id, 8'h00, (tlp_dw == DWCNT_W'(1)) ? 4'h0 : tlp_last_be,
-                          tlp_first_be);
-    if (addr64) begin
-      p_hdr[2] = frp_bswap(pcie_addr[63:32]);
-      p_hdr[3] = frp_bswap({pcie_addr[31:2], 2'b00});
-    end else begin
-      p_hdr[2] = frp_bswap({pcie_addr[31:2], 2'b00});
-    end
-  end
-
-  // Offset of the DW in the I/O or ECAM window. The offset of the beat's
-  // line is kept in a register, set when the burst moves up and stepped
-  // when a beat crosses a line, so only the DW index is added behind the
-  // segment search.
-  assign line_start = entry_line[cmd_head_q];
-  assign line_step = frp_ob_increment(AXI_ADDR_W'(line_off_q[31:LINE_W]));
   assign line_cross = &(beat_addr_q[LINE_W-1:0] | size_mask[LINE_W-1:0]);
 
-  always_ff @(posedge clk_i) begin
-    if (promote) begin
-      line_off_q <= line_start;
-    end else if (beat_end && line_cross) begin
-      line_off_q <= {line_step[31-LINE_W:0], line_off_q[LINE_W-1:0]};
-    end
-  end
+  frp_ob_tracker_wr_hdr u_hdr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .clear_i       (clear_i),
+      .contain_i     (contain_i),
+      .dl_up_i       (dl_up_i),
+      .tag_index_i   (tag_index_i),
+      .tag_gen_i     (tag_gen_i),
+      .win_i         (win_q),
+      .start_i       (promote),
+      .line_start_i  (line_start),
+      .beat_end_i    (beat_end),
+      .line_cross_i  (line_cross),
+      .data_i        (w_data_q),
+      .tlp_page_i    (tlp_page),
+      .tlp_addr_i    (tlp_addr),
+      .tlp_dw_i      (tlp_dw),
+      .tlp_first_be_i(tlp_first_be),
+      .tlp_last_be_i (tlp_last_be),
+      .seg_start_i   (seg_start),
+      .start_oh_i    (start_oh),
+      .seg_first_be_i(seg_first_be),
+      .p_push_i      (hdr_push),
+      .p_room_o      (hdr_ready),
+      .p_valid_o     (p_valid_o),
+      .p_ready_i     (p_ready_i),
+      .p_o           (p_o),
+      .p_left_o      (p_left_o),
+      .p_held_o      (p_out_valid),
+      .p_queued_o    (p_queued),
+      .np_push_i     (go_np),
+      .np_room_o     (np_ready),
+      .np_valid_o    (np_valid_o),
+      .np_ready_i    (np_ready_i),
+      .np_o          (np_o),
+      .np_held_o     (np_out_valid)
+  );
 
-  // The carry of the DW index only selects the line offset or its step, and
-  // the Type 0 compare is made on both ahead of it
-  logic type0_line;
-  logic type0_step;
-
-  assign low_sum    = {1'b0, line_off_q[LINE_W-1:0]} + {1'b0, seg_start, 2'b00};
-  assign np_off     = {
-    low_sum[LINE_W] ? line_step[31-LINE_W:0] : line_off_q[31:LINE_W], low_sum[LINE_W-1:0]
-  };
-  assign gen        = cfg_i.tag10_en ? tag_gen_i : 2'b00;
-  assign type0_line = (line_off_q[27:20] == cfg_i.secondary_bus);
-  assign type0_step = (line_step[27-LINE_W:20-LINE_W] == cfg_i.secondary_bus);
-  assign type0      = low_sum[LINE_W] ? type0_step : type0_line;
-
-  always_comb begin
-    cfg_dw2         = '0;
-    cfg_dw2.bus     = np_off[27:20];
-    cfg_dw2.dev     = np_off[19:15];
-    cfg_dw2.func    = np_off[14:12];
-    cfg_dw2.ext_reg = np_off[11:8];
-    cfg_dw2.reg_num = np_off[7:2];
-  end
-
-  always_comb begin
-    np_hdr    = '0;
-    np_hdr[1] = frp_ob_dw1(cfg_i.root_id, tag_index_i, 4'h0, seg_first_be);
-    if (win_q == WIN_IO) begin
-      np_hdr[0] = frp_ob_dw0(FMT_3DW_DATA, TYPE_IO, gen, LEN_W'(1));
-      np_hdr[2] = frp_bswap({np_off[31:2], 2'b00});
-    end else begin
-      np_hdr[0] = frp_ob_dw0(FMT_3DW_DATA, type0 ? TYPE_CFG0 : TYPE_CFG1, gen, LEN_W'(1));
-      np_hdr[2] = frp_bswap(cfg_dw2);
-    end
-  end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  // Nothing is offered to the transmit queue while DL_Up is low. Posted
-  // TLPs still held here are dropped with the link, and non-posted
-  // requests are held until containment drops them.
-  logic     [     2:0] p_queued;
-  logic     [     1:0] np_count_unused;
-  logic                p_out_valid;
-  logic                pd_out_valid;
-  logic                np_out_valid;
-  logic                addr_unused;
-  tx_req_t             p_in;
-  tx_req_t             np_in;
-  segment_t            seg;
-  logic     [DW_W-1:0] np_data;
-
-  always_comb begin
-    np_data = '0;
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      np_data = np_data | (start_oh[dw] ? w_data_q[dw*DW_W+:DW_W] : '0);
-    end
-  end
-
-  assign p_in.hdr      = p_hdr;
-  assign p_in.np_data  = '0;
-  assign p_in.index    = '0;
-  assign np_in.hdr     = np_hdr;
-  assign np_in.np_data = np_data;
-  assign np_in.index   = tag_index_i;
-
-  frp_fifo #(
-      .WIDTH($bits(tx_req_t)),
-      .DEPTH(4)
-  ) u_p_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (hdr_push),
-      .in_ready_o (hdr_ready),
-      .in_data_i  (p_in),
-      .out_valid_o(p_out_valid),
-      .out_ready_i(p_ready_i || !dl_up_i),
-      .out_data_o (p_o),
-      .count_o    (p_queued)
-  );
-
-  assign p_valid_o = p_out_valid && dl_up_i;
-  assign p_left_o  = p_out_valid && (p_ready_i || !dl_up_i);
+  logic     pd_out_valid;
+  logic     addr_unused;
+  segment_t seg;
 
   assign seg.data  = w_data_q;
   assign seg.lane  = seg_start;
   assign seg.count = zero_close ? '0 : seg_count;
   assign seg.last  = zero_close || close;
-
-  // The segment overflows the realigner when its stop lies at or above the
-  // start plus the room left there. Asking whether any stop lies below
-  // that bound takes the stop encode and the count sums off the path. The
-  // bound is a thermometer of the room, from the fill register, moved up
-  // to the start by the one-hot start, so no sum of the encoded start is
-  // on the path either. It is valid only at and above the start, which is
-  // all that the stops from the start need.
-  logic [    LANE_W:0] realign_fill;
-  logic [BEAT_DWS-1:0] room;
-  logic [BEAT_DWS-1:0] below_bound;
-  logic                seg_over;
-
-  always_comb begin
-    for (int offset = 0; offset < BEAT_DWS; offset++) begin
-      room[offset] = ((LANE_W + 2)'(offset) + (LANE_W + 2)'(realign_fill))
-                   < (LANE_W + 2)'(BEAT_DWS);
-    end
-  end
-
-  always_comb begin
-    below_bound = '0;
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      for (int start = 0; start <= dw; start++) begin
-        below_bound[dw] = below_bound[dw] | (start_oh[start] & room[dw-start]);
-      end
-    end
-  end
-
-  assign seg_over = !zero_close && !(|(stop_from & below_bound));
 
   // The realigner is emptied while DL_Up is low, because the TLP it holds a
   // part of will not be finished
@@ -974,24 +634,6 @@ module frp_ob_tracker_wr_req
   );
 
   assign pd_valid_o = pd_out_valid && dl_up_i;
-
-  frp_fifo #(
-      .WIDTH($bits(tx_req_t)),
-      .DEPTH(2)
-  ) u_np_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (go_np),
-      .in_ready_o (np_ready),
-      .in_data_i  (np_in),
-      .out_valid_o(np_out_valid),
-      .out_ready_i(np_ready_i && (dl_up_i || contain_i)),
-      .out_data_o (np_o),
-      .count_o    (np_count_unused)
-  );
-
-  assign np_valid_o = np_out_valid && dl_up_i;
 
   // Entry list: each entry is pushed when the next one is issued, so the
   // last one of the burst can be marked
@@ -1023,10 +665,9 @@ module frp_ob_tracker_wr_req
   assign wdone_o.kind   = (pend_valid_q || go_np) ? WDONE_NP :
                           (hdr_push || (posted_q != '0)) ? WDONE_POSTED : WDONE_IMM;
 
-  assign addr_unused = ^{pcie_addr[1:0], np_off[1:0], seg_stop, cfg_i, dec_end_unused,
-                         dec_len_unused, line_step[AXI_ADDR_W-1:32-LINE_W], entry_sum_unused};
+  assign addr_unused = ^{seg_stop, cfg_i, dec_end_unused, dec_len_unused};
 
-  assign idle_o = !dec_busy && !(|cmd_valid_q) && !aw_valid_q && !w_valid_q && !p_out_valid
+  assign idle_o = !dec_busy && !cmd_ready && !aw_valid_q && !w_valid_q && !p_out_valid
                && !pd_out_valid && !np_out_valid;
 
   // ===========================================================================
@@ -1086,48 +727,20 @@ module frp_ob_tracker_wr_req
   assign discard_o = discard_q;
 
   `FRP_ASSERT_HANDSHAKE(a_w_hs, s_axi_wvalid, s_axi_wready, {s_axi_wdata, s_axi_wstrb, s_axi_wlast})
-  `FRP_ASSERT(a_p_hold, (p_valid_o && !p_ready_i) |=> (!dl_up_i || (p_valid_o && $stable(p_o))))
-  `FRP_ASSERT(a_np_hold, (np_valid_o && !np_ready_i) |=> !dl_up_i || (np_valid_o && $stable(np_o)))
   `FRP_ASSERT(a_quiet_down, !dl_up_i |-> !(p_valid_o || pd_valid_o || np_valid_o))
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
-  `FRP_ASSERT(a_cmd_order, cmd_ready |-> cmd_valid_q[cmd_head_q])
-  `FRP_ASSERT(a_cmd_tail, cmd_tail_q == (cmd_head_q ^ (cmd_valid_q != '0 && cmd_valid_q != '1)))
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
-  `FRP_ASSERT(a_seg_order, (go_p || go_np) |-> |(start_oh & pos))
-  // Segment and TLP length as encode and subtract
+  // TLP length with the segment length as encode and subtract
   logic [LANE_W:0] seg_count_sum;
 
   assign seg_count_sum = (LANE_W + 1)'(seg_stop) - (LANE_W + 1)'(seg_start) + 1'b1;
 
-  `FRP_ASSERT(a_stop_same, stop == (bw_q.at_hi | {BEAT_DWS{np_mode_q || narrow_q}}
-      | ~({1'b1, nz[BEAT_DWS-1:1] & w_lower_q[BEAT_DWS-1:1]})
-      | (~w_full_q & (~start_oh | {BEAT_DWS{open_seg_q}}))
-      | (start_oh & {BEAT_DWS{!open_seg_q}} & ~w_upper_q)))
-  // Realigner bound as a compare with the start plus the room
-  logic [  LANE_W+1:0] over_bound;
-  logic [BEAT_DWS-1:0] below_sum;
-
-  assign over_bound = (LANE_W + 2)'(seg_start) + (LANE_W + 2)'(BEAT_DWS)
-                    - (LANE_W + 2)'(realign_fill);
-
-  always_comb begin
-    for (int dw = 0; dw < BEAT_DWS; dw++) begin
-      below_sum[dw] = ((LANE_W + 2)'(dw) < over_bound);
-    end
-  end
-
-  `FRP_ASSERT(a_seg_over_same, seg_over == (!zero_close && !(|(stop_from & below_sum))))
   `FRP_ASSERT(a_page_step_same, seg_page_step == frp_ob_page_add(seg_page_q, PAGE_W'(page_cross)))
-  `FRP_ASSERT(a_scan_same, (nz_up == or_up(nz)) && (stop_up == or_up(stop_from)))
-  `FRP_ASSERT(a_seg_count_same, seg_found |-> (seg_count == seg_count_sum))
   `FRP_ASSERT(a_tlp_dw_same, (go_p || go_zero) |-> (tlp_dw == ((open_hdr_q ? tlp_dw_q : '0)
       + (zero_close ? '0 : DWCNT_W'(seg_count_sum)))))
-  `FRP_ASSERT(a_seg_one_hot, seg_found |-> ($onehot(start_oh) && $onehot(stop_oh)))
   `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
-  `FRP_ASSERT(a_np_off, go_np |-> ((np_off == (line_off_q + 32'({seg_start, 2'b00})))
-                                    && (type0 == (np_off[27:20] == cfg_i.secondary_bus))))
   `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
   `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
       && (|(stop_oh & (w_full_q | (start_oh & w_upper_q & {BEAT_DWS{!open_q}})))) && !w_last_q
@@ -1143,19 +756,8 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= limit_dws))
   `FRP_ASSERT(a_tlp_mps_boundary, hdr_push |-> ((tlp_addr & ~limit_mask)
       == ((tlp_addr + 12'({tlp_dw, 2'b00}) - 12'd1) & ~limit_mask)))
-  `FRP_ASSERT(a_lo_index, bw_q.lo_index == encode(bw_q.lo))
-  `FRP_ASSERT(a_head_sums, promote |-> ((line_start == frp_ob_offset({cmd.addr[31:LINE_W],
-      LINE_W'(0)}, (cmd.win == WIN_IO) ? cfg_i.io_base[31:0] : {4'h0, cfg_i.ecam_base[27:0]}))
-      && (entry_page[cmd_head_q] == frp_ob_page_add(cmd.addr[AXI_ADDR_W-1:12],
-      cfg_i.mem_offset[AXI_ADDR_W-1:12]))))
-  `FRP_ASSERT(a_mps_known, promote |-> (cmd.mps inside {MPS_128, MPS_256, MPS_512}))
 
-  `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && |(cmd_valid_q & cmd_alive_q))
+  `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && cmd_alive_ahead)
   `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)
-  `FRP_COVER(cov_write_mem_3dw, hdr_push && !addr64)
-  `FRP_COVER(cov_write_mem_4dw, hdr_push && addr64)
-  `FRP_COVER(cov_write_io, go_np && (win_q == WIN_IO))
-  `FRP_COVER(cov_write_cfg0, go_np && (win_q == WIN_CFG) && type0)
-  `FRP_COVER(cov_write_cfg1, go_np && (win_q == WIN_CFG) && !type0)
 
 endmodule
