@@ -26,7 +26,13 @@ The unit is built from the following modules.
    * - ``frp_ob_tracker_rd_req``
      - read split, tag and ring admission, read headers
    * - ``frp_ob_tracker_wr_req``
-     - burst queue, W register, write split on strobes and payload limit boundaries
+     - current write burst, W register, beat window, TLP issue and length, write page, B records, discard count
+   * - ``frp_ob_tracker_wr_cmd``
+     - write burst queue with head and tail pointers, line offset and page sums per entry
+   * - ``frp_ob_tracker_wr_seg``
+     - write segment search on strobes and payload limit boundaries, segment and TLP length sums, realigner room
+   * - ``frp_ob_tracker_wr_hdr``
+     - write headers, I/O and ECAM offset, posted and non-posted request queues
    * - ``frp_ob_tracker_realign``
      - posted payload alignment to DW 0
    * - ``frp_ob_tracker_table``
@@ -305,10 +311,10 @@ The request path carries the following cover points (``FRP_COVER``).
      - rd_req
      - I/O read, configuration read Type 0 and Type 1
    * - ``cov_write_mem_3dw``, ``cov_write_mem_4dw``
-     - wr_req
+     - wr_hdr
      - memory write with a 3-DW and a 4-DW header
    * - ``cov_write_io``, ``cov_write_cfg0``, ``cov_write_cfg1``
-     - wr_req
+     - wr_hdr
      - I/O write, configuration write Type 0 and Type 1
    * - ``cov_write_ahead_at_fall``
      - wr_req
