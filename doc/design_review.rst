@@ -231,3 +231,81 @@ The release candidate was reviewed against the requirements, the known issues an
      - Decided
      - The specification takes the packer's rule and bounds the wait of each DLLP (section 6)
      - ``test_dllp_order.*``
+
+6 Review of the Decided Rules and the Weak Tests
+=================================================
+
+Four rules of the block were decided in this revision: the AXI slave width, the transmit DLLP order, the DL_Init timeout and the clock uncertainty for hold. The changed sections of the interface specification (3.3, 4.1, 4.4 and 9) were then reviewed by a reviewer who had no part in them and had the requirements and the changed text. The following table gives the decisions, the faults found in the weak tests of the earlier revision and in that review, and the test or run that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - The AXI slave is 1024 bits wide, while the requirements ask for 256
+     - Decided
+     - The width is the block's architecture, because a 256-bit slave at 360 MHz carries less than half of the outbound posted-write rate that the throughput target needs (Architecture, section 10)
+     - ``test_tl_perf.throughput_both_ways``
+   * - The DLLP order sentence of Interface Specification 4.4 was stricter than the packer's rule
+     - Decided
+     - The order applies among the packets that can be taken at one packet boundary, a flow control DLLP passed over once goes ahead of the next Ack or Nak, DLLP positions within a beat carry no order, and section 4.4 bounds each DLLP's wait in ready cycles
+     - ``test_dllp_order.dllp_order_full_rate``, ``dllp_order_backpressure``, ``dllp_order_tlp_stream``, probes p01 to p04
+   * - The DL_Init timeout raised link-disable at its expiry, while the requirements ask it to request a retrain
+     - Decided
+     - The first expiry of a DL_Init period pulses ``lphy_retrain_o`` and reloads the timer, a second expiry raises link-disable, and a LinkUp loss between them starts over (Interface Specification, section 3.3)
+     - ``test_init_timeout`` (seven tests), ``test_regs_ctm.timer_init_timeout``, ``test_dl_bringup.initfc2_lost_partner_active``
+   * - The 50 ps clock uncertainty applied to hold as well as setup
+     - Decided
+     - 20 ps for hold, because a hold check launches and captures on one edge and the jitter term cancels. The hold repair margin is unchanged
+     - ``make pnr``
+   * - ``test_cpl_hold`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses, and checked delivery only
+     - Minor
+     - The tests force the completion queue's handshake with the tracker low between clock edges and check each read's R data behind the writes received ahead of its completion
+     - ``test_cpl_hold`` (two tests), probes p05 and p06
+   * - ``containment_256_reads`` took the 256-request figure with at least 200 reads outstanding, and the held-completion tests of ``test_np_wait`` checked delivery only
+     - Minor
+     - The first asserts all 256 reads outstanding at the LinkUp loss, and the second checks each outbound completion on the link behind the posted writes queued before it
+     - ``test_tl_review.containment_256_reads``, ``test_np_wait`` (three tests)
+   * - Mutant row m44 survived under a waiver argued by reasoning alone
+     - Minor
+     - A proof by induction that the packer with the row applied equals the packer in every reachable state
+     - ``make formal`` (job ``pack_m44``)
+   * - A burst of up to 256 beats taken in an open cycle after T0 could end containment after the stated bound
+     - Minor
+     - The bound has a term for the requests taken in the last open cycle, 10 cycles plus their longer burst (Interface Specification, section 9)
+     - ``test_ctm_late.ctm_late_burst_after_t0``
+   * - ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were past the length rule
+     - Minor
+     - Split into modules along their own boundaries, with no behaviour change
+     - the unit and top-level tests, ``make equiv-rtl`` (known issues, section 3)
+   * - An InitFC2 set still open when the timer expires blocks the entry to DL_Active, so the block retrains or takes down a link that the partner has finished initialising
+     - Major
+     - The timer holds at its last count while the entry is pending, and section 4.1 gives the entry condition in port terms
+     - ``test_init_timeout.init_held_first_expiry``, ``init_held_second_expiry``, ``init_held_linkup_lost``, assertions ``a_init_pending_no_expiry`` and ``a_init_timer_holds_last``
+   * - T0 left out inbound reads issued on the AXI master, so R data held by the fabric ended containment after the bound
+     - Major
+     - T0 is the latest of the LinkUp loss, the last inbound B and the last R beat of the last inbound read issued
+     - ``test_ctm_read_held.ctm_read_held_r``
+   * - "Positions within one beat carry no order" also freed the order of TLPs, which must leave in sequence order
+     - Major
+     - Section 4.4 frees only the position of DLLPs within a beat, and TLPs leave in sequence order
+     - ``test_dl_traffic``, the partner's sequence check
+   * - The DLLP waits of section 4.4 could not be recomputed from its own breakdown, the interval bound was false at an ``UPDFC_INTERVAL`` of 0, the credit return is not seen at the ports, and the register map gave another queue depth
+     - Minor
+     - The slot and packer waits are counted from the cycle of the offer, the interval bound applies from 1, the UpdateFC bound also holds from the AXI write that ends a posted TLP, and the register map points to section 4.4
+     - ``test_dllp_order`` (three tests)
+   * - The requirements ask for Ack and Nak first, and the aged flow control rule puts an UpdateFC ahead of an owed Ack
+     - Minor
+     - Stated among the departures (Architecture, section 10)
+     - ``test_dl_tx_dllp_priority``, ``test_dllp_order``
+   * - Containment in DL_Init, a write of ``INIT_TIMEOUT`` at a load edge, a retrain longer than the timeout and the edge at which link-disable falls were not decided
+     - Minor
+     - Section 3.3 states each, and the register map says that a load of 0 never expires
+     - ``test_init_timeout``, by reading the RTL for the rest
+   * - The bound held only with ``AUTO_RESTART`` set and did not name a release that meets a trigger, nor when the first W beat must come
+     - Minor
+     - The conditions of section 9 list both, with W beats owed in every cycle from T0 or from three cycles after an open-cycle handshake
+     - ``test_ctm_stream``, ``test_ctm_owed``, ``test_ctm_late``

@@ -5,32 +5,9 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-Four tests of the suite fail on the current design. All four are listed in ``dv/tests/known_failures.txt``, which marks a test as an expected failure, so ``make test`` does not fail on them. The first two show no fault of the design at its ports. The other two check the transmit DLLP order of Interface Specification 4.4 within every beat, which the packer does not keep, and whether the specification or the packer must change is not decided. The following table gives the stimulus, the outcome that the reference model expects and the outcome seen.
+No test of the suite fails on the current design, and ``dv/tests/known_failures.txt`` lists none.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 34 18 26
-
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``test_cpl_hold.cpl_held_writes_continue``, ``test_cpl_hold.cpl_held_writes_stop``
-     - Reads in flight, then the testbench sets the write slot of the tracker's chunk ring ahead so that the ring reads as full and the completions wait in the completion queue of the receive buffers while 6,505 posted writes pass and retire, then sets it back
-     - Every read OKAY with its data, and no read waits for a posted write received after its completion
-     - The test's own check that the ring reads as full fails in the cycle after the write slot is set, before any completion is held. The test sets the slot 1,022 ahead, which filled the former ring of 1,024 slots, and the ring now has 2,048 slots and a registered full flag
-   * - ``test_dllp_order.dllp_order_full_rate``, ``test_dllp_order.dllp_order_backpressure``
-     - ``UPDFC_INTERVAL`` 1 and ``ACK_LATENCY`` 4, 600 inbound writes with one in twelve bad LCRCs and 150 outbound writes, the LPHY taking every beat or under random back-pressure
-     - In every beat each Ack or Nak stands before each InitFC and UpdateFC, and each DLLP before each TLP start
-     - 147 of 3,031 and 143 of 2,836 beats break it, for example an UpdateFC at DW 0 and an Ack at DW 2 of one beat, or an UpdateFC after a TLP start. Every other check of both tests passes
-
-With the test's slot count changed to 2,048 it stopped at the same check. A ring forced to full with credit left would also break the ring's assertion ``a_ring_full_no_credit``, because the ring reads full only while its credit is zero. This was found by reasoning and not run. No port traffic can hold the completion queue that long. The chunk ring now reads full only while the completion ring's granule credit is zero (Outbound Tracker, section 5), and then no read that still owes data is open. The completion queue's stamp ageing therefore guards a state that no test reaches from the ports. Both tests passed on the design with the ageing and the former ring, and on the design before the ageing the first failed and the second hung.
-
-The packer fills a beat over several cycles, one DLLP and one TLP fragment a cycle, and takes the order of Interface Specification 4.4 at each append only. An UpdateFC that was appended before an Ack or Nak fell due therefore stands ahead of it in the same beat, and a DLLP that fell due after a TLP fragment was appended follows it. A flow control DLLP passed over once by an Ack or Nak also goes ahead of the next one, so that an owed UpdateFC enters the ring within two DLLP slots (Transmit Data Link, section 4). The ports do not show when a DLLP falls due, so the tests cannot tell these cases from a broken priority. The transmit data link's unit test ``test_dl_tx_dllp_priority`` checks that an Ack and an UpdateFC owed in the same cycle leave Ack first. The specification's sentence is stricter than the packer's rule, and the two were not brought together in this revision.
-
-The tests of completion order behind a held completion (``test_cpl_ring_hold``), of a completion burst at the reduced size (``test_reduced_cpl_burst``), of the Max_Payload_Size change rules, of containment with W beats owed and of held non-posted requests (``test_np_wait``) failed or hung on the design at the start of this revision and pass now (``make test``).
-
-The held non-posted requests hung because the transmit queue's order compare of a non-posted request or completion wrapped when 2,048 or more outbound posted TLPs were sent while it waited for credits, and the entry then waited for posted TLPs queued after it. Marks in the transmit queue fix it (Transmit Queues, section 4.1). ``test_np_wait`` withholds the partner's non-posted credits while 2,600 writes are sent. On the design before the fix the first waiting read never issued once the credits returned, with the writes stopped or followed by 200 more.
+The four tests that failed in the previous revision pass now. ``test_cpl_hold.cpl_held_writes_continue`` and ``cpl_held_writes_stop`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses. They now hold the completion queue's handshake with the tracker by forcing both nets low between clock edges, and they check every read's R data behind the B of each inbound write received on the link ahead of its completion. A force applied at a rising edge reached the registers before the assertions sampled it, and the queue's hold assertion fired on the release. ``test_dllp_order.dllp_order_full_rate`` and ``dllp_order_backpressure`` checked the DLLP order within every beat, which the decided rule of Interface Specification 4.4 does not require. They now check every owed Ack, Nak and UpdateFC against the model and the bounds of that section.
 
 2 Missed Targets
 ================
@@ -68,7 +45,6 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The early completion check keeps its 256 records (5,888 bits) in flops, because seven records are read and eight written each cycle, and it relies on the TLP checker taking exactly two cycles (assertions ``a_ccheck_aligned`` and ``a_ccheck_ok_matches``).
 - A TLP that the LPHY has partly taken when DL_Up falls is cut off and never ended, because the transmit interface has no nullify flag. The interface specification (Transmit when DL_Up falls) requires the LPHY to discard it.
 - With ``ERR_FCPE`` masked after an initial data value from 1 to 7, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and so does every request ordered behind it. Only ``STARVE_LIMIT`` reports it. A probe with ``ERR_FCPE`` masked and 7 posted data credits advertised showed it: a 128-byte write got OKAY and was never sent, and a 64-byte read issued 100 cycles later had no response after 50,000 cycles, with DL_Up high. The probe is not in the suite.
-- The cover point of completion ageing in the receive buffers (``cov_rx_cpl_aged``) is waived in ``dv/tests/cover_waivers.txt``, because no port traffic holds the completion queue long enough since the chunk ring change, and the only tests that reached it (``test_cpl_hold``) are expected failures (section 1). The ageing is therefore shown by no passing test. The waiver was added with the chunk ring change and not by a decision on the test plan.
 - The transmit queue's IDO cover point cannot be hit at the top level, because every outbound TLP carries the root's ID, so nothing passes by IDO there (``dv/tests/cover_waivers.txt``).
 - Coverage merges the instances of a generate loop, so the 16 per-window and 23 per-error cover points each count as one. The per-window hits are shown by ``test_err_design.firewall_every_window``.
 - ``s_axi_arready`` waits on the read decode. The layout estimate of ``make synth`` gave -1.2 ps on ``u_rd_req.u_decode.high_q`` to ``s_axi_arready`` in one run, with a netlist slack of +214 ps.
@@ -82,7 +58,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Two source files exceed the guideline of about 600 lines of logic. Without blank lines, comments and assertion macros, ``frp_rx_buf.sv`` has about 880 lines and ``frp_ob_tracker_wr_req.sv`` about 780. ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` and ``frp_tx_queue.sv`` (about 590 each) are close to it.
 - The unit testbenches of the data link start their functional tests from zero initial values. Only their random-initial-state tests start from random values.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
-- ``UPDFC_INTERVAL`` bounds the UpdateFC gap only on a quiet link, at the larger of the register and 2 cycles (Register Map, section 4), because UpdateFC-P and UpdateFC-NP share one DLLP a cycle. Under traffic an UpdateFC can also wait for an Ack or Nak, for the TLP being sent and for up to 20 queued beats.
+- ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
 - The upper half of ``DISCARD_COUNT`` is not driven to saturation, because containment discards at most the 64 advertised posted headers, so 0xFFFF needs over 1,000 containments. The lower half is (``test_discard_count.discard_count_saturation``).
 - The strobe check of the default scoreboard passes over inbound TLPs that containment discarded, so by itself it does not find a dropped write. The byte order check finds it where a test calls ``check_inbound_writes``.
 - Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed only by RTL assertions, m45 by the unique case of the register block's read mux. No testbench check is shown to see those faults at the ports. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
@@ -92,13 +68,13 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
-- A burst of up to 256 beats taken in an open cycle after T0 holds the outbound side until it has passed, and the containment bound of the Interface Specification (section 9) counts only the W beats owed by writes accepted before T0. If the drain takes most of the 1,024 cycles, such a burst could end containment after the stated bound. Found by reasoning, not shown by a test, and no test takes a long burst after T0.
+- The containment bound of the Interface Specification (section 9) has a term for the requests taken in the last open cycle of a containment, 10 cycles plus their longer burst (``test_ctm_late.ctm_late_burst_after_t0``), and T0 includes the last R beat of an inbound read issued before containment (``test_ctm_read_held.ctm_read_held_r``). The two further cycles of a burst that crosses a 64 KiB boundary are known from the RTL only, because the AXI manager of the testbench splits bursts at 4 KiB. The bound tests meet the condition that no software release meets a trigger only by writing no release, because the ports do not show the trigger cycle, and ``ctm_read_held_r`` holds one read of four R beats, so the bridge's R back-pressure with four undiscarded beats is not reached.
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
-- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2), and the tracker keeps an ordered flag from a completion's entry (Outbound Tracker, section 4.1). Since the chunk ring has one slot per granule, no port traffic holds the queue long enough to need the ageing, and ``test_cpl_hold`` reached it only by setting the ring's write slot from the testbench, which no longer makes the ring read as full (section 1).
-- The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and were checked by ``test_cpl_hold`` at one point, five completions passed by 6,505 posted writes, before the chunk ring change. That test now stops before it holds a completion (section 1).
-- The mark counts of the completion queue and the transmit queues are checked only by assertions and, for the transmit queues, by ``test_np_wait``. ``test_cpl_hold``, which checked those of the completion queue, now stops before it holds a completion (section 1). The tracker's stability check of ``cq_i`` now leaves out the stamp, which the receive buffers move forward while an aged head waits.
+- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2). No port traffic holds the queue long enough to need the ageing, because the chunk ring has one slot per granule. ``test_cpl_hold`` holds it by forcing the queue's handshake with the tracker (``cq_valid`` and ``cq_ready`` of the top, made forceable for the top-level build), a testbench hook on internal nets. With the ageing taken out on a copy (probes p05 and p06 of ``dv/mutants/probes.csv``) both held-completion tests fail, but at the design's assertion ``a_rxb_cpl_mark_young`` after about 3,800 cycles, before the tests' own order checks could see the fault.
+- The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold``, five completions passed by 6,505 posted writes.
+- The mark counts of the completion queue and the transmit queues are checked only by assertions, by ``test_cpl_hold`` for the completion queue and by ``test_np_wait`` for the transmit queues. The tracker's stability check of ``cq_i`` leaves out the stamp, which the receive buffers move forward while an aged head waits.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
 - The Malformed check against a changed ``CTRL.mps`` is tested only on writes that the partner sends after the change has taken effect (``test_mps_change.malformed_after_mps_change``). Writes in flight across a change are no larger than either setting, so the check in the cycles around a change is not tested.
 - ``test_cpl_design.cpl_timeout_off`` holds a read for 6 ticks with ``CPL_TIMEOUT`` at 0 (Register Map, section 4). A longer hold, and a non-posted write with the timeout off, are not tested.
@@ -120,7 +96,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
 - Hold at the fast corner ends below the 20 ps repair margin in every unit of the release candidate, although ``syn/hold_repair.tcl`` meets the margin after the clock tree, because the routed wires and the last detailed placement move short paths by up to about 16 ps. The lowest are the inbound bridge (+3.7 ps), the receive data link (+4.3 ps) and the receive buffers (+5.7 ps), which pass but leave little margin (Implementation, section 8, ``make pnr-unit``).
-- The 50 ps clock uncertainty applies to hold too, so every path under about 65 ps at the fast corner is padded, also an enabled register's path from its own output back through the select. In the inbound bridge 13,662 ends were short before repair, 7,241 of them input ports straight into registers and 5,631 such enable loops, and hold repair inserted about 42,000 buffers, 36% of its routed cells. Whether the uncertainty is meant for hold was not decided, and only an issue may change it.
+- The constraints set 50 ps of clock uncertainty for setup and 20 ps for hold, since a hold check launches and captures on one edge and the jitter term cancels. The hold repair margin is unchanged. Sections 4 to 7 of the implementation document give earlier layouts under 50 ps for hold, where every path under about 65 ps at the fast corner was padded and hold repair inserted about 42,000 buffers in the inbound bridge.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
@@ -131,13 +107,13 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
 - At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
 - The reduced build runs two top-level tests (``test_reduced_size`` and ``test_reduced_cpl_burst``), each on one seed. Every other test runs at full size only. Two other size sets inside the allowed ranges (the smallest, and 32 posted headers with 8 KiB rings) pass lint and the smallest passes elab, but no size other than those of the two builds was simulated, and the reduced build keeps the posted ring at full size, so no test addresses a smaller posted ring by the low bits of its pointers.
-- ``test_tl_review.containment_256_reads`` asserts that at least 200 reads are outstanding when LinkUp drops, so its figure of the 256-request target may be taken with fewer than 256 in flight.
-- The order of DLLPs on the transmit side (Ack or Nak, InitFC, UpdateFC, then TLPs, Interface Specification 4.4) is checked only by the transmit data link's unit test ``test_dl_tx_dllp_priority``. No top-level test sweeps a Nak that falls due in the cycle an UpdateFC is owed.
+- The DLLP order of Interface Specification 4.4 is checked at the ports only through the longest waits of that section, because the ports do not show when a DLLP falls due (``test_dllp_order``). The bounds were derived from the RTL as sums of worst cases for full load, not measured, and the largest waits seen are far inside them (Ack 18 and Nak 13 of 104 ready cycles). The bounds take a started replayed TLP to be offered in consecutive cycles, which was not derived for the replay reader, and no DLLP order test replays. The UpdateFC wait after a credit return is counted at the ports from the AXI write that ends the posted TLP, which comes after the return. No bound is given for the Ack of a duplicate TLP or the first UpdateFC after DL_Active, so only their values are checked.
+- Probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak, ``dv/mutants/probes.csv``) survive ``dllp_order_full_rate`` and ``dllp_order_backpressure``. Those tests issue their outbound writes one at a time, 30 cycles apart, so the fault holds a DLLP back by one short TLP at most and every wait stays inside its bound, which the specification allows. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on the fault. Probes p03 and p04 (an UpdateFC always ahead of an Ack) fail both tests.
 - The memory model on the AXI master queues two B responses and two AW addresses by default, so tests that hold B or R keep at most five transactions at the AXI master. Only ``test_trace_gaps.master_writes_outstanding`` and ``master_reads_outstanding`` open the queues and fill the 128 writes and 128 reads the block allows.
-- The bound check of the containment tests takes the last inbound B before the end of containment as T0's reference only when it arrived by the time the bound is worked out. A B in the cycles after the end would move T0 back to the LinkUp drop and tighten the bound, which can give a false failure but never a false pass. Found by reading, not seen in a run.
-- ``test_np_wait.cpl_wait_posted_wrap`` and its two variants check that every held completion is sent once and with its data after 2,600 writes pass it, and that every write lands. They do not check a completion's order against the writes queued before it, so a completion sent too early would not be caught.
 - ``test_crs`` does not read the header log after UR, CA or CRS, nor send CRS to a memory read split into several completions or with several requests outstanding.
-- The DL_Init timeout raises link-disable and does not request a retrain as the requirements state, because a retrain keeps LinkUp high and the partner may stay DL_Active (Architecture, sections 9 and 10). Only the requirement's wording is departed from. The timeout is tested by ``test_regs_ctm.timer_init_timeout``.
+- The DL_Init timer keeps running while ``lphy_recovery_i`` is high, so an ``INIT_TIMEOUT`` shorter than the LPHY's longest retrain raises link-disable while the link still retrains (Interface Specification, section 3.3). The timer holds at its last count while the entry to DL_Active waits for an open InitFC2 set, so an LPHY that never takes that set while LinkUp stays high stops the escalation. If LinkUp falls during that hold at a first expiry, a retrain pulse is still sent as the link goes down.
+- The held DL_Init entry tests (``test_init_timeout.init_held_first_expiry``, ``init_held_second_expiry`` and ``init_held_linkup_lost``) cannot see FI2 or the entry of an InitFC2 set into the transmit path at the ports. They allow 100 cycles for FI2, rely on the transmit path capacity of Interface Specification 4.4 to hold the set open, and check DL_Up within a window of about 22 cycles. A LinkUp loss during a held second expiry is checked by the model's own test only, and no top-level test drives an expiry in the cycle of a containment start.
+- The LPHY model can read the block's outputs in the first cycle, before the reset takes effect, and record a link-disable or retrain from their random initial values. The DL_Init timeout tests pass over that cycle, but ``link_up_at_reset_release`` and ``first_cycle_tlp_after_reset``, which wait for any link-disable, could pass on that event alone.
 - The proofs of the outbound tracker read its entry table only, so the write request path (its command queue, per-entry sums and position register) is checked by simulation assertions (``a_cmd_order``, ``a_cmd_tail``, ``a_head_sums``, ``a_lo_index``) and by the top-level tests alone.
 - The completion header queue's write-row registers of the receive buffers are checked against the row that the slot count gives (``a_cplq_row``) only for the banks written in a cycle.
 - The register block's select structure for the write decode carries the read-only selects too, and lint waives the unused bits on that signal, so a write select that a change left unused would not be flagged.
