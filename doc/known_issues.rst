@@ -55,7 +55,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - With 8-bit tags a stale completion after its index has been reused cannot be told from a valid one. This is a limit of 8-bit tags.
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.
 - Port delays count from the first flip-flop of the block by name. Where that register's clock arrives later than the capturing register's, the input hold check is optimistic by the difference (receive data link: 211.8 ps against 186.6 ps at the slow corner).
-- Two source files exceed the guideline of about 600 lines of logic. Without blank lines, comments and assertion macros, ``frp_rx_buf.sv`` has about 880 lines and ``frp_ob_tracker_wr_req.sv`` about 780. ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` and ``frp_tx_queue.sv`` (about 590 each) are close to it.
+- ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` (about 595) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600.
 - The unit testbenches of the data link start their functional tests from zero initial values. Only their random-initial-state tests start from random values.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
 - ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
