@@ -321,12 +321,13 @@ module frp_ob_tracker_wr_req
   // Segment search
   // ===========================================================================
 
-  // The open flag is kept in three equal registers, for the control terms,
-  // for the segment vectors and for the header selects, because one flop
-  // driving all of them puts a wide fan-out tree at the head of the
-  // segment search.
+  // The open flag is kept in four equal registers, for the control terms,
+  // for the segment start vectors, for the segment stop terms and for the
+  // header selects, because one flop driving all of them puts a wide fan-out
+  // tree at the head of the segment search.
   logic                open_q;
   (* keep *) logic     open_seg_q;
+  (* keep *) logic     open_stop_q;
   (* keep *) logic     open_hdr_q;
   logic [BEAT_DWS-1:0] nz;
   logic [BEAT_DWS-1:0] start_oh;
@@ -356,6 +357,7 @@ module frp_ob_tracker_wr_req
       .take_i      (go_p || go_np),
       .open_i      (open_q),
       .open_seg_i  (open_seg_q),
+      .open_stop_i (open_stop_q),
       .bw_i        (bw_q),
       .w_any_i     (w_any_q),
       .w_full_i    (w_full_q),
@@ -432,6 +434,7 @@ module frp_ob_tracker_wr_req
     if (!rst_ni) begin
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
+      open_stop_q  <= 1'b0;
       open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
@@ -440,6 +443,7 @@ module frp_ob_tracker_wr_req
     end else if (clear_i) begin
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
+      open_stop_q  <= 1'b0;
       open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
       bw_q         <= '0;
@@ -457,17 +461,20 @@ module frp_ob_tracker_wr_req
       // A promoted burst starts with no open TLP and no posted count, even
       // when the burst before it closes its last TLP in the same cycle.
       if (promote) begin
-        open_q     <= 1'b0;
-        open_seg_q <= 1'b0;
-        open_hdr_q <= 1'b0;
+        open_q      <= 1'b0;
+        open_seg_q  <= 1'b0;
+        open_stop_q <= 1'b0;
+        open_hdr_q  <= 1'b0;
       end else if (go_p) begin
-        open_q     <= !close;
-        open_seg_q <= !close;
-        open_hdr_q <= !close;
+        open_q      <= !close;
+        open_seg_q  <= !close;
+        open_stop_q <= !close;
+        open_hdr_q  <= !close;
       end else if (go_zero) begin
-        open_q     <= 1'b0;
-        open_seg_q <= 1'b0;
-        open_hdr_q <= 1'b0;
+        open_q      <= 1'b0;
+        open_seg_q  <= 1'b0;
+        open_stop_q <= 1'b0;
+        open_hdr_q  <= 1'b0;
       end
 
       if (promote) begin
@@ -740,7 +747,8 @@ module frp_ob_tracker_wr_req
       + (zero_close ? '0 : DWCNT_W'(seg_count_sum)))))
   `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
-  `FRP_ASSERT(a_open_copies, (open_seg_q == open_q) && (open_hdr_q == open_q))
+  `FRP_ASSERT(a_open_copies,
+              (open_seg_q == open_q) && (open_stop_q == open_q) && (open_hdr_q == open_q))
   `FRP_ASSERT(a_seg_last, (go_p && !zero_close) |-> (last_seg == !(|(nz & after_stop))))
   `FRP_ASSERT(a_seg_close, (go_p && !zero_close) |-> (close == !((|(stop_oh & bw_q.at_hi))
       && (|(stop_oh & (w_full_q | (start_oh & w_upper_q & {BEAT_DWS{!open_q}})))) && !w_last_q

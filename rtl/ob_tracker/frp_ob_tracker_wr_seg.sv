@@ -18,6 +18,7 @@ module frp_ob_tracker_wr_seg
     input logic                     take_i,
     input logic                     open_i,
     input logic                     open_seg_i,
+    input logic                     open_stop_i,
     input beat_win_t                bw_i,
     input logic      [BEAT_DWS-1:0] w_any_i,
     input logic      [BEAT_DWS-1:0] w_full_i,
@@ -174,7 +175,7 @@ module frp_ob_tracker_wr_seg
       stop_base[dw] = bw_i.at_hi[dw] || np_mode_i || narrow_i
           || ((dw < BEAT_DWS - 1) && (!nz[(dw+1)%BEAT_DWS] || !w_lower_i[(dw+1)%BEAT_DWS]));
       stop_above[dw] = stop_base[dw] || !w_full_i[dw];
-      stop_at_start[dw] = stop_base[dw] || (open_seg_i ? !w_full_i[dw] : !w_upper_i[dw]);
+      stop_at_start[dw] = stop_base[dw] || (open_stop_i ? !w_full_i[dw] : !w_upper_i[dw]);
     end
   end
 
@@ -195,7 +196,7 @@ module frp_ob_tracker_wr_seg
   // at that end.
   assign hi_oh = bw_i.at_hi & ~(bw_i.at_hi << 1);
   assign run_to_hi = !(|(stop_from & ~bw_i.at_hi));
-  assign hi_open = (|(hi_oh & w_full_i)) || (!open_seg_i && (|(hi_oh & start_oh & w_upper_i)));
+  assign hi_open = (|(hi_oh & w_full_i)) || (!open_stop_i && (|(hi_oh & start_oh & w_upper_i)));
   assign close = !(run_to_hi && hi_open && !w_last_i && !bw_i.mps_after && !np_mode_i
                    && !narrow_i);
   assign zero_close = open_i && !open_found;
