@@ -135,7 +135,9 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
 
-# Layout alone, from the netlist of synth-unit
+# Layout alone, from the netlist of synth-unit. The flow's make gets none of
+# the flags of the make above it, because under the -k of make pnr it takes
+# the files that a step writes beside its result for missing targets.
 pnr-layout:
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "pnr-layout: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr-layout: router not found"; exit 1; }
@@ -149,7 +151,7 @@ pnr-layout:
 	cd $(PNR_DIR)/$(UNIT) && \
 	  start=$$(date +%s); \
 	  env time -f "elapsed_s %e max_rss_kb %M" -o time.txt \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
+	  env MAKEFLAGS= MFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	    > flow.log 2>&1; \
 	  status=$$?; \
