@@ -56,6 +56,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.
 - Port delays count from the first flip-flop of the block by name. Where that register's clock arrives later than the capturing register's, the input hold check is optimistic by the difference (receive data link: 211.8 ps against 186.6 ps at the slow corner).
 - ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` (about 595) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600.
+- The split of ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` is not proved equal to the RTL before it. ``make equiv-rtl`` proves the netlist of the split RTL equal to the split RTL (receive buffers at the reduced size in 296 s, tracker in 238 s), but its proof of that netlist against the RTL before the split ended with no answer (exit 2) in both attempts: with free registers in 2,445 s and 3,043 s, and with the reset held for two cycles at the start in 2,389 s each, at about 7.4 GB. The checker found no partner for the registers that moved into the new modules (2,050 in the receive buffers, 3,847 and 3,717 in the tracker). The unit and top-level tests pass on the split RTL, and mutant rows m09 and m37 in the split file are killed.
 - The unit testbenches of the data link start their functional tests from zero initial values. Only their random-initial-state tests start from random values.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
 - ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
@@ -84,7 +85,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Synthesis rebuilds some adders that the RTL writes as parallel-prefix logic as ripple chains where it finds slack. On the tracker's RTL with the B-side head registers, one unit run built the write side's line offset subtract (``u_wr_req.cmd_q`` to ``u_wr_req.line_off_q``) with 55 levels and missed by 18.6 ps, while the runs before and after gave 25 to 44 levels and met (``make synth-unit``). The level count of an adder path therefore depends on the run.
 - The registers that the outbound tracker added for depth (ring head mark and full flag, B-side list heads and posted count) are checked only by simulation assertions against the values they replace. The tracker proof covers the table alone. The R-side walker's slot register also loads in the cycle containment starts, which is harmless only because every later walk loads it again before a ring read. This was found by reasoning, and no assertion checks it.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
-- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers missed by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``) before their write decode moved to the setup phase, and were not built alone since, the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), and the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``). Replay, whose store-beat input drove 16 register-file write data pins without a buffer at -1,064 ps, now meets with +79.8 ps.
+- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers missed by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``) before their write decode moved to the setup phase, and were not built alone since, the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), and the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps. After the split of its write request module, the tracker's unit run misses by -25.0 ps at one endpoint (``s_axi_araddr`` to ``u_rd_req.page_start_q``, 32 levels), a read path the split did not change. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``). Replay, whose store-beat input drove 16 register-file write data pins without a buffer at -1,064 ps, now meets with +79.8 ps.
 - The tracker's chunk ring has 2,048 slots at every size, from the package's full completion ring, and its three RAMs use 32 register files each, 48 more than before. In the unit run the ``ctm_i`` port reaches the address pins of the walker's RAMs through one cell (-721.0 ps at 384 endpoints, ``make synth-unit UNIT=ob_tracker``), a path that the whole design drives from a register of the register block.
 - No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
