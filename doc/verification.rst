@@ -428,7 +428,7 @@ Rows m45 to m47 were run after it by ``dv/mutants/run.py --unit regs --jobs 2``,
 
 That fault is now row m48. It was run alone by ``dv/mutants/run.py m48 --jobs 1``, on a shared build of the one row that took 45 s from the compiler cache, and was killed in 5 s. On the same build with no plusarg ``err_status_clear_strobes`` passed as the run's control. The test sets BAD_DLLP, POISONED and NULLIFIED, one status bit in each of bytes 0, 1 and 2, and writes all ones to ``ERR_STATUS`` under the strobe of byte 1 first. With the fault that write cleared every bit, so the status read 0x000000 where 0x400002 was expected and ``err_cor_o`` fell, and the test's check of status and levels failed. The same test passed on the design (``err_status_clear_strobes`` run alone with ``-n 2``). Row m48 changes the same line as row m46, so when both run, the shared copy already holds m46's form of the line and m48 is applied alone to its own copy and built alone. In ``dv/mutants/run.py --unit regs --jobs 1`` the four rows of the register block were all killed in 328 s, m45 to m47 on a shared build of 149 s and m48 on its own build of 138 s, and ``err_bad_lcrc_correctable`` passed on the shared build with no plusarg.
 
-Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run by hand, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` marks both unjudged, because both tests are expected failures of the design. They were then run through the runner's own steps: one shared build with p05 behind its plusarg (579 s), each test on it with that plusarg (p06 changes the same line, so it ran under p05's plusarg), and each test on it with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stopped both tests during the hold, at about 10.6 us of simulated time, after 20 s and 21 s. That is a kill by an assertion of the RTL, so it is not shown that the tests' own checks see the fault at the ports. With no plusarg both stopped at ``a_cplq_out_hold`` as on the design (Transaction Layer Tests, section 2.14), so the runner's control fails and its normal flow would count neither row as killed.
+Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run by hand, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` killed both (491 s on two jobs, p05 on the shared build and p06 built alone, since it changes the same line), and ``cpl_held_writes_continue`` passed on the shared build with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stops both tests during the hold, at about 10.6 us of simulated time. That is a kill by an assertion of the RTL, so it is not shown that the tests' own order checks see the fault at the ports.
 
 8 Known Gaps
 ============
