@@ -463,7 +463,7 @@ Test                          Checks                                            
                               held B must not return in the 2,000 cycles before its B is given    5.3, 11
 ============================  ==================================================================  ===========================
 
-Both tests fail on this design and are expected failures (frp_root_port Known Issues, section 1). In both runs the receive buffers' assertion ``a_cplq_out_hold`` stops the simulation during the hold, at 37,143 ns and 37,163 ns of simulated time (about cycle 13,370), as the sixth completion reaches the queue behind the write whose B is held. At least five completions are held then, and no check of the testbench has failed. In a diagnostic run of ``cpl_held_writes_stop`` both nets read back 0 during the hold, while the receive buffers drove ``cq_valid_o`` high with ``cq_ready_i`` low and the tracker drove ``cq_ready_o`` high with ``cq_valid_i`` low, so each side saw the hold on its own input. In the same runs on a coverage build the cover point ``cov_rx_cpl_aged`` was hit 9,558 and 9,559 times before the stop, but neither test passes.
+Both tests pass on this design (``make test``). The hold is forced and released between clock edges, because a force applied at a rising edge takes effect at once in the simulator, so the registers saw the release in the same edge at which the assertions still sampled the hold, and the queue's assertion ``a_cplq_out_hold`` fired on the release in an earlier version of the tests. With the completion queue's stamp ageing taken out (probes p05 and p06, Verification, section 7) both tests fail at the receive buffers' assertion ``a_rxb_cpl_mark_young``.
 
 3 Target Measurements
 =====================
