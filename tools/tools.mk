@@ -184,6 +184,32 @@ equiv:
 	done; \
 	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }
 
+# Job file of one proof of a netlist in/net.v against the reference in/$(1).v:
+# $(2) the reference findings, $(3) the suffix of the report and log names,
+# $(4) the job file. An x of the reference (reads past an array end,
+# constants left open) may take any value where the findings name one, and
+# only there.
+define eq_job
+golden_x=free; \
+grep -qE '^(x|undriven|full_case|parallel_case) ' $(2) && golden_x=dont_care; \
+{ echo "input_paths:"; \
+  echo "  - ['in/$(1).v', 'in/$(1).v.boxes']"; \
+  echo "  - ['in/net.v', 'in/$(1).v.boxes']"; \
+  echo "verilog_design1_top: 'frp_$(UNIT)'"; \
+  echo "verilog_design2_top: 'frp_$(UNIT)'"; \
+  echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
+  echo "mode: replace"; \
+  echo "golden_x: $$golden_x"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk_i']"; \
+  echo "hints: ['in/stages']"; \
+  echo "budget_wall_s: $(EQ_WALL)"; \
+  echo "threads: $(EQ_CORES)"; \
+  echo "report_json: 'report$(3).json'"; \
+  echo "log_file: 'eqcheck$(3).log'"; \
+} > $(4)
+endef
+
 # The RTL of a unit against the RTL of an earlier commit: the netlist of
 # synth-unit (HEAD's RTL) is proved equal to the reference of BASE's RTL and
 # to the reference of HEAD's, so a change such as a file split is shown to
@@ -219,24 +245,7 @@ equiv-rtl: syn-check
 	cp $(SYN_DIR)/$(UNIT)/frp_$(UNIT).v $(ERTL_DIR)/$(UNIT)/in/net.v
 	cp -r $(SYN_DIR)/$(UNIT)/stages $(ERTL_DIR)/$(UNIT)/in/stages
 	@status=0; for golden in base head; do \
-	  golden_x=free; \
-	  grep -qE '^(x|undriven|full_case|parallel_case) ' $(ERTL_DIR)/$(UNIT)/in/$$golden.findings && golden_x=dont_care; \
-	  { echo "input_paths:"; \
-	    echo "  - ['in/$$golden.v', 'in/$$golden.v.boxes']"; \
-	    echo "  - ['in/net.v', 'in/$$golden.v.boxes']"; \
-	    echo "verilog_design1_top: 'frp_$(UNIT)'"; \
-	    echo "verilog_design2_top: 'frp_$(UNIT)'"; \
-	    echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
-	    echo "mode: replace"; \
-	    echo "golden_x: $$golden_x"; \
-	    echo "coarse_cells: true"; \
-	    echo "clock: ['clk_i']"; \
-	    echo "hints: ['in/stages']"; \
-	    echo "budget_wall_s: $(EQ_WALL)"; \
-	    echo "threads: $(EQ_CORES)"; \
-	    echo "report_json: 'report_$$golden.json'"; \
-	    echo "log_file: 'eqcheck_$$golden.log'"; \
-	  } > $(ERTL_DIR)/$(UNIT)/job_$$golden.yaml; \
+	  $(call eq_job,$$golden,$(ERTL_DIR)/$(UNIT)/in/$$golden.findings,_$$golden,$(ERTL_DIR)/$(UNIT)/job_$$golden.yaml); \
 	  ( cd $(ERTL_DIR)/$(UNIT) && start=$$(date +%s); \
 	    env time -f "elapsed_s %e max_rss_kb %M" -o time_$$golden.txt \
 	    $(EQCHECK) --config job_$$golden.yaml > eqcheck_$$golden.out 2>&1; \
@@ -249,9 +258,7 @@ equiv-rtl: syn-check
 
 # The reference, its black boxes and the stages come from synth-unit, the
 # netlist from pnr-unit. The checker refuses inputs in its working folder and
-# paths through links, so copies go one folder below. An x of the reference
-# (reads past an array end, constants left open) may take any value where the
-# reference findings name one, and only there.
+# paths through links, so copies go one folder below.
 equiv-unit:
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "equiv-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
 	@command -v $(EQCHECK) >/dev/null || { echo "equiv-unit: equivalence checker not found"; exit 1; }
@@ -265,24 +272,7 @@ equiv-unit:
 	cp $(SYN_DIR)/$(UNIT)/ref.v $(SYN_DIR)/$(UNIT)/ref.v.boxes $(EQ_DIR)/$(UNIT)/in/
 	cp $(PNR_DIR)/$(UNIT)/results/asap7/frp_$(UNIT)/base/6_final.v $(EQ_DIR)/$(UNIT)/in/net.v
 	cp -r $(SYN_DIR)/$(UNIT)/stages $(EQ_DIR)/$(UNIT)/in/stages
-	@golden_x=free; \
-	grep -qE '^(x|undriven|full_case|parallel_case) ' $(SYN_DIR)/$(UNIT)/ref.findings && golden_x=dont_care; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'frp_$(UNIT)'"; \
-	  echo "verilog_design2_top: 'frp_$(UNIT)'"; \
-	  echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(EQ_WALL)"; \
-	  echo "threads: $(EQ_CORES)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; \
-	} > $(EQ_DIR)/$(UNIT)/job.yaml
+	@$(call eq_job,ref,$(SYN_DIR)/$(UNIT)/ref.findings,,$(EQ_DIR)/$(UNIT)/job.yaml)
 	cd $(EQ_DIR)/$(UNIT) && start=$$(date +%s); \
 	  env time -f "elapsed_s %e max_rss_kb %M" -o time.txt \
 	  $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
