@@ -309,3 +309,11 @@ Four rules of the block were decided in this revision: the AXI slave width, the 
      - Minor
      - The conditions of section 9 list both, with W beats owed in every cycle from T0 or from three cycles after an open-cycle handshake
      - ``test_ctm_stream``, ``test_ctm_owed``, ``test_ctm_late``
+   * - The whole design on the split RTL missed 360 MHz by -80.4 ps at 68 endpoints, from the copy of the tracker's open flag that drove 97 loads at the head of the segment search
+     - Major
+     - A fourth copy of the open flag serves the segment stop terms (Implementation, section 2.8)
+     - ``make synth`` (+61.5 ps), assertion ``a_open_copies``
+   * - ``make pnr`` as the single target stopped every unit in the layout flow, because its ``-k`` reached the flow's make
+     - Minor
+     - The flow's make gets none of the flags of the make above it
+     - ``make pnr``

@@ -437,22 +437,22 @@ Logic cells of drive 1 on >4 macros    0
 2.8 Runs of the Release Commit
 ------------------------------
 
-The whole design was synthesized by ``make synth`` on the release commit 04dcc7a ("Give the run of the four register block mutant rows and the separate build of row m48") with 3 threads, and meets 360 MHz with a netlist slack of +222.0 ps and no failing endpoint. The clock was not relaxed, every register copy of section 1.5 was kept and the check of the synthesis step passed. Its figures are given in the following table, and section 8 gives the table that the release table script writes from the same run.
+The whole design was synthesized by ``make synth`` on the release commit dfcb855 ("Run the layout flow's make without the flags of the make above it, since under the -k of make pnr it stopped at the files that a step writes beside its result") with 5 threads, and meets 360 MHz with a netlist slack of +61.5 ps and no failing endpoint. The clock was not relaxed, every register copy of section 1.5 was kept and the check of the synthesis step passed. Its figures are given in the following table.
 
 =============================  ==========================
 Figure                         Release commit
 =============================  ==========================
-Cells                          809,357
-Registers                      149,150
-Area, cells and macros (um2)   241,619.8
+Cells                          806,407
+Registers                      149,151
+Area, cells and macros (um2)   241,477.9
 Macros                         502
-Netlist slack (WNS, ps)        +222.0
+Netlist slack (WNS, ps)        +61.5
 Total negative slack (ps)      0.0
 Failing endpoints              0
-Layout slack (ps)              +13.1
+Layout slack (ps)              +11.2
 Clock relaxed (FLOW-042)       no
 Check of the synthesis step    passed
-Run time, 3 threads            338 s, 2.9 GB
+Run time, 5 threads            323 s, 2.9 GB
 =============================  ==========================
 
 The following table gives the worst path ending in each kept module in the same run.
@@ -460,22 +460,24 @@ The following table gives the worst path ending in each kept module in the same 
 ==========  ======  ==========  ======================================================================
 Module      Levels  Slack (ps)  Worst path
 ==========  ======  ==========  ======================================================================
-link_ctrl   32      +403        ``u_dl_tx/u_pack.wr_q`` to ``u_link_ctrl/resend_q``
-dl_rx       36      +653        ``u_dl_rx/u_seq.next_seq_q`` to ``u_dl_rx/u_seq.ack_timer_q``
-dl_tx       18      +362        ``u_dl_tx/u_lcrc.s1_sop_q`` to ``u_dl_tx/u_lcrc.s2_data_q``
-replay      27      +499        ``u_replay/ackd_seq_q`` to ``u_replay/u_read.out_sop_q``
-tx_queue    37      +475        ``u_replay/active_q`` to ``u_tx_queue/np_cancel_q``
-tlp_check   23      +797        ``u_tlp_check/u_ecrc.state_q`` to ``u_tlp_check/err_q``
-rx_buf      36      +299        ``u_rx_buf/u_cpl_check.wr_dws_q`` to ``u_rx_buf/u_cpl_check.wr_dws_q``
-ob_tracker  26      +222        ``s_axi_araddr`` to ``u_ob_tracker/u_rd_req.page_start_q``
-ib_bridge   17      +735        ``u_ib_bridge/u_wdata.u_desc.rd_ptr_q`` to ``u_ib_bridge/u_wdata.u_w.mem_q``
-msg         6       +2,219      ``u_regs/u_ctm.clear_q`` to ``u_msg/intx_q``
-regs        17      +292        ``apb_paddr`` to ``u_regs/prdata_q``
+link_ctrl   27      +723        ``u_dl_tx/u_pack.wr_q`` to ``u_link_ctrl/resend_q``
+dl_rx       33      +616        ``u_dl_rx/u_seq.next_seq_q`` to ``u_dl_rx/u_seq.ack_timer_q``
+dl_tx       28      +62         ``u_replay/active_q`` to ``u_dl_tx/u_pack.ring_q``
+replay      21      +311        ``u_replay/active_q`` to ``u_replay/u_index`` row write address
+tx_queue    34      +154        ``u_replay/active_q`` to ``u_tx_queue/np_cancel_q``
+tlp_check   22      +664        ``u_tlp_check/u_ecrc.state_q`` to ``u_tlp_check/err_q``
+rx_buf      40      +268        ``u_rx_buf/u_np_age.np_aged_q`` into itself
+ob_tracker  30      +125        ``u_wr_req.u_seg.beat_start_q`` to ``u_wr_req.bw_q``
+ib_bridge   26      +721        ``u_rx_buf/u_npq.rd_ptr_q`` to ``u_ib_bridge/u_rd.a_stamp_q``
+msg         6       +2,112      ``u_regs/u_ctm.clear_q`` to ``u_msg/intx_q``
+regs        10      +434        ``apb_paddr`` to ``u_regs/out_count_q``
 ==========  ======  ==========  ======================================================================
 
-The deepest path among the 2,000 worst endpoints has 37 levels (``u_rx_buf/np_aged_q`` into itself, +363 ps), against 43 in run C of section 2.7, because the tracker's ring credit and read page sums are now kept as nets (Outbound Tracker, section 2.4).
+The deepest path among the 2,000 worst endpoints has 40 levels (``u_rx_buf/u_np_age.np_aged_q`` into itself, +268 ps).
 
-The RTL reached this state in the following whole-design runs of this revision, each by ``make synth`` with 3 or 4 threads on a work tree with no changes. The RTL of each run is named by what it held, because the runs were made on an integration branch whose merge commits are not on the main line.
+The first run on the RTL of this revision, before the fourth copy of the tracker's open flag, missed by -80.4 ps at 68 endpoints (total -1,737.3 ps) from ``u_wr_req.open_seg_q`` into ``u_wr_req.bw_q`` and ``beat_addr_q``, 28 levels. The copy of the open flag for the segment vectors then drove 97 loads at the head of the segment search through a tree of two inverters of 154 ps and 308 ps. The same logic had met with +222.0 ps before the write request module was split, since synthesis builds the tracker's write path differently from run to run (known issues, section 3). A fourth copy now serves the segment stop terms, and the second run is the one above.
+
+The RTL of the previous revision reached its release candidate in the following whole-design runs, each by ``make synth`` with 3 or 4 threads on a work tree with no changes. The RTL of each run is named by what it held, because the runs were made on an integration branch whose merge commits are not on the main line.
 
 ==================================================  ===========  =========  =====================================================  ===============
 RTL                                                 Netlist      Failing    Worst path                                             Check
@@ -488,7 +490,7 @@ registers and the late select of the discard
 count sums
 The same with the register map version set to 1.0   -36.8        16         ``u_wr_req.bw_q`` to ``u_wr_req.u_p_out.mem_q``,       passed
 (two runs, identical)                                                       28 levels
-The release RTL: per-entry sums of the command      +222.0       0          ``s_axi_araddr`` to ``u_rd_req.page_start_q``,         passed
+The candidate RTL: per-entry sums of the command    +222.0       0          ``s_axi_araddr`` to ``u_rd_req.page_start_q``,         passed
 queue, the first DW index register and the beat                             26 levels
 start flag (two runs, identical)
 ==================================================  ===========  =========  =====================================================  ===============
@@ -1116,17 +1118,17 @@ The routed netlists of the units were not run in this round.
 The following were not run, or not run to the end, and no figure above stands for them:
 
 - Layout of the whole design in one run, which is far past what the flow takes
-- ``make pnr`` and ``make equiv`` as single runs. The figures of sections 4, 5 and 8 come from the unit targets that they call, three units at a time in section 8
+- ``make pnr`` and ``make equiv`` as single runs before the release commit. The figures of sections 4 and 5 come from the unit targets that they call, and section 8 from the single targets
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout
 - Netlist simulation with delays. Every run is functional, with the timing of the cell models off
 - Traffic on the whole netlist beyond the one write and read each way of section 6, and other seeds
 - Timing at the fast corner before layout, since synthesis times one corner
 - Recovery and removal timing of the reset tree, which no report of the layout lists apart
 
-8 Runs of the Release Candidate
-===============================
+8 Runs of the Release Commit
+============================
 
-Every unit was synthesized, laid out, checked and proved equal to its RTL, and the whole design was synthesized and simulated as a netlist, on the one commit 04dcc7a ("Give the run of the four register block mutant rows and the separate build of row m48"), the release candidate of this revision. The units ran by ``make pnr-unit UNIT=<unit> PNR_CORES=3`` and then ``make equiv-unit UNIT=<unit> EQ_CORES=3``, three units at a time and the longest first, and the whole design by ``make synth SYN_THREADS=3`` and then ``make gls``, all from one clean clone. Every unit passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold are positive at both corners. Every routed netlist is equivalent to its RTL (exit 0), the receive buffers at the reduced size of ``rtl/top/sizes.mk``. The whole netlist passes the reset from unknown values and the traffic test in both netlist simulations. Hold at the fast corner ends below the 20 ps repair margin in every unit, lowest in the inbound bridge (+3.7 ps), the receive data link (+4.3 ps) and the receive buffers (+5.7 ps). The later commits of this revision change tests and documents only, so the RTL, constraints and flow settings of these runs are those of the current design.
+Every unit was synthesized, laid out, checked and proved equal to its RTL, and the whole design was synthesized and simulated as a netlist, on the release commit dfcb855, from one clean clone with no change to tracked files. The units ran by the single targets ``make pnr PNR_JOBS=2 PNR_CORES=3`` (two units at a time, every unit from one config and one SDC, the receive buffers at the reduced size of ``rtl/top/sizes.mk``) and then ``make equiv EQ_CORES=4``, and the whole design by ``make synth SYN_THREADS=5`` and then ``make gls``. Every unit passes ``make pnr-check``: every net routed, no router violation, and setup and hold slack at or above 0 ps at the slow and fast corners, with 50 ps of clock uncertainty for setup and 20 ps for hold. The lowest hold slack is +9.9 ps, in the outbound tracker at the slow corner, and the lowest setup slack +175.7 ps, in the transmit data link at the slow corner. Every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass. ``.ci/run`` passed on a clean clone of the same commit with an empty HOME in 2,422 s on eight cores shared with the layouts.
 
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/release_runs.rst``, which is included here.
 

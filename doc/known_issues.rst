@@ -28,10 +28,10 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - Among the 2,000 worst endpoints of the release candidate, the deepest paths have 35 to 37 levels, in the receive buffers (the count of aged non-posted requests into itself, 37 levels, and the early completion check's write counts, 35 to 36 levels), with +299 ps or more (Implementation, section 2.8)
+     - Among the 2,000 worst endpoints of the release commit, the deepest paths have 35 to 40 levels, in the receive buffers (the count of aged non-posted requests into itself, 40 levels, +268 ps) and from replay's active flag into the transmit queues' cancel flags (35 levels, +163 ps) (Implementation, section 2.8)
      - ``make synth``
 
-Setup timing at 360 MHz is met on the release candidate (+222.0 ps, no failing endpoint, no clock relaxed, the synthesis step's check passed), and every unit is laid out, checked, proved equal to its RTL and simulated as a whole netlist on that one commit (Implementation, sections 2.8 and 8).
+Setup timing at 360 MHz is met on the release commit (+61.5 ps, no failing endpoint, no clock relaxed, the synthesis step's check passed), and every unit is laid out, checked, proved equal to its RTL and simulated as a whole netlist on that one commit (Implementation, sections 2.8 and 8).
 
 3 Weaknesses
 ============
@@ -90,13 +90,13 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
-- Setup timing has moved by up to 314 ps between whole-design runs on RTL that differed only in units off the failing path (Implementation, section 2.7), because synthesis builds the tracker's write segment search differently from run to run. In this revision a change of one constant in the register block moved the tracker's worst path from +80.8 ps to -36.8 ps, before the write segment search was restructured (Implementation, section 2.8). The release candidate's +222.0 ps is one run on its RTL, and runs on the same RTL give the same netlist, so a change anywhere in the design may move it again.
+- Setup timing has moved by up to 314 ps between whole-design runs on RTL that differed only in units off the failing path (Implementation, section 2.7), because synthesis builds the tracker's write segment search differently from run to run. In this revision a change of one constant in the register block moved the tracker's worst path from +80.8 ps to -36.8 ps, before the write segment search was restructured (Implementation, section 2.8). In this revision the split of the tracker's write request module moved the whole design from +222.0 ps to -80.4 ps with the same logic, and a fourth copy of the open flag brought it to +61.5 ps. The release commit's +61.5 ps is one run on its RTL, and runs on the same RTL give the same netlist, so a change anywhere in the design may move it again.
 - The register block's write decode takes the address and the hit of the APB setup phase (assertions ``a_regs_waddr_held`` and ``a_regs_hit_held``). An APB requester that changes the address between the setup and the access phase, against the protocol, would write the register of the setup phase's address.
 - The bypass of the RAM wrapper's write stage, which serves a read of the address written in the cycle before, is not reached by the replay tests. With the bypass taken out on a copy of the RTL, the seven replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` still passed. A replay index read one cycle after its write needs a Nak or a reader that catches up with the store within a cycle. The port model assertion ``a_ram_1r1w_stage_rdata`` checks every read that does happen. Found by a probe.
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
-- Hold at the fast corner ends below the 20 ps repair margin in every unit of the release candidate, although ``syn/hold_repair.tcl`` meets the margin after the clock tree, because the routed wires and the last detailed placement move short paths by up to about 16 ps. The lowest are the inbound bridge (+3.7 ps), the receive data link (+4.3 ps) and the receive buffers (+5.7 ps), which pass but leave little margin (Implementation, section 8, ``make pnr-unit``).
+- Hold ends below the 20 ps repair margin in several units of the release commit, although ``syn/hold_repair.tcl`` meets the margin after the clock tree, because the routed wires and the last detailed placement move short paths by a few picoseconds. The lowest are the outbound tracker (+9.9 ps at the slow corner), the receive buffers (+10.4 ps) and replay and the inbound bridge (+11.4 ps at the fast corner), which pass but leave little margin (Implementation, section 8, ``make pnr``).
 - The constraints set 50 ps of clock uncertainty for setup and 20 ps for hold, since a hold check launches and captures on one edge and the jitter term cancels. The hold repair margin is unchanged. Sections 4 to 7 of the implementation document give earlier layouts under 50 ps for hold, where every path under about 65 ps at the fast corner was padded and hold repair inserted about 42,000 buffers in the inbound bridge.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
@@ -124,10 +124,10 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 4 Not Built or Not Run
 ======================
 
-The following parts of the requirements are not built or were not run.
+The following parts are not built or were not run.
 
-- The data link feature exchange and scaled flow control are not implemented. The advertised credits fit the unscaled fields.
-- ``make pnr`` and ``make equiv`` were not run as single targets. Their unit targets ran on the release candidate, three units at a time (Implementation, section 8).
-- ``.ci/run`` on two cores takes about an hour, twice the half hour aimed at and within the 120-minute limit. On a clean clone of the current design with the tests of this revision, pinned to two cores while a second run used the other six for its first 42 minutes, it exited 0 in 3,598 s (60.0 minutes): the suite on one worker in 3,513 s, the 35 mutant rows on one job in 3,198 s side by side with it, and the proofs in 681 s. Earlier revisions took 2,690 s and 3,105 s. No watchdog or test was cut for it.
+- The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
+- ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it, and both single targets pass on the release commit (Implementation, section 8).
+- ``.ci/run`` on two cores takes about an hour, twice the half hour aimed at and within the 120-minute limit. On a clean clone of the current design with the tests of this revision, pinned to two cores while a second run used the other six for its first 42 minutes, it exited 0 in 3,598 s (60.0 minutes): the suite on one worker in 3,513 s, the 35 mutant rows on one job in 3,198 s side by side with it, and the proofs in 681 s. Earlier revisions took 2,690 s and 3,105 s. No watchdog or test was cut for it. That run was not repeated in this revision. The tests added in this revision took 934 s of the suite's time in a run of ``make test`` on eight cores under load, 474 s of them in ``init_timeout_zero_never``, which watches 140,000 cycles, so a two-core run is expected to take about a quarter of an hour longer.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- No release is declared. Synthesis at 360 MHz, the layout, equivalence and netlist simulation of every unit on one commit and the top-level tests of every other rule of the requirements pass on the release candidate, but the two top-level tests of the transmit DLLP order fail (section 1), so the transmit data link's "DLLP priority with Ack and Nak first" is tested as the specification states it only by its unit test. The register map reads version 1.0, and no ``VERSION`` file is written.
+- Release 1.0 is declared on commit dfcb855. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.

@@ -486,7 +486,7 @@ Programmable InitFC resend interval              Register Map 4                `
 DL_Init timeout, retrain then link-disable       Interface Specification 3.3,  ``init_timeout_retrain_then_disable``, ``init_timeout_retrain_recovers``,
                                                  Register Map 4, 6.1           ``init_timeout_linkup_loss_restarts``, ``init_timeout_zero_never``,
                                                                                ``timer_init_timeout``, ``initfc2_lost_partner_active``
-Entry to DL_Active pending over an expiry      Interface Specification 3.3,  ``init_held_first_expiry``, ``init_held_second_expiry``,
+Entry to DL_Active pending over an expiry        Interface Specification 3.3,  ``init_held_first_expiry``, ``init_held_second_expiry``,
                                                  4.1                           ``init_held_linkup_lost``
 Teardown on link down or fatal data link error   Interface Specification 9     ``linkloss_seed_1`` to ``_3``, ``ctm_surprise_down_masked``,
                                                                                ``err_dlpe_register``
