@@ -79,12 +79,9 @@ def run(runner, unit, test, build_dir=None):
     if results.exists():
         results.unlink()
     seed = test_seed(f"{module}.{test}")
-    # Random initial values reach the wrapper's inputs too, and the first
-    # evaluation at time zero sees a clock edge with reset released and random
-    # inputs. Only the tests named for it start from random values, so that a
-    # stop at time zero does not hide what the other tests check.
-    randomized = 2 if "random_initial_state" in test else 0
-    plusargs = [f"+verilator+rand+reset+{randomized}", f"+verilator+seed+{seed % 1000000 + 1}"]
+    # Every test starts from random initial values on a seed of its own name,
+    # so a register that the reset leaves out shows in the functional tests.
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"]
     if COVERAGE_DIR is not None:
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         plusargs.append(f"+verilator+coverage+file+{COVERAGE_DIR / f'unit.{unit}.{test}.dat'}")
