@@ -123,6 +123,8 @@ A harness built with ``link_loss`` applies the link-down rule of the Interface S
 
 ``make test`` runs ``python -m pytest dv/tests -q -p no:cacheprovider -n JOBS`` with coverage counters on. The pytest entry builds the top once with Verilator into ``build/coverage/verilator`` (``--assert -Wno-fatal --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 2000 --coverage-line --coverage-user``, file list ``rtl/frp_root_port.f``), under a lock so that the workers share one build, and rebuilds only when a source, header or option has changed. Run without the make target, pytest builds into ``build/dv/verilator`` without the counters. Each cocotb test then runs in its own simulator process with ``+verilator+rand+reset+2`` and a seed taken from the CRC-32 of its name, so every test starts from a fixed random state. The result of each test is read from cocotb's results file. A missing results file, a missing test, an error or a skip fails the pytest item, as does a simulator that stops on an RTL assertion.
 
+The data link unit testbenches (``dv/tests/test_unit_dl.py``) build each unit alone with the same Verilator options, without the configuration of forceable nets. Their tests, functional and random-initial-state alike, run with ``+verilator+rand+reset+2`` and the seed of their own name. The reset must therefore bring every register that a check depends on to a known value before the test drives its first input, and the testbench sets no state of the unit itself.
+
 Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list.
 
 In continuous integration ``.ci/run`` starts ``make test``, ``make mutants`` and ``make formal`` side by side after lint and elaboration. The mutants get a quarter of the cores (``MUTANT_JOBS``, at least one), the proofs their own two jobs, and the suite the rest.
