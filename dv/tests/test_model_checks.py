@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_model import Config, containment, discard, events, link_control  # noqa: E402
-from frp_model import dl_transmit, outbound, transaction  # noqa: E402
+from frp_model import dl_transmit, outbound, outcomes, regmap, transaction  # noqa: E402
 from frp_model.dl_receive import lcrc  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
@@ -460,3 +460,61 @@ def test_schedule_updatefc_repeat_and_return():
     assert any("UpdateFC owed" in text for text in errors)
     errors = schedule_run([(5, "tx", [(0, True, updatefc_dw(0, 65, 1024))])], last=20)
     assert any("above the 64" in text for text in errors)
+
+
+# =============================================================================
+# First-error header log
+# =============================================================================
+
+def status_completion(status, tag):
+    return transaction.completion(0x0100, status, 64, 0x0010, tag, 0x40)
+
+
+def test_header_log_first_error_held():
+    log = regmap.HeaderLog()
+    first, second = status_completion(tlpmod.CPL_SC, 0x105), status_completion(tlpmod.CPL_UR, 0x106)
+    log.capture(first, (14,))
+    log.capture(second, (None, 16))
+    held = regmap.header_log_dws(first)
+    assert log.matches(regmap.HDR_LOG_VALID | 14 << 8, held)
+    assert not log.matches(regmap.HDR_LOG_VALID | 16 << 8, regmap.header_log_dws(second))
+    assert held[3] == 0
+
+
+def test_header_log_rearm_keeps_dws():
+    log = regmap.HeaderLog()
+    first = status_completion(tlpmod.CPL_SC, 0x105)
+    log.capture(first, (14,))
+    log.rearm()
+    held = regmap.header_log_dws(first)
+    assert not log.matches(regmap.HDR_LOG_VALID | 14 << 8, held)
+    assert not log.matches(0, [0, 0, 0, 0])
+    assert log.matches(14 << 8, held)
+
+
+def test_header_log_open_capture_narrows():
+    raw = status_completion(tlpmod.CPL_CA, 0x107)
+    choices = outcomes.completion_log_choices(tlpmod.CPL_CA, "mem_read")
+    taken, skipped = regmap.HeaderLog(), regmap.HeaderLog()
+    for log in (taken, skipped):
+        log.capture(raw, choices)
+    assert taken.matches(regmap.HDR_LOG_VALID | 16 << 8, regmap.header_log_dws(raw))
+    assert skipped.matches(0, [0, 0, 0, 0])
+    assert len(taken.states) == len(skipped.states) == 1
+
+    # the request's header or another error number is never allowed
+    request = transaction.mem_read(0x1000, 64, requester_id=0x0010, tag=0x107)
+    wrong = regmap.HeaderLog()
+    wrong.capture(raw, choices)
+    assert not wrong.matches(regmap.HDR_LOG_VALID | 16 << 8, regmap.header_log_dws(request))
+    assert not wrong.matches(regmap.HDR_LOG_VALID | 13 << 8, regmap.header_log_dws(raw))
+
+
+def test_completion_log_choices():
+    for request in ("cfg_read", "cfg_write"):
+        assert outcomes.completion_log_choices(tlpmod.CPL_CRS, request) == (None,)
+    for request in ("mem_read", "io_read", "io_write"):
+        assert outcomes.completion_log_choices(tlpmod.CPL_CRS, request) == (None, 16)
+    for status in (tlpmod.CPL_UR, tlpmod.CPL_CA, 3, 5, 6, 7):
+        assert outcomes.completion_log_choices(status, "cfg_read") == (None, 16)
+    assert outcomes.completion_log_choices(tlpmod.CPL_SC, "mem_read") == (None,)

@@ -29,6 +29,7 @@ def write_response_at_dl_down(last_w_cycle, dl_down_cycle):
 
 CONFIGURATION_REQUESTS = ("cfg_read", "cfg_write")
 REQUESTS = ("mem_read", "io_read", "io_write") + CONFIGURATION_REQUESTS
+ERR_CPL_UR_CA = 16
 
 
 def completion_response(status, request, cfg_ur_ones):
@@ -58,6 +59,20 @@ def completion_response(status, request, cfg_ur_ones):
     if (status == tlpmod.CPL_UR or reserved) and ones_allowed:
         return AXI_OKAY, True, True
     return AXI_DECERR, False, True
+
+
+def completion_log_choices(status, request):
+    """Header log loads allowed for a completion that ends request with status.
+
+    None stands for no load. A completion that raises no error never loads
+    the log. One that raises CPL_UR_CA is a counted error, for which the
+    Register Map gives no header log rule while the Interface Specification
+    says that TLP errors load the log, so both no load and a load of the
+    completion's own header under CPL_UR_CA are allowed. The request's
+    header is never the one logged.
+    """
+    _, _, raised = completion_response(status, request, False)
+    return (None, ERR_CPL_UR_CA) if raised else (None,)
 
 
 def read_response(status, configuration, cfg_ur_ones):

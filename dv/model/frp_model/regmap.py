@@ -226,6 +226,51 @@ def header_log_dws(raw):
     return [int.from_bytes(head[4 * k:4 * k + 4], "big") for k in range(4)]
 
 
+class HeaderLog:
+    """First-error header log, kept as every state the documents allow.
+
+    Where the documents leave open whether an error loads the log, a capture
+    gives two states, and each read of the log keeps those it matches.
+    """
+
+    def __init__(self):
+        self.states = {(False, 0, (0, 0, 0, 0))}
+
+    def capture(self, raw, errors):
+        """A TLP that may load the log under any of errors, None for no load."""
+        dws = tuple(header_log_dws(raw))
+        states = set()
+        for valid, error, held in self.states:
+            for choice in errors:
+                if choice is None or valid:
+                    states.add((valid, error, held))
+                else:
+                    states.add((True, choice, dws))
+        self.states = states
+
+    def rearm(self):
+        self.states = {(False, error, held) for _, error, held in self.states}
+
+    def matches(self, control, dws):
+        """Keep the states that a read of HDR_LOG_CTRL and the four DWs matches.
+
+        The error field is compared only while valid is set, because the
+        Register Map gives its value for a held header alone.
+        """
+        valid = bool(control & HDR_LOG_VALID)
+        error = (control & HDR_LOG_ERROR_MASK) >> HDR_LOG_ERROR_SHIFT
+        kept = {state for state in self.states
+                if state[0] == valid and state[2] == tuple(dws) and (not valid or state[1] == error)}
+        if kept:
+            self.states = kept
+        return bool(kept)
+
+    def describe(self):
+        return " or ".join(f"valid {int(valid)} error {error if valid else '-'} "
+                           f"[{' '.join(f'{dw:08x}' for dw in held)}]"
+                           for valid, error, held in sorted(self.states))
+
+
 # =============================================================================
 # Inbound firewall
 # =============================================================================
