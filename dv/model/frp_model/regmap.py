@@ -259,8 +259,8 @@ class HeaderLog:
         """
         valid = bool(control & HDR_LOG_VALID)
         error = (control & HDR_LOG_ERROR_MASK) >> HDR_LOG_ERROR_SHIFT
-        kept = {state for state in self.states
-                if state[0] == valid and state[2] == tuple(dws) and (not valid or state[1] == error)}
+        kept = {state for state in self.states if state[0] == valid and state[2] == tuple(dws)
+                and (not valid or state[1] == error)}
         if kept:
             self.states = kept
         return bool(kept)

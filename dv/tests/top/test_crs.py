@@ -196,7 +196,8 @@ class CrsTb(RegsTb):
 
         # A completion that is not SC may load the header log
         if status != tlpmod.CPL_SC and answered and answered[0][3] is not None:
-            self.header_log.capture(answered[0][3], outcomes.completion_log_choices(status, request))
+            choices = outcomes.completion_log_choices(status, request)
+            self.header_log.capture(answered[0][3], choices)
             await self.check_header_log_model(what)
         return answered[0][0] if answered else None
 
