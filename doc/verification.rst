@@ -548,7 +548,7 @@ First-error header log                           Register Map 6.4              `
 Split completions on the 64-byte RCB             Interface Specification 5.5   ``split_reads_with_strays_in_beat``, ``broken_completions_end_reads``
 Completion timeout                               Interface Specification 5.3,  ``timer_completion_timeout``, ``cpl_timeout_off``
                                                  Register Map 4
-Configuration Request Retry Status               Interface Specification 5.3   none before this revision, now ``test_crs`` (four tests)
+Configuration Request Retry Status               Interface Specification 5.3   none before this revision, now ``test_crs`` (six tests)
 Reads split into bursts at 4 KiB                 Interface Specification 6.2   ``inbound_read_sizes``
 Completions on the RCB within the MPS            Interface Specification 6.2   ``inbound_read_sizes``, ``mps_128_partner``, ``mps_512_credits_256``
 16-window firewall answering UR                  Interface Specification 6.3   ``firewall_every_window``, ``firewall_windows``, ``firewall_miss_ordering``

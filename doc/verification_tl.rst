@@ -465,6 +465,49 @@ Test                          Checks                                            
 
 Both tests pass on this design (``make test``). The hold is forced and released between clock edges, because a force applied at a rising edge takes effect at once in the simulator, so the registers saw the release in the same edge at which the assertions still sampled the hold, and the queue's assertion ``a_cplq_out_hold`` fired on the release in an earlier version of the tests. With the completion queue's stamp ageing taken out (probes p05 and p06, Verification, section 7) both tests fail at the receive buffers' assertion ``a_rxb_cpl_mark_young``.
 
+2.15 Completion Retry Status
+----------------------------
+
+The following table lists the tests in ``dv/tests/top/test_crs.py``. The partner answers each request with the status under test, and the expected responses come from the reference model's rule for Interface Specification 5.3. Before each completion that is not SC the header log is re-armed, and after it ``HDR_LOG_CTRL`` and ``HDR_LOG_DW0`` to ``HDR_LOG_DW3`` are compared with the states that the model's header log allows. A completion that raises no error must leave the log unloaded. For one that raises CPL_UR_CA the Register Map (6.1, 6.4) and the Interface Specification (8) do not say whether the log is loaded, so the model allows both no load and a load of the completion's own header under error 16, and never the request's header or another error number. Each of the first four tests then loads the log with a stray completion (tag 0x005, an Unexpected Completion), sends three status completions that must leave it held, and re-arms it, after which ``valid`` must read 0 and the DWs must keep the stray's header.
+
+==============================  ==================================================================  ===========================
+Test                            Checks                                                              Covers
+==============================  ==================================================================  ===========================
+``crs_configuration_reads``     CRS on Type 0 and Type 1 reads with ``cfg_ur_ones`` set and clear,  Interface Specification
+                                then UR and CA: response, all ones, CPL_UR_CA only for UR and CA,   5.3, Register Map 6.4
+                                header log after each, first-error hold and re-arm, index reuse
+``crs_configuration_writes``    The same for configuration writes                                   Interface Specification
+                                                                                                    5.3, Register Map 6.4
+``crs_memory_and_io``           CRS on a memory read, an I/O read and an I/O write: DECERR and      Interface Specification
+                                CPL_UR_CA, header log, first-error hold and re-arm                  5.3, Register Map 6.4
+``reserved_completion_status``  Statuses 3, 5, 6 and 7 handled as UR, all ones included, header     Interface Specification
+                                log, first-error hold and re-arm                                    5.3, Register Map 6.4
+``crs_split_read``              A 256-byte memory read answered in four completions of 64 bytes     Interface Specification
+                                with CRS in place of each in turn: DECERR on both R beats and       5.3, 5.5, 11
+                                CPL_UR_CA once. Twice the SC completions after the CRS are sent
+                                too, and each is an Unexpected Completion, logged
+``crs_reads_outstanding``       Six 128-byte memory reads on six ARIDs held at the partner and      Interface Specification
+                                answered in a random order, CRS for one of them (first, fourth,     5.3
+                                sixth): DECERR for it, OKAY with the partner's data for the
+                                others, CPL_UR_CA once a round, header log
+==============================  ==================================================================  ===========================
+
+The error field of ``HDR_LOG_CTRL`` is compared only while ``valid`` is set, because the Register Map gives its value for a held header alone. Every read of the two memory read tests is one request, because the Interface Specification does not give the R response of the beats of a read whose requests end with different outcomes.
+
+The following table gives the outcome of the six tests, run on their suite seeds through the pytest entry of ``make test`` with ``-k test_crs`` on two workers, on the design of this revision. On this design no completion with CPL_UR_CA loaded the header log.
+
+==============================  ========  ================================================================
+Test                            Outcome   Note
+==============================  ========  ================================================================
+``crs_configuration_reads``     pass      10,291 cycles, 23 s
+``crs_configuration_writes``    pass      9,346 cycles, 19 s
+``crs_memory_and_io``           pass      10,192 cycles, 23 s
+``reserved_completion_status``  pass      10,248 cycles, 20 s
+``crs_split_read``              pass      2,431 cycles, 4 s. The four SC completions sent after a CRS
+                                          each counted once as an Unexpected Completion
+``crs_reads_outstanding``       pass      1,181 cycles, 2 s
+==============================  ========  ================================================================
+
 3 Target Measurements
 =====================
 
