@@ -143,9 +143,8 @@ def mem_write(address, data, requester_id=0x0100, tag=0, ep=False, attr=0):
                           first_be, last_be, body, ep=ep, attr=attr)
 
 
-def enabled_bytes(head):
-    """(address, value) of every enabled byte of a memory write, in order."""
-    out = []
+def _enabled_offsets(head):
+    """Byte offsets from the address that First and Last DW BE enable, in order."""
     dws = head.dw_length
     for k in range(dws):
         if k == 0:
@@ -156,22 +155,14 @@ def enabled_bytes(head):
             be = 0xF
         for b in range(4):
             if be >> b & 1:
-                out.append((head.address + 4 * k + b, head.data[4 * k + b]))
-    return out
+                yield 4 * k + b
+
+
+def enabled_bytes(head):
+    """(address, value) of every enabled byte of a memory write, in order."""
+    return [(head.address + offset, head.data[offset]) for offset in _enabled_offsets(head)]
 
 
 def requested_bytes(head):
     """Byte addresses a memory read asks for, in order."""
-    out = []
-    dws = head.dw_length
-    for k in range(dws):
-        if k == 0:
-            be = head.first_be
-        elif k == dws - 1:
-            be = head.last_be
-        else:
-            be = 0xF
-        for b in range(4):
-            if be >> b & 1:
-                out.append(head.address + 4 * k + b)
-    return out
+    return [head.address + offset for offset in _enabled_offsets(head)]
