@@ -34,6 +34,17 @@ def check_write_tlps(tb, start):
         tb._rule(tl.check_write_tlp, tb.cfg, tlpmod.decode(raw))
 
 
+async def check_writes_landed(tb, start):
+    """Write TLPs by rule, endpoint memory against the model and one outcome per request."""
+    await tb.quiesce()
+    check_write_tlps(tb, start)
+    tb.scoreboard.check_outbound_writes()
+    for address, value in tb.scoreboard.mirror.items():
+        if tb.endpoint_bytes(address, 1)[0] != value:
+            raise AssertionError(f"endpoint memory at {address:#x} differs from the model")
+    tb.check_exactly_one_outcome()
+
+
 async def read_and_check(tb, address, length, serial=True):
     """One AXI read: data and response against the endpoint memory, TLPs by rule."""
     start = len(tb.partner_log)
@@ -85,13 +96,7 @@ async def outbound_write_sizes(dut):
             assert (await task).resp == tl.AXI_OKAY, f"write {address:#x}: bad response"
     for address, task in tasks:
         assert (await task).resp == tl.AXI_OKAY, f"write {address:#x}: bad response"
-    await tb.quiesce()
-    check_write_tlps(tb, start)
-    tb.scoreboard.check_outbound_writes()
-    for address, value in tb.scoreboard.mirror.items():
-        if tb.endpoint_bytes(address, 1)[0] != value:
-            raise AssertionError(f"endpoint memory at {address:#x} differs from the model")
-    tb.check_exactly_one_outcome()
+    await check_writes_landed(tb, start)
     tb.final_check()
 
 
@@ -154,13 +159,7 @@ async def outbound_write_strobes(dut):
             for a, b in pairs:
                 tb.scoreboard.mirror[a] = b
             cursor += total
-    await tb.quiesce()
-    check_write_tlps(tb, start)
-    tb.scoreboard.check_outbound_writes()
-    for address, value in tb.scoreboard.mirror.items():
-        if tb.endpoint_bytes(address, 1)[0] != value:
-            raise AssertionError(f"endpoint memory at {address:#x} differs from the model")
-    tb.check_exactly_one_outcome()
+    await check_writes_landed(tb, start)
     tb.final_check()
 
 
