@@ -449,6 +449,24 @@ def frame(dllp, note):
     return Packet(DLLP, crc.frame_dllp(dllp.pack()), note=note)
 
 
+async def count_group(tb, beats, error, name, n, sent, notes, dllps, want):
+    """Send DLLPs that must share a receive beat, then check the error counter against the model.
+
+    The miss is returned as a message, or None, and the counter is cleared.
+    """
+    for note, dllp in zip(notes, dllps):
+        tb.partner.send_raw(frame(dllp, note))
+    await tb.wait_for(lambda: not tb.partner.inject, 2000, f"{sent} sent")
+    await tb.cycles(100)
+    assert beats.together(notes), f"group {n}: the {sent} did not share a beat"
+    count = await count_of(tb, error)
+    tb.log.info("group %d: model %d %s, counter %d", n, want, name, count)
+    await tb.write_reg(tl.REG_ERR_COUNT + 4 * error, 0)
+    if count != want:
+        return f"group {n}: {name} counted {count}, model {want}"
+    return None
+
+
 @cocotb.test()
 async def fcpe_four_per_beat(dut):
     """Four bad UpdateFCs in one receive beat count four FCPE events."""
@@ -473,18 +491,11 @@ async def fcpe_four_per_beat(dut):
     )
     for n, group in enumerate(groups):
         notes = [f"bad fc {n}.{k}" for k in range(len(group))]
-        want = 0
-        for note, (fc_type, hdr, data) in zip(notes, group):
-            want += not gate.update(fc_type, hdr % 256, data % 4096)
-            partner.send_raw(frame(fc_dllp(UPDATE_TYPES, fc_type, hdr, data), note))
-        await tb.wait_for(lambda: not partner.inject, 2000, "UpdateFCs sent")
-        await tb.cycles(100)
-        assert beats.together(notes), f"group {n}: the UpdateFCs did not share a beat"
-        count = await count_of(tb, ERR_FCPE)
-        tb.log.info("group %d: model %d FCPE, counter %d", n, want, count)
-        if count != want:
-            wrong.append(f"group {n}: FCPE counted {count}, model {want}")
-        await tb.write_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE, 0)
+        want = sum(not gate.update(fc_type, hdr % 256, data % 4096) for fc_type, hdr, data in group)
+        dllps = [fc_dllp(UPDATE_TYPES, fc_type, hdr, data) for fc_type, hdr, data in group]
+        miss = await count_group(tb, beats, ERR_FCPE, "FCPE", n, "UpdateFCs", notes, dllps, want)
+        if miss:
+            wrong.append(miss)
     assert not wrong, "; ".join(wrong)
     assert not tb.level(CONTAIN) and tb.dl_up, "a non-fatal FCPE started containment"
     address = EP_BAR32 + 0x100
@@ -517,16 +528,10 @@ async def dlpe_two_per_beat(dut):
     for n, group in enumerate(groups):
         notes = [f"ack {n}.{k}" for k in range(len(group))]
         want = sum(events.acknak_protocol_error(ackd, (ackd + 1) % 4096, seq) for seq in group)
-        for note, seq in zip(notes, group):
-            partner.send_raw(frame(Dllp.create_ack(seq), note))
-        await tb.wait_for(lambda: not partner.inject, 2000, "Acks sent")
-        await tb.cycles(100)
-        assert beats.together(notes), f"group {n}: the Acks did not share a beat"
-        count = await count_of(tb, ERR_DLPE)
-        tb.log.info("group %d: model %d DLPE, counter %d", n, want, count)
-        if count != want:
-            wrong.append(f"group {n}: DLPE counted {count}, model {want}")
-        await tb.write_reg(tl.REG_ERR_COUNT + 4 * ERR_DLPE, 0)
+        dllps = [Dllp.create_ack(seq) for seq in group]
+        miss = await count_group(tb, beats, ERR_DLPE, "DLPE", n, "Acks", notes, dllps, want)
+        if miss:
+            wrong.append(miss)
     assert not wrong, "; ".join(wrong)
     assert not tb.level(CONTAIN) and tb.dl_up, "a non-fatal DLPE started containment"
     tb.scoreboard.checks += 1
