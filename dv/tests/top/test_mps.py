@@ -13,7 +13,7 @@ from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.config import mps_code
 from frp_model.outbound import write_spans
-from test_tl_closure import clear_counters, error_counts
+from test_tl_closure import clear_counters, error_counts, model_outcomes
 from test_tl_env import TlTb, pattern
 from test_tl_inbound import REQUESTER, ReadCapture, split_at_pages
 
@@ -257,19 +257,7 @@ async def malformed_outcomes(tb):
     """
     await tb.write_reg(REG_SEVERITY, regmap.SEVERITY_RESET & ~(1 << tl.ERR_MALFORMED))
     await clear_counters(tb)
-    firewall = regmap.Firewall()
-
-    inbound = tb.scoreboard.inbound
-    deliver = inbound.link_delivered
-    outcomes = []
-
-    def delivered(raw):
-        outcome = regmap.inbound_write_outcome(tb.cfg, firewall, raw)
-        outcomes.append(outcome)
-        if outcome != "malformed":
-            deliver(raw)
-    inbound.link_delivered = delivered
-    return outcomes
+    return model_outcomes(tb, regmap.Firewall(), "malformed")
 
 
 async def over_mps(dut, seed, mps):

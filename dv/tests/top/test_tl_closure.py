@@ -199,6 +199,24 @@ async def clear_counters(tb):
     await tb.write_reg(HDR_LOG_CTRL, regmap.HDR_LOG_VALID)
 
 
+def model_outcomes(tb, firewall, dropped):
+    """The model's outcome of every write the partner sends, kept in the returned list.
+
+    A write whose outcome is dropped never reaches the scoreboard.
+    """
+    inbound = tb.scoreboard.inbound
+    deliver = inbound.link_delivered
+    outcomes = []
+
+    def delivered(raw):
+        outcome = regmap.inbound_write_outcome(tb.cfg, firewall, raw)
+        outcomes.append(outcome)
+        if outcome != dropped:
+            deliver(raw)
+    inbound.link_delivered = delivered
+    return outcomes
+
+
 async def requests(tb, count, seed, results, spacing=(0, 40)):
     """Outbound writes and reads in a stream; every response is kept."""
     rng = random.Random(seed)

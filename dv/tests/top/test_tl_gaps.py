@@ -14,7 +14,7 @@ from frp_model import discard, events, regmap
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from frp_model.credits import CreditGate
-from test_tl_closure import CONTAIN, clear_counters
+from test_tl_closure import CONTAIN, clear_counters, model_outcomes
 from test_tl_env import TlTb, pattern
 from test_tl_inbound import ReadCapture
 
@@ -115,17 +115,7 @@ async def posted_order_wrap(dut):
     firewall = regmap.Firewall()
     firewall.program(0, 0, 0x00FF_FFFF, 0x7)
     await clear_counters(tb)
-
-    inbound = tb.scoreboard.inbound
-    deliver = inbound.link_delivered
-    outcomes = []
-
-    def delivered(raw):
-        outcome = regmap.inbound_write_outcome(tb.cfg, firewall, raw)
-        outcomes.append(outcome)
-        if outcome != "unsupported":
-            deliver(raw)
-    inbound.link_delivered = delivered
+    outcomes = model_outcomes(tb, firewall, "unsupported")
 
     address = 0x6_0000
     old = pattern(3, 256)
