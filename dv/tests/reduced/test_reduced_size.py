@@ -12,6 +12,7 @@ from frp_model import transaction as tl
 from frp_model.config import Config, advertisement
 from test_tl_closure import CONTAIN
 from test_tl_env import TlTb, pattern
+from test_tl_gaps import wait_queue_steady
 from test_tl_mixed import both_ways
 
 SIZES = reduced_sizes()
@@ -26,12 +27,7 @@ async def posted_limit(tb):
     tb.hold_writes(True)
     for n in range(count):
         partner.send_tlp(tlpmod.mem_write(0x40_0000 + 0x100 * n, pattern(n, 4)))
-    previous = None
-    for _ in range(40):
-        await tb.cycles(200)
-        if len(partner.tl_queue) == previous:
-            break
-        previous = len(partner.tl_queue)
+    await wait_queue_steady(tb)
     sent = count - len(partner.tl_queue)
     tb.log.info("posted writes sent behind the held master: %d, header credits %d", sent, headers)
     assert partner.tl_queue, "every write was sent, the credits never stopped the partner"

@@ -10,7 +10,7 @@ from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_closure import CONTAIN, clear_counters
 from test_tl_env import TlTb, pattern
-from test_tl_gaps import ERR_RX_OVERFLOW, PostedCreditWatch, count_of, non_fatal
+from test_tl_gaps import ERR_RX_OVERFLOW, PostedCreditWatch, count_of, non_fatal, wait_queue_steady
 from test_tl_review import EP_ID, held_reads
 
 TIMEOUT_TICKS = 4
@@ -84,12 +84,7 @@ async def refused_completion_behind_overflow(dut):
 
     for _ in range(header + 8):
         write()
-    previous = None
-    for _ in range(40):
-        await tb.cycles(200)
-        if len(partner.tl_queue) == previous:
-            break
-        previous = len(partner.tl_queue)
+    await wait_queue_steady(tb)
     await tb.cycles(2000)
     assert partner.tl_queue, "every write fitted in the advertised credits"
     assert not overflowed, "the partner overflowed the block while it kept to the credits"

@@ -34,6 +34,17 @@ async def non_fatal(tb, error):
     await tb.write_reg(SEVERITY, regmap.SEVERITY_RESET & ~(1 << error))
 
 
+async def wait_queue_steady(tb):
+    """Wait until the partner's TLP queue keeps its length for 200 cycles, 40 steps at most."""
+    partner = tb.partner
+    previous = None
+    for _ in range(40):
+        await tb.cycles(200)
+        if len(partner.tl_queue) == previous:
+            break
+        previous = len(partner.tl_queue)
+
+
 class PostedCreditWatch:
     """The posted credits of the block as the model follows them from the partner's side.
 
@@ -549,12 +560,7 @@ async def rx_overflow_per_beat(dut):
     for n in range(header + 24):
         notes[0x20_0000 + 0x100 * n] = f"write {n}"
         partner.send_tlp(tlpmod.mem_write(0x20_0000 + 0x100 * n, pattern(n, 4)), note=f"write {n}")
-    previous = None
-    for _ in range(40):
-        await tb.cycles(200)
-        if len(partner.tl_queue) == previous:
-            break
-        previous = len(partner.tl_queue)
+    await wait_queue_steady(tb)
     await tb.cycles(2000)
     assert partner.tl_queue, "every write fitted in the advertised credits"
     assert not overflowed, "the partner overflowed the block while it kept to the credits"
