@@ -6,21 +6,17 @@ import cocotb
 
 from frp_env.sizes import reduced_sizes
 from frp_env.tb import EP_BAR32
-from frp_model import transaction as tl
 from frp_model.config import advertisement
-from test_cpl_ring_hold import (answer_from, check_reads, log_errors, start_reads, straddle_address,
-                                wait_steady)
+from test_cpl_ring_hold import (answer_from, check_quiet, check_reads, log_errors, start_reads,
+                                straddle_address, wait_steady)
 from test_tl_env import TlTb
 from test_tl_review import held_reads
 
-CONTAIN = 2
 SIZES = reduced_sizes()
 OWED_R_BEATS = 448
 ADVERTISED = advertisement(SIZES["PQ_HDRS"], SIZES["PQ_BYTES"], SIZES["NPQ_HDRS"])
 READS = 256
 READ_BYTES = 8
-
-QUIET_ERRORS = (tl.ERR_RX_OVERFLOW, tl.ERR_MALFORMED, tl.ERR_CPL_TIMEOUT, tl.ERR_UNEXP_CPL)
 
 
 @cocotb.test()
@@ -59,12 +55,7 @@ async def reduced_completion_burst(dut):
     assert counts == [2] * READS, f"{sum(counts)} completions for {len(counts)} reads"
     tb.log.info("all %d reads returned by cycle %d", READS, tb.cycle)
 
-    after = await tb.error_counts()
-    for error in QUIET_ERRORS:
-        assert after[error] == before[error], f"error {error} counted {after[error] - before[error]} times"
-    contained = [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
-    assert not contained, f"containment from cycle {contained[0]} under legal completions"
-    assert tb.dl_up, "DL_Up fell under legal completions"
+    await check_quiet(tb, before)
     tb.scoreboard.checks += 1
     tb.check_exactly_one_outcome()
     tb.request_filter = None

@@ -125,6 +125,16 @@ async def log_errors(tb, before):
                 moved, contained[0] if contained else None)
 
 
+async def check_quiet(tb, before):
+    """No quiet error counted since before, no containment and DL_Up still high."""
+    after = await tb.error_counts()
+    for error in QUIET_ERRORS:
+        assert after[error] == before[error], f"error {error} counted {after[error] - before[error]} times"
+    contained = [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
+    assert not contained, f"containment from cycle {contained[0]} under legal completions"
+    assert tb.dl_up, "DL_Up fell under legal completions"
+
+
 # =============================================================================
 # Split read held behind the rest of the ring
 # =============================================================================
@@ -200,12 +210,7 @@ async def split_read_held_while_ring_laps(dut):
         raise
     tb.log.info("R255 and the reads behind it returned by cycle %d", tb.cycle)
 
-    after = await tb.error_counts()
-    for error in QUIET_ERRORS:
-        assert after[error] == before[error], f"error {error} counted {after[error] - before[error]} times"
-    contained = [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
-    assert not contained, f"containment from cycle {contained[0]} under legal completions"
-    assert tb.dl_up, "DL_Up fell under legal completions"
+    await check_quiet(tb, before)
     held_id = FIRST_READS - 1
     answers = [entry for entry in tb.s_r_last if entry[1] == held_id]
     assert len(answers) == 1, f"R255 answered {len(answers)} times"
