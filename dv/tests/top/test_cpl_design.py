@@ -9,7 +9,7 @@ from frp_model import outcomes, regmap
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
-from test_tl_review import EP_ID, answer, held_reads
+from test_tl_review import EP_ID, answer, fill_ring_behind_b, held_reads
 
 CONTAIN = 2
 HDR_LOG_CTRL = 0x110
@@ -41,18 +41,9 @@ async def strays_full_ring(dut):
     assert tb.cfg.tag10, "the test needs 10-bit tags"
     tb.fill_endpoint(41)
 
-    # an inbound write whose B is held, so every read's R data waits on it
-    tb.hold_b(True)
-    tb.partner.send_tlp(tlpmod.mem_write(0x7_3000, pattern(12, 128)))
-    await tb.wait_for(lambda: tb.m_aw, 5000, "the inbound write on AXI")
-
-    # 256 aligned 128-byte reads reserve 256 x 8 granules, the whole 32 KiB ring
-    held = held_reads(tb)
-    tasks = []
-    for n in range(256):
-        address = EP_BAR32 + 0x80 * n
-        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
-    await tb.wait_for(lambda: len(held) >= 256, 20_000, "256 reads at the partner")
+    # 256 aligned 128-byte reads reserve 256 x 8 granules, the whole 32 KiB
+    # ring, and their R data waits on an inbound write whose B is held
+    held, tasks = await fill_ring_behind_b(tb, 0x7_3000, 12)
     await tb.cycles(20)
     credit = int(dut.u_ob_tracker.u_ring.credit_q.value)
     assert credit == 0, f"the ring was not fully reserved: {credit} granules free"

@@ -19,7 +19,7 @@ from frp_model import transaction as tl
 from frp_model.dl_receive import DlReceiveModel
 from test_tl_env import TlTb, markers, pattern, pause
 from test_tl_inbound import REQUESTER, ReadCapture
-from test_tl_review import EP_ID, answer, held_reads
+from test_tl_review import EP_ID, answer, fill_ring_behind_b, held_reads
 
 INTX, PME, CONTAIN, DISABLE, COR, NONFATAL, FATAL = range(7)
 
@@ -451,16 +451,8 @@ async def stray_completion_burst(dut):
 
     # the slow B fence, then 256 reads of one beat each fill the 32 KiB ring
     await clear_counters(tb)
-    tb.hold_b(True)
-    tb.partner.send_tlp(tlpmod.mem_write(0x7_1000, pattern(9, 128)))
-    await tb.wait_for(lambda: tb.m_aw, 5000, "the inbound write on AXI")
-    held = held_reads(tb)
     answered = len(tb.s_r_last)
-    tasks = []
-    for n in range(256):
-        address = EP_BAR32 + 0x1_0000 + 0x80 * n
-        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
-    await tb.wait_for(lambda: len(held) >= 256, 20_000, "256 reads at the partner")
+    held, tasks = await fill_ring_behind_b(tb, 0x7_1000, 9, base=EP_BAR32 + 0x1_0000)
     owed = {head.tag: 128 for _, head in held}
     heads = [head for _, head in held]
 

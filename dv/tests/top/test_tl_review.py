@@ -29,6 +29,24 @@ def held_reads(tb):
     return held
 
 
+async def fill_ring_behind_b(tb, write_address, seed, base=EP_BAR32):
+    """256 reads of 128 bytes held at the partner behind an inbound write whose B is held.
+
+    Together they reserve the whole 32 KiB ring. The held reads and the
+    (address, task) of each AXI read are returned.
+    """
+    tb.hold_b(True)
+    tb.partner.send_tlp(tlpmod.mem_write(write_address, pattern(seed, 128)))
+    await tb.wait_for(lambda: tb.m_aw, 5000, "the inbound write on AXI")
+    held = held_reads(tb)
+    tasks = []
+    for n in range(256):
+        address = base + 0x80 * n
+        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
+    await tb.wait_for(lambda: len(held) >= 256, 20_000, "256 reads at the partner")
+    return held, tasks
+
+
 def answer(tb, head, chunk=64, ep_last=False):
     for raw in tl.completions_for_read(head, tb.endpoint_bytes, EP_ID, chunk=chunk, ep_last=ep_last):
         tb.partner.send_tlp(raw)

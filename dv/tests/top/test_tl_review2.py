@@ -10,7 +10,7 @@ from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
 from test_tl_env import TlTb, pattern
 from test_tl_inbound import ReadCapture
-from test_tl_review import answer, held_reads
+from test_tl_review import answer, fill_ring_behind_b
 
 INTX, PME, CONTAIN, DISABLE = 0, 1, 2, 3
 
@@ -68,15 +68,7 @@ async def stray_completion_full_ring(dut):
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(35)
-    tb.hold_b(True)
-    tb.partner.send_tlp(tlpmod.mem_write(0x7_1000, pattern(9, 128)))
-    await tb.wait_for(lambda: tb.m_aw, 5000, "the inbound write on AXI")
-    held = held_reads(tb)
-    tasks = []
-    for n in range(256):
-        address = EP_BAR32 + 0x80 * n
-        tasks.append((address, cocotb.start_soon(tb.axi.read(address, 128))))
-    await tb.wait_for(lambda: len(held) >= 256, 20_000, "256 reads at the partner")
+    held, tasks = await fill_ring_behind_b(tb, 0x7_1000, 9)
     first = held[0][1]
     stale_tag = (((first.tag >> 8) % 3 + 1) << 8) | (first.tag & 0xFF)
     tb.partner.send_tlp(tl.completion(0x0100, tlpmod.CPL_SC, 128, tb.cfg.root_id, stale_tag,
