@@ -453,9 +453,12 @@ Bits     Field   Type    Reset   Meaning
 --------------------------------------------------
 
 The header log captures the header of the first TLP that caused a logged
-error and then holds it until software re-arms it. When several units log in
-the same cycle, the TLP checker wins over the outbound tracker and the
-tracker over the inbound bridge.
+error and then holds it until software re-arms it. The logged errors are
+MALFORMED, ECRC, POISONED, UR and UNEXP_CPL. A completion that raises
+CPL_UR_CA (UR, CA, CRS for a memory or I/O request, or a reserved status)
+does not load the log, because the completer has reported the error of its
+request. When several units log in the same cycle, the TLP checker wins over
+the outbound tracker and the tracker over the inbound bridge.
 
 =======  ======  ======  ======  ==============================================
 Bits     Field   Type    Reset   Meaning
@@ -467,8 +470,8 @@ Bits     Field   Type    Reset   Meaning
 ``HDR_LOG_DW0`` to ``HDR_LOG_DW3`` hold header DWs 0 to 3 in the byte order
 of the PCI Express Base Specification header diagrams, with header byte 0 in
 bits [31:24]. A 3-DW header reads zero in ``HDR_LOG_DW3``. The DW registers
-are RO and keep their value after ``valid`` is cleared until the next
-capture.
+are RO. They and the error field keep their value after ``valid`` is cleared
+until the next capture.
 
 6.5 ROOT_STATUS (0x10C)
 -----------------------

@@ -468,7 +468,7 @@ Both tests pass on this design (``make test``). The hold is forced and released 
 2.15 Completion Retry Status
 ----------------------------
 
-The following table lists the tests in ``dv/tests/top/test_crs.py``. The partner answers each request with the status under test, and the expected responses come from the reference model's rule for Interface Specification 5.3. Before each completion that is not SC the header log is re-armed, and after it ``HDR_LOG_CTRL`` and ``HDR_LOG_DW0`` to ``HDR_LOG_DW3`` are compared with the states that the model's header log allows. A completion that raises no error must leave the log unloaded. For one that raises CPL_UR_CA the Register Map (6.1, 6.4) and the Interface Specification (8) do not say whether the log is loaded, so the model allows both no load and a load of the completion's own header under error 16, and never the request's header or another error number. Each of the first four tests then loads the log with a stray completion (tag 0x005, an Unexpected Completion), sends three status completions that must leave it held, and re-arms it, after which ``valid`` must read 0 and the DWs must keep the stray's header.
+The following table lists the tests in ``dv/tests/top/test_crs.py``. The partner answers each request with the status under test, and the expected responses come from the reference model's rule for Interface Specification 5.3. Before each completion that is not SC the header log is re-armed, and after it ``HDR_LOG_CTRL`` and ``HDR_LOG_DW0`` to ``HDR_LOG_DW3`` are compared with the states that the model's header log allows. No completion status loads the log, neither one that raises no error nor one that raises CPL_UR_CA, which the Register Map (6.4) leaves out of the logged errors. Each of the first four tests then loads the log with a stray completion (tag 0x005, an Unexpected Completion), sends three status completions that must leave it held, and re-arms it, after which ``valid`` must read 0 and the DWs must keep the stray's header.
 
 ==============================  ==================================================================  ===========================
 Test                            Checks                                                              Covers
@@ -492,9 +492,9 @@ Test                            Checks                                          
                                 others, CPL_UR_CA once a round, header log
 ==============================  ==================================================================  ===========================
 
-The error field of ``HDR_LOG_CTRL`` is compared only while ``valid`` is set, because the Register Map gives its value for a held header alone. Every read of the two memory read tests is one request, because the Interface Specification does not give the R response of the beats of a read whose requests end with different outcomes.
+The error field of ``HDR_LOG_CTRL`` keeps its value after a re-arm, as the DWs do, and is compared in every read. Every read of the two memory read tests is one request, because the Interface Specification does not give the R response of the beats of a read whose requests end with different outcomes.
 
-The following table gives the outcome of the six tests, run on their suite seeds through the pytest entry of ``make test`` with ``-k test_crs`` on two workers, on the design of this revision. On this design no completion with CPL_UR_CA loaded the header log.
+The following table gives the outcome of the six tests, run on their suite seeds through the pytest entry of ``make test`` with ``-k test_crs`` on two workers, on the design of this revision.
 
 ==============================  ========  ================================================================
 Test                            Outcome   Note

@@ -489,12 +489,13 @@ def test_header_log_rearm_keeps_dws():
     held = regmap.header_log_dws(first)
     assert not log.matches(regmap.HDR_LOG_VALID | 14 << 8, held)
     assert not log.matches(0, [0, 0, 0, 0])
+    assert not log.matches(0, held)
     assert log.matches(14 << 8, held)
 
 
 def test_header_log_open_capture_narrows():
     raw = status_completion(tlpmod.CPL_CA, 0x107)
-    choices = outcomes.completion_log_choices(tlpmod.CPL_CA, "mem_read")
+    choices = (None, 16)
     taken, skipped = regmap.HeaderLog(), regmap.HeaderLog()
     for log in (taken, skipped):
         log.capture(raw, choices)
@@ -514,7 +515,7 @@ def test_completion_log_choices():
     for request in ("cfg_read", "cfg_write"):
         assert outcomes.completion_log_choices(tlpmod.CPL_CRS, request) == (None,)
     for request in ("mem_read", "io_read", "io_write"):
-        assert outcomes.completion_log_choices(tlpmod.CPL_CRS, request) == (None, 16)
+        assert outcomes.completion_log_choices(tlpmod.CPL_CRS, request) == (None,)
     for status in (tlpmod.CPL_UR, tlpmod.CPL_CA, 3, 5, 6, 7):
-        assert outcomes.completion_log_choices(status, "cfg_read") == (None, 16)
+        assert outcomes.completion_log_choices(status, "cfg_read") == (None,)
     assert outcomes.completion_log_choices(tlpmod.CPL_SC, "mem_read") == (None,)

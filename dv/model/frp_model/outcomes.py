@@ -62,17 +62,13 @@ def completion_response(status, request, cfg_ur_ones):
 
 
 def completion_log_choices(status, request):
-    """Header log loads allowed for a completion that ends request with status.
+    """Header log loads of a completion that ends request with status.
 
-    None stands for no load. A completion that raises no error never loads
-    the log. One that raises CPL_UR_CA is a counted error, for which the
-    Register Map gives no header log rule while the Interface Specification
-    says that TLP errors load the log, so both no load and a load of the
-    completion's own header under CPL_UR_CA are allowed. The request's
-    header is never the one logged.
+    None stands for no load. A completion status never loads the log: one
+    that raises CPL_UR_CA is a counted error, and the Register Map (6.4)
+    names the errors that load it, CPL_UR_CA not among them.
     """
-    _, _, raised = completion_response(status, request, False)
-    return (None, ERR_CPL_UR_CA) if raised else (None,)
+    return (None,)
 
 
 def read_response(status, configuration, cfg_ur_ones):

@@ -254,13 +254,13 @@ class HeaderLog:
     def matches(self, control, dws):
         """Keep the states that a read of HDR_LOG_CTRL and the four DWs matches.
 
-        The error field is compared only while valid is set, because the
-        Register Map gives its value for a held header alone.
+        The error field and the DWs keep their values after a re-arm
+        (Register Map, section 6.4).
         """
         valid = bool(control & HDR_LOG_VALID)
         error = (control & HDR_LOG_ERROR_MASK) >> HDR_LOG_ERROR_SHIFT
-        kept = {state for state in self.states if state[0] == valid and state[2] == tuple(dws)
-                and (not valid or state[1] == error)}
+        kept = {state for state in self.states
+                if state[0] == valid and state[1] == error and state[2] == tuple(dws)}
         if kept:
             self.states = kept
         return bool(kept)
