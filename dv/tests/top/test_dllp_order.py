@@ -7,10 +7,13 @@ import collections
 import cocotb
 
 from frp_env.dl_ports import DlPortMonitor
+from frp_env.lphy import BEAT_DWS, POS_W, SLOTS
+from frp_env.lphy import TLP as TLP_PACKET
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
 from frp_model import tlp as tlpmod
-from frp_model.dl_transmit import ACK, NAK, RETURN, TLP, UPDATEFC, DllpSchedule, classify
+from frp_model.dl_transmit import (ACK, NAK, NEW_TLP, REPLAYED_TLP, RETURN, TLP, UPDATEFC, DllpSchedule,
+                                   classify, seq_after)
 from frp_model.transaction import AXI_OKAY
 from test_regs_ctm import RegsTb
 from test_tl_env import pattern
@@ -20,6 +23,7 @@ REG = {name: regmap.BY_NAME[name].offset for name in ("ACK_LATENCY", "UPDFC_INTE
 ACK_LATENCY = 4
 UPDFC_INTERVAL = 1
 STREAM_BYTES = 512
+LONG_PAYLOAD = 512
 
 
 # =============================================================================
@@ -47,14 +51,129 @@ def contention(kinds):
 
 
 # =============================================================================
+# Replays
+# =============================================================================
+
+class ReplayWatch:
+    """Block TLPs at the partner: a TLP not later than the newest one seen is a resend."""
+
+    def __init__(self):
+        self.highest = None
+        self.resending = False
+        self.replays = 0
+        self.resent = 0
+        self.resent_long = 0
+        self.lengths = []
+
+    def __call__(self, packet, partner):
+        if packet.kind == TLP_PACKET and len(packet.data) >= 16:
+            self.seen(((packet.data[0] & 0x0F) << 8) | packet.data[1], packet.data[4:-4])
+        return [packet]
+
+    def seen(self, seq, raw):
+        if self.highest is None or seq_after(seq, self.highest):
+            self.highest = seq
+            self.resending = False
+            return
+        if not self.resending:
+            self.resending = True
+            self.replays += 1
+            self.lengths.append(0)
+        self.lengths[-1] += 1
+        self.resent += 1
+        head = tlpmod.decode(raw)
+        if head.has_data and 4 * head.dw_length >= LONG_PAYLOAD:
+            self.resent_long += 1
+        if seq == self.highest:
+            self.resending = False
+
+
+class ReplayBeats:
+    """Transmit beats that carry part of a replayed TLP, and the DLLPs owed across them.
+
+    It runs after the DlPortMonitor of the same schedule, so what is still
+    owed after a beat was passed over by that beat.
+    """
+
+    def __init__(self, schedule):
+        self.schedule = schedule
+        self.highest = None
+        self.open = False
+        self.open_replayed = False
+        self.beats = 0
+        self.gaps = collections.Counter()
+        self.owed_beats = collections.Counter()
+        self.across = set()
+        self.waits = {ACK: [], NAK: [], UPDATEFC: [], RETURN: []}
+
+    def rx_beat(self, edge, beat):
+        # receive side unused
+        pass
+
+    def tx_edge(self, edge, ready, taken):
+        schedule = self.schedule
+        pending = set(schedule._pending())
+        for item in self.across - pending:
+            self.waits[item.what].append(schedule.wait(item.edge, edge))
+        self.across &= pending
+
+        # ready cycles with no beat inside an open TLP
+        if taken is None:
+            if ready and self.open:
+                self.gaps[REPLAYED_TLP if self.open_replayed else NEW_TLP] += 1
+            return
+
+        data, sop, sop_pos, sop_dllp, eop, _ = taken
+        replay = self.open_replayed
+        last_replayed = False
+        starts = 0
+        for slot in range(SLOTS):
+            if not (sop >> slot) & 1:
+                break
+            starts += 1
+            position = (sop_pos >> (POS_W * slot)) & (BEAT_DWS - 1)
+            last_replayed = False
+            if not (sop_dllp >> slot) & 1:
+                _, seq = classify(False, (data >> (32 * position)) & 0xFFFF_FFFF)
+                if self.highest is None or seq_after(seq, self.highest):
+                    self.highest = seq
+                else:
+                    replay = last_replayed = True
+
+        # packet left open at the end of the beat
+        still_open = bin(eop).count("1") < starts + int(self.open)
+        if not still_open:
+            self.open_replayed = False
+        elif starts:
+            self.open_replayed = last_replayed
+        self.open = still_open
+        if not replay:
+            return
+
+        self.beats += 1
+        for kind in (ACK, NAK, UPDATEFC, RETURN):
+            items = [item for item in schedule._pending((kind,)) if not item.late]
+            if items:
+                self.owed_beats[kind] += 1
+            self.across.update(items)
+
+
+# =============================================================================
 # Shared body
 # =============================================================================
 
-async def run_order(dut, seed, tx_rate, writes, stream=0):
+def stream_bytes(n):
+    return STREAM_BYTES
+
+
+async def run_order(dut, seed, tx_rate, writes, stream=0, sizes=stream_bytes, block_error_rate=0.0,
+                    partner_ack_latency=None):
     tb = RegsTb(dut, seed=seed, budget=200_000, tx_rate=tx_rate)
     schedule = DllpSchedule(ACK_LATENCY, UPDFC_INTERVAL, tb.cfg.advertised)
     monitor = DlPortMonitor(schedule)
-    tb.lphy.monitors.append(monitor)
+    replay_beats = ReplayBeats(schedule)
+    tb.lphy.monitors += [monitor, replay_beats]
+    resends = ReplayWatch()
     written = tb.scoreboard.axi_master_write
 
     def axi_written(pairs):
@@ -62,6 +181,9 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
         written(pairs)
     tb.scoreboard.axi_master_write = axi_written
     partner = tb.partner
+    partner.rx_filter = resends
+    if partner_ack_latency is not None:
+        partner.ack_latency = partner_ack_latency
     await tb.reset()
 
     # frequent Acks and UpdateFCs
@@ -88,7 +210,7 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
         events = []
         for n in range(count):
             address = EP_BAR32 + 0x400 * (n % 32)
-            data = pattern(seed + 5000 + n, STREAM_BYTES)
+            data = pattern(seed + 5000 + n, sizes(n))
             tb.scoreboard.axi_slave_write(address, data)
             events.append(tb.axi.init_write(address, data))
             while sum(not event.is_set() for event in events) >= in_flight:
@@ -98,8 +220,10 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
             assert event.data.resp == AXI_OKAY, f"write response {event.data.resp}"
     writer = cocotb.start_soon(outbound_stream(stream, 16) if stream else outbound(writes // 4))
 
-    # inbound writes, one in twelve with a bad LCRC
+    # inbound writes, one in twelve with a bad LCRC, and the block's TLPs given
+    # a bad LCRC at the partner at block_error_rate, so that the block replays
     partner.tlp_error_rate = 1 / 12
+    partner.rx_tlp_error_rate = block_error_rate
     sent = 0
     while sent < writes:
         for _ in range(4):
@@ -110,6 +234,18 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
         await tb.cycles(20 + (sent * 13) % 40)
     await writer
 
+    # The testbench's own predicate decodes every outbound TLP again at each
+    # poll, which is too slow while replays hold back the last writes.
+    carried = {"bytes": 0, "tlps": 0}
+
+    def outbound_done():
+        tlps = tb.scoreboard.outbound_tlps
+        for raw in tlps[carried["tlps"]:]:
+            if raw[0] >> 5 & 0b010 and raw[0] & 0x1F == 0:
+                carried["bytes"] += len(tlpmod.enabled_bytes(tlpmod.decode(raw)))
+        carried["tlps"] = len(tlps)
+        return carried["bytes"] >= len(tb.scoreboard.expected_write_bytes)
+
     # A late DLLP ends the waits at once, with its own message.
     def faults():
         return "; ".join(schedule.errors[:5])
@@ -118,8 +254,9 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
         await tb.wait_for(lambda: schedule.errors or predicate(), 50_000, what)
         assert not schedule.errors, f"{len(schedule.errors)} DLLP schedule faults: {faults()}"
     await settle(tb.inbound_done, "inbound writes on AXI")
-    await settle(tb.outbound_done, "outbound writes at the partner")
+    await settle(outbound_done, "outbound writes at the partner")
     partner.tlp_error_rate = 0.0
+    partner.rx_tlp_error_rate = 0.0
     await settle(lambda: partner.idle() and not partner.replay, "partner idle")
     problems = schedule.finish(tb.cycle)
 
@@ -143,12 +280,34 @@ async def run_order(dut, seed, tx_rate, writes, stream=0):
                 sorted(collections.Counter(schedule.waits[NAK]).items()),
                 sorted(collections.Counter(schedule.waits[UPDATEFC]).items()),
                 sorted(collections.Counter(schedule.waits[RETURN]).items()))
+    tb.log.info("%d replays seen by the partner, %d TLPs resent (%d of %d bytes or more), "
+                "replay lengths %s; %d replay beats, with an Ack %d, a Nak %d, an UpdateFC %d, "
+                "a credit return %d owed; ready cycles with no beat inside a TLP %s; "
+                "largest wait across a replay beat: %s",
+                resends.replays, resends.resent, resends.resent_long, LONG_PAYLOAD,
+                sorted(collections.Counter(resends.lengths).items()), replay_beats.beats,
+                replay_beats.owed_beats[ACK], replay_beats.owed_beats[NAK],
+                replay_beats.owed_beats[UPDATEFC], replay_beats.owed_beats[RETURN],
+                dict(replay_beats.gaps),
+                ", ".join(f"{kind} {max(waits, default=None)} of {schedule.bounds[kind]}"
+                          for kind, waits in replay_beats.waits.items()))
     assert corrupted >= 10 and counts[NAK], f"{corrupted} TLPs corrupted, {counts[NAK]} Naks sent"
     assert shared + between >= 50, \
         f"only {shared} shared and {between} flanked Ack/Nak beats, the rule was not exercised"
     assert mixed >= 20, f"only {mixed} beats hold a DLLP and a TLP start"
     assert all(schedule.waits[kind] for kind in (ACK, NAK, UPDATEFC, RETURN)), \
         f"a kind of DLLP was never measured: {figures}"
+    if block_error_rate:
+        several = sum(1 for length in resends.lengths if length >= 2)
+        assert resends.replays >= 20 and several >= 10 and resends.resent_long >= 20, \
+            f"{resends.replays} replays, {several} of two TLPs or more, " \
+            f"{resends.resent_long} long TLPs resent"
+        assert counts[REPLAYED_TLP] >= resends.resent, \
+            f"{counts[REPLAYED_TLP]} replayed TLP starts at the LPHY for {resends.resent} resends"
+        owed = replay_beats.owed_beats
+        assert owed[ACK] + owed[NAK] >= 50 and owed[NAK] and owed[RETURN] >= 20 \
+            and replay_beats.waits[ACK] and replay_beats.waits[UPDATEFC], \
+            f"DLLPs owed over too few replay beats: {dict(owed)} of {replay_beats.beats}"
     assert len(schedule.last_update) == 2, f"UpdateFCs seen of types {sorted(schedule.last_update)} only"
     tb.scoreboard.check_inbound_writes()
     tb.scoreboard.check_outbound_writes()
@@ -177,3 +336,14 @@ async def dllp_order_tlp_stream(dut):
     """New TLPs of 512 bytes back to back: owed DLLPs still within their bounds."""
     await run_order(dut, seed=4403, tx_rate=1.0, writes=600, stream=800)
 
+
+
+def mixed_bytes(n):
+    return STREAM_BYTES if n % 3 != 1 else 4 * (1 + (n * 11) % 64)
+
+
+@cocotb.test()
+async def dllp_order_replay(dut):
+    """The partner Naks one in twenty of the block's TLPs: owed DLLPs within their bounds across replays."""
+    await run_order(dut, seed=4404, tx_rate=1.0, writes=1200, stream=1200, sizes=mixed_bytes,
+                    block_error_rate=1 / 10, partner_ack_latency=400)
