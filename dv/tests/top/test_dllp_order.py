@@ -102,6 +102,8 @@ class ReplayBeats:
         self.open_replayed = False
         self.beats = 0
         self.gaps = collections.Counter()
+        self.longest_gap = collections.Counter()
+        self.open_gaps = 0
         self.owed_beats = collections.Counter()
         self.across = set()
         self.waits = {ACK: [], NAK: [], UPDATEFC: [], RETURN: []}
@@ -120,7 +122,10 @@ class ReplayBeats:
         # ready cycles with no beat inside an open TLP
         if taken is None:
             if ready and self.open:
-                self.gaps[REPLAYED_TLP if self.open_replayed else NEW_TLP] += 1
+                kind = REPLAYED_TLP if self.open_replayed else NEW_TLP
+                self.gaps[kind] += 1
+                self.open_gaps += 1
+                self.longest_gap[kind] = max(self.longest_gap[kind], self.open_gaps)
             return
 
         data, sop, sop_pos, sop_dllp, eop, _ = taken
@@ -146,6 +151,7 @@ class ReplayBeats:
             self.open_replayed = False
         elif starts:
             self.open_replayed = last_replayed
+            self.open_gaps = 0
         self.open = still_open
         if not replay:
             return
@@ -282,13 +288,14 @@ async def run_order(dut, seed, tx_rate, writes, stream=0, sizes=stream_bytes, bl
                 sorted(collections.Counter(schedule.waits[RETURN]).items()))
     tb.log.info("%d replays seen by the partner, %d TLPs resent (%d of %d bytes or more), "
                 "replay lengths %s; %d replay beats, with an Ack %d, a Nak %d, an UpdateFC %d, "
-                "a credit return %d owed; ready cycles with no beat inside a TLP %s; "
+                "a credit return %d owed; ready cycles with no beat inside a TLP %s, "
+                "at most %s in one TLP; "
                 "largest wait across a replay beat: %s",
                 resends.replays, resends.resent, resends.resent_long, LONG_PAYLOAD,
                 sorted(collections.Counter(resends.lengths).items()), replay_beats.beats,
                 replay_beats.owed_beats[ACK], replay_beats.owed_beats[NAK],
                 replay_beats.owed_beats[UPDATEFC], replay_beats.owed_beats[RETURN],
-                dict(replay_beats.gaps),
+                dict(replay_beats.gaps), dict(replay_beats.longest_gap),
                 ", ".join(f"{kind} {max(waits, default=None)} of {schedule.bounds[kind]}"
                           for kind, waits in replay_beats.waits.items()))
     assert corrupted >= 10 and counts[NAK], f"{corrupted} TLPs corrupted, {counts[NAK]} Naks sent"
