@@ -170,6 +170,7 @@ replay_row_filled_after_replay     a 3-DW read replayed by the timer, then a wri
 dllp_order_full_rate              ``ACK_LATENCY`` 4, ``UPDFC_INTERVAL`` 1, 600 inbound writes with one in twelve given a bad LCRC and 150 outbound writes issued one at a time, the LPHY taking every beat: every owed Ack, Nak and UpdateFC within its bound and every Ack and Nak value against the DLLP schedule model (section 2.3), scoreboard both ways
 dllp_order_backpressure           the same under random LPHY back-pressure (ready on 0.684 of the cycles)
 dllp_order_tlp_stream             the same with the LPHY taking every beat and 800 outbound writes of 512 bytes, 16 in flight, so that a new TLP can start at every packet boundary
+dllp_order_replay                 1,200 inbound writes and 1,200 outbound writes (two in three of 512 bytes, 16 in flight), the LPHY taking every beat, the partner giving one in ten of the block's TLPs a bad LCRC and acknowledging after 400 cycles, so that the block replays several TLPs at a time: the checks of the tests above, replays counted at the partner and DLLPs owed over replay beats
 ================================  ==================================================================================================================================================================
 
 The following table gives the outcome of the LinkUp loss and replay tests on the current design (``make test``). The first three failed on earlier designs as their last column gives, and pass now.
@@ -225,6 +226,8 @@ The ``init_held_`` rows come from a run of ``-k test_init_timeout`` on two worke
 
 The DLLP order tests check the rule of the Interface Specification (4.4) at the ports. The ports do not show when a DLLP falls due, so an order broken at a packet boundary shows only as a wait beyond its bound, and the positions within a beat are not checked. A test fails on an owed Ack, Nak or UpdateFC taken later than its bound, a new TLP taken after an owed Ack or Nak was due beyond its bound, a TLP taken after an owed UpdateFC was due beyond its bound, an Ack or Nak naming a value that the DLLP schedule model does not allow, a Nak that is not owed and an Ack taken before its latency timer could expire. Once the stimulus has been sent, a late DLLP ends the test without waiting for the traffic to drain. To show that the rule was exercised, each test also asserts at least 50 beats with an Ack or Nak and an UpdateFC (or an Ack or Nak between two UpdateFC beats), at least 20 beats with a DLLP and a TLP start, at least 10 corrupted TLPs with a Nak sent, a wait measured for every kind of owed DLLP and UpdateFCs of both types.
 
+A TLP that reaches the partner with a sequence number not later than the newest one seen is counted as a resend, and a run of resends as one replay. ``dllp_order_replay`` also asserts at least 20 replays, 10 of them of two TLPs or more, 20 resent TLPs of 512 bytes, a replayed TLP start at the LPHY for every resend, and at least 50 replay beats (beats that carry part of a replayed TLP) after which an Ack or Nak is still owed, one with a Nak owed and 20 with a credit return owed. The largest wait of the DLLPs owed over a replay beat is reported apart. The other three tests never make the block replay.
+
 The following table gives the outcome and the largest wait of each kind, in ready cycles, with the bound of the Interface Specification (4.4) in the heading. The figures were measured on the current design by the top-level runner of ``make test`` with the tests selected by name.
 
 ===========================  ======  =========  =========  ===============  =================  ================
@@ -235,7 +238,10 @@ Test                         Result  Ack (104)  Nak (104)  UpdateFC after   Upda
 ``dllp_order_full_rate``     pass    15         9          5                6                  37 for 43
 ``dllp_order_backpressure``  pass    13         9          5                5                  39 for 46
 ``dllp_order_tlp_stream``    pass    18         13         21               21                 42 for 47
+``dllp_order_replay``        pass    18         14         18               17                 80 for 92
 ===========================  ======  =========  =========  ===============  =================  ================
+
+In ``dllp_order_replay`` the partner counted 122 replays and 743 resent TLPs, 507 of them of 512 bytes, in runs of 2 to 35 TLPs (94 runs of four). Of the 2,494 replay beats, 642 left an Ack owed, 100 a Nak and 471 a credit return. The largest waits of the DLLPs owed over a replay beat were Ack 18, Nak 12, UpdateFC 14 and UpdateFC after a return 17 ready cycles. The LPHY was ready with no beat inside an open TLP in 591 cycles of replayed TLPs and 890 of new ones, and never more than two cycles within one TLP. The test took 37 s to 85 s of wall time on one core of the shared machine.
 
 The probes p01 to p04 of ``dv/mutants/probes.csv`` are deliberate test bugs of the transmit data link, applied to copies of the RTL by ``dv/mutants/run.py``. The following table gives their outcome on the tests that the table names, and that of the faults of p01 and p03 on ``dllp_order_tlp_stream``, which was run from a copy of the table that names that test.
 
@@ -501,8 +507,8 @@ Ack coalescing under the latency timer           Register Map 4                `
 Ack or Nak of an unsent sequence number          Interface Specification 4.3   ``dlpe_two_per_beat``, ``err_dlpe_register``
 Sequence numbers, LCRC and beat packing          Interface Specification 3.2,  ``sequence_wrap_replay``, ``traffic_both_ways`` (partner and LPHY checks in
                                                  4.4                           every test)
-DLLP order at a packet boundary and DLLP waits   Interface Specification 4.4   ``dllp_order_full_rate``, ``dllp_order_backpressure``, ``dllp_order_tlp_stream``
-                                                                               (Ack, Nak and UpdateFC bounds, Ack and Nak values, section 4)
+DLLP order at a packet boundary and DLLP waits   Interface Specification 4.4   ``dllp_order_full_rate``, ``dllp_order_backpressure``, ``dllp_order_tlp_stream``,
+                                                                               ``dllp_order_replay`` (Ack, Nak and UpdateFC bounds, Ack and Nak values, section 4)
 32 KiB replay buffer                             Interface Specification 4.4   ``replay_full_keeps_oldest``, ``replay_buffer_full``
 Replay index of 1,024 TLPs                       Interface Specification 4.4   none before this revision, now ``replay_index_full``
 Purge on Ack, replay on Nak or timer             Interface Specification 4.4   ``nak_mid_replay``, ``bad_dllp_crc_from_partner``, ``timer_replay_timeout``
@@ -591,7 +597,7 @@ Leaving reset with LinkUp high                   Interface Specification 3.3,  `
 9.1 Rules Without a Test
 ------------------------
 
-Every rule of the requirements now has a top-level test. The DLLP order of the Interface Specification (4.4) is checked by the three DLLP order tests of section 4, through the bounds that section gives, because the ports do not show when a DLLP falls due. Three parts of the rule have no check at the ports, and they are listed in section 9.3.
+Every rule of the requirements now has a top-level test. The DLLP order of the Interface Specification (4.4) is checked by the four DLLP order tests of section 4, through the bounds that section gives, because the ports do not show when a DLLP falls due. Three parts of the rule have no check at the ports, and they are listed in section 9.3.
 
 9.2 Tests Added for the Trace
 -----------------------------
@@ -637,7 +643,7 @@ The following weaknesses were found while tracing.
 * The credit return that owes an UpdateFC happens inside the Receive Buffers (section 6) and is not seen at the ports. The DLLP order tests count its wait from the AXI master write that ends the TLP, which follows the return, so they check a looser bound than the 147 ready cycles of the Interface Specification (4.4).
 * The Interface Specification (4.4) gives no bound for the Ack of a duplicate TLP or for the first UpdateFC after DL_Active. The DLLP order tests check the value of such an Ack and the wait of every later UpdateFC only.
 * A priority fault that keeps every DLLP within its bound cannot be seen at the ports. With outbound writes issued one at a time, probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak) pass ``dllp_order_full_rate`` and ``dllp_order_backpressure``, and only ``dllp_order_tlp_stream`` fails on that fault.
-* The DLLP order tests never make the block replay, because the partner corrupts none of its TLPs, so the rule that new TLPs wait for the end of a replay is not exercised by them.
+* Only ``dllp_order_replay`` makes the block replay. It checks the bounds of the Interface Specification (4.4) over replays, but it does not check at the ports that new TLPs wait for the end of a replay, and the replay reader's own offer of a started TLP is not seen there.
 * The memory model's default queues noted in section 9.2 limit every existing test that holds B or R on the AXI master to five transactions there, so no existing test fills the outstanding write or read limits of the block under a held response.
 * The containment bound tests check the release clash condition of the Interface Specification (9) only by writing no release, because the ports do not show the trigger cycle. ``ctm_read_held_r`` holds one read of four R beats per round, so the back-pressure of ``m_axi_rready`` with four undiscarded beats is not reached, and no bound test has an inbound B and R that both fall after LinkUp low in one containment.
 * ``ctm_issued_writes_whole_a`` to ``_c`` check that containment does not end before the last inbound B. They issue no inbound reads, so they have no R counterpart.
