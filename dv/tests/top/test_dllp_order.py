@@ -351,6 +351,6 @@ def mixed_bytes(n):
 
 @cocotb.test()
 async def dllp_order_replay(dut):
-    """The partner Naks one in twenty of the block's TLPs: owed DLLPs within their bounds across replays."""
+    """The partner Naks one in ten of the block's TLPs: owed DLLPs within their bounds across replays."""
     await run_order(dut, seed=4404, tx_rate=1.0, writes=1200, stream=1200, sizes=mixed_bytes,
                     block_error_rate=1 / 10, partner_ack_latency=400)
