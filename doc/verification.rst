@@ -243,7 +243,7 @@ Test                         Result  Ack (104)  Nak (104)  UpdateFC after   Upda
 
 In ``dllp_order_replay`` the partner counted 122 replays and 743 resent TLPs, 507 of them of 512 bytes, in runs of 2 to 35 TLPs (94 runs of four). Of the 2,494 replay beats, 642 left an Ack owed, 100 a Nak and 471 a credit return. The largest waits of the DLLPs owed over a replay beat were Ack 18, Nak 12, UpdateFC 14 and UpdateFC after a return 17 ready cycles. The LPHY was ready with no beat inside an open TLP in 591 cycles of replayed TLPs and 890 of new ones, and never more than two cycles within one TLP. The test took 37 s to 85 s of wall time on one core of the shared machine.
 
-The probes p01 to p04 of ``dv/mutants/probes.csv`` are deliberate test bugs of the transmit data link, applied to copies of the RTL by ``dv/mutants/run.py``. The following table gives their outcome on the tests that the table names, and that of the faults of p01 and p03 on ``dllp_order_tlp_stream``, which was run from a copy of the table that names that test.
+The probes p01 to p04 of ``dv/mutants/probes.csv`` are deliberate test bugs of the transmit data link, applied to copies of the RTL by ``dv/mutants/run.py``. The following table gives their outcome on the tests that the table names, and that of the faults of p01 and p03 on ``dllp_order_tlp_stream`` and of p03 on ``dllp_order_replay``, each run from a copy of the table that names that test.
 
 =====  ===========================================  ===========================  ========  ==================================================
 Probe  Fault                                        Test                         Outcome   Seen
@@ -257,9 +257,11 @@ p01    New TLPs taken ahead of an owed Ack or Nak   ``dllp_order_tlp_stream``   
                                                                                            Ack beyond 104 ready cycles
 p03    An UpdateFC always taken ahead of an Ack     ``dllp_order_tlp_stream``    killed    Acks of the first TLPs beyond 104 ready cycles
        or Nak
+p03    The same                                     ``dllp_order_replay``        killed    the first Nak, owed at edge 59, beyond 104 ready
+                                                                                           cycles at edge 164
 =====  ===========================================  ===========================  ========  ==================================================
 
-The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate`` and ``dllp_order_tlp_stream`` with no plusarg in both runs. The runner leaves out a test listed in ``dv/tests/known_failures.txt``, so the two listed tests were judged here as if they were off that list.
+The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate``, ``dllp_order_tlp_stream`` and ``dllp_order_replay`` with no plusarg in their runs. The runner leaves out a test listed in ``dv/tests/known_failures.txt``, so the two listed tests were judged here as if they were off that list.
 
 5 Cover Points
 ==============
