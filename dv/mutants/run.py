@@ -30,7 +30,11 @@ note starts with "waived:" and gives the reason. At most two rows may be
 waived, and a waived row still runs. An enabled unit with no row in the
 table also gives a non-zero status, because it would gate nothing.
 
-Usage: run.py [ID ...] [--unit UNIT] [--jobs N] [--timeout SECONDS] [--alone]
+With --no-assert the copies are built with the assertion macros and the
+simulator's checks of unique and priority case off, under a work folder of
+their own, to show whether a test sees a row's fault at the ports.
+
+Usage: run.py [ID ...] [--unit UNIT] [--jobs N] [--timeout SECONDS] [--alone] [--no-assert]
 With FRP_MUTANT_TABLE set, the rows come from that table instead.
 """
 
@@ -63,6 +67,7 @@ BUILD_TIMEOUT = 3600
 WAIVER = "waived:"
 MAX_WAIVERS = 2
 PLUSARG = "frp_mutant_"
+NO_ASSERT = False
 
 
 # =============================================================================
@@ -98,6 +103,20 @@ def known_failure(row):
     import conftest
 
     return row["test"].rpartition("::")[2] in conftest.known_failures()
+
+
+def assertions_off():
+    global NO_ASSERT, WORK, SHARED
+    NO_ASSERT = True
+    WORK = WORK.with_name(WORK.name + "_noassert")
+    SHARED = WORK / "shared"
+
+
+def checked(build_args):
+    """The build's arguments, with the RTL assertions off under --no-assert."""
+    if not NO_ASSERT:
+        return build_args
+    return [arg for arg in build_args if arg != "--assert"] + ["+define+FRP_NO_ASSERT"]
 
 
 # =============================================================================
@@ -246,7 +265,7 @@ def build_top(conftest, copy, names, build_dir):
     runner = get_runner("verilator")
     try:
         runner.build(sources=sources, includes=includes, hdl_toplevel=conftest.TOPLEVEL,
-                     build_dir=build_dir, build_args=conftest.TOP_BUILD_ARGS, log_file=build_dir / "build.log")
+                     build_dir=build_dir, build_args=checked(conftest.TOP_BUILD_ARGS), log_file=build_dir / "build.log")
     except (SystemExit, Exception) as exc:
         raise BuildFailed(f"{type(exc).__name__}: {exc}") from exc
     return runner
@@ -349,6 +368,7 @@ def run_unit(copy, row, unit, test, times):
         return swap(files, [row["file"]], copy), includes
 
     unit_runner.sources = mutated
+    unit_runner.BUILD_ARGS = checked(unit_runner.BUILD_ARGS)
     start = time.monotonic()
     try:
         runner = unit_runner.build(unit, build_dir=build_dir)
@@ -370,7 +390,7 @@ def run_unit(copy, row, unit, test, times):
 
 def spawn(arguments, timeout):
     """Run a child of this script; its last JSON line, or None with its output tail."""
-    command = [sys.executable, str(Path(__file__).resolve())] + arguments
+    command = [sys.executable, str(Path(__file__).resolve())] + arguments + (["--no-assert"] if NO_ASSERT else [])
     start = time.monotonic()
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=ROOT)
@@ -409,12 +429,15 @@ def main():
     parser.add_argument("--timeout", type=int, default=TIMEOUT, help="wall-clock limit per row, seconds")
     parser.add_argument("--jobs", type=int, default=1, help="rows run side by side")
     parser.add_argument("--alone", action="store_true", help="build every row alone")
+    parser.add_argument("--no-assert", action="store_true", help="build the copies with the RTL assertions off")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     parser.add_argument("--shared-build", nargs="+", help=argparse.SUPPRESS)
     parser.add_argument("--shared-test", help=argparse.SUPPRESS)
     parser.add_argument("--control", help=argparse.SUPPRESS)
     args = parser.parse_args()
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    if args.no_assert:
+        assertions_off()
     if args.child:
         child_alone(args.child)
         return 0
@@ -442,6 +465,8 @@ def main():
         print("no mutant selected")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+    if NO_ASSERT:
+        print(f"assertions off in every build of this run, under {WORK.relative_to(ROOT)}", flush=True)
     done = {}
     began = time.monotonic()
 
@@ -518,7 +543,8 @@ def main():
     killed = sum(1 for report in done.values() if report["outcome"] == "killed")
     waivers = [row["id"] for row in read_table() if waived(row)]
     print(f"\n{killed} of {len(rows)} killed, {len(waivers)} of the table waived, "
-          f"{len(shared)} rows on the shared build, {elapsed} s on {args.jobs} jobs")
+          f"{len(shared)} rows on the shared build, {elapsed} s on {args.jobs} jobs"
+          + (", assertions off" if NO_ASSERT else ""))
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} rows waived ({', '.join(waivers)}), at most {MAX_WAIVERS} allowed")
         failing.append(({"id": "table", "unit": "all"}, "too many waivers", ""))
