@@ -116,7 +116,7 @@ def checked(build_args):
     """The build's arguments, with the RTL assertions off under --no-assert."""
     if not NO_ASSERT:
         return build_args
-    return [arg for arg in build_args if arg != "--assert"] + ["+define+FRP_NO_ASSERT"]
+    return [arg for arg in build_args if arg != "--assert"] + ["--no-assert-case", "+define+FRP_NO_ASSERT"]
 
 
 # =============================================================================
