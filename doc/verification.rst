@@ -432,13 +432,55 @@ m48   regs        datapath  ``err_status_clear_strobes``            5 s      kil
 
 In the last run, on the release candidate, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,782 s, with 27 rows on one shared build and m48 on its own). In the run before, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
-Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench, so it is not shown that a test sees those faults at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
+Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench, so it is not shown that a test sees those faults at the ports. Section 7.5 gives the run of these rows with the assertions off. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
 Rows m45 to m47 were run after it by ``dv/mutants/run.py --unit regs --jobs 2``, on a shared build of the three rows that took 207 s, and all three were killed in 238 s. On the same build with no plusarg ``err_bad_lcrc_correctable`` passed as the run's control, and ``regs_write_strobes`` and ``counter_saturation`` passed when each was run there the same way. With row m45 the selects of ``MEM_BASE`` and ``MEM_LIMIT`` are both asserted at offset 0x040, and the unique case of the read mux stopped the simulation at the first such read, before any check of the testbench. With row m46 the write of 1 to bit 0 of ``ERR_STATUS`` left that bit and ``err_cor_o`` set, and the test's check of status and levels failed. With row m47 the BAD_DLLP counter wrapped past 0xFFFF at up to four errors a beat and read 0x4 after 65,540 bad DLLPs, where 0xFFFF was expected. The assertion ``a_err_count_saturates`` did not fire, because the counter stepped over 0xFFFF and the assertion only checks a counter that holds it. A fourth fault, a write-one-to-clear of ``ERR_STATUS`` that ignores the byte strobes, survived ``regs_write_strobes`` when it was run once the same way, because that test writes ``ERR_STATUS`` only while no error is recorded.
 
 That fault is now row m48. It was run alone by ``dv/mutants/run.py m48 --jobs 1``, on a shared build of the one row that took 45 s from the compiler cache, and was killed in 5 s. On the same build with no plusarg ``err_status_clear_strobes`` passed as the run's control. The test sets BAD_DLLP, POISONED and NULLIFIED, one status bit in each of bytes 0, 1 and 2, and writes all ones to ``ERR_STATUS`` under the strobe of byte 1 first. With the fault that write cleared every bit, so the status read 0x000000 where 0x400002 was expected and ``err_cor_o`` fell, and the test's check of status and levels failed. The same test passed on the design (``err_status_clear_strobes`` run alone with ``-n 2``). Row m48 changes the same line as row m46, so when both run, the shared copy already holds m46's form of the line and m48 is applied alone to its own copy and built alone. In ``dv/mutants/run.py --unit regs --jobs 1`` the four rows of the register block were all killed in 328 s, m45 to m47 on a shared build of 149 s and m48 on its own build of 138 s, and ``err_bad_lcrc_correctable`` passed on the shared build with no plusarg.
 
-Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run by hand, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` killed both (491 s on two jobs, p05 on the shared build and p06 built alone, since it changes the same line), and ``cpl_held_writes_continue`` passed on the shared build with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stops both tests during the hold, at about 10.6 us of simulated time. That is a kill by an assertion of the RTL, so it is not shown that the tests' own order checks see the fault at the ports.
+Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run by hand, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` killed both (491 s on two jobs, p05 on the shared build and p06 built alone, since it changes the same line), and ``cpl_held_writes_continue`` passed on the shared build with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stops both tests during the hold, at about 10.6 us of simulated time. That is a kill by an assertion of the RTL, so it is not shown that the tests' own order checks see the fault at the ports. With the assertions off both tests pass with the fault (section 7.5).
+
+7.5 Faults at the Ports
+-----------------------
+
+Rows m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45 and probes p05 and p06 were killed only by checks inside the RTL, which stop the simulation before any check of the testbench. They were run again as deliberate test bugs on copies built with the assertions off, to show which of these faults a test sees at the ports. ``dv/mutants/run.py --no-assert`` defines ``FRP_NO_ASSERT``, which empties the assertion macros, and turns the simulator's unique and priority case checks off in every build of the run. Its copies and builds are kept under ``build/mutants_noassert`` (``build/probes_noassert`` for the probes), apart from those of ``make mutants``, which is unchanged. The run is repeated with the following commands, and the outcome line of each run ends with "assertions off".
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py --no-assert m17 m18 m19 m23 m30 m32 m40 m45 m07 m39 m31 --jobs 1
+   FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py --no-assert p05 p06 --jobs 1
+
+A row that survived its own test was then run on other tests of its unit from a copy of the table that names that test, on the shared build with the row's plusarg for a top-level row and on its own build for a unit testbench row. Row m45 was run alone (``--alone``) after the case checks were turned off, because the unique case of the register read mux had stopped it again in the first run. The other rows and the probes ran before that change, and no case check fired in any of their runs. A case check only reports, so their outcomes stand.
+
+The following table gives each run. The cycle is the simulated cycle at which the test failed or ended, at 2.778 ns a cycle in the top-level tests and 10 ns in the unit testbenches, and the time is the wall-clock time of the test with its build where the row was built alone.
+
+====  ============================================  ========  =================================================================  =======  =======
+Row   Test                                          Outcome   Seen by                                                            Cycle    Time
+====  ============================================  ========  =================================================================  =======  =======
+m07   ``test_dl_rx_random_traffic``                 killed    model compare, end header of slot 0 at output cycle 8              379      45 s
+m17   ``traffic_both_ways``                         survived  --                                                                 7,303    13 s
+m17   ``intx_messages``                             killed    test check, ``intx_o`` changed before the earlier write had its B  466      7 s
+m17   ``error_messages``                            survived  --                                                                 452      16 s
+m18   ``nak_mid_replay``                            killed    wait watchdog, outbound writes not at the partner in 100,000       100,096  242 s
+                                                              cycles
+m19   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,089    23 s
+m23   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,055    13 s
+m30   ``traffic_both_ways``                         killed    response check, read answered with SLVERR                          5,055    12 s
+m31   ``test_dl_tx_random_traffic``                 survived  --                                                                 1,304    20 s
+m31   ``test_dl_tx_throughput_random_ready``        survived  --                                                                 1,659    6 s
+m31   ``test_dl_tx_reset_mid_traffic``              survived  --                                                                 110      6 s
+m31   ``test_dl_tx_dl_up_fall``                     survived  --                                                                 623      5 s
+m32   ``traffic_both_ways``                         killed    scoreboard, read data of 64 bytes against the mirror               5,099    32 s
+m39   ``test_dl_rx_random_traffic``                 killed    model compare, end markers at output cycle 15                      379      23 s
+m40   ``traffic_both_ways``                         survived  --                                                                 7,303    34 s
+m40   ``intx_messages``                             killed    test check, ``intx_o`` changed before the earlier write had its B  466      5 s
+m40   ``intx_status_register``                      killed    wait watchdog, ``intx_o`` of 0x2 not seen in 5,000 cycles          5,050    11 s
+m45   ``regs_write_strobes``                        killed    response check, PSLVERR on the write of ``MEM_LIMIT_LO``           159      159 s
+p05   ``cpl_held_writes_continue``                  survived  --                                                                 19,432   39 s
+p06   ``cpl_held_writes_stop``                      survived  --                                                                 15,468   361 s
+====  ============================================  ========  =================================================================  =======  =======
+
+Nine of the eleven rows are seen at the ports, seven by their own test and m17 and m40 by ``intx_messages``. Row m31 survived its own test and three more of the transmit data link testbench, so its fault is not shown to reach ``lphy_tx_valid_o`` or the beat. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
 
 8 Known Gaps
 ============
