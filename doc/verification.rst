@@ -450,37 +450,37 @@ Rows m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45 and probes p05 and
    python3 dv/mutants/run.py --no-assert m17 m18 m19 m23 m30 m32 m40 m45 m07 m39 m31 --jobs 1
    FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py --no-assert p05 p06 --jobs 1
 
-A row that survived its own test was then run on other tests of its unit from a copy of the table that names that test, on the shared build with the row's plusarg for a top-level row and on its own build for a unit testbench row. Row m45 was run alone (``--alone``) after the case checks were turned off, because the unique case of the register read mux had stopped it again in the first run. The other rows and the probes ran before that change, and no case check fired in any of their runs. A case check only reports, so their outcomes stand.
+A row that survived its own test was then run on other tests of its unit from a copy of the table that names that test, on the shared build with the row's plusarg for a top-level row and on its own build for a unit testbench row. In a first run the case checks were still on, and the unique case of the register read mux stopped row m45 again, so the option now turns them off as well. The table gives the second run, in which every other row and probe had the outcome and cycle of the first. Its shared build of the eight top-level rows took 166 s, the rows took 474 s on one job, and ``traffic_both_ways`` passed on that build with no plusarg. The probes took 490 s, and ``cpl_held_writes_continue`` passed on their shared build with no plusarg.
 
 The following table gives each run. The cycle is the simulated cycle at which the test failed or ended, at 2.778 ns a cycle in the top-level tests and 10 ns in the unit testbenches, and the time is the wall-clock time of the test with its build where the row was built alone.
 
 ====  ============================================  ========  =================================================================  =======  =======
 Row   Test                                          Outcome   Seen by                                                            Cycle    Time
 ====  ============================================  ========  =================================================================  =======  =======
-m07   ``test_dl_rx_random_traffic``                 killed    model compare, end header of slot 0 at output cycle 8              379      45 s
-m17   ``traffic_both_ways``                         survived  --                                                                 7,303    13 s
+m07   ``test_dl_rx_random_traffic``                 killed    model compare, end header of slot 0 at output cycle 8              379      31 s
+m17   ``traffic_both_ways``                         survived  --                                                                 7,303    9 s
 m17   ``intx_messages``                             killed    test check, ``intx_o`` changed before the earlier write had its B  466      7 s
-m17   ``error_messages``                            survived  --                                                                 452      16 s
-m18   ``nak_mid_replay``                            killed    wait watchdog, outbound writes not at the partner in 100,000       100,096  242 s
+m17   ``error_messages``                            survived  --                                                                 452      5 s
+m18   ``nak_mid_replay``                            killed    wait watchdog, outbound writes not at the partner in 100,000       100,096  115 s
                                                               cycles
-m19   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,089    23 s
-m23   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,055    13 s
-m30   ``traffic_both_ways``                         killed    response check, read answered with SLVERR                          5,055    12 s
-m31   ``test_dl_tx_random_traffic``                 survived  --                                                                 1,304    20 s
+m19   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,089    14 s
+m23   ``traffic_both_ways``                         killed    scoreboard, read data of 256 bytes against the mirror              5,055    18 s
+m30   ``traffic_both_ways``                         killed    response check, read answered with SLVERR                          5,055    15 s
+m31   ``test_dl_tx_random_traffic``                 survived  --                                                                 1,304    9 s
 m31   ``test_dl_tx_throughput_random_ready``        survived  --                                                                 1,659    6 s
 m31   ``test_dl_tx_reset_mid_traffic``              survived  --                                                                 110      6 s
 m31   ``test_dl_tx_dl_up_fall``                     survived  --                                                                 623      5 s
-m32   ``traffic_both_ways``                         killed    scoreboard, read data of 64 bytes against the mirror               5,099    32 s
-m39   ``test_dl_rx_random_traffic``                 killed    model compare, end markers at output cycle 15                      379      23 s
+m32   ``traffic_both_ways``                         killed    scoreboard, read data of 64 bytes against the mirror               5,099    25 s
+m39   ``test_dl_rx_random_traffic``                 killed    model compare, end markers at output cycle 15                      379      17 s
 m40   ``traffic_both_ways``                         survived  --                                                                 7,303    34 s
-m40   ``intx_messages``                             killed    test check, ``intx_o`` changed before the earlier write had its B  466      5 s
-m40   ``intx_status_register``                      killed    wait watchdog, ``intx_o`` of 0x2 not seen in 5,000 cycles          5,050    11 s
-m45   ``regs_write_strobes``                        killed    response check, PSLVERR on the write of ``MEM_LIMIT_LO``           159      159 s
-p05   ``cpl_held_writes_continue``                  survived  --                                                                 19,432   39 s
-p06   ``cpl_held_writes_stop``                      survived  --                                                                 15,468   361 s
+m40   ``intx_messages``                             killed    test check, ``intx_o`` changed before the earlier write had its B  466      6 s
+m40   ``intx_status_register``                      killed    wait watchdog, ``intx_o`` of 0x2 not seen in 5,000 cycles          5,050    15 s
+m45   ``regs_write_strobes``                        killed    response check, PSLVERR on the write of ``MEM_LIMIT_LO``           159      9 s
+p05   ``cpl_held_writes_continue``                  survived  --                                                                 19,432   28 s
+p06   ``cpl_held_writes_stop``                      survived  --                                                                 15,468   264 s
 ====  ============================================  ========  =================================================================  =======  =======
 
-Nine of the eleven rows are seen at the ports, seven by their own test and m17 and m40 by ``intx_messages``. Row m31 survived its own test and three more of the transmit data link testbench, so its fault is not shown to reach ``lphy_tx_valid_o`` or the beat. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
+Ten of the eleven rows are seen at the ports, eight by their own test and m17 and m40 by ``intx_messages``. Row m31 survived its own test and three more of the transmit data link testbench, so its fault is not shown to reach ``lphy_tx_valid_o`` or the beat. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
 
 8 Known Gaps
 ============
