@@ -133,6 +133,7 @@ class LinkPartner:
         self.nullify_count = 0
         self.corrupt_next_tlps = 0
         self.tx_filter = None
+        self.timed_acknaks = []
 
         # InitFC held back in DL_Init: None, SILENT or SILENT_UNTIL_RETRAIN
         self.init_silence = None
@@ -226,6 +227,7 @@ class LinkPartner:
             self.stats["replay_discarded"] += len(self.replay)
             self._reset_dl()
             self.inject.clear()
+            self.timed_acknaks = []
             if self.flush_on_link_down:
                 self.flushed += len(self.tl_queue)
                 self.tl_queue.clear()
@@ -308,6 +310,20 @@ class LinkPartner:
 
     def send_raw_tlp(self, seq, tlp, nullify=False):
         self.send_raw(Packet(TLP, crc.frame_tlp(seq, tlp, nullify), err=nullify, note="raw TLP"))
+
+    def send_acknak_at(self, cycle, kind, seq):
+        """Send an Ack or Nak naming seq at the given cycle, ahead of everything queued."""
+        self.timed_acknaks.append((cycle, kind, seq % SEQ_MOD))
+
+    def _send_timed_acknaks(self):
+        due = [item for item in self.timed_acknaks if item[0] <= self.cycle]
+        if not due:
+            return
+        self.timed_acknaks = [item for item in self.timed_acknaks if item[0] > self.cycle]
+        for _, kind, seq in sorted(due, key=lambda item: item[0]):
+            dllp = Dllp.create_nak(seq) if kind == "nak" else Dllp.create_ack(seq)
+            self.stats[f"timed_{kind}"] += 1
+            self.send_raw(Packet(DLLP, crc.frame_dllp(dllp.pack()), note=f"timed {kind}"))
 
     def nak_storm(self, count):
         for _ in range(count):
@@ -636,6 +652,7 @@ class LinkPartner:
             return
 
         self._return_credits()
+        self._send_timed_acknaks()
         if self.ack_due is not None and cycle >= self.ack_due:
             self.acknak = self.acknak or "ack"
         if self.replay_timer is not None and cycle - self.replay_timer >= self.replay_timeout:
