@@ -71,6 +71,8 @@ Hook                          Effect
 ``corrupt_next_tlps``         next TLPs sent with a bad LCRC
 ``tx_filter``, ``rx_filter``  any drop, repeat or change of a packet in either direction
 ``send_raw*``                 any packet in any state, ahead of all others
+``send_acknak_at``            an Ack or Nak naming a given sequence number, sent at a given
+                              cycle ahead of all others
 ``drop_link`` (LPHY)          LinkUp low at the next cycle
 ``init_silence``              no InitFC sent in DL_Init, either always or until the first
                               retrain, after which the partner starts again in FC_INIT1
@@ -171,7 +173,12 @@ dllp_order_full_rate              ``ACK_LATENCY`` 4, ``UPDFC_INTERVAL`` 1, 600 i
 dllp_order_backpressure           the same under random LPHY back-pressure (ready on 0.684 of the cycles)
 dllp_order_tlp_stream             the same with the LPHY taking every beat and 800 outbound writes of 512 bytes, 16 in flight, so that a new TLP can start at every packet boundary
 dllp_order_replay                 1,200 inbound writes and 1,200 outbound writes (two in three of 512 bytes, 16 in flight), the LPHY taking every beat, the partner giving one in ten of the block's TLPs a bad LCRC and acknowledging after 400 cycles, so that the block replays several TLPs at a time: the checks of the tests above, replays counted at the partner and DLLPs owed over replay beats
+replay_timing_one_outstanding     16-byte outbound writes every 6 to 36 cycles, one TLP outstanding, the LPHY taking every beat, 42 Naks 0 to 20 cycles after the end of a TLP naming it or the one before: each replay resends exactly the TLPs due, every copy equal to the first, every TLP delivered once, writes checked by the model
+replay_timing_few_outstanding     the same with four TLPs outstanding, writes of 16 to 512 bytes every 2 to 29 cycles, and a third Nak naming the last TLP acknowledged (63 Naks)
+replay_timing_backpressure        the same with two TLPs outstanding under LPHY back-pressure (ready on 0.684 of the cycles)
 ================================  ==================================================================================================================================================================
+
+The replay timing tests start replays at set delays after the block's TLPs, so that a replay can begin just as the newest TLP is stored. The partner's own Acks and Naks are held back, and the test acknowledges each new TLP at the cycle of its end, up to the TLP that lies the set number of TLPs behind it. A trial then sends a Nak at a delay after the end of a new TLP while the outbound writes go on, and is followed by acknowledged TLPs that restore the outstanding count before the next trial. The TLPs resent after the Nak must be those after the named one, in order, up to the newest TLP seen before the first resend, and they must arrive within 400 cycles of the Nak. A Nak that names the newest TLP seen may start no replay. A resend with no Nak owed, a copy that differs from the first one sent, a TLP not delivered and a retrain request fail the test, as do the scoreboard's checks. Each test also counts the reads of replay's TLP index (``u_replay.u_index``) whose address was written in the cycle before, and fails when there is none, since those reads are served from the write stage's bypass.
 
 The following table gives the outcome of the LinkUp loss and replay tests on the current design (``make test``). The first three failed on earlier designs as their last column gives, and pass now.
 
