@@ -17,6 +17,7 @@ ACK = 0x00
 NAK = 0x10
 DELAYS = range(21)
 WINDOW = 400
+STALL = 4000
 SIZES = (16, 64, 128, 256, 512)
 
 
@@ -224,8 +225,13 @@ async def run_trials(dut, seed, outstanding, names, tx_rate, sizes, paces, in_fl
         events.append(tb.axi.init_write(address, data))
         await tb.cycles(paces[count % len(paces)])
         count += 1
-        while sum(not event.is_set() for event in events) >= in_flight:
+        while sum(not event.is_set() for event in events) >= in_flight and not trials.errors:
             await RisingEdge(dut.clk_i)
+            if tb.cycle - trials.arrival.get(trials.high, tb.cycle) > STALL:
+                trials.error(f"no new TLP for {STALL} cycles with {in_flight} writes in flight, "
+                             f"newest TLP {trials.high}")
+        # a failed trial ends the test at once, ahead of the hang that can follow it
+        assert not trials.errors, f"{len(trials.errors)} replay faults: " + "; ".join(trials.errors[:3])
         assert tb.cycle < tb.budget - 20_000, f"{len(trials.cases)} cases left; {tb.describe()}"
     for event in events:
         await event.wait()
@@ -240,9 +246,9 @@ async def run_trials(dut, seed, outstanding, names, tx_rate, sizes, paces, in_fl
 
     delivered = tb.partner.stats["rx_tlp_accepted"]
     sent = len(trials.first)
-    tb.log.info("%d writes, %d TLPs, %d trials, %d TLPs resent, index reads %d, of the entry written "
-                "the cycle before %d, in the same cycle %d, partner stats %s",
-                count, sent, len(trials.done), sum(len(t["resent"]) for t in trials.done),
+    tb.log.info("%d cycles, %d writes, %d TLPs, %d trials, %d TLPs resent, index reads %d, of the entry "
+                "written the cycle before %d, in the same cycle %d, partner stats %s",
+                tb.cycle, count, sent, len(trials.done), sum(len(t["resent"]) for t in trials.done),
                 ports.reads, ports.next_cycle, ports.same_cycle, dict(tb.partner.stats))
     tb.scoreboard.errors.extend(trials.errors)
     if delivered != sent or tb.partner.next_rcv_seq != sent % SEQ_MOD:
