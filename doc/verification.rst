@@ -270,6 +270,28 @@ p03    The same                                     ``dllp_order_replay``       
 
 The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate``, ``dllp_order_tlp_stream`` and ``dllp_order_replay`` with no plusarg in their runs. The runner leaves out a test listed in ``dv/tests/known_failures.txt``, so the two listed tests were judged here as if they were off that list.
 
+The following table gives the outcome of the replay timing tests on the current design, run through the pytest entry with ``-k test_replay_timing`` on two workers and without coverage counters. The last column counts the index reads served from the write stage's bypass.
+
+=================================  ======  ======  ======  ======  =======  ===============
+Test                               Result  Cycles  TLPs    Naks    Resends  Bypassed reads
+=================================  ======  ======  ======  ======  =======  ===============
+``replay_timing_one_outstanding``  pass    10,259  385     42      39       7
+``replay_timing_few_outstanding``  pass    12,813  688     63      205      18
+``replay_timing_backpressure``     pass    10,097  510     63      152      9
+=================================  ======  ======  ======  ======  =======  ===============
+
+The probes p13 and p14 of ``dv/mutants/probes.csv`` take the bypass of the write stage out of the RAM wrapper, p13 in every instance and p14 in replay's TLP index alone. Both fail ``replay_timing_few_outstanding`` at the wrapper's port model assertion ``a_ram_1r1w_stage_rdata`` at about cycle 6,450 of the simulation. The following table gives the outcome of p14 on other tests, run one at a time on the build that ``run.py`` made for p14. The replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` that are not in the table (``sequence_wrap_replay``, ``nak_mid_replay``, ``nak_storm_and_late_acks``, ``bad_dllp_crc_from_partner`` and the six of ``test_dl_recovery``) pass with the fault.
+
+=================================  ========  ===========================================================
+Test                               Outcome   Seen
+=================================  ========  ===========================================================
+``replay_timing_one_outstanding``  killed    ``a_ram_1r1w_stage_rdata`` at about cycle 6,860
+``replay_timing_backpressure``     killed    ``a_ram_1r1w_stage_rdata`` at about cycle 5,230
+``bad_lcrc_and_bad_dllp``          killed    ``a_ram_1r1w_stage_rdata`` at about cycle 2,790
+=================================  ========  ===========================================================
+
+With the simulator's error limit raised, so that the assertion does not stop the run, the tests' own checks fail on p14. In ``replay_timing_few_outstanding`` a replay after a Nak that named the newest TLP seen left out the newest TLP sent before the replay (TLP 414 after Nak 411). In the other two replay timing tests the block sent no new TLP for 4,000 cycles with writes in flight.
+
 5 Cover Points
 ==============
 
