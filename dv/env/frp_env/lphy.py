@@ -286,6 +286,7 @@ class LphyModel:
         self.forced_down = 0
         self.hold_down = False
         self.disable_seen = False
+        self.block_active = False
         self.drop_request = None
         self.last_fall = None
         self.unknown = []
@@ -300,6 +301,7 @@ class LphyModel:
         self.retrains = 0
         self.retrain_requests = []
         self.link_events = []
+        self.releases = []             # first cycle out of reset, for each reset
         self.cover = collections.Counter({name: 0 for name in COVER_POINTS})
 
         self.idle_inputs()
@@ -433,11 +435,23 @@ class LphyModel:
         for monitor in self.monitors:
             monitor.tx_edge(cycle, self.ready, taken)
 
+        # reset release
+        active = not in_reset and bool(read_data(dut.rst_ni))
+        if active and not self.block_active:
+            self.releases.append(cycle)
+        self.block_active = active
+
         # link disable and retrain requests
-        disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
-        if read_control(dut.lphy_retrain_o, faults, where):
-            if not in_reset:
-                self.retrain_requests.append(cycle)
+        # The link outputs are taken only while the block is out of reset,
+        # because they hold random values until the reset takes effect. Over a
+        # reset the level of link-disable taken last holds.
+        disable = self.disable_seen
+        retrain = 0
+        if active:
+            disable = bool(read_control(dut.lphy_link_disable_o, faults, where))
+            retrain = read_control(dut.lphy_retrain_o, faults, where)
+        if retrain:
+            self.retrain_requests.append(cycle)
             if self.link_up:
                 self.cover["retrain_request"] += 1
                 self.retrain()

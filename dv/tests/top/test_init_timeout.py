@@ -36,11 +36,6 @@ class InitTb(RegsTb):
     def __init__(self, dut, seed, timeout, budget=120_000):
         super().__init__(dut, seed=seed, budget=budget)
         self.timeout = timeout
-        self.released = None
-
-    async def reset(self, cycles=10):
-        await super().reset(cycles)
-        self.released = self.cycle
 
     async def set_timeout(self):
         await self.write_checked(0x02C, self.timeout)
@@ -57,7 +52,7 @@ class InitTb(RegsTb):
         events = [(cycle, link_control.RETRAIN) for cycle in self.lphy.retrain_requests]
         events += [(cycle, link_control.DISABLE) for cycle, event in self.lphy.link_events
                    if event == "disable"]
-        return sorted(event for event in events if event[0] > self.released)
+        return sorted(events)
 
     def check_schedule(self, what):
         """Retrain pulses and link-disable rises exactly where the model puts them."""
