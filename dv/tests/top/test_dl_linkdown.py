@@ -7,10 +7,14 @@ from cocotb.triggers import RisingEdge
 
 from frp_env.tb import EP_BAR32, FrpTb
 from frp_model.config import DL_UP_FALL_MAX_CYCLES
-from frp_model import tlp as tlpmod
+from frp_model import link_control, tlp as tlpmod
 
 AXI_OKAY = 0
 AXI_SLVERR = 2
+
+# Leaving reset with LinkUp high
+RELEASE_EDGES = 2                  # rst_ni rising to the synchronized release
+DISABLE_EDGES = 1                  # first cycle out of reset to link-disable loaded
 
 
 async def write_and_check(tb, address, size):
@@ -20,6 +24,28 @@ async def write_and_check(tb, address, size):
     assert write.resp == AXI_OKAY, f"write response {write.resp}"
     read = await tb.axi.read(address, size)
     assert read.resp == AXI_OKAY and read.data == data, "read back differs"
+
+
+def check_disable_at_release(tb, what):
+    """Link-disable rises at once after the last reset release.
+
+    R is the first cycle in which the LPHY model sampled rst_ni high. The
+    release takes effect two edges after rst_ni rises, at edge R + 1
+    (Interface Specification, section 1). Leaving reset with LinkUp high
+    then raises link-disable at once (section 3.3), so it is loaded at edge
+    R + 2 and read high after edge R + 3 at the latest. A level read at R
+    still comes from the reset.
+    """
+    released = tb.lphy.releases[-1]
+    bound = released - 1 + RELEASE_EDGES + DISABLE_EDGES + link_control.READ_EDGES
+    rises = [cycle for cycle, event in tb.lphy.link_events
+             if event == "disable" and cycle >= released]
+    tb.log.info("%s: rst_ni sampled high at cycle %d, link-disable rises %s, bound %d",
+                what, released, rises, bound)
+    assert rises, f"{what}: no link-disable after the release at cycle {released}"
+    assert released < rises[0] <= bound, \
+        f"{what}: link-disable read high at cycle {rises[0]}, expected from {released + 1} to {bound}"
+    tb.scoreboard.checks += 1
 
 
 # =============================================================================
@@ -117,6 +143,7 @@ async def link_up_at_reset_release(dut):
     await tb.reset()
     await tb.wait_for(lambda: any(e == "disable" for _, e in tb.lphy.link_events), 2000,
                       "link disable with LinkUp high at reset")
+    check_disable_at_release(tb, "LinkUp high at reset")
     await tb.wait_for(lambda: not tb.lphy.link_up, 400, "LinkUp low")
     await tb.bring_up(limit=30_000)
     await write_and_check(tb, EP_BAR32 + 0x400, 256)
@@ -136,6 +163,7 @@ async def first_cycle_tlp_after_reset(dut):
     await RisingEdge(dut.clk_i)
     await tb.wait_for(lambda: any(e == "disable" for _, e in tb.lphy.link_events), 2000,
                       "link disable with LinkUp high at reset")
+    check_disable_at_release(tb, "TLP in the first cycle")
     await tb.bring_up(limit=30_000)
     await tb.cycles(200)
     assert tb.ram.read(0x60000, 128) != bytes([0x5A] * 128), "stray TLP reached memory"
