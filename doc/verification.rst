@@ -35,6 +35,8 @@ The model packs the partner's packets back to back into 32-DW beats, with at mos
 
 LinkUp rises when a test starts the link. When ``lphy_link_disable_o`` rises, LinkUp falls 20 to 200 cycles later and stays low while link-disable is high. LinkUp returns 20 to 200 cycles after link-disable falls. A test can drop LinkUp at any cycle for a given time. A pulse on ``lphy_retrain_o`` raises ``lphy_recovery_i`` for a programmable time (64 cycles by default), during which no beat moves in either direction and LinkUp stays high. The model records every cycle in which ``lphy_retrain_o`` is high and tells the partner when a retrain begins.
 
+The model takes ``lphy_link_disable_o`` and ``lphy_retrain_o`` only in cycles in which ``rst_ni`` is sampled high and the testbench has ended its reset, because until the reset takes effect the outputs hold the random initial values of the simulator. Over a reset the level of link-disable taken last holds. The model records the cycle of every link-disable rise and fall and of every retrain pulse, and the first cycle out of reset after each reset.
+
 2.2 Link Partner
 ----------------
 
@@ -151,8 +153,8 @@ initfc2_lost_partner_active       partner DL_Active but its InitFC2 and UpdateFC
 dl_up_fall_latency                LinkUp dropped at six random points, idle and under traffic, DL_Up falls within 4 cycles each time
 block_reset_mid_traffic           reset of the block alone with LinkUp held high in mid-traffic: link-disable, LinkUp cycle, both restart, traffic both ways
 access_first_cycle_after_reset    AXI read and write and APB read in the first cycle after reset: SLVERR at once while DL_Up is low, no TLP sent
-link_up_at_reset_release          LinkUp high as reset ends: the block raises link-disable and comes up again
-first_cycle_tlp_after_reset       a TLP starting on the first cycle after reset is never written to memory
+link_up_at_reset_release          LinkUp high as reset ends: link-disable read high 1 to 3 cycles after the first cycle with ``rst_ni`` sampled high (Interface Specification, 1 and 3.3), then the block comes up again
+first_cycle_tlp_after_reset       a TLP starting on the first cycle after reset is never written to memory, and link-disable rises within the bound of ``link_up_at_reset_release``
 traffic_both_ways                 AXI writes and reads to the endpoint (32-bit and 64-bit BARs, unaligned, 4 B to 1 KiB), 200 DMA writes of 256 B, no replay, Acks purge
 sequence_wrap_replay              4200 TLPs each way, bad LCRC on TLP 4094 towards the block and on 4095 from it, replays across the wrap, exactly once
 bad_lcrc_and_bad_dllp             2 % bad LCRC and 2 % bad DLLP each way, 1 % dropped and 1 % repeated DLLPs, exactly once, the block Naks
@@ -510,6 +512,8 @@ p06   ``cpl_held_writes_stop``                      survived  --                
 ====  ============================================  ========  =================================================================  =======  =======
 
 Ten of the eleven rows are seen at the ports, eight by their own test and m17 and m40 by ``intx_messages``. Row m31 survived its own test and three more of the transmit data link testbench, so its fault is not shown to reach ``lphy_tx_valid_o`` or the beat. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
+
+Probes p07 and p08 tie the reset trigger of link-disable in link control low, so the block no longer raises link-disable when it leaves reset with LinkUp high, p07 under ``link_up_at_reset_release`` and p08 under ``first_cycle_tlp_after_reset``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p07 p08`` killed both in 584 s on one job, p07 on the shared build (247 s to build, 9 s to run) and p08 built alone because it changes the same line (324 s), and ``link_up_at_reset_release`` passed on the shared build with no plusarg. Both tests failed at their wait for a link-disable event, which was not seen within 2,000 cycles (cycle 2,009 and 2,010), with no link event recorded. The bound on the cycle of the rise is therefore not what caught the fault. Run on the design through the pytest entry with ``-k`` only, both tests read link-disable high at cycle 14, three cycles after ``rst_ni`` was first sampled high at cycle 11, which is the end of the bound.
 
 8 Known Gaps
 ============
