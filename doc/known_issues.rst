@@ -57,15 +57,15 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Port delays count from the first flip-flop of the block by name. Where that register's clock arrives later than the capturing register's, the input hold check is optimistic by the difference (receive data link: 211.8 ps against 186.6 ps at the slow corner).
 - ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` (about 595) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600.
 - The split of ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` is not proved equal to the RTL before it. ``make equiv-rtl`` proves the netlist of the split RTL equal to the split RTL (receive buffers at the reduced size in 296 s, tracker in 238 s), but its proof of that netlist against the RTL before the split ended with no answer (exit 2) in both attempts: with free registers in 2,445 s and 3,043 s, and with the reset held for two cycles at the start in 2,389 s each, at about 7.4 GB. The checker found no partner for the registers that moved into the new modules (2,050 in the receive buffers, 3,847 and 3,717 in the tracker). The unit and top-level tests pass on the split RTL, and mutant rows m09 and m37 in the split file are killed.
-- The unit testbenches of the data link start their functional tests from zero initial values. Only their random-initial-state tests start from random values.
+- Every data link unit test starts from one fixed random initial state, on the simulator seed taken from its name. A register that the reset leaves out is found only where that state and the test's stimulus expose it.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
 - ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
 - The upper half of ``DISCARD_COUNT`` is not driven to saturation, because containment discards at most the 64 advertised posted headers, so 0xFFFF needs over 1,000 containments. The lower half is (``test_discard_count.discard_count_saturation``).
 - The strobe check of the default scoreboard passes over inbound TLPs that containment discarded, so by itself it does not find a dropped write. The byte order check finds it where a test calls ``check_inbound_writes``.
-- Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed only by RTL assertions, m45 by the unique case of the register block's read mux. No testbench check is shown to see those faults at the ports. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
+- Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), ten of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) is seen only by the assertion ``a_outq_skid_behind_out`` and survived four transmit data link unit tests with the assertions off. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
 - The shared mutant build's control runs only the most used test with no plusarg. The other row tests rely on ``make test`` showing that they pass on the unmutated design.
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
-- The credit restart tests (``test_credit_design.restart_*``) were not run against a planted credit fault.
+- Probes p11 (the posted header infinite flag loaded from the data field of the InitFC) and p12 (the count of posted payloads read ahead of their headers kept over the containment clear) of ``dv/mutants/probes.csv`` survive the three credit restart tests, every test of ``test_tl_closure`` and the other tests of ``test_credit_design``, because no such test advertises one credit field of a type infinite and the other finite, and none starts containment while an inbound posted write is part-delivered. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
@@ -73,7 +73,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
-- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2). No port traffic holds the queue long enough to need the ageing, because the chunk ring has one slot per granule. ``test_cpl_hold`` holds it by forcing the queue's handshake with the tracker (``cq_valid`` and ``cq_ready`` of the top, made forceable for the top-level build), a testbench hook on internal nets. With the ageing taken out on a copy (probes p05 and p06 of ``dv/mutants/probes.csv``) both held-completion tests fail, but at the design's assertion ``a_rxb_cpl_mark_young`` after about 3,800 cycles, before the tests' own order checks could see the fault.
+- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2). No port traffic holds the queue long enough to need the ageing, because the chunk ring has one slot per granule. ``test_cpl_hold`` holds it by forcing the queue's handshake with the tracker (``cq_valid`` and ``cq_ready`` of the top, made forceable for the top-level build), a testbench hook on internal nets. With the ageing taken out on a copy (probes p05 and p06 of ``dv/mutants/probes.csv``) both held-completion tests fail, but at the design's assertion ``a_rxb_cpl_mark_young`` after about 3,800 cycles. With the assertions off both tests pass at the cycle of the unmutated design, so only that assertion sees the fault.
 - The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold``, five completions passed by 6,505 posted writes.
 - The mark counts of the completion queue and the transmit queues are checked only by assertions, by ``test_cpl_hold`` for the completion queue and by ``test_np_wait`` for the transmit queues. The tracker's stability check of ``cq_i`` leaves out the stamp, which the receive buffers move forward while an aged head waits.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.
@@ -92,7 +92,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The 1R1W RAM wrapper maps onto ``fakeregfile_64x64``, which doubles the register-file count (225 to 450) and adds about 41,279 um2 by Liberty area against the 128-word register file. ``syn/macro_tracks.tcl`` holds the global router's gcell size (0.57 um) as a constant, so a different router tile size needs it changed.
 - Setup timing has moved by up to 314 ps between whole-design runs on RTL that differed only in units off the failing path (Implementation, section 2.7), because synthesis builds the tracker's write segment search differently from run to run. In this revision a change of one constant in the register block moved the tracker's worst path from +80.8 ps to -36.8 ps, before the write segment search was restructured (Implementation, section 2.8). In this revision the split of the tracker's write request module moved the whole design from +222.0 ps to -80.4 ps with the same logic, and a fourth copy of the open flag brought it to +61.5 ps. The release commit's +61.5 ps is one run on its RTL, and runs on the same RTL give the same netlist, so a change anywhere in the design may move it again.
 - The register block's write decode takes the address and the hit of the APB setup phase (assertions ``a_regs_waddr_held`` and ``a_regs_hit_held``). An APB requester that changes the address between the setup and the access phase, against the protocol, would write the register of the setup phase's address.
-- The bypass of the RAM wrapper's write stage, which serves a read of the address written in the cycle before, is not reached by the replay tests. With the bypass taken out on a copy of the RTL, the seven replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` still passed. A replay index read one cycle after its write needs a Nak or a reader that catches up with the store within a cycle. The port model assertion ``a_ram_1r1w_stage_rdata`` checks every read that does happen. Found by a probe.
+- The bypass of the RAM wrapper's write stage is reached in replay's TLP index by the replay timing tests (``test_replay_timing``), which Nak the block's TLPs 0 to 20 cycles after each one ends under a stream of writes and count the index reads served from the stage. With the bypass taken out on a copy (probes p13 and p14) all three fail at the port model assertion ``a_ram_1r1w_stage_rdata``, and so does ``bad_lcrc_and_bad_dllp``, while the other replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` still pass. With the simulator's error limit raised so that the assertion does not stop the run, the tests' own checks see a replay that leaves out the newest TLP, or the block sending no new TLP. The count of index reads is taken on internal nets of the top-level build.
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
@@ -108,13 +108,13 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
 - At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
 - The reduced build runs two top-level tests (``test_reduced_size`` and ``test_reduced_cpl_burst``), each on one seed. Every other test runs at full size only. Two other size sets inside the allowed ranges (the smallest, and 32 posted headers with 8 KiB rings) pass lint and the smallest passes elab, but no size other than those of the two builds was simulated, and the reduced build keeps the posted ring at full size, so no test addresses a smaller posted ring by the low bits of its pointers.
-- The DLLP order of Interface Specification 4.4 is checked at the ports only through the longest waits of that section, because the ports do not show when a DLLP falls due (``test_dllp_order``). The bounds were derived from the RTL as sums of worst cases for full load, not measured, and the largest waits seen are far inside them (Ack 18 and Nak 13 of 104 ready cycles). The bounds take a started replayed TLP to be offered in consecutive cycles, which was not derived for the replay reader, and no DLLP order test replays. The UpdateFC wait after a credit return is counted at the ports from the AXI write that ends the posted TLP, which comes after the return. No bound is given for the Ack of a duplicate TLP or the first UpdateFC after DL_Active, so only their values are checked.
-- Probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak, ``dv/mutants/probes.csv``) survive ``dllp_order_full_rate`` and ``dllp_order_backpressure``. Those tests issue their outbound writes one at a time, 30 cycles apart, so the fault holds a DLLP back by one short TLP at most and every wait stays inside its bound, which the specification allows. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on the fault. Probes p03 and p04 (an UpdateFC always ahead of an Ack) fail both tests.
+- The DLLP order of Interface Specification 4.4 is checked at the ports only through the longest waits of that section, because the ports do not show when a DLLP falls due (``test_dllp_order``). The bounds were derived from the RTL as sums of worst cases for full load, not measured, and the largest waits seen are far inside them (Ack 18 and Nak 13 of 104 ready cycles). The bounds take a started replayed TLP to be offered in consecutive cycles, which was not derived for the replay reader. ``dllp_order_replay`` makes the block replay 122 times (743 TLPs resent, 507 of them of 512 bytes) with Acks, Naks and credit returns owed over replay beats, and every wait stays inside its bound (largest Ack 18 and Nak 14 of 104), so the assumption is exercised but not proved. No DLLP order test checks at the ports that new TLPs wait for the end of a replay. The UpdateFC wait after a credit return is counted at the ports from the AXI write that ends the posted TLP, which comes after the return. No bound is given for the Ack of a duplicate TLP or the first UpdateFC after DL_Active, so only their values are checked.
+- Probes p01 and p02 (new TLPs taken ahead of an owed Ack or Nak, ``dv/mutants/probes.csv``) survive ``dllp_order_full_rate`` and ``dllp_order_backpressure``. Those tests issue their outbound writes one at a time, 30 cycles apart, so the fault holds a DLLP back by one short TLP at most and every wait stays inside its bound, which the specification allows. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on the fault. Probes p03 and p04 (an UpdateFC always ahead of an Ack) fail both tests, and p03 also fails ``dllp_order_replay``.
 - The memory model on the AXI master queues two B responses and two AW addresses by default, so tests that hold B or R keep at most five transactions at the AXI master. Only ``test_trace_gaps.master_writes_outstanding`` and ``master_reads_outstanding`` open the queues and fill the 128 writes and 128 reads the block allows.
-- ``test_crs`` does not read the header log after UR, CA or CRS, nor send CRS to a memory read split into several completions or with several requests outstanding.
+- The Interface Specification (5.3) does not give the R response of the beats of a read whose requests end with different outcomes, so no test sends CRS to one request of a read split at the read request size. ``test_crs.crs_split_read`` answers one request in four completions, with CRS on each in turn.
 - The DL_Init timer keeps running while ``lphy_recovery_i`` is high, so an ``INIT_TIMEOUT`` shorter than the LPHY's longest retrain raises link-disable while the link still retrains (Interface Specification, section 3.3). The timer holds at its last count while the entry to DL_Active waits for an open InitFC2 set, so an LPHY that never takes that set while LinkUp stays high stops the escalation. If LinkUp falls during that hold at a first expiry, a retrain pulse is still sent as the link goes down.
 - The held DL_Init entry tests (``test_init_timeout.init_held_first_expiry``, ``init_held_second_expiry`` and ``init_held_linkup_lost``) cannot see FI2 or the entry of an InitFC2 set into the transmit path at the ports. They allow 100 cycles for FI2, rely on the transmit path capacity of Interface Specification 4.4 to hold the set open, and check DL_Up within a window of about 22 cycles. A LinkUp loss during a held second expiry is checked by the model's own test only, and no top-level test drives an expiry in the cycle of a containment start.
-- The LPHY model can read the block's outputs in the first cycle, before the reset takes effect, and record a link-disable or retrain from their random initial values. The DL_Init timeout tests pass over that cycle, but ``link_up_at_reset_release`` and ``first_cycle_tlp_after_reset``, which wait for any link-disable, could pass on that event alone.
+- The LPHY model takes link-disable and retrain only while ``rst_ni`` is sampled high and the testbench's reset is done, and ``link_up_at_reset_release`` and ``first_cycle_tlp_after_reset`` require the rise of link-disable after the release and no later than three cycles after ``rst_ni`` is first sampled high (Interface Specification, sections 1 and 3.3). Probes p07 and p08 (link-disable never raised at reset) are killed by the tests' 2,000-cycle wait for any link-disable, so the cycle bound itself has not been shown to fail on a late rise. Its lower end also admits a rise one or two cycles after ``rst_ni`` is first sampled high.
 - The proofs of the outbound tracker read its entry table only, so the write request path (its command queue, per-entry sums and position register) is checked by simulation assertions (``a_cmd_order``, ``a_cmd_tail``, ``a_head_sums``, ``a_lo_index``) and by the top-level tests alone.
 - The completion header queue's write-row registers of the receive buffers are checked against the row that the slot count gives (``a_cplq_row``) only for the banks written in a cycle.
 - The register block's select structure for the write decode carries the read-only selects too, and lint waives the unused bits on that signal, so a write select that a change left unused would not be flagged.
