@@ -3,6 +3,7 @@
 # =============================================================================
 
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -659,3 +660,324 @@ async def test_dl_tx_dl_up_fall(dut):
     assert not late, f"DL_Up fell in cycle {fall}, the LPHY took beats in cycles {late[:8]}"
     assert any(cycle >= fall - 10 for cycle in taken), "no beat taken close to the fall"
     bench.check(drained=False)
+
+
+# =============================================================================
+# Beats held by the LPHY
+# =============================================================================
+
+# lengths of the ready drops, in cycles
+HOLDS = (1, 1, 1, 1, 1, 1, 2, 2, 3, 4, 6, 9, 17)
+# cycles with no input after a reset release, and between a DL_Up fall and
+# the containment clear
+RESET_IDLE = 4
+CONTAIN_CYCLES = 8
+
+
+class ReadyDrops:
+    """LPHY ready that falls in the cycle a new beat is offered."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.forced = None
+        self.low = 0
+        self.skip = 0
+        self.last_valid = 0
+        self.last_ready = 1
+        self.drops = {"one": 0, "several": 0}
+
+    def __call__(self, cycle):
+        valid = int(self.dut.lphy_tx_valid_o.value)
+        offered = valid and (not self.last_valid or self.last_ready)
+        if self.forced is not None:
+            ready = self.forced
+        elif self.low:
+            self.low -= 1
+            ready = 0
+        elif offered and self.skip == 0:
+            hold = self.rng.choice(HOLDS)
+            self.drops["one" if hold == 1 else "several"] += 1
+            self.low = hold - 1
+            self.skip = self.rng.randint(0, 4)
+            ready = 0
+        else:
+            self.skip -= int(offered)
+            ready = 1
+        self.last_valid, self.last_ready = valid, ready
+        return ready
+
+
+class HoldBench(TxBench):
+    """TxBench with the hold, quiet and opening rules of the LPHY transmit interface."""
+
+    def __init__(self, dut, seed, lphy):
+        super().__init__(dut, seed)
+        self.ready_at = lphy
+        self.replay = ReplayModel(self.rng, capacity=5000)
+        self.quiet = lambda cycle: False
+        self.opening = True
+        self.stopped = False
+        self.cut = False
+        self.withdrawn = []
+        self.held = None
+        self.held_age = 0
+        self.withdraw = False
+        self.held_kinds = {"dllp": 0, "tlp": 0, "middle": 0}
+        parse = self.parser.beat
+
+        def beat(cycle, *fields):
+            self._opening(cycle, fields)
+            parse(cycle, *fields)
+        self.parser.beat = beat
+
+    def _opening(self, cycle, fields):
+        _, sop, sop_pos, sop_dllp, _, _ = fields
+        if fields in self.withdrawn:
+            self.errors.append(f"cycle {cycle}: a beat withdrawn at the DL_Up fall was sent again")
+        if self.parser.open is None and not sop & 1:
+            self.errors.append(f"cycle {cycle}: beat taken with no packet open and no start marker")
+        if self.opening:
+            if sop & 1 and sop_pos & 31:
+                self.errors.append(f"cycle {cycle}: first beat opens with a start at DW {sop_pos & 31}")
+            self.opening = False
+
+    def _withdraws(self, cycle):
+        fall = self.state_at(cycle) == DL_ACTIVE and self.state_at(cycle + 1) != DL_ACTIVE
+        return fall or bool(self.ctm_at(cycle) >> 1 & 1)
+
+    def _account(self):
+        super()._account()
+        s, d, cycle = self.sample, self.driven, self.cycle - 1
+        if s is None:
+            return
+        beat = s["lphy"] if s["lphy_valid"] else None
+        if self.held is not None and beat != self.held and not self.withdraw:
+            self.errors.append(f"cycle {cycle}: the beat offered in cycle {cycle - 1} changed or was "
+                               f"withdrawn before the LPHY took it")
+        if beat is not None and self.quiet(cycle):
+            self.errors.append(f"cycle {cycle}: lphy_tx_valid_o high where nothing may be offered")
+        if beat is not None and not d["lphy_ready"]:
+            self.held_age = self.held_age + 1 if beat == self.held else 1
+            self.held = beat
+            if self.held_age == 2:
+                _, sop, _, sop_dllp, _, _ = beat
+                kind = "dllp" if sop_dllp else "tlp" if sop else "middle"
+                self.held_kinds[kind] += 1
+        else:
+            self.held, self.held_age = None, 0
+        self.withdraw = self._withdraws(cycle)
+
+    def _next_offer(self):
+        if self.stopped:
+            self.offer = None
+            self.beats = []
+            return
+        super()._next_offer()
+
+    def finish(self):
+        """Account the last sampled cycle without stepping."""
+        self._account()
+        self.sample = None
+
+    def _check_dllps(self):
+        again = [item[2] for item in self.tlp_order if item[0] == "replay"]
+        if again:
+            self.errors.append(f"cycle {again[0]['cycle']}: TLP seq {again[0]['seq']} sent twice "
+                               f"with no replay requested")
+        if not self.cut:
+            super()._check_dllps()
+            return
+        self._check_dllp_prefix()
+
+    def _check_dllp_prefix(self):
+        """DLLPs on the LPHY are those built, in order, up to the ones withdrawn at a cut."""
+        errors = self.errors
+        acknaks, updates, inits = [], [], []
+        for packet in self.parser.packets:
+            if not packet["dllp"] or "value" not in packet:
+                continue
+            dllp = packet["value"]
+            if dllp.type in ACKNAK_TYPES:
+                acknaks.append((int(dllp.type == DllpType.NAK), dllp.seq))
+            elif dllp.type in UPDATE_TYPES and dllp.vc == 0:
+                updates.append((UPDATE_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc)))
+            elif dllp.type in INIT_TYPES and dllp.vc == 0:
+                inits.append((INIT_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc)))
+            else:
+                errors.append(f"cycle {packet['cycle']}: unexpected DLLP {dllp}")
+        built = [(e[2], e[3]) for e in self.events if e[0] == "acknak"]
+        if acknaks != built[:len(acknaks)]:
+            errors.append(f"Ack/Nak DLLPs {acknaks[:8]} are not the first of those built {built[:8]}")
+        groups = {}
+        for event in self.events:
+            if event[0] == "updfc":
+                groups.setdefault(event[1], []).append((event[2], event[3]))
+        position = 0
+        for cycle in sorted(groups):
+            want = Counter(groups[cycle])
+            got = Counter(updates[position:position + len(groups[cycle])])
+            if got - want:
+                errors.append(f"UpdateFC built in cycle {cycle}: {sorted(want)}, LPHY carries {sorted(got)}")
+                break
+            position += sum(got.values())
+            if got != want:
+                break
+        if position != len(updates):
+            errors.append(f"{len(updates)} UpdateFC DLLPs, {position} of them built before the cut")
+        want = [((e[2], fc_type), ADVERTISED[fc_type]) for e in self.events if e[0] == "initfc"
+                for fc_type in range(3)]
+        if inits != want[:len(inits)]:
+            errors.append(f"InitFC DLLPs {inits[:6]} are not the first of those built {want[:6]}")
+
+
+def idle_inputs(dut):
+    dut.tx_tlp_valid_i.value = 0
+    dut.replay_valid_i.value = 0
+    dut.replay_active_i.value = 0
+    dut.acknak_req_i.value = 0
+    dut.updfc_req_i.value = 0
+    dut.initfc_req_i.value = 0
+    dut.lphy_tx_ready_i.value = 1
+
+
+async def idle_after_reset(bench, lphy):
+    """Nothing is requested after the release, so nothing may be offered."""
+    release = bench.cycle
+    bench.quiet = lambda cycle: cycle < release + RESET_IDLE
+    lphy.forced = 1
+    await bench.run(cycles=RESET_IDLE)
+    lphy.forced = None
+    bench.finish()
+    assert not bench.errors, "\n".join(bench.errors[:MAX_ERRORS])
+
+
+def hold_traffic(bench, count):
+    bench.queue = mixed_tlps(bench.rng, count) + posted_writes(bench.rng, count // 4)
+    bench.tx_chance = 1.0
+    bench.acknak_chance = 0.08
+    bench.updfc_chance = [0.04, 0.04, 0.01]
+    bench.requests_until = None
+
+
+async def hold_then_cut(bench, lphy, low):
+    """Hold a beat on the port for a number of cycles under a full pipeline."""
+    hold_traffic(bench, 30)
+    await bench.run(cycles=40)
+    lphy.forced = 0
+    start = bench.cycle
+    await bench.run(cycles=1)
+    while not bench.sample["lphy_valid"]:
+        assert bench.cycle - start < 20, f"cycle {start}: no beat offered in 20 cycles of traffic"
+        await bench.run(cycles=1)
+    await bench.run(cycles=low - 1)
+
+
+async def reset_while_held(dut, bench, lphy, low, reset_cycles=3):
+    await hold_then_cut(bench, lphy, low)
+    await FallingEdge(dut.clk_i)
+    bench.finish()
+    dut.rst_ni.value = 0
+    idle_inputs(dut)
+    bench.cut = True
+    bench.check(drained=False)
+
+    fresh = HoldBench(dut, bench.rng.getrandbits(32), lphy)
+    start = bench.cycle
+    for offset in range(reset_cycles):
+        if offset:
+            await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.lphy_tx_valid_o.value):
+            fresh.errors.append(f"cycle {start + offset}: lphy_tx_valid_o high during reset")
+
+    # reset is released with the first drive of the fresh bench
+    fresh.cycle = start + reset_cycles
+    fresh.on_first_drive = lambda: setattr(dut.rst_ni, "value", 1)
+    await idle_after_reset(fresh, lphy)
+    hold_traffic(fresh, 40)
+    await fresh.run(cycles=80)
+    return fresh
+
+
+async def fall_while_held(dut, bench, lphy, low, last_ready):
+    await hold_then_cut(bench, lphy, low)
+    fall = bench.cycle + 1
+    clear = fall + 1 + CONTAIN_CYCLES
+    before = bench.state_at
+    bench.state_at = lambda cycle: before(cycle) if cycle < fall else DL_INACTIVE
+    bench.ctm_at = lambda cycle: 2 if cycle == clear else int(fall < cycle < clear)
+    bench.quiet = lambda cycle: cycle >= fall
+    lphy.forced = last_ready
+    await bench.run(cycles=1)
+    assert bench.sample["lphy_valid"], f"cycle {fall - 1}: no beat on the port as DL_Up falls"
+    if not last_ready:
+        bench.withdrawn.append(bench.sample["lphy"])
+
+    # requests end with DL_Up and the transmit queue stops at containment
+    bench.queue = []
+    bench.acknak = {"valid": 0, "nak": 0, "seq": 0}
+    bench.updfc_req = [0, 0, 0]
+    bench.requests_until = fall
+    lphy.forced = 1
+    await bench.run(cycles=1)
+    bench.stopped = True
+    await bench.run(cycles=clear - fall)
+    bench.finish()
+    bench.cut = True
+    bench.check(drained=False)
+
+    fresh = HoldBench(dut, bench.rng.getrandbits(32), lphy)
+    fresh.cycle = bench.cycle
+    fresh.withdrawn = bench.withdrawn
+    init = fresh.cycle + 6
+    phases = {0: DL_INACTIVE, init: DL_INIT1, init + 40: DL_INIT2, init + 80: DL_ACTIVE}
+    fresh.state_at = lambda cycle: phases[max(k for k in phases if k <= cycle)]
+    fresh.quiet = lambda cycle: cycle <= init
+    await fresh.run(cycles=init - fresh.cycle)
+    lphy.forced = None
+    fresh.initfc_enable = True
+    await fresh.run(cycles=75)
+    fresh.initfc_enable = False
+    await fresh.run(cycles=5)
+    assert fresh.parser.packets and fresh.parser.packets[0]["dllp"], \
+        f"DL_Init from cycle {init}: no DLLP opened the first beat after the fall in cycle {fall}"
+    hold_traffic(fresh, 40)
+    await fresh.run(cycles=80)
+    return fresh
+
+
+@cocotb.test()
+async def test_dl_tx_ready_held_over_beats(dut):
+    """LPHY ready dropped as beats are offered, then a reset and DL_Up falls with beats held."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    lphy = ReadyDrops(dut, rng)
+    bench = HoldBench(dut, rng.getrandbits(32), lphy)
+    await bench.start()
+    await idle_after_reset(bench, lphy)
+
+    # drops at every kind of beat, with the queue RAM both full and empty
+    hold_traffic(bench, 2400)
+    shares = (1.0, 0.5, 0.9, 0.3, 1.0, 0.7)
+    while bench.queue or bench.beats or bench.offer is not None:
+        bench.tx_chance = shares[bench.cycle // 250 % len(shares)]
+        await bench.run(cycles=50)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    drops, kinds = dict(lphy.drops), dict(bench.held_kinds)
+    dut._log.info(f"ready drops on a new beat {drops}, beats held two cycles or more {kinds}")
+    assert drops["one"] >= 300 and drops["several"] >= 300, f"ready drops on a new beat: {drops}"
+    assert min(kinds.values()) >= 100, f"beats held two cycles or more: {kinds}"
+
+    for low in (1, 2, 3, 4, 7):
+        bench = await reset_while_held(dut, bench, lphy, low)
+    falls = [(low, last_ready) for low in (1, 2, 3, 4, 6) for last_ready in (0, 1)]
+    for low, last_ready in falls:
+        bench = await fall_while_held(dut, bench, lphy, low, last_ready)
+
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    withdrawn = sum(1 for _, last_ready in falls if not last_ready)
+    assert len(bench.withdrawn) == withdrawn, f"{len(bench.withdrawn)} beats withdrawn at {len(falls)} falls"
