@@ -274,8 +274,7 @@ The first two tests issue their outbound writes one at a time, 30 cycles apart, 
 
 The following table gives the outcome of the replay timing tests on the current design, run through the pytest entry with ``-k test_replay_timing`` on two workers and without coverage counters. The last column counts the index reads served from the write stage's bypass.
 
-=================================  ======  ======  ======  ======  =======  ===============
-Test                               Result  Cycles  TLPs    Naks    Resends  Bypassed reads
+=================================  ======  ======  ======  ======  =======  ========Test                               Result  Cycles  TLPs    Naks    Resends  Bypassed reads
 =================================  ======  ======  ======  ======  =======  ===============
 ``replay_timing_one_outstanding``  pass    10,259  385     42      39       7
 ``replay_timing_few_outstanding``  pass    12,813  688     63      205      18
@@ -293,6 +292,20 @@ Test                               Outcome   Seen
 =================================  ========  ===========================================================
 
 With the simulator's error limit raised, so that the assertion does not stop the run, the tests' own checks fail on p14. In ``replay_timing_few_outstanding`` a replay after a Nak that named the newest TLP seen left out the newest TLP sent before the replay (TLP 414 after Nak 411). In the other two replay timing tests the block sent no new TLP for 4,000 cycles with writes in flight.
+=======
+The transmit data link unit testbench also has a test that holds beats on the LPHY port, so that the skid register of the beat queue fills behind the output register. The following table gives it.
+
+====================================  ==========================================================================================================================
+Test                                  Checks
+====================================  ==========================================================================================================================
+``test_dl_tx_ready_held_over_beats``  ``lphy_tx_ready_i`` dropped for 1 to 17 cycles in the cycle a new beat is offered, after 0 to 4 further beats, over 2,400 mixed
+                                      TLPs and 600 posted writes with Ack, Nak and UpdateFC requests, then five resets and ten DL_Up falls each with a beat held for
+                                      1 to 7 cycles: every TLP and DLLP once and in order against the unit model, a held beat unchanged until taken, a beat with no
+                                      packet open carrying a start, nothing valid during reset, in the 4 cycles after it with no request, or from a fall until
+                                      DL_Init, a withdrawn beat never sent again, and the first beat after reset and after DL_Init starting at DW 0
+====================================  ==========================================================================================================================
+
+The test passed on the design in 5 s of wall time (11,518 cycles), with more than 450 drops of one cycle and of several cycles each. With row m31 of the mutant table it failed in both runs of ``dv/mutants/run.py`` on a copy of the table that names it. With the assertions on, ``a_outq_skid_behind_out`` stopped it at the first edge after the first reset. With them off (``--no-assert``), the test's own checks failed in the first cycle after that reset, where a beat was offered that nothing had requested.
 
 5 Cover Points
 ==============
