@@ -62,7 +62,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
 - The upper half of ``DISCARD_COUNT`` is not driven to saturation, because containment discards at most the 64 advertised posted headers, so 0xFFFF needs over 1,000 containments. The lower half is (``test_discard_count.discard_count_saturation``).
 - The strobe check of the default scoreboard passes over inbound TLPs that containment discarded, so by itself it does not find a dropped write. The byte order check finds it where a test calls ``check_inbound_writes``.
-- Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), ten of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) is seen only by the assertion ``a_outq_skid_behind_out`` and survived four transmit data link unit tests with the assertions off. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
+- Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), all of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) survived four transmit data link unit tests with the assertions off and is seen at the ports only by ``test_dl_tx_ready_held_over_beats``, now its test in the mutant table. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
 - The shared mutant build's control runs only the most used test with no plusarg. The other row tests rely on ``make test`` showing that they pass on the unmutated design.
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
 - Probes p11 (the posted header infinite flag loaded from the data field of the InitFC) and p12 (the count of posted payloads read ahead of their headers kept over the containment clear) of ``dv/mutants/probes.csv`` survive the three credit restart tests, every test of ``test_tl_closure`` and the other tests of ``test_credit_design``, because no such test advertises one credit field of a type infinite and the other finite, and none starts containment while an inbound posted write is part-delivered. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.

@@ -457,7 +457,7 @@ m24   dl_rx       datapath  ``test_dl_rx_random_traffic``           17 s     kil
 m25   msg         datapath  ``pme_message``                         13 s     killed            wait limit
 m28   tlp_check   datapath  ``unsupported_messages``                19 s     killed            test check
 m30   ob_tracker  datapath  ``traffic_both_ways``                   11 s     killed            assertion ``a_ring_consume_live``
-m31   dl_tx       control   ``test_dl_tx_random_traffic``           17 s     killed            assertion ``a_outq_skid_behind_out``
+m31   dl_tx       control   ``test_dl_tx_ready_held_over_beats``    6 s      killed            assertion ``a_outq_skid_behind_out``
 m32   rx_buf      control   ``traffic_both_ways``                   10 s     killed            assertion ``a_ring_one_writer``
 m35   rx_buf      control   ``traffic_both_ways``                   12 s     killed            test check
 m36   tx_queue    datapath  ``traffic_both_ways``                   608 s    killed            watchdog
@@ -476,7 +476,7 @@ m48   regs        datapath  ``err_status_clear_strobes``            5 s      kil
 
 In the last run, on the release candidate, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,782 s, with 27 rows on one shared build and m48 on its own). In the run before, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
-Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench, so it is not shown that a test sees those faults at the ports. Section 7.5 gives the run of these rows with the assertions off. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
+Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench. Section 7.5 gives the run of these rows with the assertions off, in which a test sees each of them at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
 Rows m45 to m47 were run after it by ``dv/mutants/run.py --unit regs --jobs 2``, on a shared build of the three rows that took 207 s, and all three were killed in 238 s. On the same build with no plusarg ``err_bad_lcrc_correctable`` passed as the run's control, and ``regs_write_strobes`` and ``counter_saturation`` passed when each was run there the same way. With row m45 the selects of ``MEM_BASE`` and ``MEM_LIMIT`` are both asserted at offset 0x040, and the unique case of the read mux stopped the simulation at the first such read, before any check of the testbench. With row m46 the write of 1 to bit 0 of ``ERR_STATUS`` left that bit and ``err_cor_o`` set, and the test's check of status and levels failed. With row m47 the BAD_DLLP counter wrapped past 0xFFFF at up to four errors a beat and read 0x4 after 65,540 bad DLLPs, where 0xFFFF was expected. The assertion ``a_err_count_saturates`` did not fire, because the counter stepped over 0xFFFF and the assertion only checks a counter that holds it. A fourth fault, a write-one-to-clear of ``ERR_STATUS`` that ignores the byte strobes, survived ``regs_write_strobes`` when it was run once the same way, because that test writes ``ERR_STATUS`` only while no error is recorded.
 
@@ -514,6 +514,8 @@ m31   ``test_dl_tx_random_traffic``                 survived  --                
 m31   ``test_dl_tx_throughput_random_ready``        survived  --                                                                 1,659    6 s
 m31   ``test_dl_tx_reset_mid_traffic``              survived  --                                                                 110      6 s
 m31   ``test_dl_tx_dl_up_fall``                     survived  --                                                                 623      5 s
+m31   ``test_dl_tx_ready_held_over_beats``          killed    test check, ``lphy_tx_valid_o`` high after reset with nothing      8        6 s
+                                                              requested
 m32   ``traffic_both_ways``                         killed    scoreboard, read data of 64 bytes against the mirror               5,099    25 s
 m39   ``test_dl_rx_random_traffic``                 killed    model compare, end markers at output cycle 15                      379      17 s
 m40   ``traffic_both_ways``                         survived  --                                                                 7,303    34 s
@@ -524,7 +526,7 @@ p05   ``cpl_held_writes_continue``                  survived  --                
 p06   ``cpl_held_writes_stop``                      survived  --                                                                 15,468   264 s
 ====  ============================================  ========  =================================================================  =======  =======
 
-Ten of the eleven rows are seen at the ports, eight by their own test and m17 and m40 by ``intx_messages``. Row m31 survived its own test and three more of the transmit data link testbench, so its fault is not shown to reach ``lphy_tx_valid_o`` or the beat. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
+Every one of the eleven rows is seen at the ports, eight by their own test, m17 and m40 by ``intx_messages`` and m31 by ``test_dl_tx_ready_held_over_beats``, which is now its test in the mutant table. Row m31 survived the four other tests of the transmit data link testbench above. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
 
 Probes p07 and p08 tie the reset trigger of link-disable in link control low, so the block no longer raises link-disable when it leaves reset with LinkUp high, p07 under ``link_up_at_reset_release`` and p08 under ``first_cycle_tlp_after_reset``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p07 p08`` killed both in 584 s on one job, p07 on the shared build (247 s to build, 9 s to run) and p08 built alone because it changes the same line (324 s), and ``link_up_at_reset_release`` passed on the shared build with no plusarg. Both tests failed at their wait for a link-disable event, which was not seen within 2,000 cycles (cycle 2,009 and 2,010), with no link event recorded. The bound on the cycle of the rise is therefore not what caught the fault. Run on the design through the pytest entry with ``-k`` only, both tests read link-disable high at cycle 14, three cycles after ``rst_ni`` was first sampled high at cycle 11, which is the end of the bound.
 
