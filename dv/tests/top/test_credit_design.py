@@ -381,6 +381,141 @@ async def restart_completion_credits(dut):
 
 
 # =============================================================================
+# Restart with one field infinite and the other finite
+# =============================================================================
+
+# Per type: both fields finite, then header infinite, then data infinite,
+# each with the fields that can pace its burst. Reads carry no non-posted
+# data, so the data field of NP paces nothing.
+MIXED_PHASES = {
+    FC_P: (((8, 160), (0, 1)), ((0, 32), (1,)), ((8, 0), (0,))),
+    FC_NP: (((4, 4), (0,)), ((0, 4), ()), ((4, 0), (0,))),
+    FC_CPL: (((8, 160), (0, 1)), ((0, 32), (1,)), ((8, 0), (0,))),
+}
+# Below this many credits left, the next TLP of the burst had to wait
+PACED_BELOW = (1, 32)
+PACED_WRITE_SIZES = (64, 128, 256, 512, 700, 1024)
+
+
+def keep_infinite_fields(partner):
+    """Hold the infinite field of every UpdateFC at zero, as section 4.2 requires."""
+    returned = partner._return_credits
+
+    def returning():
+        returned()
+        for fc_type, advertised in partner.credits.items():
+            for field in (0, 1):
+                if not advertised[field]:
+                    partner.rx_allocated[fc_type][field] = 0
+    partner._return_credits = returning
+
+
+def watch_available(partner):
+    """Least header and data credits left at the partner per type, reset by the caller."""
+    least = {}
+    account = partner._rx_account
+
+    def accounted(fc_type, hdr, data, note):
+        account(fc_type, hdr, data, note)
+        allocated, received = partner.rx_allocated[fc_type], partner.rx_received[fc_type]
+        left = ((allocated[0] - received[0]) % HDR_MOD, (allocated[1] - received[1]) % DATA_MOD)
+        old = least.get(fc_type, (HDR_MOD, DATA_MOD))
+        least[fc_type] = (min(old[0], left[0]), min(old[1], left[1]))
+    partner._rx_account = accounted
+    return least
+
+
+async def paced_burst(tb, fc_type, count, seed):
+    """Requests of one type issued together, so that the finite field runs out."""
+    if fc_type == FC_P:
+        tasks = []
+        for n in range(count):
+            address = EP_BAR32 + 0x8_0000 + 0x1000 * n
+            data = pattern(seed + n, PACED_WRITE_SIZES[n % len(PACED_WRITE_SIZES)])
+            tb.scoreboard.axi_slave_write(address, data)
+            tasks.append(cocotb.start_soon(tb.axi.write(address, data)))
+        for n, task in enumerate(tasks):
+            await tb.wait_for(task.done, 30_000, f"paced write {n}")
+            assert task.result().resp == tl.AXI_OKAY, f"paced write {n}: response {task.result().resp}"
+    elif fc_type == FC_NP:
+        tasks = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0xC_0000 + 0x100 * n, 64)) for n in range(count)]
+        for n, task in enumerate(tasks):
+            await tb.wait_for(task.done, 30_000, f"paced read {n}")
+            result = task.result()
+            want = tb.endpoint_bytes(EP_BAR32 + 0xC_0000 + 0x100 * n, 64)
+            assert result.resp == tl.AXI_OKAY and result.data == want, \
+                f"paced read {n}: response {result.resp}, data {'equal' if result.data == want else 'differs'}"
+    else:
+        tb.ram.write(0x38_0000, pattern(seed, 0x200 * count))
+        capture = ReadCapture(tb)
+        tags = [capture.send(0x38_0000 + 0x200 * n, 512) for n in range(count)]
+        for tag in tags:
+            await tb.wait_for(lambda: capture.done(tag), 30_000, "paced read completions")
+            capture.check(tag)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+
+
+async def mixed_restart(dut, seed, fc_type):
+    phases = MIXED_PHASES[fc_type]
+    credits = {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (0, 0)}
+    credits[fc_type] = phases[0][0]
+    tb = TlTb(dut, seed=seed, budget=900_000, credits=credits, credit_return_delay=60)
+    partner = tb.partner
+    keep_infinite_fields(partner)
+    least = watch_available(partner)
+    await tb.reset()
+    await tb.bring_up()
+    for phase, (advertised, paced) in enumerate(phases):
+        if phase:
+            await illegal_update(tb, fc_type)
+            partner.credits[fc_type] = advertised
+            await wait_restart(tb, f"restart {phase}")
+        errors = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE)
+
+        # credits come back late, so the finite field runs out in the burst
+        least.clear()
+        partner.credit_return_delay = 1500
+        await paced_burst(tb, fc_type, 16, seed + 100 * phase)
+        partner.credit_return_delay = 60
+        if paced:
+            assert any(least[fc_type][field] < PACED_BELOW[field] for field in paced), \
+                f"credits {advertised}: the burst left {least[fc_type]} available, the field never paced it"
+
+        start = len(tb.partner_log)
+        await both_ways(tb, 12, seed + 100 * phase, sizes=LARGE_SIZES)
+        sent = sent_by_type(tb, start)
+        assert all(sent.values()), f"credits {advertised} after restart {phase}: TLPs sent {sent}"
+        assert not partner.violations, f"credits {advertised}: {partner.violations[:3]}"
+        assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, \
+            f"credits {advertised}: FCPE counted in traffic"
+        assert tb.level(CONTAIN) == 0 and tb.dl_up, f"credits {advertised}: link left DL_Active"
+        tb.log.info("phase %d, credits %s: least available %s, TLPs sent %s",
+                    phase, advertised, least[fc_type], sent)
+    entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
+    assert entered == len(phases) - 1, f"{entered} containments, expected {len(phases) - 1}"
+    tb.final_check()
+
+
+@cocotb.test()
+async def restart_mixed_infinite(dut):
+    """Posted credits restarted with header infinite and data 32, then header 8 and data infinite."""
+    await mixed_restart(dut, 2115, FC_P)
+
+
+@cocotb.test()
+async def restart_mixed_infinite_nonposted(dut):
+    """Non-posted credits restarted with header infinite and data 4, then header 4 and data infinite."""
+    await mixed_restart(dut, 2116, FC_NP)
+
+
+@cocotb.test()
+async def restart_mixed_infinite_completion(dut):
+    """Completion credits restarted with header infinite and data 32, then header 8 and data infinite."""
+    await mixed_restart(dut, 2117, FC_CPL)
+
+
+# =============================================================================
 # AXI slave requests at the end of containment
 # =============================================================================
 
