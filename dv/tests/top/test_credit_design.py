@@ -3,8 +3,10 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
-from frp_env.partner import (DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, INIT2_TYPES, TINY_CREDITS,
+from frp_env.partner import (BLOCK_ADVERTISEMENT, DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, INIT2_TYPES,
+                             TINY_CREDITS,
                              UPDATE_TYPES, fc_dllp)
 from frp_env.tb import EP_BAR32
 from frp_model import tlp as tlpmod
@@ -513,6 +515,139 @@ async def restart_mixed_infinite_nonposted(dut):
 async def restart_mixed_infinite_completion(dut):
     """Completion credits restarted with header infinite and data 32, then header 8 and data infinite."""
     await mixed_restart(dut, 2117, FC_CPL)
+
+
+# =============================================================================
+# Restart while an inbound posted write is part-delivered
+# =============================================================================
+
+# Cycles from the first W beat offered to the illegal UpdateFC. Two beats
+# are let through at PARTIAL_AT, so the sweep starts containment before,
+# during and after the write is part-delivered.
+PARTIAL_AT = 4
+PARTIAL_OFFSETS = (0, 2, 3, 4, 5, 6, 8, 12, 24)
+ERR_RX_OVERFLOW = tl.ERR_RX_OVERFLOW
+
+
+class WriteGate:
+    """The W channel of the memory model, held or free, with its beat count."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.held = False
+        self.beats = 0
+        tb.ram.write_if.w_channel.set_pause_generator(self._cycles())
+        cocotb.start_soon(self._count())
+
+    def _cycles(self):
+        while True:
+            yield self.held
+
+    async def _count(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                self.beats += 1
+
+    async def let_through(self, count):
+        start = self.beats
+        self.held = False
+        await self.tb.wait_for(lambda: self.beats >= start + count, 2_000, f"{count} W beats")
+        self.held = True
+
+
+def watch_posted_returns(tb):
+    """Posted credits the block has left available at the partner, checked at each UpdateFC."""
+    partner = tb.partner
+    faults = []
+    received = partner._receive_updatefc
+
+    def checked(dllp):
+        received(dllp)
+        limit = partner.tx_limit.get(FC_P)
+        if limit is None:
+            return
+        consumed = partner.tx_consumed[FC_P]
+        available = ((limit[0] - consumed[0]) % HDR_MOD, (limit[1] - consumed[1]) % DATA_MOD)
+        advertised = BLOCK_ADVERTISEMENT[FC_P]
+        if available[0] > advertised[0] or available[1] > advertised[1]:
+            faults.append(f"cycle {tb.cycle}: UpdateFC P leaves {available} available, "
+                          f"more than the {advertised} advertised")
+    partner._receive_updatefc = checked
+    return faults
+
+
+def posted_available(partner):
+    limit, consumed = partner.tx_limit[FC_P], partner.tx_consumed[FC_P]
+    return ((limit[0] - consumed[0]) % HDR_MOD, (limit[1] - consumed[1]) % DATA_MOD)
+
+
+@cocotb.test()
+async def restart_during_partial_write(dut):
+    """Containment around a part-delivered inbound write, then a full set of posted headers behind W held."""
+    tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
+    partner = tb.partner
+    faults = watch_posted_returns(tb)
+    await tb.reset()
+    await tb.bring_up()
+    gate = WriteGate(tb)
+
+    for sweep, offset in enumerate(PARTIAL_OFFSETS):
+        base = 0x10_0000 * (sweep % 3)
+        gate.held = True
+        for n in range(6):
+            partner.send_tlp(tlpmod.mem_write(base + 0x1000 * n, pattern(sweep * 16 + n, 512)))
+        await tb.wait_for(lambda: int(dut.m_axi_wvalid.value), 5_000, "the first W beat offered")
+        offered = tb.cycle
+
+        # two of the write's four beats land, then W is held again
+        async def partial():
+            await tb.cycles(PARTIAL_AT)
+            await gate.let_through(2)
+        task = cocotb.start_soon(partial())
+        await tb.cycles(offset)
+        await illegal_update(tb, FC_P)
+        await tb.wait_for(task.done, 2_000, "the partial write")
+        await tb.cycles(300)
+        assert tb.level(CONTAIN) == 1, \
+            f"offset {offset}: containment ended with an issued write's W beats held"
+
+        # the restart takes place with W held again as soon as containment ends
+        gate.held = False
+        await tb.wait_for(lambda: not tb.level(CONTAIN), 20_000, f"offset {offset}: containment end")
+        gate.held = True
+        await wait_restart(tb, f"offset {offset}")
+        tb.log.info("offset %d: first W beat at %d, %d W beats so far", offset, offered, gate.beats)
+
+    # every posted header and data credit the block advertises, and more
+    # behind them, while W is held
+    errors = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE)
+    for n in range(80):
+        partner.send_tlp(tlpmod.mem_write(0x30_0000 + 0x100 * n, pattern(5000 + n, 256)))
+    await tb.cycles(6_000)
+    status = await tb.read_reg(tl.REG_ERR_STATUS)
+    assert not status >> ERR_RX_OVERFLOW & 1, f"receive overflow behind W held, ERR_STATUS {status:#x}"
+    assert tb.level(CONTAIN) == 0 and tb.dl_up, "containment behind W held"
+    assert not faults, "\n".join(faults[:4])
+    held_available = posted_available(partner)
+    gate.held = False
+    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
+    await tb.quiesce()
+
+    # a full interval for the last UpdateFC P to carry every returned credit
+    updates = partner.stats["rx_updatefc"]
+    await tb.wait_for(lambda: partner.stats["rx_updatefc"] >= updates + 4, 20_000, "UpdateFCs")
+    assert posted_available(partner) == BLOCK_ADVERTISEMENT[FC_P], \
+        f"posted credits {posted_available(partner)} available once every write has landed, " \
+        f"{BLOCK_ADVERTISEMENT[FC_P]} advertised"
+    assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, "FCPE after the last restart"
+    assert not faults, "\n".join(faults[:4])
+    entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
+    assert entered == len(PARTIAL_OFFSETS), f"{entered} containments, expected {len(PARTIAL_OFFSETS)}"
+    tb.log.info("posted credits available with W held %s, %d W beats", held_available, gate.beats)
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
 
 
 # =============================================================================
