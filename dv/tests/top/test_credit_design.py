@@ -6,8 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from frp_env.partner import (BLOCK_ADVERTISEMENT, DATA_MOD, FC_CPL, FC_NP, FC_P, HDR_MOD, INIT2_TYPES,
-                             TINY_CREDITS,
-                             UPDATE_TYPES, fc_dllp)
+                             TINY_CREDITS, UPDATE_TYPES, fc_dllp)
 from frp_env.tb import EP_BAR32
 from frp_model import tlp as tlpmod
 from frp_model import transaction as tl
