@@ -525,22 +525,26 @@ async def restart_mixed_infinite_completion(dut):
 # during and after the write is part-delivered.
 PARTIAL_AT = 4
 PARTIAL_OFFSETS = (0, 2, 3, 4, 5, 6, 8, 12, 24)
+# With AW held and W free the payload can be read ahead of its header
+AHEAD_OFFSETS = (0, 2, 4, 8, 16)
 ERR_RX_OVERFLOW = tl.ERR_RX_OVERFLOW
 
 
 class WriteGate:
-    """The W channel of the memory model, held or free, with its beat count."""
+    """The AW and W channels of the memory model, held or free, with the W beat count."""
 
     def __init__(self, tb):
         self.tb = tb
         self.held = False
+        self.address_held = False
         self.beats = 0
-        tb.ram.write_if.w_channel.set_pause_generator(self._cycles())
+        tb.ram.write_if.w_channel.set_pause_generator(self._cycles(lambda: self.held))
+        tb.ram.write_if.aw_channel.set_pause_generator(self._cycles(lambda: self.address_held))
         cocotb.start_soon(self._count())
 
-    def _cycles(self):
+    def _cycles(self, held):
         while True:
-            yield self.held
+            yield held()
 
     async def _count(self):
         dut = self.tb.dut
@@ -584,7 +588,11 @@ def posted_available(partner):
 
 @cocotb.test()
 async def restart_during_partial_write(dut):
-    """Containment around a part-delivered inbound write, then a full set of posted headers behind W held."""
+    """Containment around a part-delivered inbound write, then a full set of posted headers behind W held.
+
+    The sweep is repeated with AW held and W free, which lets the payload
+    be read ahead of its header.
+    """
     tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
     partner = tb.partner
     faults = watch_posted_returns(tb)
@@ -619,6 +627,23 @@ async def restart_during_partial_write(dut):
         await wait_restart(tb, f"offset {offset}")
         tb.log.info("offset %d: first W beat at %d, %d W beats so far", offset, offered, gate.beats)
 
+    # the same with the address held instead, so W beats can run ahead
+    gate.held = False
+    for sweep, offset in enumerate(AHEAD_OFFSETS):
+        gate.address_held = True
+        for n in range(6):
+            partner.send_tlp(tlpmod.mem_write(0x20_0000 + 0x1000 * n, pattern(sweep * 16 + 500 + n, 512)))
+        await tb.wait_for(lambda: int(dut.m_axi_awvalid.value), 5_000, "the first AW offered")
+        await tb.cycles(offset)
+        await illegal_update(tb, FC_P)
+        await tb.cycles(300)
+        assert tb.level(CONTAIN) == 1, \
+            f"address offset {offset}: containment ended with an issued write's AW held"
+        gate.address_held = False
+        await wait_restart(tb, f"address offset {offset}")
+        tb.log.info("address offset %d: %d W beats so far", offset, gate.beats)
+    gate.held = True
+
     # every posted header and data credit the block advertises, and more
     # behind them, while W is held
     errors = await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE)
@@ -643,7 +668,8 @@ async def restart_during_partial_write(dut):
     assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, "FCPE after the last restart"
     assert not faults, "\n".join(faults[:4])
     entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
-    assert entered == len(PARTIAL_OFFSETS), f"{entered} containments, expected {len(PARTIAL_OFFSETS)}"
+    expected = len(PARTIAL_OFFSETS) + len(AHEAD_OFFSETS)
+    assert entered == expected, f"{entered} containments, expected {expected}"
     tb.log.info("posted credits available with W held %s, %d W beats", held_available, gate.beats)
     tb.scoreboard.check_inbound_writes()
     tb.final_check()
