@@ -525,6 +525,8 @@ async def restart_mixed_infinite_completion(dut):
 # during and after the write is part-delivered.
 PARTIAL_AT = 4
 PARTIAL_OFFSETS = (0, 2, 3, 4, 5, 6, 8, 12, 24)
+# Poisoned writes between the held ones are dropped with their payload
+POISONED_OFFSETS = (0, 3, 6, 12)
 # With AW held and W free the payload can be read ahead of its header
 AHEAD_OFFSETS = (0, 2, 4, 8, 16)
 ERR_RX_OVERFLOW = tl.ERR_RX_OVERFLOW
@@ -590,8 +592,9 @@ def posted_available(partner):
 async def restart_during_partial_write(dut):
     """Containment around a part-delivered inbound write, then a full set of posted headers behind W held.
 
-    The sweep is repeated with AW held and W free, which lets the payload
-    be read ahead of its header.
+    The sweep is repeated with poisoned writes between the held ones, and
+    with AW held and W free, which lets the payload be read ahead of its
+    header.
     """
     tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
     partner = tb.partner
@@ -600,11 +603,13 @@ async def restart_during_partial_write(dut):
     await tb.bring_up()
     gate = WriteGate(tb)
 
-    for sweep, offset in enumerate(PARTIAL_OFFSETS):
+    rounds = [(offset, False) for offset in PARTIAL_OFFSETS] + [(offset, True) for offset in POISONED_OFFSETS]
+    for sweep, (offset, poisoned) in enumerate(rounds):
         base = 0x10_0000 * (sweep % 3)
         gate.held = True
         for n in range(6):
-            partner.send_tlp(tlpmod.mem_write(base + 0x1000 * n, pattern(sweep * 16 + n, 512)))
+            partner.send_tlp(tlpmod.mem_write(base + 0x1000 * n, pattern(sweep * 16 + n, 512),
+                                              ep=poisoned and n % 2 == 1))
         await tb.wait_for(lambda: int(dut.m_axi_wvalid.value), 5_000, "the first W beat offered")
         offered = tb.cycle
 
@@ -668,7 +673,7 @@ async def restart_during_partial_write(dut):
     assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, "FCPE after the last restart"
     assert not faults, "\n".join(faults[:4])
     entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
-    expected = len(PARTIAL_OFFSETS) + len(AHEAD_OFFSETS)
+    expected = len(PARTIAL_OFFSETS) + len(POISONED_OFFSETS) + len(AHEAD_OFFSETS)
     assert entered == expected, f"{entered} containments, expected {expected}"
     tb.log.info("posted credits available with W held %s, %d W beats", held_available, gate.beats)
     tb.scoreboard.check_inbound_writes()
