@@ -527,6 +527,9 @@ PARTIAL_AT = 4
 PARTIAL_OFFSETS = (0, 2, 3, 4, 5, 6, 8, 12, 24)
 # Poisoned writes between the held ones are dropped with their payload
 POISONED_OFFSETS = (0, 3, 6, 12)
+# MSIs behind the held write wait for its B and are not issued
+MSI_WINDOW = (0x60_0000, 0x60_0FFF)
+MSI_OFFSETS = (0, 4, 12)
 # With AW held and W free the payload can be read ahead of its header
 AHEAD_OFFSETS = (0, 2, 4, 8, 16)
 ERR_RX_OVERFLOW = tl.ERR_RX_OVERFLOW
@@ -592,9 +595,9 @@ def posted_available(partner):
 async def restart_during_partial_write(dut):
     """Containment around a part-delivered inbound write, then a full set of posted headers behind W held.
 
-    The sweep is repeated with poisoned writes between the held ones, and
-    with AW held and W free, which lets the payload be read ahead of its
-    header.
+    The sweep is repeated with poisoned writes or MSIs between the held
+    ones, and with AW held and W free, which lets the payload be read ahead
+    of its header.
     """
     tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
     partner = tb.partner
@@ -603,13 +606,18 @@ async def restart_during_partial_write(dut):
     await tb.bring_up()
     gate = WriteGate(tb)
 
-    rounds = [(offset, False) for offset in PARTIAL_OFFSETS] + [(offset, True) for offset in POISONED_OFFSETS]
-    for sweep, (offset, poisoned) in enumerate(rounds):
+    await tb.set_msi_window(*MSI_WINDOW)
+    rounds = ([(offset, "plain") for offset in PARTIAL_OFFSETS]
+              + [(offset, "poisoned") for offset in POISONED_OFFSETS]
+              + [(offset, "msi") for offset in MSI_OFFSETS])
+    for sweep, (offset, kind) in enumerate(rounds):
         base = 0x10_0000 * (sweep % 3)
         gate.held = True
         for n in range(6):
             partner.send_tlp(tlpmod.mem_write(base + 0x1000 * n, pattern(sweep * 16 + n, 512),
-                                              ep=poisoned and n % 2 == 1))
+                                              ep=kind == "poisoned" and n % 2 == 1))
+            if kind == "msi" and n < 2:
+                partner.send_tlp(tlpmod.mem_write(MSI_WINDOW[0] + 4 * sweep, bytes([sweep + 1]) * 4))
         await tb.wait_for(lambda: int(dut.m_axi_wvalid.value), 5_000, "the first W beat offered")
         offered = tb.cycle
 
@@ -673,7 +681,7 @@ async def restart_during_partial_write(dut):
     assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, "FCPE after the last restart"
     assert not faults, "\n".join(faults[:4])
     entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
-    expected = len(PARTIAL_OFFSETS) + len(POISONED_OFFSETS) + len(AHEAD_OFFSETS)
+    expected = len(PARTIAL_OFFSETS) + len(POISONED_OFFSETS) + len(MSI_OFFSETS) + len(AHEAD_OFFSETS)
     assert entered == expected, f"{entered} containments, expected {expected}"
     tb.log.info("posted credits available with W held %s, %d W beats", held_available, gate.beats)
     tb.scoreboard.check_inbound_writes()
