@@ -530,6 +530,8 @@ POISONED_OFFSETS = (0, 3, 6, 12)
 # MSIs behind the held write wait for its B and are not issued
 MSI_WINDOW = (0x60_0000, 0x60_0FFF)
 MSI_OFFSETS = (0, 4, 12)
+# Containment in a stream of writes with W and AW free
+STREAM_OFFSETS = (0, 1, 2, 3, 5, 7, 10, 15, 20, 30)
 # With AW held and W free the payload can be read ahead of its header
 AHEAD_OFFSETS = (0, 2, 4, 8, 16)
 ERR_RX_OVERFLOW = tl.ERR_RX_OVERFLOW
@@ -596,8 +598,8 @@ async def restart_during_partial_write(dut):
     """Containment around a part-delivered inbound write, then a full set of posted headers behind W held.
 
     The sweep is repeated with poisoned writes or MSIs between the held
-    ones, and with AW held and W free, which lets the payload be read ahead
-    of its header.
+    ones, in a stream with nothing held, and with AW held and W free, which
+    lets the payload be read ahead of its header.
     """
     tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
     partner = tb.partner
@@ -640,8 +642,17 @@ async def restart_during_partial_write(dut):
         await wait_restart(tb, f"offset {offset}")
         tb.log.info("offset %d: first W beat at %d, %d W beats so far", offset, offered, gate.beats)
 
-    # the same with the address held instead, so W beats can run ahead
+    # containment in a stream of writes with nothing held
     gate.held = False
+    for sweep, offset in enumerate(STREAM_OFFSETS):
+        for n in range(12):
+            partner.send_tlp(tlpmod.mem_write(0x28_0000 + 0x800 * n, pattern(sweep * 16 + 300 + n, 512)))
+        await tb.wait_for(lambda: int(dut.m_axi_wvalid.value), 5_000, "the first W beat of the stream")
+        await tb.cycles(offset)
+        await illegal_update(tb, FC_P)
+        await wait_restart(tb, f"stream offset {offset}")
+
+    # the same with the address held instead, so W beats can run ahead
     for sweep, offset in enumerate(AHEAD_OFFSETS):
         gate.address_held = True
         for n in range(6):
@@ -681,7 +692,8 @@ async def restart_during_partial_write(dut):
     assert await tb.read_reg(tl.REG_ERR_COUNT + 4 * ERR_FCPE) == errors, "FCPE after the last restart"
     assert not faults, "\n".join(faults[:4])
     entered = await tb.read_reg(tl.REG_CTM_COUNT) & 0xFFFF
-    expected = len(PARTIAL_OFFSETS) + len(POISONED_OFFSETS) + len(MSI_OFFSETS) + len(AHEAD_OFFSETS)
+    expected = (len(PARTIAL_OFFSETS) + len(POISONED_OFFSETS) + len(MSI_OFFSETS) + len(STREAM_OFFSETS)
+                + len(AHEAD_OFFSETS))
     assert entered == expected, f"{entered} containments, expected {expected}"
     tb.log.info("posted credits available with W held %s, %d W beats", held_available, gate.beats)
     tb.scoreboard.check_inbound_writes()
