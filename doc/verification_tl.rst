@@ -212,6 +212,10 @@ Test                                       Checks
 
 The designers' directed tests of the same rules are in ``test_credit_design.py`` (partner credits, RO passing, replay buffer full), ``test_cpl_design.py`` (early completion check, a poisoned last completion meeting its timeout, a read held for 6 ticks with ``CPL_TIMEOUT`` at 0), ``test_req_design.py`` (write responses across a DL_Up fall, every outbound window, read admission at the R-beat limit) and ``test_err_design.py`` (issued writes under containment, error counts, every firewall window, the rarer error kinds). They run in ``make test`` with the rest of the suite.
 
+``restart_mixed_infinite``, ``restart_mixed_infinite_nonposted`` and ``restart_mixed_infinite_completion`` in ``test_credit_design.py`` restart the link after an FCPE containment with one credit field of the type infinite and the other finite. Posted and completion credits go from 8 headers and 160 data credits to header infinite with 32 data credits and then to 8 headers with data infinite, and non-posted credits go from 4 and 4 to 0 and 4 and then to 4 and 0. In each period a burst of 16 requests of the type must run the finite field out at the partner with no overrun, FCPE or containment, and the partner holds the infinite field of its UpdateFCs at zero. Non-posted data credits are never consumed, because the burst is made of reads.
+
+``restart_during_partial_write`` starts containment at nine offsets around an inbound write of which two of four W beats have landed, at seven more with poisoned writes or MSIs queued behind the held write, at ten offsets in a stream with nothing held, and at five offsets after an AW held with W free, so that a payload is read ahead of its header. Containment must wait for the held write, and the rounds with W held restart with W held again. The partner then sends 80 posted writes behind the held W, more than the 64 headers and 1024 data credits advertised. No UpdateFC P may leave more than the advertisement available and no receive overflow may occur, and once every write has landed exactly the advertised posted credits must be available. Probe p15 (the fault of p11 against ``restart_mixed_infinite``) is killed, and probe p16 (the fault of p12 against ``restart_during_partial_write``) survives.
+
 2.10 Gaps and discard counts
 ----------------------------
 
