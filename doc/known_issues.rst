@@ -65,7 +65,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), all of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) survived four transmit data link unit tests with the assertions off and is seen at the ports only by ``test_dl_tx_ready_held_over_beats``, now its test in the mutant table. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
 - The shared mutant build's control runs only the most used test with no plusarg. The other row tests rely on ``make test`` showing that they pass on the unmutated design.
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
-- Probes p11 (the posted header infinite flag loaded from the data field of the InitFC) and p12 (the count of posted payloads read ahead of their headers kept over the containment clear) of ``dv/mutants/probes.csv`` survive the three credit restart tests, every test of ``test_tl_closure`` and the other tests of ``test_credit_design``, because no such test advertises one credit field of a type infinite and the other finite, and none starts containment while an inbound posted write is part-delivered. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
+- Probe p11 (the posted header infinite flag loaded from the data field of the InitFC, ``dv/mutants/probes.csv``) survives the three credit restart tests and every test of ``test_tl_closure``, and fails ``test_credit_design.restart_mixed_infinite`` (probe p15), which advertises one credit field of a type infinite and the other finite. Probe p12 (the count of posted payloads read ahead of their headers kept over the containment clear) survives every credit test, ``restart_during_partial_write`` included (probe p16), which starts containment around held, poisoned, MSI, streamed and address-held inbound writes and checks the posted credits after the restart. No stimulus at the ports is known that leaves that count nonzero at the clear, and whether the fault can be seen at the ports is not settled. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
+- The partner model returns credits into an infinite field of a mixed advertisement, so its UpdateFC would carry a nonzero value there. The ``restart_mixed_infinite`` tests hold that field at zero themselves. ``restart_mixed_infinite_nonposted`` does not use up non-posted data credits, because it issues no I/O or configuration writes.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
