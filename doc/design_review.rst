@@ -235,7 +235,7 @@ The release candidate was reviewed against the requirements, the known issues an
 6 Review of the Decided Rules and the Weak Tests
 =================================================
 
-Four rules of the block were decided in this revision: the AXI slave width, the transmit DLLP order, the DL_Init timeout and the clock uncertainty for hold. The changed sections of the interface specification (3.3, 4.1, 4.4 and 9) were then reviewed by a reviewer who had no part in them and had the requirements and the changed text. The following table gives the decisions, the faults found in the weak tests of the earlier revision and in that review, and the test or run that covers each.
+Five rules of the block were decided in this revision: the AXI slave width, the transmit DLLP order, the DL_Init timeout, the clock uncertainty for hold and the header log of a completion status. The changed sections of the interface specification (3.3, 4.1, 4.4 and 9) were then reviewed by a reviewer who had no part in them and had the requirements and the changed text. The following table gives the decisions, the faults found in the weak tests of the earlier revision and in that review, and the test or run that covers each.
 
 .. list-table::
    :header-rows: 1
@@ -317,3 +317,27 @@ Four rules of the block were decided in this revision: the AXI slave width, the 
      - Minor
      - The flow's make gets none of the flags of the make above it
      - ``make pnr``
+   * - The register map did not say whether a completion that raises CPL_UR_CA loads the first-error header log, nor what the error field reads after a re-arm
+     - Decided
+     - Only MALFORMED, ECRC, POISONED, UR and UNEXP_CPL load the log, because the completer has reported the error of its request, and the error field keeps its value after a re-arm as the DWs do (Register Map, section 6.4)
+     - ``test_crs`` (six tests)
+   * - The LPHY model could record a link-disable or retrain from the block's random outputs before the reset took effect, so two reset tests could pass on that event alone
+     - Minor
+     - The model takes link events only from a block out of reset, and both tests require the rise of link-disable within three cycles of the reset release
+     - ``test_dl_linkdown.link_up_at_reset_release``, ``first_cycle_tlp_after_reset``, probes p07 and p08
+   * - The data link unit tests started from zero initial values, so a register that the reset leaves out went unseen
+     - Minor
+     - Every unit test starts from random initial values on a seed of its own name
+     - ``test_unit_dl``
+   * - No test reached the write stage bypass of the RAM wrapper in replay's TLP index, and no DLLP order test replayed
+     - Minor
+     - Replay timing tests Nak the block's TLPs 0 to 20 cycles after each one ends, and a DLLP order test replays 122 times under load
+     - ``test_replay_timing`` (three tests), ``test_dllp_order.dllp_order_replay``, probes p03, p13 and p14
+   * - Eleven mutant rows were killed only by RTL assertions, and no test was shown to see their faults at the ports
+     - Minor
+     - The rows were run on copies with the assertions off, and row m31, which no test saw, has a unit test that holds beats on the LPHY port
+     - ``dv/mutants/run.py --no-assert`` (Verification, section 7.5), ``test_dl_tx_ready_held_over_beats``
+   * - The credit restart tests had not been run against a planted fault, and no test advertised one credit field of a type infinite and the other finite
+     - Minor
+     - Probes p09 to p12 were planted, and three restart tests advertise mixed fields for P, NP and Cpl. Probe p12 is still seen by no test (known issues, section 3)
+     - ``test_credit_design.restart_mixed_infinite`` (three tests), ``restart_during_partial_write``, probes p09 to p12, p15 and p16
