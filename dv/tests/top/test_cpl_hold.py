@@ -21,6 +21,9 @@ HEAD_READS = 2
 WAIT_READS = 5
 GROUP = 1300
 LATER_LIMIT = 1000
+LATER_HELD = 160
+LATER_BEHIND = (20, 80, 140)
+RELEASE_BOUND = 2000
 
 
 class HeldReads:
@@ -39,6 +42,8 @@ class HeldReads:
         self.done = {}
         self.offered = {}
         self.order = tl.InboundCplOrder()
+        self.posted = 0
+        self.stamp = {}
         self._bursts = {}
 
         def take(raw, head):
@@ -64,8 +69,10 @@ class HeldReads:
             enabled = tlpmod.enabled_bytes(head)
             first, last = enabled[0][0], enabled[-1][0]
             self.order.write_received(first, last - first + 1)
+            self.posted += 1
         elif head.is_cpl and head.tag in self.by_tag:
             self.order.cpl_received(self.by_tag[head.tag], head.attr)
+            self.stamp.setdefault(self.by_tag[head.tag], self.posted)
 
     async def _watch_r(self):
         # Reads of one ID return in AR order, so the oldest open burst of
@@ -238,6 +245,99 @@ async def cpl_hold(dut, seed, stop_writes):
     tb.final_check()
 
 
+async def cpl_later_held(dut, seed):
+    tb = TlTb(dut, seed=seed, budget=400_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(seed & 0xFF)
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
+    errors_before = await tb.error_counts()
+    log = HeldReads(tb)
+
+    # The memory model queues two B responses and then takes no more writes,
+    # which would stop the later writes at the posted queue. Its B queue is
+    # deepened so that the master can reach its 128 outstanding writes.
+    tb.ram.write_if.b_channel.queue_occupancy_limit = LATER_HELD
+
+    wait_reads = [EP_BAR32 + 0x1_0000 + 0x1000 * n for n in range(len(LATER_BEHIND))]
+    behind_read = EP_BAR32 + 0x2_0000
+    reads = wait_reads + [behind_read]
+    tasks = [log.read(address) for address in reads]
+    await tb.wait_for(lambda: len(log.heads) >= len(reads), 20_000, "every read at the partner")
+    await tb.cycles(200)
+    await hold_intake(tb)
+
+    # Retired writes behind each completion, so that with the later writes
+    # each is passed by just over a stamp range. Its own stamp then reads
+    # LATER_BEHIND writes ahead of the retired count at the release.
+    passed = [STAMP_RANGE - behind for behind in LATER_BEHIND]
+    groups = [a - b - 1 for a, b in zip(passed, passed[1:])] + [passed[-1]]
+    filler = 0
+    for n, (address, group) in enumerate(zip(wait_reads, groups)):
+        log.write(TARGET_BASE + 0x1000 * n, pattern(n + 40, 64))
+        log.answer(address)
+        for _ in range(group):
+            log.write(FILLER_BASE + 0x40 * filler, pattern(filler, 4))
+            filler += 1
+    await tb.wait_for(lambda: not tb.partner.tl_queue, 200_000, "the partner's writes sent")
+    await tb.wait_for(lambda: len(tb.m_b) >= log.bursts, 200_000,
+                      f"B responses of all {log.bursts} write bursts before the later writes")
+    retired = len(tb.m_b)
+    for address, behind in zip(wait_reads, LATER_BEHIND):
+        assert log.posted - log.stamp[address] == STAMP_RANGE - behind, \
+            f"read {address:#x}: {log.posted - log.stamp[address]} writes after its completion"
+
+    # Later writes, all held at B. The first is followed by one more
+    # completion, which must wait for that write's B.
+    tb.hold_b(True)
+    log.write(TARGET_BASE + 0x8000, pattern(77, 64))
+    log.answer(behind_read)
+    for _ in range(LATER_HELD - 1):
+        log.write(FILLER_BASE + 0x40 * filler, pattern(filler, 4))
+        filler += 1
+    await tb.wait_for(lambda: not tb.partner.tl_queue, 20_000, "the later writes sent with B held")
+    await tb.cycles(500)
+    held = int(dut.u_rx_buf.cq_count.value)
+    assert held == len(reads), f"{held} completions in the completion queue at the release"
+    assert int(dut.cq_valid.value) == 0, "the tracker sees a completion during the hold"
+    assert not log.done, f"reads {sorted(hex(a) for a in log.done)} returned during the hold"
+    for address in wait_reads:
+        assert log.posted - log.stamp[address] > STAMP_RANGE, \
+            f"read {address:#x} passed by only {log.posted - log.stamp[address]} writes"
+
+    await release_intake(tb)
+    released = tb.cycle
+    for address in wait_reads:
+        left = RELEASE_BOUND - (tb.cycle - released)
+        await tb.wait_for(lambda: address in log.done, max(left, 0),
+                          f"the read of {address:#x} within {RELEASE_BOUND} cycles of the release "
+                          f"at cycle {released}, with the B of {LATER_HELD} later writes held")
+    returned = [log.done[address][0] - released for address in wait_reads]
+    await tb.cycles(RELEASE_BOUND - (tb.cycle - released))
+    tb.log.info(f"reads returned {returned} cycles after the release at cycle {released}, "
+                f"{len(tb.m_aw) - retired} later writes issued on AW with B held")
+    assert len(tb.m_b) == retired, f"{len(tb.m_b) - retired} B responses given while held"
+    assert behind_read not in log.done, "the read behind the held B returned before its B"
+
+    tb.hold_b(False)
+    await tb.wait_for(lambda: behind_read in log.done, 30_000, "the read behind the held B")
+    for address in reads:
+        log.check(address)
+    for task in tasks:
+        await task
+    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
+    tb.scoreboard.check_inbound_writes()
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+
+    errors_after = await tb.error_counts()
+    for error, (before, after) in enumerate(zip(errors_before, errors_after)):
+        if after != before:
+            tb.scoreboard.error(f"error {error} counted {after - before} times under the hold")
+    log.final(reads)
+    tb.final_check()
+
+
 @cocotb.test()
 async def cpl_held_writes_continue(dut):
     """R held while 6,505 posted writes pass five waiting completions and retire, then released."""
@@ -248,3 +348,9 @@ async def cpl_held_writes_continue(dut):
 async def cpl_held_writes_stop(dut):
     """The same with the posted writes stopped before the release, and one read behind a held B."""
     await cpl_hold(dut, 3602, stop_writes=True)
+
+
+@cocotb.test()
+async def cpl_held_later_writes_held(dut):
+    """Completions passed by just over a stamp range, released with the B of 160 later writes held."""
+    await cpl_later_held(dut, 3603)
