@@ -307,13 +307,12 @@ async def cpl_later_held(dut, seed):
 
     await release_intake(tb)
     released = tb.cycle
-    for address in wait_reads:
-        left = RELEASE_BOUND - (tb.cycle - released)
-        await tb.wait_for(lambda: address in log.done, max(left, 0),
-                          f"the read of {address:#x} within {RELEASE_BOUND} cycles of the release "
-                          f"at cycle {released}, with the B of {LATER_HELD} later writes held")
+    await tb.cycles(RELEASE_BOUND)
+    missing = [f"{address:#x}" for address in wait_reads if address not in log.done]
+    assert not missing, \
+        f"reads {missing} not returned within {RELEASE_BOUND} cycles of the release at cycle " \
+        f"{released}, with the B of {LATER_HELD} later writes held"
     returned = [log.done[address][0] - released for address in wait_reads]
-    await tb.cycles(RELEASE_BOUND - (tb.cycle - released))
     tb.log.info(f"reads returned {returned} cycles after the release at cycle {released}, "
                 f"{len(tb.m_aw) - retired} later writes issued on AW with B held")
     assert len(tb.m_b) == retired, f"{len(tb.m_b) - retired} B responses given while held"
