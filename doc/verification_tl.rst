@@ -447,27 +447,51 @@ Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at fir
 2.14 Completions Held in the Completion Queue
 ---------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_cpl_hold.py``. Each holds the handshake between the completion queue of the receive buffers and the outbound tracker from the testbench, so that completions wait in the queue while posted writes pass them and retire. Both top-level nets of the handshake, ``cq_valid`` and ``cq_ready``, are forced to 0 while the queue is empty and released together. The receive buffers then see ready low and the tracker sees valid low, so neither side counts a transfer the other does not. A force of ``cq_ready`` alone is not enough. In a diagnostic run of ``cpl_held_writes_stop`` with only that net forced, the tracker's ring assertion ``a_ring_credit_range`` stopped the run soon after the hold began, which shows that the tracker does not see that net as its own ready and goes on taking completions that the receive buffers keep. The simulator ignores a force on a net that its build does not mark forceable, without an error, so the top is built with ``dv/tests/forceable.vlt`` and the tests read both nets back. ``CPL_TIMEOUT`` is 0, ``s_axi_rready`` is low until the release, and every read is 128 bytes answered by one completion with RO clear.
+The following table lists the tests in ``dv/tests/top/test_cpl_hold.py``. Each holds the handshake between the completion queue of the receive buffers and the outbound tracker from the testbench, so that completions wait in the queue while posted writes pass them and retire. Both top-level nets of the handshake, ``cq_valid`` and ``cq_ready``, are forced to 0 while the queue is empty and released together. The receive buffers then see ready low and the tracker sees valid low, so neither side counts a transfer the other does not. A force of ``cq_ready`` alone is not enough. In a diagnostic run of ``cpl_held_writes_stop`` with only that net forced, the tracker's ring assertion ``a_ring_credit_range`` stopped the run soon after the hold began, which shows that the tracker does not see that net as its own ready and goes on taking completions that the receive buffers keep. The simulator ignores a force on a net that its build does not mark forceable, without an error, so the top is built with ``dv/tests/forceable.vlt`` and the tests read both nets back. ``CPL_TIMEOUT`` is 0, ``s_axi_rready`` is low until the release in the first two tests, and every read is 128 bytes answered by one completion with RO clear.
 
-============================  ==================================================================  ===========================
-Test                          Checks                                                              Covers
-============================  ==================================================================  ===========================
-``cpl_held_writes_continue``  Two reads answered before the hold. Five times a 64-byte write,     Interface Specification
-                              a completion and 1,300 writes of 4 bytes, 6,505 writes in all, so   5.3, 11
-                              that more than 4,096 pass the first held completion and retire.
-                              A sixth completion follows a write whose B is held. At the
-                              release 3,000 more writes are sent and B is given again. Every
-                              read OKAY with
-                              the endpoint's data, the first cycle in which its R data is
-                              offered after the B of every write burst the partner put on the
-                              link ahead of its completion, no read behind 1,000 or more B
-                              responses of writes sent after the release, no error counted,
-                              every write on the AXI master in order
-``cpl_held_writes_stop``      The same with no writes after the release. The read behind the      Interface Specification
-                              held B must not return in the 2,000 cycles before its B is given    5.3, 11
-============================  ==================================================================  ===========================
+================================  ==================================================================  ===========================
+Test                              Checks                                                              Covers
+================================  ==================================================================  ===========================
+``cpl_held_writes_continue``      Two reads answered before the hold. Five times a 64-byte write,     Interface Specification
+                                  a completion and 1,300 writes of 4 bytes, 6,505 writes in all, so   5.3, 11
+                                  that more than 4,096 pass the first held completion and retire.
+                                  A sixth completion follows a write whose B is held. At the
+                                  release 3,000 more writes are sent and B is given again. Every
+                                  read OKAY with
+                                  the endpoint's data, the first cycle in which its R data is
+                                  offered after the B of every write burst the partner put on the
+                                  link ahead of its completion, no read behind 1,000 or more B
+                                  responses of writes sent after the release, no error counted,
+                                  every write on the AXI master in order
+``cpl_held_writes_stop``          The same with no writes after the release. The read behind the      Interface Specification
+                                  held B must not return in the 2,000 cycles before its B is given    5.3, 11
+``cpl_held_later_writes_held``    Three completions, each behind a 64-byte write, passed by 4,076,    Interface Specification
+                                  4,016 and 3,956 retired writes of 4 bytes. Then B is held and 160   5.3, 11
+                                  later writes are received, the first followed by a fourth
+                                  completion. At the release, with B still held, each of the three
+                                  reads must return within 2,000 cycles and the fourth must not.
+                                  Then B is given. Every read OKAY with the endpoint's data, R data
+                                  after the B of every write burst ahead of its completion, no error
+                                  counted, every write on the AXI master in order
+================================  ==================================================================  ===========================
 
-Both tests pass on this design (``make test``). The hold is forced and released between clock edges, because a force applied at a rising edge takes effect at once in the simulator, so the registers saw the release in the same edge at which the assertions still sampled the hold, and the queue's assertion ``a_cplq_out_hold`` fired on the release in an earlier version of the tests. With the completion queue's stamp ageing taken out (probes p05 and p06, Verification, section 7) both tests fail at the receive buffers' assertion ``a_rxb_cpl_mark_young``.
+The first two tests pass on this design (``make test``). The hold is forced and released between clock edges, because a force applied at a rising edge takes effect at once in the simulator, so the registers saw the release in the same edge at which the assertions still sampled the hold, and the queue's assertion ``a_cplq_out_hold`` fired on the release in an earlier version of the tests. With the completion queue's stamp ageing taken out (probes p05 and p06, Verification, section 7) both tests fail at the receive buffers' assertion ``a_rxb_cpl_mark_young``.
+
+In ``cpl_held_later_writes_held`` the three completions are 20, 80 and 140 writes short of a stamp range behind the posted count when the later writes begin, so at the release each is just over a stamp range behind while the 160 later writes are received and have no B. A completion that left the queue with its own stamp would then read as that many writes ahead of the retired count and wait for B responses of writes received after it. The documents give no bound from the release of the queue to R data, so 2,000 cycles is taken, about eight rounds of the tracker's 256-cycle scan. The memory model of the AXI master queues two B responses and then takes no more writes, so the test deepens its B queue to 160, and 128 later writes reach the master, its outstanding limit. The wrap cannot make a completion pass an earlier write, because a completion that still owes a write lies less than 1,090 posted TLPs behind the posted count (Inbound Bridge, section 2.4) and its own stamp is read correctly with or without the ageing. The fourth completion checks that rule with its write's B held.
+
+The following table gives the runs of ``cpl_held_later_writes_held``, the first through the pytest entry of ``make test`` with ``-k`` together with the other two tests on two workers, and the probes by ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p17 p18 --jobs 2``, once as it stands and once with ``--no-assert``. Probes p17 and p18 take the completion queue's stamp ageing out as p05 does, p17 on the shared build and p18 built alone.
+
+=========================  ========  ==================================================================
+Run                        Outcome   Note
+=========================  ========  ==================================================================
+Design                     pass      About 11,300 cycles and 14 s. The three reads return 9, 15 and 21
+                                     cycles after the release at cycle 9,199
+p17 and p18                fail      ``a_rxb_cpl_mark_young`` at about 3,800 cycles (10.6 us), during
+                                     the hold, 8 s and 44 s with p18's build
+p17 and p18, assertions    fail      None of the three reads returned within 2,000 cycles of the
+off                                  release, at cycle 11,199, 16 s and 47 s with p18's build. The
+                                     shared build with no plusarg passes
+=========================  ========  ==================================================================
 
 2.15 Completion Retry Status
 ----------------------------
