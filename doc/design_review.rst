@@ -263,8 +263,8 @@ Five rules of the block were decided in this revision: the AXI slave width, the 
      - ``make pnr``
    * - ``test_cpl_hold`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses, and checked delivery only
      - Minor
-     - The tests force the completion queue's handshake with the tracker low between clock edges and check each read's R data behind the writes received ahead of its completion
-     - ``test_cpl_hold`` (two tests), probes p05 and p06
+     - The tests force the completion queue's handshake with the tracker low between clock edges and check each read's R data behind the writes received ahead of its completion. ``cpl_held_later_writes_held`` releases the queue with the B of later writes held, so that the ageing taken out is seen at the ports
+     - ``test_cpl_hold`` (three tests), probes p05, p06, p17 and p18
    * - ``containment_256_reads`` took the 256-request figure with at least 200 reads outstanding, and the held-completion tests of ``test_np_wait`` checked delivery only
      - Minor
      - The first asserts all 256 reads outstanding at the LinkUp loss, and the second checks each outbound completion on the link behind the posted writes queued before it

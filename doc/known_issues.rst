@@ -74,7 +74,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Containment waits for every W beat of the writes it has accepted, however long the fabric holds them back. With WVALID low for stretches through containment it ended 5,164 cycles after T0 (``test_ctm_owed.ctm_owed_gaps_through``). The bound applies only to W beats offered without gaps, and a fabric that never offers them holds containment.
 - The response checks of the containment tests accept SLVERR as well as the normal response for a request taken within 4 cycles of a change of ``contain_o`` or DL_Up, because the ports do not show the cycle in which its address is decoded. Between 9% and 18% of the responses of each test fall in this class.
 - The containment tests run the AXI manager with unbounded queues, because with its default queues it stops making AWs while W beats wait. The default manager cannot offer an address every cycle while W beats are owed.
-- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2). No port traffic holds the queue long enough to need the ageing, because the chunk ring has one slot per granule. ``test_cpl_hold`` holds it by forcing the queue's handshake with the tracker (``cq_valid`` and ``cq_ready`` of the top, made forceable for the top-level build), a testbench hook on internal nets. With the ageing taken out on a copy (probes p05 and p06 of ``dv/mutants/probes.csv``) both held-completion tests fail, but at the design's assertion ``a_rxb_cpl_mark_young`` after about 3,800 cycles. With the assertions off both tests pass at the cycle of the unmutated design, so only that assertion sees the fault.
+- The completion queue of the receive buffers ages the stamps of completions that wait in it (Receive Buffers, section 5.2). No port traffic holds the queue long enough to need the ageing, because the chunk ring has one slot per granule. ``test_cpl_hold`` holds it by forcing the queue's handshake with the tracker (``cq_valid`` and ``cq_ready`` of the top, made forceable for the top-level build), a testbench hook on internal nets. With the ageing taken out on a copy (probes p05 and p06 of ``dv/mutants/probes.csv``) ``cpl_held_writes_continue`` and ``cpl_held_writes_stop`` fail only at the design's assertion ``a_rxb_cpl_mark_young``, after about 3,800 cycles, and pass with the assertions off. ``cpl_held_later_writes_held`` (probes p17 and p18) releases the queue while 160 later writes have no B, and with the assertions off its own check sees the fault at the ports, because none of its three reads returns within 2,000 cycles of the release. That bound is the test's own, since the documents give no latency from the completion queue to the R data. The fault is visible only when a completion leaves the queue just over a multiple of the stamp range behind the posted count with later writes still owed their B. Found by reasoning and not proved, the missing ageing cannot make a completion pass an earlier write, because a completion that still owes a write is less than 1,090 posted TLPs behind the posted count (Inbound Bridge, section 2.4).
 - The posted order proof was not extended to completions, because its harness holds the inbound bridge alone. The tracker entry's side is proved by the tracker order job at 4 entries and 6-bit stamps, with clear held low and the receive buffers' ageing taken as given. The completion queue's marks are in no proof and are checked by assertions in simulation (``a_rxb_cq_stamp_recent`` and the mark checks) and by ``test_cpl_hold``, five completions passed by 6,505 posted writes.
 - The mark counts of the completion queue and the transmit queues are checked only by assertions, by ``test_cpl_hold`` for the completion queue and by ``test_np_wait`` for the transmit queues. The tracker's stability check of ``cq_i`` leaves out the stamp, which the receive buffers move forward while an aged head waits.
 - Read latency (AXI AR to the first DW on the LPHY) is 10 cycles, at the target, since the tracker cuts each read piece a cycle ahead of its issue (``test_tl_outbound.read_latency``). The next change to the read path has no margin.

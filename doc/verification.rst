@@ -526,7 +526,7 @@ p05   ``cpl_held_writes_continue``                  survived  --                
 p06   ``cpl_held_writes_stop``                      survived  --                                                                 15,468   264 s
 ====  ============================================  ========  =================================================================  =======  =======
 
-Every one of the eleven rows is seen at the ports, eight by their own test, m17 and m40 by ``intx_messages`` and m31 by ``test_dl_tx_ready_held_over_beats``, which is now its test in the mutant table. Row m31 survived the four other tests of the transmit data link testbench above. Probes p05 and p06 survived both held-completion tests, so the tests' order checks do not see the completion queue's stamp ageing taken out, and only ``a_rxb_cpl_mark_young`` catches that fault. With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
+Every one of the eleven rows is seen at the ports, eight by their own test, m17 and m40 by ``intx_messages`` and m31 by ``test_dl_tx_ready_held_over_beats``, which is now its test in the mutant table. Row m31 survived the four other tests of the transmit data link testbench above. Probes p05 and p06 survived both held-completion tests, so the order checks of those two tests do not see the completion queue's stamp ageing taken out. ``cpl_held_later_writes_held`` was added for it, and probes p17 and p18 (the same fault under that test) fail on its own release bound with the assertions off (Transaction Layer Test Plan, ``test_cpl_hold``). With p05 the test ended in the same cycle as on the same build without the fault. The unit testbench checks compare all outputs after the traffic, so they fail at its end and name the first output cycle that differs.
 
 Probes p07 and p08 tie the reset trigger of link-disable in link control low, so the block no longer raises link-disable when it leaves reset with LinkUp high, p07 under ``link_up_at_reset_release`` and p08 under ``first_cycle_tlp_after_reset``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p07 p08`` killed both in 584 s on one job, p07 on the shared build (247 s to build, 9 s to run) and p08 built alone because it changes the same line (324 s), and ``link_up_at_reset_release`` passed on the shared build with no plusarg. Both tests failed at their wait for a link-disable event, which was not seen within 2,000 cycles (cycle 2,009 and 2,010), with no link event recorded. The bound on the cycle of the rise is therefore not what caught the fault. Run on the design through the pytest entry with ``-k`` only, both tests read link-disable high at cycle 14, three cycles after ``rst_ni`` was first sampled high at cycle 11, which is the end of the bound.
 
