@@ -125,6 +125,7 @@ pnr:
 	exit $$status
 
 pnr-unit-%:
+	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(BUILD)/pnr-$*.log 2>&1 || \
 	  { echo "pnr: $* failed, see $(BUILD)/pnr-$*.log"; exit 1; }
 	@echo "pnr: $* passed"
@@ -176,6 +177,7 @@ EQ_CORES ?= 4
 
 # Every unit in turn; the target fails if any unit is not proved equal
 equiv:
+	@mkdir -p $(BUILD)
 	@failed=""; \
 	for unit in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory equiv-unit UNIT=$$unit > $(BUILD)/eqcheck-$$unit.log 2>&1 \
