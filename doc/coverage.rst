@@ -32,7 +32,7 @@ A test that fails still counts its coverage, because its stimulus ran up to the 
 2 Results
 =========
 
-The following table gives the figures measured by ``make coverage`` on the release candidate, in the run of ``.ci/run`` on a clean clone with 8 cores, which shared the machine with the layouts of the release runs for its first half. The suite ran 268 tests with coverage counters on 6 workers in 17.5 minutes, two of them expected failures, and every test wrote its coverage file. The two DLLP order tests, added after the release candidate as expected failures, were not in this run.
+The following table gives the figures measured by ``make coverage`` on the release commit a702785, in the run of ``.ci/run`` on a clean clone with an empty HOME and 8 cores, which shared the machine with the layouts of the release runs. The suite ran 325 tests on 6 workers in 17.4 minutes, 244 of them with coverage counters, and each of those 244 wrote its coverage file.
 
 ============  =================  =======  ==================  =======
 Unit          Lines hit/total    Lines    Branches hit/total  Branches
@@ -41,20 +41,20 @@ common        80/80              100.0 %  40/40               100.0 %
 dl_rx         406/449            90.4 %   92/92               100.0 %
 dl_tx         441/441            100.0 %  148/148             100.0 %
 ib_bridge     505/514            98.2 %   133/146             91.1 %
-link_ctrl     134/135            99.3 %   45/46               97.8 %
+link_ctrl     146/147            99.3 %   50/50               100.0 %
 msg           34/34              100.0 %  16/16               100.0 %
-ob_tracker    1287/1296          99.3 %   401/406             98.8 %
+ob_tracker    1297/1306          99.3 %   401/406             98.8 %
 regs          408/409            99.8 %   92/96               95.8 %
 replay        263/263            100.0 %  84/84               100.0 %
-rx_buf        1061/1065          99.6 %   143/144             99.3 %
+rx_buf        1064/1068          99.6 %   143/144             99.3 %
 tlp_check     250/266            94.0 %   53/56               94.6 %
-tx_queue      373/373            100.0 %  114/118             96.6 %
-Total         5242/5325          98.4 %   1361/1392           97.8 %
+tx_queue      373/373            100.0 %  118/118             100.0 %
+Total         5267/5350          98.4 %   1370/1396           98.1 %
 ============  =================  =======  ==================  =======
 
 Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.4 %) and the branches of ``ib_bridge`` (91.1 %). In both, most of the misses are in functions of the unit package (``frp_dl_rx_pkg.sv`` and ``frp_ib_bridge_pkg.sv``) that run only at elaboration. The summary lists every line and branch arm that no test reached, by file and line.
 
-70 of the 72 cover points were hit. Two RTL points are waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID, and the receive buffers' completion ageing point, because no port traffic holds the completion queue long enough since the tracker's chunk ring has one slot per granule.
+77 of the 78 cover points were hit. One RTL point is waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID.
 
 3 Limits
 ========
