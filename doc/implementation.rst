@@ -321,7 +321,7 @@ Netlist slack (WNS, ps)        -11.3       -106.7      -184.5      -24.6       +
 Total negative slack (ps)      -11.3       -4,720.3    -6,819.5    -98.0       0.0
 Failing endpoints              1           122         96          25          0
 Layout slack (ps)              +25.8       +16.6       +0.4        +15.0       +7.1
-Clock relaxed (FLOW-042)       no          no          no          no          no
+Clock relaxed                  no          no          no          no          no
 Check of the synthesis step    passed      passed      passed      passed      passed
 =============================  ==========  ==========  ==========  ==========  ==========
 
@@ -393,7 +393,7 @@ Netlist slack (WNS, ps)        +72.5           -241.5          -41.8
 Total negative slack (ps)      0.0             -3,917.0        -140.0
 Failing endpoints              0               26              11
 Layout slack (ps)              +9.9            +11.2           +4.1
-Clock relaxed (FLOW-042)       no              no              no
+Clock relaxed                  no              no              no
 Check of the synthesis step    passed          passed          failed, 2 nets
 =============================  ==============  ==============  ==============
 
@@ -437,7 +437,7 @@ Logic cells of drive 1 on >4 macros    0
 2.8 Runs of the Release Commit
 ------------------------------
 
-The whole design was synthesized by ``make synth`` on the release commit dfcb855 ("Run the layout flow's make without the flags of the make above it, since under the -k of make pnr it stopped at the files that a step writes beside its result") with 5 threads, and meets 360 MHz with a netlist slack of +61.5 ps and no failing endpoint. The clock was not relaxed, every register copy of section 1.5 was kept and the check of the synthesis step passed. Its figures are given in the following table.
+The whole design was synthesized by ``make synth`` on the release commit a702785 ("Make the build folder before make pnr and make equiv write their unit logs into it, since on a clean clone every unit failed at the redirect") with 5 threads, and meets 360 MHz with a netlist slack of +61.5 ps and no failing endpoint. The clock was not relaxed, every register copy of section 1.5 was kept and the check of the synthesis step passed. Its figures are given in the following table.
 
 =============================  ==========================
 Figure                         Release commit
@@ -450,9 +450,9 @@ Netlist slack (WNS, ps)        +61.5
 Total negative slack (ps)      0.0
 Failing endpoints              0
 Layout slack (ps)              +11.2
-Clock relaxed (FLOW-042)       no
+Clock relaxed                  no
 Check of the synthesis step    passed
-Run time, 5 threads            323 s, 2.9 GB
+Run time, 5 threads            402 s, 2.9 GB
 =============================  ==========================
 
 The following table gives the worst path ending in each kept module in the same run.
@@ -1128,7 +1128,7 @@ The following were not run, or not run to the end, and no figure above stands fo
 8 Runs of the Release Commit
 ============================
 
-Every unit was synthesized, laid out, checked and proved equal to its RTL, and the whole design was synthesized and simulated as a netlist, on the release commit dfcb855, from one clean clone with no change to tracked files. The units ran by the single targets ``make pnr PNR_JOBS=2 PNR_CORES=3`` (two units at a time, every unit from one config and one SDC, the receive buffers at the reduced size of ``rtl/top/sizes.mk``) and then ``make equiv EQ_CORES=4``, and the whole design by ``make synth SYN_THREADS=5`` and then ``make gls``. Every unit passes ``make pnr-check``: every net routed, no router violation, and setup and hold slack at or above 0 ps at the slow and fast corners, with 50 ps of clock uncertainty for setup and 20 ps for hold. The lowest hold slack is +9.9 ps, in the outbound tracker at the slow corner, and the lowest setup slack +175.7 ps, in the transmit data link at the slow corner. Every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass. ``.ci/run`` passed on a clean clone of the same commit with an empty HOME in 2,422 s on eight cores shared with the layouts.
+Every unit was synthesized, laid out, checked and proved equal to its RTL, and the whole design was synthesized and simulated as a netlist, on the release commit a702785, from one clean clone with no change to tracked files. The units ran by the single targets ``make pnr PNR_JOBS=2 PNR_CORES=3`` (two units at a time, every unit from one config and one SDC, the receive buffers at the reduced size of ``rtl/top/sizes.mk``) and then ``make equiv EQ_CORES=4``, and the whole design by ``make synth SYN_THREADS=5`` and then ``make gls``. Every unit passes ``make pnr-check``: every net routed, no router violation, and setup and hold slack at or above 0 ps at the slow and fast corners, with 50 ps of clock uncertainty for setup and 20 ps for hold. The lowest hold slack is +9.9 ps, in the outbound tracker at the slow corner, and the lowest setup slack +175.7 ps, in the transmit data link at the slow corner. Every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass. ``.ci/run`` passed on a clean clone of the same commit with an empty HOME in 1,565 s on eight cores shared with the layouts. The RTL, the constraints and the layout settings of this commit are those of the earlier release candidate dfcb855, whose runs gave the same cells, slacks, routed nets and results.
 
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/release_runs.rst``, which is included here.
 

@@ -474,7 +474,7 @@ m47   regs        datapath  ``counter_saturation``                  27 s     kil
 m48   regs        datapath  ``err_status_clear_strobes``            5 s      killed            test check
 ====  ==========  ========  ======================================  =======  ================  ============================
 
-In the last run, on the release candidate, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,782 s, with 27 rows on one shared build and m48 on its own). In the run before, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
+In the last run, on the release commit a702785, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,489 s, with 27 rows on one shared build). On the release candidate before it the same rows gave the same outcome in 1,782 s, with m31 still on ``test_dl_tx_random_traffic``. In the run before that, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
 Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench. Section 7.5 gives the run of these rows with the assertions off, in which a test sees each of them at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
