@@ -129,6 +129,6 @@ The following parts are not built or were not run.
 
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
-- ``.ci/run`` on two cores takes about an hour, twice the half hour aimed at and within the 120-minute limit. On a clean clone of the current design with the tests of this revision, pinned to two cores while a second run used the other six for its first 42 minutes, it exited 0 in 3,598 s (60.0 minutes): the suite on one worker in 3,513 s, the 35 mutant rows on one job in 3,198 s side by side with it, and the proofs in 681 s. Earlier revisions took 2,690 s and 3,105 s. No watchdog or test was cut for it. That run was not repeated in this revision. The tests added in this revision took 934 s of the suite's time in a run of ``make test`` on eight cores under load, 474 s of them in ``init_timeout_zero_never``, which watches 140,000 cycles, so a two-core run is expected to take about a quarter of an hour longer.
+- ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
