@@ -66,7 +66,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The shared mutant build's control runs only the most used test with no plusarg. The other row tests rely on ``make test`` showing that they pass on the unmutated design.
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
 - Probe p11 (the posted header infinite flag loaded from the data field of the InitFC, ``dv/mutants/probes.csv``) survives the three credit restart tests and every test of ``test_tl_closure``, and fails ``test_credit_design.restart_mixed_infinite`` (probe p15), which advertises one credit field of a type infinite and the other finite. Probe p12 (the count of posted payloads read ahead of their headers kept over the containment clear) survives every credit test, ``restart_during_partial_write`` included (probe p16), which starts containment around held, poisoned, MSI, streamed and address-held inbound writes and checks the posted credits after the restart. No stimulus at the ports is known that leaves that count nonzero at the clear, and whether the fault can be seen at the ports is not settled. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
-- The partner model returns credits into an infinite field of a mixed advertisement, so its UpdateFC would carry a nonzero value there. The ``restart_mixed_infinite`` tests hold that field at zero themselves. ``restart_mixed_infinite_nonposted`` does not use up non-posted data credits, because it issues no I/O or configuration writes.
+- ``restart_mixed_infinite_nonposted`` does not use up non-posted data credits, because it issues no I/O or configuration writes.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.

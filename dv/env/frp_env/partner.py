@@ -370,11 +370,16 @@ class LinkPartner:
     def _return_credits(self):
         while self.credit_returns and self.credit_returns[0][0] <= self.cycle:
             _, fc_type, hdr, data = self.credit_returns.popleft()
-            if not self.credits[fc_type][0] and not self.credits[fc_type][1]:
+            advertised = self.credits[fc_type]
+            if not advertised[0] and not advertised[1]:
                 continue
+
+            # An infinite field stays at zero in every UpdateFC
             allocated = self.rx_allocated[fc_type]
-            allocated[0] = (allocated[0] + hdr) % HDR_MOD
-            allocated[1] = (allocated[1] + data) % DATA_MOD
+            if advertised[0]:
+                allocated[0] = (allocated[0] + hdr) % HDR_MOD
+            if advertised[1]:
+                allocated[1] = (allocated[1] + data) % DATA_MOD
             self.updfc_pending.add(fc_type)
 
     # -------------------------------------------------------------------------

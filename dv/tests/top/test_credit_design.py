@@ -398,19 +398,6 @@ PACED_BELOW = (1, 32)
 PACED_WRITE_SIZES = (64, 128, 256, 512, 700, 1024)
 
 
-def keep_infinite_fields(partner):
-    """Hold the infinite field of every UpdateFC at zero, as section 4.2 requires."""
-    returned = partner._return_credits
-
-    def returning():
-        returned()
-        for fc_type, advertised in partner.credits.items():
-            for field in (0, 1):
-                if not advertised[field]:
-                    partner.rx_allocated[fc_type][field] = 0
-    partner._return_credits = returning
-
-
 def watch_available(partner):
     """Least header and data credits left at the partner per type, reset by the caller."""
     least = {}
@@ -463,7 +450,6 @@ async def mixed_restart(dut, seed, fc_type):
     credits[fc_type] = phases[0][0]
     tb = TlTb(dut, seed=seed, budget=900_000, credits=credits, credit_return_delay=60)
     partner = tb.partner
-    keep_infinite_fields(partner)
     least = watch_available(partner)
     await tb.reset()
     await tb.bring_up()
