@@ -321,9 +321,8 @@ class LinkPartner:
             return
         self.timed_acknaks = [item for item in self.timed_acknaks if item[0] > self.cycle]
         for _, kind, seq in sorted(due, key=lambda item: item[0]):
-            dllp = Dllp.create_nak(seq) if kind == "nak" else Dllp.create_ack(seq)
             self.stats[f"timed_{kind}"] += 1
-            self.send_raw(Packet(DLLP, crc.frame_dllp(dllp.pack()), note=f"timed {kind}"))
+            self.send_raw_dllp(Dllp.create_nak(seq) if kind == "nak" else Dllp.create_ack(seq))
 
     def nak_storm(self, count):
         for _ in range(count):
