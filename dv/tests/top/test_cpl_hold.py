@@ -157,14 +157,38 @@ async def release_intake(tb):
     dut.cq_ready.value = Release()
 
 
-async def cpl_hold(dut, seed, stop_writes):
-    tb = TlTb(dut, seed=seed, budget=600_000, slave_backpressure=False)
+async def held_start(dut, seed, budget):
+    """Link up with the completion timeout off, the error counts and a read log."""
+    tb = TlTb(dut, seed=seed, budget=budget, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(seed & 0xFF)
     await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
-    errors_before = await tb.error_counts()
-    log = HeldReads(tb)
+    return tb, await tb.error_counts(), HeldReads(tb)
+
+
+async def held_finish(tb, log, reads, tasks, errors_before):
+    """Every read against the model, the inbound writes, and no error under the hold."""
+    for address in reads:
+        log.check(address)
+    for task in tasks:
+        await task
+    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
+    tb.scoreboard.check_inbound_writes()
+    tb.check_exactly_one_outcome()
+    await tb.quiesce()
+
+    # The hold raises no error, the completion timeout included
+    errors_after = await tb.error_counts()
+    for error, (before, after) in enumerate(zip(errors_before, errors_after)):
+        if after != before:
+            tb.scoreboard.error(f"error {error} counted {after - before} times under the hold")
+    log.final(reads)
+    tb.final_check()
+
+
+async def cpl_hold(dut, seed, stop_writes):
+    tb, errors_before, log = await held_start(dut, seed, 600_000)
     tb.axi.read_if.r_channel.pause = True
 
     head_reads = [EP_BAR32 + 0x1000 * n for n in range(HEAD_READS)]
@@ -227,32 +251,11 @@ async def cpl_hold(dut, seed, stop_writes):
         assert last_read not in log.done, "the read behind the held B returned before its B"
         tb.hold_b(False)
     await tb.wait_for(lambda: last_read in log.done, 30_000, "the read behind the held B")
-    for address in reads:
-        log.check(address)
-    for task in tasks:
-        await task
-    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
-    tb.scoreboard.check_inbound_writes()
-    tb.check_exactly_one_outcome()
-    await tb.quiesce()
-
-    # The hold raises no error, the completion timeout included
-    errors_after = await tb.error_counts()
-    for error, (before, after) in enumerate(zip(errors_before, errors_after)):
-        if after != before:
-            tb.scoreboard.error(f"error {error} counted {after - before} times under the hold")
-    log.final(reads)
-    tb.final_check()
+    await held_finish(tb, log, reads, tasks, errors_before)
 
 
 async def cpl_later_held(dut, seed):
-    tb = TlTb(dut, seed=seed, budget=400_000, slave_backpressure=False)
-    await tb.reset()
-    await tb.bring_up()
-    tb.fill_endpoint(seed & 0xFF)
-    await tb.write_reg(tl.REG_CPL_TIMEOUT, 0)
-    errors_before = await tb.error_counts()
-    log = HeldReads(tb)
+    tb, errors_before, log = await held_start(dut, seed, 400_000)
 
     # The memory model queues two B responses and then takes no more writes,
     # which would stop the later writes at the posted queue. Its B queue is
@@ -320,21 +323,7 @@ async def cpl_later_held(dut, seed):
 
     tb.hold_b(False)
     await tb.wait_for(lambda: behind_read in log.done, 30_000, "the read behind the held B")
-    for address in reads:
-        log.check(address)
-    for task in tasks:
-        await task
-    await tb.wait_for(tb.inbound_done, 50_000, "inbound writes on AXI")
-    tb.scoreboard.check_inbound_writes()
-    tb.check_exactly_one_outcome()
-    await tb.quiesce()
-
-    errors_after = await tb.error_counts()
-    for error, (before, after) in enumerate(zip(errors_before, errors_after)):
-        if after != before:
-            tb.scoreboard.error(f"error {error} counted {after - before} times under the hold")
-    log.final(reads)
-    tb.final_check()
+    await held_finish(tb, log, reads, tasks, errors_before)
 
 
 @cocotb.test()
