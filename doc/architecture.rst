@@ -88,6 +88,45 @@ Signal group              From                  To                  Content
 
 The completion ring is placed in the receive buffers beside the other receive storage. The outbound tracker owns its space accounting: it reserves space when it admits a read, reads completion data from the ring and moves the release pointer as the ring's oldest end is consumed.
 
+2.4 Second virtual channel
+--------------------------
+
+VC1 adds a second set of credits, queues, rings and ordering state beside VC0, and the data link stays one. A signal group that is per VC is an array indexed by ``vc_e`` (``[VCS-1:0]``, VC0 at index 0), and a flow control group is indexed ``[vc][type]``. The VC control fields reach every unit in ``cfg.vc`` (``vc_cfg_t``), and ``frp_tc_mapped`` and ``frp_tc_vc`` of the package apply the TC/VC map. A request struct that carries ``vc`` (``tx_req_t``) is taken when its valid is high and the sink's ready of that VC is high, so a full queue of one VC never holds the other VC's queue at the sink. The following table lists the groups that are new or that change with VC1.
+
+========================  ====================  ==================  =============================================================================================
+Signal group              From                  To                  Content
+========================  ====================  ==================  =============================================================================================
+``rx_fc``                 dl_rx                 link_ctrl           ``dl_fc_t [VCS][FC_TYPES]``, the last flow control DLLP of each VC and type in a beat
+``rx_fc_slots``           dl_rx                 link_ctrl, tx_queue Every flow control DLLP of VC0 and VC1 in a beat, with its ``vc``
+``vc_discard``            dl_rx                 regs                Count of flow control DLLPs of a beat discarded for VC 2 to 7 or a disabled VC1
+``initfc_req``            link_ctrl             dl_tx               Adds ``initfc_vc``, the VC of the requested set (VC0 in DL_Init, VC1 in DL_Active)
+``partner_fc``            link_ctrl             tx_queue            ``partner_fc_valid [VCS]`` and ``partner_fc [VCS][FC_TYPES]``; VC1 is valid from the end of
+                                                                    its FC_INIT2 until it is torn down or disabled
+``tx_mps``                link_ctrl             ob_tracker,         ``tx_mps_t [VCS]``, the payload limits of each VC
+                                                ib_bridge
+``vc1_state``             link_ctrl             regs, ob_tracker,   ``vc_state_e``; ``VC_READY`` is the negotiated state, in which VC1 TLPs may be sent
+                                                tx_queue
+``vc1_idle``              tx_queue, dl_tx,      link_ctrl, regs     Per unit: nothing of VC1 queued, unacknowledged, outstanding or held; ANDed at the top
+                          rx_buf, ob_tracker,
+                          ib_bridge
+``updfc_req``             rx_buf                dl_tx               ``updfc_req``, ``updfc_credit`` and ``updfc_sent``, each ``[VCS][FC_TYPES]``
+``tx_tlp``                tx_queue              dl_tx               Adds ``tx_tlp_vc``, the VC of the TLP, valid with every beat
+``ackd_seq``              replay                dl_tx               ACKD_SEQ, for the VC1 unacknowledged check
+``rx_chk``                tlp_check             rx_buf              Adds ``sop_vc`` and ``eop_vc`` per slot
+``pq``, ``pqd``, ``npq``  rx_buf                ib_bridge           One group per VC, ``[VCS]`` on valid, ready and the entry
+``cq``                    rx_buf                ob_tracker          Shared by both VCs; ``rx_cpl_t.vc`` names the ring and the VC the completion arrived on,
+                                                                    and its stamp counts the posted TLPs of that VC
+``ring_rd``               ob_tracker            rx_buf              Adds ``ring_rd_vc``, the ring read; one read a cycle over both rings
+``ring_release``          ob_tracker            rx_buf              ``[VCS]``, oldest granule still needed in each ring
+``tag_open``              ob_tracker            rx_buf              Adds ``vc``, the ring in which the read reserved its space
+``resv_return``           rx_buf                ob_tracker          ``[VCS]``, reservation returned to each ring
+``ob_p``, ``ob_np``       ob_tracker            tx_queue            ``tx_req_t.vc`` selects the VC queue, ``ob_p_ready`` and ``ob_np_ready`` are ``[VCS]``
+``ib_cpl``                ib_bridge             tx_queue            ``tx_req_t.vc`` is the request's VC, ``ib_cpl_ready`` is ``[VCS]``
+``p_retired``             ib_bridge             ob_tracker          ``[VCS]``, posted TLPs of each VC retired in arrival order
+========================  ====================  ==================  =============================================================================================
+
+The AXI slave intakes stay single and in order, so a request whose VC queue is full holds its AXI channel for both VCs. Below the intakes nothing of one VC waits for the other. The payload streams ``ob_pd`` and ``ib_cd`` follow their headers and need no VC of their own.
+
 3 Rates
 =======
 

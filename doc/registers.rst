@@ -52,7 +52,7 @@ The following table lists every register. Offsets not listed are unmapped.
 Offset         Name                    Reset        Function
 =============  ======================  ===========  =====================================
 0x000          ``ID``                  0x00465250   Block identification
-0x004          ``VERSION``             0x00010000   Register map version
+0x004          ``VERSION``             0x00010001   Register map version
 0x010          ``CTRL``                0x0000221F   Modes, containment release, retrain
 0x014          ``ROOT_ID``             0x00000000   Completer ID of this port
 0x018          ``LINK_STATUS``         0x00000000   Data link and containment state
@@ -84,6 +84,13 @@ Offset         Name                    Reset        Function
 0x084          ``MSI_LIMIT_HI``        0x00000000
 0x088          ``DISCARD_COUNT``       0x00000000   TLPs discarded with the link or by
                                                     containment
+0x090          ``VC_CTRL``             0x00000100   VC1 enable, TC/VC maps
+0x094          ``VC_ARB``              0x00000000   VC arbitration weights
+0x098          ``VC1_SHARE``           0x00400020   Tracker entries and R beats kept for
+                                                    VC1
+0x09C          ``VC_STATUS``           0x00000000   VC1 negotiation state
+0x0A0          ``VC_DISCARD``          0x00000000   Flow control DLLPs discarded for a VC
+                                                    that is not in use
 0x100          ``ERR_STATUS``          0x00000000   Error status, one bit per error
 0x104          ``ERR_MASK``            0x00000000   Error mask
 0x108          ``ERR_SEVERITY``        0x00040760   Severity of uncorrectable errors
@@ -92,7 +99,7 @@ Offset         Name                    Reset        Function
 0x114          ``PME_STATUS``          0x00000000   PME status
 0x118          ``INTX_STATUS``         0x00000000   INTx levels
 0x120 + 4*k    ``HDR_LOG_DW<k>``       0x00000000   Logged header DW k (k = 0 to 3)
-0x180 + 4*e    ``ERR_COUNT<e>``        0x00000000   Counter of error e (e = 0 to 22)
+0x180 + 4*e    ``ERR_COUNT<e>``        0x00000000   Counter of error e (e = 0 to 24)
 0x200 + 32*n   ``FW<n>_BASE_LO``       see 7        Firewall window n base (n = 0 to 15)
 0x204 + 32*n   ``FW<n>_BASE_HI``       see 7
 0x208 + 32*n   ``FW<n>_LIMIT_LO``      see 7        Firewall window n limit
@@ -119,13 +126,13 @@ Bits     Field   Type    Reset        Meaning
 3.2 VERSION (0x004)
 -------------------
 
-The version register identifies this register map, version 1.0.
+The version register identifies this register map, version 1.1.
 
 =======  ======  ======  ======  ================================
 Bits     Field   Type    Reset   Meaning
 =======  ======  ======  ======  ================================
 31:16    major   RO      0x0001  Incremented on an incompatible change
-15:0     minor   RO      0x0000  Incremented on a compatible addition
+15:0     minor   RO      0x0001  Incremented on a compatible addition
 =======  ======  ======  ======  ================================
 
 3.3 CTRL (0x010)
@@ -395,6 +402,11 @@ e     Name                Class          Severity    Event
 20    MSG_NONFATAL        message        --          ERR_NONFATAL message received
 21    MSG_FATAL           message        --          ERR_FATAL message received
 22    NULLIFIED           counted        --          Nullified TLP received
+23    VC_UNMAPPED         uncorrectable  non-fatal   AXI slave memory request whose TC is
+                                                     unmapped or maps to VC1 before VC1 is
+                                                     negotiated
+24    VC_DISABLE          uncorrectable  fatal       ``VC_CTRL.vc1_en`` cleared while VC1 is
+                                                     not idle
 ====  ==================  =============  ==========  =============================================
 
 The output levels are formed from the status and mask registers as follows.
@@ -417,11 +429,11 @@ gives their fields.
 =========  =================  ======  ============  ===============================================
 Register   Bits               Type    Reset         Meaning
 =========  =================  ======  ============  ===============================================
-STATUS     22:0               W1C     0             The error has occurred since the bit was cleared
-MASK       22:0               RW      0             The error sets status and counts but neither
+STATUS     24:0               W1C     0             The error has occurred since the bit was cleared
+MASK       24:0               RW      0             The error sets status and counts but neither
                                                     signals nor starts containment
-SEVERITY   5, 6, 8 to 15,     RW      0x00040760    1 = fatal, 0 = non-fatal
-           17, 18
+SEVERITY   5, 6, 8 to 15,     RW      0x01040760    1 = fatal, 0 = non-fatal
+           17, 18, 23, 24
 SEVERITY   other bits         RO      0             Class has no severity
 =========  =================  ======  ============  ===============================================
 
@@ -536,3 +548,110 @@ Bits     Field       Type    Meaning
 A write that misses is dropped and reported as UR with its header logged.
 A read that misses is answered with a UR completion and reported the same
 way. Offsets +0x14 to +0x1C of each window are unmapped.
+
+8. Virtual Channels
+===================
+
+The block has two virtual channels. VC0 is always in use. VC1 is in use
+while ``VC_CTRL.vc1_en`` is set, and it then negotiates its own credits
+with the partner once VC0 is in DL_Active (interface specification, section
+12). Each TLP carries a traffic class (TC), and the two maps of ``VC_CTRL``
+assign it to a VC. TC t belongs to VC1 when ``vc1_en`` is set and bit t of
+``tc_map_vc1`` is set, else to VC0 when bit t of ``tc_map_vc0`` is set, and
+is unmapped otherwise. TC0 always belongs to VC0. At reset both maps hold
+TC0 only, so the block behaves as a single-channel port until software
+changes them.
+
+8.1 VC_CTRL (0x090)
+-------------------
+
+The VC control register holds the VC1 enable and the two TC/VC maps.
+
+=======  ===========  ======  ======  ==============================================
+Bits     Field        Type    Reset   Meaning
+=======  ===========  ======  ======  ==============================================
+0        vc1_en       RW      0       VC1 is in use
+8        tc_map_vc0   RO      1       TC0 belongs to VC0
+15:9     tc_map_vc0   RW      0       TC1 to TC7 that belong to VC0
+16       tc_map_vc1   RO      0       TC0 never belongs to VC1
+23:17    tc_map_vc1   RW      0       TC1 to TC7 that belong to VC1
+=======  ===========  ======  ======  ==============================================
+
+The maps can change only while VC1 is disabled. A write that is accepted
+while ``vc1_en`` is set and would change either map completes with
+``pslverr`` high and changes no field, ``vc1_en`` included. Software
+therefore writes the maps and then sets ``vc1_en``, or does both in one
+write. A map written while VC1 is disabled applies to every TLP accepted
+after the write.
+
+Clearing ``vc1_en`` while VC1 is idle takes VC1 out of use at once. VC1 is
+idle when no VC1 TLP is queued for transmission or unacknowledged, no VC1
+request is outstanding in the tracker, and nothing received on VC1 is held
+in the receive buffers or the inbound bridge. Its credit state is cleared,
+``VC_STATUS`` returns to zero and its TCs become unmapped. Clearing
+``vc1_en`` while VC1 is not idle is the VC_DISABLE error, which is fatal by
+default and starts containment. The bit stays clear after the restart.
+
+8.2 VC_ARB (0x094)
+------------------
+
+The arbitration register gives the weight of each VC in the transmit
+arbiter and in the inbound bridge's AXI issue, as TLPs per round minus one.
+
+=======  =============  ======  ======  ==============================================
+Bits     Field          Type    Reset   Meaning
+=======  =============  ======  ======  ==============================================
+5:0      vc0_weight     RW      0       VC0 takes ``vc0_weight`` + 1 TLPs per round
+21:16    vc1_weight     RW      0       VC1 takes ``vc1_weight`` + 1 TLPs per round
+=======  =============  ======  ======  ==============================================
+
+A weight change takes effect at the next round.
+
+8.3 VC1_SHARE (0x098)
+---------------------
+
+The share register gives the tracker entries and the owed R beats that are
+kept for VC1 while ``vc1_en`` is set. VC0 requests are then admitted only
+within the rest, and VC1 requests within the whole (interface
+specification, section 12.6). With VC1 disabled the shares have no effect.
+
+=======  =============  ======  ======  ==============================================
+Bits     Field          Type    Reset   Meaning
+=======  =============  ======  ======  ==============================================
+8:0      entries        RW      32      Tracker entries kept for VC1, 0 to 256
+24:16    beats          RW      64      Owed R beats kept for VC1, 0 to 448
+=======  =============  ======  ======  ==============================================
+
+A value above 256 acts as 256 and a value above 448 as 448. A change
+applies to the next request admitted.
+
+8.4 VC_STATUS (0x09C)
+---------------------
+
+The VC status register gives the state of VC1 flow control.
+
+=======  =============  ======  ======  ==============================================
+Bits     Field          Type    Reset   Meaning
+=======  =============  ======  ======  ==============================================
+0        vc1_ready      RO      0       VC1 has completed FC_INIT2 and may transmit
+1        vc1_pending    RO      0       Negotiation Pending: ``vc1_en`` is set and
+                                        VC1 has not completed FC_INIT2
+3:2      vc1_state      RO      0       0 not in use, 1 FC_INIT1, 2 FC_INIT2,
+                                        3 negotiated
+4        vc1_idle       RO      1       VC1 is idle (section 8.1)
+=======  =============  ======  ======  ==============================================
+
+8.5 VC_DISCARD (0x0A0)
+----------------------
+
+The VC discard counter counts received flow control DLLPs (InitFC1, InitFC2
+and UpdateFC) with a good CRC whose VC ID is 2 to 7, or is 1 while
+``vc1_en`` is clear. Such a DLLP is discarded without any other effect and
+raises no error. Several discards in one receive beat all count, and the
+counter saturates at 0xFFFF.
+
+=======  ======  ======  ======  ==============================================
+Bits     Field   Type    Reset   Meaning
+=======  ======  ======  ======  ==============================================
+15:0     count   RC      0       Flow control DLLPs discarded
+=======  ======  ======  ======  ==============================================

@@ -47,6 +47,41 @@ package frp_pkg;
   localparam int unsigned STAMP_W = 12;
 
   // ===========================================================================
+  // Virtual channels and traffic classes
+  // ===========================================================================
+
+  localparam int unsigned VCS = 2;
+  localparam int unsigned TCS = 8;
+  localparam int unsigned VC_WEIGHT_W = 6;
+  localparam int unsigned SHARE_W = 9;
+
+  typedef enum logic {
+    VC0 = 1'b0,
+    VC1 = 1'b1
+  } vc_e;
+
+  typedef logic [2:0] tc_t;
+  typedef logic [TCS-1:0] tc_map_t;
+
+  // VC1 receive sizes
+  localparam int unsigned PQ1_HDRS = 32;
+  localparam int unsigned PQ1_BYTES = 8192;
+  localparam int unsigned NPQ1_HDRS = 32;
+  localparam int unsigned CPL_RING1_BYTES = 8192;
+
+  // Reset shares of tracker entries and owed R beats kept for VC1
+  localparam int unsigned VC1_SHARE_ENTRIES = 32;
+  localparam int unsigned VC1_SHARE_BEATS = 64;
+
+  // Flow control state of VC1, beside the DLCMSM of VC0
+  typedef enum logic [1:0] {
+    VC_OFF   = 2'd0,
+    VC_INIT1 = 2'd1,
+    VC_INIT2 = 2'd2,
+    VC_READY = 2'd3
+  } vc_state_e;
+
+  // ===========================================================================
   // Advertised credits
   // ===========================================================================
 
@@ -56,6 +91,10 @@ package frp_pkg;
   localparam int unsigned ADV_PD = 1024;
   localparam int unsigned ADV_NPH = 64;
   localparam int unsigned ADV_NPD = 64;
+  localparam int unsigned ADV1_PH = 32;
+  localparam int unsigned ADV1_PD = 512;
+  localparam int unsigned ADV1_NPH = 32;
+  localparam int unsigned ADV1_NPD = 32;
 
   // ===========================================================================
   // Bus widths
@@ -315,12 +354,16 @@ package frp_pkg;
   } rx_queue_e;
 
   // Receive TLP stream out of the checker, one cycle behind its input
+  // sop_vc and eop_vc give the VC that the TC/VC map assigns; a TLP whose
+  // TC is unmapped is dropped (eop_drop) and its VC is VC0.
   typedef struct packed {
     rx_tlp_beat_t             beat;
     logic [RX_SLOTS-1:0][1:0] sop_queue;
     logic [RX_SLOTS-1:0][1:0] eop_queue;
     logic [RX_SLOTS-1:0]      eop_drop;
     logic [RX_SLOTS-1:0]      eop_ur;
+    vc_e  [RX_SLOTS-1:0]      sop_vc;
+    vc_e  [RX_SLOTS-1:0]      eop_vc;
   } rx_chk_beat_t;
 
   // Posted and non-posted queue entry towards the inbound bridge
@@ -330,9 +373,12 @@ package frp_pkg;
     logic [STAMP_W-1:0] stamp;
   } rx_req_t;
 
-  // Completion header queue entry towards the tracker
+  // Completion header queue entry towards the tracker. The queue is shared by
+  // both VCs. granule is in the ring of the VC the completion arrived on, and
+  // stamp counts the posted TLPs of that VC.
   typedef struct packed {
     tlp_hdr_t              hdr;
+    vc_e                   vc;
     logic [RING_PTR_W-2:0] granule;
     logic [STAMP_W-1:0]    stamp;
   } rx_cpl_t;
@@ -347,6 +393,7 @@ package frp_pkg;
 
   typedef struct packed {
     logic                  valid;
+    vc_e                   vc;
     logic [TAG_IDX_W-1:0]  index;
     logic [1:0]            gen;
     logic [CPL_DWS_W-1:0]  dws;
@@ -358,7 +405,8 @@ package frp_pkg;
     logic [TAG_CLOSES-1:0][TAG_IDX_W-1:0] index;
   } tag_close_t;
 
-  // Partner flow control DLLP, one per type per beat (the last one wins)
+  // Partner flow control DLLP, one per VC and type per beat (the last one
+  // wins), indexed [vc][type]
   typedef struct packed {
     logic                 valid;
     logic [1:0]           kind;
@@ -366,9 +414,11 @@ package frp_pkg;
     logic [FC_DATA_W-1:0] data;
   } dl_fc_t;
 
-  // Partner flow control DLLP in one end slot of a beat
+  // Partner flow control DLLP of VC0 or VC1 in one end slot of a beat. DLLPs
+  // of VC 2 to 7, and of VC1 while it is disabled, never appear here.
   typedef struct packed {
     logic                 valid;
+    vc_e                  vc;
     logic [1:0]           kind;
     logic [1:0]           fc_type;
     logic [FC_HDR_W-1:0]  hdr;
@@ -399,8 +449,10 @@ package frp_pkg;
   // Outbound request or completion header into the transmit queues. A
   // non-posted request with data (I/O or configuration write) carries its one
   // DW in np_data; posted and completion data follow on a payload stream.
+  // vc selects the VC's queue, and the sink's ready for that VC takes it.
   typedef struct packed {
     tlp_hdr_t             hdr;
+    vc_e                  vc;
     logic [DW_W-1:0]      np_data;
     logic [TAG_IDX_W-1:0] index;
   } tx_req_t;
@@ -438,10 +490,12 @@ package frp_pkg;
     ERR_MSG_COR      = 5'd19,
     ERR_MSG_NONFATAL = 5'd20,
     ERR_MSG_FATAL    = 5'd21,
-    ERR_NULLIFIED    = 5'd22
+    ERR_NULLIFIED    = 5'd22,
+    ERR_VC_UNMAPPED  = 5'd23,
+    ERR_VC_DISABLE   = 5'd24
   } err_e;
 
-  localparam int unsigned ERRS = 23;
+  localparam int unsigned ERRS = 25;
 
   typedef logic [ERRS-1:0] err_vec_t;
 
@@ -475,6 +529,16 @@ package frp_pkg;
     mps_e posted;
     mps_e cpl;
   } tx_mps_t;
+
+  // VC control. tc_map[0][0] is always set and tc_map[1][0] always clear.
+  // A weight is held as the number of TLPs per round minus one.
+  typedef struct packed {
+    logic                              vc1_en;
+    tc_map_t [VCS-1:0]                 tc_map;
+    logic    [VCS-1:0][VC_WEIGHT_W-1:0] weight;
+    logic    [SHARE_W-1:0]             vc1_entries;
+    logic    [SHARE_W-1:0]             vc1_beats;
+  } vc_cfg_t;
 
   typedef struct packed {
     logic                   enable;
@@ -517,6 +581,8 @@ package frp_pkg;
     logic [AXI_ADDR_W-1:0]       msi_base;
     logic [AXI_ADDR_W-1:0]       msi_limit;
     fw_window_t [FW_WINDOWS-1:0] fw;
+    // virtual channels
+    vc_cfg_t                     vc;
   } frp_cfg_t;
 
   // Containment towards the units
@@ -540,6 +606,16 @@ package frp_pkg;
 
   function automatic hdr_dw0_t frp_hdr_dw0(input tlp_hdr_t hdr);
     return hdr_dw0_t'(frp_bswap(hdr[0]));
+  endfunction
+
+  // TC/VC map: VC1 when VC1 is enabled and its map has the TC, else VC0 when
+  // the VC0 map has it, else unmapped
+  function automatic logic frp_tc_mapped(input vc_cfg_t vc, input tc_t tc);
+    return (vc.vc1_en && vc.tc_map[VC1][tc]) || vc.tc_map[VC0][tc];
+  endfunction
+
+  function automatic vc_e frp_tc_vc(input vc_cfg_t vc, input tc_t tc);
+    return (vc.vc1_en && vc.tc_map[VC1][tc]) ? VC1 : VC0;
   endfunction
 
   function automatic logic frp_fmt_has_data(input logic [2:0] fmt);

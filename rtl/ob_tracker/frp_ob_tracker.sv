@@ -296,6 +296,7 @@ module frp_ob_tracker
 
   always_ff @(posedge clk_i) begin
     open_q.valid    <= 1'b0;
+    open_q.vc       <= VC0;
     open_q.index    <= tag_index;
     open_q.gen      <= cfg_q.tag10_en ? tag_gen : 2'b00;
     open_q.dws      <= (alloc_info.kind == KIND_DW_WR) ? '0 : CPL_DWS_W'(alloc_info.dw_count);

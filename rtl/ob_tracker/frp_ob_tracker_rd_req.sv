@@ -437,6 +437,7 @@ module frp_ob_tracker_rd_req
   tx_req_t       np_in;
 
   assign np_in.hdr     = hdr;
+  assign np_in.vc      = VC0;
   assign np_in.np_data = '0;
   assign np_in.index   = tag_index_i;
 

@@ -163,9 +163,11 @@ module frp_ob_tracker_wr_hdr
   end
 
   assign p_in.hdr      = p_hdr;
+  assign p_in.vc       = VC0;
   assign p_in.np_data  = '0;
   assign p_in.index    = '0;
   assign np_in.hdr     = np_hdr;
+  assign np_in.vc      = VC0;
   assign np_in.np_data = np_data;
   assign np_in.index   = tag_index_i;
 

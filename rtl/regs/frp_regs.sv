@@ -188,6 +188,12 @@ module frp_regs
       cfg.fw[n].base     = '0;
       cfg.fw[n].limit    = (n == 0) ? '1 : '0;
     end
+    cfg.vc.vc1_en      = 1'b0;
+    cfg.vc.tc_map[VC0] = 8'h01;
+    cfg.vc.tc_map[VC1] = 8'h00;
+    cfg.vc.weight      = '0;
+    cfg.vc.vc1_entries = SHARE_W'(VC1_SHARE_ENTRIES);
+    cfg.vc.vc1_beats   = SHARE_W'(VC1_SHARE_BEATS);
     return cfg;
   endfunction
 

@@ -297,6 +297,7 @@ module frp_rx_buf_commit
             RXQ_CPL: begin
               cq_entry[place] = '{
                   hdr: tlp.hdr,
+                  vc: VC0,
                   granule: tlp.base[C_PTR_W-2:0],
                   stamp: stamp[slot]
               };

@@ -367,6 +367,8 @@ module frp_tlp_check
   assign rx_chk_o.beat.eop_ok  = out_eop_ok_q;
   assign rx_chk_o.beat.eop_hdr = out_eop_hdr_q;
   assign rx_chk_o.sop_queue    = out_sop_queue_q;
+  assign rx_chk_o.sop_vc       = '{default: VC0};
+  assign rx_chk_o.eop_vc       = '{default: VC0};
   assign rx_chk_o.eop_queue    = out_eop_queue_q;
   assign rx_chk_o.eop_drop     = out_drop_q;
   assign rx_chk_o.eop_ur       = out_ur_q;
