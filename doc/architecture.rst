@@ -104,8 +104,9 @@ Signal group              From                  To                  Content
                                                                     its FC_INIT2 until it is torn down or disabled
 ``tx_mps``                link_ctrl             ob_tracker,         ``tx_mps_t [VCS]``, the payload limits of each VC
                                                 ib_bridge
-``vc1_state``             link_ctrl             regs, ob_tracker,   ``vc_state_e``; ``VC_READY`` is the negotiated state, in which VC1 TLPs may be sent
-                                                tx_queue
+``vc1_state``             link_ctrl             regs, ob_tracker,   ``vc_state_e``; ``VC_READY`` is the negotiated state, in which VC1 TLPs may be sent and
+                                                tx_queue, rx_buf    UpdateFCs of VC1 are requested
+``vc1_tlp_seen``          tlp_check             link_ctrl           A TLP that the data link accepted and whose TC maps to VC1, for FI2 of VC1
 ``vc1_idle``              tx_queue, dl_tx,      link_ctrl, regs     Per unit: nothing of VC1 queued, unacknowledged, outstanding or held; ANDed at the top
                           rx_buf, ob_tracker,
                           ib_bridge

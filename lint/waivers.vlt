@@ -15,6 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/frp_pkg.sv"
 // units read them unchanged
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: 'ADV_*'"
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: '*Q_HDRS'"
+lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: '*Q1_HDRS'"
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: '*_BYTES'"
 lint_off -rule VARHIDDEN -file "*rtl/*" -match "*upper scope: 'RING_GRANULES'"
 

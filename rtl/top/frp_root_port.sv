@@ -11,7 +11,11 @@ module frp_root_port
     parameter int unsigned PQ_BYTES       = frp_pkg::PQ_BYTES,
     parameter int unsigned NPQ_HDRS       = frp_pkg::NPQ_HDRS,
     parameter int unsigned CPLQ_HDRS      = frp_pkg::CPLQ_HDRS,
-    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES
+    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES,
+    parameter int unsigned PQ1_HDRS        = frp_pkg::PQ1_HDRS,
+    parameter int unsigned PQ1_BYTES       = frp_pkg::PQ1_BYTES,
+    parameter int unsigned NPQ1_HDRS       = frp_pkg::NPQ1_HDRS,
+    parameter int unsigned CPL_RING1_BYTES = frp_pkg::CPL_RING1_BYTES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -59,6 +63,7 @@ module frp_root_port
     output logic                  m_axi_awlock,
     output logic [           3:0] m_axi_awcache,
     output logic [           2:0] m_axi_awprot,
+    output logic [           2:0] m_axi_awuser,
     output logic                  m_axi_awvalid,
     input  logic                  m_axi_awready,
     output logic [AXI_DATA_W-1:0] m_axi_wdata,
@@ -78,6 +83,7 @@ module frp_root_port
     output logic                  m_axi_arlock,
     output logic [           3:0] m_axi_arcache,
     output logic [           2:0] m_axi_arprot,
+    output logic [           2:0] m_axi_aruser,
     output logic                  m_axi_arvalid,
     input  logic                  m_axi_arready,
     input  logic [  AXI_ID_W-1:0] m_axi_rid,
@@ -98,6 +104,7 @@ module frp_root_port
     input  logic                  s_axi_awlock,
     input  logic [           3:0] s_axi_awcache,
     input  logic [           2:0] s_axi_awprot,
+    input  logic [           2:0] s_axi_awuser,
     input  logic                  s_axi_awvalid,
     output logic                  s_axi_awready,
     input  logic [AXI_DATA_W-1:0] s_axi_wdata,
@@ -117,6 +124,7 @@ module frp_root_port
     input  logic                  s_axi_arlock,
     input  logic [           3:0] s_axi_arcache,
     input  logic [           2:0] s_axi_arprot,
+    input  logic [           2:0] s_axi_aruser,
     input  logic                  s_axi_arvalid,
     output logic                  s_axi_arready,
     output logic [  AXI_ID_W-1:0] s_axi_rid,
@@ -309,6 +317,10 @@ module frp_root_port
   assign tx_stored = store_valid && store_ready && store_beat.eop;
 
   assign dl_up_o = dl_up;
+
+  // TC of inbound requests on the AXI master
+  assign m_axi_awuser = '0;
+  assign m_axi_aruser = '0;
 
   // ===========================================================================
   // Link control
