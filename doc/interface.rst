@@ -5,7 +5,7 @@ frp_root_port Interface Specification
 1 Overview
 ==========
 
-``frp_root_port`` is a PCI Express root port for one x8 link at 32 GT/s. It contains the transaction layer and the data link layer of virtual channel 0 and ends below at a framed-packet interface to a separate logical physical layer (LPHY). Above, it has a 1024-bit AXI4 master for inbound traffic, a 1024-bit AXI4 slave for outbound traffic, an APB4 register port and level outputs. This document gives everything that can be seen at those ports. The architecture specification describes how the block is built.
+``frp_root_port`` is a PCI Express root port for one x8 link at 32 GT/s. It contains the data link layer and the transaction layer of two virtual channels, VC0 and VC1 (section 12), and ends below at a framed-packet interface to a separate logical physical layer (LPHY). Above, it has a 1024-bit AXI4 master for inbound traffic, a 1024-bit AXI4 slave for outbound traffic, an APB4 register port and level outputs. This document gives everything that can be seen at those ports. The architecture specification describes how the block is built.
 
 The whole block runs on ``clk_i`` at 360 MHz. ``rst_ni`` is an active-low asynchronous reset that is synchronized inside the block, so its release takes effect two clock edges after ``rst_ni`` rises.
 
@@ -88,12 +88,12 @@ Port                        Dir    Width  Meaning
 2.5 AXI4 master
 ---------------
 
-The AXI4 master carries inbound memory writes, MSI writes and memory reads into the fabric. It has 64-bit addresses, 1024-bit data and 8-bit IDs, and its signals are the AXI4 set ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*`` and ``m_axi_r*`` with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp`` and ``rlast``. There are no QoS, region or user signals.
+The AXI4 master carries inbound memory writes, MSI writes and memory reads into the fabric. It has 64-bit addresses, 1024-bit data and 8-bit IDs, and its signals are the AXI4 set ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*`` and ``m_axi_r*`` with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp`` and ``rlast``, and the 3-bit user signals ``awuser`` and ``aruser``, which carry the traffic class (TC) of the request. There are no QoS or region signals. VC0 traffic uses ID 0 and VC1 traffic ID 1 on both address channels (section 12.4).
 
 2.6 AXI4 slave
 --------------
 
-The AXI4 slave takes outbound memory, I/O and configuration accesses. It has the same widths and the same signal set with the prefix ``s_axi_``.
+The AXI4 slave takes outbound memory, I/O and configuration accesses. It has the same widths and the same signal set with the prefix ``s_axi_``. ``s_axi_awuser`` and ``s_axi_aruser`` give the TC of a memory request and are ignored for I/O and configuration requests (section 12.4).
 
 2.7 APB4
 --------
@@ -103,17 +103,21 @@ The APB4 port has a 12-bit byte address and 32-bit data: ``apb_psel``, ``apb_pen
 2.8 Parameters
 --------------
 
-``frp_root_port`` has five parameters, the sizes of the receive buffers. The defaults are the sizes that the requirements give, and the block is specified and signed off at them. Other values are meant for a reduced build, such as the one laid out for the receive buffers, and change the credits advertised in InitFC as the Receive Buffers document gives (section 4.1). A value that cannot work stops elaboration with a message. The following table gives the parameters.
+``frp_root_port`` has nine parameters, the sizes of the receive buffers of the two VCs. The defaults are the sizes that the requirements give, and the block is specified and signed off at them. Other values are meant for a reduced build, such as the one laid out for the receive buffers, and change the credits advertised in InitFC as the Receive Buffers document gives (section 4.1). A value that cannot work stops elaboration with a message. The following table gives the parameters.
 
-==================  =======  ====================================================
-Parameter           Default  Size
-==================  =======  ====================================================
-``PQ_HDRS``         64       Posted header queue, entries (advertised PH)
-``PQ_BYTES``        16,384   Posted payload ring, bytes (advertised PD x 16)
-``NPQ_HDRS``        64       Non-posted header queue, entries (advertised NPH, NPD)
-``CPLQ_HDRS``       512      Completion header queue, entries
-``CPL_RING_BYTES``  32,768   Completion data ring, bytes
-==================  =======  ====================================================
+=====================  =======  ======================================================
+Parameter              Default  Size
+=====================  =======  ======================================================
+``PQ_HDRS``            64       Posted header queue, entries (advertised PH)
+``PQ_BYTES``           16,384   Posted payload ring, bytes (advertised PD x 16)
+``NPQ_HDRS``           64       Non-posted header queue, entries (advertised NPH, NPD)
+``CPLQ_HDRS``          512      Completion header queue, entries, shared by both VCs
+``CPL_RING_BYTES``     32,768   Completion data ring, bytes
+``PQ1_HDRS``           32       VC1 posted header queue, entries (advertised PH)
+``PQ1_BYTES``          8,192    VC1 posted payload ring, bytes (advertised PD x 16)
+``NPQ1_HDRS``          32       VC1 non-posted header queue, entries (NPH, NPD)
+``CPL_RING1_BYTES``    8,192    VC1 completion data ring, bytes
+=====================  =======  ======================================================
 
 3 LPHY Interface
 ================
@@ -132,7 +136,7 @@ A TLP on the LPHY interface is a sequence DW, the TLP header and data, and an LC
 
 A DLLP is two DWs. The first holds the four DLLP bytes, type in byte 0. The second holds the 16-bit DLLP CRC in bytes 0 and 1 and zero in bytes 2 and 3. The CRC is computed over the four DLLP bytes with the reflected polynomial 0xD008 from the seed 0xFFFF and sent inverted, least significant byte first.
 
-The following table gives the DLLP type codes that the block sends or acts on. The low three bits of a flow control type hold the VC number, which is always 0 here.
+The following table gives the DLLP type codes that the block sends or acts on. The low three bits of a flow control type hold the VC ID, 0 or 1 here. The codes below are those of VC0, and VC1 adds 1 to each flow control code. Flow control DLLPs of VC 2 to 7 are discarded and counted (section 12.2).
 
 ===================  ==============  ============================================
 DLLP                 Code            Use
@@ -215,7 +219,7 @@ DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, ma
 4.2 Flow Control
 ----------------
 
-The block advertises 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high, within the bound that the Register Map (section 4) gives, which is never below two cycles because both types share one DLLP per beat. It never sends an UpdateFC for completions.
+The block advertises on VC0 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data, and on VC1 the credits of section 12.5. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high, within the bound that the Register Map (section 4) gives, which is never below two cycles because both types share one DLLP per beat. It never sends an UpdateFC for completions.
 
 The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
 
@@ -307,7 +311,7 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room. Otherwise it is decoded once the write taking W beats has ended, which is after that write's last W beat is accepted, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, TC is 0 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room. Otherwise it is decoded once the write taking W beats has ended, which is after that write's last W beat is accepted, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, the TC is that of section 12.4 and the attributes are zero.
 
 5.3 Responses
 -------------
@@ -380,12 +384,12 @@ A completion with status SC that is not discarded breaks the completion rules wh
 6.1 Writes
 ----------
 
-Posted memory writes from the link go to the AXI master in arrival order on write ID 0, with AxCACHE 0b0010 so that a B response means the data has landed, as INCR bursts of 128-byte beats split at 4 KiB boundaries, with strobes from the byte enables. Up to 128 writes are outstanding. The fabric must keep writes with one ID in order to memory. A write whose address lies in the MSI window [MSI_BASE, MSI_LIMIT] is an MSI and is issued only after every earlier posted write has its B response.
+Posted memory writes from the link go to the AXI master in arrival order on the write ID of their VC (0 for VC0, 1 for VC1), with AxCACHE 0b0010 so that a B response means the data has landed, as INCR bursts of 128-byte beats split at 4 KiB boundaries, with strobes from the byte enables. Up to 128 writes are outstanding. The fabric must keep writes with one ID in order to memory. A write whose address lies in the MSI window [MSI_BASE, MSI_LIMIT] is an MSI and is issued only after every earlier posted write has its B response.
 
 6.2 Reads
 ---------
 
-A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on read ID 0 only after every posted TLP received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The decision does not depend on how long the read waits: a read held while any number of later posted TLPs arrive and retire (for example while ``m_axi_arready`` is low) is issued once those before it have retired. Up to 128 reads are outstanding.
+A memory read from the link is split into AXI read bursts at 4 KiB boundaries and is issued on the read ID of its VC only after every posted TLP of its VC received before it has retired. A posted TLP retires on its last B response, when it is dropped, or when it is consumed as a message, and retirement is counted in arrival order. The decision does not depend on how long the read waits: a read held while any number of later posted TLPs arrive and retire (for example while ``m_axi_arready`` is low) is issued once those before it have retired. Up to 128 reads are outstanding.
 
 The read data returns as completions with the Completer ID ``ROOT_ID``. Each completion carries at most the completion payload limit, which is the smaller of the MPS setting and the largest payload that the partner's initial completion data credits allow (section 4). The limit is sampled once for each read, when the bridge decodes its header, which is before its AR is raised on the AXI master, so all completions of a read follow one value and a change of the setting after its AR has been raised does not alter them. The first completion ends at the next address aligned to the limit and each later one carries the limit or the remainder, so every completion but the last ends on a 64-byte RCB boundary.
 
@@ -490,3 +494,155 @@ Containment and an inbound write already issued              The write completes
 Containment trigger during containment                       Counted only
 Software release and a new trigger in one cycle              The trigger wins: containment goes on, the trigger is a retrigger, and only a later release ends it
 ===========================================================  ===============================================================================================================
+
+12 Second Virtual Channel
+=========================
+
+12.1 Channels and maps
+----------------------
+
+The block has two virtual channels. VC1 is a second set of flow control credits, receive and transmit queues, completion ring and ordering state beside those of VC0. The data link layer is shared: one sequence number space, one replay buffer, one Ack/Nak protocol and one DLCMSM serve both channels, and DL_Up follows VC0 alone. VC1 is in use while ``VC_CTRL.vc1_en`` is set (register map, section 8).
+
+Every TLP carries a TC, and the two maps of ``VC_CTRL`` assign it to a VC. TC t belongs to VC1 when ``vc1_en`` is set and bit t of the VC1 map is set, else to VC0 when bit t of the VC0 map is set, and is unmapped otherwise. TC0 always belongs to VC0. At reset both maps hold TC0 only and VC1 is disabled, so the block then behaves exactly as a single-channel port. The maps can be changed only while VC1 is disabled, because a TLP that the partner sent on one VC and this side filed under the other would return its credit on the wrong VC. The partner must use the same map. A partner whose map differs is seen as a Malformed TLP (unmapped TC) or a Receiver Overflow.
+
+The two channels are independent ordering domains. From the transmit queues down to the LPHY, and from the receive buffers up to the AXI master, no TLP of one VC waits for the credits, queue space, ordering stamps or queue head of the other. The AXI slave's AW and AR channels are each one in-order intake, so a request that cannot enter the queue of its VC holds its AXI channel for both VCs.
+
+12.2 Negotiation
+----------------
+
+VC0 negotiates its credits in DL_Init as section 4.1 gives. VC1 negotiates with its own FC_INIT1 and FC_INIT2, using InitFC1 and InitFC2 DLLPs with VC ID 1, one set (P, NP, Cpl) every ``FC_RESEND`` cycles. VC1 FC_INIT1 starts when ``vc1_en`` is set and VC0 is in DL_Active, whichever comes last. It ends when InitFC1 or InitFC2 of all three types of VC1 has been received, and VC1 FC_INIT2 follows. FC_INIT2 ends, and VC1 is negotiated, at the first clock edge at which FI2 of VC1 is set (an InitFC2 or UpdateFC of VC1, or an accepted TLP whose TC maps to VC1, was received in VC1 FC_INIT2 before this cycle), at least one InitFC2 set of VC1 has been sent, and no InitFC set is in progress or the set in progress ends in this cycle. VC1 has no negotiation timeout, because a partner whose software has not enabled VC1 is legal. ``VC_STATUS.vc1_pending`` (Negotiation Pending) is set from the setting of ``vc1_en`` until VC1 is negotiated.
+
+The receive side of VC1 is open from the first cycle of VC1 FC_INIT1. A VC1 TLP that the partner sends after it has recorded this side's VC1 InitFC1 is accepted and buffered whatever this side's VC1 state, because the data link is in DL_Active and refusing it would Nak every later TLP of both VCs. Its space was advertised by that InitFC1. This side sends no VC1 TLP and no VC1 UpdateFC before VC1 is negotiated.
+
+The following table gives the flow control DLLPs of VC1 in each state, and those of other VC IDs. Each discard in the last two rows counts once in ``VC_DISCARD``, also when several end in one receive beat.
+
+===================================================  ========================================================================
+DLLP and state                                       Outcome
+===================================================  ========================================================================
+InitFC1 or InitFC2 of VC1 in VC1 FC_INIT1            The first of each type sets the partner's VC1 initial credits
+InitFC2 of VC1 in VC1 FC_INIT1                       Also counts toward the end of FC_INIT1
+UpdateFC of VC1 in VC1 FC_INIT1                      Ignored
+InitFC2 or UpdateFC of VC1 in VC1 FC_INIT2           Sets FI2 of VC1
+InitFC1 or InitFC2 of VC1 once VC1 is negotiated     Ignored
+UpdateFC of VC1 once VC1 is negotiated               Sets the VC1 credit limit of its type (section 4.2)
+Any flow control DLLP of VC1 while VC1 is disabled   Discarded and counted, no error
+Any flow control DLLP of VC 2 to 7                   Discarded and counted, no error
+===================================================  ========================================================================
+
+The partner's VC1 initial credits are checked as those of VC0 (section 4.2), and each failing DLLP is an ``ERR_FCPE``. They take effect when VC1 is negotiated. LinkUp loss, containment and link-disable tear down both VCs, and VC1 negotiates again after the next entry to DL_Active if it is still enabled.
+
+12.3 Mode changes
+-----------------
+
+The following table gives each change of mode and its effect.
+
+================================================================  ============================================================================================
+Event                                                             Effect
+================================================================  ============================================================================================
+VC1 enabled while VC0 is in DL_Active                             VC1 FC_INIT1 starts at once
+VC1 enabled while the link is down or in DL_Init                  VC1 FC_INIT1 starts when VC0 enters DL_Active
+Partner VC1 TLP while this side is in VC1 FC_INIT1 or FC_INIT2    Accepted into the VC1 receive queues; in FC_INIT2 it also sets FI2 of VC1
+Partner VC1 TLP while VC1 is disabled here                        Its TC is unmapped, so it is a Malformed TLP
+LinkUp loss, containment or link-disable                          Both VCs torn down; VC1 negotiates again after the next DL_Active if still enabled
+VC1 disabled while idle                                           VC1 leaves use at once, its credit state is cleared, ``VC_STATUS`` reads zero apart from
+                                                                  ``vc1_idle``, and its TCs become unmapped
+VC1 disabled while not idle                                       VC_DISABLE error (fatal by default) and containment; VC1 stays disabled after the restart
+TC/VC map written while VC1 is disabled                           Applies to every TLP accepted after the write
+Map write that would change either map while VC1 is enabled       ``pslverr``, no field changes
+================================================================  ============================================================================================
+
+VC1 is idle when no VC1 TLP is queued for transmission or sent and not yet acknowledged, no VC1 request is outstanding in the tracker, and nothing received on VC1 is held in the receive buffers or the inbound bridge (``VC_STATUS.vc1_idle``).
+
+12.4 TC at each port
+--------------------
+
+The following table gives where a TC comes from and where it goes.
+
+==========================================================  ===================================================================================================
+Place                                                       Rule
+==========================================================  ===================================================================================================
+AXI slave, memory request                                   TC from ``s_axi_awuser`` or ``s_axi_aruser``, sampled with the address handshake
+AXI slave, I/O or configuration request                     TC0, whatever the user field holds
+AXI slave, memory request with an unmapped TC, or a TC      No TLP. DECERR in its place in its AXI ID's response order, and a VC_UNMAPPED error
+that maps to VC1 while VC1 is not negotiated                (non-fatal, counted)
+Received TLP with an unmapped TC                            Malformed TLP, dropped, header logged
+Received message with a TC other than 0                     Malformed TLP, dropped, header logged
+Received completion on another VC than its request          Unexpected Completion, dropped, header logged; the request ends by its timeout
+Completion formed by the inbound bridge                     The TC of its request, sent on the request's VC
+AXI master                                                  The TLP's TC on ``m_axi_awuser`` and ``m_axi_aruser``; VC0 traffic on ID 0, VC1 traffic on ID 1
+==========================================================  ===================================================================================================
+
+The outcomes of an AXI slave request rank in this order: DL_Up low or containment (SLVERR), an address outside every window (DECERR without a VC error), then an unmapped or unnegotiated TC (DECERR with VC_UNMAPPED).
+
+12.5 Flow control and storage
+-----------------------------
+
+The block advertises on VC1 32 posted headers, 512 posted data credits (8 KiB), 32 non-posted headers, 32 non-posted data credits and infinite completion credits, or the values that the VC1 size parameters give (section 2.8). Each VC has its own posted and non-posted receive queues, completion ring, credit counters, UpdateFC timer and Receiver Overflow check, and the rules of section 4.2 apply to each VC alone: the FCPE checks, the payload limit from that VC's partner initial data credits, and the posted starvation limit. UpdateFCs of VC1 are sent only while VC1 is negotiated.
+
+A read reserves its completion space in the ring of its own VC (32 KiB for VC0, 8 KiB for VC1 at the default sizes), so completions held for ordering on one VC never stop the admission of reads of the other. The completion header queue is shared by both VCs, because completions have infinite credits and wait for order in the tracker, not in that queue. The outbound posted and completion payload stores of 16 KiB each are split into a fixed region per VC.
+
+12.6 Shared resources
+---------------------
+
+The following table gives where requests of the two VCs meet on one resource and the outcome there.
+
+==========================================  ================================================================================================
+Resource                                    Outcome
+==========================================  ================================================================================================
+256 tracker entries                         While VC1 is enabled, VC0 is admitted only while it holds fewer than 256 minus
+                                            ``VC1_SHARE.entries`` of them, and VC1 while any entry is free. With VC1 disabled, VC0 has all
+                                            256
+448 owed R beats                            The same rule with ``VC1_SHARE.beats``: a read is admitted only while the beats owed by its own
+                                            VC's admitted reads, and by all, stay within their limits
+AXI slave AW and AR intakes                 In order for both VCs: a request that cannot enter its VC's queue holds the channel
+AXI slave responses                         In the order AXI requires for each ID, whatever VC each request used; a read whose data is
+                                            complete returns while an older read of another ID waits
+Completion header queue                     Shared; neither VC waits on it, because each VC's completions have their own ring space
+Transmit link bandwidth                     Weighted round robin between the VCs at TLP boundaries (section 12.7)
+AXI master issue                            Weighted round robin between the VCs' ordered heads with the same weights
+AXI master 128 writes and 128 reads         Shared by both VCs; B and R responses are matched by ID
+==========================================  ================================================================================================
+
+The shares keep VC0 requests that are stopped by withheld VC0 credits from taking every entry or beat, so a VC1 read is still admitted.
+
+12.7 Arbitration
+----------------
+
+The transmit arbiter keeps the P, NP and Cpl rules of section 11 inside each VC and chooses between the VCs at TLP boundaries by weighted round robin. VC0 sends up to ``VC_ARB.vc0_weight`` + 1 TLPs and then VC1 up to ``VC_ARB.vc1_weight`` + 1 TLPs in each round. A VC with no TLP that it may send, because its queues are empty or its head waits for credits or order, gives its turn away at once. With both VCs loaded and neither blocked, each VC's share of TLPs is its weight's share. The inbound bridge chooses between the VCs' ordered heads for AXI issue with the same weights. A weight change takes effect at the next round.
+
+12.8 Ordering
+-------------
+
+Ordering stamps, posted counts and the ageing of waiting stamps are kept per VC, and every rule of sections 6 and 11 that makes one request wait for posted writes applies within its VC only. An inbound read, an MSI write, an INTx change and the R data of an outbound read wait only for the posted writes of their own VC. A VC1 read therefore passes VC0 writes whose B responses the fabric holds, and a VC0 read still waits for them.
+
+12.9 Errors
+-----------
+
+The following table gives the errors that VC1 adds. Every other error applies to each VC, and Receiver Overflow, FCPE and the starvation limit are checked per VC.
+
+=============================================================  =====================================  ==============================
+Error                                                          Action                                 Class
+=============================================================  =====================================  ==============================
+AXI memory request with an unmapped TC or a VC not negotiated  DECERR in its ID order, no TLP         VC_UNMAPPED, non-fatal
+VC1 disabled while not idle                                    Containment                            VC_DISABLE, fatal
+Received TLP with an unmapped TC                               Dropped, header logged                 MALFORMED, fatal
+Receiver overflow, FCPE or starvation on VC1                   As on VC0                              As on VC0
+=============================================================  =====================================  ==============================
+
+12.10 Requests that meet
+------------------------
+
+The following table adds to section 11 the cases in which requests of the two VCs, or a request and a mode change, meet.
+
+=================================================================  ====================================================================================================
+Requests                                                           Outcome
+=================================================================  ====================================================================================================
+Reads on one AXI ID, one on a negotiated and one on an             Each gets its own response in the order of the ID: the unnegotiated one DECERR, the other its data
+unnegotiated TC
+Inbound VC0 write held at the fabric, then a VC1 read              The VC1 read issues and completes; a later VC0 read waits for the write's B
+Outbound posted writes of VC0 withheld by credits, then VC1 TLPs   VC1 TLPs are sent; only the AXI intake is shared
+Completions of both VCs ending in one receive beat                 Both are taken, each into its own ring, in one shared header queue
+VC1 disable and a VC1 request in flight                            VC_DISABLE and containment, which answers the request with SLVERR
+Map write and VC1 enable in one APB write                          Maps and enable all take effect (VC1 was disabled before the write)
+=================================================================  ====================================================================================================
+
