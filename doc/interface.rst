@@ -551,6 +551,8 @@ TC/VC map written while VC1 is disabled                           Applies to eve
 Map write that would change either map while VC1 is enabled       ``pslverr``, no field changes
 ================================================================  ============================================================================================
 
+A VC1 that is disabled and enabled again negotiates from VC1 FC_INIT1, and a partner that stayed negotiated ignores its InitFC DLLPs, so the negotiation completes only after the partner has also left VC1 or after the next LinkUp loss. Software must therefore disable VC1 on both sides before enabling it again, or take the link down.
+
 VC1 is idle when no VC1 TLP is queued for transmission or sent and not yet acknowledged, no VC1 request is outstanding in the tracker, and nothing received on VC1 is held in the receive buffers or the inbound bridge (``VC_STATUS.vc1_idle``).
 
 12.4 TC at each port

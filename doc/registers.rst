@@ -88,7 +88,7 @@ Offset         Name                    Reset        Function
 0x094          ``VC_ARB``              0x00000000   VC arbitration weights
 0x098          ``VC1_SHARE``           0x00400020   Tracker entries and R beats kept for
                                                     VC1
-0x09C          ``VC_STATUS``           0x00000000   VC1 negotiation state
+0x09C          ``VC_STATUS``           0x00000010   VC1 negotiation state
 0x0A0          ``VC_DISCARD``          0x00000000   Flow control DLLPs discarded for a VC
                                                     that is not in use
 0x100          ``ERR_STATUS``          0x00000000   Error status, one bit per error
