@@ -93,7 +93,7 @@ Offset         Name                    Reset        Function
                                                     that is not in use
 0x100          ``ERR_STATUS``          0x00000000   Error status, one bit per error
 0x104          ``ERR_MASK``            0x00000000   Error mask
-0x108          ``ERR_SEVERITY``        0x00040760   Severity of uncorrectable errors
+0x108          ``ERR_SEVERITY``        0x01040760   Severity of uncorrectable errors
 0x10C          ``ROOT_STATUS``         0x00000000   Error messages received
 0x110          ``HDR_LOG_CTRL``        0x00000000   First-error header log state
 0x114          ``PME_STATUS``          0x00000000   PME status
