@@ -10,7 +10,7 @@ module frp_dl_rx
 (
     input logic      clk_i,
     input logic      rst_ni,
-    // Only the AckNak latency is read from the configuration
+    // Only the AckNak latency and the VC1 enable are read
     /* verilator lint_off UNUSEDSIGNAL */
     input frp_cfg_t  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,15 +26,16 @@ module frp_dl_rx
     input logic [ SLOTS-1:0][POS_W-1:0] lphy_rx_eop_pos_i,
     input logic [ SLOTS-1:0]            lphy_rx_eop_err_i,
 
-    output rx_tlp_beat_t                rx_tlp_o,
-    output dl_fc_t       [FC_TYPES-1:0] rx_fc_o,
-    output dl_fc_slot_t  [   SLOTS-1:0] rx_fc_slots_o,
-    output dl_acknak_t                  rx_acknak_o,
-    output dl_acknak_t   [   SLOTS-1:0] rx_acknak_slots_o,
-    output logic                        rx_tlp_seen_o,
-    output dl_acknak_t                  acknak_req_o,
-    input  logic                        acknak_sent_i,
-    output err_cnt_t                    err_o
+    output rx_tlp_beat_t                         rx_tlp_o,
+    output dl_fc_t       [  VCS-1:0][FC_TYPES-1:0] rx_fc_o,
+    output dl_fc_slot_t  [SLOTS-1:0]               rx_fc_slots_o,
+    output dl_acknak_t                             rx_acknak_o,
+    output dl_acknak_t   [SLOTS-1:0]               rx_acknak_slots_o,
+    output logic                                   rx_tlp_seen_o,
+    output dl_acknak_t                             acknak_req_o,
+    input  logic                                   acknak_sent_i,
+    output logic         [ERR_CNT_W-1:0]           vc_discard_o,
+    output err_cnt_t                               err_o
 );
 
   loc_beat_t  loc;
@@ -82,6 +83,7 @@ module frp_dl_rx
       .clear_i          (ctm_i.clear),
       .ctm_active_i     (ctm_i.active),
       .ack_latency_i    (cfg_i.ack_latency),
+      .vc1_en_i         (cfg_i.vc.vc1_en),
       .dl_state_i       (dl_state_i),
       .crc_i            (crc),
       .seq_o            (seq),
@@ -92,6 +94,7 @@ module frp_dl_rx
       .rx_tlp_seen_o    (rx_tlp_seen_o),
       .acknak_req_o     (acknak_req_o),
       .acknak_sent_i    (acknak_sent_i),
+      .vc_discard_o     (vc_discard_o),
       .err_o            (err_o)
   );
 
@@ -116,5 +119,7 @@ module frp_dl_rx
   `FRP_COVER(cov_rx_four_starts, lphy_rx_valid_i && (lphy_rx_sop_i == '1))
   `FRP_COVER(cov_rx_four_tlp_errors, err_o[ERR_BAD_TLP] == ERR_CNT_W'(SLOTS))
   `FRP_COVER(cov_rx_four_dllp_errors, err_o[ERR_BAD_DLLP] == ERR_CNT_W'(SLOTS))
+  `FRP_COVER(cov_rx_vc_discard, vc_discard_o != '0)
+  `FRP_COVER(cov_rx_four_vc_discards, vc_discard_o == ERR_CNT_W'(SLOTS))
 
 endmodule

@@ -13,19 +13,21 @@ module frp_dl_rx_seq
     input logic              clear_i,
     input logic              ctm_active_i,
     input logic       [15:0] ack_latency_i,
+    input logic              vc1_en_i,
     input dl_state_e         dl_state_i,
     input crc2_beat_t        crc_i,
 
     output seq_beat_t seq_o,
 
-    output dl_fc_t      [FC_TYPES-1:0] rx_fc_o,
-    output dl_fc_slot_t [   SLOTS-1:0] rx_fc_slots_o,
-    output dl_acknak_t                 rx_acknak_o,
-    output dl_acknak_t  [   SLOTS-1:0] rx_acknak_slots_o,
-    output logic                       rx_tlp_seen_o,
-    output dl_acknak_t                 acknak_req_o,
-    input  logic                       acknak_sent_i,
-    output err_cnt_t                   err_o
+    output dl_fc_t      [VCS-1:0][FC_TYPES-1:0] rx_fc_o,
+    output dl_fc_slot_t [  SLOTS-1:0]           rx_fc_slots_o,
+    output dl_acknak_t                          rx_acknak_o,
+    output dl_acknak_t  [  SLOTS-1:0]           rx_acknak_slots_o,
+    output logic                                rx_tlp_seen_o,
+    output dl_acknak_t                          acknak_req_o,
+    input  logic                                acknak_sent_i,
+    output logic        [ERR_CNT_W-1:0]         vc_discard_o,
+    output err_cnt_t                            err_o
 );
 
   localparam logic [SEQ_W-1:0] DUP_WINDOW = SEQ_W'(2048);
@@ -210,16 +212,18 @@ module frp_dl_rx_seq
   // DLLP decode
   // ===========================================================================
 
-  dl_fc_t      [FC_TYPES-1:0] fc_d;
-  dl_fc_slot_t [   SLOTS-1:0] fc_slot_d;
-  dl_acknak_t                 acknak_d;
-  dl_acknak_t  [   SLOTS-1:0] acknak_slot_d;
+  dl_fc_t      [VCS-1:0][FC_TYPES-1:0] fc_d;
+  dl_fc_slot_t [  SLOTS-1:0]           fc_slot_d;
+  logic        [  SLOTS-1:0]           discard_d;
+  dl_acknak_t                          acknak_d;
+  dl_acknak_t  [  SLOTS-1:0]           acknak_slot_d;
 
   // Every Ack, Nak and flow control DLLP is reported in its end slot, so
   // each one is checked and counted. The per-type report keeps the last.
   always_comb begin
     fc_d          = '0;
     fc_slot_d     = '0;
+    discard_d     = '0;
     acknak_d      = '0;
     acknak_slot_d = '0;
     for (int e = 0; e < SLOTS; e++) begin
@@ -227,7 +231,15 @@ module frp_dl_rx_seq
       /* verilator lint_off UNUSEDSIGNAL */
       dllp_fc_dw_t body;
       /* verilator lint_on UNUSEDSIGNAL */
+      logic        is_fc;
+      logic        vc_known;
+      vc_e         vc;
       body = dllp_fc_dw_t'(frp_bswap(crc_i.marks.dllp_head[e]));
+      // Flow control DLLPs: kind in [7:6], type in [5:4], VC ID in [2:0]
+      is_fc = (body.type_byte[7:6] != 2'b00) && (body.type_byte[3] == 1'b0)
+            && (body.type_byte[5:4] != 2'b11);
+      vc = vc_e'(body.type_byte[0]);
+      vc_known = (body.type_byte[2:1] == 2'b00) && (!body.type_byte[0] || vc1_en_i);
       if (dllp_good[e]) begin
         if ((body.type_byte == DLLP_ACK) || (body.type_byte == DLLP_NAK)) begin
           acknak_d.valid         = 1'b1;
@@ -237,19 +249,19 @@ module frp_dl_rx_seq
           acknak_slot_d[e].seq   = body.data_fc;
           acknak_slot_d[e].nak   = (body.type_byte == DLLP_NAK);
         end
-        // Flow control DLLPs of VC0: kind in [7:6], type in [5:4]
-        if ((body.type_byte[7:6] != 2'b00) && (body.type_byte[3:0] == 4'h0)
-            && (body.type_byte[5:4] != 2'b11)) begin
-          fc_d[body.type_byte[5:4]].valid = 1'b1;
-          fc_d[body.type_byte[5:4]].kind  = body.type_byte[7:6];
-          fc_d[body.type_byte[5:4]].hdr   = body.hdr_fc;
-          fc_d[body.type_byte[5:4]].data  = body.data_fc;
-          fc_slot_d[e].valid              = 1'b1;
-          fc_slot_d[e].kind               = body.type_byte[7:6];
-          fc_slot_d[e].fc_type            = body.type_byte[5:4];
-          fc_slot_d[e].hdr                = body.hdr_fc;
-          fc_slot_d[e].data               = body.data_fc;
+        if (is_fc && vc_known) begin
+          fc_d[vc][body.type_byte[5:4]].valid = 1'b1;
+          fc_d[vc][body.type_byte[5:4]].kind  = body.type_byte[7:6];
+          fc_d[vc][body.type_byte[5:4]].hdr   = body.hdr_fc;
+          fc_d[vc][body.type_byte[5:4]].data  = body.data_fc;
+          fc_slot_d[e].valid                  = 1'b1;
+          fc_slot_d[e].vc                     = vc;
+          fc_slot_d[e].kind                   = body.type_byte[7:6];
+          fc_slot_d[e].fc_type                = body.type_byte[5:4];
+          fc_slot_d[e].hdr                    = body.hdr_fc;
+          fc_slot_d[e].data                   = body.data_fc;
         end
+        discard_d[e] = is_fc && !vc_known;
       end
     end
   end
@@ -258,16 +270,18 @@ module frp_dl_rx_seq
   // Registered reports
   // ===========================================================================
 
-  dl_fc_t      [FC_TYPES-1:0] fc_q;
-  dl_fc_slot_t [   SLOTS-1:0] fc_slot_q;
-  dl_acknak_t                 acknak_q;
-  dl_acknak_t  [   SLOTS-1:0] acknak_slot_q;
-  logic                       tlp_seen_q;
-  logic        [   SLOTS-1:0] bad_tlp_q;
-  logic        [   SLOTS-1:0] dup_tlp_q;
-  logic        [   SLOTS-1:0] nullified_q;
-  logic        [   SLOTS-1:0] bad_dllp_q;
-  err_cnt_t                   err_q;
+  dl_fc_t      [  VCS-1:0][FC_TYPES-1:0] fc_q;
+  dl_fc_slot_t [SLOTS-1:0]               fc_slot_q;
+  dl_acknak_t                            acknak_q;
+  dl_acknak_t  [SLOTS-1:0]               acknak_slot_q;
+  logic                                  tlp_seen_q;
+  logic        [SLOTS-1:0]               bad_tlp_q;
+  logic        [SLOTS-1:0]               dup_tlp_q;
+  logic        [SLOTS-1:0]               nullified_q;
+  logic        [SLOTS-1:0]               bad_dllp_q;
+  logic        [SLOTS-1:0]               discard_q;
+  err_cnt_t                              err_q;
+  logic        [ERR_CNT_W-1:0]           vc_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,6 +294,7 @@ module frp_dl_rx_seq
       dup_tlp_q     <= '0;
       nullified_q   <= '0;
       bad_dllp_q    <= '0;
+      discard_q     <= '0;
     end else if (clear_i) begin
       fc_q          <= '0;
       fc_slot_q     <= '0;
@@ -290,6 +305,7 @@ module frp_dl_rx_seq
       dup_tlp_q     <= '0;
       nullified_q   <= '0;
       bad_dllp_q    <= '0;
+      discard_q     <= '0;
     end else begin
       fc_q          <= fc_d;
       fc_slot_q     <= fc_slot_d;
@@ -300,6 +316,7 @@ module frp_dl_rx_seq
       dup_tlp_q     <= active ? duplicate : '0;
       nullified_q   <= active ? tlp_nullified : '0;
       bad_dllp_q    <= dllp_end & ~dllp_good;
+      discard_q     <= discard_d;
     end
   end
 
@@ -308,8 +325,10 @@ module frp_dl_rx_seq
   // stage, so errors classified just before it still count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q        <= '0;
+      vc_discard_q <= '0;
     end else begin
+      vc_discard_q         <= frp_err_count(RX_SLOTS'(discard_q));
       err_q                <= '0;
       err_q[ERR_BAD_TLP]   <= frp_err_count(RX_SLOTS'(bad_tlp_q));
       err_q[ERR_DUP_TLP]   <= frp_err_count(RX_SLOTS'(dup_tlp_q));
@@ -323,6 +342,7 @@ module frp_dl_rx_seq
   assign rx_acknak_o       = acknak_q;
   assign rx_acknak_slots_o = acknak_slot_q;
   assign rx_tlp_seen_o     = tlp_seen_q;
+  assign vc_discard_o      = vc_discard_q;
   assign err_o             = err_q;
 
   // ===========================================================================
@@ -357,5 +377,23 @@ module frp_dl_rx_seq
   `FRP_ASSERT(a_nak_once, nak_new |-> !nak_sched_q || (|accept))
   `FRP_ASSERT_KNOWN(a_req_known, acknak_req_o)
   `FRP_ASSERT_KNOWN(a_err_known, err_q)
+
+`ifdef FRP_ASSERT_ON
+  // VC IDs of flow control DLLPs
+  logic [SLOTS-1:0] passed_d;
+  logic [SLOTS-1:0] passed_vc1_d;
+
+  always_comb begin
+    for (int e = 0; e < SLOTS; e++) begin
+      passed_d[e]     = fc_slot_d[e].valid;
+      passed_vc1_d[e] = fc_slot_d[e].valid && (fc_slot_d[e].vc == VC1);
+    end
+  end
+
+  `FRP_ASSERT(a_vc1_only_enabled, (passed_vc1_d != '0) |-> vc1_en_i)
+  `FRP_ASSERT(a_discard_not_passed, (discard_d & passed_d) == '0)
+  `FRP_ASSERT(a_discard_good_only, (discard_d & ~dllp_good) == '0)
+`endif
+  `FRP_ASSERT_KNOWN(a_discard_known, vc_discard_q)
 
 endmodule

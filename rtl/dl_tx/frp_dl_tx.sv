@@ -11,7 +11,14 @@ module frp_dl_tx
     parameter int unsigned ADV_PH  = frp_pkg::ADV_PH,
     parameter int unsigned ADV_PD  = frp_pkg::ADV_PD,
     parameter int unsigned ADV_NPH = frp_pkg::ADV_NPH,
-    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD
+    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD,
+    // VC1 advertisement, named as in the package like the VC0 one
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned ADV1_PH  = frp_pkg::ADV1_PH,
+    parameter int unsigned ADV1_PD  = frp_pkg::ADV1_PD,
+    parameter int unsigned ADV1_NPH = frp_pkg::ADV1_NPH,
+    parameter int unsigned ADV1_NPD = frp_pkg::ADV1_NPD
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic      clk_i,
     input logic      rst_ni,
@@ -26,6 +33,7 @@ module frp_dl_tx
     input  logic         tx_tlp_valid_i,
     output logic         tx_tlp_ready_o,
     input  tx_tlp_beat_t tx_tlp_i,
+    input  vc_e          tx_tlp_vc_i,
 
     output logic         store_valid_o,
     input  logic         store_ready_i,
@@ -35,15 +43,18 @@ module frp_dl_tx
     output logic         replay_ready_o,
     input  tx_tlp_beat_t replay_beat_i,
     input  logic         replay_active_i,
+    input  logic [SEQ_W-1:0] ackd_seq_i,
 
-    input  dl_acknak_t                acknak_req_i,
-    output logic                      acknak_sent_o,
-    input  logic                      initfc_req_i,
-    input  logic                      initfc_phase2_i,
-    output logic                      initfc_sent_o,
-    input  logic       [FC_TYPES-1:0] updfc_req_i,
-    input  fc_credit_t [FC_TYPES-1:0] updfc_credit_i,
-    output logic       [FC_TYPES-1:0] updfc_sent_o,
+    input  dl_acknak_t                         acknak_req_i,
+    output logic                               acknak_sent_o,
+    input  logic                               initfc_req_i,
+    input  logic                               initfc_phase2_i,
+    input  vc_e                                initfc_vc_i,
+    output logic                               initfc_sent_o,
+    input  logic       [VCS-1:0][FC_TYPES-1:0] updfc_req_i,
+    input  fc_credit_t [VCS-1:0][FC_TYPES-1:0] updfc_credit_i,
+    output logic       [VCS-1:0][FC_TYPES-1:0] updfc_sent_o,
+    output logic                               vc1_idle_o,
 
     output logic                         lphy_tx_valid_o,
     input  logic                         lphy_tx_ready_i,
@@ -56,6 +67,8 @@ module frp_dl_tx
 );
 
   logic                      start_en;
+  logic                      tlp_start;
+  logic         [ SEQ_W-1:0] tlp_seq;
   logic                      new_valid;
   logic                      new_take;
   tx_tlp_beat_t              new_beat;
@@ -96,6 +109,8 @@ module frp_dl_tx
       .tx_tlp_valid_i  (tx_tlp_valid_i),
       .tx_tlp_ready_o  (tx_tlp_ready_o),
       .tx_tlp_i        (tx_tlp_i),
+      .tx_tlp_start_o  (tlp_start),
+      .tx_tlp_seq_o    (tlp_seq),
       .store_valid_o   (store_valid_o),
       .store_ready_i   (store_ready_i),
       .store_beat_o    (store_beat_o),
@@ -114,7 +129,11 @@ module frp_dl_tx
       .ADV_PH (ADV_PH),
       .ADV_PD (ADV_PD),
       .ADV_NPH(ADV_NPH),
-      .ADV_NPD(ADV_NPD)
+      .ADV_NPD(ADV_NPD),
+      .ADV1_PH (ADV1_PH),
+      .ADV1_PD (ADV1_PD),
+      .ADV1_NPH(ADV1_NPH),
+      .ADV1_NPD(ADV1_NPD)
   ) u_dllp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -124,6 +143,7 @@ module frp_dl_tx
       .acknak_sent_o  (acknak_sent_o),
       .initfc_req_i   (initfc_req_i),
       .initfc_phase2_i(initfc_phase2_i),
+      .initfc_vc_i    (initfc_vc_i),
       .initfc_sent_o  (initfc_sent_o),
       .updfc_req_i    (updfc_req_i),
       .updfc_credit_i (updfc_credit_i),
@@ -132,6 +152,38 @@ module frp_dl_tx
       .dllp_o         (dllp),
       .dllp_take_i    (dllp_take)
   );
+
+  // ===========================================================================
+  // VC1 TLPs not yet acknowledged
+  // ===========================================================================
+
+  // Sequence numbers are given in order, so the last VC1 TLP is covered once
+  // ACKD_SEQ reaches it. At most 1,024 TLPs are unacknowledged, far inside
+  // half the sequence space, so the sign of the distance decides.
+  logic             vc1_unacked_q;
+  logic [SEQ_W-1:0] vc1_last_seq_q;
+  logic [SEQ_W-1:0] vc1_ack_dist;
+  logic             vc1_covered;
+
+  assign vc1_ack_dist = ackd_seq_i - vc1_last_seq_q;
+  assign vc1_covered  = !vc1_ack_dist[SEQ_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_unacked_q  <= 1'b0;
+      vc1_last_seq_q <= '0;
+    end else if (flush) begin
+      vc1_unacked_q  <= 1'b0;
+      vc1_last_seq_q <= '0;
+    end else if (tlp_start && (tx_tlp_vc_i == VC1)) begin
+      vc1_unacked_q  <= 1'b1;
+      vc1_last_seq_q <= tlp_seq;
+    end else if (vc1_covered) begin
+      vc1_unacked_q <= 1'b0;
+    end
+  end
+
+  assign vc1_idle_o = !vc1_unacked_q;
 
   // ===========================================================================
   // Packer
@@ -252,6 +304,10 @@ module frp_dl_tx
   `FRP_ASSERT(a_no_tlp_without_dl_up, (tx_taken && tx_has_tlp) |-> (dl_state_i == DL_ACTIVE))
 
   `FRP_COVER(cov_tx_four_starts, tx_taken && (&lphy_tx_sop_o))
+  `FRP_COVER(cov_vc1_tlp_start, tlp_start && (tx_tlp_vc_i == VC1))
+  `FRP_COVER(cov_vc1_acked, vc1_unacked_q && vc1_covered && !tlp_start)
+  `FRP_ASSERT(a_vc1_busy_after_start, tlp_start && (tx_tlp_vc_i == VC1) && !flush |=> !vc1_idle_o)
+  `FRP_ASSERT_KNOWN(a_vc1_idle_known, vc1_idle_o)
   `FRP_ASSERT_KNOWN(a_lphy_valid_known, lphy_tx_valid_o)
   `FRP_ASSERT_KNOWN(
       a_lphy_marks_known,

@@ -11,21 +11,29 @@ module frp_dl_tx_dllp
     parameter int unsigned ADV_PH  = frp_pkg::ADV_PH,
     parameter int unsigned ADV_PD  = frp_pkg::ADV_PD,
     parameter int unsigned ADV_NPH = frp_pkg::ADV_NPH,
-    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD
+    parameter int unsigned ADV_NPD = frp_pkg::ADV_NPD,
+    // VC1 advertisement, named as in the package like the VC0 one
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned ADV1_PH  = frp_pkg::ADV1_PH,
+    parameter int unsigned ADV1_PD  = frp_pkg::ADV1_PD,
+    parameter int unsigned ADV1_NPH = frp_pkg::ADV1_NPH,
+    parameter int unsigned ADV1_NPD = frp_pkg::ADV1_NPD
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic      clk_i,
     input logic      rst_ni,
     input logic      clear_i,
     input dl_state_e dl_state_i,
 
-    input  dl_acknak_t                acknak_req_i,
-    output logic                      acknak_sent_o,
-    input  logic                      initfc_req_i,
-    input  logic                      initfc_phase2_i,
-    output logic                      initfc_sent_o,
-    input  logic       [FC_TYPES-1:0] updfc_req_i,
-    input  fc_credit_t [FC_TYPES-1:0] updfc_credit_i,
-    output logic       [FC_TYPES-1:0] updfc_sent_o,
+    input  dl_acknak_t                         acknak_req_i,
+    output logic                               acknak_sent_o,
+    input  logic                               initfc_req_i,
+    input  logic                               initfc_phase2_i,
+    input  vc_e                                initfc_vc_i,
+    output logic                               initfc_sent_o,
+    input  logic       [VCS-1:0][FC_TYPES-1:0] updfc_req_i,
+    input  fc_credit_t [VCS-1:0][FC_TYPES-1:0] updfc_credit_i,
+    output logic       [VCS-1:0][FC_TYPES-1:0] updfc_sent_o,
 
     output logic              dllp_valid_o,
     output logic [2*DW_W-1:0] dllp_o,
@@ -47,9 +55,9 @@ module frp_dl_tx_dllp
   endfunction
 
   function automatic logic [DW_W-1:0] fc_spec_dw(input logic [1:0] kind, input logic [1:0] fc_type,
-                                                 input fc_credit_t credit);
+                                                 input vc_e vc, input fc_credit_t credit);
     dllp_fc_dw_t fc_dw;
-    fc_dw.type_byte  = {kind, fc_type, 4'b0000};
+    fc_dw.type_byte  = {kind, fc_type, 3'b000, vc};
     fc_dw.hdr_scale  = 2'b00;
     fc_dw.hdr_fc     = credit.hdr;
     fc_dw.data_scale = 2'b00;
@@ -74,58 +82,77 @@ module frp_dl_tx_dllp
   // Flow control slot
   // ===========================================================================
 
-  logic                    fc_valid_q;
-  logic       [DLLP_W-1:0] fc_q;
-  logic                    fc_set_end_q;
-  logic       [TYPE_W-1:0] init_index_q;
-  logic       [TYPE_W-1:0] upd_next_q;
-  logic                    in_init;
-  logic                    init_build;
-  logic                    upd_build;
-  logic       [TYPE_W-1:0] upd_type;
-  logic                    upd_found;
-  fc_credit_t              init_credit;
-  fc_credit_t              upd_credit;
-  logic       [  DW_W-1:0] fc_spec;
+  logic                                fc_valid_q;
+  logic       [DLLP_W-1:0]             fc_q;
+  logic                                fc_set_end_q;
+  logic       [TYPE_W-1:0]             init_index_q;
+  logic       [   VCS-1:0][TYPE_W-1:0] upd_next_q;
+  vc_e                                 turn_q;
+  logic                                in_init;
+  logic       [   VCS-1:0]             init_on;
+  logic       [   VCS-1:0]             fc_want;
+  vc_e                                 fc_vc;
+  logic                                init_build;
+  logic                                upd_build;
+  logic       [   VCS-1:0][TYPE_W-1:0] upd_type;
+  logic       [   VCS-1:0]             upd_found;
+  fc_credit_t                          init_credit;
+  fc_credit_t                          upd_credit;
+  logic       [  DW_W-1:0]             fc_spec;
 
-  logic                    fc_free;
-  logic                    fc_taken;
+  logic                                fc_free;
+  logic                                fc_taken;
 
   // An UpdateFC refills the slot in the cycle its DLLP is taken, so the
   // packer can take one every cycle. An InitFC waits a cycle, because the
   // set request only falls in the cycle after the set's last DLLP is taken.
-  assign fc_free    = !fc_valid_q || fc_taken;
-  assign in_init    = (dl_state_i == DL_INIT1) || (dl_state_i == DL_INIT2);
-  assign init_build = !fc_valid_q && initfc_req_i && in_init;
+  assign fc_free = !fc_valid_q || fc_taken;
+  assign in_init = (dl_state_i == DL_INIT1) || (dl_state_i == DL_INIT2);
 
-  // Round robin over the UpdateFC types so that none waits behind another
+  // VC0 sets its credits in DL_Init and VC1 in DL_Active
+  assign init_on[VC0] = initfc_req_i && (initfc_vc_i == VC0) && in_init;
+  assign init_on[VC1] = initfc_req_i && (initfc_vc_i == VC1) && (dl_state_i == DL_ACTIVE);
+
+  // Round robin over the UpdateFC types of each VC so that none waits
+  // behind another
   always_comb begin
-    upd_type  = upd_next_q;
-    upd_found = 1'b0;
-    for (int offset = FC_TYPES - 1; offset >= 0; offset--) begin
-      logic [TYPE_W:0] candidate;
-      candidate = {1'b0, upd_next_q} + (TYPE_W + 1)'(offset);
-      if (candidate >= (TYPE_W + 1)'(FC_TYPES)) begin
-        candidate = candidate - (TYPE_W + 1)'(FC_TYPES);
-      end
-      for (int kind = 0; kind < FC_TYPES; kind++) begin
-        if ((candidate == (TYPE_W + 1)'(kind)) && updfc_req_i[kind]) begin
-          upd_type  = TYPE_W'(kind);
-          upd_found = 1'b1;
+    for (int vc = 0; vc < VCS; vc++) begin
+      upd_type[vc]  = upd_next_q[vc];
+      upd_found[vc] = 1'b0;
+      for (int offset = FC_TYPES - 1; offset >= 0; offset--) begin
+        logic [TYPE_W:0] candidate;
+        candidate = {1'b0, upd_next_q[vc]} + (TYPE_W + 1)'(offset);
+        if (candidate >= (TYPE_W + 1)'(FC_TYPES)) begin
+          candidate = candidate - (TYPE_W + 1)'(FC_TYPES);
+        end
+        for (int kind = 0; kind < FC_TYPES; kind++) begin
+          if ((candidate == (TYPE_W + 1)'(kind)) && updfc_req_i[vc][kind]) begin
+            upd_type[vc]  = TYPE_W'(kind);
+            upd_found[vc] = 1'b1;
+          end
         end
       end
+      fc_want[vc] = init_on[vc] || (upd_found[vc] && (dl_state_i == DL_ACTIVE));
     end
   end
 
-  assign upd_build = fc_free && !init_build && upd_found && (dl_state_i == DL_ACTIVE);
+  // The VCs take turns at the slot. A VC whose turn it is holds the slot for
+  // its InitFC even while the slot cannot take it yet, so that UpdateFCs of
+  // the other VC refilling the slot every cycle cannot keep it out. With
+  // VC1 idle VC0 always has the slot.
+  assign fc_vc      = (fc_want[VC1] && ((turn_q == VC1) || !fc_want[VC0])) ? VC1 : VC0;
+  assign init_build = !fc_valid_q && init_on[fc_vc];
+  assign upd_build  = fc_free && !init_on[fc_vc] && upd_found[fc_vc] && (dl_state_i == DL_ACTIVE);
 
   always_comb begin
     updfc_sent_o = '0;
     upd_credit   = '0;
-    for (int kind = 0; kind < FC_TYPES; kind++) begin
-      if (upd_type == TYPE_W'(kind)) begin
-        updfc_sent_o[kind] = upd_build;
-        upd_credit         = updfc_credit_i[kind];
+    for (int vc = 0; vc < VCS; vc++) begin
+      for (int kind = 0; kind < FC_TYPES; kind++) begin
+        if ((fc_vc == vc_e'(vc)) && (upd_type[vc] == TYPE_W'(kind))) begin
+          updfc_sent_o[vc][kind] = upd_build;
+          upd_credit             = updfc_credit_i[vc][kind];
+        end
       end
     end
   end
@@ -135,12 +162,12 @@ module frp_dl_tx_dllp
     init_credit = '0;
     case (init_index_q)
       TYPE_W'(FC_P): begin
-        init_credit.hdr  = FC_HDR_W'(ADV_PH);
-        init_credit.data = FC_DATA_W'(ADV_PD);
+        init_credit.hdr  = FC_HDR_W'((fc_vc == VC1) ? ADV1_PH : ADV_PH);
+        init_credit.data = FC_DATA_W'((fc_vc == VC1) ? ADV1_PD : ADV_PD);
       end
       TYPE_W'(FC_NP): begin
-        init_credit.hdr  = FC_HDR_W'(ADV_NPH);
-        init_credit.data = FC_DATA_W'(ADV_NPD);
+        init_credit.hdr  = FC_HDR_W'((fc_vc == VC1) ? ADV1_NPH : ADV_NPH);
+        init_credit.data = FC_DATA_W'((fc_vc == VC1) ? ADV1_NPD : ADV_NPD);
       end
       default: init_credit = '0;
     endcase
@@ -148,10 +175,10 @@ module frp_dl_tx_dllp
 
   always_comb begin
     if (init_build) begin
-      fc_spec =
-          fc_spec_dw(initfc_phase2_i ? FC_KIND_INIT2 : FC_KIND_INIT1, init_index_q, init_credit);
+      fc_spec = fc_spec_dw(initfc_phase2_i ? FC_KIND_INIT2 : FC_KIND_INIT1, init_index_q, fc_vc,
+                           init_credit);
     end else begin
-      fc_spec = fc_spec_dw(FC_KIND_UPDATE, upd_type, upd_credit);
+      fc_spec = fc_spec_dw(FC_KIND_UPDATE, upd_type[fc_vc], fc_vc, upd_credit);
     end
   end
 
@@ -182,6 +209,7 @@ module frp_dl_tx_dllp
       fc_aged_q    <= 1'b0;
       init_index_q <= '0;
       upd_next_q   <= '0;
+      turn_q       <= VC0;
     end else if (clear_i) begin
       ack_valid_q  <= 1'b0;
       fc_valid_q   <= 1'b0;
@@ -189,6 +217,7 @@ module frp_dl_tx_dllp
       fc_aged_q    <= 1'b0;
       init_index_q <= '0;
       upd_next_q   <= '0;
+      turn_q       <= VC0;
     end else begin
       if (ack_build) begin
         ack_valid_q <= 1'b1;
@@ -208,14 +237,18 @@ module frp_dl_tx_dllp
         fc_aged_q <= !offer_fc && fc_valid_q;
       end
 
-      if (!initfc_req_i || !in_init) begin
+      if (init_on == '0) begin
         init_index_q <= '0;
       end else if (init_build) begin
         init_index_q <= (init_index_q == TYPE_W'(FC_CPL)) ? '0 : init_index_q + 1'b1;
       end
 
       if (upd_build) begin
-        upd_next_q <= (upd_type == TYPE_W'(FC_CPL)) ? '0 : upd_type + 1'b1;
+        upd_next_q[fc_vc] <= (upd_type[fc_vc] == TYPE_W'(FC_CPL)) ? '0 : upd_type[fc_vc] + 1'b1;
+      end
+
+      if (init_build || upd_build) begin
+        turn_q <= (fc_vc == VC0) ? VC1 : VC0;
       end
     end
   end
@@ -235,6 +268,14 @@ module frp_dl_tx_dllp
 
   `FRP_ASSERT(a_take_offered, dllp_take_i |-> dllp_valid_o)
   `FRP_ASSERT(a_one_updfc, $onehot0(updfc_sent_o))
+  `FRP_ASSERT(a_one_initfc_vc, $onehot0(init_on))
+  `FRP_ASSERT(a_vc1_fc_active, (init_build || upd_build) && (fc_vc == VC1) |-> (dl_state_i == DL_ACTIVE))
+  `FRP_ASSERT(a_turn_given, (init_build || upd_build) && fc_want[VC1] && fc_want[VC0]
+              |=> (turn_q != $past(fc_vc)))
+  `FRP_COVER(cov_vc1_initfc, init_build && (fc_vc == VC1))
+  `FRP_COVER(cov_vc1_updfc, upd_build && (fc_vc == VC1))
+  `FRP_COVER(cov_both_vcs_want, fc_free && (fc_want == '1))
+  `FRP_COVER(cov_vc1_init_holds_slot, fc_taken && init_on[VC1] && (fc_vc == VC1) && upd_found[VC0])
   `FRP_ASSERT(a_set_end_valid, fc_set_end_q |-> fc_valid_q)
   `FRP_ASSERT(a_acknak_active, ack_build |-> (dl_state_i == DL_ACTIVE))
   `FRP_ASSERT_KNOWN(a_dllp_valid_known, dllp_valid_o)

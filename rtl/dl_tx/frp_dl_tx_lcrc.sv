@@ -14,9 +14,11 @@ module frp_dl_tx_lcrc
     input logic hold_i,
     input logic start_en_i,
 
-    input  logic         tx_tlp_valid_i,
-    output logic         tx_tlp_ready_o,
-    input  tx_tlp_beat_t tx_tlp_i,
+    input  logic             tx_tlp_valid_i,
+    output logic             tx_tlp_ready_o,
+    input  tx_tlp_beat_t     tx_tlp_i,
+    output logic             tx_tlp_start_o,
+    output logic [SEQ_W-1:0] tx_tlp_seq_o,
 
     output logic         store_valid_o,
     input  logic         store_ready_i,
@@ -89,6 +91,8 @@ module frp_dl_tx_lcrc
   assign in_useful      = in_fire && (tx_tlp_i.sop || in_tlp_q);
   assign extra_fire     = extra_q && s1_free && !hold_i;
   assign load_s1        = in_useful || extra_fire;
+  assign tx_tlp_start_o = in_useful && tx_tlp_i.sop;
+  assign tx_tlp_seq_o   = seq_q;
 
   // Beat with the sequence DW in front
   always_comb begin

@@ -28,10 +28,11 @@ module frp_replay
     output tx_tlp_beat_t replay_beat_o,
     output logic         replay_active_o,
 
-    output logic     retrain_req_o,
-    output logic     drained_o,
-    output discard_t discard_o,
-    output err_cnt_t err_o
+    output logic [SEQ_W-1:0] ackd_seq_o,
+    output logic             retrain_req_o,
+    output logic             drained_o,
+    output discard_t         discard_o,
+    output err_cnt_t         err_o
 );
 
   // ===========================================================================
@@ -408,6 +409,7 @@ module frp_replay
   end
 
   assign retrain_req_o = retrain_q;
+  assign ackd_seq_o    = ackd_seq_q;
   assign err_o         = err_q;
   assign drained_o     = (unacked == '0) && !active_q;
 

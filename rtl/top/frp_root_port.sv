@@ -187,26 +187,34 @@ module frp_root_port
   // Data link wires
   // ===========================================================================
 
-  rx_tlp_beat_t                   rx_tlp;
-  dl_fc_t        [  FC_TYPES-1:0] rx_fc;
-  dl_fc_slot_t   [     SLOTS-1:0] rx_fc_slots;
-  dl_acknak_t                     rx_acknak;
-  dl_acknak_t    [     SLOTS-1:0] rx_acknak_slots;
-  logic                           rx_tlp_seen;
-  dl_acknak_t                     acknak_req;
-  logic                           acknak_sent;
-  logic                           initfc_req;
-  logic                           initfc_phase2;
-  logic                           initfc_sent;
-  logic                           partner_fc_valid;
-  fc_credit_t    [  FC_TYPES-1:0] partner_fc;
-  tx_mps_t                        tx_mps;
-  logic                           retrain_req;
-  logic                           retrain_sw;
+  rx_tlp_beat_t                            rx_tlp;
+  dl_fc_t        [     VCS-1:0][FC_TYPES-1:0] rx_fc;
+  dl_fc_slot_t   [   SLOTS-1:0]               rx_fc_slots;
+  dl_acknak_t                                 rx_acknak;
+  dl_acknak_t    [   SLOTS-1:0]               rx_acknak_slots;
+  logic                                       rx_tlp_seen;
+  logic          [ERR_CNT_W-1:0]              vc_discard;
+  dl_acknak_t                                 acknak_req;
+  logic                                       acknak_sent;
+  logic                                       initfc_req;
+  logic                                       initfc_phase2;
+  vc_e                                        initfc_vc;
+  logic                                       initfc_sent;
+  logic          [     VCS-1:0]               partner_fc_valid;
+  fc_credit_t    [     VCS-1:0][FC_TYPES-1:0] partner_fc;
+  tx_mps_t       [     VCS-1:0]               tx_mps;
+  vc_state_e                                  vc1_state;
+  logic                                       vc1_tlp_seen;
+  logic                                       vc1_idle;
+  logic                                       vc1_idle_dl_tx;
+  logic          [   SEQ_W-1:0]               ackd_seq;
+  logic                                       retrain_req;
+  logic                                       retrain_sw;
 
   logic                           tx_tlp_valid;
   logic                           tx_tlp_ready;
   tx_tlp_beat_t                   tx_tlp;
+  vc_e                            tx_tlp_vc;
 
   logic                           store_valid;
   logic                           store_ready;
@@ -216,9 +224,26 @@ module frp_root_port
   tx_tlp_beat_t                   replay_beat;
   logic                           replay_active;
 
-  logic          [  FC_TYPES-1:0] updfc_req;
-  fc_credit_t    [  FC_TYPES-1:0] updfc_credit;
-  logic          [  FC_TYPES-1:0] updfc_sent;
+  logic          [VCS-1:0][FC_TYPES-1:0] updfc_req;
+  fc_credit_t    [VCS-1:0][FC_TYPES-1:0] updfc_credit;
+  logic          [VCS-1:0][FC_TYPES-1:0] updfc_sent;
+
+  // VC1 ties until the neighbour units carry VC1: the transmit queues send
+  // VC0 only, the receive buffers request no VC1 UpdateFC, the checker maps
+  // no TC to VC1, and only the transmit data link reports its VC1 idle state.
+  assign tx_tlp_vc         = VC0;
+  assign updfc_req[VC1]    = '0;
+  assign updfc_credit[VC1] = '0;
+  assign vc1_tlp_seen      = 1'b0;
+  assign vc1_idle          = vc1_idle_dl_tx;
+
+  // No reader yet: the register block and the VC0-only units
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic vc_unread;
+
+  assign vc_unread = ^{vc_discard, vc1_state, updfc_sent[VC1], partner_fc_valid[VC1],
+                       partner_fc[VC1], tx_mps[VC1]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Transaction layer wires
@@ -337,14 +362,18 @@ module frp_root_port
       .rx_fc_i            (rx_fc),
       .rx_fc_slots_i      (rx_fc_slots),
       .rx_tlp_seen_i      (rx_tlp_seen),
+      .vc1_tlp_seen_i     (vc1_tlp_seen),
+      .vc1_idle_i         (vc1_idle),
       .retrain_req_i      (retrain_req || retrain_sw),
       .initfc_req_o       (initfc_req),
       .initfc_phase2_o    (initfc_phase2),
+      .initfc_vc_o        (initfc_vc),
       .initfc_sent_i      (initfc_sent),
       .partner_fc_valid_o (partner_fc_valid),
       .partner_fc_o       (partner_fc),
       .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
+      .vc1_state_o        (vc1_state),
       .dl_up_o            (dl_up),
       .dl_up_fall_o       (dl_up_fall),
       .link_idle_o        (link_idle),
@@ -377,6 +406,7 @@ module frp_root_port
       .rx_tlp_seen_o     (rx_tlp_seen),
       .acknak_req_o      (acknak_req),
       .acknak_sent_i     (acknak_sent),
+      .vc_discard_o      (vc_discard),
       .err_o             (err_dl_rx)
   );
 
@@ -389,7 +419,11 @@ module frp_root_port
       .ADV_PH (PQ_HDRS),
       .ADV_PD (PQ_BYTES / GRANULE_BYTES),
       .ADV_NPH(NPQ_HDRS),
-      .ADV_NPD(NPQ_HDRS)
+      .ADV_NPD(NPQ_HDRS),
+      .ADV1_PH (PQ1_HDRS),
+      .ADV1_PD (PQ1_BYTES / GRANULE_BYTES),
+      .ADV1_NPH(NPQ1_HDRS),
+      .ADV1_NPD(NPQ1_HDRS)
   ) u_dl_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -400,6 +434,7 @@ module frp_root_port
       .tx_tlp_valid_i    (tx_tlp_valid),
       .tx_tlp_ready_o    (tx_tlp_ready),
       .tx_tlp_i          (tx_tlp),
+      .tx_tlp_vc_i       (tx_tlp_vc),
       .store_valid_o     (store_valid),
       .store_ready_i     (store_ready),
       .store_beat_o      (store_beat),
@@ -407,14 +442,17 @@ module frp_root_port
       .replay_ready_o    (replay_ready),
       .replay_beat_i     (replay_beat),
       .replay_active_i   (replay_active),
+      .ackd_seq_i        (ackd_seq),
       .acknak_req_i      (acknak_req),
       .acknak_sent_o     (acknak_sent),
       .initfc_req_i      (initfc_req),
       .initfc_phase2_i   (initfc_phase2),
+      .initfc_vc_i       (initfc_vc),
       .initfc_sent_o     (initfc_sent),
       .updfc_req_i       (updfc_req),
       .updfc_credit_i    (updfc_credit),
       .updfc_sent_o      (updfc_sent),
+      .vc1_idle_o        (vc1_idle_dl_tx),
       .lphy_tx_valid_o   (lphy_tx_valid_o),
       .lphy_tx_ready_i   (lphy_tx_ready_i),
       .lphy_tx_data_o    (lphy_tx_data_o),
@@ -445,6 +483,7 @@ module frp_root_port
       .replay_ready_i (replay_ready),
       .replay_beat_o  (replay_beat),
       .replay_active_o(replay_active),
+      .ackd_seq_o     (ackd_seq),
       .retrain_req_o  (retrain_req),
       .drained_o      (drained_replay),
       .discard_o      (discard_replay),
@@ -476,8 +515,8 @@ module frp_root_port
       .ib_cd_valid_i     (ib_cd_valid),
       .ib_cd_ready_o     (ib_cd_ready),
       .ib_cd_i           (ib_cd),
-      .partner_fc_valid_i(partner_fc_valid),
-      .partner_fc_i      (partner_fc),
+      .partner_fc_valid_i(partner_fc_valid[VC0]),
+      .partner_fc_i      (partner_fc[VC0]),
       .rx_fc_i           (rx_fc_slots),
       .np_cancel_valid_i (np_cancel_valid),
       .np_cancel_index_i (np_cancel_index),
@@ -546,9 +585,9 @@ module frp_root_port
       .resv_return_o    (cpl_resv_return),
       .cpl_stray_o      (cpl_stray),
       .cpl_log_o        (cpl_log),
-      .updfc_req_o      (updfc_req),
-      .updfc_credit_o   (updfc_credit),
-      .updfc_sent_i     (updfc_sent),
+      .updfc_req_o      (updfc_req[VC0]),
+      .updfc_credit_o   (updfc_credit[VC0]),
+      .updfc_sent_i     (updfc_sent[VC0]),
       .drained_o        (drained_rx_buf),
       .discard_o        (discard_rx_buf),
       .err_o            (err_rx_buf)
@@ -566,7 +605,7 @@ module frp_root_port
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
-      .tx_mps_i         (tx_mps.posted),
+      .tx_mps_i         (tx_mps[VC0].posted),
       .s_axi_awid       (s_axi_awid),
       .s_axi_awaddr     (s_axi_awaddr),
       .s_axi_awlen      (s_axi_awlen),
@@ -651,7 +690,7 @@ module frp_root_port
       .cfg_i         (cfg),
       .ctm_i         (ctm),
       .dl_up_i       (bridge_dl_up),
-      .tx_mps_i      (tx_mps.cpl),
+      .tx_mps_i      (tx_mps[VC0].cpl),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
