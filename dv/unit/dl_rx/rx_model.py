@@ -9,6 +9,7 @@ from cocotbext.pcie.core.dllp import DllpType
 
 SLOTS = 4
 RX_SLOTS = 5
+VCS = 2
 REPORT_DELAY = 5
 OUTPUT_DELAY = 6
 DUP_WINDOW = 2048
@@ -153,8 +154,9 @@ class RxModel:
     valid beat and leaves one cycle before that beat would.
     """
 
-    def __init__(self, ack_latency):
+    def __init__(self, ack_latency, vc1_en=False):
         self.ack_latency = ack_latency
+        self.vc1_en = vc1_en
         self.next_seq = 0
         self.reports = {}
         self.outputs = {}
@@ -165,13 +167,18 @@ class RxModel:
     # Per-beat decisions
     # -------------------------------------------------------------------------
 
-    def run(self, schedule, beats, state_at, ctm_at=None):
-        """schedule: {cycle: beat index}; state_at(cycle) gives dl_state."""
+    def run(self, schedule, beats, state_at, ctm_at=None, vc1_at=None):
+        """schedule: {cycle: beat index}; state_at(cycle) gives dl_state.
+
+        vc1_at(cycle) gives the VC1 enable, which the tests change only while
+        no beat is in the pipeline.
+        """
         order = sorted(schedule)
         for cycle in order:
             beat = beats[schedule[cycle]]
             active = state_at(cycle) == DL_ACTIVE and not (ctm_at and ctm_at(cycle))
-            self._decide(cycle, beat, active)
+            vc1_en = vc1_at(cycle) if vc1_at else self.vc1_en
+            self._decide(cycle, beat, active, vc1_en)
             if not active:
                 self.next_seq = 0
         for number, cycle in enumerate(order):
@@ -184,14 +191,15 @@ class RxModel:
                     continue
             self.outputs[when] = self._output_beat(beats, index)
 
-    def _decide(self, cycle, beat, active):
-        report = {"err": 0, "seen": 0, "seen_maybe": 0, "acknak": None, "fc": [None] * 3}
+    def _decide(self, cycle, beat, active, vc1_en):
+        report = {"err": 0, "seen": 0, "seen_maybe": 0, "acknak": None,
+                  "fc": [[None] * 3 for _ in range(VCS)], "slots": {}, "discard": 0}
         events = []
-        for _, packet in sorted(beat.eops, key=lambda item: item[0]):
+        for slot, (_, packet) in enumerate(sorted(beat.eops, key=lambda item: item[0])):
             if packet.is_tlp:
                 self._tlp(packet, active, report, events)
             else:
-                self._dllp(packet, report)
+                self._dllp(packet, report, slot, vc1_en)
         self.reports[cycle + REPORT_DELAY] = report
         if events:
             self.events[cycle + REPORT_DELAY] = events
@@ -227,9 +235,18 @@ class RxModel:
             report["err"] += 1 << (ERR_CNT_W * ERR_BAD_TLP)
             events.append("nak")
 
-    def _dllp(self, packet, report):
+    def _dllp(self, packet, report, slot, vc1_en):
         if packet.bad or packet.flag:
             report["err"] += 1 << (ERR_CNT_W * ERR_BAD_DLLP)
+            return
+        fc = fc_fields(packet.words[0])
+        if fc is not None:
+            vc, kind, fc_type, hdr, data = fc
+            if vc == 0 or (vc == 1 and vc1_en):
+                report["fc"][vc][fc_type] = (kind, hdr, data)
+                report["slots"][slot] = (vc, kind, fc_type, hdr, data)
+            else:
+                report["discard"] += 1
             return
         if packet.dllp is None:
             return
@@ -237,10 +254,6 @@ class RxModel:
         if dllp.type in (DllpType.ACK, DllpType.NAK):
             was_nak = report["acknak"][0] if report["acknak"] else False
             report["acknak"] = (was_nak or dllp.type == DllpType.NAK, dllp.seq)
-        elif dllp.type in _FC_TYPES and dllp.vc == 0:
-            kind = (int(dllp.type) >> 6) & 0b11
-            fc_type = (int(dllp.type) >> 4) & 0b11
-            report["fc"][fc_type] = (kind, dllp.hdr_fc, dllp.data_fc)
 
     # -------------------------------------------------------------------------
     # Output beats
@@ -268,9 +281,23 @@ class RxModel:
         return {"sops": sorted(sops), "eops": sorted(eops, key=lambda item: item[0]), "owned": owned}
 
 
-_FC_TYPES = {DllpType.INIT_FC1_P, DllpType.INIT_FC1_NP, DllpType.INIT_FC1_CPL,
-             DllpType.INIT_FC2_P, DllpType.INIT_FC2_NP, DllpType.INIT_FC2_CPL,
-             DllpType.UPDATE_FC_P, DllpType.UPDATE_FC_NP, DllpType.UPDATE_FC_CPL}
+def fc_fields(first_dw):
+    """VC, kind, type, header and data credits of a flow control DLLP, else None.
+
+    The type byte of InitFC1, InitFC2 and UpdateFC is {kind, type, 0, VC ID}
+    with kind 01, 11 or 10 and type 00, 01 or 10 (PCI Express Base
+    Specification, Data Link Layer, DLLP formats). The fields are read from
+    the four DLLP bytes as sent, byte 0 first.
+    """
+    body = [(first_dw >> (8 * i)) & 0xFF for i in range(4)]
+    type_byte = body[0]
+    kind = type_byte >> 6
+    fc_type = (type_byte >> 4) & 0b11
+    if kind == 0 or fc_type == 0b11 or type_byte & 0x08:
+        return None
+    hdr = ((body[1] & 0x3F) << 2) | (body[2] >> 6)
+    data = ((body[2] & 0x0F) << 8) | body[3]
+    return type_byte & 0x07, kind, fc_type, hdr, data
 
 
 def _carried(beats, index):

@@ -15,11 +15,13 @@ from dl_packets import (DL_ACTIVE, DL_INACTIVE, DL_INIT1, DL_INIT2, ERR_BAD_DLLP
                         FC_KIND_INIT2, FC_KIND_UPDATE, SEQ_MOD, ack, fc_dllp, nak,
                         tlp_body)
 from frp_types import package
-from rx_model import (ERR_CNT_W, ERR_DELAY, RX_SLOTS, AckNakModel, DllpPacket, Packer, RxModel, Tlp)
+from rx_model import (ERR_CNT_W, ERR_DELAY, RX_SLOTS, SLOTS, VCS, AckNakModel, DllpPacket, Packer,
+                      RxModel, Tlp)
 
 PKG = package()
 RX_TLP = PKG["rx_tlp_beat_t"]
 FC = PKG["dl_fc_t"]
+FC_SLOT = PKG["dl_fc_slot_t"]
 ACKNAK = PKG["dl_acknak_t"]
 CFG = PKG["frp_cfg_t"]
 CTM = PKG["ctm_t"]
@@ -118,17 +120,21 @@ def spread(rng, beats, start=0, gap_chance=0.3, gap_max=4):
 # =============================================================================
 
 class RxBench:
-    def __init__(self, dut, seed, ack_latency=16):
+    def __init__(self, dut, seed, ack_latency=16, vc1_en=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.ack_latency = ack_latency
+        self.vc1_en = vc1_en
         self.errors = []
+
+    def _cfg(self, vc1_en):
+        return CFG.pack({"ack_latency": self.ack_latency, "vc": {"vc1_en": int(vc1_en)}})
 
     async def start(self, clock=True):
         self.dut.rst_ni.value = 0
         if clock:
             self.dut.clk_i.value = 0
-        self.dut.cfg_i.value = CFG.pack({"ack_latency": self.ack_latency})
+        self.dut.cfg_i.value = self._cfg(self.vc1_en)
         self.dut.ctm_i.value = 0
         self.dut.dl_state_i.value = DL_ACTIVE
         self.dut.acknak_sent_i.value = 0
@@ -173,6 +179,8 @@ class RxBench:
         return {
             "tlp": RX_TLP.unpack(tlp_raw) if tlp_raw >> (RX_TLP.width - 1) else None,
             "fc": dut.rx_fc_o.value.to_unsigned(),
+            "slots": dut.rx_fc_slots_o.value.to_unsigned(),
+            "discard": dut.vc_discard_o.value.to_unsigned(),
             "acknak": ACKNAK.unpack(dut.rx_acknak_o.value.to_unsigned()),
             "seen": int(dut.rx_tlp_seen_o.value),
             "req": ACKNAK.unpack(dut.acknak_req_o.value.to_unsigned()),
@@ -180,7 +188,7 @@ class RxBench:
         }
 
     async def run(self, beats, schedule, end, model, state_at=lambda c: DL_ACTIVE,
-                  ctm_at=lambda c: 0, send_chance=0.3, send_delay_max=0):
+                  ctm_at=lambda c: 0, send_chance=0.3, send_delay_max=0, vc1_at=None):
         """Drive the schedule for end cycles and return the samples."""
         assert end < WATCHDOG_CYCLES, "cycle watchdog: schedule longer than the limit"
         samples = {}
@@ -189,6 +197,8 @@ class RxBench:
         for cycle in range(end):
             state = state_at(cycle)
             self.dut.dl_state_i.value = state
+            if vc1_at is not None:
+                self.dut.cfg_i.value = self._cfg(vc1_at(cycle))
             self.dut.ctm_i.value = CTM.pack({"active": ctm_at(cycle) & 1, "clear": (ctm_at(cycle) >> 1) & 1})
             index = schedule.get(cycle)
             self._drive(None if index is None else beats[index])
@@ -281,14 +291,28 @@ class RxBench:
             self.error(f"cycle {cycle}: rx_acknak valid with no Ack or Nak received")
         if want is not None and (not got["valid"] or got["nak"] != int(want[0]) or got["seq"] != want[1]):
             self.error(f"cycle {cycle}: rx_acknak {got}, expected nak {int(want[0])} seq {want[1]}")
-        for fc_type in range(3):
-            got = FC.unpack((sample["fc"] >> (FC.width * fc_type)) & ((1 << FC.width) - 1))
-            want = report["fc"][fc_type] if report else None
+        for vc in range(VCS):
+            for fc_type in range(3):
+                index = vc * 3 + fc_type
+                got = FC.unpack((sample["fc"] >> (FC.width * index)) & ((1 << FC.width) - 1))
+                want = report["fc"][vc][fc_type] if report else None
+                if want is None:
+                    if got["valid"]:
+                        self.error(f"cycle {cycle}: rx_fc[{vc}][{fc_type}] valid with no DLLP received")
+                elif (not got["valid"] or (got["kind"], got["hdr"], got["data"]) != want):
+                    self.error(f"cycle {cycle}: rx_fc[{vc}][{fc_type}] {got}, expected kind/hdr/data {want}")
+        for slot in range(SLOTS):
+            got = FC_SLOT.unpack((sample["slots"] >> (FC_SLOT.width * slot)) & ((1 << FC_SLOT.width) - 1))
+            want = report["slots"].get(slot) if report else None
             if want is None:
                 if got["valid"]:
-                    self.error(f"cycle {cycle}: rx_fc[{fc_type}] valid with no DLLP received")
-            elif (not got["valid"] or (got["kind"], got["hdr"], got["data"]) != want):
-                self.error(f"cycle {cycle}: rx_fc[{fc_type}] {got}, expected kind/hdr/data {want}")
+                    self.error(f"cycle {cycle}: rx_fc_slots[{slot}] valid with no flow control DLLP there")
+            elif (not got["valid"]
+                  or (got["vc"], got["kind"], got["fc_type"], got["hdr"], got["data"]) != want):
+                self.error(f"cycle {cycle}: rx_fc_slots[{slot}] {got}, expected vc/kind/type/hdr/data {want}")
+        discard = err_report["discard"] if err_report else 0
+        if sample["discard"] != discard:
+            self.error(f"cycle {cycle}: vc_discard_o {sample['discard']}, expected {discard}")
 
     def _check_request(self, cycle, got, expected):
         valid, nak_owed, seq = expected
@@ -306,7 +330,7 @@ async def run_traffic(bench, packer, state_at=lambda c: DL_ACTIVE, gap_chance=0.
     packer.pad_to_beat()
     beats = packer.beats()
     schedule, end = spread(bench.rng, beats, gap_chance=gap_chance)
-    model = RxModel(bench.ack_latency)
+    model = RxModel(bench.ack_latency, vc1_en=bench.vc1_en)
     model.run(schedule, beats, state_at)
     samples, sent = await bench.run(beats, schedule, end + tail, model, state_at=state_at,
                                     send_chance=send_chance, send_delay_max=send_delay_max)
@@ -724,3 +748,148 @@ async def test_dl_rx_reset_mid_traffic(dut):
         packer.add(rng.choice([partner.good, partner.good, partner.bad, lambda: random_dllp(rng)])())
     await run_traffic(bench, packer, gap_chance=0.0)
     assert packer.packets[0].outcome == "accept", "the TLP in the first cycle after reset was not accepted"
+
+
+# =============================================================================
+# VC IDs of flow control DLLPs
+# =============================================================================
+
+# Type bytes next to the flow control encodings that are not flow control
+# DLLPs: bit 3 set, or type 11
+NOT_FC_TYPES = (0x48, 0x4F, 0x58, 0x68, 0x70, 0x71, 0xB0, 0xB1, 0xC8, 0xF0, 0xF7)
+
+
+def vc_dllp(rng, vc=None):
+    kind = rng.choice([FC_KIND_INIT1, FC_KIND_INIT2, FC_KIND_UPDATE])
+    if vc is None:
+        vc = rng.choice([0, 0, 0, 1, 1, 1, 2, 3, 4, 5, 6, 7])
+    return DllpPacket(fc_dllp(kind, rng.randint(0, 2), rng.getrandbits(8), rng.getrandbits(12), vc)), vc
+
+
+def not_fc_dllp(rng):
+    raw = bytes([rng.choice(NOT_FC_TYPES), rng.getrandbits(8), rng.getrandbits(8), rng.getrandbits(8)])
+    return DllpPacket(raw=raw)
+
+
+def vc_traffic(rng, packer, partner, count):
+    """TLPs, Acks and flow control DLLPs of every VC ID; returns good ones per VC ID."""
+    per_vc = [0] * 8
+    for _ in range(count):
+        pick = rng.random()
+        if pick < 0.45:
+            packet, vc = vc_dllp(rng)
+            per_vc[vc] += 1
+            packer.add(packet)
+        elif pick < 0.5:
+            packer.add(not_fc_dllp(rng))
+        elif pick < 0.55:
+            packer.add(DllpPacket(fc_dllp(FC_KIND_UPDATE, rng.randint(0, 2), 1, 1, rng.randint(0, 7)),
+                                  bad=True))
+        elif pick < 0.65:
+            packer.add(DllpPacket(rng.choice([ack, nak])(rng.getrandbits(12))))
+        else:
+            packer.add(partner.good())
+    return per_vc
+
+
+def discards(samples):
+    return sum(sample["discard"] for sample in samples.values())
+
+
+def fc_reports(model, vc):
+    return sum(1 for report in model.reports.values() for item in report["slots"].values() if item[0] == vc)
+
+
+@cocotb.test()
+async def test_dl_rx_vc1_enabled(dut):
+    """With VC1 enabled, VC0 and VC1 flow control DLLPs pass with their VC, VC 2 to 7 are counted."""
+    bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=20, vc1_en=True)
+    await bench.start()
+    packer = Packer(bench.rng, idle_chance=0.1, idle_max=3)
+    per_vc = vc_traffic(bench.rng, packer, Partner(bench.rng), 700)
+    model, samples, _ = await run_traffic(bench, packer, gap_chance=0.2)
+    want = sum(per_vc[2:])
+    modelled = sum(report["discard"] for report in model.reports.values())
+    assert modelled == want, f"model discards {modelled}, {want} DLLPs of VC 2 to 7 sent"
+    assert discards(samples) == want, f"vc_discard_o sums to {discards(samples)}, {want} DLLPs of VC 2 to 7 sent"
+    assert fc_reports(model, 1) >= 20 and fc_reports(model, 0) >= 20, \
+        f"VC0 reports {fc_reports(model, 0)}, VC1 reports {fc_reports(model, 1)}"
+
+
+@cocotb.test()
+async def test_dl_rx_vc1_disabled(dut):
+    """With VC1 disabled, flow control DLLPs of VC 1 to 7 are all discarded and counted."""
+    bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=20, vc1_en=False)
+    await bench.start()
+    packer = Packer(bench.rng, idle_chance=0.1, idle_max=3)
+    per_vc = vc_traffic(bench.rng, packer, Partner(bench.rng), 700)
+    model, samples, _ = await run_traffic(bench, packer, gap_chance=0.2)
+    want = sum(per_vc[1:])
+    assert per_vc[1] >= 20, f"only {per_vc[1]} DLLPs of VC1 sent"
+    assert discards(samples) == want, f"vc_discard_o sums to {discards(samples)}, {want} DLLPs of VC 1 to 7 sent"
+    assert fc_reports(model, 1) == 0
+
+
+@cocotb.test()
+async def test_dl_rx_vc_discard_dense(dut):
+    """Four discarded DLLPs in one beat count four, beside passed ones and Acks."""
+    bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=12, vc1_en=True)
+    await bench.start()
+    rng = bench.rng
+    packer = Packer(rng, idle_chance=0.0)
+    sent = 0
+    for _ in range(40):
+        packer.pad_to_beat()
+        count = rng.randint(1, 4)
+        for slot in range(4):
+            if slot < count:
+                packet, _ = vc_dllp(rng, vc=rng.randint(2, 7))
+                sent += 1
+            else:
+                packet = rng.choice([vc_dllp(rng, vc=rng.randint(0, 1))[0], DllpPacket(ack(rng.getrandbits(12)))])
+            packer.add(packet, gap=0)
+    model, samples, _ = await run_traffic(bench, packer, gap_chance=0.3)
+    assert discards(samples) == sent, f"vc_discard_o sums to {discards(samples)}, {sent} sent"
+    fours = sum(1 for sample in samples.values() if sample["discard"] == 4)
+    assert fours >= 3, f"only {fours} beats with four discards"
+
+
+@cocotb.test()
+async def test_dl_rx_vc1_enable_changes(dut):
+    """The VC1 enable set and cleared between bursts decides each VC1 DLLP."""
+    bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=16)
+    await bench.start()
+    rng = bench.rng
+    packer = Packer(rng)
+    partner = Partner(rng)
+    marks = []
+    for enable in (0, 1, 0, 1, 1, 0):
+        packer.pad_to_beat()
+        marks.append((packer.position // 32, enable))
+        vc_traffic(rng, packer, partner, 80)
+        packer.pad_to_beat()
+        packer.position += 32 * 8
+    packer.pad_to_beat()
+    beats = packer.beats()
+    schedule, end = spread(rng, beats, gap_chance=0.2)
+    bounds = dict(marks)
+    beat_enable = {}
+    current = 0
+    for index in range(len(beats)):
+        current = bounds.get(index, current)
+        beat_enable[index] = current
+    cycle_enable = {}
+    enable = 0
+    for cycle in range(end + 60):
+        if cycle in schedule:
+            enable = beat_enable[schedule[cycle]]
+        cycle_enable[cycle] = enable
+    vc1_at = lambda c: cycle_enable.get(c, 0)
+    # The enable changes after eight idle beats, so no DLLP is in flight.
+    model = RxModel(bench.ack_latency)
+    model.run(schedule, beats, lambda c: DL_ACTIVE, vc1_at=vc1_at)
+    samples, sent = await bench.run(beats, schedule, end + 60, model, send_chance=0.3, vc1_at=vc1_at)
+    bench.check(samples, sent, model)
+    passed = fc_reports(model, 1)
+    dropped = sum(report["discard"] for report in model.reports.values())
+    assert passed >= 20 and dropped >= 40, f"VC1 passed {passed}, discards {dropped}"

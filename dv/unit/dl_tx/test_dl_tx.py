@@ -62,8 +62,13 @@ class TxBench:
         self.updfc_req = [0, 0, 0]
         self.updfc_chance = [0.0, 0.0, 0.0]
         self.credit = [(0, 0), (0, 0), (0, 0)]
+        self.vc1_updfc_req = [0, 0, 0]
+        self.vc1_updfc_chance = [0.0, 0.0, 0.0]
+        self.vc1_credit = [(0, 0), (0, 0), (0, 0)]
         self.initfc_req = 0
         self.initfc_phase2 = 0
+        self.initfc_vc = 0
+        self.initfc_phase_at = None
         self.initfc_enable = False
         self.initfc_resend = 12
         self.initfc_wait = 0
@@ -72,6 +77,14 @@ class TxBench:
         self.driven = None
         self.sample = None
         self.on_first_drive = None
+        # VC of each TLP taken, and the VC1 idle model
+        self.vc_pick = lambda: 0
+        self.pending_vc = 0
+        self.tlp_vcs = []
+        self.ackd_seq = SEQ_MOD - 1
+        self.vc1_unacked = False
+        self.vc1_last_seq = 0
+        self.vc1_idle_seen = []
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -87,6 +100,8 @@ class TxBench:
         dut.dl_up_fall_i.value = 0
         dut.tx_tlp_valid_i.value = 0
         dut.tx_tlp_i.value = 0
+        dut.tx_tlp_vc_i.value = 0
+        dut.ackd_seq_i.value = SEQ_MOD - 1
         dut.store_ready_i.value = 0
         dut.replay_valid_i.value = 0
         dut.replay_beat_i.value = 0
@@ -94,6 +109,7 @@ class TxBench:
         dut.acknak_req_i.value = 0
         dut.initfc_req_i.value = 0
         dut.initfc_phase2_i.value = 0
+        dut.initfc_vc_i.value = 0
         dut.updfc_req_i.value = 0
         dut.updfc_credit_i.value = 0
         dut.lphy_tx_ready_i.value = 0
@@ -114,11 +130,25 @@ class TxBench:
         s, d, cycle = self.sample, self.driven, self.cycle - 1
         if s is None:
             return
+        flush = (self.state_at(cycle) == DL_ACTIVE and self.state_at(cycle + 1) != DL_ACTIVE
+                 or bool(self.ctm_at(cycle) >> 1 & 1))
+        vc1_start = False
         if d["tx_valid"] and s["tx_ready"]:
             words, sop, eop, _ = self.offer
             if sop:
                 self.bodies.append(self.pending_body)
+                self.tlp_vcs.append(self.pending_vc)
+                vc1_start = self.pending_vc == 1
             self.offer = None
+        # A VC1 TLP is unacknowledged from its first beat until ACKD_SEQ
+        # reaches its sequence number, within half the sequence space.
+        if flush:
+            self.vc1_unacked = False
+        elif vc1_start:
+            self.vc1_unacked = True
+            self.vc1_last_seq = (len(self.bodies) - 1) % SEQ_MOD
+        elif (d["ackd_seq"] - self.vc1_last_seq) % SEQ_MOD < SEQ_MOD // 2:
+            self.vc1_unacked = False
         if s["store_valid"] and d["store_ready"]:
             self.replay.take_store(s["store_beat"], cycle, self.errors)
         if d["replay_valid"] and s["replay_ready"]:
@@ -130,16 +160,17 @@ class TxBench:
                 self.errors.append(f"cycle {cycle}: acknak_sent without a request")
             self.events.append(("acknak", cycle, d["acknak"]["nak"], d["acknak"]["seq"]))
             self.acknak = {"valid": 0, "nak": 0, "seq": 0}
-        for fc_type in range(3):
-            if s["updfc_sent"] >> fc_type & 1:
-                if not d["updfc_req"][fc_type]:
-                    self.errors.append(f"cycle {cycle}: updfc_sent[{fc_type}] without a request")
-                self.events.append(("updfc", cycle, fc_type, d["credit"][fc_type]))
-                self.updfc_req[fc_type] = 0
+        for vc, requests in enumerate((self.updfc_req, self.vc1_updfc_req)):
+            for fc_type in range(3):
+                if s["updfc_sent"] >> (3 * vc + fc_type) & 1:
+                    if not d["updfc_req"][vc][fc_type]:
+                        self.errors.append(f"cycle {cycle}: updfc_sent[{vc}][{fc_type}] without a request")
+                    self.events.append(("updfc", cycle, (vc, fc_type), d["credit"][vc][fc_type]))
+                    requests[fc_type] = 0
         if s["initfc_sent"]:
             if not d["initfc_req"]:
                 self.errors.append(f"cycle {cycle}: initfc_sent without a request")
-            self.events.append(("initfc", cycle, d["initfc_phase2"]))
+            self.events.append(("initfc", cycle, d["initfc_phase2"], d["initfc_vc"]))
             self.initfc_req = 0
             self.initfc_wait = self.initfc_resend
 
@@ -148,6 +179,7 @@ class TxBench:
             return
         if not self.beats and self.queue and self.rng.random() < self.tx_chance:
             self.pending_body = self.queue.pop(0)
+            self.pending_vc = self.vc_pick()
             self.beats = aligned_beats(self.pending_body)
         if self.beats and self.rng.random() < self.tx_chance:
             self.offer = self.beats.pop(0)
@@ -162,9 +194,11 @@ class TxBench:
         elif allowed and self.rng.random() < self.acknak_chance:
             self.acknak = {"valid": 1, "nak": int(self.rng.random() < 0.3), "seq": self.rng.getrandbits(12)}
         self.credit = [(self.rng.getrandbits(8), self.rng.getrandbits(12)) for _ in range(3)]
-        for fc_type in range(3):
-            if not self.updfc_req[fc_type] and allowed and self.rng.random() < self.updfc_chance[fc_type]:
-                self.updfc_req[fc_type] = 1
+        self.vc1_credit = [(self.rng.getrandbits(8), self.rng.getrandbits(12)) for _ in range(3)]
+        for requests, chances in ((self.updfc_req, self.updfc_chance), (self.vc1_updfc_req, self.vc1_updfc_chance)):
+            for fc_type in range(3):
+                if not requests[fc_type] and allowed and self.rng.random() < chances[fc_type]:
+                    requests[fc_type] = 1
         if self.initfc_enable and not self.initfc_req and allowed:
             if self.initfc_wait > 0:
                 self.initfc_wait -= 1
@@ -173,7 +207,10 @@ class TxBench:
         # The phase moves only between requests. What a set that straddles
         # FC_INIT1 and FC_INIT2 should carry is left open by the specification.
         if not self.initfc_req or not self.initfc_enable:
-            self.initfc_phase2 = int(self.state_at(cycle) == DL_INIT2)
+            if self.initfc_phase_at is not None:
+                self.initfc_phase2 = self.initfc_phase_at(cycle)
+            else:
+                self.initfc_phase2 = int(self.state_at(cycle) == DL_INIT2)
 
     def _drive(self, cycle):
         dut = self.dut
@@ -190,10 +227,12 @@ class TxBench:
             "replay_active": int(self.replay.active),
             "lphy_ready": self.ready_at(cycle),
             "acknak": dict(self.acknak),
-            "updfc_req": list(self.updfc_req),
-            "credit": list(self.credit),
+            "updfc_req": [list(self.updfc_req), list(self.vc1_updfc_req)],
+            "credit": [list(self.credit), list(self.vc1_credit)],
             "initfc_req": self.initfc_req,
             "initfc_phase2": self.initfc_phase2,
+            "initfc_vc": self.initfc_vc,
+            "ackd_seq": self.ackd_seq,
         }
         dut.dl_state_i.value = self.state_at(cycle)
         # link control warns one cycle ahead of DL_Up falling
@@ -202,6 +241,9 @@ class TxBench:
         ctm = self.ctm_at(cycle)
         dut.ctm_i.value = CTM.pack({"active": ctm & 1, "clear": ctm >> 1 & 1})
         dut.tx_tlp_valid_i.value = d["tx_valid"]
+        # The VC is valid with every beat, so an idle cycle carries a random one
+        dut.tx_tlp_vc_i.value = self.pending_vc if self.offer is not None else self.rng.getrandbits(1)
+        dut.ackd_seq_i.value = self.ackd_seq
         if self.offer is not None:
             dut.tx_tlp_i.value = BEAT.pack(beat_fields(*self.offer))
         else:
@@ -212,11 +254,12 @@ class TxBench:
             dut.replay_beat_i.value = BEAT.pack(beat_fields(*replay_beat))
         dut.replay_active_i.value = d["replay_active"]
         dut.acknak_req_i.value = ACKNAK.pack(self.acknak)
-        dut.updfc_req_i.value = sum(bit << i for i, bit in enumerate(self.updfc_req))
+        dut.updfc_req_i.value = sum(bit << i for i, bit in enumerate(self.updfc_req + self.vc1_updfc_req))
         dut.updfc_credit_i.value = sum(CREDIT.pack({"hdr": hdr, "data": data}) << (CREDIT.width * i)
-                                       for i, (hdr, data) in enumerate(self.credit))
+                                       for i, (hdr, data) in enumerate(self.credit + self.vc1_credit))
         dut.initfc_req_i.value = self.initfc_req
         dut.initfc_phase2_i.value = self.initfc_phase2
+        dut.initfc_vc_i.value = self.initfc_vc
         dut.lphy_tx_ready_i.value = d["lphy_ready"]
         self.driven = d
 
@@ -230,6 +273,7 @@ class TxBench:
             "initfc_sent": int(dut.initfc_sent_o.value),
             "updfc_sent": dut.updfc_sent_o.value.to_unsigned(),
             "lphy_valid": int(dut.lphy_tx_valid_o.value),
+            "vc1_idle": int(dut.vc1_idle_o.value),
         }
         if s["store_valid"]:
             s["store_beat"] = BEAT.unpack(dut.store_beat_o.value.to_unsigned())
@@ -245,6 +289,11 @@ class TxBench:
         self._drive(self.cycle)
         await ReadOnly()
         self.sample = self._sample()
+        if self.sample["vc1_idle"] == int(self.vc1_unacked):
+            self.errors.append(f"cycle {self.cycle}: vc1_idle_o {self.sample['vc1_idle']}, expected "
+                               f"{int(not self.vc1_unacked)} (last VC1 TLP seq {self.vc1_last_seq}, "
+                               f"ACKD_SEQ {self.ackd_seq})")
+        self.vc1_idle_seen.append(self.sample["vc1_idle"])
         self.cycle += 1
 
     async def run(self, cycles=None, drain=True, quiet=20):
@@ -268,7 +317,7 @@ class TxBench:
         sent_all = all((i % SEQ_MOD) in seqs for i in range(max(0, len(self.bodies) - 8), len(self.bodies)))
         return (not self.queue and not self.beats and self.offer is None and not self.replay.active
                 and self.parser.open is None and not self.acknak["valid"] and not any(self.updfc_req)
-                and not self.initfc_req and sent_all)
+                and not any(self.vc1_updfc_req) and not self.initfc_req and sent_all)
 
     # -------------------------------------------------------------------------
     # Checks
@@ -340,21 +389,18 @@ class TxBench:
         position = 0
         for cycle in sorted(groups):
             want = sorted(groups[cycle])
-            got = sorted((u[0], u[1]) for u in updates[position:position + len(want)])
+            got = sorted(((u[2], u[0]), u[1]) for u in updates[position:position + len(want)])
             if got != want:
                 errors.append(f"UpdateFC built in cycle {cycle}: {want}, LPHY carries {got}")
                 break
             position += len(want)
         if position != len(updates):
             errors.append(f"{len(updates)} UpdateFC DLLPs for {position} updfc_sent pulses")
-        for update in updates:
-            if update[2] != 0:
-                errors.append(f"UpdateFC for VC {update[2]}")
         want = []
         for event in self.events:
             if event[0] == "initfc":
                 for fc_type in range(3):
-                    want.append(((event[2], fc_type), ADVERTISED[fc_type], 0))
+                    want.append(((event[2], fc_type), ADVERTISED[event[3]][fc_type], event[3]))
         got = [(i[0], i[1], i[2]) for i in inits]
         if got != want:
             first = next((i for i, pair in enumerate(zip(got, want)) if pair[0] != pair[1]), min(len(got), len(want)))
@@ -800,10 +846,10 @@ class HoldBench(TxBench):
             dllp = packet["value"]
             if dllp.type in ACKNAK_TYPES:
                 acknaks.append((int(dllp.type == DllpType.NAK), dllp.seq))
-            elif dllp.type in UPDATE_TYPES and dllp.vc == 0:
-                updates.append((UPDATE_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc)))
-            elif dllp.type in INIT_TYPES and dllp.vc == 0:
-                inits.append((INIT_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc)))
+            elif dllp.type in UPDATE_TYPES and dllp.vc in (0, 1):
+                updates.append(((dllp.vc, UPDATE_TYPES[dllp.type]), (dllp.hdr_fc, dllp.data_fc)))
+            elif dllp.type in INIT_TYPES and dllp.vc in (0, 1):
+                inits.append((INIT_TYPES[dllp.type], (dllp.hdr_fc, dllp.data_fc), dllp.vc))
             else:
                 errors.append(f"cycle {packet['cycle']}: unexpected DLLP {dllp}")
         built = [(e[2], e[3]) for e in self.events if e[0] == "acknak"]
@@ -825,7 +871,7 @@ class HoldBench(TxBench):
                 break
         if position != len(updates):
             errors.append(f"{len(updates)} UpdateFC DLLPs, {position} of them built before the cut")
-        want = [((e[2], fc_type), ADVERTISED[fc_type]) for e in self.events if e[0] == "initfc"
+        want = [((e[2], fc_type), ADVERTISED[e[3]][fc_type], e[3]) for e in self.events if e[0] == "initfc"
                 for fc_type in range(3)]
         if inits != want[:len(inits)]:
             errors.append(f"InitFC DLLPs {inits[:6]} are not the first of those built {want[:6]}")
@@ -918,6 +964,7 @@ async def fall_while_held(dut, bench, lphy, low, last_ready):
     bench.queue = []
     bench.acknak = {"valid": 0, "nak": 0, "seq": 0}
     bench.updfc_req = [0, 0, 0]
+    bench.vc1_updfc_req = [0, 0, 0]
     bench.requests_until = fall
     lphy.forced = 1
     await bench.run(cycles=1)
@@ -981,3 +1028,182 @@ async def test_dl_tx_ready_held_over_beats(dut):
     bench.check()
     withdrawn = sum(1 for _, last_ready in falls if not last_ready)
     assert len(bench.withdrawn) == withdrawn, f"{len(bench.withdrawn)} beats withdrawn at {len(falls)} falls"
+
+
+# =============================================================================
+# Second virtual channel
+# =============================================================================
+
+def fc_stream(bench):
+    """Flow control DLLPs on the LPHY in order: (class, VC, type)."""
+    out = []
+    for packet in bench.parser.packets:
+        if not packet["dllp"] or "value" not in packet:
+            continue
+        dllp = packet["value"]
+        if dllp.type in UPDATE_TYPES:
+            out.append(("update", dllp.vc, UPDATE_TYPES[dllp.type]))
+        elif dllp.type in INIT_TYPES:
+            out.append(("init", dllp.vc, INIT_TYPES[dllp.type][1]))
+    return out
+
+
+@cocotb.test()
+async def test_dl_tx_vc1_initfc(dut):
+    """VC1 InitFC1 and InitFC2 sets in DL_Active with VC ID 1, taking turns with VC0 UpdateFCs."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    bench.initfc_resend = 14
+    await bench.start()
+    bench.initfc_vc = 1
+    bench.initfc_phase_at = lambda cycle: int(cycle >= 300)
+    bench.initfc_enable = True
+    bench.ready_at = random_ready(bench.rng, 0.8)
+    bench.queue = mixed_tlps(bench.rng, 60)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.acknak_chance = 0.05
+    # VC0 asks for an UpdateFC in every cycle
+    bench.updfc_chance = [1.0, 1.0, 0.0]
+    await bench.run(cycles=600)
+    bench.initfc_enable = False
+    await bench.run(cycles=60)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    sets = [e for e in bench.events if e[0] == "initfc"]
+    assert all(e[3] == 1 for e in sets)
+    phase1 = sum(1 for e in sets if e[2] == 0)
+    phase2 = sum(1 for e in sets if e[2] == 1)
+    assert phase1 >= 8 and phase2 >= 8, f"VC1 InitFC sets: {phase1} InitFC1, {phase2} InitFC2"
+    stream = fc_stream(bench)
+    # Inside a VC1 set each InitFC is followed by at most one VC0 UpdateFC
+    gaps = _vc0_between_set_members(stream)
+    assert gaps and max(gaps) <= 1, f"VC0 UpdateFCs between the DLLPs of one VC1 set: {sorted(set(gaps))}"
+    updates = sum(1 for kind, vc, _ in stream if kind == "update" and vc == 0)
+    assert updates >= 200, f"only {updates} VC0 UpdateFCs beside the VC1 sets"
+
+
+def _vc0_between_set_members(stream):
+    """VC0 DLLPs between InitFC-P and InitFC-NP, and InitFC-NP and InitFC-Cpl, of each VC1 set."""
+    gaps = []
+    last_init = None
+    count = 0
+    for kind, vc, fc_type in stream:
+        if kind == "init" and vc == 1:
+            if last_init is not None and fc_type == last_init + 1:
+                gaps.append(count)
+            last_init = fc_type
+            count = 0
+        elif vc == 0:
+            count += 1
+    return gaps
+
+
+@cocotb.test()
+async def test_dl_tx_updfc_round_robin(dut):
+    """UpdateFCs of both VCs requested in every cycle alternate, under Acks and TLP load."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 200)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = random_ready(bench.rng, 0.7)
+    bench.acknak_chance = 0.2
+    bench.updfc_chance = [1.0, 1.0, 0.0]
+    bench.vc1_updfc_chance = [1.0, 1.0, 0.0]
+    await bench.run(cycles=800)
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    stream = [vc for kind, vc, _ in fc_stream(bench) if kind == "update"]
+    # The first DLLP may meet the other VC's request still rising
+    repeats = [i for i in range(2, len(stream)) if stream[i] == stream[i - 1]]
+    assert len(stream) >= 300, f"only {len(stream)} UpdateFCs"
+    assert not repeats, f"UpdateFCs of one VC back to back at positions {repeats[:8]} of {len(stream)}"
+    per_vc = Counter((e[2][0], e[2][1]) for e in bench.events if e[0] == "updfc")
+    assert min(per_vc[(vc, t)] for vc in (0, 1) for t in (0, 1)) >= 60, f"UpdateFCs per VC and type {per_vc}"
+
+
+@cocotb.test()
+async def test_dl_tx_updfc_vc_mix(dut):
+    """Random UpdateFC requests of both VCs: each DLLP carries its VC and credits, none waits past a bound."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 150) + posted_writes(bench.rng, 40)
+    bench.replay = ReplayModel(bench.rng, capacity=5000)
+    bench.ready_at = random_ready(bench.rng, LINK_SHARE)
+    bench.acknak_chance = 0.1
+    bench.updfc_chance = [0.1, 0.1, 0.02]
+    bench.vc1_updfc_chance = [0.1, 0.1, 0.02]
+    raised = {}
+    waits = []
+    while bench.queue or bench.beats or bench.offer is not None:
+        await bench.run(cycles=1)
+        for vc, requests in enumerate((bench.updfc_req, bench.vc1_updfc_req)):
+            for fc_type in range(3):
+                key = (vc, fc_type)
+                if requests[fc_type] and key not in raised:
+                    raised[key] = bench.cycle
+                elif not requests[fc_type] and key in raised:
+                    waits.append(bench.cycle - raised.pop(key))
+    bench.requests_until = bench.cycle
+    await bench.run()
+    bench.check()
+    vcs = Counter(e[2][0] for e in bench.events if e[0] == "updfc")
+    assert vcs[0] >= 40 and vcs[1] >= 40, f"UpdateFCs per VC {dict(vcs)}"
+    # Two turns of the other VC and one of the other type, each behind at most
+    # one Ack or Nak slot, with the LPHY ready at the link share
+    dut._log.info(f"longest UpdateFC request to build {max(waits)} cycles, {len(waits)} requests")
+    assert max(waits) <= 60, f"an UpdateFC request waited {max(waits)} cycles for its build"
+
+
+@cocotb.test()
+async def test_dl_tx_vc1_idle(dut):
+    """vc1_idle_o follows the last VC1 TLP against ACKD_SEQ, through the sequence wrap."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.queue = [tlp_body(rng, kind=rng.choice(["mrd32", "mwr32", "cpl"]), payload_dws=rng.randint(1, 4))
+                   for _ in range(4600)]
+    bench.replay = ReplayModel(rng, capacity=900)
+    bench.ready_at = random_ready(rng, 0.9)
+    share = [0.5]
+    bench.vc_pick = lambda: int(rng.random() < share[0])
+    shares = (0.5, 0.0, 0.02, 1.0, 0.1)
+    step = 0
+    while bench.queue or bench.beats or bench.offer is not None:
+        share[0] = shares[step // 8 % len(shares)]
+        step += 1
+        await bench.run(cycles=rng.randint(3, 40))
+        stored = bench.replay.stored
+        if stored and rng.random() < 0.8:
+            count = rng.randint(1, len(stored))
+            bench.ackd_seq = stored[count - 1]["seq"]
+            bench.replay.purge(count)
+    bench.ackd_seq = (len(bench.bodies) - 1) % SEQ_MOD
+    await bench.run()
+    bench.check()
+    changes = sum(1 for a, b in zip(bench.vc1_idle_seen, bench.vc1_idle_seen[1:]) if a != b)
+    assert sum(bench.tlp_vcs) >= 500 and changes >= 40, \
+        f"{sum(bench.tlp_vcs)} VC1 TLPs, vc1_idle_o changed {changes} times"
+    assert bench.vc1_idle_seen[-1] == 1, "VC1 not idle with every TLP acknowledged"
+
+
+@cocotb.test()
+async def test_dl_tx_vc1_idle_link_down(dut):
+    """A VC1 TLP left unacknowledged when DL_Up falls no longer holds vc1_idle_o low."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.queue = mixed_tlps(rng, 120)
+    bench.replay = ReplayModel(rng, capacity=5000)
+    bench.vc_pick = lambda: int(rng.random() < 0.6)
+    fall = rng.randint(300, 400)
+    clear = fall + 12
+    bench.state_at = lambda cycle: DL_ACTIVE if cycle < fall else DL_INACTIVE
+    bench.ctm_at = lambda cycle: 2 if cycle == clear else int(fall < cycle < clear)
+    await bench.run(cycles=fall - 5)
+    assert bench.vc1_unacked, "no VC1 TLP unacknowledged before the fall"
+    bench.queue = []
+    bench.requests_until = fall
+    await bench.run(cycles=40)
+    assert bench.vc1_idle_seen[-1] == 1, "vc1_idle_o low after DL_Up fell"
+    bench.check(drained=False)

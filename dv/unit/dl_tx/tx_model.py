@@ -6,8 +6,12 @@ from dl_packets import BEAT_DWS, MASK32, SEQ_MOD, framed_tlp, lcrc, parse_dllp, 
 
 SLOTS = 4
 
-# InitFC values of this side, per type (header credits, data credits)
-ADVERTISED = {0: (64, 1024), 1: (64, 64), 2: (0, 0)}
+# InitFC values of this side, per VC and type (header credits, data credits),
+# from the advertised credits of the Interface Specification: VC0 64 PH, 1024
+# PD, 64 NPH and 64 NPD, VC1 32 PH, 512 PD, 32 NPH and 32 NPD, completions
+# infinite on both
+ADVERTISED = {0: {0: (64, 1024), 1: (64, 64), 2: (0, 0)},
+              1: {0: (32, 512), 1: (32, 32), 2: (0, 0)}}
 
 
 # =============================================================================
