@@ -13,7 +13,7 @@ sys.path.insert(0, str(DV / "unit" / "dl_common"))
 import unit_runner  # noqa: E402
 
 KNOWN = known_failures()
-UNITS = ("dl_rx", "dl_tx")
+UNITS = ("dl_rx", "dl_tx", "link_ctrl")
 
 
 def _params():

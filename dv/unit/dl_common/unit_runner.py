@@ -17,6 +17,7 @@ from conftest import BUILD_ARGS, COVERAGE_DIR, build_lock, parse_results, read_f
 UNITS = {
     "dl_rx": {"filelist": "rtl/dl_rx/dl_rx.f", "toplevel": "tb_dl_rx", "module": "test_dl_rx"},
     "dl_tx": {"filelist": "rtl/dl_tx/dl_tx.f", "toplevel": "tb_dl_tx", "module": "test_dl_tx"},
+    "link_ctrl": {"filelist": "rtl/link_ctrl/link_ctrl.f", "toplevel": "tb_link_ctrl", "module": "test_link_ctrl"},
 }
 COMMON_SOURCES = ["frp_pkg.sv", "frp_fifo.sv", "frp_ram_sp.sv", "frp_ram_1r1w.sv", "frp_rst_sync.sv"]
 
