@@ -286,6 +286,19 @@ UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type   
 
 The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer, counted from and including the cycle of the offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles, again counted from the cycle of its offer. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The replay reader was not shown to offer a started TLP in consecutive cycles, so during a replay the bounds rest on that assumption. An ``UPDFC_INTERVAL`` of 0 stops the timed UpdateFCs, and then only the third bound applies. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
 
+While ``VC_CTRL.vc1_en`` is set, the flow control DLLPs of both VCs (VC1 InitFC sets in VC1 FC_INIT1 and FC_INIT2, and UpdateFCs of either VC) share the flow control class. They take turns at it: when both VCs have one due, the VC whose DLLP was not built last goes first, and within each VC UpdateFC-P and UpdateFC-NP take turns as before. The order between the classes and the Ack and Nak bounds do not change. An owed UpdateFC of either VC can then wait for the flow control DLLP that holds its slot, a DLLP of the other VC, one UpdateFC of the other type of its own VC and a second DLLP of the other VC, each taken within 47 ready cycles of its offer. Ahead of each VC1 InitFC that takes its turn from a VC0 UpdateFC the slot stays empty for one cycle. The following table gives the two bounds that change while VC1 is enabled. With VC1 disabled the table above holds unchanged.
+
+=============================================  ========================================  ==========================================
+Starting event                                 DLLP                                      Bound, ready cycles
+=============================================  ========================================  ==========================================
+Return of P or NP credits of VC0 or VC1        UpdateFC of that VC and type with those   243
+                                               credits
+UpdateFC of P or NP of VC0 or VC1 taken by     Next UpdateFC of the same VC and type     ``UPDFC_INTERVAL`` + 241, for an interval
+the LPHY                                                                                 of 1 or more
+=============================================  ========================================  ==========================================
+
+VC1 has no bound on its InitFC sets, because VC1 negotiation has no timeout. Its sets start ``FC_RESEND`` cycles apart as those of VC0 do, and at most one VC0 UpdateFC is built between two DLLPs of one set.
+
 The ports do not show when a DLLP falls due, so the order can be checked there only through these bounds. A TLP start, new or replayed, and a flow control DLLP can be taken in a beat after the receive beat that makes an Ack or Nak owed and before the beat that carries it, and an UpdateFC can be taken in a beat ahead of an owed Ack or Nak. Such an order is a violation only when the Ack, Nak or UpdateFC that was passed arrives later than its bound. Within a beat the DLLPs can stand at any position, and the TLPs stand in sequence order.
 
 A TLP that has been sent and not acknowledged when the link goes down may or may not have reached the partner, so it is discarded and is never sent again after the link returns. Every TLP discarded with the link is counted in the outbound field of ``DISCARD_COUNT`` (register map document, section 3.7).
