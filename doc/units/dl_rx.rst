@@ -80,7 +80,19 @@ All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, whi
 5 DLLP Decode
 =============
 
-Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. InitFC1, InitFC2 and UpdateFC of VC0 go to ``rx_fc_o``, one report per type per beat carrying the last one. Every Ack, Nak and flow control DLLP is also reported in its end slot on ``rx_acknak_slots_o`` and ``rx_fc_slots_o``, so that replay, link control and the transmit credit gates check and count each one. DLLPs of other VCs and types are ignored. A DLLP with a bad CRC or a set receive-error flag adds one to the ``ERR_BAD_DLLP`` count of ``err_o``. All reports are registered in the same cycle as stage 5, except ``err_o``, whose counts are formed from the registered per-end flags and follow one cycle later. The counts are not cleared by ``ctm_i.clear``, so an error seen in the cycle before a clear still counts.
+Every DLLP with a good CRC and a clear receive-error flag is decoded in any data link state. Ack and Nak go to ``rx_acknak_o``, one report per beat carrying the last one with ``nak`` set if any was a Nak. A flow control DLLP (InitFC1, InitFC2 or UpdateFC) has the type byte ``{kind, type, 0, VC ID}``, and its VC ID decides where it goes, as the following table gives.
+
+==============================================  =========================================================================
+VC ID                                           Outcome
+==============================================  =========================================================================
+0                                               ``rx_fc_o[VC0]`` and ``rx_fc_slots_o`` with ``vc`` = ``VC0``
+1, with ``cfg_i.vc.vc1_en`` set                 ``rx_fc_o[VC1]`` and ``rx_fc_slots_o`` with ``vc`` = ``VC1``
+1 with the enable clear, or 2 to 7              Discarded with no other effect, one count on ``vc_discard_o``
+==============================================  =========================================================================
+
+``rx_fc_o`` (``dl_fc_t [VCS][FC_TYPES]``) carries one report per VC and type per beat, the last one. Every Ack, Nak and passed flow control DLLP is also reported in its end slot on ``rx_acknak_slots_o`` and ``rx_fc_slots_o``, so that replay, link control and the transmit credit gates check and count each one. The enable is read in the cycle in which the beat is decoded (stage 5). Type bytes with bit 3 set or type 11b, and DLLPs of other kinds, are ignored and not counted. A DLLP with a bad CRC or a set receive-error flag adds one to the ``ERR_BAD_DLLP`` count of ``err_o`` and never to the discard count.
+
+All reports are registered in the same cycle as stage 5, except ``err_o`` and ``vc_discard_o``, whose counts are formed from the registered per-end flags and follow one cycle later. ``vc_discard_o`` (``ERR_CNT_W`` bits) gives the number of discards in the beat, up to four, for the ``VC_DISCARD`` counter of the register block (Register Map, section 8.5). The counts are not cleared by ``ctm_i.clear``, so an error or discard seen in the cycle before a clear still counts.
 
 6 Output Alignment
 ==================
@@ -110,4 +122,18 @@ Sequence state on containment           Cleared while ``ctm_i.active`` is high, 
 8 Assertions
 ============
 
-The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, and on known values of every valid and request. Cover points record a beat with four starts and beats with four bad TLPs or four bad DLLPs (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``).
+The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, on known values of every valid and request, and on the VC decode: a VC1 report only with the enable set, no DLLP both passed and discarded, and a discard only for a good DLLP. Cover points record a beat with four starts, beats with four bad TLPs or four bad DLLPs, and beats with one and with four discards (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``, ``cov_rx_vc_discard``, ``cov_rx_four_vc_discards``).
+
+9 Unit Tests
+============
+
+The receive data link unit tests (``dv/unit/dl_rx``) pack TLPs and DLLPs into LPHY beats and check every output against the receive model, which decodes each flow control DLLP from its bytes and expects it in ``rx_fc_o`` and ``rx_fc_slots_o`` or in the discard count. The following table lists the tests of the VC decode. The other tests send flow control DLLPs of VC 1 to 7 with VC1 disabled among their random DLLPs.
+
+==================================  ==========================================================================
+Test                                Case
+==================================  ==========================================================================
+``test_dl_rx_vc1_enabled``          VC0 and VC1 passed with their VC, VC 2 to 7 and not-flow-control types
+``test_dl_rx_vc1_disabled``         VC 1 to 7 discarded and counted
+``test_dl_rx_vc_discard_dense``     Beats with up to four discards beside passed DLLPs and Acks
+``test_dl_rx_vc1_enable_changes``   The enable set and cleared between bursts of traffic
+==================================  ==========================================================================

@@ -20,7 +20,7 @@ Module                  Function
 ``frp_dl_tx_lcrc``      NEXT_TRANSMIT_SEQ, framing, LCRC 1 and LCRC 2 stages,
                         store hand-off, drop of a TLP the replay has sent
 ``frp_dl_tx_dllp``      Ack, Nak, InitFC and UpdateFC DLLP build with CRC16,
-                        priority
+                        priority, turns between the VCs
 ``frp_dl_tx_pack``      Packing ring of four beats
 ``frp_dl_tx_outq``      Packed-beat queue, skid register and LPHY output
                         register
@@ -112,7 +112,7 @@ boundary.
 Order Packet
 ===== ====================================================================
 1     Ack or Nak DLLP
-2     InitFC (DL_Init) or UpdateFC (DL_Active) DLLP
+2     InitFC of VC0 (DL_Init), or InitFC of VC1 or UpdateFC (DL_Active)
 3     Replayed TLP
 4     New TLP, only in DL_Active and while ``replay_active_i`` is low
 ===== ====================================================================
@@ -192,7 +192,20 @@ packer can take an UpdateFC every cycle. The value is
 taken in the cycle the DLLP is built, and the matching ``*_sent_o`` output
 pulses in that cycle (``acknak_sent_o``, ``updfc_sent_o``). ``initfc_sent_o``
 pulses when the third DLLP of an InitFC set (P, NP, Cpl) enters the packer.
-UpdateFC requests are served round robin over P, NP and Cpl.
+The UpdateFC requests of each VC are served round robin over P, NP and Cpl.
+
+The flow control DLLPs of the two VCs share the slot and take turns at it.
+``initfc_vc_i`` names the VC of the requested InitFC set, and a set is built
+only in the states of its VC: VC0 in DL_Init and VC1 in DL_Active. A VC wants
+the slot while its InitFC set is requested in those states or one of its
+UpdateFC requests is high in DL_Active. When both VCs want it, the VC that
+did not build the last flow control DLLP goes first. A VC whose turn it is
+keeps the slot for its InitFC while the slot is being emptied, so the other
+VC's UpdateFCs cannot refill it every cycle ahead of that InitFC, and the
+slot then stays empty for one cycle. With VC1 disabled VC1 never wants the
+slot and the order, timing and contents of every DLLP are those of a single
+VC. The longest waits with VC1 enabled are given in the Interface
+Specification, section 4.4.
 
 The following table gives the DLLP contents.
 
@@ -204,18 +217,37 @@ InitFC1 P    type 40h, HdrFC 64, DataFC 1024, scale fields 0
 InitFC1 NP   type 50h, HdrFC 64, DataFC 64
 InitFC1 Cpl  type 60h, HdrFC 0, DataFC 0 (infinite)
 InitFC2      as InitFC1 with types C0h, D0h, E0h
-UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that type
+UpdateFC     type 80h, 90h or A0h with ``updfc_credit_i`` of that VC and type
+VC1          VC ID 1 in bits [2:0] of the type byte; InitFC values HdrFC 32,
+             DataFC 512 (P), HdrFC 32, DataFC 32 (NP), 0 and 0 (Cpl)
 ============ ================================================================
 
 The InitFC values of the table are those of the full-size receive buffers. They are
 parameters of ``frp_dl_tx`` (``ADV_PH``, ``ADV_PD``, ``ADV_NPH``,
-``ADV_NPD``), which the top level sets from the receive buffer sizes
+``ADV_NPD``, and ``ADV1_PH``, ``ADV1_PD``, ``ADV1_NPH``, ``ADV1_NPD`` for
+VC1), which the top level sets from the receive buffer sizes of each VC
 (Receive Buffers, section 4.1).
 
 The second DW holds the inverted CRC16 (reflected polynomial D008h, seed
 FFFFh, over the four DLLP bytes) in bits [15:0] and zero in bits [31:16].
 
-7. DL_Up fall, containment and reset
+7. VC1 idle report
+==================
+
+``vc1_idle_o`` is low while a VC1 TLP that this unit has taken is not yet
+acknowledged. ``tx_tlp_vc_i`` gives the VC of the TLP on the aligned stream
+and is read with its first beat, when the TLP gets its sequence number. The
+unit keeps the sequence number of the last VC1 TLP taken and compares it with
+``ackd_seq_i`` (ACKD_SEQ from replay) in modulo 4096. Because at most 1,024
+TLPs are unacknowledged, the VC1 TLP is covered once the distance from it to
+ACKD_SEQ is below half the sequence space, and the report then rises one
+cycle later. A new VC1 TLP in the same cycle keeps it low. The report is
+registered, reset high, and set high at the fall of DL_Up and at the
+containment clear, because TLPs left unacknowledged then are discarded and
+never sent again. The unit's report is ANDed at the top with those of the
+other units for link control and the register block.
+
+8. DL_Up fall, containment and reset
 ====================================
 
 ``dl_up_fall_i`` from link control is high in the last cycle before DL_Up
@@ -242,7 +274,7 @@ because containment holds the link down through link-disable and does not
 end before LinkUp has been sampled low, so the LPHY has no link on which to
 send the beat.
 
-8. Decisions where the plan is silent
+9. Decisions where the plan is silent
 =====================================
 
 The following table lists them.
@@ -256,8 +288,8 @@ LPHY valid low in the middle of a       Allowed. A packet may continue in a
 packet                                  later beat after cycles without one
 First packet of a beat                  Always starts at DW 0
 Ack or Nak outside DL_Active            Not built. The request stays owed
-InitFC in DL_Active                     Not built. A DLLP already in its slot
-                                        is still sent
+VC0 InitFC in DL_Active, or VC1         Not built. A DLLP already in its slot
+InitFC outside it                       is still sent
 Stored TLP not yet taken by the packer  Its new copy is dropped when a replay
 when a replay sends it                  sends it (section 3)
 Depth of the beat queue                 16 beats, to bound the DLLP wait
@@ -270,8 +302,8 @@ DL_Up falls                             specification (section 3.4) leaves
                                         its disposal to the LPHY
 ======================================= =====================================
 
-9. Checks
-=========
+10. Checks
+==========
 
 The assertion ``a_no_tlp_without_dl_up`` follows the packets that the LPHY
 takes and fails if a beat that starts a TLP, or continues one from an
@@ -280,14 +312,59 @@ fall of DL_Up counts as open until the containment clear, so no part of it
 may follow. ``a_lphy_hold`` requires the output beat to stay until taken,
 except when DL_Up falls and at the containment clear.
 
-The cover point ``cov_tx_four_starts`` is hit by a beat with four packet
-starts taken by the LPHY.
+The DLLP builder asserts that at most one VC has its InitFC set requested,
+that a VC1 DLLP is built only in DL_Active, and that the turn passes to the
+other VC after each DLLP built while both VCs want the slot.
+``a_vc1_busy_after_start`` requires the VC1 idle report to be low after a
+VC1 TLP is taken.
 
-10. Measurements
+The following table gives the cover points.
+
+============================= ===============================================
+Cover point                   Event
+============================= ===============================================
+``cov_tx_four_starts``        A beat with four packet starts taken by the
+                              LPHY
+``cov_vc1_initfc``            A VC1 InitFC built
+``cov_vc1_updfc``             A VC1 UpdateFC built
+``cov_both_vcs_want``         Both VCs want the flow control slot while it
+                              is free
+``cov_vc1_init_holds_slot``   A VC1 InitFC keeps the slot from a VC0
+                              UpdateFC
+``cov_vc1_tlp_start``         A VC1 TLP taken
+``cov_vc1_acked``             The last VC1 TLP acknowledged
+============================= ===============================================
+
+11. Unit Tests
+==============
+
+The transmit data link unit tests (``dv/unit/dl_tx``) parse every LPHY beat
+back into packets and check the TLPs against those offered and stored, and
+the DLLPs against the requests that the unit reported sent, VC included. A
+model of the VC1 idle report follows the VC of each TLP taken and the
+ACKD_SEQ driven by the bench. The following table lists the tests of VC1.
+
+=================================== ==========================================
+Test                                Case
+=================================== ==========================================
+``test_dl_tx_vc1_initfc``           VC1 InitFC1 and InitFC2 sets in DL_Active
+                                    beside VC0 UpdateFCs requested every cycle
+``test_dl_tx_updfc_round_robin``    UpdateFCs of both VCs requested every
+                                    cycle alternate on the LPHY
+``test_dl_tx_updfc_vc_mix``         Random UpdateFC requests of both VCs under
+                                    TLP and Ack load
+``test_dl_tx_vc1_idle``             VC1 idle report over random VC mixes and
+                                    Acks, through the sequence wrap
+``test_dl_tx_vc1_idle_link_down``   VC1 TLPs unacknowledged when DL_Up falls
+=================================== ==========================================
+
+12. Measurements
 ================
 
 The posted-write throughput with random LPHY acceptance is measured by the
-transmit data link unit tests that ``make test`` runs. Built alone, the unit
+transmit data link unit tests that ``make test`` runs. The synthesis figures
+that follow were measured on the single-VC unit of release 1.0 and have not
+been measured again with the VC1 changes. Built alone, the unit
 meets 360 MHz at the slow corner with a netlist slack of +80.5 ps and a
 layout estimate of +33.0 ps (``make synth-unit UNIT=dl_tx``). Both are on the
 combinational path from ``replay_beat_i`` through the packer's decision to
