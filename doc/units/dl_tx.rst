@@ -362,12 +362,24 @@ Test                                Case
 ================
 
 The posted-write throughput with random LPHY acceptance is measured by the
-transmit data link unit tests that ``make test`` runs. The synthesis figures
-that follow were measured on the single-VC unit of release 1.0 and have not
-been measured again with the VC1 changes. Built alone, the unit
-meets 360 MHz at the slow corner with a netlist slack of +80.5 ps and a
-layout estimate of +33.0 ps (``make synth-unit UNIT=dl_tx``). Both are on the
-combinational path from ``replay_beat_i`` through the packer's decision to
-``replay_ready_o`` (15 levels), which sees a third of the period outside the
-unit at both ends. In the whole design the path starts at a flop of replay
-and ends in the hand-over decision of replay's reader.
+transmit data link unit tests that ``make test`` runs.
+
+The following table gives the unit built alone at the slow corner (``make
+synth-unit UNIT=dl_tx``), with VC1 and, for comparison, on the RTL of the
+single-VC release run through the same synthesis version.
+
+=================== ============ ===============================================
+RTL                 Slack        Worst path
+=================== ============ ===============================================
+With VC1            +26.0 ps     ``tx_tlp_i`` end position into the LCRC 1
+                    (estimate    stage (20 levels)
+                    +3.8 ps)
+Single VC           +5.1 ps      The same path (16 levels)
+                    (estimate
+                    +1.4 ps)
+=================== ============ ===============================================
+
+The VC changes do not touch this path. Moves of this size on untouched
+paths are described in the Implementation document, section 1.5. The figures of release 1.0, +80.5 ps on the path from
+``replay_beat_i`` through the packer's decision to ``replay_ready_o``, came
+from an earlier synthesis version.
