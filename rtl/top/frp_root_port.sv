@@ -187,7 +187,7 @@ module frp_root_port
   // Data link wires
   // ===========================================================================
 
-  rx_tlp_beat_t                            rx_tlp;
+  rx_tlp_beat_t                               rx_tlp;
   dl_fc_t        [     VCS-1:0][FC_TYPES-1:0] rx_fc;
   dl_fc_slot_t   [   SLOTS-1:0]               rx_fc_slots;
   dl_acknak_t                                 rx_acknak;
