@@ -313,8 +313,9 @@ may follow. ``a_lphy_hold`` requires the output beat to stay until taken,
 except when DL_Up falls and at the containment clear.
 
 The DLLP builder asserts that at most one VC has its InitFC set requested,
-that a VC1 DLLP is built only in DL_Active, and that the turn passes to the
-other VC after each DLLP built while both VCs want the slot.
+that a VC1 DLLP is built only in DL_Active, that a DLLP built while both
+VCs want the slot is of the VC whose turn it is, and that the turn passes to
+the other VC after each DLLP built.
 ``a_vc1_busy_after_start`` requires the VC1 idle report to be low after a
 VC1 TLP is taken.
 
@@ -352,7 +353,8 @@ Test                                Case
 ``test_dl_tx_updfc_round_robin``    UpdateFCs of both VCs requested every
                                     cycle alternate on the LPHY
 ``test_dl_tx_updfc_vc_mix``         Random UpdateFC requests of both VCs under
-                                    TLP and Ack load
+                                    TLP and Ack load, each on the LPHY within
+                                    the two-VC bound (243 ready cycles)
 ``test_dl_tx_vc1_idle``             VC1 idle report over random VC mixes and
                                     Acks, through the sequence wrap
 ``test_dl_tx_vc1_idle_link_down``   VC1 TLPs unacknowledged when DL_Up falls

@@ -270,8 +270,8 @@ module frp_dl_tx_dllp
   `FRP_ASSERT(a_one_updfc, $onehot0(updfc_sent_o))
   `FRP_ASSERT(a_one_initfc_vc, $onehot0(init_on))
   `FRP_ASSERT(a_vc1_fc_active, (init_build || upd_build) && (fc_vc == VC1) |-> (dl_state_i == DL_ACTIVE))
-  `FRP_ASSERT(a_turn_given, (init_build || upd_build) && fc_want[VC1] && fc_want[VC0]
-              |=> (turn_q != $past(fc_vc)))
+  `FRP_ASSERT(a_turn_kept, (init_build || upd_build) && (fc_want == '1) |-> (fc_vc == turn_q))
+  `FRP_ASSERT(a_turn_passed, (init_build || upd_build) |=> (turn_q != $past(fc_vc)))
   `FRP_COVER(cov_vc1_initfc, init_build && (fc_vc == VC1))
   `FRP_COVER(cov_vc1_updfc, upd_build && (fc_vc == VC1))
   `FRP_COVER(cov_both_vcs_want, fc_free && (fc_want == '1))

@@ -85,6 +85,7 @@ class TxBench:
         self.vc1_unacked = False
         self.vc1_last_seq = 0
         self.vc1_idle_seen = []
+        self.raised = {}
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -195,10 +196,12 @@ class TxBench:
             self.acknak = {"valid": 1, "nak": int(self.rng.random() < 0.3), "seq": self.rng.getrandbits(12)}
         self.credit = [(self.rng.getrandbits(8), self.rng.getrandbits(12)) for _ in range(3)]
         self.vc1_credit = [(self.rng.getrandbits(8), self.rng.getrandbits(12)) for _ in range(3)]
-        for requests, chances in ((self.updfc_req, self.updfc_chance), (self.vc1_updfc_req, self.vc1_updfc_chance)):
+        for vc, (requests, chances) in enumerate(((self.updfc_req, self.updfc_chance),
+                                                  (self.vc1_updfc_req, self.vc1_updfc_chance))):
             for fc_type in range(3):
                 if not requests[fc_type] and allowed and self.rng.random() < chances[fc_type]:
                     requests[fc_type] = 1
+                    self.raised.setdefault((vc, fc_type), []).append(cycle)
         if self.initfc_enable and not self.initfc_req and allowed:
             if self.initfc_wait > 0:
                 self.initfc_wait -= 1
@@ -1124,35 +1127,44 @@ async def test_dl_tx_updfc_round_robin(dut):
 
 @cocotb.test()
 async def test_dl_tx_updfc_vc_mix(dut):
-    """Random UpdateFC requests of both VCs: each DLLP carries its VC and credits, none waits past a bound."""
+    """Random UpdateFC requests of both VCs under TLP and Ack load, each within the two-VC bound."""
     bench = TxBench(dut, cocotb.RANDOM_SEED)
     await bench.start()
-    bench.queue = mixed_tlps(bench.rng, 150) + posted_writes(bench.rng, 40)
+    bench.queue = mixed_tlps(bench.rng, 150) + posted_writes(bench.rng, 60, payload=128)
     bench.replay = ReplayModel(bench.rng, capacity=5000)
-    bench.ready_at = random_ready(bench.rng, LINK_SHARE)
+    ready = random_ready(bench.rng, LINK_SHARE)
+    ready_log = []
+
+    def log_ready(cycle):
+        ready_log.append(ready(cycle))
+        return ready_log[-1]
+    bench.ready_at = log_ready
     bench.acknak_chance = 0.1
     bench.updfc_chance = [0.1, 0.1, 0.02]
     bench.vc1_updfc_chance = [0.1, 0.1, 0.02]
-    raised = {}
-    waits = []
     while bench.queue or bench.beats or bench.offer is not None:
-        await bench.run(cycles=1)
-        for vc, requests in enumerate((bench.updfc_req, bench.vc1_updfc_req)):
-            for fc_type in range(3):
-                key = (vc, fc_type)
-                if requests[fc_type] and key not in raised:
-                    raised[key] = bench.cycle
-                elif not requests[fc_type] and key in raised:
-                    waits.append(bench.cycle - raised.pop(key))
+        await bench.run(cycles=40)
     bench.requests_until = bench.cycle
     await bench.run()
     bench.check()
     vcs = Counter(e[2][0] for e in bench.events if e[0] == "updfc")
     assert vcs[0] >= 40 and vcs[1] >= 40, f"UpdateFCs per VC {dict(vcs)}"
-    # Two turns of the other VC and one of the other type, each behind at most
-    # one Ack or Nak slot, with the LPHY ready at the link share
-    dut._log.info(f"longest UpdateFC request to build {max(waits)} cycles, {len(waits)} requests")
-    assert max(waits) <= 60, f"an UpdateFC request waited {max(waits)} cycles for its build"
+    # Request to the LPHY beat that carries the UpdateFC, in ready cycles
+    # after the request, against the two-VC bound of the Interface
+    # Specification, section 4.4 (243). The request rises after the credit
+    # return, so the bound holds here with room to spare.
+    taken = {}
+    for packet in bench.parser.packets:
+        if packet["dllp"] and "value" in packet and packet["value"].type in UPDATE_TYPES:
+            key = (packet["value"].vc, UPDATE_TYPES[packet["value"].type])
+            taken.setdefault(key, []).append(packet["cycle"])
+    waits = []
+    for key, starts in bench.raised.items():
+        for start, end in zip(starts, taken.get(key, [])):
+            waits.append(sum(ready_log[start + 1:end + 1]))
+    dut._log.info(f"longest UpdateFC request to LPHY {max(waits)} ready cycles over {len(waits)} requests")
+    assert len(waits) == sum(vcs.values()), f"{len(waits)} waits for {sum(vcs.values())} UpdateFCs"
+    assert max(waits) <= 243, f"an UpdateFC took {max(waits)} ready cycles from its request to the LPHY"
 
 
 @cocotb.test()
