@@ -39,10 +39,10 @@ module frp_dl_tx
     input  logic         store_ready_i,
     output tx_tlp_beat_t store_beat_o,
 
-    input  logic         replay_valid_i,
-    output logic         replay_ready_o,
-    input  tx_tlp_beat_t replay_beat_i,
-    input  logic         replay_active_i,
+    input  logic             replay_valid_i,
+    output logic             replay_ready_o,
+    input  tx_tlp_beat_t     replay_beat_i,
+    input  logic             replay_active_i,
     input  logic [SEQ_W-1:0] ackd_seq_i,
 
     input  dl_acknak_t                         acknak_req_i,
