@@ -7,7 +7,9 @@
 module frp_ib_bridge_cpl
   import frp_pkg::*;
   import frp_ib_bridge_pkg::*;
-(
+#(
+    parameter vc_e VC = VC0
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        flush_i,
@@ -170,6 +172,7 @@ module frp_ib_bridge_cpl
     desc_ready_o = 1'b0;
     err_pulse    = 1'b0;
     cpl_next     = '0;
+    cpl_next.vc  = VC;
 
     unique case (state_q)
       F_IDLE: begin
@@ -366,7 +369,7 @@ module frp_ib_bridge_cpl
                         rst_ni && !block_i && !flush_i)
   `FRP_ASSERT_HANDSHAKE(a_cpl_data_hold, cd_valid_o, cd_ready_i, cd_o, clk_i,
                         rst_ni && !block_i && !flush_i)
-  `FRP_ASSERT(a_cpl_r_id, rvalid_i |-> (rid_i == '0))
+  `FRP_ASSERT(a_cpl_r_id, rvalid_i |-> (rid_i == AXI_ID_W'(VC)))
   `FRP_ASSERT(a_cpl_pop_avail, 32'(buf_pop) <= 32'(buf_count_q))
   `FRP_ASSERT(a_cpl_beats_owed, 32'(buf_pop) <= 32'(beats_left_q))
   `FRP_ASSERT(a_cpl_read_exact,

@@ -32,9 +32,11 @@ package frp_ib_bridge_pkg;
   // Write data descriptor
   // ===========================================================================
 
-  // One per posted TLP with a payload. A discarded payload is read from the
-  // posted data queue and dropped.
+  // One per posted TLP with a payload, in AW order across both VCs. vc names
+  // the posted data queue that holds the payload. A discarded payload is read
+  // from that queue and dropped.
   typedef struct packed {
+    vc_e                vc;
     logic               discard;
     logic [LANE_W-1:0]  lane;
     logic [DWLEN_W-1:0] last_dw;

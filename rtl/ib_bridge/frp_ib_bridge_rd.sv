@@ -28,12 +28,19 @@ module frp_ib_bridge_rd
     output logic     desc_valid_o,
     input  logic     desc_ready_i,
     output np_desc_t desc_o,
+    output logic     desc_held_o,
+
+    // issue between the VCs
+    output logic issue_request_o,
+    input  logic issue_grant_i,
 
     // AR
     output logic [AXI_ADDR_W-1:0] araddr_o,
     output logic [           7:0] arlen_o,
+    output tc_t                   artc_o,
     output logic                  arvalid_o,
     input  logic                  arready_i,
+    input  logic                  ar_free_i,
 
     // errors
     output logic     err_ur_o,
@@ -233,9 +240,13 @@ module frp_ib_bridge_rd
   logic                      b_issue;
   logic                      ar_push;
 
-  assign ar_free = !arvalid_o || arready_i;
+  assign ar_free = ar_free_i;
   assign b_ready = desc_ready_i && (!b_desc_q.read || (ordered && ar_free));
-  assign b_issue = b_valid_q && b_ready && !block_i && dl_up_i;
+
+  // A read takes the AR register only on the grant of the VC arbiter
+  assign issue_request_o = b_valid_q && b_desc_q.read && b_ready && !block_i && dl_up_i;
+
+  assign b_issue = b_valid_q && b_ready && (!b_desc_q.read || issue_grant_i) && !block_i && dl_up_i;
   assign b_free  = !b_valid_q || b_issue;
   assign ar_push = b_issue && b_desc_q.read;
 
@@ -262,7 +273,8 @@ module frp_ib_bridge_rd
     end
   end
 
-  assign desc_valid_o = b_valid_q && b_ready && !block_i && dl_up_i;
+  assign desc_valid_o = b_issue;
+  assign desc_held_o  = b_valid_q;
   assign desc_o       = b_desc_q;
 
   // ===========================================================================
@@ -285,6 +297,7 @@ module frp_ib_bridge_rd
     if (ar_push) begin
       araddr_o <= b_araddr_q;
       arlen_o  <= 8'(b_desc_q.beats - 1'b1);
+      artc_o   <= b_desc_q.tc;
     end
   end
 
@@ -320,7 +333,9 @@ module frp_ib_bridge_rd
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_rd_ar_hold, arvalid_o, arready_i, {araddr_o, arlen_o})
+  `FRP_ASSERT_HANDSHAKE(a_rd_ar_hold, arvalid_o, arready_i, {araddr_o, arlen_o, artc_o})
+  `FRP_ASSERT(a_rd_ar_free_own, arvalid_o && !arready_i |-> !ar_free_i)
+  `FRP_ASSERT(a_rd_grant_asked, issue_grant_i |-> issue_request_o)
   `FRP_ASSERT(a_rd_ar_ordered, ar_push |-> ordered)
 
   // A read that has become ordered stays ordered until it issues

@@ -20,10 +20,10 @@ module frp_ib_bridge_wdata
     output logic     wdesc_ready_o,
     input  wr_desc_t wdesc_i,
 
-    // posted payload
-    input  logic          pqd_valid_i,
-    output logic          pqd_ready_o,
-    input  payload_beat_t pqd_i,
+    // posted payload of each VC
+    input  logic          [VCS-1:0] pqd_valid_i,
+    output logic          [VCS-1:0] pqd_ready_o,
+    input  payload_beat_t [VCS-1:0] pqd_i,
 
     // W channel
     output logic [AXI_DATA_W-1:0] wdata_o,
@@ -31,7 +31,8 @@ module frp_ib_bridge_wdata
     output logic                  wlast_o,
     output logic                  wvalid_o,
     input  logic                  wready_i,
-    output logic                  idle_o
+    output logic                  idle_o,
+    output logic                  vc1_idle_o
 );
 
   // ===========================================================================
@@ -59,6 +60,13 @@ module frp_ib_bridge_wdata
       .count_o    (desc_count)
   );
 
+  // Payload queue of the head descriptor
+  logic          pqd_valid;
+  payload_beat_t pqd;
+
+  assign pqd_valid = pqd_valid_i[head.vc];
+  assign pqd       = pqd_i[head.vc];
+
   // ===========================================================================
   // Beat sequencing
   // ===========================================================================
@@ -82,13 +90,17 @@ module frp_ib_bridge_wdata
 
   assign need_in     = (beat_q < head.in_beats);
   assign last_out    = (beat_q == head.out_beats - 1'b1);
-  assign step        = head_valid && !head.discard && w_free && (!need_in || pqd_valid_i);
+  assign step        = head_valid && !head.discard && w_free && (!need_in || pqd_valid);
   assign take_in     = step && need_in;
-  assign discard_pop = head_valid && head.discard && pqd_valid_i;
+  assign discard_pop = head_valid && head.discard && pqd_valid;
   assign sink        = block_i && !head_valid;
 
-  assign pqd_ready_o = sink || (head_valid && (head.discard || (need_in && w_free)));
-  assign head_pop    = (step && last_out) || (discard_pop && pqd_i.last);
+  for (genvar v = 0; v < VCS; v++) begin : g_pqd_ready
+    assign pqd_ready_o[v] = sink
+                         || (head_valid && (head.vc == vc_e'(v)) && (head.discard || (need_in && w_free)));
+  end
+
+  assign head_pop    = (step && last_out) || (discard_pop && pqd.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,7 +114,7 @@ module frp_ib_bridge_wdata
 
   always_ff @(posedge clk_i) begin
     if (take_in) begin
-      prev_q <= pqd_i.data;
+      prev_q <= pqd.data;
     end
   end
 
@@ -117,7 +129,7 @@ module frp_ib_bridge_wdata
   logic [AXI_STRB_W-1:0]      strobe;
   logic [AXI_DATA_W-1:0]      bit_mask;
 
-  assign current = need_in ? pqd_i.data : '0;
+  assign current = need_in ? pqd.data : '0;
   assign joined  = {current, prev_q};
   assign rotated = BEAT_W'(joined >> (DW_W * (BEAT_DWS - 32'(head.lane))));
 
@@ -187,17 +199,35 @@ module frp_ib_bridge_wdata
   assign wlast_o = w_out.last;
   assign idle_o  = !head_valid && (w_count == '0);
 
+  // VC1 descriptors not yet done
+  logic [$clog2(DESC_DEPTH+1)-1:0] vc1_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_count_q <= '0;
+    end else if (flush_i) begin
+      vc1_count_q <= '0;
+    end else begin
+      vc1_count_q <= vc1_count_q + $bits(vc1_count_q)'(wdesc_valid_i && wdesc_ready_o
+                                                      && (wdesc_i.vc == VC1))
+                   - $bits(vc1_count_q)'(head_pop && (head.vc == VC1));
+    end
+  end
+
+  assign vc1_idle_o = (vc1_count_q == '0);
+
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   `FRP_ASSERT_HANDSHAKE(a_wdata_w_hold, wvalid_o, wready_i, {wdata_o, wstrb_o, wlast_o})
   `FRP_ASSERT(a_wdata_last_matches,
-              (take_in && !head.discard) |-> (pqd_i.last == (beat_q == head.in_beats - 1'b1)))
+              (take_in && !head.discard) |-> (pqd.last == (beat_q == head.in_beats - 1'b1)))
   `FRP_ASSERT(a_wdata_single_be,
               (head_valid && head.single) |-> (head.last_dw == DWLEN_W'(head.lane)))
   `FRP_ASSERT(a_wdata_beats_range, head_valid |-> (head.out_beats != '0 && head.in_beats != '0))
   `FRP_ASSERT(a_wdata_desc_count, (desc_count != '0) == head_valid)
+  `FRP_ASSERT(a_wdata_vc1_count, 32'(vc1_count_q) <= 32'(desc_count))
   `FRP_ASSERT_KNOWN(a_wdata_known, {wvalid_o, pqd_ready_o})
 
 endmodule

@@ -7,7 +7,9 @@
 module frp_ib_bridge_wr
   import frp_pkg::*;
   import frp_ib_bridge_pkg::*;
-(
+#(
+    parameter vc_e VC = VC0
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     flush_i,
@@ -29,11 +31,17 @@ module frp_ib_bridge_wr
     input  logic     wdesc_ready_i,
     output wr_desc_t wdesc_o,
 
+    // issue between the VCs
+    output logic issue_request_o,
+    input  logic issue_grant_i,
+
     // AW and B
     output logic [AXI_ADDR_W-1:0] awaddr_o,
     output logic [           7:0] awlen_o,
+    output tc_t                   awtc_o,
     output logic                  awvalid_o,
     input  logic                  awready_i,
+    input  logic                  aw_free_i,
     input  logic [  AXI_ID_W-1:0] bid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // SLVERR and DECERR are logged alike
     input  logic [           1:0] bresp_i,
@@ -171,6 +179,7 @@ module frp_ib_bridge_wr
 
   p_kind_e                   b_kind_q;
   logic                      b_has_data_q;
+  tc_t                       b_tc_q;
   tlp_hdr_t                  b_hdr_q;
   wr_desc_t                  b_desc_q;
   logic     [AXI_ADDR_W-1:0] b_awaddr_q;
@@ -185,7 +194,7 @@ module frp_ib_bridge_wr
   logic                      is_axi;
   logic                      behind_full_q;
 
-  assign aw_free    = !awvalid_o || awready_i;
+  assign aw_free    = aw_free_i;
   assign desc_ok    = !b_has_data_q || wdesc_ready_i;
   assign is_axi     = (b_kind_q == P_WRITE) || (b_kind_q == P_MSI);
   assign wait_fence = (b_kind_q == P_MSI) || (b_kind_q == P_MSG);
@@ -200,7 +209,11 @@ module frp_ib_bridge_wr
     end
   end
 
-  assign b_issue  = b_valid_q && b_ready && !block_i && dl_up_i;
+  // Stage B takes a shared descriptor slot and the AW register only on the
+  // grant of the VC arbiter
+  assign issue_request_o = b_valid_q && b_has_data_q && b_ready && !block_i && dl_up_i;
+
+  assign b_issue  = b_valid_q && b_ready && (!b_has_data_q || issue_grant_i) && !block_i && dl_up_i;
   assign b_free   = !b_valid_q || b_issue;
   assign out_push = b_issue && is_axi;
 
@@ -218,14 +231,19 @@ module frp_ib_bridge_wr
     if (a_advance) begin
       b_kind_q     <= a_kind;
       b_has_data_q <= frp_fmt_has_data(a_dw0.fmt);
+      b_tc_q       <= a_dw0.tc;
       b_hdr_q      <= a_hdr_q;
       b_desc_q     <= a_desc;
       b_awaddr_q   <= {a_addr[AXI_ADDR_W-1:7], 7'b0};
     end
   end
 
-  assign wdesc_valid_o = b_valid_q && b_has_data_q && b_ready && !block_i && dl_up_i;
-  assign wdesc_o       = b_desc_q;
+  always_comb begin
+    wdesc_o    = b_desc_q;
+    wdesc_o.vc = VC;
+  end
+
+  assign wdesc_valid_o = b_issue && b_has_data_q;
 
   // ===========================================================================
   // AW register
@@ -247,6 +265,7 @@ module frp_ib_bridge_wr
     if (out_push) begin
       awaddr_o <= b_awaddr_q;
       awlen_o  <= 8'(b_desc_q.out_beats - 1'b1);
+      awtc_o   <= b_tc_q;
     end
   end
 
@@ -373,9 +392,11 @@ module frp_ib_bridge_wr
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_wr_aw_hold, awvalid_o, awready_i, {awaddr_o, awlen_o})
+  `FRP_ASSERT_HANDSHAKE(a_wr_aw_hold, awvalid_o, awready_i, {awaddr_o, awlen_o, awtc_o})
+  `FRP_ASSERT(a_wr_aw_free_own, awvalid_o && !awready_i |-> !aw_free_i)
   `FRP_ASSERT(a_wr_b_expected, bvalid_i |-> oldest_valid)
-  `FRP_ASSERT(a_wr_b_id, bvalid_i |-> (bid_i == '0))
+  `FRP_ASSERT(a_wr_b_id, bvalid_i |-> (bid_i == AXI_ID_W'(VC)))
+  `FRP_ASSERT(a_wr_grant_asked, issue_grant_i |-> issue_request_o)
   `FRP_ASSERT(a_wr_fence_msi, (out_push && (b_kind_q == P_MSI)) |-> out_empty)
   `FRP_ASSERT(a_wr_outstanding_max, 32'(out_count) <= M_WR_OUT)
   `FRP_ASSERT(a_wr_retired_behind, (issued_q - retired_q) <= STAMP_W'(P_BEHIND_MAX))

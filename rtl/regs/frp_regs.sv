@@ -46,6 +46,11 @@ module frp_regs
     input  logic                     pme_i,
     output logic                     pme_clear_o,
 
+    // virtual channels
+    input vc_state_e                   vc1_state_i,
+    input logic                        vc1_idle_i,
+    input logic     [VC_DISCARD_W-1:0] vc_discard_i,
+
     // discards
     input discard_t discard_queue_i,
     input discard_t discard_replay_i,
@@ -68,7 +73,7 @@ module frp_regs
   // ===========================================================================
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0046_5250;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam int unsigned CTRL_RELEASE = 16;
   localparam int unsigned CTRL_RETRAIN = 17;
@@ -120,6 +125,10 @@ module frp_regs
 
   // The write decode also works from the setup phase's address and hit,
   // because the address port carries a third of the period before it
+  // A refused map write is known in the setup phase as well, because APB
+  // holds the write data from then on
+  logic map_refused;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
@@ -127,7 +136,7 @@ module frp_regs
       waddr_q   <= '0;
     end else if (apb_psel && !done) begin
       prdata_q  <= (hit && !apb_pwrite) ? rdata : '0;
-      pslverr_q <= !hit;
+      pslverr_q <= !hit || map_refused;
       waddr_q   <= apb_paddr;
     end
   end
@@ -251,6 +260,39 @@ module frp_regs
       {cfg_q.fw[wr_sel.fw_index].limit[31:PAGE_W], 12'h000}, apb_pwdata, wmask
   );
   assign ctrl_next = merge(ctrl_value, apb_pwdata, wmask);
+
+  // ===========================================================================
+  // VC control
+  // ===========================================================================
+
+  // VC_CTRL holds TC0 fixed in the VC0 map and out of the VC1 map
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits and the fixed TC0 bits
+  logic    [APB_DATA_W-1:0] vc_ctrl_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [APB_DATA_W-1:0] vc_ctrl_value;
+  tc_map_t [   VCS-1:0]     map_next;
+
+  assign vc_ctrl_value = {8'b0, cfg_q.vc.tc_map[VC1], cfg_q.vc.tc_map[VC0], 7'b0, cfg_q.vc.vc1_en};
+  assign vc_ctrl_next  = merge(vc_ctrl_value, apb_pwdata, wmask);
+
+  assign map_next[VC0] = {vc_ctrl_next[15:9], 1'b1};
+  assign map_next[VC1] = {vc_ctrl_next[23:17], 1'b0};
+
+  // The maps are fixed while VC1 is enabled. A write that would change one
+  // then gets pslverr and changes nothing, the enable included.
+  assign map_refused = apb_pwrite && sel.vc_ctrl && cfg_q.vc.vc1_en
+                    && (map_next != cfg_q.vc.tc_map);
+
+  // Clearing the enable while VC1 still holds traffic is the VC_DISABLE error
+  logic vc_disable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc_disable_q <= 1'b0;
+    end else begin
+      vc_disable_q <= wr && wr_sel.vc_ctrl && cfg_q.vc.vc1_en && !vc_ctrl_next[0] && !vc1_idle_i;
+    end
+  end
   assign ecam_bus_next = merge({16'b0, cfg_q.secondary_bus, cfg_q.ecam_buses}, apb_pwdata, wmask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,6 +370,20 @@ module frp_regs
         wr_sel.msi_limit: begin
           cfg_q.msi_limit <= wr64(cfg_q.msi_limit, wr_sel.high, apb_pwdata, wmask);
         end
+        wr_sel.vc_ctrl: begin
+          cfg_q.vc.vc1_en <= vc_ctrl_next[0];
+          cfg_q.vc.tc_map <= map_next;
+        end
+        wr_sel.vc_arb: begin
+          cfg_q.vc.weight[VC0] <= VC_WEIGHT_W'(merge(32'(cfg_q.vc.weight[VC0]), apb_pwdata, wmask));
+          cfg_q.vc.weight[VC1] <= VC_WEIGHT_W'(merge({10'b0, cfg_q.vc.weight[VC1], 16'b0}, apb_pwdata,
+                                                     wmask) >> 16);
+        end
+        wr_sel.vc1_share: begin
+          cfg_q.vc.vc1_entries <= SHARE_W'(merge(32'(cfg_q.vc.vc1_entries), apb_pwdata, wmask));
+          cfg_q.vc.vc1_beats   <= SHARE_W'(merge({7'b0, cfg_q.vc.vc1_beats, 16'b0}, apb_pwdata,
+                                                 wmask) >> 16);
+        end
         wr_sel.fw: begin
           unique case (wr_sel.fw_reg)
             3'd0: begin
@@ -389,8 +445,16 @@ module frp_regs
   logic [15:0] ctm_entered;
   logic [15:0] ctm_retriggered;
 
+  // Errors raised here
+  err_vec_t err_own;
+
+  always_comb begin
+    err_own                 = '0;
+    err_own[ERR_VC_DISABLE] = vc_disable_q;
+  end
+
   frp_regs_err #(
-      .VECS(ERR_VECS),
+      .VECS(ERR_VECS + 1),
       .CNTS(ERR_CNTS)
   ) u_err (
       .clk_i              (clk_i),
@@ -402,7 +466,7 @@ module frp_regs
       .wmask_i            (wmask),
       .hit_o              (hit_err),
       .rdata_o            (rdata_err),
-      .err_vec_i          (err_vec_i),
+      .err_vec_i          ({err_vec_i, err_own}),
       .err_cnt_i          (err_cnt_i),
       .hdr_log_check_i    (hdr_log_check_i),
       .hdr_log_tracker_i  (hdr_log_tracker_i),
@@ -489,6 +553,34 @@ module frp_regs
     end
   end
 
+  // Flow control DLLPs discarded for a VC that is not in use. A write clears
+  // the count, and the discards of that cycle count from zero.
+  logic [15:0] vc_discard_q;
+  logic [16:0] vc_discard_sum;
+  logic        vc_discard_clear;
+
+  assign vc_discard_clear = wr && wr_sel.vc_discard && (apb_pstrb != '0);
+  assign vc_discard_sum   = (vc_discard_clear ? 17'd0 : 17'(vc_discard_q)) + 17'(vc_discard_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc_discard_q <= '0;
+    end else begin
+      vc_discard_q <= vc_discard_sum[16] ? DISC_MAX : vc_discard_sum[15:0];
+    end
+  end
+
+  // VC1 state as the status register gives it
+  logic [APB_DATA_W-1:0] vc_status_value;
+
+  assign vc_status_value = {
+    27'b0,
+    vc1_idle_i,
+    vc1_state_i,
+    cfg_q.vc.vc1_en && (vc1_state_i != VC_READY),
+    vc1_state_i == VC_READY
+  };
+
   // ===========================================================================
   // Read mux
   // ===========================================================================
@@ -529,6 +621,15 @@ module frp_regs
       sel.msi_base:                      rdata_local = 32'(read64(cfg_q.msi_base, sel.high));
       sel.msi_limit:                     rdata_local = 32'(read64(cfg_q.msi_limit, sel.high));
       sel.discard_count:                 rdata_local = {in_count_q, out_count_q};
+      sel.vc_ctrl:                       rdata_local = vc_ctrl_value;
+      sel.vc_arb: begin
+        rdata_local = {10'b0, cfg_q.vc.weight[VC1], 10'b0, cfg_q.vc.weight[VC0]};
+      end
+      sel.vc1_share: begin
+        rdata_local = {7'b0, cfg_q.vc.vc1_beats, 7'b0, cfg_q.vc.vc1_entries};
+      end
+      sel.vc_status:                     rdata_local = vc_status_value;
+      sel.vc_discard:                    rdata_local = 32'(vc_discard_q);
       sel.fw: begin
         unique case (sel.fw_reg)
           3'd0: rdata_local = {cfg_q.fw[sel.fw_index].base[31:PAGE_W], 12'h000};
@@ -564,6 +665,11 @@ module frp_regs
   `FRP_ASSERT(a_regs_mps_reserved_kept,
               wr && wr_sel.ctrl && (ctrl_next[14:12] > 3'd2) |=> $stable(cfg_q.mps))
   `FRP_ASSERT(a_regs_inflight_range, inflight_q <= INFLIGHT_W'(4))
+  `FRP_ASSERT(a_regs_map_fixed, cfg_q.vc.vc1_en |=> $stable(cfg_q.vc.tc_map))
+  `FRP_ASSERT(a_regs_map_tc0, cfg_q.vc.tc_map[VC0][0] && !cfg_q.vc.tc_map[VC1][0])
+  `FRP_ASSERT(a_regs_map_refused, (done && apb_pwrite && pslverr_q) |=> $stable(cfg_q.vc))
+  `FRP_ASSERT(a_regs_vc_status_off, !cfg_q.vc.vc1_en && (vc1_state_i == VC_OFF)
+                                    |-> (vc_status_value[3:0] == '0))
   `FRP_ASSERT(a_regs_stored_after_handed, tx_stored_i |-> (inflight_q != '0) || tx_handed_i)
 
 endmodule

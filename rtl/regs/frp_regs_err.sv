@@ -46,9 +46,9 @@ module frp_regs_err
   // Error classes
   // ===========================================================================
 
-  localparam err_vec_t CLASS_COR = err_vec_t'(23'h00000F);
-  localparam err_vec_t CLASS_UNCOR = err_vec_t'(23'h06FF60);
-  localparam err_vec_t SEV_RESET = err_vec_t'(23'h040760);
+  localparam err_vec_t CLASS_COR = err_vec_t'(25'h000000F);
+  localparam err_vec_t CLASS_UNCOR = err_vec_t'(25'h186FF60);
+  localparam err_vec_t SEV_RESET = err_vec_t'(25'h1040760);
 
   localparam int unsigned ROOT_BITS = 3;
 

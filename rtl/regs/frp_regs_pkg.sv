@@ -34,6 +34,11 @@ package frp_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] OFF_MSI_BASE       = 12'h078;
   localparam logic [APB_ADDR_W-1:0] OFF_MSI_LIMIT      = 12'h080;
   localparam logic [APB_ADDR_W-1:0] OFF_DISCARD_COUNT  = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] OFF_VC_CTRL        = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] OFF_VC_ARB         = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] OFF_VC1_SHARE      = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] OFF_VC_STATUS      = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] OFF_VC_DISCARD     = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_STATUS     = 12'h100;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_MASK       = 12'h104;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_SEVERITY   = 12'h108;
@@ -48,6 +53,9 @@ package frp_regs_pkg;
   localparam int unsigned FW_REGS = 5;
   localparam int unsigned FW_INDEX_W = $clog2(FW_WINDOWS);
   localparam int unsigned COUNT_INDEX_W = 5;
+
+  // Flow control DLLPs discarded in one receive beat, one per end slot
+  localparam int unsigned VC_DISCARD_W = $clog2(RX_SLOTS + 1);
 
   // ===========================================================================
   // Selects
@@ -79,6 +87,11 @@ package frp_regs_pkg;
     logic                  msi_base;
     logic                  msi_limit;
     logic                  discard_count;
+    logic                  vc_ctrl;
+    logic                  vc_arb;
+    logic                  vc1_share;
+    logic                  vc_status;
+    logic                  vc_discard;
     logic                  fw;
     logic                  high;
     logic [FW_INDEX_W-1:0] fw_index;
@@ -123,6 +136,11 @@ package frp_regs_pkg;
     sel.starve_limit   = (addr == OFF_STARVE_LIMIT);
     sel.ecam_bus       = (addr == OFF_ECAM_BUS);
     sel.discard_count  = (addr == OFF_DISCARD_COUNT);
+    sel.vc_ctrl        = (addr == OFF_VC_CTRL);
+    sel.vc_arb         = (addr == OFF_VC_ARB);
+    sel.vc1_share      = (addr == OFF_VC1_SHARE);
+    sel.vc_status      = (addr == OFF_VC_STATUS);
+    sel.vc_discard     = (addr == OFF_VC_DISCARD);
 
     // A 64-bit register pair shares its address above bit 2
     sel.mem_base       = (addr[APB_ADDR_W-1:3] == OFF_MEM_BASE[APB_ADDR_W-1:3]);

@@ -318,10 +318,6 @@ module frp_root_port
 
   assign dl_up_o = dl_up;
 
-  // TC of inbound requests on the AXI master
-  assign m_axi_awuser = '0;
-  assign m_axi_aruser = '0;
-
   // ===========================================================================
   // Link control
   // ===========================================================================
@@ -645,13 +641,49 @@ module frp_root_port
 
   assign bridge_dl_up = dl_up && !dl_up_fall;
 
+  // Per-VC groups of the bridge. The VC1 side stays idle until its
+  // neighbours have it: no VC1 queue entries, no VC1 completion space.
+  logic          [VCS-1:0]              ib_pq_valid;
+  rx_req_t       [VCS-1:0]              ib_pq;
+  logic          [VCS-1:0]              ib_pqd_valid;
+  payload_beat_t [VCS-1:0]              ib_pqd;
+  logic          [VCS-1:0]              ib_npq_valid;
+  rx_req_t       [VCS-1:0]              ib_npq;
+  logic          [VCS-1:0]              ib_cpl_ready_vc;
+  mps_e          [VCS-1:0]              ib_tx_mps;
+  logic                                 vc1_idle_ib_bridge;
+  /* verilator lint_off UNUSEDSIGNAL */  // the VC1 side has no receiver yet
+  logic          [VCS-1:0]              ib_pq_ready;
+  logic          [VCS-1:0]              ib_pqd_ready;
+  logic          [VCS-1:0]              ib_npq_ready;
+  logic          [VCS-1:0][STAMP_W-1:0] ib_p_retired;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VC1 tie-offs
+  assign ib_pq_valid          = {1'b0, pq_valid};
+  assign ib_pq[VC0]           = pq;
+  assign ib_pq[VC1]           = '0;
+  assign pq_ready             = ib_pq_ready[VC0];
+  assign ib_pqd_valid         = {1'b0, pqd_valid};
+  assign ib_pqd[VC0]          = pqd;
+  assign ib_pqd[VC1]          = '0;
+  assign pqd_ready            = ib_pqd_ready[VC0];
+  assign ib_npq_valid         = {1'b0, npq_valid};
+  assign ib_npq[VC0]          = npq;
+  assign ib_npq[VC1]          = '0;
+  assign npq_ready            = ib_npq_ready[VC0];
+  assign ib_cpl_ready_vc      = {1'b0, ib_cpl_ready};
+  assign ib_tx_mps[VC0]       = tx_mps.cpl;
+  assign ib_tx_mps[VC1]       = MPS_128;
+  assign p_retired            = ib_p_retired[VC0];
+
   frp_ib_bridge u_ib_bridge (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .ctm_i         (ctm),
       .dl_up_i       (bridge_dl_up),
-      .tx_mps_i      (tx_mps.cpl),
+      .tx_mps_i      (ib_tx_mps),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
@@ -660,6 +692,7 @@ module frp_root_port
       .m_axi_awlock  (m_axi_awlock),
       .m_axi_awcache (m_axi_awcache),
       .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awuser  (m_axi_awuser),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (m_axi_awready),
       .m_axi_wdata   (m_axi_wdata),
@@ -679,6 +712,7 @@ module frp_root_port
       .m_axi_arlock  (m_axi_arlock),
       .m_axi_arcache (m_axi_arcache),
       .m_axi_arprot  (m_axi_arprot),
+      .m_axi_aruser  (m_axi_aruser),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_rid     (m_axi_rid),
@@ -687,26 +721,27 @@ module frp_root_port
       .m_axi_rlast   (m_axi_rlast),
       .m_axi_rvalid  (m_axi_rvalid),
       .m_axi_rready  (m_axi_rready),
-      .pq_valid_i    (pq_valid),
-      .pq_ready_o    (pq_ready),
-      .pq_i          (pq),
-      .pqd_valid_i   (pqd_valid),
-      .pqd_ready_o   (pqd_ready),
-      .pqd_i         (pqd),
-      .npq_valid_i   (npq_valid),
-      .npq_ready_o   (npq_ready),
-      .npq_i         (npq),
+      .pq_valid_i    (ib_pq_valid),
+      .pq_ready_o    (ib_pq_ready),
+      .pq_i          (ib_pq),
+      .pqd_valid_i   (ib_pqd_valid),
+      .pqd_ready_o   (ib_pqd_ready),
+      .pqd_i         (ib_pqd),
+      .npq_valid_i   (ib_npq_valid),
+      .npq_ready_o   (ib_npq_ready),
+      .npq_i         (ib_npq),
       .ib_cpl_valid_o(ib_cpl_valid),
-      .ib_cpl_ready_i(ib_cpl_ready),
+      .ib_cpl_ready_i(ib_cpl_ready_vc),
       .ib_cpl_o      (ib_cpl),
       .ib_cd_valid_o (ib_cd_valid),
       .ib_cd_ready_i (ib_cd_ready),
       .ib_cd_o       (ib_cd),
       .msg_valid_o   (msg_valid),
       .msg_o         (msg),
-      .p_retired_o   (p_retired),
+      .p_retired_o   (ib_p_retired),
       .hdr_log_o     (hdr_log_bridge),
       .drained_o     (drained_ib_bridge),
+      .vc1_idle_o    (vc1_idle_ib_bridge),
       .discard_o     (discard_ib_bridge),
       .err_o         (err_ib_bridge)
   );
@@ -734,6 +769,14 @@ module frp_root_port
   // ===========================================================================
   // Registers and containment
   // ===========================================================================
+
+  // VC1 state and idles of the other units, at their idle values until they
+  // report them
+  vc_state_e vc1_state_regs;
+  logic      vc1_idle_all;
+
+  assign vc1_state_regs = VC_OFF;
+  assign vc1_idle_all   = vc1_idle_ib_bridge;
 
   frp_regs #(
       .ERR_VECS(3),
@@ -766,6 +809,9 @@ module frp_root_port
       .intx_i           (intx_o),
       .pme_i            (pme_status),
       .pme_clear_o      (pme_clear),
+      .vc1_state_i      (vc1_state_regs),
+      .vc1_idle_i       (vc1_idle_all),
+      .vc_discard_i     ('0),
       .discard_queue_i  (discard_tx_queue),
       .discard_replay_i (discard_replay),
       .discard_tracker_i(discard_ob_tracker),
