@@ -48,7 +48,9 @@ module frp_formal_posted
   wr_desc_t                  wdesc;
   logic     [AXI_ADDR_W-1:0] awaddr;
   logic     [           7:0] awlen;
+  tc_t                       awtc;
   logic                      awvalid;
+  logic                      wr_request;
   logic                      bready;
   logic                      msg_valid;
   tlp_hdr_t                  msg;
@@ -60,9 +62,12 @@ module frp_formal_posted
   logic                      npq_ready;
   logic                      desc_valid;
   np_desc_t                  desc;
+  logic                      desc_held;
   logic     [AXI_ADDR_W-1:0] araddr;
   logic     [           7:0] arlen;
+  tc_t                       artc;
   logic                      arvalid;
+  logic                      rd_request;
   logic                      rd_err_ur;
   hdr_log_t                  rd_hdr_log;
   logic                      rd_idle;
@@ -80,10 +85,14 @@ module frp_formal_posted
       .wdesc_valid_o(wdesc_valid),
       .wdesc_ready_i(wdesc_ready_i),
       .wdesc_o      (wdesc),
+      .issue_request_o(wr_request),
+      .issue_grant_i(wr_request),
       .awaddr_o     (awaddr),
       .awlen_o      (awlen),
+      .awtc_o       (awtc),
       .awvalid_o    (awvalid),
       .awready_i    (awready_i),
+      .aw_free_i    (!awvalid || awready_i),
       .bid_i        ('0),
       .bresp_i      (bresp_i),
       .bvalid_i     (bvalid_i),
@@ -112,10 +121,15 @@ module frp_formal_posted
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready_i),
       .desc_o      (desc),
+      .desc_held_o (desc_held),
+      .issue_request_o(rd_request),
+      .issue_grant_i(rd_request),
       .araddr_o    (araddr),
       .arlen_o     (arlen),
+      .artc_o      (artc),
       .arvalid_o   (arvalid),
       .arready_i   (arready_i),
+      .ar_free_i   (!arvalid || arready_i),
       .err_ur_o    (rd_err_ur),
       .hdr_log_o   (rd_hdr_log),
       .idle_o      (rd_idle)
