@@ -13,7 +13,7 @@
 #define FRP_ID_RESET                   0x00465250u
 
 #define FRP_VERSION                    0x004u
-#define FRP_VERSION_RESET              0x00010000u
+#define FRP_VERSION_RESET              0x00010001u
 #define FRP_VERSION_MINOR_SHIFT        0u
 #define FRP_VERSION_MINOR_MASK         0x0000FFFFu
 #define FRP_VERSION_MAJOR_SHIFT        16u
@@ -165,6 +165,52 @@
 #define FRP_ECAM_BUS_SECONDARY_MASK    0x0000FF00u
 
 /* ===========================================================================
+ * Virtual channels
+ * =========================================================================== */
+
+#define FRP_VC_CTRL                    0x090u
+#define FRP_VC_CTRL_RESET              0x00000100u
+#define FRP_VC_CTRL_VC1_EN             (1u << 0)
+#define FRP_VC_CTRL_TC_MAP_VC0_SHIFT   8u
+#define FRP_VC_CTRL_TC_MAP_VC0_MASK    0x0000FF00u
+#define FRP_VC_CTRL_TC_MAP_VC1_SHIFT   16u
+#define FRP_VC_CTRL_TC_MAP_VC1_MASK    0x00FF0000u
+#define FRP_VC_CTRL_WRITABLE           0x00FEFE01u
+
+#define FRP_VC_ARB                     0x094u
+#define FRP_VC_ARB_RESET               0x00000000u
+#define FRP_VC_ARB_VC0_WEIGHT_SHIFT    0u
+#define FRP_VC_ARB_VC0_WEIGHT_MASK     0x0000003Fu
+#define FRP_VC_ARB_VC1_WEIGHT_SHIFT    16u
+#define FRP_VC_ARB_VC1_WEIGHT_MASK     0x003F0000u
+
+#define FRP_VC1_SHARE                  0x098u
+#define FRP_VC1_SHARE_RESET            0x00400020u
+#define FRP_VC1_SHARE_ENTRIES_SHIFT    0u
+#define FRP_VC1_SHARE_ENTRIES_MASK     0x000001FFu
+#define FRP_VC1_SHARE_BEATS_SHIFT      16u
+#define FRP_VC1_SHARE_BEATS_MASK       0x01FF0000u
+#define FRP_VC1_SHARE_ENTRIES_MAX      256u
+#define FRP_VC1_SHARE_BEATS_MAX        448u
+
+#define FRP_VC_STATUS                  0x09Cu
+#define FRP_VC_STATUS_RESET            0x00000010u
+#define FRP_VC_STATUS_VC1_READY        (1u << 0)
+#define FRP_VC_STATUS_VC1_PENDING      (1u << 1)
+#define FRP_VC_STATUS_VC1_STATE_SHIFT  2u
+#define FRP_VC_STATUS_VC1_STATE_MASK   0x0000000Cu
+#define FRP_VC_STATUS_VC1_IDLE         (1u << 4)
+
+#define FRP_VC_OFF                     0u
+#define FRP_VC_INIT1                   1u
+#define FRP_VC_INIT2                   2u
+#define FRP_VC_READY                   3u
+
+#define FRP_VC_DISCARD                 0x0A0u
+#define FRP_VC_DISCARD_RESET           0x00000000u
+#define FRP_VC_DISCARD_COUNT_MASK      0x0000FFFFu
+
+/* ===========================================================================
  * Errors
  * =========================================================================== */
 
@@ -180,11 +226,11 @@
 
 #define FRP_ERR_STATUS_RESET           0x00000000u
 #define FRP_ERR_MASK_RESET             0x00000000u
-#define FRP_ERR_SEVERITY_RESET         0x00040760u
-#define FRP_ERR_SEVERITY_WRITABLE      0x0006FF60u
-#define FRP_ERR_ALL                    0x007FFFFFu
+#define FRP_ERR_SEVERITY_RESET         0x01040760u
+#define FRP_ERR_SEVERITY_WRITABLE      0x0186FF60u
+#define FRP_ERR_ALL                    0x01FFFFFFu
 #define FRP_ERR_COUNT_MASK             0x0000FFFFu
-#define FRP_ERRS                       23u
+#define FRP_ERRS                       25u
 
 /* Error numbers: bit in status, mask and severity, index of the counter */
 #define FRP_ERR_BAD_TLP                0u
@@ -210,10 +256,12 @@
 #define FRP_ERR_MSG_NONFATAL           20u
 #define FRP_ERR_MSG_FATAL              21u
 #define FRP_ERR_NULLIFIED              22u
+#define FRP_ERR_VC_UNMAPPED            23u
+#define FRP_ERR_VC_DISABLE             24u
 
 /* Fixed classes, as bit masks over the error numbers */
 #define FRP_ERR_CLASS_COR              0x0000000Fu
-#define FRP_ERR_CLASS_UNCOR            0x0006FF60u
+#define FRP_ERR_CLASS_UNCOR            0x0186FF60u
 #define FRP_ERR_CLASS_COUNTED          0x00410090u
 #define FRP_ERR_CLASS_MSG              0x00380000u
 
