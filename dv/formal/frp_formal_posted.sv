@@ -93,6 +93,8 @@ module frp_formal_posted
       .awvalid_o    (awvalid),
       .awready_i    (awready_i),
       .aw_free_i    (!awvalid || awready_i),
+      .out_room_i   (1'b1),
+      .out_count_o  (),
       .bid_i        ('0),
       .bresp_i      (bresp_i),
       .bvalid_i     (bvalid_i),

@@ -152,6 +152,9 @@ module frp_ib_bridge
   tc_t      [VCS-1:0]                 awtc_vc;
   logic     [VCS-1:0]                 awvalid_vc;
   logic                               aw_free;
+  logic     [VCS-1:0][$clog2(M_WR_OUT+1)-1:0] wr_out_count;
+  logic     [$clog2(M_WR_OUT+1)-1:0]          wr_out_total;
+  logic                                       wr_out_room;
   logic     [VCS-1:0]                 bvalid_vc;
   logic     [VCS-1:0]                 bready_vc;
   logic     [VCS-1:0]                 msg_valid_vc;
@@ -170,6 +173,11 @@ module frp_ib_bridge
   // time, so the AW order is the order of the grants and the W data follows
   // it through one descriptor queue.
   assign aw_free = !(|awvalid_vc) || m_axi_awready;
+
+  // The 128 writes outstanding are shared. Only one VC loads its AW register
+  // in a cycle, so a single compare bounds both.
+  assign wr_out_total = wr_out_count[VC0] + wr_out_count[VC1];
+  assign wr_out_room  = (wr_out_total < $bits(wr_out_total)'(M_WR_OUT));
 
   for (genvar v = 0; v < VCS; v++) begin : g_wr
     assign bvalid_vc[v] = m_axi_bvalid && (m_axi_bid == AXI_ID_W'(v));
@@ -197,6 +205,8 @@ module frp_ib_bridge
         .awvalid_o      (awvalid_vc[v]),
         .awready_i      (m_axi_awready),
         .aw_free_i      (aw_free),
+        .out_room_i     (wr_out_room),
+        .out_count_o    (wr_out_count[v]),
         .bid_i          (m_axi_bid),
         .bresp_i        (m_axi_bresp),
         .bvalid_i       (bvalid_vc[v]),
@@ -622,6 +632,8 @@ module frp_ib_bridge
   // at a time, a write or read on ID v is one that VC v has outstanding, and
   // B and R of ID v are owed to VC v
   `FRP_ASSERT(a_ib_aw_one, $onehot0(awvalid_vc))
+  `FRP_ASSERT(a_ib_wr_out_max, 32'(wr_out_total) <= M_WR_OUT)
+  `FRP_ASSERT(a_ib_rd_out_max, 32'(np_total) <= M_RD_OUT)
   `FRP_ASSERT(a_ib_ar_one, $onehot0(arvalid_vc))
   `FRP_ASSERT(a_ib_awid_vc, m_axi_awvalid |-> (m_axi_awid < AXI_ID_W'(VCS))
                                               && !wr_idle[m_axi_awid[0]])

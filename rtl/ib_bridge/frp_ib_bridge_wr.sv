@@ -31,9 +31,11 @@ module frp_ib_bridge_wr
     input  logic     wdesc_ready_i,
     output wr_desc_t wdesc_o,
 
-    // issue between the VCs
-    output logic issue_request_o,
-    input  logic issue_grant_i,
+    // issue between the VCs and the shared writes outstanding
+    output logic                              issue_request_o,
+    input  logic                              issue_grant_i,
+    input  logic                              out_room_i,
+    output logic [$clog2(M_WR_OUT+1)-1:0]     out_count_o,
 
     // AW and B
     output logic [AXI_ADDR_W-1:0] awaddr_o,
@@ -202,7 +204,7 @@ module frp_ib_bridge_wr
   always_comb begin
     b_ready = desc_ok && !behind_full_q;
     if (is_axi) begin
-      b_ready = b_ready && aw_free && out_ready;
+      b_ready = b_ready && aw_free && out_ready && out_room_i;
     end
     if (wait_fence) begin
       b_ready = b_ready && out_empty;
@@ -315,7 +317,8 @@ module frp_ib_bridge_wr
       .count_o    (out_count)
   );
 
-  assign out_empty = !oldest_valid;
+  assign out_empty   = !oldest_valid;
+  assign out_count_o = out_count;
 
   // Issue stops once P_BEHIND_MAX posted TLPs are behind the retired count,
   // because drops and messages do not wait for B responses and would
