@@ -13,28 +13,58 @@ Messages are passed to the message unit in posted order, and the bridge
 keeps the count of retired posted TLPs that orders reads and outbound
 completions behind earlier writes (architecture specification, section 3.5).
 
-The unit has a posted path and a non-posted path, which share only the
-retired count and the error outputs. The following table lists the modules.
+Each virtual channel has its own posted path, non-posted path and
+completion former, fed by its own receive queues. The two VCs are separate
+ordering domains, and they meet only at the AXI address channels, the W
+channel, the shared limits of 128 writes and 128 reads outstanding, and the
+completion output to the transmit queues (section 4). With VC1 disabled its
+paths stay empty and the VC0 paths behave and time exactly as in the
+single-channel bridge. The following table lists the modules.
 
 ===========================  ==========================================================
 Module                       Function
 ===========================  ==========================================================
-``frp_ib_bridge``            Top, fixed AXI attributes, error merge, drain
-``frp_ib_bridge_wr``         Posted header pipeline, firewall, AW, B, retired count,
-                             messages
-``frp_ib_bridge_wdata``      Payload rotation to the address lane, write strobes, W
+``frp_ib_bridge``            Top, one set of the modules below per VC, AXI address and
+                             response routing, completion merge, error merge, drain
+``frp_ib_bridge_wr``         Posted header pipeline, firewall, AW register, B,
+                             retired count, messages
+``frp_ib_bridge_wdata``      Payload rotation to the address lane, write strobes, W,
+                             shared by both VCs
 ``frp_ib_bridge_rd``         Non-posted header pipeline, firewall, ordering, AR
+                             register
 ``frp_ib_bridge_descq``      RAM FIFO of non-posted descriptors, 128 entries
 ``frp_ib_bridge_cpl``        R beat buffer, completion splitting and headers
+``frp_ib_bridge_arb``        Weighted round robin between the VCs for AW and for AR
 ``frp_ib_bridge_pkg``        Descriptors, header helpers, firewall compare
 ===========================  ==========================================================
 
 Every transaction uses 128-byte beats (AxSIZE 7) in INCR bursts, AxCACHE
-0b0010 (normal, non-cacheable, non-bufferable) and AxPROT 0b010. Writes use
-AWID 0 and reads use ARID 0. The non-bufferable attribute is chosen so that
-a B response means the write has reached its target, which the MSI fence
-relies on. A single read ID returns all read data in request order, so no
-reorder buffer is needed.
+0b0010 (normal, non-cacheable, non-bufferable) and AxPROT 0b010. VC0 traffic
+uses AWID 0 and ARID 0, VC1 traffic AWID 1 and ARID 1, and ``m_axi_awuser``
+and ``m_axi_aruser`` carry the TC of the TLP. The non-bufferable attribute is
+chosen so that a B response means the write has reached its target, which
+the MSI fence relies on. One ID per VC returns the read data of each VC in
+request order, so no reorder buffer is needed.
+
+The following table lists the ports that are per VC or new with VC1. Every
+other port is as in the Interface Specification.
+
+=====================  =========  ==========================================  =============================
+Port                   Direction  Type                                        Meaning
+=====================  =========  ==========================================  =============================
+``tx_mps_i``           in         ``mps_e [VCS]``                             Completion payload limit of
+                                                                              each VC
+``pq_*``, ``npq_*``    in/out     ``[VCS]`` valid, ready, ``rx_req_t``        Posted and non-posted queues
+``pqd_*``              in/out     ``[VCS]`` valid, ready, ``payload_beat_t``  Posted payload queues
+``ib_cpl_ready_i``     in         ``[VCS]``                                   Completion queue ready of
+                                                                              each VC
+``ib_cpl_o``           out        ``tx_req_t``                                ``vc`` names the request's VC
+``p_retired_o``        out        ``[VCS][STAMP_W]``                          Retired posted count of each
+                                                                              VC
+``m_axi_awuser``,      out        3 bits                                      TC of the TLP
+``m_axi_aruser``
+``vc1_idle_o``         out        1 bit                                       Nothing of VC1 in the bridge
+=====================  =========  ==========================================  =============================
 
 2. Posted Path
 ==============
@@ -81,6 +111,10 @@ every write is a single burst of at most five beats. A posted TLP that does
 cross a page reaches the bridge only if the checker missed it, and it is then
 treated as a firewall miss.
 
+The descriptor queue and the W channel are shared by both VCs. A descriptor
+carries the VC of its TLP, and the data engine reads the payload from that
+VC's payload queue, so the W beats follow the AW order across both VCs.
+
 2.3 Decisions
 -------------
 
@@ -91,25 +125,28 @@ Posted TLP                                 Outcome       Waits for
 =========================================  ============  ================================
 Memory write, firewall hit, not MSI        AW and W      AW register, descriptor space,
                                                          fewer than 128 writes
-                                                         outstanding
-Memory write, firewall hit, in MSI window  AW and W      as above, and no write
-                                                         outstanding
-Msg or MsgD                                ``msg_o``     no write outstanding
-Poisoned, or queued with ``ur`` set        dropped       descriptor space
-Firewall miss, page crossing, other type   dropped, UR   descriptor space
+                                                         outstanding in both VCs, the
+                                                         VC arbiter's grant
+Memory write, firewall hit, in MSI window  AW and W      as above, and no write of its
+                                                         VC outstanding
+Msg or MsgD                                ``msg_o``     no write of VC0 outstanding
+Poisoned, or queued with ``ur`` set        dropped       descriptor space and grant if it
+                                                         has a payload
+Firewall miss, page crossing, other type   dropped, UR   as above
 =========================================  ============  ================================
 
 A write is outstanding from the cycle its AW is loaded until its B response.
-The MSI window is tested on the address of the first DW. The firewall and
+Messages are TC0, so they only ever arrive on VC0. The MSI window is tested on the address of the first DW. The firewall and
 MSI windows are read from a registered copy of ``cfg_i`` inside the bridge,
 so a register write takes effect one cycle after it reaches ``cfg_i``.
 
 2.4 Retirement
 --------------
 
-Posted TLPs are numbered in arrival order. The number of every write is pushed
-into a 128-entry FIFO when its AW is loaded and popped by its B response,
-which arrives in AW order because every write has ID 0. The retired count is
+Posted TLPs of each VC are numbered in arrival order. The number of every
+write is pushed into the VC's 128-entry FIFO when its AW is loaded and popped
+by its B response, which arrives in AW order because every write of the VC
+has the VC's ID. The retired count is
 the number at the head of that FIFO, or the number of posted TLPs issued when
 the FIFO is empty. A dropped TLP or a message that follows an unfinished write
 therefore never advances ``p_retired_o`` past that write, and retirement is in
@@ -155,15 +192,24 @@ arrives ordered is also exact. A read then issues once every posted TLP
 received before it has retired, however many posted TLPs pass it while it
 waits, for example while ``m_axi_arready`` is held low.
 
-Each request, read or not, takes one descriptor in a 128-entry FIFO held in a
-one-read one-write RAM with a two-entry output buffer. The FIFO depth bounds
-the reads in flight at 128.
+A read waits only for the posted TLPs of its own VC. A VC1 read therefore
+passes VC0 writes whose B responses the fabric holds, and a VC0 read still
+waits for them.
+
+Each request, read or not, takes one descriptor in its VC's 128-entry FIFO,
+held in a one-read one-write RAM with a two-entry output buffer. The two
+FIFOs together hold at most 128 descriptors, which bounds the reads in flight
+at 128 for both VCs. When one place is left and both VCs have a request in
+stage B, the place goes to the VC named by a turn flag, which passes to the
+other VC each time the last place is taken. Each VC's room therefore depends
+only on registered state.
 
 3.2 Completions
 ---------------
 
 Completions of one read leave in address order and carry at most the
-completion payload limit ``tx_mps_i`` each (128, 256 or 512 bytes). The first
+completion payload limit of the read's VC in ``tx_mps_i`` each (128, 256 or
+512 bytes). The first
 completion runs from the start address to the next address aligned to the
 limit, and each later one carries the limit or the remainder. Every
 completion but the last therefore ends on a 64-byte RCB boundary. The limit
@@ -175,14 +221,17 @@ bytes still to be returned including the completion, and Lower Address is the
 low seven bits of the address of its first enabled byte (PCI Express Base
 Specification, section 2.3.1.1). Completer ID is ``cfg_i.root_id``, and
 Requester ID, Tag (10 bits), TC and the attributes are copied from the
-request.
+request, and ``ib_cpl_o.vc`` is the request's VC.
 
 A completion spans at most four R beats because it never crosses an address
-aligned to its limit. The former waits until all of them are in a four-entry R buffer,
+aligned to its limit. Each VC has its own former, and an R beat goes to the
+former of its RID. The former waits until all of them are in its four-entry R buffer,
 checks their responses and only then sends the header. This lets one header
 carry the status of the whole completion. The payload is rotated from the
 address lane to lane 0 on the way out. ``m_axi_rready`` is low while the
-buffer is full, so a stalled completion output stalls the R channel.
+buffer of the VC named by ``m_axi_rid`` is full, so a stalled completion
+output of one VC stalls only the beats of that VC's ID, as far as the fabric
+lets beats of the other ID pass.
 
 The former spends one cycle on each request and one on each completion header
 besides its data beats, so a stream of 512-byte completions runs at four beats
@@ -204,7 +253,71 @@ Locked memory read                              UR (CplLk)  as SC       as SC
 Any other non-posted request                    UR          4           0
 ==============================================  ==========  ==========  =============
 
-4. Errors
+4. Virtual Channels
+===================
+
+4.1 AXI Issue
+-------------
+
+Each VC has its own AW and AR registers, and at most one AW and one AR
+register is loaded at a time. A register is loaded only in a cycle in which
+no register of its channel holds an address that the fabric has not taken,
+so the AW order is the order in which stage B issued and the W beats follow
+it through the shared descriptor queue. Stage B of each VC asks for the
+channel once its TLP has met every rule of sections 2.3 and 3.1, and the VC
+arbiter grants one of the two asks in the same cycle, so the arbiter adds no
+cycle to the write or read path. A posted TLP with a payload asks even when
+it is dropped, because it takes a place in the descriptor queue. A TLP
+without a payload (a message) and a non-posted request that is not a read
+issue without a grant.
+
+The arbiter is a weighted round robin with the weights of ``VC_ARB``, one
+instance for AW and one for AR. The VC whose turn it is wins while it asks.
+Its turn ends after ``cfg_i.vc.weight[vc]`` + 1 grants, or at once when it
+does not ask and the other VC does, and that grant then counts as the first
+of the other VC's turn. A round starts with a turn of VC0, or with a grant
+after a turn of VC1 in which VC1 did not ask, and the weights are sampled
+then, so a weight change applies from the next round. A cycle in which
+neither VC asks ends the round. Because a VC only asks when its head may
+issue, neither VC ever waits on the other's held head.
+
+The 128 writes outstanding are shared by both VCs. A write is issued only
+while fewer than 128 writes of both VCs together await their B response, and
+one compare of the sum is enough because only one VC loads its AW register in
+a cycle. B and R responses are routed to their VC by ``m_axi_bid`` and
+``m_axi_rid``.
+
+4.2 Completion Merge
+--------------------
+
+The two completion formers share the ``ib_cpl`` and ``ib_cd`` outputs. A
+header is offered for a VC whose ready in ``ib_cpl_ready_i`` is high, so a
+VC0 completion whose queue cannot take it (VC0 completion credits withheld)
+never stops a VC1 completion. When both VCs can hand a header over, they take
+turns. When no VC can, the header of VC0 is offered if it has one. A header
+that is offered but not taken may therefore be withdrawn in favour of the
+other VC, and ``ib_cpl_valid_o`` depends on ``ib_cpl_ready_i`` in the same
+cycle. The header of one VC is held stable until it is taken.
+
+The payload stream ``ib_cd`` has no VC of its own and follows the headers
+taken. One VC owns it at a time. The owner keeps it until the payloads of all
+of its headers taken have ended, and the header of the other VC with data is
+taken only at such a boundary with no beat on offer. A header without data
+can be taken at any time. While ``VC_CTRL.vc1_en`` is set a beat is offered
+only after its header has been taken, so the transmit queues always know the
+VC of a beat. While it is clear every beat belongs to VC0 and may be taken
+ahead of its header, as in the single-channel bridge.
+
+4.3 VC1 Idle
+------------
+
+``vc1_idle_o`` is high while no VC1 TLP is in the header stages, no VC1 write
+awaits its B response or its W beats, no VC1 descriptor is queued or being
+formed into completions, and no VC1 completion or R beat is held. Link
+control and the register unit use it for the disable check of
+``VC_CTRL.vc1_en``.
+
+5. Errors
 =========
 
 The following table gives the reaction to each error.
@@ -221,12 +334,13 @@ DECERR on any beat of a completion     as above with UR status                  
 SLVERR or DECERR on a B response       write retired                                AXI_M
 =====================================  ===========================================  ===========
 
-Completions already sent for earlier parts of the read stand. When both paths
-report the same error in one cycle, the second report is held and sent in a
-following cycle so that the error counters stay exact. Only the posted path
-header is logged when both log in one cycle.
+Completions already sent for earlier parts of the read stand. When several
+paths report the same error in one cycle, the later reports are held and sent
+in following cycles so that the error counters stay exact. When several paths
+log in one cycle, the header of the VC0 posted path wins, then VC0 non-posted,
+VC1 posted and VC1 non-posted. The firewall applies to both VCs alike.
 
-5. Containment
+6. Containment
 ==============
 
 While ``ctm_i.active`` is high the queues are not read and the header stages
@@ -263,7 +377,7 @@ A TLP held in stage B is then discarded by the containment that follows.
 flop that sets in the first clock after the synchronized reset releases, so
 the bridge takes no response while its state is held in reset.
 
-6. State and Storage
+7. State and Storage
 ====================
 
 The following table lists the main state.
@@ -271,20 +385,21 @@ The following table lists the main state.
 ==================================  ===================  ====================
 State                               Size                 Storage
 ==================================  ===================  ====================
-Outstanding write numbers           128 x 12 bits        flops
-Non-posted descriptors              128 x 94 bits        1R1W RAM wrapper
-Write descriptors                   4 x 38 bits          flops
+Outstanding write numbers           2 x 128 x 12 bits    flops
+Non-posted descriptors              2 x 128 x 94 bits    1R1W RAM wrapper
+Write descriptors                   4 x 39 bits          flops
 W output FIFO                       2 x 1153 bits        flops
-R beat buffer                       4 x 1026 bits        flops
+R beat buffers                      2 x 4 x 1026 bits    flops
+Completion output registers         2 x (cpl + beat)     flops
 Previous payload beat               1024 bits            flops
 ==================================  ===================  ====================
 
-7. Verification
+8. Verification
 ===============
 
 The unit is tested at the top level with the rest of the block. The verification plan gives the tests. The posted order proof covers the posted path and the ordering of reads (Formal Verification, section on the inbound posted order).
 
-The following table lists the assertions of the read ordering and of the completion split.
+The following table lists the assertions of the read ordering, the completion split and the VCs.
 
 ==============================  ==========================================================================
 Assertion                       Property
@@ -296,6 +411,19 @@ Assertion                       Property
 ``a_cpl_payload_limit``         A completion with data carries at most the limit its read sampled
 ``a_cpl_rcb_end``               A completion with data that is not the last of its read ends on a
                                 64-byte boundary
+``a_ib_aw_one``,                At most one AW and one AR register is loaded
+``a_ib_ar_one``
+``a_ib_awid_vc``,               An address on ID v belongs to VC v, which holds it
+``a_ib_arid_vc``
+``a_ib_aw_tc_vc1``,             A VC1 address carries a TC of the VC1 map while VC1 is enabled
+``a_ib_ar_tc_vc1``
+``a_wr_b_id``, ``a_cpl_r_id``   A B or R beat reaches only the VC of its ID
+``a_ib_wr_out_max``,            At most 128 writes and 128 reads are outstanding over both VCs
+``a_ib_rd_out_max``
+``a_ib_msg_vc0``                No message comes from VC1
+``a_ib_cpl_vc``                 A completion offered carries the VC of its former
+``a_arb_onehot``,               The arbiter grants at most one VC, always one that asks
+``a_arb_granted``
 ==============================  ==========================================================================
 
 The following table lists the cover points of the unit.
@@ -316,6 +444,10 @@ Cover point                         Event
 ``cov_issued_write_done_in_ctm``    The last W beat of an issued write is accepted during containment
 ``cov_issued_write_b_in_ctm``       A B response arrives during containment
 ``cov_payload_sunk_in_ctm``         Payload of a TLP that was never issued is dropped during containment
+``cov_vc1_cpl_passes_vc0``          A VC1 completion is taken while a VC0 completion waits
+``cov_vc1_read_passes_vc0``         A VC1 read issues while a VC0 read waits in stage B
+``cov_arb_turn_given``              A VC gives its turn away
+``cov_arb_both``                    Both VCs ask in one cycle
 ==================================  ==========================================================================
 
 The Verilator coverage data merges the instances of one generate loop into a single point, so the coverage summary gives one total for the 16 window points of each kind. That every window is hit for reads and for writes is checked by the test ``test_err_design.firewall_every_window``, which sends one read and one write into each window and one of each outside them all.

@@ -37,7 +37,8 @@ path. A transfer whose setup phase fell in reset waits one access cycle with
 ``apb_pready`` low and takes its read data in that cycle. Writes take
 effect on the clock edge that ends the access phase, and a unit sees the new
 value of ``cfg_o`` from the following cycle. ``apb_pslverr`` is raised for an
-unmapped or unaligned address. ``apb_pprot`` is not checked.
+unmapped or unaligned address and for a ``VC_CTRL`` write refused under
+section 5. ``apb_pprot`` is not checked.
 
 ``frp_regs`` and ``frp_regs_err`` each apply one decode function of the
 register package to two addresses. The read decode takes the bus address,
@@ -141,7 +142,54 @@ release ends the containment. A clash in the cycle in which the drain
 completes therefore moves the sequencer to RELEASE, and the drain never
 lasts longer because of a clash. ``manual_q`` clears in IDLE.
 
-5. Discard Counters
+5. Virtual Channel Registers
+============================
+
+``VC_CTRL``, ``VC_ARB`` and ``VC1_SHARE`` drive ``cfg_o.vc``. The maps of
+``VC_CTRL`` hold TC0 in the VC0 map and out of the VC1 map, whatever is
+written. A ``VC_CTRL`` write that is accepted while ``cfg_o.vc.vc1_en`` is
+set and whose merged value would change either map is refused: it completes
+with ``apb_pslverr`` high and changes no field, the enable included. The
+refusal is decided in the setup phase from the address, the write data and
+the strobes, which APB holds from then on, and it is registered with the
+address hit, so it adds nothing to the output path. An assertion checks that
+the maps never change while VC1 is enabled.
+
+A write that clears ``vc1_en`` while ``vc1_idle_i`` is low raises
+``ERR_VC_DISABLE`` in the next cycle. The error is fatal at reset, so it
+starts containment, which covers both VCs because every unit reports drained
+only once its VC1 state is empty as well. The enable stays clear, because
+containment does not change the configuration. ``ERR_VC_UNMAPPED`` is raised
+by the outbound tracker and is non-fatal at reset.
+
+``VC_STATUS`` is read from the inputs. The following table gives its fields.
+
+=================  ==================================================
+Field              Source
+=================  ==================================================
+``vc1_ready``      ``vc1_state_i`` is ``VC_READY``
+``vc1_pending``    ``vc1_en`` is set and ``vc1_state_i`` is not
+                   ``VC_READY``
+``vc1_state``      ``vc1_state_i``
+``vc1_idle``       ``vc1_idle_i``, the AND of the units' VC1 idles
+=================  ==================================================
+
+``VC_DISCARD`` adds ``vc_discard_i``, the flow control DLLPs of one receive
+beat discarded by the receive data link, and saturates at 0xFFFF. A write
+with any strobe set clears it, and the discards of that cycle count from
+zero as in ``ERR_COUNT``.
+
+The following table gives the inputs that VC1 adds.
+
+==================  ================  ===========================================
+Input               Type              Meaning
+==================  ================  ===========================================
+``vc1_state_i``     ``vc_state_e``    VC1 flow control state from link control
+``vc1_idle_i``      1 bit             Nothing of VC1 is held in any unit
+``vc_discard_i``    3 bits            Flow control DLLPs discarded in this cycle
+==================  ================  ===========================================
+
+6. Discard Counters
 ===================
 
 ``DISCARD_COUNT`` holds two saturating 16-bit counters. The outbound counter
@@ -171,7 +219,7 @@ The read data of ``DISCARD_COUNT`` is taken in the setup phase like every
 read, and the counters are cleared in the same cycle, so the discards of that
 cycle are the first of the new count.
 
-6. State
+7. State
 ========
 
 The following table lists the state of the unit.
@@ -180,21 +228,24 @@ The following table lists the state of the unit.
 State                        Size               Reset
 ===========================  =================  =========================================
 Configuration (``cfg_o``)    2,408 bits         documented reset values
-Status, mask, severity       3 x 23 bits        0, 0, 0x040760
-Error counters               23 x 16 bits       0
+Status, mask, severity       3 x 25 bits        0, 0, 0x1040760
+Error counters               25 x 16 bits       0
 Root status                  3 bits             0
 Header log                   1 + 5 + 128 bits   valid and error reset, header data only
 Containment                  state, counters    IDLE, 0
 Discard counters             2 x 16 bits        0
+VC discard counter           16 bits            0
 ===========================  =================  =========================================
 
-7. Decisions and Limits
+8. Decisions and Limits
 =======================
 
 The following decisions were taken where the plan was silent.
 
 - The error classes (correctable, uncorrectable, counted, message) are fixed in
   hardware. Only uncorrectable errors have a programmable severity.
+- ``ERR_VC_DISABLE`` is raised inside the register unit, from the write that
+  clears the enable, and is summed with the unit reports like any other.
 - The reports of all units are summed per error before the counter add, so
   the counter path holds a small adder tree (at most 3 pulses and six counts
   of up to seven) ahead of the 16-bit saturating add. The inbound bridge still
@@ -208,10 +259,10 @@ The following decisions were taken where the plan was silent.
   containment drops between the data link and the posted header queue, if
   any, are not counted.
 
-8. Verification
+9. Verification
 ===============
 
 The unit is tested at the top level with the rest of the block. The verification plan gives the tests. ``test_regs_design.ctm_release_meets_fatal_error`` times a release write to land in the cycle of a fatal error and checks ``contain_o`` against the containment model of ``frp_model.containment`` in every cycle. ``test_regs_design.discard_count_link_drop`` holds the LPHY transmit side not ready, loses LinkUp and checks the outbound discard count against the TLPs of the writes answered OKAY.
 
-Cover points record each containment state entered (``cov_ctm_enter_drain``, ``cov_ctm_enter_release``, ``cov_ctm_enter_idle``), each error recorded (``g_cov_err[e].cov_err_recorded`` for e = 0 to 22) and each error reported more than once in one cycle (``g_cov_err[e].cov_err_several``). The Verilator coverage data merges the 23 instances of each per-error point into one, so the coverage summary cannot show which errors were recorded.
+Cover points record each containment state entered (``cov_ctm_enter_drain``, ``cov_ctm_enter_release``, ``cov_ctm_enter_idle``), each error recorded (``g_cov_err[e].cov_err_recorded`` for e = 0 to 24) and each error reported more than once in one cycle (``g_cov_err[e].cov_err_several``). The Verilator coverage data merges the 25 instances of each per-error point into one, so the coverage summary cannot show which errors were recorded.
 
