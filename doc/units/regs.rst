@@ -247,8 +247,8 @@ The following decisions were taken where the plan was silent.
 - ``ERR_VC_DISABLE`` is raised inside the register unit, from the write that
   clears the enable, and is summed with the unit reports like any other.
 - The reports of all units are summed per error before the counter add, so
-  the counter path holds a small adder tree (at most 3 pulses and six counts
-  of up to seven) ahead of the 16-bit saturating add. The inbound bridge still
+  the counter path holds a small adder tree (at most four pulses and six
+  counts of up to seven) ahead of the 16-bit saturating add. The inbound bridge still
   spreads its own coincident reports over later cycles, because it reports a
   single bit.
 - The outbound tracker counts the TLPs that the last beat of a write owed
