@@ -277,9 +277,11 @@ Its turn ends after ``cfg_i.vc.weight[vc]`` + 1 grants, or at once when it
 does not ask and the other VC does, and that grant then counts as the first
 of the other VC's turn. A round starts with a turn of VC0, or with a grant
 after a turn of VC1 in which VC1 did not ask, and the weights are sampled
-then, so a weight change applies from the next round. A cycle in which
-neither VC asks ends the round. Because a VC only asks when its head may
-issue, neither VC ever waits on the other's held head.
+then, so a weight change applies from the next round. The turn is kept over
+cycles in which neither VC asks, because a VC asks only while the AW or AR
+registers are free, and the grants of a busy channel come with gaps. Because
+a VC only asks when its head may issue, neither VC ever waits on the other's
+held head.
 
 The 128 writes outstanding are shared by both VCs. A write is issued only
 while fewer than 128 writes of both VCs together await their B response, and

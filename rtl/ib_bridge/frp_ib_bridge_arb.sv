@@ -52,16 +52,15 @@ module frp_ib_bridge_arb
   // State
   // ===========================================================================
 
-  // A cycle with no request ends the round
+  // The turn is kept over cycles with no request, because the shared AW and
+  // AR registers leave gaps between grants and a turn restarted in each gap
+  // would always favour VC0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q   <= VC0;
       used_q   <= '0;
       weight_q <= '0;
-    end else if (!any) begin
-      turn_q <= VC0;
-      used_q <= '0;
-    end else begin
+    end else if (any) begin
       turn_q <= turn_ends ? ((pick == VC0) ? VC1 : VC0) : pick;
       used_q <= turn_ends ? '0 : count;
       if (round_start) begin
