@@ -657,7 +657,7 @@ module frp_regs
 
   `FRP_ASSERT(a_regs_setup_then_access, setup |=> access)
   `FRP_ASSERT(a_regs_waddr_held, done |-> (waddr_q == apb_paddr))
-  `FRP_ASSERT(a_regs_hit_held, done |-> (pslverr_q == !hit))
+  `FRP_ASSERT(a_regs_hit_held, done |-> (pslverr_q == (!hit || map_refused)))
   `FRP_ASSERT(a_regs_contain_level, contain_o == ctm_o.active)
   `FRP_ASSERT_KNOWN(a_regs_prdata_known, apb_prdata)
   `FRP_ASSERT_KNOWN(a_regs_cfg_known, cfg_o)
