@@ -7,6 +7,8 @@ import random
 
 from cocotbext.pcie.core.dllp import Dllp, DllpType, FcScale
 
+from frp_model.vc import VC1_ADVERTISED, TcMap, WeightedRoundRobin
+
 from . import crc
 from .lphy import DLLP, TLP, Packet
 
@@ -22,6 +24,13 @@ DL_INIT1 = "FC_INIT1"
 DL_INIT2 = "FC_INIT2"
 DL_ACTIVE = "DL_Active"
 
+VC1_OFF = "VC1 off"
+VC1_INIT1 = "VC1 FC_INIT1"
+VC1_INIT2 = "VC1 FC_INIT2"
+VC1_ACTIVE = "VC1 active"
+
+FC_KINDS = ("InitFC1", "InitFC2", "UpdateFC")
+
 SILENT = "silent"
 SILENT_UNTIL_RETRAIN = "silent until retrain"
 
@@ -33,6 +42,10 @@ UPDATE_TYPES = (DllpType.UPDATE_FC_P, DllpType.UPDATE_FC_NP, DllpType.UPDATE_FC_
 BLOCK_ADVERTISEMENT = {FC_P: (64, 1024), FC_NP: (64, 64), FC_CPL: (0, 0)}
 
 DEFAULT_CREDITS = {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (0, 0)}
+DEFAULT_VC1_CREDITS = {FC_P: (64, 512), FC_NP: (32, 32), FC_CPL: (0, 0)}
+
+# every TC on VC0, the map of a device whose software has set up no VC
+PARTNER_VC0_MAP = 0xFF
 # smallest legal advertisement: one header, and data for one MPS-sized TLP
 TINY_CREDITS = {FC_P: (1, 32), FC_NP: (1, 1), FC_CPL: (0, 0)}
 
@@ -57,6 +70,15 @@ COVER_POINTS = (
     "link_down_block_fc_init2",
     "link_down_mid_block_replay",
     "link_down_mid_partner_replay",
+    "vc1_negotiated",
+    "vc1_tlp_from_block",
+    "vc1_tlp_to_block",
+    "vc1_tlp_waiting_on_credit",
+    "vc1_fc_discarded",
+    "vc1_fc_fault_injected",
+    "link_down_vc1_fc_init1",
+    "link_down_vc1_fc_init2",
+    "link_down_vc1_active",
 )
 
 
@@ -87,15 +109,73 @@ def seq_after(a, b):
     return 0 < (a - b) % SEQ_MOD < SEQ_MOD // 2
 
 
-def fc_dllp(kind_types, fc_type, hdr, data):
+def tlp_tc(tlp):
+    return (tlp[1] >> 4) & 0x7
+
+
+def fc_dllp(kind_types, fc_type, hdr, data, vc=0):
     dllp = Dllp()
     dllp.type = kind_types[fc_type]
-    dllp.vc = 0
+    dllp.vc = vc
     dllp.hdr_scale = FcScale(0)
     dllp.data_scale = FcScale(0)
     dllp.hdr_fc = hdr & 0xFF
     dllp.data_fc = data & 0xFFF
     return dllp
+
+
+def fc_kind(dllp):
+    """"InitFC1", "InitFC2", "UpdateFC" or None, and the FC type, of a DLLP."""
+    for kind, types in zip(FC_KINDS, (INIT1_TYPES, INIT2_TYPES, UPDATE_TYPES)):
+        if dllp.type in types:
+            return kind, types.index(dllp.type)
+    return None, None
+
+
+KIND_TYPES = dict(zip(FC_KINDS, (INIT1_TYPES, INIT2_TYPES, UPDATE_TYPES)))
+
+
+# =============================================================================
+# VC1 of the partner
+# =============================================================================
+
+class Vc1Link:
+    """Flow control state of the partner's VC1.
+
+    The credit fields mirror those of VC0 in LinkPartner: tx_limit and
+    tx_consumed count the block's VC1 credits, rx_allocated and rx_received
+    the partner's own.
+    """
+
+    def __init__(self, credits):
+        self.credits = dict(credits)
+        self.queue = collections.deque()
+        self.enabled = False
+        self.enable_at = None
+        self.reset()
+
+    def reset(self):
+        self.state = VC1_OFF
+        self.block_fc = {}
+        self.block_init1_seen = False
+        self.block_init2_seen = False
+        self.block_fc_corrupted = False
+        self.init1_sent_at = None
+        self.initfc_queue = collections.deque()
+        self.initfc_sets_sent = 0
+        self.initfc_due = None
+        self.tx_limit = {}
+        self.tx_consumed = {t: [0, 0] for t in range(3)}
+        self.rx_allocated = {t: list(self.credits[t]) for t in range(3)}
+        self.rx_received = {t: [0, 0] for t in range(3)}
+        self.credit_returns = collections.deque()
+        self.updfc_pending = set()
+        self.updfc_due = None
+
+    @property
+    def open(self):
+        """The receive side takes VC1 TLPs from the start of FC_INIT1."""
+        return self.state != VC1_OFF
 
 
 # =============================================================================
@@ -111,7 +191,8 @@ class LinkPartner:
 
     def __init__(self, seed=2, name="partner", credits=None, ack_latency=100,
                  replay_timeout=1500, fc_resend=200, updfc_interval=2000,
-                 credit_return_delay=8, check_block_init=True):
+                 credit_return_delay=8, check_block_init=True, vc1_credits=None,
+                 vc0_map=PARTNER_VC0_MAP, vc1_map=0x00, vc_weights=(1, 1)):
         self.name = name
         self.rng = random.Random(seed)
         self.credits = dict(credits or DEFAULT_CREDITS)
@@ -122,7 +203,18 @@ class LinkPartner:
         self.credit_return_delay = credit_return_delay
         self.check_block_init = check_block_init
         self.expected_block_credits = dict(BLOCK_ADVERTISEMENT)
+        self.expected_block_vc1_credits = dict(VC1_ADVERTISED)
         self.max_payload = None
+
+        # VC1: its own map, credits and queue, and the VC arbiter
+        self.vc1 = Vc1Link(vc1_credits or DEFAULT_VC1_CREDITS)
+        self.vc_map = TcMap(vc0_map, vc1_map, False)
+        self.vc_map.vc0 = vc0_map & 0xFF
+        self.arbiter = WeightedRoundRobin(*vc_weights)
+        self.vc1_send_in_init2 = False
+        self.credits_held = {0: False, 1: False}
+        self.fc_faults = []
+        self._picked_vc = 0
 
         # fault injection towards the block
         self.tlp_error_rate = 0.0
@@ -162,6 +254,10 @@ class LinkPartner:
         self.flushed = 0
         self.state = DL_INACTIVE
         self._reset_dl()
+
+    @property
+    def vc1_credits(self):
+        return self.vc1.credits
 
     # -------------------------------------------------------------------------
     # State
@@ -203,6 +299,8 @@ class LinkPartner:
         self.credit_returns = collections.deque()
         self.updfc_pending = set()
         self.updfc_due = None
+        if hasattr(self, "vc1"):
+            self.vc1.reset()
 
     def violation(self, text):
         self.violations.append(f"cycle {self.cycle}: {text}")
@@ -229,8 +327,9 @@ class LinkPartner:
             self.inject.clear()
             self.timed_acknaks = []
             if self.flush_on_link_down:
-                self.flushed += len(self.tl_queue)
+                self.flushed += len(self.tl_queue) + len(self.vc1.queue)
                 self.tl_queue.clear()
+                self.vc1.queue.clear()
 
     def retrained(self, cycle):
         """The LPHY starts a retrain, and LinkUp stays high through it.
@@ -259,6 +358,8 @@ class LinkPartner:
         return DL_INACTIVE
 
     def _cover_link_down(self):
+        if self.vc1.state != VC1_OFF:
+            self.cover[f"link_down_vc1_{self.vc1.state.split()[-1].lower()}"] += 1
         if self.state != DL_INACTIVE:
             self.cover[f"link_down_partner_{self.state.lower()}"] += 1
         if self.block_phase() in (DL_INIT1, DL_INIT2):
@@ -280,6 +381,7 @@ class LinkPartner:
         self.fi2_trigger_sent = self.cycle
         self.state = DL_ACTIVE
         self.event("assumed DL_Active")
+        self._vc1_start()
 
     def enter_state(self, state):
         self.event(f"{self.state} -> {state}")
@@ -289,14 +391,100 @@ class LinkPartner:
     # Transaction layer side
     # -------------------------------------------------------------------------
 
-    def send_tlp(self, tlp, note=None):
-        """Queue a TLP (bytes) for transmission in DL_Active."""
+    def send_tlp(self, tlp, note=None, vc=None):
+        """Queue a TLP (bytes) for transmission in DL_Active.
+
+        The partner's own TC/VC map chooses the VC unless vc is given. A TC
+        that the map leaves unmapped goes on VC0, so that a test can send
+        what this partner's software would never send.
+        """
         if self.flush_on_link_down and not self.link_up:
             self.flushed += 1
             return
+        if vc is None:
+            vc = self.vc_map.vc_of(tlp_tc(tlp))
+            if vc is None:
+                self.stats["tx_unmapped_tc"] += 1
+                vc = 0
         fc_type, hdr, data = tlp_fc(tlp)
         self.tl_stamp += 1
-        self.tl_queue.append((self.tl_stamp, bytes(tlp), fc_type, hdr, data, note))
+        queue = self.vc1.queue if vc == 1 else self.tl_queue
+        queue.append((self.tl_stamp, bytes(tlp), fc_type, hdr, data, note))
+
+    # -------------------------------------------------------------------------
+    # VC1 control
+    # -------------------------------------------------------------------------
+
+    def set_vc_map(self, vc0=None, vc1=None):
+        """The partner's TC/VC maps (bit t for TC t). TC0 stays on VC0."""
+        if vc0 is not None:
+            self.vc_map.vc0 = (vc0 | 0x01) & 0xFF
+        if vc1 is not None:
+            self.vc_map.vc1 = vc1 & 0xFE
+
+    def set_vc_weights(self, vc0_weight, vc1_weight):
+        """TLPs per round of each VC in the partner's transmit arbiter."""
+        self.arbiter.set_weights(vc0_weight, vc1_weight)
+
+    def enable_vc1(self, at=None):
+        """Enable VC1 now, or at cycle at.
+
+        Its FC_INIT1 starts once VC0 is DL_Active, and again after every
+        later entry to DL_Active while it stays enabled.
+        """
+        if at is not None and at > self.cycle:
+            self.vc1.enable_at = at
+            return
+        self.vc1.enable_at = None
+        self.vc1.enabled = True
+        self.vc_map.vc1_en = True
+        self.event("VC1 enabled")
+        if self.state == DL_ACTIVE:
+            self._vc1_start()
+
+    def disable_vc1(self):
+        """Take VC1 out of use. Queued VC1 TLPs are dropped and counted."""
+        self.vc1.enabled = False
+        self.vc1.enable_at = None
+        self.vc_map.vc1_en = False
+        self.stats["vc1_dropped_on_disable"] += len(self.vc1.queue)
+        self.vc1.queue.clear()
+        self.vc1.reset()
+        self.event("VC1 disabled")
+
+    def hold_credits(self, vc, held=True):
+        """Withhold every credit return of one VC while held, then return them."""
+        self.credits_held[vc] = held
+
+    def vc1_ready(self):
+        return self.vc1.state == VC1_ACTIVE
+
+    def vc1_idle(self):
+        return not self.vc1.queue
+
+    def send_fc_dllp(self, kind, fc_type, vc, hdr, data, bad_crc=False):
+        """Send an InitFC1, InitFC2 or UpdateFC of any VC ahead of everything."""
+        dllp = fc_dllp(KIND_TYPES[kind], fc_type, hdr, data, vc=vc)
+        self.send_raw_dllp(dllp, bad_crc=bad_crc)
+
+    def inject_fc_faults(self, vc=1, kinds=FC_KINDS, drop=0, corrupt=0, repeat=0):
+        """Fault the next flow control DLLPs of a VC: drop, then corrupt, then repeat.
+
+        Each count applies to that many DLLPs of the given kinds, in that
+        order, before the rate faults are drawn.
+        """
+        for action, count in (("drop", drop), ("corrupt", corrupt), ("repeat", repeat)):
+            for _ in range(count):
+                self.fc_faults.append((vc, tuple(kinds), action))
+
+    def _vc1_start(self):
+        vc1 = self.vc1
+        if not vc1.enabled or vc1.state != VC1_OFF or self.state != DL_ACTIVE:
+            return
+        vc1.reset()
+        vc1.state = VC1_INIT1
+        self.event("VC1 FC_INIT1")
+        self._vc1_queue_initfc()
 
     def send_raw(self, packet):
         """Send a packet as it is, ahead of everything, in any state."""
@@ -333,7 +521,7 @@ class LinkPartner:
         return len(self.replay)
 
     def idle(self):
-        return (not self.tl_queue and not self.replay and not self.replay_queue
+        return (not self.tl_queue and not self.vc1.queue and not self.replay and not self.replay_queue
                 and not self.inject and self.acknak is None and self.ack_due is None)
 
     # -------------------------------------------------------------------------
@@ -367,6 +555,8 @@ class LinkPartner:
         self.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
 
     def _return_credits(self):
+        if self.credits_held[0]:
+            return
         while self.credit_returns and self.credit_returns[0][0] <= self.cycle:
             _, fc_type, hdr, data = self.credit_returns.popleft()
             advertised = self.credits[fc_type]
@@ -380,6 +570,50 @@ class LinkPartner:
             if advertised[1]:
                 allocated[1] = (allocated[1] + data) % DATA_MOD
             self.updfc_pending.add(fc_type)
+
+    def _vc1_has_credit(self, fc_type, hdr, data):
+        vc1 = self.vc1
+        limit = vc1.tx_limit.get(fc_type)
+        if limit is None:
+            return False
+        consumed = vc1.tx_consumed[fc_type]
+        hdr_ok = limit[0] is None or (limit[0] - (consumed[0] + hdr)) % HDR_MOD <= HDR_MOD // 2
+        data_ok = limit[1] is None or (limit[1] - (consumed[1] + data)) % DATA_MOD <= DATA_MOD // 2
+        return hdr_ok and data_ok
+
+    def _vc1_consume(self, fc_type, hdr, data):
+        consumed = self.vc1.tx_consumed[fc_type]
+        consumed[0] = (consumed[0] + hdr) % HDR_MOD
+        consumed[1] = (consumed[1] + data) % DATA_MOD
+
+    def _vc1_rx_account(self, fc_type, hdr, data, note):
+        vc1 = self.vc1
+        advertised = vc1.credits[fc_type]
+        received = vc1.rx_received[fc_type]
+        received[0] = (received[0] + hdr) % HDR_MOD
+        received[1] = (received[1] + data) % DATA_MOD
+        allocated = vc1.rx_allocated[fc_type]
+        if advertised[0] and (allocated[0] - received[0]) % HDR_MOD > HDR_MOD // 2:
+            self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} header credits ({note})")
+        if advertised[1] and (allocated[1] - received[1]) % DATA_MOD > DATA_MOD // 2:
+            self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} data credits ({note})")
+        vc1.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
+
+    def _vc1_return_credits(self):
+        vc1 = self.vc1
+        if self.credits_held[1]:
+            return
+        while vc1.credit_returns and vc1.credit_returns[0][0] <= self.cycle:
+            _, fc_type, hdr, data = vc1.credit_returns.popleft()
+            advertised = vc1.credits[fc_type]
+            if not advertised[0] and not advertised[1]:
+                continue
+            allocated = vc1.rx_allocated[fc_type]
+            if advertised[0]:
+                allocated[0] = (allocated[0] + hdr) % HDR_MOD
+            if advertised[1]:
+                allocated[1] = (allocated[1] + data) % DATA_MOD
+            vc1.updfc_pending.add(fc_type)
 
     # -------------------------------------------------------------------------
     # Receive
@@ -403,6 +637,9 @@ class LinkPartner:
         injected = False
         if packet.kind == DLLP:
             if self.rx_dllp_error_rate and self.rng.random() < self.rx_dllp_error_rate:
+                # a VC1 DLLP lost here could be the block's first VC1 InitFC2
+                if packet.data[0] & 0x07:
+                    self.vc1.block_fc_corrupted = True
                 packet = Packet(DLLP, self._corrupt(packet.data, 0, 6))
                 injected = True
                 self.stats["rx_dllp_corrupted"] += 1
@@ -436,7 +673,10 @@ class LinkPartner:
         if self.state == DL_INACTIVE:
             return
 
-        if dllp.type in (DllpType.ACK, DllpType.NAK):
+        kind, fc_type = fc_kind(dllp)
+        if kind is not None and dllp.vc != 0:
+            self._receive_fc_other_vc(dllp, kind, fc_type, injected)
+        elif dllp.type in (DllpType.ACK, DllpType.NAK):
             self._receive_acknak(dllp)
         elif dllp.type in INIT1_TYPES or dllp.type in INIT2_TYPES:
             self._receive_initfc(dllp)
@@ -503,6 +743,78 @@ class LinkPartner:
                 continue
             limit[index] = value
 
+    def _receive_fc_other_vc(self, dllp, kind, fc_type, injected):
+        self.stats[f"rx_vc{dllp.vc}_{kind}"] += 1
+        if dllp.vc >= 2:
+            self.violation(f"{kind} for VC{dllp.vc} from the block")
+            return
+        vc1 = self.vc1
+        if kind == "UpdateFC":
+            self.block_active_seen = True
+        if vc1.state == VC1_OFF:
+            self.stats["vc1_fc_discarded"] += 1
+            self.cover["vc1_fc_discarded"] += 1
+            return
+        if dllp.hdr_scale or dllp.data_scale:
+            self.violation(f"VC1 {kind} from the block with a scale field set")
+        if kind == "UpdateFC":
+            self._vc1_receive_updatefc(dllp, fc_type)
+            return
+
+        phase2 = kind == "InitFC2"
+        value = (dllp.hdr_fc, dllp.data_fc)
+        if self.check_block_init and value != self.expected_block_vc1_credits[fc_type]:
+            self.violation(f"block advertised VC1 {FC_NAMES[fc_type]} {value}, "
+                           f"expected {self.expected_block_vc1_credits[fc_type]}")
+        vc1.block_init1_seen = True
+        if phase2:
+            vc1.block_init2_seen = True
+        if vc1.state == VC1_ACTIVE:
+            if not phase2:
+                self.stats["vc1_initfc1_while_active"] += 1
+            return
+        if vc1.state == VC1_INIT1 and fc_type not in vc1.block_fc:
+            vc1.block_fc[fc_type] = value
+            if len(vc1.block_fc) == 3:
+                self.event("VC1 FI1")
+                for t in range(3):
+                    hdr, data = vc1.block_fc[t]
+                    vc1.tx_limit[t] = [hdr or None, data or None]
+        if vc1.state == VC1_INIT2 and phase2:
+            self._vc1_fi2()
+
+    def _vc1_receive_updatefc(self, dllp, fc_type):
+        vc1 = self.vc1
+        if vc1.state == VC1_INIT1:
+            return
+        if vc1.state == VC1_INIT2:
+            self._vc1_fi2()
+        if not vc1.block_init1_seen and not vc1.block_fc_corrupted:
+            self.violation("VC1 UpdateFC from the block before any VC1 InitFC")
+        limit = vc1.tx_limit.get(fc_type)
+        if limit is None:
+            return
+        for index, value, mod in ((0, dllp.hdr_fc, HDR_MOD), (1, dllp.data_fc, DATA_MOD)):
+            if limit[index] is None:
+                if value:
+                    self.violation(f"VC1 UpdateFC {FC_NAMES[fc_type]} nonzero for infinite credits")
+                continue
+            step = (value - limit[index]) % mod
+            if step >= mod // 2:
+                self.violation(f"VC1 UpdateFC {FC_NAMES[fc_type]} moved the limit back or too far")
+                continue
+            limit[index] = value
+
+    def _vc1_fi2(self):
+        vc1 = self.vc1
+        self.event("VC1 FI2")
+        vc1.state = VC1_ACTIVE
+        vc1.initfc_queue.clear()
+        vc1.initfc_due = None
+        vc1.updfc_due = self.cycle + self.updfc_interval
+        vc1.updfc_pending.update(t for t in range(3) if vc1.credits[t] != (0, 0))
+        self.cover["vc1_negotiated"] += 1
+
     def _fi2(self):
         self.event("FI2")
         self.enter_state(DL_ACTIVE)
@@ -510,6 +822,7 @@ class LinkPartner:
         self.initfc_due = None
         self.updfc_due = self.cycle + self.updfc_interval
         self.updfc_pending.update(t for t in range(3) if self.credits[t] != (0, 0))
+        self._vc1_start()
 
     def _receive_acknak(self, dllp):
         nak = dllp.type == DllpType.NAK
@@ -597,7 +910,10 @@ class LinkPartner:
                 self.ack_due = self.cycle + self.ack_latency + self.ack_extra_delay
             self.stats["rx_tlp_accepted"] += 1
             fc_type, hdr, data = tlp_fc(tlp)
-            self._rx_account(fc_type, hdr, data, f"seq {seq}")
+            if self._receive_vc(tlp, seq) == 1:
+                self._vc1_rx_account(fc_type, hdr, data, f"seq {seq}")
+            else:
+                self._rx_account(fc_type, hdr, data, f"seq {seq}")
             if self.max_payload is not None and 16 * data > self.max_payload:
                 self.violation(f"TLP of {16 * data} bytes above the partner's MPS of "
                                f"{self.max_payload}, seq {seq}, header {tlp[:16].hex()}")
@@ -612,6 +928,29 @@ class LinkPartner:
             if not self.bad_since_accept:
                 self.violation(f"sequence gap from the block: got {seq}, expected {self.next_rcv_seq}")
             self._bad_tlp()
+
+    def _receive_vc(self, tlp, seq):
+        """VC of an accepted TLP from the block by the partner's map, after the TC checks."""
+        tc = tlp_tc(tlp)
+        where = f"seq {seq}, header {tlp[:16].hex()}"
+        if (tlp[0] & 0x18) == 0x10 and tc != 0:
+            self.violation(f"message with TC{tc} from the block, {where}")
+        vc = self.vc_map.vc_of(tc)
+        if vc is None:
+            self.violation(f"TLP with TC{tc}, unmapped at the partner, from the block, {where}")
+            return 0
+        if vc == 0:
+            return 0
+        vc1 = self.vc1
+        self.cover["vc1_tlp_from_block"] += 1
+        self.stats["rx_vc1_tlp"] += 1
+        if vc1.init1_sent_at is None:
+            self.violation(f"VC1 TLP from the block before the partner sent its VC1 InitFC1, {where}")
+        elif not vc1.block_init2_seen and not vc1.block_fc_corrupted:
+            self.violation(f"VC1 TLP from the block before it sent a VC1 InitFC2, {where}")
+        if vc1.state == VC1_INIT2:
+            self._vc1_fi2()
+        return 1
 
     def _track_block_replay(self, seq):
         # A TLP that is not later than the newest one seen is a resend. The
@@ -644,6 +983,8 @@ class LinkPartner:
 
     def tick(self, cycle):
         self.cycle = cycle
+        if self.vc1.enable_at is not None and cycle >= self.vc1.enable_at:
+            self.enable_vc1()
         if self.state == DL_INACTIVE:
             return
 
@@ -656,6 +997,7 @@ class LinkPartner:
             return
 
         self._return_credits()
+        self._vc1_tick(cycle)
         self._send_timed_acknaks()
         if self.ack_due is not None and cycle >= self.ack_due:
             self.acknak = self.acknak or "ack"
@@ -665,6 +1007,48 @@ class LinkPartner:
         if self.updfc_due is not None and cycle >= self.updfc_due:
             self.updfc_pending.update(t for t in range(3) if self.credits[t] != (0, 0))
             self.updfc_due = cycle + self.updfc_interval
+
+    def _vc1_tick(self, cycle):
+        vc1 = self.vc1
+        if vc1.state == VC1_OFF:
+            return
+        self._vc1_return_credits()
+        if vc1.state in (VC1_INIT1, VC1_INIT2):
+            if vc1.initfc_due is not None and cycle >= vc1.initfc_due and not vc1.initfc_queue:
+                self._vc1_queue_initfc()
+            if vc1.state == VC1_INIT1 and len(vc1.block_fc) == 3 and vc1.initfc_sets_sent:
+                vc1.state = VC1_INIT2
+                self.event("VC1 FC_INIT2")
+                self._vc1_queue_initfc()
+            return
+        if vc1.updfc_due is not None and cycle >= vc1.updfc_due:
+            vc1.updfc_pending.update(t for t in range(3) if vc1.credits[t] != (0, 0))
+            vc1.updfc_due = cycle + self.updfc_interval
+
+    def _vc1_queue_initfc(self):
+        vc1 = self.vc1
+        types = INIT2_TYPES if vc1.state == VC1_INIT2 else INIT1_TYPES
+        vc1.initfc_queue.clear()
+        for t in range(3):
+            hdr, data = vc1.credits[t]
+            vc1.initfc_queue.append(fc_dllp(types, t, hdr, data, vc=1))
+        vc1.initfc_due = self.cycle + self.fc_resend
+
+    def _vc1_fc_packet(self):
+        vc1 = self.vc1
+        if vc1.state in (VC1_INIT1, VC1_INIT2) and vc1.initfc_queue:
+            dllp = vc1.initfc_queue.popleft()
+            if not vc1.initfc_queue:
+                vc1.initfc_sets_sent += 1
+            if dllp.type in INIT1_TYPES and vc1.init1_sent_at is None:
+                vc1.init1_sent_at = self.cycle
+            return self._dllp_packet(dllp, "VC1 InitFC")
+        if vc1.state == VC1_ACTIVE and vc1.updfc_pending:
+            fc_type = min(vc1.updfc_pending)
+            vc1.updfc_pending.discard(fc_type)
+            hdr, data = vc1.rx_allocated[fc_type]
+            return self._dllp_packet(fc_dllp(UPDATE_TYPES, fc_type, hdr, data, vc=1), "VC1 UpdateFC")
+        return None
 
     def _queue_initfc(self):
         types = INIT2_TYPES if self.state == DL_INIT2 else INIT1_TYPES
@@ -687,7 +1071,10 @@ class LinkPartner:
             if packet is None:
                 return None
             packets = [packet]
-            if self.tx_filter is not None:
+            shot = self._fc_fault(packet) if self.fc_faults and packet.kind == DLLP else None
+            if shot is not None:
+                packets = shot
+            elif self.tx_filter is not None:
                 packets = self.tx_filter(packet, self)
             elif packet.kind == DLLP:
                 packets = self._dllp_faults(packet)
@@ -697,6 +1084,23 @@ class LinkPartner:
             for extra in reversed(packets[1:]):
                 self.inject.appendleft(extra)
             return packets[0]
+
+    def _fc_fault(self, packet):
+        dllp = Dllp.unpack(packet.data[:4])
+        kind, _ = fc_kind(dllp)
+        if kind is None:
+            return None
+        for index, (vc, kinds, action) in enumerate(self.fc_faults):
+            if vc == dllp.vc and kind in kinds:
+                del self.fc_faults[index]
+                self.stats[f"vc{vc}_fc_{action}"] += 1
+                self.cover["vc1_fc_fault_injected"] += vc == 1
+                if action == "drop":
+                    return []
+                if action == "corrupt":
+                    return [Packet(DLLP, self._corrupt(packet.data, 0, 6), note="corrupted")]
+                return [packet, packet]
+        return None
 
     def _dllp_faults(self, packet):
         if self.dllp_drop_rate and self.rng.random() < self.dllp_drop_rate:
@@ -754,6 +1158,9 @@ class LinkPartner:
             self.updfc_pending.discard(fc_type)
             hdr, data = self.rx_allocated[fc_type]
             return self._dllp_packet(fc_dllp(UPDATE_TYPES, fc_type, hdr, data), "UpdateFC")
+        packet = self._vc1_fc_packet()
+        if packet is not None:
+            return packet
 
         # replayed TLPs
         if self.replay_queue:
@@ -770,19 +1177,39 @@ class LinkPartner:
     def _pick_tlp(self):
         if (self.next_transmit_seq - self.ackd_seq - 1) % SEQ_MOD >= SEQ_MOD // 2 - 1:
             return None
+        first = self._first_sendable(self.tl_queue, self._tx_has_credit, "tlp_waiting_on_credit")
+        second = None
+        vc1 = self.vc1
+        if vc1.queue and (vc1.state == VC1_ACTIVE
+                          or (self.vc1_send_in_init2 and vc1.state == VC1_INIT2)):
+            second = self._first_sendable(vc1.queue, self._vc1_has_credit,
+                                          "vc1_tlp_waiting_on_credit")
+        if first is None and second is None:
+            return None
+        if second is None:
+            self._picked_vc = 0
+        else:
+            self._picked_vc = self.arbiter.pick({0: first is not None, 1: True})
+        if self._picked_vc == 1:
+            vc1.queue.remove(second)
+            return second
+        self.tl_queue.remove(first)
+        return first
+
+    def _first_sendable(self, queue, has_credit, cover):
+        # posted TLPs go in order, and nothing passes an older posted TLP
         oldest_posted = None
-        for item in self.tl_queue:
+        for item in queue:
             if item[2] == FC_P:
                 oldest_posted = item[0]
                 break
-        for item in self.tl_queue:
+        for item in queue:
             stamp, tlp, fc_type, hdr, data, note = item
             if fc_type != FC_P and oldest_posted is not None and oldest_posted < stamp:
                 continue
-            if self._tx_has_credit(fc_type, hdr, data):
-                self.tl_queue.remove(item)
+            if has_credit(fc_type, hdr, data):
                 return item
-            self.cover["tlp_waiting_on_credit"] += 1
+            self.cover[cover] += 1
             if fc_type == FC_P:
                 return None
         return None
@@ -790,13 +1217,19 @@ class LinkPartner:
     def _transmit_new(self, item):
         stamp, tlp, fc_type, hdr, data, note = item
         seq = self.next_transmit_seq
+        vc = self._picked_vc
         if self.nullify_count:
             self.nullify_count -= 1
             self.stats["tx_nullified"] += 1
             self.cover["nullified_to_block"] += 1
-            self.tl_queue.appendleft(item)
+            (self.vc1.queue if vc == 1 else self.tl_queue).appendleft(item)
             return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
-        self._tx_consume(fc_type, hdr, data)
+        if vc == 1:
+            self._vc1_consume(fc_type, hdr, data)
+            self.stats["tx_vc1_tlp"] += 1
+            self.cover["vc1_tlp_to_block"] += 1
+        else:
+            self._tx_consume(fc_type, hdr, data)
         if self.on_tlp_sent is not None:
             self.on_tlp_sent(tlp)
         frame = crc.frame_tlp(seq, tlp)

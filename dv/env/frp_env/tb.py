@@ -2,6 +2,7 @@
 # tb.py : top-level testbench harness of the root port
 # =============================================================================
 
+import bisect
 import collections
 import json
 import os
@@ -19,10 +20,13 @@ from cocotbext.pcie.core.tlp import Tlp
 from cocotbext.pcie.core.utils import PcieId
 
 from frp_model import Config
-from frp_model import inbound, linkdown, outbound
+from frp_model import inbound, linkdown, outbound, regmap
 from frp_model import tlp as tlpmod
-from frp_model.config import CLOCK_PERIOD_PS
+from frp_model import transaction as tl
+from frp_model import vc as vcmod
+from frp_model.config import CLOCK_PERIOD_PS, link_tlp_rate
 
+from .dl_ports import VcPortMonitor, header_kind, header_tc
 from .lphy import LphyModel, read_control, read_data
 from .partner import LinkPartner
 
@@ -31,6 +35,10 @@ EP_BAR32 = 0x8000_0000
 EP_BAR64 = 0x0000_0020_0000_0000
 EP_REGION = 1 << 20
 EP_ID = PcieId(1, 0, 0)
+
+# inbound reads kept per VC to match the user field of an AR
+READS_KEPT = 1024
+VC_STATUS_POLL = 16
 
 
 class WatchdogExpired(AssertionError):
@@ -51,11 +59,17 @@ class Scoreboard:
         self.link_loss = link_loss
         if link_loss:
             self.inbound = linkdown.InboundPeriods(self.cfg, tb.partner)
+            self.inbound_vc1 = linkdown.InboundPeriods(self.cfg, tb.partner)
             self.outbound = linkdown.OutboundPeriods(self.cfg, tb.partner)
         else:
             self.inbound = inbound.InboundWriteOrder(self.cfg)
+            self.inbound_vc1 = inbound.InboundWriteOrder(self.cfg)
         self.outbound_tlps = []
         self.expected_write_bytes = []
+        self.expected_tc_bytes = {}
+        self.inbound_ends = {vcmod.VC0: [], vcmod.VC1: []}
+        self.inbound_tcs = {vcmod.VC0: [], vcmod.VC1: []}
+        self.inbound_reads = {vcmod.VC0: [], vcmod.VC1: []}
         self.mirror = {}
         self.checks = 0
 
@@ -63,22 +77,67 @@ class Scoreboard:
         self.errors.append(f"cycle {self.tb.cycle}: {text}")
 
     # traffic seen at the partner and on AXI
+    def inbound_order(self, vc):
+        """The inbound write order model of a VC. Each VC keeps its own order on AXI."""
+        return self.inbound_vc1 if vc == vcmod.VC1 else self.inbound
+
     def partner_sent(self, tlp):
-        self.inbound.link_delivered(tlp)
+        head = tlpmod.decode(tlp)
+        vc, _ = vcmod.received_tlp(self.cfg.tc_map(), head)
+        if vc is None:
+            return
+        order = self.inbound_order(vc)
+        before = len(order.expected)
+        order.link_delivered(tlp)
+        if len(order.expected) > before:
+            self.inbound_ends[vc].append(len(order.expected))
+            self.inbound_tcs[vc].append(head.tc)
+        elif head.is_mem and not head.has_data:
+            wanted = tlpmod.requested_bytes(head)
+            reads = self.inbound_reads[vc]
+            reads.append((wanted[0], wanted[-1] + 1, head.tc))
+            if len(reads) > READS_KEPT:
+                del reads[0]
 
     def partner_received(self, tlp):
         self.outbound_tlps.append(bytes(tlp))
         if self.link_loss and tlp[0] >> 5 & 0b010 and tlp[0] & 0x1F == 0:
             self.outbound.tlp_received(bytes(tlp))
 
-    def axi_master_write(self, pairs):
-        self.inbound.axi_written(pairs)
+    def axi_master_write(self, pairs, axi_id=0, user=0):
+        vc = vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0
+        order = self.inbound_order(vc)
+        start = len(order.observed)
+        order.axi_written(pairs)
+        if pairs and not self.link_loss:
+            self._check_write_tc(vc, start, user)
 
-    def axi_slave_write(self, address, data):
+    def _check_write_tc(self, vc, start, user):
+        # the TLP whose bytes the burst starts in gives the TC
+        index = bisect.bisect_right(self.inbound_ends[vc], start)
+        if index < len(self.inbound_tcs[vc]):
+            tc = self.inbound_tcs[vc][index]
+            if tc != user:
+                self.error(f"AXI master write on VC{vc} with user {user} carries a TLP of TC{tc}")
+
+    def axi_master_read(self, address, axi_id, user):
+        vc = vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0
+        covering = [tc for first, end, tc in self.inbound_reads[vc] if first <= address < end]
+        if covering and user not in covering:
+            self.error(f"AXI master read at {address:#x} on VC{vc} with user {user}, "
+                       f"reads of TC {sorted(set(covering))} cover it")
+
+    def axi_slave_write(self, address, data, tc=0):
         pairs = [(address + k, b) for k, b in enumerate(data)]
-        self.expected_write_bytes.extend(pairs)
+        if tc:
+            self.expected_tc_bytes.setdefault(tc, []).extend(pairs)
+        else:
+            self.expected_write_bytes.extend(pairs)
         for a, b in pairs:
             self.mirror[a] = b
+
+    def expected_outbound_bytes(self):
+        return len(self.expected_write_bytes) + sum(len(v) for v in self.expected_tc_bytes.values())
 
     # end of test checks
     def check_outbound_writes(self):
@@ -88,22 +147,31 @@ class Scoreboard:
             self.checks += 1
             return
         writes = [raw for raw in self.outbound_tlps if raw[0] >> 5 & 0b010 and raw[0] & 0x1F == 0]
-        try:
-            outbound.check_mem_write_tlps(self.cfg, self.expected_write_bytes, writes)
-            self.checks += 1
-        except outbound.OutboundError as exc:
-            self.error(f"outbound writes: {exc}")
+        tcs = {0} | set(self.expected_tc_bytes) | {(raw[1] >> 4) & 0x7 for raw in writes}
+        for tc in sorted(tcs):
+            expected = self.expected_write_bytes if tc == 0 else self.expected_tc_bytes.get(tc, [])
+            carried = [raw for raw in writes if (raw[1] >> 4) & 0x7 == tc]
+            try:
+                outbound.check_mem_write_tlps(self.cfg, expected, carried, tc)
+                self.checks += 1
+            except outbound.OutboundError as exc:
+                self.error(f"outbound writes of TC{tc}: {exc}")
 
     def check_inbound_writes(self):
         if self.link_loss:
-            self.inbound.finish()
-            self.errors.extend(self.inbound.errors)
+            for vc in vcmod.VCS:
+                order = self.inbound_order(vc)
+                order.finish()
+                self.errors.extend(f"VC{vc} {text}" if vc else text for text in order.errors)
             self.checks += 1
             return
-        self.errors.extend(self.inbound.errors)
-        if not self.inbound.complete():
-            self.error(f"inbound writes: {len(self.inbound.observed)} bytes on AXI, "
-                       f"{len(self.inbound.expected)} sent")
+        for vc in vcmod.VCS:
+            order = self.inbound_order(vc)
+            prefix = f"VC{vc} " if vc else ""
+            self.errors.extend(f"{prefix}{text}" for text in order.errors)
+            if not order.complete():
+                self.error(f"{prefix}inbound writes: {len(order.observed)} bytes on AXI, "
+                           f"{len(order.expected)} sent")
         self.checks += 1
 
     def check_link(self):
@@ -122,6 +190,8 @@ class Scoreboard:
         self.check_link()
         if not self.link_loss:
             self.errors.extend(f"inbound strobes: {text}" for text in self.inbound.strobe_errors[:5])
+            self.errors.extend(f"VC1 inbound strobes: {text}"
+                               for text in self.inbound_vc1.strobe_errors[:5])
         if self.errors:
             raise AssertionError("scoreboard:\n  " + "\n  ".join(self.errors[:20]))
         if not self.checks:
@@ -145,11 +215,15 @@ class FrpTb:
 
         self.partner = LinkPartner(seed=seed + 1, credits=credits, **partner_args)
         self.cfg.partner = lambda: self.partner.credits
+        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits
+        self.cfg.vc_map = vcmod.TcMap()
         self.lphy = LphyModel(dut, self.partner, seed=seed + 2)
         if link_up_at_reset:
             self.lphy.link_up = True
             self.partner.assume_active()
         self.lphy.idle_inputs()
+        self.vc_ports = VcPortMonitor()
+        self.lphy.monitors.append(self.vc_ports)
         self.partner.flush_on_link_down = link_loss
         self.scoreboard = Scoreboard(self, link_loss)
         self.cover = collections.Counter()
@@ -183,6 +257,10 @@ class FrpTb:
         self.aw_queue = []
         self.w_beats = []
         self.w_bursts = []
+        self.master_faults = []
+        self.vc_log = {"s_aw": [], "s_ar": [], "s_b": [], "s_r": [], "m_aw": [], "m_ar": [],
+                       "m_awvalid": [], "out_tlps": []}
+        self._m_awvalid = 0
         self.in_reset = True
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._write_covers())
@@ -232,6 +310,7 @@ class FrpTb:
 
     def _partner_tlp(self, raw, seq):
         self.scoreboard.partner_received(raw)
+        self.vc_log["out_tlps"].append((self.cycle, (raw[1] >> 4) & 0x7, header_kind(raw[0])))
         if (raw[0] & 0x18) == 0x10:
             return
         tlp = Tlp.unpack(bytes(raw))
@@ -288,6 +367,7 @@ class FrpTb:
                 continue
             self._watch_dl_up()
             self._watch_axi_master()
+            self._watch_vc_pins()
 
     def _watch_dl_up(self):
         # Reads after an edge show the values from before it. LinkUp driven
@@ -322,8 +402,18 @@ class FrpTb:
             return read_control(handle, unknown, where)
 
         if control(dut.m_axi_awvalid) and control(dut.m_axi_awready):
-            self.aw_queue.append((control(dut.m_axi_awaddr), control(dut.m_axi_awlen),
-                                  control(dut.m_axi_awsize)))
+            awid, awuser = control(dut.m_axi_awid), control(dut.m_axi_awuser)
+            address = control(dut.m_axi_awaddr)
+            self._master_fields(awid, awuser, "AW", address)
+            self.aw_queue.append((address, control(dut.m_axi_awlen), control(dut.m_axi_awsize),
+                                  awid, awuser))
+        if control(dut.m_axi_arvalid) and control(dut.m_axi_arready):
+            arid, aruser = control(dut.m_axi_arid), control(dut.m_axi_aruser)
+            address = control(dut.m_axi_araddr)
+            self._master_fields(arid, aruser, "AR", address)
+            self.vc_log["m_ar"].append((self.cycle, arid, aruser, address))
+            if not self.scoreboard.link_loss:
+                self.scoreboard.axi_master_read(address, arid, aruser)
         if control(dut.m_axi_wvalid) and control(dut.m_axi_wready):
             data = read_data(dut.m_axi_wdata).to_bytes(128, "little")
             self.w_beats.append((data, control(dut.m_axi_wstrb)))
@@ -334,7 +424,7 @@ class FrpTb:
         # AXI lets a W burst complete before its AW, so bursts wait for their
         # address and pair with AWs in order.
         while self.aw_queue and self.w_bursts:
-            address, length, size = self.aw_queue.pop(0)
+            address, length, size, awid, awuser = self.aw_queue.pop(0)
             burst = self.w_bursts.pop(0)
             if length + 1 != len(burst):
                 self.scoreboard.error(f"AW len {length} with {len(burst)} W beats")
@@ -345,8 +435,37 @@ class FrpTb:
                 self.scoreboard.error(f"AXI master write burst at {address:#x} of {length + 1} beats "
                                       f"with no byte strobed")
             if not self.scoreboard.link_loss:
-                self.scoreboard.inbound.axi_strobes(address, size, strobes)
-            self.scoreboard.axi_master_write(pairs)
+                vc = vcmod.VC1 if awid == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0
+                self.scoreboard.inbound_order(vc).axi_strobes(address, size, strobes)
+            self.scoreboard.axi_master_write(pairs, awid, awuser)
+
+    def _master_fields(self, axi_id, user, kind, address):
+        problem = vcmod.check_master_fields(self.cfg.tc_map(), axi_id, user, kind)
+        if problem is not None:
+            self.scoreboard.error(f"AXI master {problem}, address {address:#x}")
+
+    def _watch_vc_pins(self):
+        dut = self.dut
+        cycle = self.cycle
+        log = self.vc_log
+        if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+            log["s_aw"].append((cycle, int(dut.s_axi_awid.value), int(dut.s_axi_awuser.value),
+                                int(dut.s_axi_awaddr.value)))
+        if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+            log["s_ar"].append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_aruser.value),
+                                int(dut.s_axi_araddr.value)))
+        if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
+            log["s_b"].append((cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
+        if (int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value)
+                and int(dut.s_axi_rlast.value)):
+            log["s_r"].append((cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)))
+        awvalid = int(dut.m_axi_awvalid.value)
+        if awvalid and not self._m_awvalid:
+            log["m_awvalid"].append((cycle, int(dut.m_axi_awid.value)))
+        self._m_awvalid = awvalid
+        if awvalid and int(dut.m_axi_awready.value):
+            log["m_aw"].append((cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awuser.value),
+                                int(dut.m_axi_awaddr.value)))
 
     # -------------------------------------------------------------------------
     # Steps for tests
@@ -387,12 +506,13 @@ class FrpTb:
         board = self.scoreboard
         writes = [raw for raw in board.outbound_tlps if raw[0] >> 5 & 0b010 and raw[0] & 0x1F == 0]
         carried = sum(len(tlpmod.enabled_bytes(tlpmod.decode(raw))) for raw in writes)
-        return carried >= len(board.expected_write_bytes)
+        return carried >= board.expected_outbound_bytes()
 
     def inbound_done(self):
         partner = self.partner
-        return (not partner.tl_queue and not partner.replay and not partner.replay_queue
-                and self.scoreboard.inbound.complete())
+        return (not partner.tl_queue and not partner.vc1.queue and not partner.replay
+                and not partner.replay_queue and self.scoreboard.inbound.complete()
+                and self.scoreboard.inbound_vc1.complete())
 
     async def bring_up(self, limit=20_000):
         if not self.lphy.link_up and self.lphy.up_at is None:
@@ -408,3 +528,227 @@ class FrpTb:
 
     def final_check(self):
         self.scoreboard.final()
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+
+    async def read_reg(self, offset):
+        value = await self.apb.read(offset)
+        if isinstance(value, (bytes, bytearray)):
+            value = int.from_bytes(value, "little")
+        return value
+
+    async def write_reg(self, offset, value, error_expected=False):
+        """APB write. error_expected states that the write must get PSLVERR."""
+        await self.apb.write(offset, value, error_expected=error_expected)
+
+    async def error_count(self, error):
+        return await self.read_reg(tl.REG_ERR_COUNT + 4 * error)
+
+    async def error_counts(self):
+        """ERR_COUNT of every error, 0 to 24."""
+        return [await self.error_count(e) for e in range(regmap.ERRORS)]
+
+    # -------------------------------------------------------------------------
+    # Virtual channels
+    # -------------------------------------------------------------------------
+
+    async def set_vc_maps(self, vc0_map, vc1_map):
+        """Write both TC/VC maps (bit t for TC t) with VC1 left disabled.
+
+        TC0 is always VC0 whatever the bits say. The model map follows.
+        """
+        tcmap = vcmod.TcMap(vc0_map, vc1_map, False)
+        await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
+        self.cfg.vc_map = tcmap
+
+    async def enable_vc1(self, vc0_map=None, vc1_map=None, one_write=True):
+        """Set the maps, when given, and VC_CTRL.vc1_en.
+
+        With one_write the maps and the enable go in one APB write, else the
+        maps are written first and the enable after them. The maps must not
+        change while VC1 is enabled, so call this with VC1 disabled.
+        """
+        tcmap = self.cfg.tc_map().copy()
+        if vc0_map is not None:
+            tcmap.vc0 = (vc0_map | 0x01) & 0xFF
+        if vc1_map is not None:
+            tcmap.vc1 = vc1_map & 0xFE
+        tcmap.vc1_en = False
+        if not one_write:
+            await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
+        tcmap.vc1_en = True
+        await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
+        self.cfg.vc_map = tcmap
+
+    async def disable_vc1(self):
+        """Clear vc1_en with the maps kept. VC1 TCs are unmapped from then on."""
+        tcmap = self.cfg.tc_map().copy()
+        tcmap.vc1_en = False
+        await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
+        self.cfg.vc_map = tcmap
+
+    async def set_vc_weights(self, vc0_weight, vc1_weight):
+        """VC_ARB for weights of 1 to 64 TLPs per round."""
+        await self.write_reg(vcmod.REG_VC_ARB, vcmod.vc_arb_value(vc0_weight, vc1_weight))
+
+    async def set_vc1_share(self, entries, beats):
+        await self.write_reg(vcmod.REG_VC1_SHARE, vcmod.vc1_share_value(entries, beats))
+
+    async def vc_status(self):
+        """VC_STATUS as a dict of its fields."""
+        value = await self.read_reg(vcmod.REG_VC_STATUS)
+        return {"ready": bool(value & vcmod.STATUS_READY),
+                "pending": bool(value & vcmod.STATUS_PENDING),
+                "state": (value & vcmod.STATUS_STATE_MASK) >> vcmod.STATUS_STATE_SHIFT,
+                "idle": bool(value & vcmod.STATUS_IDLE),
+                "value": value}
+
+    async def vc_discard(self):
+        return await self.read_reg(vcmod.REG_VC_DISCARD)
+
+    def partner_enable_vc1(self, at=None, vc0_map=None, vc1_map=None):
+        """Enable VC1 at the partner now or at cycle at, with its own maps when given.
+
+        The partner starts its VC1 FC_INIT1 once it is DL_Active. Give the
+        partner the same maps as this side unless a test wants them to differ.
+        """
+        self.partner.set_vc_map(vc0_map, vc1_map)
+        self.partner.enable_vc1(at)
+
+    async def wait_vc1_negotiated(self, limit=20_000, poll=VC_STATUS_POLL):
+        """Poll VC_STATUS until vc1_ready, and return the cycle it was read set.
+
+        The partner must also have finished its VC1 FC_INIT2 by then.
+        """
+        start = self.cycle
+        while self.cycle - start < limit:
+            status = await self.vc_status()
+            if status["ready"]:
+                await self.wait_for(self.partner.vc1_ready, limit, "partner VC1 negotiated")
+                return self.cycle
+            await self.cycles(poll)
+        raise WatchdogExpired(f"VC1 not negotiated within {limit} cycles; {self.describe()}")
+
+    async def bring_up_vc1(self, vc0_map=0x01, vc1_map=0xFE, limit=20_000):
+        """Enable VC1 at both sides with the same maps and wait until it is negotiated."""
+        await self.enable_vc1(vc0_map, vc1_map)
+        self.partner_enable_vc1(vc0_map=vc0_map, vc1_map=vc1_map)
+        return await self.wait_vc1_negotiated(limit)
+
+    # -------------------------------------------------------------------------
+    # Traffic on a chosen TC
+    # -------------------------------------------------------------------------
+
+    def axi_write(self, address, data, tc=0, awid=None):
+        """Outbound AXI slave write with its TC in awuser, expected by the scoreboard.
+
+        Returns the cocotbext-axi write operation. A write that must get
+        DECERR (unmapped TC) must not go through here, because its bytes
+        never reach the link.
+        """
+        self.scoreboard.axi_slave_write(address, data, tc)
+        return self.axi.init_write(address, data, awid=awid, user=tc)
+
+    def axi_write_unchecked(self, address, data, tc=0, awid=None):
+        """Outbound AXI slave write that the scoreboard does not expect on the link."""
+        return self.axi.init_write(address, data, awid=awid, user=tc)
+
+    def axi_read(self, address, length, tc=0, arid=None):
+        """Outbound AXI slave read with its TC in aruser. Returns the read operation."""
+        return self.axi.init_read(address, length, arid=arid, user=tc)
+
+    def partner_write(self, address, data, tc=0, vc=None, **fields):
+        """Inbound memory write from the partner on a TC, on the partner's VC for it."""
+        self.partner.send_tlp(tlpmod.mem_write(address, data, tc=tc, **fields), vc=vc)
+
+    def partner_read(self, address, length, tag, tc=0, vc=None, **fields):
+        """Inbound memory read from the partner on a TC."""
+        self.partner.send_tlp(tl.mem_read(address, length, tag=tag, tc=tc, **fields), vc=vc)
+
+    # -------------------------------------------------------------------------
+    # Measurements per VC
+    # -------------------------------------------------------------------------
+
+    def vc_counts(self):
+        """TLPs moved so far: outbound memory writes at the partner and inbound AWs, per VC."""
+        out = {vc: 0 for vc in vcmod.VCS}
+        for _, tc, kind in self.vc_log["out_tlps"]:
+            if kind == (0b010, 0) or kind == (0b011, 0):
+                vc = self.cfg.vc_of(tc)
+                out[vc if vc is not None else vcmod.VC0] += 1
+        inbound = {vc: 0 for vc in vcmod.VCS}
+        for _, axi_id, _, _ in self.vc_log["m_aw"]:
+            inbound[vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0] += 1
+        return {"out": out, "in": inbound}
+
+    async def measure_vc_rates(self, tlps, flows, top_up=None, limit_per_tlp=60):
+        """TLP rates per cycle of the given flows over the next tlps TLPs of the slowest.
+
+        flows lists ("out" or "in", VC) pairs. top_up, when given, is called
+        every 100 cycles to keep the queues full. Returns {flow: rate} and
+        the window in cycles. Inbound counts AWs on the AXI master, so each
+        TLP must take one burst, as in the release 1.0 throughput test.
+        """
+        def moved():
+            now = self.vc_counts()
+            return {flow: now[flow[0]][flow[1]] - first[flow[0]][flow[1]] for flow in flows}
+        first = self.vc_counts()
+        start = self.cycle
+        while min(moved().values()) < tlps:
+            if self.cycle - start > limit_per_tlp * tlps:
+                raise WatchdogExpired(f"rate window of {tlps} TLPs not done; {moved()}")
+            if top_up is not None:
+                top_up()
+            await self.cycles(100)
+        cycles = self.cycle - start
+        return {flow: count / cycles for flow, count in moved().items()}, cycles
+
+    @staticmethod
+    def link_share(rate, payload, header_dws):
+        """A TLP rate as a share of the link TLP rate for that TLP size."""
+        return rate / link_tlp_rate(payload, header_dws)
+
+    async def measure_read_latency(self, address, length=4, tc=0, arid=0, limit=2000):
+        """Cycles from the AR handshake of an outbound read to its first DW on the LPHY.
+
+        As the release 1.0 read latency test does, the read must be the only
+        request in flight. Returns (latency, read operation); the caller
+        checks the read data.
+        """
+        first_ar = len(self.vc_log["s_ar"])
+        first_tx = len(self.vc_ports.tx)
+        operation = self.axi_read(address, length, tc=tc, arid=arid)
+        await self.wait_for(lambda: len(self.vc_log["s_ar"]) > first_ar, limit, "AR handshake")
+        ar_cycle = self.vc_log["s_ar"][first_ar][0]
+
+        def sent():
+            return [edge for edge, dw0 in self.vc_ports.tx[first_tx:]
+                    if header_kind(dw0) in ((0b000, 0), (0b001, 0)) and header_tc(dw0) == tc
+                    and edge >= ar_cycle]
+        await self.wait_for(lambda: sent(), limit, f"read TLP of TC{tc} on the LPHY")
+        return sent()[0] - ar_cycle, operation
+
+    async def measure_write_latency(self, address, data, tc=0, limit=2000):
+        """Cycles from the last DW of an inbound write on the LPHY to AWVALID on its VC's ID.
+
+        As the release 1.0 inbound write latency test does, the write must
+        be the only TLP in flight.
+        """
+        vc = self.cfg.vc_of(tc)
+        if vc is None:
+            raise ValueError(f"TC{tc} is unmapped, so no AW follows")
+        axi_id = vcmod.AXI_ID[vc]
+        first_rx = len(self.vc_ports.rx)
+        first_aw = len(self.vc_log["m_awvalid"])
+        self.partner_write(address, data, tc=tc)
+
+        def rises():
+            return [cycle for cycle, ident in self.vc_log["m_awvalid"][first_aw:] if ident == axi_id]
+        await self.wait_for(lambda: rises(), limit, f"AWVALID on ID {axi_id}")
+        ends = [edge for edge, header in self.vc_ports.rx[first_rx:]
+                if (header[1] >> 4) & 0x7 == tc and header[0] >> 5 & 0b010]
+        if len(ends) != 1:
+            raise AssertionError(f"expected exactly one write TLP on the LPHY, saw {len(ends)}")
+        return rises()[0] - ends[0]

@@ -47,9 +47,17 @@ class Config:
     advertised: dict = field(default_factory=lambda: {
         FC_P: (64, 1024), FC_NP: (64, 64), FC_CPL: (0, 0)})
 
+    # VC1 advertisement of this side
+    advertised_vc1: dict = field(default_factory=lambda: {
+        FC_P: (32, 512), FC_NP: (32, 32), FC_CPL: (0, 0)})
+
     # initial advertisement of the partner, or a function that gives it,
-    # None for infinite credits
+    # None for infinite credits, on VC0 and on VC1
     partner: object = None
+    partner_vc1: object = None
+
+    # TC/VC maps and VC1 enable, a vc.TcMap; None is the reset map
+    vc_map: object = None
 
     @property
     def posted_limit(self):
@@ -61,8 +69,27 @@ class Config:
         """Largest payload of a completion sent by the block."""
         return payload_limit(self.mps, self._partner_data(FC_CPL))
 
-    def _partner_data(self, fc_type):
-        credits = self.partner() if callable(self.partner) else self.partner
+    def posted_limit_of(self, vc):
+        """Largest payload of an outbound memory write TLP on a VC."""
+        return payload_limit(self.mps, self._partner_data(FC_P, vc))
+
+    def cpl_limit_of(self, vc):
+        """Largest payload of a completion sent by the block on a VC."""
+        return payload_limit(self.mps, self._partner_data(FC_CPL, vc))
+
+    def tc_map(self):
+        if self.vc_map is None:
+            from .vc import TcMap
+            self.vc_map = TcMap()
+        return self.vc_map
+
+    def vc_of(self, tc):
+        """VC of a TC under the current map, None when unmapped."""
+        return self.tc_map().vc_of(tc)
+
+    def _partner_data(self, fc_type, vc=0):
+        source = self.partner_vc1 if vc else self.partner
+        credits = source() if callable(source) else source
         return 0 if credits is None else credits[fc_type][1]
 
 

@@ -108,17 +108,23 @@ class OutboundError(AssertionError):
     pass
 
 
-def check_mem_write_tlps(cfg: Config, expected_bytes, tlps):
-    """The TLPs must carry exactly the enabled bytes, in order, by the rules."""
+def check_mem_write_tlps(cfg: Config, expected_bytes, tlps, tc=0):
+    """The TLPs must carry exactly the enabled bytes, in order, by the rules.
+
+    Every TLP must carry the TC of the AXI writes, and the payload limit is
+    that of the TC's VC.
+    """
     seen = []
+    vc = cfg.vc_of(tc) or 0
+    limit = cfg.posted_limit_of(vc)
     for raw in tlps:
         head = tlpmod.decode(raw)
         if head.kind != tlpmod.TYPE_MEM or not head.has_data:
             raise OutboundError(f"expected a memory write, got {head}")
-        _check_request_common(cfg, head)
+        _check_request_common(cfg, head, tc)
         size = 4 * head.dw_length
-        if size > cfg.posted_limit:
-            raise OutboundError(f"write of {size} bytes exceeds the payload limit {cfg.posted_limit}")
+        if size > limit:
+            raise OutboundError(f"write of {size} bytes exceeds the payload limit {limit}")
         if (head.address & 0xFFF) + size > 0x1000:
             raise OutboundError(f"write at {head.address:#x} of {size} bytes crosses 4 KiB")
         _check_be(head)
@@ -130,14 +136,14 @@ def check_mem_write_tlps(cfg: Config, expected_bytes, tlps):
         raise OutboundError(_first_difference(pcie, seen))
 
 
-def check_mem_read_tlps(cfg: Config, address, length, tlps):
+def check_mem_read_tlps(cfg: Config, address, length, tlps, tc=0):
     """Reads must ask for exactly [address, address + length) by the rules."""
     seen = []
     for raw in tlps:
         head = tlpmod.decode(raw)
         if head.kind != tlpmod.TYPE_MEM or head.has_data:
             raise OutboundError(f"expected a memory read, got {head}")
-        _check_request_common(cfg, head)
+        _check_request_common(cfg, head, tc)
         size = 4 * head.dw_length
         if size > cfg.mrrs:
             raise OutboundError(f"read of {size} bytes exceeds MRRS {cfg.mrrs}")
@@ -160,11 +166,11 @@ def check_tag(cfg: Config, tag, outstanding):
         raise OutboundError(f"tag {tag:#x} reused while outstanding")
 
 
-def _check_request_common(cfg, head):
+def _check_request_common(cfg, head, tc=0):
     if head.requester_id != cfg.root_id:
         raise OutboundError(f"requester ID {head.requester_id:#06x}, expected {cfg.root_id:#06x}")
-    if head.tc != 0:
-        raise OutboundError(f"TC{head.tc} on VC0-only port")
+    if head.tc != tc:
+        raise OutboundError(f"TC{head.tc} on a request of TC{tc}")
     if head.ep or head.td:
         raise OutboundError("EP or TD set on an outbound request")
     wants_4dw = head.address >= 1 << 32

@@ -5,10 +5,11 @@
 from dataclasses import dataclass
 
 from . import tlp as tlpmod
+from . import vc as vcmod
 
 RW, RO, W1C, WO, RC = "RW", "RO", "W1C", "WO", "RC"
 
-ERRORS = 23
+ERRORS = 25
 FW_WINDOWS = 16
 FW_STRIDE = 0x20
 
@@ -32,7 +33,7 @@ class Register:
 def _map():
     regs = [
         Register(0x000, "ID",             0x00465250),
-        Register(0x004, "VERSION",        0x00010000),
+        Register(0x004, "VERSION",        0x00010001),
         Register(0x010, "CTRL",           0x0000221F, writable=0x0000773F),
         Register(0x014, "ROOT_ID",        0x00000000, writable=0x0000FFFF),
         Register(0x018, "LINK_STATUS",    0x00000000, live=True),
@@ -63,9 +64,14 @@ def _map():
         Register(0x080, "MSI_LIMIT_LO",   0xFEEFFFFF, writable=0xFFFFFFFF),
         Register(0x084, "MSI_LIMIT_HI",   0x00000000, writable=0xFFFFFFFF),
         Register(0x088, "DISCARD_COUNT",  0x00000000, clear_on_read=True, live=True),
-        Register(0x100, "ERR_STATUS",     0x00000000, clear=0x007FFFFF),
-        Register(0x104, "ERR_MASK",       0x00000000, writable=0x007FFFFF),
-        Register(0x108, "ERR_SEVERITY",   0x00040760, writable=0x0006FF60),
+        Register(0x090, "VC_CTRL",        0x00000100, writable=0x00FEFE01),
+        Register(0x094, "VC_ARB",         0x00000000, writable=0x003F003F),
+        Register(0x098, "VC1_SHARE",      0x00400020, writable=0x01FF01FF),
+        Register(0x09C, "VC_STATUS",      0x00000010, live=True),
+        Register(0x0A0, "VC_DISCARD",     0x00000000, read_clear=True, live=True),
+        Register(0x100, "ERR_STATUS",     0x00000000, clear=0x01FFFFFF),
+        Register(0x104, "ERR_MASK",       0x00000000, writable=0x01FFFFFF),
+        Register(0x108, "ERR_SEVERITY",   0x01040760, writable=0x0186FF60),
         Register(0x10C, "ROOT_STATUS",    0x00000000, clear=0x00000007),
         Register(0x110, "HDR_LOG_CTRL",   0x00000000, clear=0x00000001),
         Register(0x114, "PME_STATUS",     0x00000000, clear=0x00000001),
@@ -141,12 +147,21 @@ def after_write(reg, old, value, strobe=0xF):
     lanes = strobe_mask(strobe)
     if reg.read_clear:
         return 0 if strobe else old
+    if reg.name == "VC_CTRL":
+        return vcmod.vc_ctrl_write(old, value, strobe)[0]
     writable = reg.writable
     if reg.name == "CTRL" and (value & CTRL_MPS_MASK) >> CTRL_MPS_SHIFT >= CTRL_MPS_CODES:
         # a reserved MPS code leaves the field as it was
         writable &= ~CTRL_MPS_MASK
     new = (old & ~(writable & lanes)) | (value & writable & lanes)
     return new & ~(value & reg.clear & lanes)
+
+
+def write_error(reg, old, value, strobe=0xF):
+    """True when a write to a mapped register completes with PSLVERR."""
+    if reg.name == "VC_CTRL":
+        return vcmod.vc_ctrl_write(old, value, strobe)[1]
+    return False
 
 
 def ctrl_mps(value):
@@ -165,9 +180,9 @@ ERROR_CLASS = {
     5: UNCOR, 6: UNCOR, 7: COUNTED, 8: UNCOR, 9: UNCOR,
     10: UNCOR, 11: UNCOR, 12: UNCOR, 13: UNCOR, 14: UNCOR,
     15: UNCOR, 16: COUNTED, 17: UNCOR, 18: UNCOR,
-    19: MESSAGE, 20: MESSAGE, 21: MESSAGE, 22: COUNTED,
+    19: MESSAGE, 20: MESSAGE, 21: MESSAGE, 22: COUNTED, 23: UNCOR, 24: UNCOR,
 }
-SEVERITY_RESET = 0x00040760
+SEVERITY_RESET = 0x01040760
 COUNT_MAX = 0xFFFF
 
 

@@ -126,7 +126,7 @@ def encode_request(fmt, kind, requester_id, tag, address, length_dw, first_be, l
     return bytes(raw) + bytes(data)
 
 
-def mem_write(address, data, requester_id=0x0100, tag=0, ep=False, attr=0):
+def mem_write(address, data, requester_id=0x0100, tag=0, ep=False, attr=0, tc=0):
     """A memory write of whole or partial DWs at any byte address."""
     first_pad = address % 4
     end = address + len(data)
@@ -140,7 +140,7 @@ def mem_write(address, data, requester_id=0x0100, tag=0, ep=False, attr=0):
     body = bytes(first_pad) + bytes(data) + bytes(last_pad)
     fmt = FMT_4DW_DATA if address >= 1 << 32 else FMT_3DW_DATA
     return encode_request(fmt, TYPE_MEM, requester_id, tag, address & ~3, dws & 0x3FF,
-                          first_be, last_be, body, ep=ep, attr=attr)
+                          first_be, last_be, body, ep=ep, attr=attr, tc=tc)
 
 
 def _enabled_offsets(head):

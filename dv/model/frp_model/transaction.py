@@ -96,7 +96,7 @@ class RuleError(AssertionError):
 # Encoders for TLPs sent by the partner
 # =============================================================================
 
-def mem_read(address, length, requester_id=0x0100, tag=0, attr=0):
+def mem_read(address, length, requester_id=0x0100, tag=0, attr=0, tc=0):
     """A memory read of any byte range that does not cross 4 KiB."""
     first_pad = address % 4
     end = address + length
@@ -109,7 +109,7 @@ def mem_read(address, length, requester_id=0x0100, tag=0, attr=0):
         last_be = 0
     fmt = tlpmod.FMT_4DW if address >= 1 << 32 else tlpmod.FMT_3DW
     return tlpmod.encode_request(fmt, tlpmod.TYPE_MEM, requester_id, tag, address & ~3,
-                                 dws & 0x3FF, first_be, last_be, attr=attr)
+                                 dws & 0x3FF, first_be, last_be, attr=attr, tc=tc)
 
 
 def message(code, routing, requester_id=0x0100, tag=0, data=b""):
@@ -146,13 +146,13 @@ def message_outcome(raw):
 
 
 def completion(completer_id, status, byte_count, requester_id, tag, lower_address,
-               data=b"", ep=False, attr=0):
+               data=b"", ep=False, attr=0, tc=0):
     """A completion in transmission byte order, with data when given."""
     dws = len(data) // 4
     fmt = tlpmod.FMT_3DW_DATA if data else tlpmod.FMT_3DW
     raw = bytearray(12)
     raw[0] = (fmt << 5) | tlpmod.TYPE_CPL
-    raw[1] = ((tag >> 9) & 1) << 7 | ((tag >> 8) & 1) << 3 | ((attr >> 2) & 1) << 2
+    raw[1] = ((tag >> 9) & 1) << 7 | (tc & 7) << 4 | ((tag >> 8) & 1) << 3 | ((attr >> 2) & 1) << 2
     raw[2] = (0x40 if ep else 0) | ((attr & 3) << 4) | ((dws >> 8) & 3)
     raw[3] = dws & 0xFF
     raw[4:6] = completer_id.to_bytes(2, "big")
@@ -164,8 +164,12 @@ def completion(completer_id, status, byte_count, requester_id, tag, lower_addres
     return bytes(raw) + bytes(data)
 
 
-def completions_for_read(head, memory, completer_id, chunk=64, ep_last=False):
-    """Completions that answer a memory read, each ending on a chunk boundary."""
+def completions_for_read(head, memory, completer_id, chunk=64, ep_last=False, tc=None):
+    """Completions that answer a memory read, each ending on a chunk boundary.
+
+    They carry the read's TC unless tc is given.
+    """
+    tc = head.tc if tc is None else tc
     wanted = tlpmod.requested_bytes(head)
     address = wanted[0]
     remaining = len(wanted)
@@ -177,7 +181,7 @@ def completions_for_read(head, memory, completer_id, chunk=64, ep_last=False):
         data = bytes(memory(dw_start, ((end + 3) & ~3) - dw_start))
         last = count == remaining
         out.append(completion(completer_id, tlpmod.CPL_SC, remaining % 4096, head.requester_id,
-                              head.tag, address & 0x7F, data, ep=ep_last and last))
+                              head.tag, address & 0x7F, data, ep=ep_last and last, tc=tc))
         address = end
         remaining -= count
     return out
@@ -232,15 +236,16 @@ def be_legal(head):
     return head.first_be in (0xF, 0xE, 0xC, 0x8) and head.last_be in (0xF, 0x7, 0x3, 0x1)
 
 
-def check_write_tlp(cfg: Config, head):
+def check_write_tlp(cfg: Config, head, tc=0):
     size = 4 * head.dw_length
-    if head.requester_id != cfg.root_id or head.tc or head.attr or head.ep:
+    limit = cfg.posted_limit_of(cfg.vc_of(tc) or 0)
+    if head.requester_id != cfg.root_id or head.tc != tc or head.attr or head.ep:
         raise RuleError(f"write header fields {head}")
     if head.four_dw != (head.address >= 1 << 32):
         raise RuleError(f"write at {head.address:#x} uses the wrong header size")
-    if size > cfg.posted_limit:
+    if size > limit:
         raise RuleError(f"write at {head.address:#x} of {size} bytes exceeds the payload limit "
-                        f"{cfg.posted_limit}")
+                        f"{limit}")
     if head.address // PAGE != (head.address + size - 1) // PAGE:
         raise RuleError(f"write at {head.address:#x} of {size} bytes crosses 4 KiB")
     if not be_legal(head):
@@ -248,9 +253,9 @@ def check_write_tlp(cfg: Config, head):
                         f"{head.first_be:#x}/{head.last_be:#x} for {head.dw_length} DWs")
 
 
-def check_read_tlp(cfg: Config, head, mrrs=None):
+def check_read_tlp(cfg: Config, head, mrrs=None, tc=0):
     size = 4 * head.dw_length
-    if head.requester_id != cfg.root_id or head.tc or head.attr or head.ep:
+    if head.requester_id != cfg.root_id or head.tc != tc or head.attr or head.ep:
         raise RuleError(f"read header fields {head}")
     if head.four_dw != (head.address >= 1 << 32):
         raise RuleError(f"read at {head.address:#x} uses the wrong header size")
@@ -312,7 +317,7 @@ def check_completions(cfg: Config, request, completions, memory, rcb=64, exact=F
     wanted = tlpmod.requested_bytes(request)
     address = wanted[0]
     remaining = len(wanted)
-    limit = cfg.cpl_limit
+    limit = cfg.cpl_limit_of(cfg.vc_of(request.tc) or 0)
     for n, raw in enumerate(completions):
         head = tlpmod.decode(raw)
         where = f"completion {n} of read {request.address:#x}+{len(wanted)} tag {request.tag:#x}"
@@ -322,15 +327,17 @@ def check_completions(cfg: Config, request, completions, memory, rcb=64, exact=F
             raise RuleError(f"{where}: completer ID {head.completer_id:#06x}")
         if head.requester_id != request.requester_id or head.tag != request.tag:
             raise RuleError(f"{where}: requester {head.requester_id:#06x} tag {head.tag:#x}")
+        if head.tc != request.tc:
+            raise RuleError(f"{where}: TC{head.tc} on a read of TC{request.tc}")
         if head.byte_count != remaining % 4096:
             raise RuleError(f"{where}: Byte Count {head.byte_count}, expected {remaining}")
         if head.lower_address != address & 0x7F:
             raise RuleError(f"{where}: Lower Address {head.lower_address:#x}, "
                             f"expected {address & 0x7F:#x}")
         size = 4 * head.dw_length
-        if size > cfg.cpl_limit:
+        if size > limit:
             raise RuleError(f"{where}: {size} bytes exceeds the completion payload limit "
-                            f"{cfg.cpl_limit}")
+                            f"{limit}")
         dw_start = address & ~3
         count = min(dw_start + size - address, remaining)
         end = address + count
