@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import random
 import sys
 
 import pytest
@@ -259,3 +260,246 @@ def test_linkdown_rules_detect_faults():
     link.period = 2
     outbound.tlp_received(mem_write(0x8000_0000, payload(6, 64)))
     assert outbound.errors
+
+
+# =============================================================================
+# VC1
+# =============================================================================
+
+VC1_TCS = 0xF0
+VC0_TCS = 0x0F
+
+
+def tc_write(address, data, tc):
+    raw = bytearray(mem_write(address, data))
+    raw[1] = tc << 4
+    return bytes(raw)
+
+
+def enable_both(loop, at=(None, None)):
+    for side, cycle in zip(loop.sides, at):
+        side.set_vc_map(vc0=VC0_TCS, vc1=VC1_TCS)
+        side.enable_vc1(at=cycle)
+
+
+def by_vc(tlps):
+    split = {0: [], 1: []}
+    for tlp in tlps:
+        split[1 if VC1_TCS >> (tlp[1] >> 4 & 7) & 1 else 0].append(tlp)
+    return split
+
+
+def send_mixed(loop, count, sizes=(16, 64, 256)):
+    sent = [[], []]
+    for n in range(count):
+        side = n % 2
+        tc = (n // 2) % 8
+        tlp = tc_write(0x10000 + 256 * n, payload(n, sizes[n % len(sizes)]), tc)
+        sent[side].append(tlp)
+        loop.sides[side].send_tlp(tlp)
+    return sent
+
+
+def check_delivered(loop, sent):
+    for index in (0, 1):
+        got = by_vc(loop.received[1 - index])
+        want = by_vc(sent[index])
+        assert got == want, f"side {index}: VC0 {len(got[0])}/{len(want[0])}, VC1 {len(got[1])}/{len(want[1])}"
+
+
+def test_loopback_vc1_negotiates_and_carries_both_vcs():
+    loop = Loopback(seed=71)
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    assert all(side.vc1_ready() for side in loop.sides)
+    sent = send_mixed(loop, 2000)
+    assert loop.run_until_idle(400000)
+    check_delivered(loop, sent)
+    for side in loop.sides:
+        assert not side.violations, side.violations[:5]
+        assert side.stats["tx_vc1_tlp"] == 500 and side.stats["rx_vc1_tlp"] == 500
+
+
+def test_loopback_vc1_lost_and_repeated_initfc():
+    loop = Loopback(seed=81)
+    enable_both(loop)
+    for side in loop.sides:
+        side.inject_fc_faults(vc=1, kinds=("InitFC1", "InitFC2"), drop=4, corrupt=3, repeat=3)
+        side.dllp_drop_rate = 0.05
+        side.dllp_repeat_rate = 0.05
+    loop.link(True)
+    loop.run(8000)
+    assert all(side.vc1_ready() for side in loop.sides)
+    for side in loop.sides:
+        assert side.stats["vc1_fc_drop"] == 4 and side.stats["vc1_fc_corrupt"] == 3
+        assert side.stats["vc1_fc_repeat"] == 3
+    sent = send_mixed(loop, 600)
+    assert loop.run_until_idle(400000)
+    check_delivered(loop, sent)
+    for side in loop.sides:
+        unexpected = [v for v in side.violations if "bad CRC" not in v]
+        assert not unexpected, unexpected[:5]
+
+
+def test_loopback_vc1_enabled_late_or_never():
+    loop = Loopback(seed=91)
+    enable_both(loop, at=(None, 6000))
+    loop.link(True)
+    loop.run(5000)
+    side_a, side_b = loop.sides
+    assert side_a.state == side_b.state == DL_ACTIVE
+    assert side_a.vc1.state == "VC1 FC_INIT1" and not side_b.vc1.enabled
+    assert side_b.stats["vc1_fc_discarded"] > 0
+
+    # VC0 runs while VC1 waits
+    for n in range(50):
+        side_a.send_tlp(tc_write(0x1000 + 64 * n, payload(n, 64), n % 4))
+    loop.run(3000)
+    assert len(loop.received[1]) == 50
+    loop.run(3000)
+    assert side_a.vc1_ready() and side_b.vc1_ready()
+    assert not side_a.violations and not side_b.violations
+
+
+def test_loopback_vc1_renegotiates_after_link_loss():
+    loop = Loopback(seed=101)
+    for side in loop.sides:
+        side.flush_on_link_down = True
+    enable_both(loop)
+    for period in range(4):
+        loop.link(True)
+        loop.run(3000)
+        assert all(side.vc1_ready() for side in loop.sides), period
+        sent = send_mixed(loop, 200)
+        assert loop.run_until_idle(200000)
+        check_delivered(loop, sent)
+        loop.received = [[], []]
+        loop.link(False)
+        loop.run(50)
+        assert all(side.vc1.state == "VC1 off" for side in loop.sides)
+    assert all(side.cover["vc1_negotiated"] == 4 for side in loop.sides)
+    assert all(not side.violations for side in loop.sides)
+
+
+def test_loopback_vc1_random_enables_and_loss():
+    """Both sides, enables at any time, lossy DLLPs and LinkUp loss.
+
+    No VC1 TLP may leave without the other side's VC1 credits, which the
+    receiving partner reports, and once both sides have enabled VC1 in a
+    link-up period both reach the negotiated state.
+    """
+    for seed in range(8):
+        loop = Loopback(seed=200 + seed)
+        rng = random.Random(seed)
+        for side in loop.sides:
+            side.set_vc_map(vc0=VC0_TCS, vc1=VC1_TCS)
+            side.dllp_drop_rate = rng.choice((0.0, 0.02, 0.1))
+            side.dllp_error_rate = rng.choice((0.0, 0.02))
+            side.dllp_repeat_rate = rng.choice((0.0, 0.05))
+            side.vc1_send_in_init2 = rng.random() < 0.5
+        for period in range(3):
+            loop.link(True)
+            for side in loop.sides:
+                if not side.vc1.enabled:
+                    side.enable_vc1(at=loop.cycle + rng.randrange(0, 4000))
+            # VC1 TCs only where both sides have VC1 in use
+            for n in range(300):
+                both = all(side.vc1_ready() for side in loop.sides)
+                tc = rng.randrange(8) if both else rng.randrange(4)
+                loop.sides[n % 2].send_tlp(tc_write(0x4000 + 64 * n, payload(n, 64), tc))
+                loop.run(rng.randrange(0, 20))
+            loop.run(rng.randrange(1000, 6000))
+            if period < 2 and rng.random() < 0.7:
+                loop.link(False)
+                loop.run(30)
+        loop.run(20000)
+        assert all(side.vc1_ready() for side in loop.sides), [side.vc1.state for side in loop.sides]
+        sent = send_mixed(loop, 400)
+        loop.received = [[], []]
+        assert loop.run_until_idle(400000)
+        check_delivered(loop, sent)
+        for side in loop.sides:
+            unexpected = [v for v in side.violations if "bad CRC" not in v]
+            assert not unexpected, (seed, unexpected[:5])
+
+
+def test_loopback_vc1_weights():
+    loop = Loopback(seed=111, credits={0: (127, 2047), 1: (32, 32), 2: (0, 0)},
+                    vc1_credits={0: (127, 2047), 1: (32, 32), 2: (0, 0)})
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    side_a = loop.sides[0]
+    side_a.set_vc_weights(3, 1)
+    for n in range(800):
+        side_a.send_tlp(tc_write(0x1000 + 64 * n, payload(n, 64), 1))
+        side_a.send_tlp(tc_write(0x9000 + 64 * n, payload(n, 64), 5))
+    loop.run(4000)
+    first = by_vc(loop.received[1][:400])
+    share = len(first[0]) / 400
+    assert abs(share - 0.75) < 0.05, share
+    assert loop.run_until_idle(400000)
+    assert not any(side.violations for side in loop.sides)
+
+
+def test_loopback_vc1_isolated_from_withheld_vc0_credits():
+    loop = Loopback(seed=121)
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    side_a, side_b = loop.sides
+    side_b.hold_credits(0)
+    for n in range(300):
+        side_a.send_tlp(tc_write(0x1000 + 64 * n, payload(n, 64), 0))
+        side_a.send_tlp(tc_write(0x9000 + 64 * n, payload(n, 64), 6))
+    loop.run(20000)
+    got = by_vc(loop.received[1])
+    assert len(got[1]) == 300 and len(got[0]) < 300
+    side_b.hold_credits(0, False)
+    assert loop.run_until_idle(400000)
+    assert len(by_vc(loop.received[1])[0]) == 300
+    assert not side_a.violations and not side_b.violations
+
+
+def test_loopback_vc1_detects_faults():
+    """The partner flags VC1 TLPs without its VC1 InitFC1 or beyond its VC1 credits,
+    TLPs on a TC it has not mapped, and flow control DLLPs of VC 2 to 7."""
+    tiny = {0: (1, 8), 1: (1, 1), 2: (0, 0)}
+    loop = Loopback(seed=131, vc1_credits=tiny)
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    side_a, side_b = loop.sides
+    assert side_a.vc1_ready() and side_b.vc1_ready()
+
+    # beyond the VC1 credits
+    side_a.vc1.tx_limit = {t: [None, None] for t in range(3)}
+    for n in range(10):
+        side_a.send_tlp(tc_write(0x4000 + 16 * n, payload(n, 16), 5))
+    loop.run(300)
+    assert any("exceeded VC1 P header credits" in v for v in side_b.violations)
+
+    # VC 2 to 7 flow control
+    side_a.send_fc_dllp("UpdateFC", 0, 3, 1, 8)
+    loop.run(50)
+    assert any("UpdateFC for VC3" in v for v in side_b.violations)
+
+    # VC1 TLP before the partner's VC1 InitFC1, and on a TC the partner has not mapped
+    loop = Loopback(seed=141)
+    side_a, side_b = loop.sides
+    side_a.set_vc_map(vc0=VC0_TCS, vc1=VC1_TCS)
+    side_a.enable_vc1()
+    loop.link(True)
+    loop.run(2000)
+    side_a.vc1.state = "VC1 active"
+    side_a.vc1.tx_limit = {t: [None, None] for t in range(3)}
+    side_b.set_vc_map(vc0=0x0F, vc1=VC1_TCS)
+    side_b.vc_map.vc1_en = True
+    side_a.send_tlp(tc_write(0x5000, payload(1, 16), 7))
+    loop.run(300)
+    assert any("before the partner sent its VC1 InitFC1" in v for v in side_b.violations)
+    side_b.vc_map.vc1_en = False
+    side_a.send_tlp(tc_write(0x5100, payload(2, 16), 6))
+    loop.run(300)
+    assert any("TC6, unmapped at the partner" in v for v in side_b.violations)

@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_model import Config, containment, discard, events, link_control  # noqa: E402
-from frp_model import dl_transmit, outbound, outcomes, regmap, transaction  # noqa: E402
+from frp_model import dl_transmit, outbound, outcomes, regmap, transaction, vc  # noqa: E402
 from frp_model.dl_receive import lcrc  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
@@ -519,3 +519,282 @@ def test_completion_log_choices():
     for status in (tlpmod.CPL_UR, tlpmod.CPL_CA, 3, 5, 6, 7):
         assert outcomes.completion_log_choices(status, "cfg_read") == (None,)
     assert outcomes.completion_log_choices(tlpmod.CPL_SC, "mem_read") == (None,)
+
+
+# =============================================================================
+# Virtual channels
+# =============================================================================
+
+def test_tc_map_rules():
+    tcmap = vc.TcMap(vc0=0x0F, vc1=0xF1, vc1_en=False)
+    assert [tcmap.vc_of(tc) for tc in range(8)] == [0, 0, 0, 0, None, None, None, None]
+    tcmap.vc1_en = True
+    assert [tcmap.vc_of(tc) for tc in range(8)] == [0, 0, 0, 0, 1, 1, 1, 1]
+
+    # VC1 wins where both maps hold a TC, and TC0 never leaves VC0
+    both = vc.TcMap(vc0=0xFF, vc1=0xFF, vc1_en=True)
+    assert both.vc_of(0) == 0 and all(both.vc_of(tc) == 1 for tc in range(1, 8))
+    assert vc.TcMap().vc_of(0) == 0 and vc.TcMap().vc_of(1) is None
+    assert vc.TcMap.from_ctrl(vc.VC_CTRL_RESET).ctrl() == vc.VC_CTRL_RESET
+
+
+def test_vc_ctrl_write_rules():
+    # maps and enable in one write, then a map change while enabled fails whole
+    value, error = vc.vc_ctrl_write(vc.VC_CTRL_RESET, 0x00F0_0E01)
+    assert (value, error) == (0x00F0_0F01, False)
+    assert vc.vc_ctrl_write(value, 0x00F2_0E00) == (value, True)
+    assert vc.vc_ctrl_write(value, 0x00F0_0E00) == (0x00F0_0F00, False)
+
+    # the same maps with the enable kept pass, and strobes keep lanes
+    assert vc.vc_ctrl_write(value, 0x00F0_0E01) == (value, False)
+    assert vc.vc_ctrl_write(vc.VC_CTRL_RESET, 0x00FF_FF01, strobe=0x1) == (0x0000_0101, False)
+    assert vc.vc_ctrl_write(value, 0x0000_0001, strobe=0x4) == (value, True)
+
+    # RO bits hold
+    assert vc.vc_ctrl_write(vc.VC_CTRL_RESET, 0x0001_0000)[0] == vc.VC_CTRL_RESET
+
+
+def test_regmap_vc_registers():
+    names = {"VC_CTRL": 0x00000100, "VC_ARB": 0, "VC1_SHARE": 0x00400020, "VC_DISCARD": 0}
+    for name, reset in names.items():
+        assert regmap.BY_NAME[name].reset == reset
+    assert regmap.BY_NAME["VERSION"].reset == 0x00010001
+    assert regmap.BY_NAME["ERR_SEVERITY"].reset == 0x01040760 == regmap.SEVERITY_RESET
+    assert regmap.ERRORS == 25 and "ERR_COUNT24" in regmap.BY_NAME
+    assert regmap.ERROR_CLASS[23] == regmap.ERROR_CLASS[24] == regmap.UNCOR
+    errors = regmap.ErrorModel()
+    assert not errors.starts_containment(vc.ERR_VC_UNMAPPED)
+    assert errors.starts_containment(vc.ERR_VC_DISABLE)
+    errors.report(vc.ERR_VC_UNMAPPED)
+    assert errors.levels() == (0, 1, 0)
+    discard_reg = regmap.BY_NAME["VC_DISCARD"]
+    assert regmap.after_write(discard_reg, 5, 0, strobe=0x1) == 0
+    ctrl = regmap.BY_NAME["VC_CTRL"]
+    assert regmap.write_error(ctrl, 0x0002_0101, 0x0004_0101)
+    assert regmap.after_write(ctrl, 0x0002_0101, 0x0004_0101) == 0x0002_0101
+    assert regmap.after_write(regmap.BY_NAME["VC_ARB"], 0, 0xFFFF_FFFF) == 0x003F_003F
+
+
+def test_vc_arb_and_share_fields():
+    assert vc.weights(0) == (1, 1)
+    assert vc.weights(vc.vc_arb_value(3, 64)) == (3, 64)
+    assert vc.shares(vc.VC1_SHARE_RESET) == (32, 64)
+    assert vc.shares(vc.vc1_share_value(300, 500)) == (256, 448)
+
+
+def test_vc1_enabled_in_dl_active_starts_at_once():
+    channel = vc.Vc1Channel()
+    channel.entered_dl_active()
+    assert channel.status() == vc.STATUS_IDLE
+    channel.enable()
+    assert channel.state == vc.FC_INIT1
+    assert channel.status() == vc.STATUS_PENDING | vc.FC_INIT1 << 2 | vc.STATUS_IDLE
+
+
+def negotiate(channel):
+    for fc_type in range(3):
+        channel.initfc(1, fc_type, 32, 512)
+    channel.init2_set_sent()
+    channel.initfc(2, 0, 32, 512)
+    channel.step()
+
+
+def test_vc1_enabled_before_dl_active_waits():
+    channel = vc.Vc1Channel()
+    channel.enable()
+    assert channel.state == vc.NOT_IN_USE and channel.status() & vc.STATUS_PENDING
+    assert channel.tlp() == "malformed"
+    channel.entered_dl_active()
+    assert channel.state == vc.FC_INIT1
+    negotiate(channel)
+    assert channel.ready and channel.status() & vc.STATUS_READY
+    assert not channel.status() & vc.STATUS_PENDING
+
+
+def test_vc1_fc_init2_needs_fi2_and_a_set_sent():
+    channel = vc.Vc1Channel()
+    channel.entered_dl_active()
+    channel.enable()
+    for fc_type in range(3):
+        channel.initfc(2, fc_type, 32, 512)
+    assert channel.state == vc.FC_INIT2
+    channel.tlp()
+    channel.step()
+    assert channel.state == vc.FC_INIT2
+    channel.init2_set_sent()
+    channel.step()
+    assert channel.ready
+
+
+def test_vc1_tlp_in_fc_init_is_accepted():
+    channel = vc.Vc1Channel()
+    channel.entered_dl_active()
+    channel.enable()
+    assert channel.tlp() == "accepted" and channel.state == vc.FC_INIT1
+    for fc_type in range(3):
+        channel.initfc(1, fc_type, 32, 512)
+    assert channel.tlp() == "accepted" and channel.fi2
+
+
+def test_vc1_fc_dllps_discarded():
+    channel = vc.Vc1Channel()
+    counter = vc.VcDiscardCounter()
+    for vc_id in range(8):
+        assert channel.fc_dllp_discarded(vc_id) == (vc_id >= 1)
+        counter.received(vc_id, vc1_en=False)
+    assert counter.count == 7
+    channel.enable()
+    assert not channel.fc_dllp_discarded(1) and channel.fc_dllp_discarded(2)
+    counter.received(1, vc1_en=True)
+    assert counter.count == 7
+    counter.received(5, vc1_en=True, times=0x10000)
+    assert counter.count == 0xFFFF
+
+
+def test_vc1_torn_down_and_renegotiated():
+    channel = vc.Vc1Channel()
+    channel.enable()
+    channel.entered_dl_active()
+    negotiate(channel)
+    channel.torn_down()
+    assert channel.state == vc.NOT_IN_USE and not channel.partner_credits
+    assert channel.status() & vc.STATUS_PENDING
+    channel.entered_dl_active()
+    assert channel.state == vc.FC_INIT1
+    negotiate(channel)
+    assert channel.ready
+
+
+def test_vc1_disable_idle_and_busy():
+    channel = vc.Vc1Channel()
+    channel.enable()
+    channel.entered_dl_active()
+    negotiate(channel)
+    assert channel.disable(idle=True) is None
+    assert channel.state == vc.NOT_IN_USE and channel.status() == vc.STATUS_IDLE
+    tcmap = vc.TcMap(vc0=0x0F, vc1=0xF0, vc1_en=False)
+    assert tcmap.vc_of(5) is None
+
+    channel.enable()
+    negotiate(channel)
+    assert channel.disable(idle=False) == vc.ERR_VC_DISABLE
+    channel.torn_down()
+    channel.entered_dl_active()
+    assert channel.state == vc.NOT_IN_USE and not channel.enabled
+
+
+def test_map_written_while_disabled_applies():
+    tcmap, error = vc.map_write(vc.TcMap(), vc.VC_CTRL_RESET, 0x0000_0600)
+    assert not error and tcmap.vc_of(1) == 0 and tcmap.vc_of(2) == 0 and tcmap.vc_of(3) is None
+    tcmap, error = vc.map_write(tcmap, tcmap.ctrl(), tcmap.ctrl() | 0x0008_0001)
+    assert not error and tcmap.vc_of(3) == 1
+    same, error = vc.map_write(tcmap, tcmap.ctrl(), tcmap.ctrl() | 0x0010_0000)
+    assert error and same.vc_of(4) is None
+
+
+def test_axi_request_tc_rules():
+    tcmap = vc.TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)
+    assert vc.axi_request(tcmap, True, 1) == (0, None, None)
+    assert vc.axi_request(tcmap, True, 2) == (1, None, None)
+    assert vc.axi_request(tcmap, False, 2) == (None, transaction.AXI_DECERR, vc.ERR_VC_UNMAPPED)
+    assert vc.axi_request(tcmap, True, 5) == (None, transaction.AXI_DECERR, vc.ERR_VC_UNMAPPED)
+    assert vc.axi_request(tcmap, False, 5, kind="io") == (0, None, None)
+    assert vc.request_tc("cfg", 6) == 0 and vc.request_tc("mem", 6) == 6
+
+
+def test_received_tc_rules():
+    tcmap = vc.TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)
+    write = tlpmod.decode(tlpmod.mem_write(0x1000, bytes(8), tc=3))
+    assert vc.received_tlp(tcmap, write) == (1, None)
+    write = tlpmod.decode(tlpmod.mem_write(0x1000, bytes(8), tc=6))
+    assert vc.received_tlp(tcmap, write) == (None, "malformed")
+    message = bytearray(transaction.message(transaction.MSG_ASSERT_INTA, transaction.MSG_ROUTE_LOCAL))
+    message[1] = 1 << 4
+    assert vc.received_tlp(tcmap, tlpmod.decode(bytes(message))) == (None, "malformed")
+    assert vc.completion_vc_matches(tcmap, 1, 0) and not vc.completion_vc_matches(tcmap, 1, 2)
+    tcmap.vc1_en = False
+    assert vc.received_tlp(tcmap, tlpmod.decode(tlpmod.mem_write(0x1000, bytes(8), tc=3)))[0] is None
+
+
+def test_master_fields():
+    tcmap = vc.TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)
+    assert vc.inbound_axi_fields(tcmap, 2) == (1, 2)
+    assert vc.check_master_fields(tcmap, 1, 3, "AW") is None
+    assert vc.check_master_fields(tcmap, 0, 3, "AW") is not None
+    assert vc.check_master_fields(tcmap, 0, 5, "AR") is not None
+    assert vc.check_master_fields(vc.TcMap(), 0, 0, "AR") is None
+
+
+def test_admission_shares():
+    admission = vc.Admission(vc1_en=True)
+    while admission.admit(vc.VC0):
+        pass
+    assert admission.entries[vc.VC0] == 224
+    while admission.admit(vc.VC1):
+        pass
+    assert admission.entries[vc.VC1] == 32
+    admission.release(vc.VC1)
+    assert not admission.can_admit(vc.VC0) and admission.can_admit(vc.VC1)
+
+    beats = vc.Admission(vc1_en=True)
+    assert beats.admit(vc.VC0, 384) and not beats.can_admit(vc.VC0, 1)
+    assert beats.admit(vc.VC1, 64) and not beats.can_admit(vc.VC1, 1)
+
+    alone = vc.Admission(vc1_en=False)
+    assert alone.limits(vc.VC0) == (256, 448)
+
+
+def test_weighted_round_robin():
+    for weights in ((1, 1), (3, 1), (1, 5)):
+        arbiter = vc.WeightedRoundRobin(*weights)
+        picks = [arbiter.pick({0: True, 1: True}) for _ in range(600)]
+        counts = {v: picks.count(v) for v in vc.VCS}
+        assert vc.share_error_points(counts, *weights) < 1.0, (weights, counts)
+
+    # a VC with nothing to send gives its turn away
+    arbiter = vc.WeightedRoundRobin(1, 1)
+    assert [arbiter.pick({0: True, 1: False}) for _ in range(3)] == [0, 0, 0]
+    assert arbiter.pick({0: False, 1: True}) == 1
+    assert arbiter.pick({0: False, 1: False}) is None
+
+
+def test_response_order_per_id():
+    order = vc.ResponseOrder("B")
+    order.request(3, {transaction.AXI_OKAY}, "VC0 write")
+    order.request(3, {transaction.AXI_DECERR}, "TC not negotiated")
+    order.response(10, 3, transaction.AXI_DECERR)
+    order.response(11, 3, transaction.AXI_OKAY)
+    assert len(order.errors) == 2
+    order = vc.ResponseOrder("R")
+    order.request(3, {transaction.AXI_OKAY})
+    order.request(3, {transaction.AXI_DECERR})
+    order.response(10, 3, transaction.AXI_OKAY)
+    order.response(11, 3, transaction.AXI_DECERR)
+    order.response(12, 4, transaction.AXI_OKAY)
+    assert order.checked == 2 and len(order.errors) == 1 and "none owed" in order.errors[0]
+
+
+def test_per_vc_payload_limit_and_write_check():
+    cfg = Config()
+    cfg.partner = {0: (64, 512), 1: (32, 32), 2: (0, 0)}
+    cfg.partner_vc1 = {0: (32, 16), 1: (32, 32), 2: (0, 24)}
+    cfg.vc_map = vc.TcMap(vc0=0x01, vc1=0x02, vc1_en=True)
+    assert cfg.posted_limit_of(0) == 512 and cfg.posted_limit_of(1) == 256
+    assert cfg.cpl_limit_of(0) == 512 and cfg.cpl_limit_of(1) == 256
+    data = bytes(range(256)) * 2
+    expected = [(0x1000 + k, b) for k, b in enumerate(data)]
+    halves = [tlpmod.mem_write(0x1000, data[:256], requester_id=0, tc=1),
+              tlpmod.mem_write(0x1100, data[256:], requester_id=0, tc=1)]
+    outbound.check_mem_write_tlps(cfg, expected, halves, tc=1)
+    try:
+        outbound.check_mem_write_tlps(cfg, expected, [tlpmod.mem_write(0x1000, data, requester_id=0, tc=1)], tc=1)
+    except outbound.OutboundError as exc:
+        assert "payload limit 256" in str(exc)
+    else:
+        raise AssertionError("a 512-byte VC1 write passed a 256-byte limit")
+    try:
+        outbound.check_mem_write_tlps(cfg, expected, [tlpmod.mem_write(0x1000, data, requester_id=0)], tc=1)
+    except outbound.OutboundError as exc:
+        assert "TC0" in str(exc)
+    else:
+        raise AssertionError("a TC0 write passed as TC1")

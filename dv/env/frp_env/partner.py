@@ -163,6 +163,8 @@ class Vc1Link:
         self.init1_sent_at = None
         self.initfc_queue = collections.deque()
         self.initfc_sets_sent = 0
+        self.init2_sets_sent = 0
+        self.fi2 = False
         self.initfc_due = None
         self.tx_limit = {}
         self.tx_consumed = {t: [0, 0] for t in range(3)}
@@ -806,8 +808,17 @@ class LinkPartner:
             limit[index] = value
 
     def _vc1_fi2(self):
+        # As at the block, FC_INIT2 ends only once an InitFC2 set has gone out
         vc1 = self.vc1
-        self.event("VC1 FI2")
+        if not vc1.fi2:
+            self.event("VC1 FI2")
+        vc1.fi2 = True
+        if vc1.init2_sets_sent:
+            self._vc1_active()
+
+    def _vc1_active(self):
+        vc1 = self.vc1
+        self.event("VC1 negotiated")
         vc1.state = VC1_ACTIVE
         vc1.initfc_queue.clear()
         vc1.initfc_due = None
@@ -1038,11 +1049,16 @@ class LinkPartner:
         vc1 = self.vc1
         if vc1.state in (VC1_INIT1, VC1_INIT2) and vc1.initfc_queue:
             dllp = vc1.initfc_queue.popleft()
-            if not vc1.initfc_queue:
-                vc1.initfc_sets_sent += 1
             if dllp.type in INIT1_TYPES and vc1.init1_sent_at is None:
                 vc1.init1_sent_at = self.cycle
-            return self._dllp_packet(dllp, "VC1 InitFC")
+            packet = self._dllp_packet(dllp, "VC1 InitFC")
+            if not vc1.initfc_queue:
+                vc1.initfc_sets_sent += 1
+                if dllp.type in INIT2_TYPES:
+                    vc1.init2_sets_sent += 1
+                    if vc1.fi2:
+                        self._vc1_active()
+            return packet
         if vc1.state == VC1_ACTIVE and vc1.updfc_pending:
             fc_type = min(vc1.updfc_pending)
             vc1.updfc_pending.discard(fc_type)
