@@ -51,7 +51,7 @@ The partner reports a fault of the block when it sees any of the following:
 * an Ack or Nak naming a sequence number that was never sent,
 * a TLP beyond the partner's advertised header or data credits,
 * a TLP whose payload is above the partner's MPS, when a test gives the partner one,
-* an InitFC value other than P (64, 1024), NP (64, 64) and Cpl (0, 0), or a scale field set,
+* an InitFC value other than P (64, 1024), NP (64, 64) and Cpl (0, 0) on VC0, or P (32, 512), NP (32, 32) and Cpl (0, 0) on VC1, or a scale field set,
 * a TLP, or an UpdateFC, before the block has sent any InitFC2 or InitFC1,
 * an UpdateFC that moves a limit back or is nonzero for infinite credits,
 * nonzero bytes in the sequence DW or after the DLLP CRC.
@@ -78,6 +78,11 @@ Hook                          Effect
 ``drop_link`` (LPHY)          LinkUp low at the next cycle
 ``init_silence``              no InitFC sent in DL_Init, either always or until the first
                               retrain, after which the partner starts again in FC_INIT1
+``inject_fc_faults``          next flow control DLLPs of one VC and kind dropped, corrupted
+                              or repeated
+``send_fc_dllp``              an InitFC1, InitFC2 or UpdateFC of any VC ID, ahead of all
+                              others
+``hold_credits``              no credit return of one VC until released
 ============================  ============================================================
 
 The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire. The same file drops LinkUp under traffic in six link-up periods, where each period must deliver a prefix of what was sent, and shows that the link-down rule of ``frp_model.linkdown`` fails on a repeat, a reorder, a cut burst, a write answered OKAY that does not arrive and a TLP sent after its period.
@@ -85,7 +90,7 @@ The partner and the LPHY packer and unpacker are also run back to back in Python
 2.3 Reference Model
 -------------------
 
-The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, TC0, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 + W + L cycles from T0, at most 2,316, with T0 the latest of the first cycle with LinkUp sampled low, the last inbound B and the last inbound R beat of the containment). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
+The reference model holds the reset configuration of the block (the windows, root ID 0x0000, 10-bit tags, an MPS setting and MRRS of 512 bytes, RCB of 64 bytes, the data link timers and the advertised credits), the register map with its reset values and access rules, and the targets of the requirements. It reads the partner's initial advertisement from the harness and gives the outbound payload limit of each kind from it and the MPS setting. Its TLP encoder and decoder are independent of cocotbext-pcie and were checked against it. For outbound memory writes it checks that the TLPs carry exactly the enabled AXI bytes in order, each write no larger than the posted payload limit, no TLP crossing 4 KiB, the 3-DW header below 4 GiB and 4-DW above, requester ID, the TC of the AXI request, EP and TD clear and the byte-enable rules. For reads it checks the requested bytes against MRRS and 4 KiB and the 10-bit tag rules. For inbound memory writes it gives the bytes that must reach the AXI master, in arrival order, and the outcome of each write (Malformed above the MPS setting). It also holds the InitFC minimum (8 posted or completion data credits) and the bound on the end of containment (1,024 + W + L cycles from T0, at most 2,316, with T0 the latest of the first cycle with LinkUp sampled low, the last inbound B and the last inbound R beat of the containment). Its DL_Init timeout model (``frp_model.link_control``) follows the edges of the Interface Specification (3.3). It is run on the LinkUp and DL_Up changes seen at the ports and gives the cycle of every retrain request and link-disable rise of the timeout, and the ERR_INIT_TO count, which counts every expiry.
 
 The DLLP schedule model (``frp_model.dl_transmit``) gives the Acks, Naks and UpdateFCs that the block owes on the LPHY transmit interface, from what the ports show. It applies the receive rules of the Interface Specification (4.3) to every TLP at the receive beat that carries its end, with NEXT_RCV_SEQ and NAK_SCHEDULED, and counts the waits of section 4.4 in cycles with ``lphy_tx_ready_i`` high. The following table gives what it owes and checks.
 
@@ -116,6 +121,53 @@ The credit return itself is internal (Receive Buffers, section 6), so the model 
 The scoreboard records every TLP the partner sends and delivers, and every AXI master write burst (address, length, size, data and strobes). Inbound writes are compared byte by byte, in order, with what the partner sent, so a lost, repeated, reordered or changed byte fails the test. Outbound writes are checked by the reference model, and the endpoint memory and AXI read data are compared with a mirror of the written bytes. At the end of every test the scoreboard also fails on any partner fault, LPHY framing fault, unknown value on a control output after reset, or DL_Up fault, and fails when it ran no check.
 
 A test that runs past its cycle budget fails through the watchdog, and every wait in a test has its own cycle limit.
+
+2.5 Second Virtual Channel
+--------------------------
+
+The partner has a VC1 of its own beside VC0, with its own TC/VC map, its own VC1 credits (P (64, 512), NP (32, 32) and infinite completions by default) and receive space, and its own transmit queue. At reset its VC0 map holds every TC and VC1 is disabled, as in a device whose software has set up no VC. A test enables VC1 at a chosen cycle or never. VC1 FC_INIT1 starts once VC1 is enabled and VC0 is DL_Active, with InitFC1 sets of VC ID 1 every 200 cycles. It ends when the block's VC1 InitFC1 or InitFC2 of all three types has been recorded and one set has been sent. VC1 FC_INIT2 ends once FI2 of VC1 is set and one InitFC2 set has been sent, as at the block. LinkUp loss tears VC1 down, and it negotiates again after the next DL_Active while it stays enabled. The partner returns VC1 credits and sends VC1 UpdateFCs on the same rules as on VC0. Its transmit arbiter takes TLPs from the VC0 and VC1 queues by weighted round robin (1 and 1 by default), and a VC with nothing it may send gives its turn away. A TLP is queued on the VC that the partner's map gives for its TC, and a TLP whose TC the map leaves unmapped goes on VC0, so that a test can send what the partner's software never would. By default the partner sends VC1 TLPs only once its VC1 is negotiated. With ``vc1_send_in_init2`` set it sends them from VC1 FC_INIT2 on, as soon as it has recorded the block's VC1 InitFC1.
+
+The partner files every accepted TLP from the block under the VC that its own map gives, and reports a fault of the block when it sees any of the following:
+
+* a TLP whose TC the partner's map leaves unmapped, or a message with a TC other than 0,
+* a VC1 TLP before the partner has sent its VC1 InitFC1, or before it has sent a VC1 InitFC2, UpdateFC or TLP that could set the block's FI2 of VC1, or before the block has sent a VC1 InitFC2,
+* a VC1 TLP beyond the partner's VC1 header or data credits,
+* a VC1 UpdateFC before the block could have negotiated VC1, or one that moves a limit back or is nonzero for infinite credits,
+* a flow control DLLP of VC 2 to 7.
+
+Flow control DLLPs of VC1 that arrive while the partner's VC1 is disabled are counted and dropped, because a block with VC1 enabled may send them to a partner that has not enabled it. The rate faults of the fault injection table reach VC1 DLLPs as well.
+
+The reference model (``frp_model.vc``) holds the TC/VC map rule of the Register Map (section 8), the ``VC_CTRL`` write rule, the VC1 state of the Interface Specification (section 12.2) through every mode change of section 12.3, the TC rules of section 12.4 at each port, the VC1 advertisement, the tracker shares of section 12.6, the weighted round robin of section 12.7, the ``VC_DISCARD`` counter, and the per-ID response order of the AXI slave, in which a DECERR takes its request's place. The payload limit of each kind is given per VC from that VC's partner initial data credits. Ordering models are kept per VC, so an inbound read, MSI, INTx change or outbound read's R data waits only for the posted writes of its own VC. The register map model holds ``VC_CTRL`` to ``VC_DISCARD``, errors 23 and 24 and version 0x00010001.
+
+The scoreboard keeps one inbound write order per VC and one outbound write order per TC. Each inbound TLP is filed under the VC that the block's map gives for its TC, and a TLP whose TC is unmapped there is expected nowhere. Every AXI master AW and AR is checked for its ID (0 for VC0 and 1 for VC1, by the block's map of its user field) and its user field, which must be the TC of the TLP whose bytes the write burst starts with, or of an inbound read of that VC covering the read address. cocotbext-axi's RAM model does not record the user fields, so the harness samples them at the ports.
+
+The following table lists the harness calls for VC1 tests. The calls that write registers keep the model map in step with the block.
+
+=======================================================  ===============================================================================
+Call                                                     Effect
+=======================================================  ===============================================================================
+``set_vc_maps(vc0_map, vc1_map)``                        both maps written with VC1 disabled
+``enable_vc1(vc0_map, vc1_map, one_write)``              maps and ``vc1_en`` in one APB write, or the maps first
+``disable_vc1()``                                        ``vc1_en`` cleared with the maps kept
+``set_vc_weights(vc0, vc1)``, ``set_vc1_share(e, b)``    ``VC_ARB`` and ``VC1_SHARE``
+``partner_enable_vc1(at, vc0_map, vc1_map)``             partner maps, and its VC1 enabled now or at a cycle
+``wait_vc1_negotiated(limit)``                           ``VC_STATUS`` polled until ``vc1_ready``, then the partner's VC1 awaited
+``bring_up_vc1(vc0_map, vc1_map)``                       both sides enabled with the same maps, then negotiation awaited
+``vc_status()``, ``vc_discard()``, ``error_counts()``    ``VC_STATUS`` fields, ``VC_DISCARD`` and the 25 error counters
+``axi_write(address, data, tc, awid)``                   outbound write with its TC in ``awuser``, expected on the link
+``axi_read(address, length, tc, arid)``                  outbound read with its TC in ``aruser``
+``partner_write``, ``partner_read``                      inbound write or read on a TC, on the partner's VC for it
+``expect_response(kind, axi_id, allowed)``               every later B and last R beat checked against the order of its ID, after
+                                                         ``track_responses()``
+``vc_counts()``, ``measure_vc_rates(tlps, flows)``       TLP counts per VC and direction, and their rates over a window
+``measure_read_latency(address, tc)``                    AR handshake to the read TLP's first DW on the LPHY, as ``read_latency``
+``measure_write_latency(address, data, tc)``             last DW of the write on the LPHY to AWVALID on its VC's ID, as
+                                                         ``inbound_write_latency``
+=======================================================  ===============================================================================
+
+The rates count outbound memory write TLPs at the partner and AXI master AWs, over the window in which the slowest flow moves the given number of TLPs, as ``throughput_both_ways`` does. Both latencies are measured with the request alone in flight.
+
+Two partners are also run back to back for VC1 (``dv/tests/test_env_loopback.py``). They negotiate VC1 with InitFC1 and InitFC2 sets dropped, corrupted and repeated, with one side enabled late or never, and again after every LinkUp loss. A random run over eight seeds enables each side at any time in each link-up period under lossy DLLPs and LinkUp loss, and requires that no VC1 TLP crosses without the other side's credits and that both sides are negotiated once both have enabled VC1. The same file checks both VCs exactly once and in order per VC, the weighted shares at 3:1, VC1 traffic while every VC0 credit is withheld, and that each VC1 fault check fires. The model checks of ``dv/tests/test_model_checks.py`` cover the map and ``VC_CTRL`` rules, every mode change, the TC rules at each port, the shares, the arbiter and the response order.
 
 A harness built with ``link_loss`` applies the link-down rule of the Interface Specification (4.4) and the Architecture specification (section 9) on both sides instead, from ``frp_model.linkdown``. The expected traffic is divided into the partner's link-up periods.
 

@@ -24,6 +24,8 @@ Expected values come from the reference model and from the partner's memory, nev
 
 AXI read data is compared with the endpoint memory and inbound writes with the order of the TLPs the partner delivered.
 
+With VC1 in use, each of these rules applies within one VC. Inbound writes are compared with the TLPs the partner delivered on the same VC, in order, and the AXI master fences count only the B responses of the VC's own ID. Outbound writes are compared per TC, with the payload limit of the TC's VC, and each outbound request and each completion of an inbound read must carry the TC of its request (Verification Datasheet, section 2.5).
+
 2 Tests
 =======
 

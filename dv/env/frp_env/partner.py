@@ -161,6 +161,7 @@ class Vc1Link:
         self.block_init2_seen = False
         self.block_fc_corrupted = False
         self.init1_sent_at = None
+        self.fi2_source_sent_at = None
         self.initfc_queue = collections.deque()
         self.initfc_sets_sent = 0
         self.init2_sets_sent = 0
@@ -793,6 +794,9 @@ class LinkPartner:
             self._vc1_fi2()
         if not vc1.block_init1_seen and not vc1.block_fc_corrupted:
             self.violation("VC1 UpdateFC from the block before any VC1 InitFC")
+        if vc1.fi2_source_sent_at is None:
+            self.violation("VC1 UpdateFC from the block before the partner sent anything that "
+                           "could set its VC1 FI2")
         limit = vc1.tx_limit.get(fc_type)
         if limit is None:
             return
@@ -957,6 +961,9 @@ class LinkPartner:
         self.stats["rx_vc1_tlp"] += 1
         if vc1.init1_sent_at is None:
             self.violation(f"VC1 TLP from the block before the partner sent its VC1 InitFC1, {where}")
+        elif vc1.fi2_source_sent_at is None:
+            self.violation(f"VC1 TLP from the block before the partner sent anything that could "
+                           f"set its VC1 FI2, {where}")
         elif not vc1.block_init2_seen and not vc1.block_fc_corrupted:
             self.violation(f"VC1 TLP from the block before it sent a VC1 InitFC2, {where}")
         if vc1.state == VC1_INIT2:
@@ -1051,6 +1058,8 @@ class LinkPartner:
             dllp = vc1.initfc_queue.popleft()
             if dllp.type in INIT1_TYPES and vc1.init1_sent_at is None:
                 vc1.init1_sent_at = self.cycle
+            if dllp.type in INIT2_TYPES and vc1.fi2_source_sent_at is None:
+                vc1.fi2_source_sent_at = self.cycle
             packet = self._dllp_packet(dllp, "VC1 InitFC")
             if not vc1.initfc_queue:
                 vc1.initfc_sets_sent += 1
@@ -1241,6 +1250,8 @@ class LinkPartner:
             (self.vc1.queue if vc == 1 else self.tl_queue).appendleft(item)
             return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
         if vc == 1:
+            if self.vc1.fi2_source_sent_at is None:
+                self.vc1.fi2_source_sent_at = self.cycle
             self._vc1_consume(fc_type, hdr, data)
             self.stats["tx_vc1_tlp"] += 1
             self.cover["vc1_tlp_to_block"] += 1

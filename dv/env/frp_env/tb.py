@@ -261,6 +261,8 @@ class FrpTb:
         self.vc_log = {"s_aw": [], "s_ar": [], "s_b": [], "s_r": [], "m_aw": [], "m_ar": [],
                        "m_awvalid": [], "out_tlps": []}
         self._m_awvalid = 0
+        self.b_order = None
+        self.r_order = None
         self.in_reset = True
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._write_covers())
@@ -455,10 +457,16 @@ class FrpTb:
             log["s_ar"].append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_aruser.value),
                                 int(dut.s_axi_araddr.value)))
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
-            log["s_b"].append((cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
+            bid, bresp = int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)
+            log["s_b"].append((cycle, bid, bresp))
+            if self.b_order is not None:
+                self.b_order.response(cycle, bid, bresp)
         if (int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value)
                 and int(dut.s_axi_rlast.value)):
-            log["s_r"].append((cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)))
+            rid, rresp = int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)
+            log["s_r"].append((cycle, rid, rresp))
+            if self.r_order is not None:
+                self.r_order.response(cycle, rid, rresp)
         awvalid = int(dut.m_axi_awvalid.value)
         if awvalid and not self._m_awvalid:
             log["m_awvalid"].append((cycle, int(dut.m_axi_awid.value)))
@@ -526,7 +534,28 @@ class FrpTb:
         await self.wait_for(lambda: self.partner.idle() and not self.partner.replay,
                             limit, "partner idle")
 
+    def track_responses(self):
+        """Check every later B and last R beat on the AXI slave against expect_response().
+
+        Each request issued from then on must be announced, in its ID's
+        order, before its response can arrive.
+        """
+        self.b_order = vcmod.ResponseOrder("B")
+        self.r_order = vcmod.ResponseOrder("R")
+
+    def expect_response(self, kind, axi_id, allowed=None, note=""):
+        """The next request of an ID on "B" or "R" may get one of allowed (AXI codes), None for any."""
+        order = self.b_order if kind == "B" else self.r_order
+        order.request(axi_id, allowed, note)
+
     def final_check(self):
+        for order in (self.b_order, self.r_order):
+            if order is None:
+                continue
+            self.scoreboard.errors.extend(order.errors)
+            if order.owed():
+                self.scoreboard.error(f"{order.owed()} {order.kind} responses never came")
+            self.scoreboard.checks += 1
         self.scoreboard.final()
 
     # -------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 # =============================================================================
 
 from .config import FC_CPL, FC_NP, FC_P
-from .transaction import AXI_DECERR, AXI_SLVERR
+from .transaction import AXI_DECERR, AXI_SLVERR, FenceModel
 
 VC0, VC1 = 0, 1
 VCS = (VC0, VC1)
@@ -484,6 +484,36 @@ class PerVc:
     @property
     def errors(self):
         return [f"VC{vc}: {text}" for vc in VCS for text in self.models[vc].errors]
+
+
+def vc_of_id(axi_id):
+    """VC of an AXI master burst from its ID."""
+    return VC1 if axi_id == AXI_ID[VC1] else VC0
+
+
+class VcFenceModel:
+    """The inbound fence rules of each VC alone, from the AXI master handshakes.
+
+    Each handshake goes to its VC's FenceModel by its ID, so a read or MSI
+    waits only for the B responses of its own VC's writes. bursts_before
+    counts the write bursts of the read's own VC received ahead of it.
+    """
+
+    def __init__(self):
+        self.models = PerVc(FenceModel)
+
+    def aw_issued(self, cycle, address, is_msi, axi_id):
+        self.models[vc_of_id(axi_id)].aw_issued(cycle, address, is_msi)
+
+    def b_received(self, axi_id):
+        self.models[vc_of_id(axi_id)].b_received()
+
+    def ar_issued(self, cycle, address, bursts_before, axi_id):
+        self.models[vc_of_id(axi_id)].ar_issued(cycle, address, bursts_before)
+
+    @property
+    def errors(self):
+        return self.models.errors
 
 
 # =============================================================================
