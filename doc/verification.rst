@@ -83,6 +83,8 @@ Hook                          Effect
 ``send_fc_dllp``              an InitFC1, InitFC2 or UpdateFC of any VC ID, ahead of all
                               others
 ``hold_credits``              no credit return of one VC until released
+                              (``hold_vc1_credits`` for VC1 alone)
+``ignore_vc1_credits``        VC1 TLPs sent whatever the block's VC1 credits
 ============================  ============================================================
 
 The partner and the LPHY packer and unpacker are also run back to back in Python (``dv/tests/test_env_loopback.py``), with errors injected both ways, to show exactly-once delivery across the sequence wrap and that the fault checks do fire. The same file drops LinkUp under traffic in six link-up periods, where each period must deliver a prefix of what was sent, and shows that the link-down rule of ``frp_model.linkdown`` fails on a repeat, a reorder, a cut burst, a write answered OKAY that does not arrive and a TLP sent after its period.
@@ -125,7 +127,7 @@ A test that runs past its cycle budget fails through the watchdog, and every wai
 2.5 Second Virtual Channel
 --------------------------
 
-The partner has a VC1 of its own beside VC0, with its own TC/VC map, its own VC1 credits (P (64, 512), NP (32, 32) and infinite completions by default) and receive space, and its own transmit queue. At reset its VC0 map holds every TC and VC1 is disabled, as in a device whose software has set up no VC. A test enables VC1 at a chosen cycle or never. VC1 FC_INIT1 starts once VC1 is enabled and VC0 is DL_Active, with InitFC1 sets of VC ID 1 every 200 cycles. It ends when the block's VC1 InitFC1 or InitFC2 of all three types has been recorded and one set has been sent. VC1 FC_INIT2 ends once FI2 of VC1 is set and one InitFC2 set has been sent, as at the block. LinkUp loss tears VC1 down, and it negotiates again after the next DL_Active while it stays enabled. The partner returns VC1 credits and sends VC1 UpdateFCs on the same rules as on VC0. Its transmit arbiter takes TLPs from the VC0 and VC1 queues by weighted round robin (1 and 1 by default), and a VC with nothing it may send gives its turn away. A TLP is queued on the VC that the partner's map gives for its TC, and a TLP whose TC the map leaves unmapped goes on VC0, so that a test can send what the partner's software never would. By default the partner sends VC1 TLPs only once its VC1 is negotiated. With ``vc1_send_in_init2`` set it sends them from VC1 FC_INIT2 on, as soon as it has recorded the block's VC1 InitFC1.
+The partner has a VC1 of its own beside VC0 (``enable_vc1(vc_map, credits, at)``), with its own TC/VC map, its own VC1 credits (P (64, 512), NP (32, 32) and infinite completions by default) and receive space, and its own transmit queue. At reset its VC0 map holds every TC and VC1 is disabled, as in a device whose software has set up no VC. A test enables VC1 at a chosen cycle or never. VC1 FC_INIT1 starts once VC1 is enabled and VC0 is DL_Active, with InitFC1 sets of VC ID 1 every 200 cycles. It ends when the block's VC1 InitFC1 or InitFC2 of all three types has been recorded and one set has been sent. VC1 FC_INIT2 ends once FI2 of VC1 is set and one InitFC2 set has been sent, as at the block. LinkUp loss tears VC1 down, and it negotiates again after the next DL_Active while it stays enabled. The partner returns VC1 credits and sends VC1 UpdateFCs on the same rules as on VC0. Its transmit arbiter takes TLPs from the VC0 and VC1 queues by weighted round robin (1 and 1 by default), and a VC with nothing it may send gives its turn away. A TLP is queued on the VC that the partner's map gives for its TC, and a TLP whose TC the map leaves unmapped goes on VC0, so that a test can send what the partner's software never would. By default the partner sends VC1 TLPs only once its VC1 is negotiated. With ``vc1_send_in_init2`` set it sends them from VC1 FC_INIT2 on, as soon as it has recorded the block's VC1 InitFC1.
 
 The partner files every accepted TLP from the block under the VC that its own map gives, and reports a fault of the block when it sees any of the following:
 

@@ -503,3 +503,30 @@ def test_loopback_vc1_detects_faults():
     side_a.send_tlp(tc_write(0x5100, payload(2, 16), 6))
     loop.run(300)
     assert any("TC6, unmapped at the partner" in v for v in side_b.violations)
+
+
+def test_loopback_vc1_credits_held_and_ignored():
+    tiny = {0: (2, 16), 1: (1, 1), 2: (0, 0)}
+    loop = Loopback(seed=151, vc1_credits=tiny)
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    side_a, side_b = loop.sides
+    side_b.hold_vc1_credits = True
+    for n in range(20):
+        side_a.send_tlp(tc_write(0x1000 + 64 * n, payload(n, 64), 4))
+        side_a.send_tlp(tc_write(0x9000 + 64 * n, payload(n, 64), 1))
+    loop.run(5000)
+    got = by_vc(loop.received[1])
+    assert len(got[0]) == 20 and len(got[1]) == 2
+    side_b.hold_vc1_credits = False
+    assert loop.run_until_idle(100000)
+    assert len(by_vc(loop.received[1])[1]) == 20 and not side_b.violations
+
+    # a partner that ignores the block's VC1 credits overruns them
+    side_a.ignore_vc1_credits = True
+    side_b.hold_vc1_credits = True
+    for n in range(6):
+        side_a.send_tlp(tc_write(0x2000 + 64 * n, payload(n, 64), 4))
+    loop.run(2000)
+    assert any("exceeded VC1 P header credits" in v for v in side_b.violations)

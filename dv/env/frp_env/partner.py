@@ -215,6 +215,7 @@ class LinkPartner:
         self.vc_map.vc0 = vc0_map & 0xFF
         self.arbiter = WeightedRoundRobin(*vc_weights)
         self.vc1_send_in_init2 = False
+        self.ignore_vc1_credits = False
         self.credits_held = {0: False, 1: False}
         self.fc_faults = []
         self._picked_vc = 0
@@ -258,9 +259,17 @@ class LinkPartner:
         self.state = DL_INACTIVE
         self._reset_dl()
 
-    @property
     def vc1_credits(self):
+        """The partner's VC1 advertisement, {FC type: (header, data)}."""
         return self.vc1.credits
+
+    @property
+    def hold_vc1_credits(self):
+        return self.credits_held[1]
+
+    @hold_vc1_credits.setter
+    def hold_vc1_credits(self, held):
+        self.credits_held[1] = bool(held)
 
     # -------------------------------------------------------------------------
     # State
@@ -429,12 +438,23 @@ class LinkPartner:
         """TLPs per round of each VC in the partner's transmit arbiter."""
         self.arbiter.set_weights(vc0_weight, vc1_weight)
 
-    def enable_vc1(self, at=None):
-        """Enable VC1 now, or at cycle at.
+    def set_tc_map(self, tcmap):
+        """The partner's maps from a TcMap. The enable goes with enable_vc1()."""
+        self.set_vc_map(tcmap.vc0, tcmap.vc1)
+
+    def enable_vc1(self, vc_map=None, credits=None, at=None):
+        """Enable VC1 now, or at cycle at, with the partner's maps and VC1 credits when given.
 
         Its FC_INIT1 starts once VC0 is DL_Active, and again after every
-        later entry to DL_Active while it stays enabled.
+        later entry to DL_Active while it stays enabled. New credits apply
+        from the next VC1 FC_INIT1.
         """
+        if vc_map is not None:
+            self.set_tc_map(vc_map)
+        if credits is not None:
+            self.vc1.credits = dict(credits)
+            if self.vc1.state == VC1_OFF:
+                self.vc1.reset()
         if at is not None and at > self.cycle:
             self.vc1.enable_at = at
             return
@@ -461,6 +481,13 @@ class LinkPartner:
 
     def vc1_ready(self):
         return self.vc1.state == VC1_ACTIVE
+
+    vc1_negotiated = vc1_ready
+
+    @staticmethod
+    def tlp_is_vc1(item):
+        """True for an entry of a credit return queue that belongs to VC1."""
+        return len(item) > 4 and item[4] == 1
 
     def vc1_idle(self):
         return not self.vc1.queue
@@ -558,6 +585,8 @@ class LinkPartner:
         self.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
 
     def _return_credits(self):
+        # VC1 returns go with VC0's, so a test that paces this call paces both
+        self._vc1_return_credits()
         if self.credits_held[0]:
             return
         while self.credit_returns and self.credit_returns[0][0] <= self.cycle:
@@ -579,6 +608,8 @@ class LinkPartner:
         limit = vc1.tx_limit.get(fc_type)
         if limit is None:
             return False
+        if self.ignore_vc1_credits:
+            return True
         consumed = vc1.tx_consumed[fc_type]
         hdr_ok = limit[0] is None or (limit[0] - (consumed[0] + hdr)) % HDR_MOD <= HDR_MOD // 2
         data_ok = limit[1] is None or (limit[1] - (consumed[1] + data)) % DATA_MOD <= DATA_MOD // 2
@@ -600,14 +631,14 @@ class LinkPartner:
             self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} header credits ({note})")
         if advertised[1] and (allocated[1] - received[1]) % DATA_MOD > DATA_MOD // 2:
             self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} data credits ({note})")
-        vc1.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
+        vc1.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data, 1))
 
     def _vc1_return_credits(self):
         vc1 = self.vc1
-        if self.credits_held[1]:
+        if self.credits_held[1] or vc1.state == VC1_OFF:
             return
         while vc1.credit_returns and vc1.credit_returns[0][0] <= self.cycle:
-            _, fc_type, hdr, data = vc1.credit_returns.popleft()
+            _, fc_type, hdr, data, _ = vc1.credit_returns.popleft()
             advertised = vc1.credits[fc_type]
             if not advertised[0] and not advertised[1]:
                 continue
@@ -1030,7 +1061,6 @@ class LinkPartner:
         vc1 = self.vc1
         if vc1.state == VC1_OFF:
             return
-        self._vc1_return_credits()
         if vc1.state in (VC1_INIT1, VC1_INIT2):
             if vc1.initfc_due is not None and cycle >= vc1.initfc_due and not vc1.initfc_queue:
                 self._vc1_queue_initfc()

@@ -215,7 +215,7 @@ class FrpTb:
 
         self.partner = LinkPartner(seed=seed + 1, credits=credits, **partner_args)
         self.cfg.partner = lambda: self.partner.credits
-        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits
+        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits()
         self.cfg.vc_map = vcmod.TcMap()
         self.lphy = LphyModel(dut, self.partner, seed=seed + 2)
         if link_up_at_reset:
@@ -644,7 +644,7 @@ class FrpTb:
         partner the same maps as this side unless a test wants them to differ.
         """
         self.partner.set_vc_map(vc0_map, vc1_map)
-        self.partner.enable_vc1(at)
+        self.partner.enable_vc1(at=at)
 
     async def wait_vc1_negotiated(self, limit=20_000, poll=VC_STATUS_POLL):
         """Poll VC_STATUS until vc1_ready, and return the cycle it was read set.
