@@ -798,3 +798,11 @@ def test_per_vc_payload_limit_and_write_check():
         assert "TC0" in str(exc)
     else:
         raise AssertionError("a TC0 write passed as TC1")
+
+
+def test_completion_on_other_vc_is_stray():
+    tcmap = vc.TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)
+    head = tlpmod.decode(transaction.completion(0x0100, 0, 4, 0, 0x105, 0, bytes(4), tc=1))
+    assert outcomes.stray_reason(head, {0x105: 4}, 0, {0x105: 1}, tcmap) is None
+    assert outcomes.stray_reason(head, {0x105: 4}, 0, {0x105: 2}, tcmap) == "vc"
+    assert outcomes.stray_reason(head, {0x105: 4}, 0) is None

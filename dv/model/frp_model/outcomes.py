@@ -82,15 +82,21 @@ def read_response(status, configuration, cfg_ur_ones):
 # Stray completions
 # =============================================================================
 
-def stray_reason(head, outstanding, root_id):
+def stray_reason(head, outstanding, root_id, request_tcs=None, tcmap=None):
     """Why a completion is unexpected, or None when it is valid.
 
     outstanding maps each tag in use to the bytes its read still owes.
+    With request_tcs (tag to the request's TC) and a TC/VC map, a
+    completion on another VC than its request is unexpected too, and that
+    request then ends by its timeout.
     """
     if head.requester_id != root_id:
         return "requester"
     if head.tag not in outstanding:
         return "tag"
+    if request_tcs is not None and tcmap is not None and head.tag in request_tcs:
+        if tcmap.vc_of(head.tc) != tcmap.vc_of(request_tcs[head.tag]):
+            return "vc"
     owed = outstanding[head.tag]
     carried = 4 * head.dw_length - (head.lower_address & 3) if head.has_data else 0
     if head.byte_count > owed or carried > owed:
