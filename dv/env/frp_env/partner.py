@@ -175,11 +175,6 @@ class Vc1Link:
         self.updfc_pending = set()
         self.updfc_due = None
 
-    @property
-    def open(self):
-        """The receive side takes VC1 TLPs from the start of FC_INIT1."""
-        return self.state != VC1_OFF
-
 
 # =============================================================================
 # Partner
@@ -212,7 +207,6 @@ class LinkPartner:
         # VC1: its own map, credits and queue, and the VC arbiter
         self.vc1 = Vc1Link(vc1_credits or DEFAULT_VC1_CREDITS)
         self.vc_map = TcMap(vc0_map, vc1_map, False)
-        self.vc_map.vc0 = vc0_map & 0xFF
         self.arbiter = WeightedRoundRobin(*vc_weights)
         self.vc1_send_in_init2 = False
         self.ignore_vc1_credits = False
@@ -709,7 +703,7 @@ class LinkPartner:
 
         kind, fc_type = fc_kind(dllp)
         if kind is not None and dllp.vc != 0:
-            self._receive_fc_other_vc(dllp, kind, fc_type, injected)
+            self._receive_fc_other_vc(dllp, kind, fc_type)
         elif dllp.type in (DllpType.ACK, DllpType.NAK):
             self._receive_acknak(dllp)
         elif dllp.type in INIT1_TYPES or dllp.type in INIT2_TYPES:
@@ -777,7 +771,7 @@ class LinkPartner:
                 continue
             limit[index] = value
 
-    def _receive_fc_other_vc(self, dllp, kind, fc_type, injected):
+    def _receive_fc_other_vc(self, dllp, kind, fc_type):
         self.stats[f"rx_vc{dllp.vc}_{kind}"] += 1
         if dllp.vc >= 2:
             self.violation(f"{kind} for VC{dllp.vc} from the block")
