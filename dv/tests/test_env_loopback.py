@@ -530,3 +530,37 @@ def test_loopback_vc1_credits_held_and_ignored():
         side_a.send_tlp(tc_write(0x2000 + 64 * n, payload(n, 64), 4))
     loop.run(2000)
     assert any("exceeded VC1 P header credits" in v for v in side_b.violations)
+
+
+def test_vc_port_monitor_finds_tc_and_kind():
+    """The per-VC latency monitor sees each TLP's TC at both ports, across beats."""
+    from frp_env import crc
+    from frp_env.dl_ports import VcPortMonitor, header_kind, header_tc
+    from frp_env.lphy import DLLP, TLP, Packet
+    from cocotbext.pcie.core.dllp import Dllp
+
+    packets = []
+    for n in range(40):
+        # a first frame of 31 DWs puts the next start in the last DW of the beat
+        size = 104 if n == 0 else (16, 64, 256, 4)[n % 4]
+        packets.append(Packet(TLP, crc.frame_tlp(n, tc_write(0x1000 * n, payload(n, size), n % 8))))
+        if n % 3 == 1:
+            packets.append(Packet(DLLP, crc.frame_dllp(Dllp.create_ack(n).pack())))
+    queue = list(packets)
+    packer = BeatPacker()
+    monitor = VcPortMonitor()
+    edge = 0
+    while queue or packer.busy():
+        beat = packer.next_beat(lambda: queue.pop(0) if queue else None)
+        edge += 1
+        if beat is None:
+            continue
+        monitor.rx_beat(edge, beat)
+        sop, sop_pos, sop_dllp = beat.slots(beat.sop)
+        eop, eop_pos, _ = beat.slots(beat.eop)
+        monitor.tx_edge(edge, 1, (beat.data_int(), sop, sop_pos, sop_dllp, eop, eop_pos))
+    assert [header[1] >> 4 & 7 for _, header in monitor.rx] == [n % 8 for n in range(40)]
+    assert [header_tc(dw0) for _, dw0 in monitor.tx] == [n % 8 for n in range(40)]
+    assert all(header_kind(dw0) == (0b010, 0) for _, dw0 in monitor.tx)
+    assert all(start <= end for (start, _), (end, _) in zip(monitor.tx, monitor.rx))
+    assert monitor.tx[1][0] == 1 and monitor.rx[1][0] == 2
