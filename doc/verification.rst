@@ -156,6 +156,7 @@ Call                                                     Effect
 ``wait_vc1_negotiated(limit)``                           ``VC_STATUS`` polled until ``vc1_ready``, then the partner's VC1 awaited
 ``bring_up_vc1(vc0_map, vc1_map)``                       both sides enabled with the same maps, then negotiation awaited
 ``vc_status()``, ``vc_discard()``, ``error_counts()``    ``VC_STATUS`` fields, ``VC_DISCARD`` and the 25 error counters
+``expected_vc_discard(first, last)``                     the model's ``VC_DISCARD`` count of the flow control DLLPs sampled
 ``axi_write(address, data, tc, awid)``                   outbound write with its TC in ``awuser``, expected on the link
 ``axi_read(address, length, tc, arid)``                  outbound read with its TC in ``aruser``
 ``partner_write``, ``partner_read``                      inbound write or read on a TC, on the partner's VC for it
@@ -167,7 +168,7 @@ Call                                                     Effect
                                                          ``inbound_write_latency``
 =======================================================  ===============================================================================
 
-The rates count outbound memory write TLPs at the partner and AXI master AWs, over the window in which the slowest flow moves the given number of TLPs, as ``throughput_both_ways`` does. Both latencies are measured with the request alone in flight.
+The expected ``VC_DISCARD`` count is taken from every flow control DLLP with a good CRC that the block samples, against the ``vc1_en`` level that the harness wrote, so a test must keep such DLLPs a few cycles away from its enable writes. The rates count outbound memory write TLPs at the partner and AXI master AWs, over the window in which the slowest flow moves the given number of TLPs, as ``throughput_both_ways`` does. Both latencies are measured with the request alone in flight.
 
 Two partners are also run back to back for VC1 (``dv/tests/test_env_loopback.py``). They negotiate VC1 with InitFC1 and InitFC2 sets dropped, corrupted and repeated, with one side enabled late or never, and again after every LinkUp loss. A random run over eight seeds enables each side at any time in each link-up period under lossy DLLPs and LinkUp loss, and requires that no VC1 TLP crosses without the other side's credits and that both sides are negotiated once both have enabled VC1. The same file checks both VCs exactly once and in order per VC, the weighted shares at 3:1, VC1 traffic while every VC0 credit is withheld, and that each VC1 fault check fires. The model checks of ``dv/tests/test_model_checks.py`` cover the map and ``VC_CTRL`` rules, every mode change, the TC rules at each port, the shares, the arbiter and the response order.
 

@@ -564,3 +564,22 @@ def test_vc_port_monitor_finds_tc_and_kind():
     assert all(header_kind(dw0) == (0b010, 0) for _, dw0 in monitor.tx)
     assert all(start <= end for (start, _), (end, _) in zip(monitor.tx, monitor.rx))
     assert monitor.tx[1][0] == 1 and monitor.rx[1][0] == 2
+
+
+def test_vc_port_monitor_flow_control_dllps():
+    from frp_env import crc
+    from frp_env.dl_ports import VcPortMonitor
+    from frp_env.lphy import DLLP, Packet
+    from frp_env.partner import INIT1_TYPES, UPDATE_TYPES, fc_dllp
+    from cocotbext.pcie.core.dllp import Dllp
+
+    frames = [crc.frame_dllp(fc_dllp(INIT1_TYPES, 0, 32, 512, vc=1).pack()),
+              crc.frame_dllp(fc_dllp(UPDATE_TYPES, 1, 4, 4, vc=5).pack()),
+              crc.frame_dllp(Dllp.create_ack(7).pack())]
+    bad = bytearray(crc.frame_dllp(fc_dllp(UPDATE_TYPES, 0, 1, 8, vc=3).pack()))
+    bad[4] ^= 1
+    queue = [Packet(DLLP, frame) for frame in frames + [bytes(bad)]]
+    monitor = VcPortMonitor()
+    beat = BeatPacker().next_beat(lambda: queue.pop(0) if queue else None)
+    monitor.rx_beat(1, beat)
+    assert monitor.rx_fc == [(1, "InitFC1", 1), (1, "UpdateFC", 5)]

@@ -2,7 +2,13 @@
 # dl_ports.py : LPHY port monitor feeding the DLLP schedule model
 # =============================================================================
 
+from . import crc
 from .lphy import BEAT_DWS, POS_W, SLOTS
+
+# flow control DLLP type bytes with the VC ID cleared
+FC_TYPE_BYTES = {0x40: "InitFC1", 0x50: "InitFC1", 0x60: "InitFC1",
+                 0xC0: "InitFC2", 0xD0: "InitFC2", 0xE0: "InitFC2",
+                 0x80: "UpdateFC", 0x90: "UpdateFC", 0xA0: "UpdateFC"}
 
 
 class DlPortMonitor:
@@ -79,12 +85,14 @@ class VcPortMonitor:
 
     tx holds (edge, header DW0) of every TLP start taken by the LPHY, with
     header byte 0 in bits [7:0], and rx (edge, header) of every TLP end the
-    block samples, with the first 16 header bytes.
+    block samples, with the first 16 header bytes. rx_fc holds (edge, kind,
+    VC ID) of every flow control DLLP with a good CRC that the block samples.
     """
 
     def __init__(self):
         self.tx = []
         self.rx = []
+        self.rx_fc = []
         self.open = None
         self.open_dllp = False
         self.tx_pending = None
@@ -112,7 +120,13 @@ class VcPortMonitor:
     def _ended(self, edge):
         words = self.open
         self.open = None
-        if self.open_dllp or len(words) < 4:
+        if self.open_dllp:
+            frame = b"".join(word.to_bytes(4, "little") for word in words)
+            kind = FC_TYPE_BYTES.get(frame[0] & 0xF8) if frame else None
+            if kind is not None and crc.dllp_ok(frame):
+                self.rx_fc.append((edge, kind, frame[0] & 0x07))
+            return
+        if len(words) < 4:
             return
         header = b"".join(word.to_bytes(4, "little") for word in words[1:5])
         self.rx.append((edge, header))

@@ -263,6 +263,7 @@ class FrpTb:
         self._m_awvalid = 0
         self.b_order = None
         self.r_order = None
+        self.vc1_en_log = [(0, False)]
         self.in_reset = True
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._write_covers())
@@ -610,6 +611,7 @@ class FrpTb:
         tcmap.vc1_en = True
         await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
         self.cfg.vc_map = tcmap
+        self.vc1_en_log.append((self.cycle, True))
 
     async def disable_vc1(self):
         """Clear vc1_en with the maps kept. VC1 TCs are unmapped from then on."""
@@ -617,6 +619,7 @@ class FrpTb:
         tcmap.vc1_en = False
         await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
         self.cfg.vc_map = tcmap
+        self.vc1_en_log.append((self.cycle, False))
 
     async def set_vc_weights(self, vc0_weight, vc1_weight):
         """VC_ARB for weights of 1 to 64 TLPs per round."""
@@ -636,6 +639,28 @@ class FrpTb:
 
     async def vc_discard(self):
         return await self.read_reg(vcmod.REG_VC_DISCARD)
+
+    def vc1_enabled_at(self, cycle):
+        enabled = False
+        for when, level in self.vc1_en_log:
+            if when > cycle:
+                break
+            enabled = level
+        return enabled
+
+    def expected_vc_discard(self, first=0, last=None):
+        """VC_DISCARD events of the flow control DLLPs the block sampled in [first, last].
+
+        A DLLP with a good CRC counts when its VC ID is 2 to 7, or 1 while
+        vc1_en was clear, as the enable writes of this harness record it.
+        The count is exact only when no such DLLP arrives within a few
+        cycles of an enable write, which the ports cannot time.
+        """
+        counter = vcmod.VcDiscardCounter()
+        for edge, _, vc_id in self.vc_ports.rx_fc:
+            if edge >= first and (last is None or edge <= last):
+                counter.received(vc_id, self.vc1_enabled_at(edge))
+        return counter.count
 
     def partner_enable_vc1(self, at=None, vc0_map=None, vc1_map=None):
         """Enable VC1 at the partner now or at cycle at, with its own maps when given.
