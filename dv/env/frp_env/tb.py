@@ -264,6 +264,7 @@ class FrpTb:
         self.b_order = None
         self.r_order = None
         self.vc1_en_log = [(0, False)]
+        self.vc_totals = {"out": {vc: 0 for vc in vcmod.VCS}, "in": {vc: 0 for vc in vcmod.VCS}}
         self.in_reset = True
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._write_covers())
@@ -313,7 +314,10 @@ class FrpTb:
 
     def _partner_tlp(self, raw, seq):
         self.scoreboard.partner_received(raw)
-        self.vc_log["out_tlps"].append((self.cycle, (raw[1] >> 4) & 0x7, header_kind(raw[0])))
+        tc, kind = (raw[1] >> 4) & 0x7, header_kind(raw[0])
+        self.vc_log["out_tlps"].append((self.cycle, tc, kind))
+        if kind in ((0b010, 0), (0b011, 0)):
+            self.vc_totals["out"][self.cfg.vc_of(tc) or vcmod.VC0] += 1
         if (raw[0] & 0x18) == 0x10:
             return
         tlp = Tlp.unpack(bytes(raw))
@@ -473,8 +477,10 @@ class FrpTb:
             log["m_awvalid"].append((cycle, int(dut.m_axi_awid.value)))
         self._m_awvalid = awvalid
         if awvalid and int(dut.m_axi_awready.value):
-            log["m_aw"].append((cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awuser.value),
+            awid = int(dut.m_axi_awid.value)
+            log["m_aw"].append((cycle, awid, int(dut.m_axi_awuser.value),
                                 int(dut.m_axi_awaddr.value)))
+            self.vc_totals["in"][vcmod.vc_of_id(awid)] += 1
 
     # -------------------------------------------------------------------------
     # Steps for tests
@@ -727,15 +733,7 @@ class FrpTb:
 
     def vc_counts(self):
         """TLPs moved so far: outbound memory writes at the partner and inbound AWs, per VC."""
-        out = {vc: 0 for vc in vcmod.VCS}
-        for _, tc, kind in self.vc_log["out_tlps"]:
-            if kind == (0b010, 0) or kind == (0b011, 0):
-                vc = self.cfg.vc_of(tc)
-                out[vc if vc is not None else vcmod.VC0] += 1
-        inbound = {vc: 0 for vc in vcmod.VCS}
-        for _, axi_id, _, _ in self.vc_log["m_aw"]:
-            inbound[vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0] += 1
-        return {"out": out, "in": inbound}
+        return {direction: dict(counts) for direction, counts in self.vc_totals.items()}
 
     async def measure_vc_rates(self, tlps, flows, top_up=None, limit_per_tlp=60):
         """TLP rates per cycle of the given flows over the next tlps TLPs of the slowest.
