@@ -583,3 +583,68 @@ def test_vc_port_monitor_flow_control_dllps():
     beat = BeatPacker().next_beat(lambda: queue.pop(0) if queue else None)
     monitor.rx_beat(1, beat)
     assert monitor.rx_fc == [(1, "InitFC1", 1), (1, "UpdateFC", 5)]
+
+
+# =============================================================================
+# Scoreboard per VC
+# =============================================================================
+
+class FakeTb:
+    def __init__(self, tcmap):
+        self.cfg = Config()
+        self.cfg.vc_map = tcmap
+        self.cfg.partner = {0: (64, 512), 1: (32, 32), 2: (0, 0)}
+        self.cfg.partner_vc1 = {0: (64, 512), 1: (32, 32), 2: (0, 0)}
+        self.cycle = 0
+
+
+def test_scoreboard_keeps_one_inbound_order_per_vc():
+    from frp_env.tb import Scoreboard
+    from frp_model.vc import TcMap
+    board = Scoreboard(FakeTb(TcMap(vc0=0x07, vc1=0x70, vc1_en=True)))
+    writes = [tlpmod.mem_write(0x1000 * (n + 1), payload(n, 64), tc=(0, 5, 1, 6)[n]) for n in range(4)]
+    for raw in writes:
+        board.partner_sent(raw)
+
+    # an unmapped TC is Malformed, so its bytes are expected nowhere
+    board.partner_sent(tlpmod.mem_write(0x9000, payload(9, 64), tc=7))
+
+    def pairs(raw):
+        return tlpmod.enabled_bytes(tlpmod.decode(raw))
+
+    # VC1 passes VC0 on AXI, each VC in its own order, on its own ID with its TC
+    board.axi_master_write(pairs(writes[1]), axi_id=1, user=5)
+    board.axi_master_write(pairs(writes[0]), axi_id=0, user=0)
+    board.axi_master_write(pairs(writes[3]), axi_id=1, user=6)
+    board.axi_master_write(pairs(writes[2]), axi_id=0, user=1)
+    board.check_inbound_writes()
+    assert not board.errors, board.errors
+
+    # a wrong user field, and VC1 bytes on ID 0, both fail
+    board = Scoreboard(FakeTb(TcMap(vc0=0x07, vc1=0x70, vc1_en=True)))
+    for raw in writes:
+        board.partner_sent(raw)
+    board.axi_master_write(pairs(writes[0]), axi_id=0, user=2)
+    board.axi_master_write(pairs(writes[1]), axi_id=0, user=5)
+    assert any("user 2 carries a TLP of TC0" in text for text in board.errors)
+    assert any(text.startswith("AXI byte") for text in board.inbound.errors)
+
+
+def test_scoreboard_checks_outbound_writes_per_tc():
+    from frp_env.tb import Scoreboard
+    from frp_model.vc import TcMap
+    board = Scoreboard(FakeTb(TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)))
+    board.axi_slave_write(0x1000, payload(1, 64), tc=0)
+    board.axi_slave_write(0x2000, payload(2, 64), tc=3)
+    board.axi_slave_write(0x3000, payload(3, 64), tc=1)
+    board.partner_received(tlpmod.mem_write(0x2000, payload(2, 64), requester_id=0, tc=3))
+    board.partner_received(tlpmod.mem_write(0x1000, payload(1, 64), requester_id=0))
+    board.partner_received(tlpmod.mem_write(0x3000, payload(3, 64), requester_id=0, tc=1))
+    board.check_outbound_writes()
+    assert not board.errors, board.errors
+
+    board = Scoreboard(FakeTb(TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)))
+    board.axi_slave_write(0x2000, payload(2, 64), tc=3)
+    board.partner_received(tlpmod.mem_write(0x2000, payload(2, 64), requester_id=0, tc=2))
+    board.check_outbound_writes()
+    assert len(board.errors) == 2 and all("TC" in text for text in board.errors)
