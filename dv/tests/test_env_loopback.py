@@ -304,7 +304,8 @@ def check_delivered(loop, sent):
     for index in (0, 1):
         got = by_vc(loop.received[1 - index])
         want = by_vc(sent[index])
-        assert got == want, f"side {index}: VC0 {len(got[0])}/{len(want[0])}, VC1 {len(got[1])}/{len(want[1])}"
+        assert got == want, (f"side {index}: VC0 {len(got[0])} of {len(want[0])}, "
+                             f"VC1 {len(got[1])} of {len(want[1])}")
 
 
 def test_loopback_vc1_negotiates_and_carries_both_vcs():

@@ -787,7 +787,8 @@ def test_per_vc_payload_limit_and_write_check():
               tlpmod.mem_write(0x1100, data[256:], requester_id=0, tc=1)]
     outbound.check_mem_write_tlps(cfg, expected, halves, tc=1)
     try:
-        outbound.check_mem_write_tlps(cfg, expected, [tlpmod.mem_write(0x1000, data, requester_id=0, tc=1)], tc=1)
+        whole = tlpmod.mem_write(0x1000, data, requester_id=0, tc=1)
+        outbound.check_mem_write_tlps(cfg, expected, [whole], tc=1)
     except outbound.OutboundError as exc:
         assert "payload limit 256" in str(exc)
     else:
