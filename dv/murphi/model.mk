@@ -4,7 +4,7 @@
 
 MODEL_SRC_DIR   := dv/murphi
 MODEL_BUILD_DIR := build/model
-MODEL_NAMES     := acknak_link dl_pipeline
+MODEL_NAMES     := acknak_link dl_pipeline vc1_negotiation
 MODEL_TIMEOUT   := 300
 MODEL_CFLAGS    := -O2 -mcx16
 MODEL_RUMUR     := rumur --deadlock-detection stuck
