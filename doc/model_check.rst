@@ -5,10 +5,12 @@ Model Checking of the Data Link Protocol
 The Ack/Nak protocol and the data link pipelines are checked with two
 explicit-state Murphi models, run by rumur before the replay logic is written.
 ``dv/murphi/acknak_link.m`` holds the messages model and
-``dv/murphi/dl_pipeline.m`` the cycle-by-cycle pipeline model. ``make model``
-builds both into ``build/model/`` and runs each under a 300 s limit. It runs
-outside CI. The rules in section 3 were settled while the models were written
-and are part of the data link specification.
+``dv/murphi/dl_pipeline.m`` the cycle-by-cycle pipeline model. A third model,
+``dv/murphi/vc1_negotiation.m``, checks the flow control negotiation of VC1
+(section 9). ``make model`` builds each into ``build/model/`` and runs each
+under a 300 s limit. It runs outside CI. The rules in sections 3 and 9.4 were
+settled while the models were written and are part of the data link
+specification.
 
 1. Messages Model
 =================
@@ -284,3 +286,187 @@ dl_pipeline   Sequence stage advances           invariant "NEXT_RCV_SEQ
               NEXT_RCV_SEQ by one per beat      follows delivery" fails after
               instead of by the accepted count  3 rules
 ============  ================================  ==============================
+
+9. VC1 Negotiation Model
+========================
+
+The VC1 negotiation model has this block (side 0) and a partner (side 1),
+both with VC0 in DL_Active at the start. Either side can set its VC1 enable at
+any step. Each side then runs VC1 FC_INIT1 and FC_INIT2 as the Interface
+Specification, section 12.2, gives, sends VC1 TLPs within the credits it has
+recorded, frees its own VC1 receive queue at any time and returns the freed
+credits in UpdateFC DLLPs. The resend of InitFC sets and the UpdateFC timer
+are nondeterministic, so every interval setting is covered.
+
+Each direction has a DLLP channel and a TLP channel, both FIFOs. The DLLP
+channel can deliver, deliver and keep a copy (a repeat), or lose the DLLP at
+its head. A DLLP with a bad CRC is discarded by its receiver and is the same
+as a loss. The TLP channel stands for the data link with replay, so it
+neither loses nor repeats while LinkUp holds. The two channels are separate,
+so a TLP can arrive ahead of the DLLPs sent before it, as it does when those
+DLLPs are lost and sent again. A LinkUp loss empties every channel and both
+receive queues and takes both sides back to VC1 not in use. LinkUp then
+rises again and each side enters DL_Active on its own, at any later step.
+
+The partner may send VC1 TLPs as soon as it has recorded this block's
+InitFC1 of every type, in VC1 FC_INIT2 as well as once negotiated. This
+covers a partner that follows the base specification and waits for the end
+of FC_INIT2, and also the partner of finding V3 of the design review. This
+block sends VC1 TLPs and VC1 UpdateFCs only once negotiated. The partner may
+send UpdateFCs from its FC_INIT2. The receive side of this block is open from
+the start of VC1 FC_INIT1. Of the partner only an open receive side in
+FC_INIT2 is required, which is the weakest a partner can have.
+
+9.1 Sizes
+---------
+
+The model sizes are given in the following table.
+
+=========================  ========  ===========================================
+Parameter                  Value     Note
+=========================  ========  ===========================================
+Flow control types         2         type 0 carries the TLPs, type 1 stands for
+                                     the other types and is only recorded
+VC1 receive queue          2 TLPs    each side, the credits it advertises
+VC1 TLPs per side          3         over the whole run, across the loss
+DLLP channel depth         2         per direction
+TLP channel depth          2         per direction
+LinkUp losses              1         at any step
+=========================  ========  ===========================================
+
+Credits are counted in TLPs of one type, with counters wide enough for the
+whole run, so no counter wraps.
+
+9.2 Properties
+--------------
+
+The model checks the properties in the following table. A cover that is
+never reached fails the run, like an error.
+
+=============================  ===============================================
+Property                       Form
+=============================  ===============================================
+No TLP without credits         A side sends a VC1 TLP only with the partner's
+                               credit limit recorded (error), and a TLP never
+                               arrives at a full receive queue (error)
+Every TLP accepted             A VC1 TLP never arrives at a side whose VC1
+                               receive side is not open (error)
+Exactly once, in order         A TLP never arrives behind one already
+                               received (error)
+Credit accounting              The credits the sender holds, the TLPs in
+                               flight and the receiver's queue never exceed
+                               the queue (invariant), and no UpdateFC grants
+                               more than the queue (error)
+Negotiation order              This block is negotiated only while the
+                               partner is past FC_INIT1 (invariant)
+Negotiation                    From every reachable state, a state with both
+                               sides enabled and negotiated can be reached
+                               (rumur ``liveness``)
+Progress of TLPs               From every reachable state, a state with
+                               every TLP sent and every receive queue empty
+                               can be reached (rumur ``liveness``)
+Deadlock                       No state without an enabled rule (rumur,
+                               stuck mode)
+Covers                         TLP received in VC1 FC_INIT1 and setting FI2,
+                               LinkUp loss in each VC1 state, partner
+                               negotiated while this block is in FC_INIT2,
+                               repeated InitFC1 in FC_INIT2, one side enabled
+                               and the other not, UpdateFC raising the limit,
+                               FC_INIT1 ending on a type other than the last
+                               of a set
+=============================  ===============================================
+
+The LinkUp losses are counted, because a loss restarts every negotiation and
+would otherwise be a way out of any stuck state for the two liveness
+properties. After the last loss, a path to the negotiated state must exist
+without one. Every such path relies on the channel delivering some DLLPs, so
+the properties hold for a channel that stops losing DLLPs at some point.
+
+9.3 Results
+-----------
+
+The following figures were measured by ``make model`` (the ``model`` target
+of ``dv/murphi/model.mk``), with the machine shared with other jobs.
+
+================  ==========  ========  ======================================
+Model             States      Time (s)  Result
+================  ==========  ========  ======================================
+vc1_negotiation   3,535,684   127       no error, all covers reached, live
+================  ==========  ========  ======================================
+
+9.4 Rules Decided
+-----------------
+
+The model needed the following rules. Rules 20 and 21 are in the Interface
+Specification, section 12.2, and rule 22 is in its section 12.5 apart from
+the case of an ``UPDFC_INTERVAL`` of 0. Rule 23 is not stated there.
+
+==  ==========================================================================
+#   Rule
+==  ==========================================================================
+20  The VC1 receive side is open from the first cycle of VC1 FC_INIT1. A
+    partner that has recorded this block's InitFC1 can send VC1 TLPs while
+    its own InitFC1 has not yet reached this block.
+21  An InitFC2 of VC1 received in VC1 FC_INIT1 records its type like an
+    InitFC1. A partner whose InitFC1 of one type was lost may already be in
+    FC_INIT2 and sends no more InitFC1, so without this rule both sides wait
+    for ever.
+22  VC1 UpdateFCs are sent on a timer while VC1 is negotiated, and not only
+    when credits are returned. Without the timer a lost UpdateFC stops VC1
+    traffic for ever. The timer also ends the partner's VC1 FC_INIT2 when this
+    block's last InitFC2 was lost and no VC1 TLP follows. With
+    ``UPDFC_INTERVAL`` at 0 a partner left in VC1 FC_INIT2 that way waits
+    until this block sends a VC1 TLP or returns VC1 credits.
+23  VC1 FC_INIT1 starts with the VC1 receive queues empty, because the
+    InitFC1 advertises them whole. After a LinkUp loss the queues must be
+    emptied, as containment does, before VC1 negotiates again.
+==  ==========================================================================
+
+9.5 What the Model Leaves Out
+-----------------------------
+
+The following are not checked by the VC1 model.
+
+* VC0 DL_Init, the Ack/Nak protocol and replay. VC0 is DL_Active or not, and
+  the TLP path of DL_Active delivers every TLP once and in order, which the
+  messages model checks.
+* Clearing ``vc1_en``. The idle check, the VC_DISABLE error and a later enable
+  are not modelled. A side that disables VC1 while the partner stays
+  negotiated cannot negotiate again without a LinkUp loss, because a
+  negotiated partner ignores InitFC1, so software must disable VC1 at both
+  sides before it enables it again (base specification, VC Enable).
+* The third flow control type, which is recorded like type 1, and data
+  credits, infinite credits, the FCPE checks and counter wrap.
+* Flow control DLLPs of VC 2 to 7 and of a disabled VC1, which are discarded
+  with no effect on the state that the model holds.
+* More than one LinkUp loss. With two losses the model was run with one TLP
+  channel slot and one DLLP slot per direction instead (36,326 states, no
+  error), which also reaches a negotiation after two restarts.
+* The TC/VC maps and the order of VC1 TLPs against VC0 TLPs.
+* Timer values. The InitFC resend and the UpdateFC timer fire at any step.
+
+9.6 Counterexamples and Directed Tests
+--------------------------------------
+
+Each rule of section 9.4 was found as a counterexample on a copy of the model
+with the rule taken out. The following table gives them with the directed
+test that the top-level suite gets from each. They are the deliberate test
+bugs of this model and are not in the project.
+
+==  =======================  =========================  ================================================
+#   Rule taken out           Result                     Directed test
+==  =======================  =========================  ================================================
+2   Rule 20, the receive     error "VC1 TLP refused by  ``test_vc_negotiation.vc1_tlps_in_fc_init1``:
+    side opens in FC_INIT2   its receiver" after 8      the partner's VC1 InitFC1 corrupted, and the
+                             rules                      partner sends VC1 writes from its FC_INIT2 with
+                                                        VC0 traffic running
+3   Rule 21, InitFC2         liveness "both sides       ``test_vc_negotiation.vc1_init1_lost``: every
+    ignored in FC_INIT1      negotiated" violated       VC1 InitFC1 of one type from the partner dropped
+4   Rule 22, UpdateFCs only  liveness "every VC1 TLP    ``test_vc_negotiation.vc1_block_initfc2_lost``:
+    on a credit return       sent and freed" violated   every VC1 InitFC2 of the block dropped at the
+                                                        partner, which then needs a VC1 UpdateFC
+5   Rule 23, receive queues  invariant "credits in      ``test_vc_negotiation.vc1_linkloss_negotiated``:
+    kept over a LinkUp loss  flight stay within the     LinkUp loss with VC1 writes held at the AXI
+                             receive queue" after 16    master, then VC1 writes up to the VC1 credits
+                             rules
+==  =======================  =========================  ================================================
