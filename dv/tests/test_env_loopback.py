@@ -304,7 +304,8 @@ def check_delivered(loop, sent):
     for index in (0, 1):
         got = by_vc(loop.received[1 - index])
         want = by_vc(sent[index])
-        assert got == want, f"side {index}: VC0 {len(got[0])}/{len(want[0])}, VC1 {len(got[1])}/{len(want[1])}"
+        assert got == want, (f"side {index}: VC0 {len(got[0])} of {len(want[0])}, "
+                             f"VC1 {len(got[1])} of {len(want[1])}")
 
 
 def test_loopback_vc1_negotiates_and_carries_both_vcs():
@@ -503,3 +504,148 @@ def test_loopback_vc1_detects_faults():
     side_a.send_tlp(tc_write(0x5100, payload(2, 16), 6))
     loop.run(300)
     assert any("TC6, unmapped at the partner" in v for v in side_b.violations)
+
+
+def test_loopback_vc1_credits_held_and_ignored():
+    tiny = {0: (2, 16), 1: (1, 1), 2: (0, 0)}
+    loop = Loopback(seed=151, vc1_credits=tiny)
+    enable_both(loop)
+    loop.link(True)
+    loop.run(3000)
+    side_a, side_b = loop.sides
+    side_b.hold_vc1_credits = True
+    for n in range(20):
+        side_a.send_tlp(tc_write(0x1000 + 64 * n, payload(n, 64), 4))
+        side_a.send_tlp(tc_write(0x9000 + 64 * n, payload(n, 64), 1))
+    loop.run(5000)
+    got = by_vc(loop.received[1])
+    assert len(got[0]) == 20 and len(got[1]) == 2
+    side_b.hold_vc1_credits = False
+    assert loop.run_until_idle(100000)
+    assert len(by_vc(loop.received[1])[1]) == 20 and not side_b.violations
+
+    # a partner that ignores the block's VC1 credits overruns them
+    side_a.ignore_vc1_credits = True
+    side_b.hold_vc1_credits = True
+    for n in range(6):
+        side_a.send_tlp(tc_write(0x2000 + 64 * n, payload(n, 64), 4))
+    loop.run(2000)
+    assert any("exceeded VC1 P header credits" in v for v in side_b.violations)
+
+
+def test_vc_port_monitor_finds_tc_and_kind():
+    """The per-VC latency monitor sees each TLP's TC at both ports, across beats."""
+    from frp_env import crc
+    from frp_env.dl_ports import VcPortMonitor, header_kind, header_tc
+    from frp_env.lphy import DLLP, TLP, Packet
+    from cocotbext.pcie.core.dllp import Dllp
+
+    packets = []
+    for n in range(40):
+        # a first frame of 31 DWs puts the next start in the last DW of the beat
+        size = 104 if n == 0 else (16, 64, 256, 4)[n % 4]
+        packets.append(Packet(TLP, crc.frame_tlp(n, tc_write(0x1000 * n, payload(n, size), n % 8))))
+        if n % 3 == 1:
+            packets.append(Packet(DLLP, crc.frame_dllp(Dllp.create_ack(n).pack())))
+    queue = list(packets)
+    packer = BeatPacker()
+    monitor = VcPortMonitor()
+    edge = 0
+    while queue or packer.busy():
+        beat = packer.next_beat(lambda: queue.pop(0) if queue else None)
+        edge += 1
+        if beat is None:
+            continue
+        monitor.rx_beat(edge, beat)
+        sop, sop_pos, sop_dllp = beat.slots(beat.sop)
+        eop, eop_pos, _ = beat.slots(beat.eop)
+        monitor.tx_edge(edge, 1, (beat.data_int(), sop, sop_pos, sop_dllp, eop, eop_pos))
+    assert [header[1] >> 4 & 7 for _, header in monitor.rx] == [n % 8 for n in range(40)]
+    assert [header_tc(dw0) for _, dw0 in monitor.tx] == [n % 8 for n in range(40)]
+    assert all(header_kind(dw0) == (0b010, 0) for _, dw0 in monitor.tx)
+    assert all(start <= end for (start, _), (end, _) in zip(monitor.tx, monitor.rx))
+    assert monitor.tx[1][0] == 1 and monitor.rx[1][0] == 2
+
+
+def test_vc_port_monitor_flow_control_dllps():
+    from frp_env import crc
+    from frp_env.dl_ports import VcPortMonitor
+    from frp_env.lphy import DLLP, Packet
+    from frp_env.partner import INIT1_TYPES, UPDATE_TYPES, fc_dllp
+    from cocotbext.pcie.core.dllp import Dllp
+
+    frames = [crc.frame_dllp(fc_dllp(INIT1_TYPES, 0, 32, 512, vc=1).pack()),
+              crc.frame_dllp(fc_dllp(UPDATE_TYPES, 1, 4, 4, vc=5).pack()),
+              crc.frame_dllp(Dllp.create_ack(7).pack())]
+    bad = bytearray(crc.frame_dllp(fc_dllp(UPDATE_TYPES, 0, 1, 8, vc=3).pack()))
+    bad[4] ^= 1
+    queue = [Packet(DLLP, frame) for frame in frames + [bytes(bad)]]
+    monitor = VcPortMonitor()
+    beat = BeatPacker().next_beat(lambda: queue.pop(0) if queue else None)
+    monitor.rx_beat(1, beat)
+    assert monitor.rx_fc == [(1, "InitFC1", 1), (1, "UpdateFC", 5)]
+
+
+# =============================================================================
+# Scoreboard per VC
+# =============================================================================
+
+class FakeTb:
+    def __init__(self, tcmap):
+        self.cfg = Config()
+        self.cfg.vc_map = tcmap
+        self.cfg.partner = {0: (64, 512), 1: (32, 32), 2: (0, 0)}
+        self.cfg.partner_vc1 = {0: (64, 512), 1: (32, 32), 2: (0, 0)}
+        self.cycle = 0
+
+
+def test_scoreboard_keeps_one_inbound_order_per_vc():
+    from frp_env.tb import Scoreboard
+    from frp_model.vc import TcMap
+    board = Scoreboard(FakeTb(TcMap(vc0=0x07, vc1=0x70, vc1_en=True)))
+    writes = [tlpmod.mem_write(0x1000 * (n + 1), payload(n, 64), tc=(0, 5, 1, 6)[n]) for n in range(4)]
+    for raw in writes:
+        board.partner_sent(raw)
+
+    # an unmapped TC is Malformed, so its bytes are expected nowhere
+    board.partner_sent(tlpmod.mem_write(0x9000, payload(9, 64), tc=7))
+
+    def pairs(raw):
+        return tlpmod.enabled_bytes(tlpmod.decode(raw))
+
+    # VC1 passes VC0 on AXI, each VC in its own order, on its own ID with its TC
+    board.axi_master_write(pairs(writes[1]), axi_id=1, user=5)
+    board.axi_master_write(pairs(writes[0]), axi_id=0, user=0)
+    board.axi_master_write(pairs(writes[3]), axi_id=1, user=6)
+    board.axi_master_write(pairs(writes[2]), axi_id=0, user=1)
+    board.check_inbound_writes()
+    assert not board.errors, board.errors
+
+    # a wrong user field, and VC1 bytes on ID 0, both fail
+    board = Scoreboard(FakeTb(TcMap(vc0=0x07, vc1=0x70, vc1_en=True)))
+    for raw in writes:
+        board.partner_sent(raw)
+    board.axi_master_write(pairs(writes[0]), axi_id=0, user=2)
+    board.axi_master_write(pairs(writes[1]), axi_id=0, user=5)
+    assert any("user 2 carries a TLP of TC0" in text for text in board.errors)
+    assert any(text.startswith("AXI byte") for text in board.inbound.errors)
+
+
+def test_scoreboard_checks_outbound_writes_per_tc():
+    from frp_env.tb import Scoreboard
+    from frp_model.vc import TcMap
+    board = Scoreboard(FakeTb(TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)))
+    board.axi_slave_write(0x1000, payload(1, 64), tc=0)
+    board.axi_slave_write(0x2000, payload(2, 64), tc=3)
+    board.axi_slave_write(0x3000, payload(3, 64), tc=1)
+    board.partner_received(tlpmod.mem_write(0x2000, payload(2, 64), requester_id=0, tc=3))
+    board.partner_received(tlpmod.mem_write(0x1000, payload(1, 64), requester_id=0))
+    board.partner_received(tlpmod.mem_write(0x3000, payload(3, 64), requester_id=0, tc=1))
+    board.check_outbound_writes()
+    assert not board.errors, board.errors
+
+    board = Scoreboard(FakeTb(TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)))
+    board.axi_slave_write(0x2000, payload(2, 64), tc=3)
+    board.partner_received(tlpmod.mem_write(0x2000, payload(2, 64), requester_id=0, tc=2))
+    board.check_outbound_writes()
+    assert len(board.errors) == 2 and all("TC" in text for text in board.errors)

@@ -787,7 +787,8 @@ def test_per_vc_payload_limit_and_write_check():
               tlpmod.mem_write(0x1100, data[256:], requester_id=0, tc=1)]
     outbound.check_mem_write_tlps(cfg, expected, halves, tc=1)
     try:
-        outbound.check_mem_write_tlps(cfg, expected, [tlpmod.mem_write(0x1000, data, requester_id=0, tc=1)], tc=1)
+        whole = tlpmod.mem_write(0x1000, data, requester_id=0, tc=1)
+        outbound.check_mem_write_tlps(cfg, expected, [whole], tc=1)
     except outbound.OutboundError as exc:
         assert "payload limit 256" in str(exc)
     else:
@@ -798,3 +799,11 @@ def test_per_vc_payload_limit_and_write_check():
         assert "TC0" in str(exc)
     else:
         raise AssertionError("a TC0 write passed as TC1")
+
+
+def test_completion_on_other_vc_is_stray():
+    tcmap = vc.TcMap(vc0=0x03, vc1=0x0C, vc1_en=True)
+    head = tlpmod.decode(transaction.completion(0x0100, 0, 4, 0, 0x105, 0, bytes(4), tc=1))
+    assert outcomes.stray_reason(head, {0x105: 4}, 0, {0x105: 1}, tcmap) is None
+    assert outcomes.stray_reason(head, {0x105: 4}, 0, {0x105: 2}, tcmap) == "vc"
+    assert outcomes.stray_reason(head, {0x105: 4}, 0) is None

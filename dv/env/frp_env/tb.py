@@ -215,7 +215,7 @@ class FrpTb:
 
         self.partner = LinkPartner(seed=seed + 1, credits=credits, **partner_args)
         self.cfg.partner = lambda: self.partner.credits
-        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits
+        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits()
         self.cfg.vc_map = vcmod.TcMap()
         self.lphy = LphyModel(dut, self.partner, seed=seed + 2)
         if link_up_at_reset:
@@ -261,6 +261,10 @@ class FrpTb:
         self.vc_log = {"s_aw": [], "s_ar": [], "s_b": [], "s_r": [], "m_aw": [], "m_ar": [],
                        "m_awvalid": [], "out_tlps": []}
         self._m_awvalid = 0
+        self.b_order = None
+        self.r_order = None
+        self.vc1_en_log = [(0, False)]
+        self.vc_totals = {"out": {vc: 0 for vc in vcmod.VCS}, "in": {vc: 0 for vc in vcmod.VCS}}
         self.in_reset = True
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._write_covers())
@@ -310,7 +314,10 @@ class FrpTb:
 
     def _partner_tlp(self, raw, seq):
         self.scoreboard.partner_received(raw)
-        self.vc_log["out_tlps"].append((self.cycle, (raw[1] >> 4) & 0x7, header_kind(raw[0])))
+        tc, kind = (raw[1] >> 4) & 0x7, header_kind(raw[0])
+        self.vc_log["out_tlps"].append((self.cycle, tc, kind))
+        if kind in ((0b010, 0), (0b011, 0)):
+            self.vc_totals["out"][self.cfg.vc_of(tc) or vcmod.VC0] += 1
         if (raw[0] & 0x18) == 0x10:
             return
         tlp = Tlp.unpack(bytes(raw))
@@ -455,17 +462,25 @@ class FrpTb:
             log["s_ar"].append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_aruser.value),
                                 int(dut.s_axi_araddr.value)))
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
-            log["s_b"].append((cycle, int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
+            bid, bresp = int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)
+            log["s_b"].append((cycle, bid, bresp))
+            if self.b_order is not None:
+                self.b_order.response(cycle, bid, bresp)
         if (int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value)
                 and int(dut.s_axi_rlast.value)):
-            log["s_r"].append((cycle, int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)))
+            rid, rresp = int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)
+            log["s_r"].append((cycle, rid, rresp))
+            if self.r_order is not None:
+                self.r_order.response(cycle, rid, rresp)
         awvalid = int(dut.m_axi_awvalid.value)
         if awvalid and not self._m_awvalid:
             log["m_awvalid"].append((cycle, int(dut.m_axi_awid.value)))
         self._m_awvalid = awvalid
         if awvalid and int(dut.m_axi_awready.value):
-            log["m_aw"].append((cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awuser.value),
+            awid = int(dut.m_axi_awid.value)
+            log["m_aw"].append((cycle, awid, int(dut.m_axi_awuser.value),
                                 int(dut.m_axi_awaddr.value)))
+            self.vc_totals["in"][vcmod.vc_of_id(awid)] += 1
 
     # -------------------------------------------------------------------------
     # Steps for tests
@@ -526,7 +541,28 @@ class FrpTb:
         await self.wait_for(lambda: self.partner.idle() and not self.partner.replay,
                             limit, "partner idle")
 
+    def track_responses(self):
+        """Check every later B and last R beat on the AXI slave against expect_response().
+
+        Each request issued from then on must be announced, in its ID's
+        order, before its response can arrive.
+        """
+        self.b_order = vcmod.ResponseOrder("B")
+        self.r_order = vcmod.ResponseOrder("R")
+
+    def expect_response(self, kind, axi_id, allowed=None, note=""):
+        """The next request of an ID on "B" or "R" may get one of allowed (AXI codes), None for any."""
+        order = self.b_order if kind == "B" else self.r_order
+        order.request(axi_id, allowed, note)
+
     def final_check(self):
+        for order in (self.b_order, self.r_order):
+            if order is None:
+                continue
+            self.scoreboard.errors.extend(order.errors)
+            if order.owed():
+                self.scoreboard.error(f"{order.owed()} {order.kind} responses never came")
+            self.scoreboard.checks += 1
         self.scoreboard.final()
 
     # -------------------------------------------------------------------------
@@ -581,6 +617,7 @@ class FrpTb:
         tcmap.vc1_en = True
         await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
         self.cfg.vc_map = tcmap
+        self.vc1_en_log.append((self.cycle, True))
 
     async def disable_vc1(self):
         """Clear vc1_en with the maps kept. VC1 TCs are unmapped from then on."""
@@ -588,6 +625,7 @@ class FrpTb:
         tcmap.vc1_en = False
         await self.write_reg(vcmod.REG_VC_CTRL, tcmap.ctrl())
         self.cfg.vc_map = tcmap
+        self.vc1_en_log.append((self.cycle, False))
 
     async def set_vc_weights(self, vc0_weight, vc1_weight):
         """VC_ARB for weights of 1 to 64 TLPs per round."""
@@ -608,6 +646,28 @@ class FrpTb:
     async def vc_discard(self):
         return await self.read_reg(vcmod.REG_VC_DISCARD)
 
+    def vc1_enabled_at(self, cycle):
+        enabled = False
+        for when, level in self.vc1_en_log:
+            if when > cycle:
+                break
+            enabled = level
+        return enabled
+
+    def expected_vc_discard(self, first=0, last=None):
+        """VC_DISCARD events of the flow control DLLPs the block sampled in [first, last].
+
+        A DLLP with a good CRC counts when its VC ID is 2 to 7, or 1 while
+        vc1_en was clear, as the enable writes of this harness record it.
+        The count is exact only when no such DLLP arrives within a few
+        cycles of an enable write, which the ports cannot time.
+        """
+        counter = vcmod.VcDiscardCounter()
+        for edge, _, vc_id in self.vc_ports.rx_fc:
+            if edge >= first and (last is None or edge <= last):
+                counter.received(vc_id, self.vc1_enabled_at(edge))
+        return counter.count
+
     def partner_enable_vc1(self, at=None, vc0_map=None, vc1_map=None):
         """Enable VC1 at the partner now or at cycle at, with its own maps when given.
 
@@ -615,7 +675,7 @@ class FrpTb:
         partner the same maps as this side unless a test wants them to differ.
         """
         self.partner.set_vc_map(vc0_map, vc1_map)
-        self.partner.enable_vc1(at)
+        self.partner.enable_vc1(at=at)
 
     async def wait_vc1_negotiated(self, limit=20_000, poll=VC_STATUS_POLL):
         """Poll VC_STATUS until vc1_ready, and return the cycle it was read set.
@@ -673,15 +733,7 @@ class FrpTb:
 
     def vc_counts(self):
         """TLPs moved so far: outbound memory writes at the partner and inbound AWs, per VC."""
-        out = {vc: 0 for vc in vcmod.VCS}
-        for _, tc, kind in self.vc_log["out_tlps"]:
-            if kind == (0b010, 0) or kind == (0b011, 0):
-                vc = self.cfg.vc_of(tc)
-                out[vc if vc is not None else vcmod.VC0] += 1
-        inbound = {vc: 0 for vc in vcmod.VCS}
-        for _, axi_id, _, _ in self.vc_log["m_aw"]:
-            inbound[vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0] += 1
-        return {"out": out, "in": inbound}
+        return {direction: dict(counts) for direction, counts in self.vc_totals.items()}
 
     async def measure_vc_rates(self, tlps, flows, top_up=None, limit_per_tlp=60):
         """TLP rates per cycle of the given flows over the next tlps TLPs of the slowest.
