@@ -341,3 +341,49 @@ Five rules of the block were decided in this revision: the AXI slave width, the 
      - Minor
      - Probes p09 to p12 were planted, and three restart tests advertise mixed fields for P, NP and Cpl. Probe p12 is still seen by no test (known issues, section 3)
      - ``test_credit_design.restart_mixed_infinite`` (three tests), ``restart_during_partial_write``, probes p09 to p12, p15 and p16
+
+7 Review of the Second Virtual Channel
+======================================
+
+The addendum for the second virtual channel was reviewed once before design work by a reviewer who had the requirements, the architecture and the addendum. Five serious and three minor faults were reported. All eight were accepted and the addendum was fixed. The following table gives each finding, its fix and the test that covers it. The tests were written before the VC1 design and stay in ``dv/tests/known_failures.txt`` until it is integrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1. The fabric holds the B of 64 VC0 inbound writes, and a VC0 completion behind them waits at the oldest end of a single completion ring. After 32 KiB of VC1 completions no read of either VC is admitted
+     - Serious
+     - A completion ring per VC (8 KiB for VC1, in its own tiles), each read reserving space in the ring of its VC (Interface Specification, section 12.5)
+     - ``test_vc_targets.vc1_reads_past_held_vc0_b``
+   * - V2. The partner withholds VC0 credits while 64 VC0 reads of 512 bytes, or 256 small ones, are queued. They hold the ring, the 448 owed R beats or every tracker entry, and a VC1 read waits at the AR intake until they time out
+     - Serious
+     - A programmable share of tracker entries and owed R beats is kept for VC1 while it is enabled, reset 32 and 64 (``VC1_SHARE``, Interface Specification, section 12.6)
+     - ``test_vc_targets.vc1_isolated_from_vc0_credits``
+   * - V3. This side is in VC1 FC_INIT1 when the partner, having recorded this side's VC1 InitFC1, sends a VC1 write. Refusing it Naks every later TLP of both VCs, and acknowledging and dropping it loses it
+     - Serious
+     - The VC1 receive side is open from the first cycle of VC1 FC_INIT1, and only VC1 transmission waits for the end of negotiation (Interface Specification, section 12.2, and rule 20 of the model checking document)
+     - ``test_vc_negotiation.vc1_tlps_in_fc_init1``, ``make model`` (``vc1_negotiation``)
+   * - V4. A VC0 and a VC1 completion end in one beat with both queue tails in one bank of a shared banked header store with one write port, and the receive path cannot stall. VC1 posted data in a region of the VC0 store fails the same way
+     - Serious
+     - One shared completion header queue, because completions wait for order in the tracker and not in that queue, and VC1 posted data in its own tiles
+     - ``test_vc_rules.vc_same_beat_four_per_beat``
+   * - V5. A VC0 read is outstanding on an AXI ID when a read on that ID with a TC whose VC is still negotiating gets DECERR at once. The first load receives the DECERR and the second the first one's data
+     - Serious
+     - The DECERR takes its place in the response order of its AXI ID (Interface Specification, section 12.4)
+     - ``test_vc_rules.vc_unnegotiated_tc_in_id_order``, ``test_vc_negotiation.vc1_partner_never``
+   * - V6. A TC is moved between VCs while its TLPs are in flight. A TLP that the partner sent on VC0 is filed under VC1 here and its credit returned on VC1, so the partner sees space that VC1 lacks
+     - Minor
+     - The maps can change only while VC1 is disabled, and a write that would change them while VC1 is enabled gets PSLVERR and changes no field (Register Map, section 8.1)
+     - ``test_vc_modes.vc_map_write_enabled``
+   * - V7. A VC1 3-DW read issued behind queued VC1 posted writes must wait for them, so a read latency of 4 cycles above idle cannot hold while VC1 writes flow
+     - Minor
+     - The isolation target measures the read with no VC1 write queued ahead of it
+     - ``test_vc_targets.vc1_isolated_from_vc0_credits``
+   * - V8. The addendum gave outbound payload stores of 16 KiB, against 8 KiB in the RAM table of the architecture
+     - Minor
+     - The stores are 16 KiB each as the Transmit Queues document gives, and the addendum says so
+     - None needed
