@@ -129,6 +129,8 @@ def partner_on_block_maps(tb, at=None):
 
 async def vc_traffic(tb, seed, count=24, tcs=(0, VC0_TC, VC1_TC), reads=4):
     """Writes both ways and read-backs on each TC, each checked against what was sent."""
+    # The link-loss scoreboard takes outbound writes one at a time in issue order.
+    board = tb.scoreboard
     operations = []
     for tc in tcs:
         vc = tb.cfg.vc_of(tc)
@@ -137,10 +139,18 @@ async def vc_traffic(tb, seed, count=24, tcs=(0, VC0_TC, VC1_TC), reads=4):
         for n in range(count):
             size = 4 * (1 + (n * 13 + tc) % 64)
             address = EP_BAR32 + base + 0x1000 * tc + 0x100 * (n % 16)
-            operations.append((None, tb.axi_write(address, pattern(seed + 97 * tc + n, size), tc=tc)))
+            data = pattern(seed + 97 * tc + n, size)
             tb.partner_write(inbound + 0x1000 * tc + 0x100 * n,
                              pattern(seed + 31 * tc + n, 4 * (1 + n % 32)), tc=tc)
-    for _, operation in operations:
+            if board.link_loss:
+                index = board.outbound.write_issued(address, data)
+                write = tb.axi_write_unchecked(address, data, tc=tc)
+                await write.wait()
+                board.outbound.response(index, write.data.resp)
+                assert write.data.resp == tl.AXI_OKAY, f"write response {write.data.resp}"
+            else:
+                operations.append(tb.axi_write(address, data, tc=tc))
+    for operation in operations:
         await operation.wait()
         assert operation.data.resp == tl.AXI_OKAY, f"write response {operation.data.resp}"
 
@@ -151,8 +161,11 @@ async def vc_traffic(tb, seed, count=24, tcs=(0, VC0_TC, VC1_TC), reads=4):
         for n in range(reads):
             address = EP_BAR64 + base + 0x800 * tc + 0x40 * n
             data = pattern(seed + 7 * tc + n, 64)
-            write = tb.axi_write(address, data, tc=tc)
+            index = board.outbound.write_issued(address, data) if board.link_loss else None
+            write = (tb.axi_write_unchecked if board.link_loss else tb.axi_write)(address, data, tc=tc)
             await write.wait()
+            if index is not None:
+                board.outbound.response(index, write.data.resp)
             assert write.data.resp == tl.AXI_OKAY, f"write response {write.data.resp}"
             read = tb.axi_read(address, 64, tc=tc)
             await read.wait()
