@@ -12,8 +12,11 @@ from frp_env.lphy import TLP as TLP_PACKET
 from frp_env.tb import EP_BAR32
 from frp_model import regmap
 from frp_model import tlp as tlpmod
-from frp_model.dl_transmit import (ACK, NAK, NEW_TLP, REPLAYED_TLP, RETURN, TLP, UPDATEFC, DllpSchedule,
-                                   classify, seq_after)
+from frp_model import vc as vcmod
+from frp_model.config import FC_NP, FC_P
+from frp_model.credits import DATA_MOD, HDR_MOD
+from frp_model.dl_transmit import (ACK, FC_NAMES, INITFC, NAK, NEW_TLP, REPLAYED_TLP, RETURN, TLP, UPDATEFC,
+                                   DllpSchedule, Owed, classify, not_behind, seq_after, tlp_credits)
 from frp_model.transaction import AXI_OKAY
 from test_regs_ctm import RegsTb
 from test_tl_env import pattern
@@ -182,9 +185,9 @@ async def run_order(dut, seed, tx_rate, writes, stream=0, sizes=stream_bytes, bl
     resends = ReplayWatch()
     written = tb.scoreboard.axi_master_write
 
-    def axi_written(pairs):
+    def axi_written(pairs, *fields):
         schedule.posted_written(tb.cycle, pairs)
-        written(pairs)
+        written(pairs, *fields)
     tb.scoreboard.axi_master_write = axi_written
     partner = tb.partner
     partner.rx_filter = resends
@@ -354,3 +357,213 @@ async def dllp_order_replay(dut):
     """The partner Naks one in ten of the block's TLPs: owed DLLPs within their bounds across replays."""
     await run_order(dut, seed=4404, tx_rate=1.0, writes=1200, stream=1200, sizes=mixed_bytes,
                     block_error_rate=1 / 10, partner_ack_latency=400)
+
+
+# =============================================================================
+# Two VCs
+# =============================================================================
+
+# Interface Specification, section 4.4, with VC1 enabled: an owed UpdateFC
+# can also wait for two flow control DLLPs of the other VC.
+TWO_VC_RETURN_BOUND = 243
+TWO_VC_REPEAT_MARGIN = 241
+
+VC0_TCS = 0x0F
+VC1_TCS = 0xF0
+VC1_TC = 5
+
+
+class TwoVcSchedule(DllpSchedule):
+    """The DLLP schedule with the flow control state of each VC kept apart.
+
+    UpdateFCs are owed per VC and type, and credit returns per VC. A
+    received TLP belongs to the VC of its TC, and a posted TLP returns its
+    credits with the last byte of its burst on that VC's AXI ID.
+    """
+
+    def __init__(self, ack_latency, updfc_interval, advertised, advertised_vc1, tc_map):
+        super().__init__(ack_latency, updfc_interval, advertised)
+        self.tc_map = tc_map
+        self.bounds[UPDATEFC] = updfc_interval + TWO_VC_REPEAT_MARGIN
+        self.bounds[RETURN] = TWO_VC_RETURN_BOUND
+        self.initial = {}
+        for vc, credits in ((0, advertised), (1, advertised_vc1)):
+            for fc_type in (FC_P, FC_NP):
+                self.initial[(vc, fc_type)] = credits[fc_type]
+        self.received = {key: [0, 0] for key in self.initial}
+        self.returned = {key: [0, 0] for key in self.initial}
+        self.owed[RETURN] = {key: collections.deque() for key in self.initial if key[1] == FC_P}
+        self.unwritten_vc = {0: collections.deque(), 1: collections.deque()}
+        self.unwritten = self.unwritten_vc[0]
+        self.fc_vcs = collections.deque()
+        self.vc_counts = collections.Counter()
+
+    def _received(self, raw):
+        head = tlpmod.decode(raw)
+        vc = vcmod.received_tlp(self.tc_map(), head)[0]
+        fc_type, header, data = tlp_credits(raw)
+        if vc is None or (vc, fc_type) not in self.received:
+            return
+        count = self.received[(vc, fc_type)]
+        count[0] += header
+        count[1] += data
+        if fc_type == FC_P:
+            last = max(address for address, _ in tlpmod.enabled_bytes(head))
+            self.unwritten_vc[vc].append((last, header, data))
+
+    def posted_written(self, edge, pairs, vc=0):
+        unwritten = self.unwritten_vc[vc]
+        if not pairs or not unwritten:
+            return
+        last, header, data = unwritten[0]
+        if max(address for address, _ in pairs) != last:
+            return
+        unwritten.popleft()
+        count = self.returned[(vc, FC_P)]
+        count[0] += header
+        count[1] += data
+        self.owed[RETURN][(vc, FC_P)].append(Owed(RETURN, edge, tuple(count)))
+
+    def beat(self, edge, starts):
+        # The base schedule reads the type and fields; the VC ID is kept here
+        # for _updatefc in the order the starts are taken.
+        for _, is_dllp, first in starts:
+            kind, _ = classify(is_dllp, first)
+            if kind in (UPDATEFC, INITFC):
+                word = int.from_bytes(first.to_bytes(4, "little"), "big")
+                vc = (word >> 24) & 0x7
+                self.vc_counts[f"{kind} VC{vc}"] += 1
+                if kind == UPDATEFC:
+                    self.fc_vcs.append(vc)
+                if vc > 1:
+                    self.error(edge, f"{kind} for VC{vc} from the block")
+        super().beat(edge, starts)
+
+    def _updatefc(self, edge, fc_type, header, data):
+        vc = self.fc_vcs.popleft()
+        name = f"VC{vc} UpdateFC-{FC_NAMES[fc_type]}"
+        if not self.active:
+            return
+        key = (vc, fc_type)
+        if key not in self.initial:
+            self.error(edge, f"{name} sent, although completion credits are infinite")
+            return
+
+        previous = self.owed[UPDATEFC].get(key)
+        if previous is not None:
+            self.waits[UPDATEFC].append(self.wait(previous.edge, edge))
+        self.owed[UPDATEFC][key] = Owed(UPDATEFC, edge, name)
+
+        initial = self.initial[key]
+        received = self.received[key]
+        for index, value, mod in ((0, header, HDR_MOD), (1, data, DATA_MOD)):
+            field = ("HdrFC", "DataFC")[index]
+            most = (initial[index] + received[index]) % mod
+            if not not_behind(most, value, mod):
+                self.error(edge, f"{name} {field} {value} above the {most} that the TLPs "
+                                 f"received so far can free")
+            floor = self.last_update.get(key, initial)[index]
+            if not not_behind(value, floor, mod):
+                self.error(edge, f"{name} {field} {value} behind the earlier {floor}")
+        self.last_update[key] = (header, data)
+
+        returns = self.owed[RETURN].get(key, ())
+        while returns:
+            target = returns[0]
+            wanted = [(initial[index] + target.value[index]) % mod
+                      for index, mod in ((0, HDR_MOD), (1, DATA_MOD))]
+            if not (not_behind(header, wanted[0], HDR_MOD) and not_behind(data, wanted[1], DATA_MOD)):
+                break
+            self.waits[RETURN].append(self.wait(returns.popleft().edge, edge))
+
+    def finish(self, edge):
+        errors = super().finish(edge)
+        if self.unwritten_vc[1]:
+            self.error(edge, f"{len(self.unwritten_vc[1])} received VC1 posted TLPs never seen whole "
+                             f"on the AXI master, so their credit returns went unchecked")
+        return errors
+
+
+@cocotb.test()
+async def dllp_order_two_vcs(dut):
+    """VC1 enabled, writes both ways on both VCs: UpdateFCs of both VCs and every owed DLLP within the two-VC bounds."""
+    seed = 4405
+    tb = RegsTb(dut, seed=seed, budget=250_000, tx_rate=1.0)
+    schedule = TwoVcSchedule(ACK_LATENCY, UPDFC_INTERVAL, tb.cfg.advertised, tb.cfg.advertised_vc1,
+                             tb.cfg.tc_map)
+    monitor = DlPortMonitor(schedule)
+    tb.lphy.monitors.append(monitor)
+    written = tb.scoreboard.axi_master_write
+
+    def axi_written(pairs, axi_id=0, user=0):
+        vc = vcmod.VC1 if axi_id == vcmod.AXI_ID[vcmod.VC1] else vcmod.VC0
+        schedule.posted_written(tb.cycle, pairs, vc)
+        written(pairs, axi_id, user)
+    tb.scoreboard.axi_master_write = axi_written
+    partner = tb.partner
+    await tb.reset()
+    await tb.write_checked(REG["ACK_LATENCY"], ACK_LATENCY)
+    await tb.write_checked(REG["UPDFC_INTERVAL"], UPDFC_INTERVAL)
+    tb.cfg.updfc_interval = UPDFC_INTERVAL
+    await tb.bring_up()
+    await tb.bring_up_vc1(VC0_TCS, VC1_TCS)
+    start = tb.cycle
+    schedule.dl_active(start)
+
+    # outbound writes alternating TC0 and the VC1 TC
+    async def outbound(count):
+        events = []
+        for n in range(count):
+            tc = VC1_TC if n % 2 else 0
+            address = EP_BAR32 + 0x400 * (n % 32) + (0x10_0000 if tc else 0)
+            events.append(tb.axi_write(address, pattern(seed + 5000 + n, 4 * (1 + (n * 11) % 64)), tc=tc))
+            while sum(not event.is_set() for event in events) >= 8:
+                await tb.cycles(1)
+            await tb.cycles(10)
+        for event in events:
+            await event.wait()
+            assert event.data.resp == AXI_OKAY, f"write response {event.data.resp}"
+    writer = cocotb.start_soon(outbound(300))
+
+    # inbound writes on both VCs, one in twelve with a bad LCRC
+    partner.tlp_error_rate = 1 / 12
+    sent = 0
+    while sent < 800:
+        for _ in range(4):
+            tc = VC1_TC if sent % 2 else 0
+            size = 4 * (1 + (sent * 7) % 32)
+            tb.partner_write(0x9_0000 + 0x10_0000 * (tc != 0) + 0x100 * (sent % 256),
+                             pattern(seed + sent, size), tc=tc)
+            sent += 1
+        await tb.cycles(20 + (sent * 13) % 40)
+    await writer
+
+    def faults():
+        return "; ".join(schedule.errors[:5])
+
+    async def settle(predicate, what):
+        await tb.wait_for(lambda: schedule.errors or predicate(), 50_000, what)
+        assert not schedule.errors, f"{len(schedule.errors)} DLLP schedule faults: {faults()}"
+    await settle(tb.inbound_done, "inbound writes on AXI")
+    await settle(tb.outbound_done, "outbound writes at the partner")
+    partner.tlp_error_rate = 0.0
+    await settle(lambda: partner.idle() and not partner.replay, "partner idle")
+    problems = schedule.finish(tb.cycle)
+
+    counts = schedule.counts
+    figures = {kind: (schedule.largest(kind), schedule.bounds[kind])
+               for kind in (ACK, NAK, UPDATEFC, RETURN)}
+    tb.log.info("%d TLPs accepted, %d Acks, %d Naks, flow control DLLPs %s, %s",
+                counts["rx accepted"], counts[ACK], counts[NAK], dict(schedule.vc_counts), dict(counts))
+    tb.log.info("largest wait and bound in ready cycles: %s",
+                ", ".join(f"{kind} {wait} of {bound}" for kind, (wait, bound) in figures.items()))
+    assert counts[NAK] and partner.stats["tx_tlp_corrupted"] >= 10, "too few Naks exercised"
+    assert all(schedule.waits[kind] for kind in (ACK, NAK, UPDATEFC, RETURN)), \
+        f"a kind of DLLP was never measured: {figures}"
+    assert sorted(schedule.last_update) == [(0, FC_P), (0, FC_NP), (1, FC_P), (1, FC_NP)], \
+        f"UpdateFCs seen of {sorted(schedule.last_update)} only"
+    assert schedule.vc_counts["UpdateFC VC1"] >= 20, f"only {schedule.vc_counts['UpdateFC VC1']} VC1 UpdateFCs"
+    tb.scoreboard.check_inbound_writes()
+    tb.scoreboard.check_outbound_writes()
+    tb.final_check()
+    assert not problems, f"{len(problems)} DLLP schedule faults: {faults()}"
