@@ -195,4 +195,3 @@ async def vc_map_write_enabled(dut):
     await vc_traffic(tb, 8221)
     tb.partner_write(INBOUND_VC0 + 0x9000, pattern(3, 64), tc=VC0_TC)
     await closing_checks(tb, before)
-    assert not tb.scoreboard.errors

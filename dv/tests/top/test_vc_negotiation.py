@@ -56,6 +56,7 @@ class FcFilter:
         self.active = active
         self.count = 0
         self.seen = 0
+        self.seen_cycles = []
         self.cycles = []
 
     def matches(self, packet):
@@ -69,6 +70,7 @@ class FcFilter:
         if not self.matches(packet):
             return [packet]
         self.seen += 1
+        self.seen_cycles.append(partner.cycle)
         if not self.active or (self.limit is not None and self.count >= self.limit):
             return [packet]
         self.count += 1
@@ -234,9 +236,9 @@ async def vc1_partner_enables_first(dut):
 
     # The enable is written between two InitFC1 sets of the partner, which
     # come FC_RESEND cycles apart, so no DLLP is in flight across it.
-    await tb.wait_for(lambda: sent.seen % 3 == 0 and tb.cycle - sent.cycles[-1] >= 50
-                      if sent.cycles else False, 1000, "gap between InitFC1 sets")
-    assert tb.cycle - sent.cycles[-1] < tb.partner.fc_resend - 50, "enable not placed between two sets"
+    await tb.wait_for(lambda: sent.seen % 3 == 0 and tb.cycle - sent.seen_cycles[-1] >= 50,
+                      1000, "gap between InitFC1 sets")
+    assert tb.cycle - sent.seen_cycles[-1] < tb.partner.fc_resend - 50, "enable not placed between two sets"
     low = sent.seen
     counter.received(vcmod.VC1, False, low)
     await tb.enable_vc1(VC0_MAP, VC1_MAP)
@@ -397,18 +399,19 @@ async def vc1_block_initfc2_lost(dut):
     await tb.enable_vc1(VC0_MAP, VC1_MAP)
     partner_on_block_maps(tb)
 
-    # the block is negotiated first, the partner waits for a VC1 UpdateFC
+    # The partner sees no InitFC2 of the block, so only a VC1 UpdateFC of the
+    # block can end its FC_INIT2 while no VC1 TLP is sent.
     start_wait = tb.cycle
     while not (await tb.vc_status())["ready"]:
         if tb.cycle - start_wait > NEGOTIATION_LIMIT:
             raise WatchdogExpired(f"block VC1 not negotiated; {tb.describe()}")
         await tb.cycles(16)
     ready_at = tb.cycle
-    assert tb.partner.vc1.state == VC1_INIT2, f"partner VC1 {tb.partner.vc1.state} without an InitFC2"
     await tb.wait_for(tb.partner.vc1_ready, interval + 400, "partner VC1 negotiated by a VC1 UpdateFC")
-    tb.log.info("block negotiated at cycle %d, partner %d cycles later, %d InitFC2 lost",
-                ready_at, tb.cycle - ready_at, faults.count)
+    tb.log.info("block negotiated by cycle %d, partner at cycle %d, %d InitFC2 lost",
+                ready_at, tb.cycle, faults.count)
     assert faults.count >= 3, f"only {faults.count} VC1 InitFC2 of the block seen"
+    assert tb.partner.stats["rx_vc1_UpdateFC"] >= 1, "partner negotiated with no VC1 UpdateFC seen"
     assert tb.partner.stats["rx_vc1_tlp"] == 0, "the block sent a VC1 TLP before the partner was negotiated"
     await negotiated_with_traffic(tb, 8115)
     await closing_checks(tb, before)
@@ -479,6 +482,7 @@ async def vc1_linkloss_negotiated(dut):
     await tb.bring_up_vc1(VC0_MAP, VC1_MAP)
     channel.enable()
     aw = tb.ram.write_if.aw_channel
+    aw.clear_pause_generator()
 
     # VC1 writes that the AXI master cannot issue, then the loss
     aw.pause = True
