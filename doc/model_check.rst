@@ -439,9 +439,10 @@ The following are not checked by the VC1 model.
   credits, infinite credits, the FCPE checks and counter wrap.
 * Flow control DLLPs of VC 2 to 7 and of a disabled VC1, which are discarded
   with no effect on the state that the model holds.
-* More than one LinkUp loss. With two losses the model was run with one TLP
-  channel slot and one DLLP slot per direction instead (36,326 states, no
-  error), which also reaches a negotiation after two restarts.
+* More than one LinkUp loss in the checked run. A copy with two losses and
+  one slot per channel direction was run once by hand (741,208 states, 31 s,
+  no error), which reaches a negotiation after two restarts. It is not part of
+  ``make model``.
 * The TC/VC maps and the order of VC1 TLPs against VC0 TLPs.
 * Timer values. The InitFC resend and the UpdateFC timer fire at any step.
 
