@@ -346,8 +346,9 @@ never reached fails the run, like an error.
 =============================  ===============================================
 Property                       Form
 =============================  ===============================================
-No TLP without credits         A side sends a VC1 TLP only with the partner's
-                               credit limit recorded (error), and a TLP never
+No TLP without credits         A side sends a VC1 TLP only while the receiver
+                               has VC1 in use and within the credits that the
+                               receiver has allocated (error), and a TLP never
                                arrives at a full receive queue (error)
 Every TLP accepted             A VC1 TLP never arrives at a side whose VC1
                                receive side is not open (error)
@@ -386,20 +387,22 @@ the properties hold for a channel that stops losing DLLPs at some point.
 -----------
 
 The following figures were measured by ``make model`` (the ``model`` target
-of ``dv/murphi/model.mk``), with the machine shared with other jobs.
+of ``dv/murphi/model.mk``), with the machine shared with other jobs. Two runs
+of the same model took 127 s and 99 s.
 
 ================  ==========  ========  ======================================
 Model             States      Time (s)  Result
 ================  ==========  ========  ======================================
-vc1_negotiation   3,535,684   127       no error, all covers reached, live
+vc1_negotiation   3,535,684   99        no error, all covers reached, live
 ================  ==========  ========  ======================================
 
 9.4 Rules Decided
 -----------------
 
-The model needed the following rules. Rules 20 and 21 are in the Interface
-Specification, section 12.2, and rule 22 is in its section 12.5 apart from
-the case of an ``UPDFC_INTERVAL`` of 0. Rule 23 is not stated there.
+The model needed the following rules. Rules 20, 21 and 24 are in the
+Interface Specification, section 12.2, and rule 22 is in its section 12.5
+apart from the case of an ``UPDFC_INTERVAL`` of 0. Rule 23 is not stated
+there.
 
 ==  ==========================================================================
 #   Rule
@@ -420,6 +423,10 @@ the case of an ``UPDFC_INTERVAL`` of 0. Rule 23 is not stated there.
 23  VC1 FC_INIT1 starts with the VC1 receive queues empty, because the
     InitFC1 advertises them whole. After a LinkUp loss the queues must be
     emptied, as containment does, before VC1 negotiates again.
+24  A LinkUp loss takes VC1 of both sides back to not in use, and neither
+    side sends a VC1 TLP on credits recorded before it. A side that kept its
+    VC1 credits over the loss would send into queues that the other side has
+    emptied, before that side has advertised them again.
 ==  ==========================================================================
 
 9.5 What the Model Leaves Out
@@ -470,4 +477,8 @@ bugs of this model and are not in the project.
     kept over a LinkUp loss  flight stay within the     LinkUp loss with VC1 writes held at the AXI
                              receive queue" after 16    master, then VC1 writes up to the VC1 credits
                              rules
+6   Rule 24, the partner     error "VC1 TLP sent        ``test_vc_negotiation.vc1_linkloss_negotiated``:
+    keeps its VC1 state      without credits that the   the block's VC1 writes wait on withheld VC1
+    over a LinkUp loss       receiver advertised"       credits at the loss, and the partner checks
+                             after 13 rules             that no VC1 TLP comes before its new InitFC1
 ==  =======================  =========================  ================================================

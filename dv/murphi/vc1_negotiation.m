@@ -23,6 +23,7 @@ const
   INITFC2_INIT1  : true;
   TIMED_UPDATEFC : true;
   FLUSH_AT_LOSS  : true;
+  TEARDOWN_BOTH  : true;
 
 -- =============================================================================
 -- Types
@@ -317,7 +318,9 @@ begin
   link_up := false;
   for s : side_t do
     side[s].dl_active := false;
-    vc1_off(s);
+    if TEARDOWN_BOTH | s = 0 then
+      vc1_off(s);
+    endif;
     if FLUSH_AT_LOSS then
       side[s].fill := 0;
     endif;
@@ -395,8 +398,8 @@ ruleset s : side_t do
     & tlp[s].count < TLP_DEPTH
   ==>
   begin
-    if isundefined(side[s].limit) then
-      error "VC1 TLP sent without the partner's credits";
+    if side[1 - s].state = OFF | side[s].limit > side[1 - s].allocated then
+      error "VC1 TLP sent without credits that the receiver advertised";
     endif;
     tlp[s].slot[tlp[s].count] := side[s].sent;
     tlp[s].count     := tlp[s].count + 1;
