@@ -397,6 +397,7 @@ class TwoVcSchedule(DllpSchedule):
         self.unwritten = self.unwritten_vc[0]
         self.fc_vcs = collections.deque()
         self.vc_counts = collections.Counter()
+        self.update_beats = []
 
     def _received(self, raw):
         head = tlpmod.decode(raw)
@@ -427,6 +428,7 @@ class TwoVcSchedule(DllpSchedule):
     def beat(self, edge, starts):
         # The base schedule reads the type and fields; the VC ID is kept here
         # for _updatefc in the order the starts are taken.
+        update_vcs = set()
         for _, is_dllp, first in starts:
             kind, _ = classify(is_dllp, first)
             if kind in (UPDATEFC, INITFC):
@@ -435,9 +437,20 @@ class TwoVcSchedule(DllpSchedule):
                 self.vc_counts[f"{kind} VC{vc}"] += 1
                 if kind == UPDATEFC:
                     self.fc_vcs.append(vc)
+                    update_vcs.add(vc)
                 if vc > 1:
                     self.error(edge, f"{kind} for VC{vc} from the block")
+        if update_vcs:
+            self.update_beats.append((edge, update_vcs))
         super().beat(edge, starts)
+
+    def vc_turns(self, span=3):
+        """UpdateFC beats followed within span edges by an UpdateFC of the other VC."""
+        turns = 0
+        for (edge, vcs), (later, next_vcs) in zip(self.update_beats, self.update_beats[1:]):
+            if later - edge <= span and (vcs | next_vcs) == {0, 1}:
+                turns += 1
+        return turns
 
     def _updatefc(self, edge, fc_type, header, data):
         vc = self.fc_vcs.popleft()
@@ -563,6 +576,14 @@ async def dllp_order_two_vcs(dut):
     assert sorted(schedule.last_update) == [(0, FC_P), (0, FC_NP), (1, FC_P), (1, FC_NP)], \
         f"UpdateFCs seen of {sorted(schedule.last_update)} only"
     assert schedule.vc_counts["UpdateFC VC1"] >= 20, f"only {schedule.vc_counts['UpdateFC VC1']} VC1 UpdateFCs"
+
+    # the two VCs met at the flow control class, and Acks met UpdateFCs
+    turns = schedule.vc_turns()
+    shared, between = contention(kinds_of(monitor.beats, start))
+    tb.log.info("%d UpdateFC beats with the other VC's UpdateFC within 3 edges, %d Ack/Nak beats "
+                "shared with an UpdateFC, %d between two", turns, shared, between)
+    assert turns >= 20, f"only {turns} UpdateFCs of one VC close behind the other's"
+    assert shared + between >= 20, f"only {shared} shared and {between} flanked Ack/Nak beats"
     tb.scoreboard.check_inbound_writes()
     tb.scoreboard.check_outbound_writes()
     tb.final_check()

@@ -484,17 +484,38 @@ async def vc1_linkloss_negotiated(dut):
     aw = tb.ram.write_if.aw_channel
     aw.clear_pause_generator()
 
-    # VC1 writes that the AXI master cannot issue, then the loss
+    # Inbound VC1 writes that the AXI master cannot issue, and outbound VC1
+    # writes waiting on withheld VC1 credits (model rule 24), then the loss.
     aw.pause = True
     for n in range(16):
         tb.partner_write(INBOUND_VC1 + 0x100 * n, pattern(8123 + n, 256), tc=VC1_TC)
     await tb.wait_for(lambda: not tb.partner.vc1.queue and not tb.partner.replay, 20_000,
                       "VC1 writes acknowledged")
+    tb.partner.hold_credits(1)
+    board = tb.scoreboard.outbound
+    headers, data = tb.partner.vc1_credits[FC_P]
+    queued = []
+    for n in range(min(headers, data // 16) + 8):
+        address = EP_BAR32 + EP_VC1 + 0x200 * n
+        payload = pattern(8500 + n, 256)
+        queued.append((board.write_issued(address, payload),
+                       tb.axi_write_unchecked(address, payload, tc=VC1_TC)))
+    await tb.cycles(1000)
+    received = tb.partner.stats["rx_vc1_tlp"]
+
     # containment waits for the AW already offered, so the fabric takes it
     def release():
         aw.pause = False
+        tb.partner.hold_credits(1, False)
     await link_loss_and_back(tb, channel, release)
+    for index, write in queued:
+        await write.wait()
+        board.response(index, write.data.resp)
+        assert write.data.resp in (tl.AXI_OKAY, tl.AXI_SLVERR), f"queued VC1 write got {write.data.resp}"
     await tb.wait_vc1_negotiated(NEGOTIATION_LIMIT)
+    tb.log.info("%d outbound VC1 writes queued at the loss, %d answered SLVERR, %d VC1 TLPs at the "
+                "partner before it", len(queued), sum(w.data.resp == tl.AXI_SLVERR for _, w in queued),
+                received)
 
     # exactly the advertised VC1 posted credits, held again until all are sent
     aw.pause = True
