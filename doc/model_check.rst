@@ -470,8 +470,11 @@ bugs of this model and are not in the project.
                                                         VC0 traffic running
 3   Rule 21, InitFC2         liveness "both sides       ``test_vc_negotiation.vc1_init1_lost``: every
     ignored in FC_INIT1      negotiated" violated       VC1 InitFC1 of one type from the partner dropped
-4   Rule 22, UpdateFCs only  liveness "every VC1 TLP    ``test_vc_negotiation.vc1_block_initfc2_lost``:
-    on a credit return       sent and freed" violated   every VC1 InitFC2 of the block dropped at the
+4   Rule 22, UpdateFCs only  liveness "every VC1 TLP    ``test_vc_negotiation.vc1_updatefc_lost``: the
+    on a credit return       sent and freed" violated   block's VC1 UpdateFC-P lost while the partner's
+                                                        VC1 writes need twice the VC1 credits, and
+                                                        ``test_vc_negotiation.vc1_block_initfc2_lost``:
+                                                        every VC1 InitFC2 of the block dropped at the
                                                         partner, which then needs a VC1 UpdateFC
 5   Rule 23, receive queues  invariant "credits in      ``test_vc_negotiation.vc1_linkloss_negotiated``:
     kept over a LinkUp loss  flight stay within the     LinkUp loss with VC1 writes held at the AXI

@@ -417,6 +417,33 @@ async def vc1_block_initfc2_lost(dut):
     await closing_checks(tb, before)
 
 
+@cocotb.test()
+async def vc1_updatefc_lost(dut):
+    """The block's VC1 UpdateFCs are lost while the partner's VC1 writes need twice the VC1 credits (model rule 22)."""
+    interval = 1000
+    tb = await start(dut, 8116)
+    await tb.write_checked(regmap.BY_NAME["UPDFC_INTERVAL"].offset, interval)
+    tb.cfg.updfc_interval = interval
+    before = await tb.error_counts()
+    await tb.bring_up_vc1(VC0_MAP, VC1_MAP)
+
+    # every VC1 UpdateFC-P lost for a while, then only timed ones can free the partner
+    faults = FcFilter(vc=1, kinds=("UpdateFC",), fc_types=(FC_P,))
+    tb.partner.rx_filter = faults
+    headers, data = tb.cfg.advertised_vc1[FC_P]
+    size = 16 * data // headers
+    for n in range(2 * headers):
+        tb.partner_write(INBOUND_VC1 + size * n, pattern(8116 + n, size), tc=VC1_TC)
+    await tb.wait_for(lambda: tb.partner.stats["tx_vc1_tlp"] >= headers, 20_000, "first VC1 credits used")
+    await tb.cycles(2 * interval)
+    assert tb.partner.stats["tx_vc1_tlp"] == headers, "partner sent past its VC1 credits with every UpdateFC lost"
+    assert faults.count >= 1, "no VC1 UpdateFC of the block was lost"
+    faults.active = False
+    await tb.wait_for(lambda: tb.partner.stats["tx_vc1_tlp"] >= 2 * headers, interval + 2000,
+                      "VC1 writes after the next timed UpdateFC")
+    await closing_checks(tb, before)
+
+
 # =============================================================================
 # LinkUp loss
 # =============================================================================
