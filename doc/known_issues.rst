@@ -9,6 +9,8 @@ No test of the suite fails on the current design, and ``dv/tests/known_failures.
 
 The four tests that failed in the previous revision pass now. ``test_cpl_hold.cpl_held_writes_continue`` and ``cpl_held_writes_stop`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses. They now hold the completion queue's handshake with the tracker by forcing both nets low between clock edges, and they check every read's R data behind the B of each inbound write received on the link ahead of its completion. A force applied at a rising edge reached the registers before the assertions sampled it, and the queue's hold assertion fired on the release. ``test_dllp_order.dllp_order_full_rate`` and ``dllp_order_backpressure`` checked the DLLP order within every beat, which the decided rule of Interface Specification 4.4 does not require. They now check every owed Ack, Nak and UpdateFC against the model and the bounds of that section.
 
+The VC1 negotiation and mode tests (``test_vc_negotiation``, ``test_vc_modes``) and ``test_dllp_order.dllp_order_two_vcs`` fail on this design, which has no VC1 yet, at their first access to a VC register or to the VC_UNMAPPED or VC_DISABLE counter, which gets PSLVERR. They are listed in ``dv/tests/known_failures.txt``. Their steps after that access have not yet run against a design.
+
 2 Missed Targets
 ================
 
@@ -121,6 +123,11 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The register block's select structure for the write decode carries the read-only selects too, and lint waives the unused bits on that signal, so a write select that a change left unused would not be flagged.
 - ``make gls`` with units given as gates in an RTL top (``GLS_GATES``) fails in the four-state run, because assertions of the outbound tracker and the receive buffers compare data that is still unknown after reset (for example ``a_walk_take`` and ``a_rxb_fit_tree``, 186 firings). The whole-netlist runs of ``make gls`` have no RTL assertions and are not affected.
 - The run records of synthesis, layout and equivalence give the peak memory of the largest single process of the run, not of the whole run, and need GNU time, without which those targets fail and say so.
+- With ``UPDFC_INTERVAL`` at 0 a partner whose VC1 FC_INIT2 missed this block's last VC1 InitFC2 stays in FC_INIT2 until this block sends a VC1 TLP or returns VC1 credits, because no timed VC1 UpdateFC follows. Found by the VC1 negotiation model (model checking document, rule 22). The Interface Specification does not state it, and none of the VC1 negotiation tests sets the interval to 0.
+- The VC1 negotiation model needs the VC1 receive queues to be empty when VC1 FC_INIT1 starts (model checking document, rule 23), which containment gives after a LinkUp loss. The Interface Specification does not state it as a rule of its own.
+- A side that clears ``vc1_en`` while its partner stays negotiated cannot negotiate VC1 again without a LinkUp loss, because a negotiated partner ignores InitFC1, so software must disable VC1 at both sides before enabling it again, as the base specification asks. Found by reasoning. Neither the Register Map nor the VC1 model covers it, and none of the VC1 negotiation and mode tests enables VC1 again after a disable.
+- The register summary of the Register Map gives ``VC_STATUS`` a reset value of 0x00000000, while the field table of its section 8.4 gives ``vc1_idle`` a reset of 1. The VC negotiation and mode tests expect ``vc1_idle`` set at reset, as the model does.
+- The two-VC DLLP order test checks the round robin of the flow control DLLPs of the two VCs only through the bounds of Interface Specification 4.4, because the ports do not show when a DLLP falls due.
 
 4 Not Built or Not Run
 ======================
