@@ -399,6 +399,10 @@ async def vc1_block_initfc2_lost(dut):
     await tb.enable_vc1(VC0_MAP, VC1_MAP)
     partner_on_block_maps(tb)
 
+    # The partner flags a VC1 TLP from a block whose VC1 InitFC2 it never
+    # saw, unless it knows that a VC1 DLLP of the block was lost on the way.
+    tb.partner.vc1.block_fc_corrupted = True
+
     # The partner sees no InitFC2 of the block, so only a VC1 UpdateFC of the
     # block can end its FC_INIT2 while no VC1 TLP is sent.
     start_wait = tb.cycle
