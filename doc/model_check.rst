@@ -457,7 +457,10 @@ The following are not checked by the VC1 model.
 --------------------------------------
 
 Each rule of section 9.4 was found as a counterexample on a copy of the model
-with the rule taken out. The following table gives them with the directed
+with the rule taken out, by setting its constant (``RX_OPEN_INIT1``,
+``INITFC2_INIT1``, ``TIMED_UPDATEFC``, ``FLUSH_AT_LOSS`` or ``TEARDOWN_BOTH``)
+to false in the copy. Each copy was run again on the final model and failed
+as the table gives. The following table gives them with the directed
 test that the top-level suite gets from each. They are the deliberate test
 bugs of this model and are not in the project.
 
