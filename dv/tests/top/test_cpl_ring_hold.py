@@ -141,7 +141,7 @@ async def check_quiet(tb, before):
 
 @cocotb.test()
 async def split_read_held_while_ring_laps(dut):
-    """R255 keeps its second completion while 255 reads, five 4 KiB reads and 128 more pass it."""
+    """R255 keeps its second completion while 255 reads, five 4 KiB reads and 128 more pass it and return."""
     tb = TlTb(dut, seed=1301, budget=BUDGET, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
@@ -193,22 +193,30 @@ async def split_read_held_while_ring_laps(dut):
     owed = LARGE_READS * LARGE_BYTES // 64 + 2 * LATER_READS
     await tb.wait_for(lambda: sum(counts) == owed and tb.partner.idle() and not tb.partner.replay,
                       20_000, "completions of the reads behind R255 sent and acknowledged")
-    await tb.cycles(500)
     answerer.cancel()
     assert sum(counts) == owed, f"{sum(counts)} completions sent, {owed} expected"
+    tb.log.info("%d completions of %d reads behind R255 delivered by cycle %d",
+                owed, len(third), tb.cycle)
+
+    # The reads behind R255 are on other ARIDs and have all their data, so
+    # they return while R255 still waits for its second completion.
+    try:
+        await check_reads(tb, third, 10_000, "the reads behind R255 while it waits")
+    except AssertionError:
+        await log_errors(tb, before)
+        raise
+    await tb.cycles(500)
     assert not first[-1][2].done(), "R255 returned before its second completion"
-    returned = sum(task.done() for _, _, task in third)
-    tb.log.info("%d completions of %d reads behind R255 delivered by cycle %d, %d reads returned",
-                owed, len(third), tb.cycle, returned)
+    tb.log.info("the reads behind R255 returned by cycle %d", tb.cycle)
 
     # R255's second completion
     tb.partner.send_tlp(last[1])
     try:
-        await check_reads(tb, first[-1:] + third, 10_000, "R255 and the reads behind it")
+        await check_reads(tb, first[-1:], 10_000, "R255")
     except AssertionError:
         await log_errors(tb, before)
         raise
-    tb.log.info("R255 and the reads behind it returned by cycle %d", tb.cycle)
+    tb.log.info("R255 returned by cycle %d", tb.cycle)
 
     await check_quiet(tb, before)
     held_id = FIRST_READS - 1
