@@ -1,0 +1,571 @@
+# =============================================================================
+# test_vc_rules.py : TC mapping, ordering and errors of the two VCs
+# =============================================================================
+
+import cocotb
+from cocotbext.pcie.core.dllp import Dllp, DllpType, FcScale
+
+from frp_env.partner import FC_CPL, FC_NP, FC_P
+from frp_env.tb import EP_BAR32, EP_BAR64
+from frp_model import tlp as tlpmod
+from frp_model import transaction as tl
+from frp_model import vc
+from frp_model.config import THROUGHPUT_UNDER_ERRORS_MIN
+from test_cpl_ring_hold import legal_completions, straddle_address
+from test_tl_env import pattern, record
+from test_tl_perf import ERROR_RATE, Stream, steady
+from test_tl_review import EP_ID, held_reads
+from test_vc_env import (TC_VC0, TC_VC1, UNMAPPED_TCS, VC0_TCS, VC1_TCS, TcReadCapture, VcTb,
+                         is_read, is_write, tc_of, wait_all, with_tc)
+from test_vc_targets import TcStream, finish_streams, perf_tb
+
+ERR_SEVERITY = 0x108
+SEVERITY_RESET = 0x01040760
+CONTAIN = 2
+
+
+def response_for(tb, tc, negotiated=True):
+    """The model's AXI response of a memory request on TC tc with the link up."""
+    target = tb.map.vc_of(tc)
+    if target is None or (target == vc.VC1 and not negotiated):
+        return tl.AXI_DECERR
+    return tl.AXI_OKAY
+
+
+async def counts(tb):
+    counted = []
+    for error in range(25):
+        counted.append(await tb.read_reg(tl.REG_ERR_COUNT + 4 * error))
+    return counted
+
+
+def moved(before, after):
+    return {e: after[e] - before[e] for e in range(len(before)) if after[e] != before[e]}
+
+
+def contained(tb):
+    return [cycle for cycle, levels in tb.levels if levels[CONTAIN]]
+
+
+# =============================================================================
+# Every TC in both directions
+# =============================================================================
+
+@cocotb.test()
+async def vc_every_tc_both_ways(dut):
+    """Every TC outbound and inbound: VC1, VC0 or unmapped by the maps, each outcome from the model."""
+    tb = VcTb(dut, seed=1801, budget=200_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1(VC1_TCS, VC0_TCS)
+    tb.fill_endpoint(21)
+
+    # unmapped inbound TLPs are Malformed, made non-fatal here so the test
+    # goes on past them
+    await tb.write_reg(ERR_SEVERITY, SEVERITY_RESET & ~(1 << tl.ERR_MALFORMED))
+    before = await counts(tb)
+
+    # outbound
+    start = len(tb.partner_log)
+    for tc in range(8):
+        address = EP_BAR32 + 0x1000 * tc
+        data = pattern(tc, 96)
+        want = response_for(tb, tc)
+        if want == tl.AXI_OKAY:
+            tb.scoreboard.axi_slave_write(address, data)
+        result = await tb.axi.write(address, data, awid=tc, user=tc)
+        assert result.resp == want, f"TC{tc} write: response {result.resp}, model {want}"
+        result = await tb.axi.read(address + 0x800, 64, arid=tc, user=tc)
+        assert result.resp == want, f"TC{tc} read: response {result.resp}, model {want}"
+        if want == tl.AXI_OKAY:
+            assert result.data == tb.endpoint_bytes(address + 0x800, 64), f"TC{tc} read data"
+    await tb.quiesce()
+    sent = {tc_of(raw) for _, raw in tb.partner_log[start:] if is_write(raw) or is_read(raw)}
+    mapped = {tc for tc in range(8) if tb.map.vc_of(tc) is not None}
+    assert sent == mapped, f"TLPs at the partner on TCs {sorted(sent)}, mapped {sorted(mapped)}"
+    tb.scoreboard.check_outbound_writes()
+
+    # inbound: the partner files the unmapped TCs under VC0, as a partner
+    # whose map differs would
+    tb.partner.set_tc_map(vc.TcMap(0xFF & ~tc_mask_of(VC1_TCS), tc_mask_of(VC1_TCS), True))
+    capture = TcReadCapture(tb, 0)
+    tb.ram.write(0x40_0000, pattern(3, 0x8000))
+    tags = {}
+    for tc in range(8):
+        tb.send_write(0x50_0000 + 0x1000 * tc, pattern(tc + 40, 128), tc)
+        capture.tc = tc
+        tags[tc] = capture.send(0x40_0000 + 0x1000 * tc, 128)
+    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 20_000, "inbound sent")
+    for tc, tag in tags.items():
+        if tb.map.vc_of(tc) is not None:
+            await tb.wait_for(lambda: capture.done(tag), 20_000, f"TC{tc} read completions")
+            capture.check(tag)
+    await tb.cycles(500)
+    after = await counts(tb)
+    for tc in range(8):
+        address = 0x50_0000 + 0x1000 * tc
+        landed = any(entry[3] == address for entry in tb.m_aw_vc)
+        if tb.map.vc_of(tc) is None:
+            assert not landed, f"TC{tc} write reached AXI with TC{tc} unmapped"
+            assert tags[tc] not in capture.by_tag, f"TC{tc} read answered with TC{tc} unmapped"
+        else:
+            assert landed and tb.ram.read(address, 128) == pattern(tc + 40, 128), f"TC{tc} write on AXI"
+    unmapped = len(UNMAPPED_TCS)
+    changes = moved(before, after)
+    assert changes.get(vc.ERR_VC_UNMAPPED) == 2 * unmapped, f"errors counted {changes}"
+    assert changes.get(tl.ERR_MALFORMED) == 2 * unmapped, f"errors counted {changes}"
+    assert not contained(tb), "containment with MALFORMED non-fatal"
+    tb.check_exactly_one_outcome()
+    tb.request_filter = None
+    tb.final_check()
+
+
+def tc_mask_of(tcs):
+    mask = 0
+    for tc in tcs:
+        mask |= 1 << tc
+    return mask
+
+
+# =============================================================================
+# One AXI ID, negotiated and unnegotiated TCs (finding V5)
+# =============================================================================
+
+@cocotb.test()
+async def vc_unnegotiated_tc_in_id_order(dut):
+    """Requests on one ID alternate TC0 and a TC of VC1 still negotiating: each response in order."""
+    tb = VcTb(dut, seed=1802, budget=200_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    tb.fill_endpoint(22)
+    await tb.set_maps()
+    status = await tb.vc_status()
+    assert status & vc.STATUS_PENDING and not status & vc.STATUS_READY, \
+        f"VC_STATUS {status:#x} with VC1 enabled here only"
+    before = await counts(tb)
+
+    # the TC0 reads are held at the partner, so each DECERR is ready before
+    # the data of the read ahead of it on the ID
+    held = held_reads(tb)
+    reads, writes = [], []
+    for n in range(16):
+        tc = TC_VC1 if n % 2 else TC_VC0
+        address = EP_BAR32 + 0x200 * n
+        reads.append((tc, address, cocotb.start_soon(tb.axi.read(address, 64, arid=5, user=tc))))
+        data = pattern(n, 64)
+        if tc == TC_VC0:
+            tb.scoreboard.axi_slave_write(EP_BAR32 + 0x8_0000 + 0x100 * n, data)
+        writes.append((tc, cocotb.start_soon(tb.axi.write(EP_BAR32 + 0x8_0000 + 0x100 * n, data,
+                                                          awid=6, user=tc))))
+    await tb.wait_for(lambda: len(held) >= 8, 5000, "the TC0 reads at the partner")
+    await tb.cycles(300)
+    for _, head in held:
+        for raw in legal_completions(tb, head):
+            tb.partner.send_tlp(with_tc(raw, head.tc))
+    await wait_all(tb, [task for _, _, task in reads] + [task for _, task in writes], 20_000, "responses")
+    for tc, address, task in reads:
+        result = task.result()
+        want = response_for(tb, tc, negotiated=False)
+        assert result.resp == want, f"TC{tc} read at {address:#x}: response {result.resp}, model {want}"
+        if want == tl.AXI_OKAY:
+            assert result.data == tb.endpoint_bytes(address, 64), f"TC{tc} read at {address:#x} data"
+    for n, (tc, task) in enumerate(writes):
+        want = response_for(tb, tc, negotiated=False)
+        assert task.result().resp == want, f"TC{tc} write {n}: response {task.result().resp}, model {want}"
+    assert all(head.tc == TC_VC0 for _, head in held), "a TLP of the unnegotiated VC left"
+    changes = moved(before, await counts(tb))
+    assert changes == {vc.ERR_VC_UNMAPPED: 16}, f"errors counted {changes}"
+
+    # once the partner enables VC1 the same TC is answered
+    tb.request_filter = None
+    tb.partner_vc1()
+    await tb.wait_vc1_ready()
+    result = await tb.axi.read(EP_BAR32 + 0x7000, 64, arid=5, user=TC_VC1)
+    assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x7000, 64)
+    await tb.quiesce()
+    tb.scoreboard.check_outbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.final_check()
+
+
+# =============================================================================
+# Both VCs ending in the same beats (finding V4)
+# =============================================================================
+
+@cocotb.test()
+async def vc_same_beat_four_per_beat(dut):
+    """Completions and posted writes of both VCs four to a beat, receive buffers near full."""
+    tb = VcTb(dut, seed=1803, budget=200_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.fill_endpoint(23)
+    before = await counts(tb)
+
+    # reads of both VCs held at the partner, each answered by two one-DW completions
+    held = held_reads(tb)
+    reads = []
+    for n in range(96):
+        tc = TC_VC1 if n % 3 == 2 else TC_VC0
+        address = straddle_address(EP_BAR32, n)
+        reads.append((address, cocotb.start_soon(tb.axi.read(address, 8, arid=n % 16, size=2, user=tc))))
+    await tb.wait_for(lambda: len(held) >= 96, 10_000, "reads at the partner")
+
+    # posted writes fill both VCs' receive queues to four headers short
+    tb.hold_writes(True)
+    writes = []
+    for n in range(60 + 28):
+        tc = TC_VC1 if n >= 60 else TC_VC0
+        address = 0x60_0000 + 0x40 * n
+        writes.append((address, tc))
+        tb.send_write(address, n.to_bytes(4, "little"), tc)
+    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 10_000, "writes sent")
+
+    # completions and the last writes interleaved across the VCs
+    first_end = len(tb.rx_tlp_ends)
+    by_vc = {0: [], 1: []}
+    for _, head in held:
+        by_vc[1 if head.tc == TC_VC1 else 0].extend(with_tc(raw, head.tc)
+                                                    for raw in legal_completions(tb, head))
+    extra = [(0x68_0000 + 0x40 * n, TC_VC1 if n % 2 else TC_VC0) for n in range(8)]
+    order = []
+    while by_vc[0] or by_vc[1]:
+        for key in (0, 1):
+            if by_vc[key]:
+                order.append(by_vc[key].pop(0))
+    for position, (address, tc) in zip(range(8, 8 * 9, 8), extra):
+        order.insert(position, with_tc(tlpmod.mem_write(address, address.to_bytes(4, "little")), tc))
+    for raw in order:
+        tb.partner.send_tlp(raw)
+    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 10_000,
+                      "completions sent")
+    ends = tb.rx_tlp_ends[first_end:]
+    full_beats = sum(1 for cycle in set(ends) if ends.count(cycle) == 4)
+    tb.log.info("%d TLPs in %d beats, %d beats with four TLP ends", len(ends), len(set(ends)), full_beats)
+
+    tb.hold_writes(False)
+    results = await wait_all(tb, [task for _, task in reads], 20_000, "reads")
+    for (address, _), result in zip(reads, results):
+        assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(address, 8), \
+            f"read at {address:#x}: response {result.resp}"
+    await tb.wait_for(tb.inbound_done, 20_000, "inbound writes on AXI")
+    for address, _ in writes:
+        assert tb.ram.read(address, 4) == ((address - 0x60_0000) // 0x40).to_bytes(4, "little")
+    for address, _ in extra:
+        assert tb.ram.read(address, 4) == address.to_bytes(4, "little")
+    changes = moved(before, await counts(tb))
+    assert not changes, f"errors counted {changes}"
+    assert not contained(tb), "containment"
+    assert full_beats >= 20, f"only {full_beats} receive beats with four TLP ends"
+    tb.scoreboard.check_inbound_writes()
+    tb.check_exactly_one_outcome()
+    tb.request_filter = None
+    tb.final_check()
+
+
+# =============================================================================
+# Ordering per VC
+# =============================================================================
+
+@cocotb.test()
+async def vc1_read_passes_held_vc0_writes(dut):
+    """B of VC0 writes held: VC1 reads issue and return, VC0 reads wait for the B."""
+    tb = VcTb(dut, seed=1804, budget=200_000, slave_backpressure=False, axi_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.fill_endpoint(24)
+    tb.ram.write(0x40_0000, pattern(4, 0x4000))
+
+    tb.hold_b(True)
+    for n in range(8):
+        tb.send_write(0x10_0000 + 0x100 * n, pattern(n, 256), TC_VC0)
+    await tb.wait_for(lambda: len(tb.m_aw) >= 8, 5000, "VC0 writes on AXI")
+
+    # inbound reads of each VC behind the writes
+    capture = TcReadCapture(tb, TC_VC1)
+    vc1_tag = capture.send(0x40_0000, 256)
+    capture.tc = TC_VC0
+    vc0_tag = capture.send(0x40_1000, 256)
+
+    # outbound reads of each VC, whose completions come after the writes
+    vc1_read = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x100, 64, arid=1, user=TC_VC1))
+    vc0_read = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x200, 64, arid=2, user=TC_VC0))
+
+    await tb.wait_for(lambda: capture.done(vc1_tag) and vc1_read.done(), 5000,
+                      "the VC1 reads with the VC0 B held")
+    capture.check(vc1_tag)
+    result = vc1_read.result()
+    assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x100, 64)
+    await tb.cycles(1000)
+    vc0_ars = [entry for entry in tb.m_ar_vc if entry[3] == 0x40_1000]
+    assert not vc0_ars, f"the VC0 read issued on AR at cycle {vc0_ars[0][0]} with the B held"
+    assert not vc0_read.done(), "the VC0 read returned R with the B of earlier writes held"
+    released = tb.cycle
+    tb.hold_b(False)
+    await tb.wait_for(lambda: capture.done(vc0_tag) and vc0_read.done(), 5000, "the VC0 reads")
+    capture.check(vc0_tag)
+    result = vc0_read.result()
+    assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x200, 64)
+    first_b = tb.m_b[0] if tb.m_b else None
+    assert first_b is not None and first_b >= released
+    tb.scoreboard.check_inbound_writes()
+    tb.request_filter = None
+    await tb.quiesce()
+    tb.final_check()
+
+
+# =============================================================================
+# Errors on VC1
+# =============================================================================
+
+async def fatal_on_vc1(tb, error, what):
+    """The error counted once or more, and containment."""
+    await tb.wait_for(lambda: tb.level(CONTAIN), 10_000, f"{what}: containment")
+    changes = moved(tb.before, await counts(tb))
+    assert changes.get(error, 0) >= 1, f"{what}: errors counted {changes}"
+    tb.log.info("%s: errors counted %s, containment at cycle %d", what, changes, contained(tb)[0])
+
+
+@cocotb.test()
+async def vc1_receiver_overflow(dut):
+    """The partner sends VC1 writes past the 32 posted headers advertised: Receiver Overflow."""
+    tb = VcTb(dut, seed=1805, budget=100_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.before = await counts(tb)
+    tb.hold_writes(True)
+    tb.partner.ignore_vc1_credits = True
+    for n in range(40):
+        tb.send_write(0x20_0000 + 0x100 * n, pattern(n, 64), TC_VC1)
+    await fatal_on_vc1(tb, tl.ERR_RX_OVERFLOW, "VC1 overflow")
+    tb.hold_writes(False)
+    await tb.cycles(2000)
+    landed = {entry[3] for entry in tb.m_aw_vc if 0x20_0000 <= entry[3] < 0x20_0000 + 0x100 * 40}
+    assert len(landed) < 40, "every write reached AXI, those beyond the advertised credits included"
+
+
+@cocotb.test()
+async def vc1_flow_control_protocol_error(dut):
+    """A VC1 UpdateFC with nonzero completion credits after infinite ones: FCPE."""
+    tb = VcTb(dut, seed=1806, budget=100_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.before = await counts(tb)
+    dllp = Dllp()
+    dllp.type = DllpType.UPDATE_FC_CPL
+    dllp.vc = 1
+    dllp.hdr_scale = FcScale(0)
+    dllp.data_scale = FcScale(0)
+    dllp.hdr_fc = 8
+    dllp.data_fc = 0
+    tb.partner.send_raw_dllp(dllp)
+    await fatal_on_vc1(tb, 9, "VC1 FCPE")
+
+
+@cocotb.test()
+async def vc1_starvation_limit(dut):
+    """A VC1 posted write held on VC1 credits past STARVE_LIMIT: starvation, containment."""
+    tb = VcTb(dut, seed=1807, budget=100_000, slave_backpressure=False,
+              vc1_credits={FC_P: (1, 16), FC_NP: (32, 32), FC_CPL: (0, 0)})
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    await tb.write_reg(0x03C, 2)
+    tb.before = await counts(tb)
+    tb.partner.hold_vc1_credits = True
+    for n in range(3):
+        await tb.axi.write(EP_BAR32 + 0x100 * n, pattern(n, 64), user=TC_VC1)
+    start = tb.cycle
+    await fatal_on_vc1(tb, 18, "VC1 starvation")
+    waited = contained(tb)[0] - start
+    assert waited >= tl.TICK_CYCLES, f"starvation after only {waited} cycles"
+
+
+class PairStream(Stream):
+    """Two TC streams measured together."""
+
+    def __init__(self, tb, streams):
+        super().__init__(tb)
+        self.streams = streams
+
+    def counts(self):
+        pairs = [stream.counts() for stream in self.streams]
+        return sum(p[0] for p in pairs), sum(p[1] for p in pairs)
+
+    def top_up(self):
+        for stream in self.streams:
+            stream.top_up()
+
+
+@cocotb.test()
+async def vc_both_loaded_under_errors(dut):
+    """Both VCs loaded both ways, one error in 1,000 TLPs and DLLPs each way: 85% of error-free."""
+    tb = await perf_tb(dut, 1808, vc1_tcs=VC1_TCS)
+    streams = [TcStream(tb, TC_VC0, EP_BAR64, 0x1_0000_0000, axi_id=0),
+               TcStream(tb, TC_VC1, EP_BAR64 + 0x8_0000, 0x2_0000_0000, axi_id=1)]
+    pair = PairStream(tb, streams)
+    for stream in streams:
+        stream.queue_outbound(300)
+        stream.queue_inbound(300)
+    await tb.wait_for(lambda: min(pair.counts()) >= 200, 20_000, "traffic running")
+    clean_out, clean_in, _ = await steady(tb, pair, 1500)
+    partner = tb.partner
+    partner.tlp_error_rate = partner.dllp_error_rate = ERROR_RATE
+    partner.rx_tlp_error_rate = partner.rx_dllp_error_rate = ERROR_RATE
+    noisy_out, noisy_in, _ = await steady(tb, pair, 3000)
+    partner.tlp_error_rate = partner.dllp_error_rate = 0.0
+    partner.rx_tlp_error_rate = partner.rx_dllp_error_rate = 0.0
+    ratio = min(noisy_out / clean_out, noisy_in / clean_in)
+    record(tb, "vc_both_under_errors", f"{ratio:.3f}", "of the error-free rate",
+           f">= {THROUGHPUT_UNDER_ERRORS_MIN}; outbound {noisy_out / clean_out:.3f}, "
+           f"inbound {noisy_in / clean_in:.3f}")
+    await finish_streams(tb, streams)
+    assert partner.stats["tx_tlp_corrupted"] and partner.stats["rx_tlp_corrupted"], "no TLP error injected"
+    assert ratio >= THROUGHPUT_UNDER_ERRORS_MIN, f"both VCs under errors {ratio:.3f} of error-free"
+
+
+# =============================================================================
+# LinkUp loss and reset under traffic of both VCs
+# =============================================================================
+
+async def both_vc_traffic(tb, rounds_of, stop):
+    """Reads and writes of both VCs until stop is set; returns (tc, kind, task) per request."""
+    issued = []
+    n = 0
+    while not stop["set"]:
+        tc = TC_VC1 if n % 2 else TC_VC0
+        address = EP_BAR32 + 0x4_0000 + 0x100 * (n % 512)
+        issued.append((tc, "write", None, cocotb.start_soon(tb.axi.write(address, pattern(n, 128), awid=n % 4,
+                                                                   user=tc))))
+        issued.append((tc, "read", address + 0x2_0000, cocotb.start_soon(tb.axi.read(address + 0x2_0000, 128, arid=n % 4,
+                                                                 user=tc))))
+        if tb.partner.state == "DL_Active" and len(tb.partner.tl_queue) < 8:
+            tb.send_write(0x70_0000 + 0x100 * (n % 512), pattern(n + 1, 128), tc)
+        n += 1
+        await tb.cycles(rounds_of)
+    return issued
+
+
+async def check_outcomes(tb, issued, what):
+    """Every request answered once: OKAY with the endpoint's data, SLVERR, or DECERR while VC1 renegotiates."""
+    await wait_all(tb, [task for _, _, _, task in issued], 20_000, what)
+    counted = {}
+    for tc, kind, address, task in issued:
+        result = task.result()
+        if kind == "read" and result.resp == tl.AXI_OKAY:
+            assert result.data == tb.endpoint_bytes(address, 128), f"{what}: TC{tc} read data"
+
+        allowed = {tl.AXI_OKAY, tl.AXI_SLVERR}
+        if tb.map.vc_of(tc) == vc.VC1:
+            allowed.add(tl.AXI_DECERR)
+        assert result.resp in allowed, f"{what}: TC{tc} {kind} answered {result.resp}"
+        counted[(tc, int(result.resp))] = counted.get((tc, int(result.resp)), 0) + 1
+    tb.log.info("%s: outcomes %s", what, counted)
+    tb.check_exactly_one_outcome()
+
+
+async def round_trip_both(tb, what):
+    for tc in (TC_VC0, TC_VC1):
+        address = EP_BAR32 + 0x9_0000 + 0x1000 * tc
+        data = pattern(tc + 77, 200)
+        result = await tb.axi.write(address, data, user=tc)
+        assert result.resp == tl.AXI_OKAY, f"{what}: TC{tc} write {result.resp}"
+        result = await tb.axi.read(address, 200, user=tc)
+        assert result.resp == tl.AXI_OKAY and result.data == data, f"{what}: TC{tc} read back"
+
+
+@cocotb.test()
+async def vc_link_loss_any_cycle(dut):
+    """LinkUp lost at random cycles under traffic of both VCs: one outcome each, both VCs return."""
+    tb = VcTb(dut, seed=1809, budget=400_000)
+    await tb.reset()
+    await tb.set_maps()
+    tb.partner_vc1()
+    tb.fill_endpoint(25)
+    for index in range(4):
+        await tb.bring_up(limit=30_000)
+        if index % 2 == 0:
+            await tb.wait_vc1_ready(what=f"VC1 in round {index}")
+        stop = {"set": False}
+        traffic = cocotb.start_soon(both_vc_traffic(tb, 7, stop))
+        await tb.cycles(tb.rng.randint(1, 800))
+        tb.lphy.drop_link(tb.rng.randint(50, 400))
+        await tb.cycles(50)
+        stop["set"] = True
+        issued = await traffic
+        await check_outcomes(tb, issued, f"round {index}")
+    await tb.bring_up(limit=30_000)
+    await tb.wait_vc1_ready(what="VC1 after the last loss")
+    await round_trip_both(tb, "after the last loss")
+    tb.scoreboard.checks += 1
+    tb.final_check()
+
+
+@cocotb.test()
+async def vc_reset_alone_mid_traffic(dut):
+    """The block alone reset under traffic of both VCs with LinkUp high, then an access at once."""
+    tb = VcTb(dut, seed=1810, budget=300_000)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.fill_endpoint(26)
+    stop = {"set": False}
+    cocotb.start_soon(both_vc_traffic(tb, 9, stop))
+    await tb.cycles(tb.rng.randint(200, 900))
+    stop["set"] = True
+    assert tb.lphy.link_up, "LinkUp fell before the reset"
+
+    # the first cycle after the reset ends
+    await tb.reset()
+    tb.tags.restart()
+    tb.map = vc.TcMap()
+    tb.cfg.vc_map = tb.map
+    status = await tb.vc_status()
+    ctrl = await tb.read_reg(vc.REG_VC_CTRL)
+    assert status == vc.VC_STATUS_RESET and ctrl == vc.VC_CTRL_RESET, \
+        f"VC_STATUS {status:#x}, VC_CTRL {ctrl:#x} after the reset"
+    result = await tb.axi.read(EP_BAR32, 64, user=TC_VC0)
+    assert result.resp == tl.AXI_SLVERR, f"read after the reset answered {result.resp} with DL_Up low"
+
+    # the block restarts the link and both VCs negotiate again
+    await tb.bring_up(limit=30_000)
+    await tb.enable_vc1()
+    await round_trip_both(tb, "after the reset")
+    tb.scoreboard.checks += 1
+    tb.final_check()
+
+
+# =============================================================================
+# Completion on the wrong VC
+# =============================================================================
+
+@cocotb.test()
+async def vc_completion_on_wrong_vc(dut):
+    """A VC1 read answered on VC0: Unexpected Completion, and the read ends by its timeout."""
+    tb = VcTb(dut, seed=1811, budget=100_000, slave_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.enable_vc1()
+    tb.fill_endpoint(27)
+    await tb.write_reg(tl.REG_CPL_TIMEOUT, 4)
+    before = await counts(tb)
+    held = held_reads(tb)
+    read = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x300, 64, user=TC_VC1))
+    await tb.wait_for(lambda: held, 5000, "the VC1 read at the partner")
+    head = held[0][1]
+    assert head.tc == TC_VC1, f"the read left on TC{head.tc}"
+    for raw in tl.completions_for_read(head, tb.endpoint_bytes, EP_ID):
+        tb.partner.send_tlp(with_tc(raw, TC_VC0))
+    result = await read
+    changes = moved(before, await counts(tb))
+    assert result.resp == tl.AXI_SLVERR, f"the read answered {result.resp}"
+    assert changes.get(tl.ERR_UNEXP_CPL, 0) >= 1 and changes.get(tl.ERR_CPL_TIMEOUT) == 1, \
+        f"errors counted {changes}"
+    assert not contained(tb), "containment"
+    tb.request_filter = None
+    await round_trip_both(tb, "after the wrong-VC completion")
+    tb.check_exactly_one_outcome()
+    tb.final_check()
