@@ -2,8 +2,7 @@
 # test_vc_env.py : helpers of the second virtual channel tests
 # =============================================================================
 
-import cocotb
-from cocotb.triggers import RisingEdge
+from cocotbext.apb.constants import APBSlvErr
 
 from frp_env.partner import FC_CPL, FC_NP, FC_P
 from frp_env.tb import EP_BAR32, WatchdogExpired
@@ -62,102 +61,70 @@ def is_read(raw):
 # =============================================================================
 
 class VcTb(TlTb):
-    """The transaction layer harness with VC1 set-up and per-VC pin logs."""
+    """The transaction layer harness on the VC1 helpers of the shared harness."""
 
     def __init__(self, dut, seed=1, vc1_credits=None, **args):
-        super().__init__(dut, seed=seed, **args)
-        self.vc1_credits = dict(vc1_credits or LARGE_CREDITS)
-        self.map = vc.TcMap()
-        self.m_aw_vc = []
-        self.m_ar_vc = []
-        self.id_faults = []
-        cocotb.start_soon(self._watch_ids())
+        super().__init__(dut, seed=seed, vc1_credits=dict(vc1_credits or LARGE_CREDITS), **args)
+
+    @property
+    def map(self):
+        return self.cfg.tc_map()
+
+    @property
+    def m_aw_vc(self):
+        return self.vc_log["m_aw"]
+
+    @property
+    def m_ar_vc(self):
+        return self.vc_log["m_ar"]
+
+    # The shared harness drops the vc argument of the partner's send_tlp on
+    # its way through, so it is passed on here.
+    def _partner_send_tlp(self, tlp, note=None, vc=None):
+        head = tlpmod.decode(tlp)
+        if head.is_cpl and head.byte_count <= 4 * head.dw_length - (head.lower_address & 3):
+            self.tags.retired(head.tag)
+        self.partner_send(tlp, note, vc=vc)
+
+    async def quiesce(self, limit=50_000):
+        """Wait for every expected write byte of every TC at the partner, then for an idle partner."""
+        await self.wait_for(lambda: self.outbound_bytes >= self.scoreboard.expected_outbound_bytes(),
+                            limit, "outbound writes at the partner")
+        await self.wait_for(lambda: self.partner.idle() and not self.partner.replay
+                            and not self.partner.vc1.queue, limit, "partner idle")
 
     # -------------------------------------------------------------------------
     # VC1 set-up
     # -------------------------------------------------------------------------
 
-    async def set_maps(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS, enable=True):
-        """Write both maps and the enable in one APB write, and tell the model."""
-        self.map = vc.TcMap(tc_mask(vc0_tcs), tc_mask(vc1_tcs), enable)
-        self.cfg.vc_map = self.map
-        await self.write_reg(vc.REG_VC_CTRL, self.map.ctrl())
+    async def vc1_on(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS, limit=VC1_NEGOTIATION_CYCLES):
+        """Both sides enable VC1 with the same maps, and VC1 is negotiated."""
+        await self.maps_on(vc1_tcs, vc0_tcs)
+        self.partner_on(vc1_tcs, vc0_tcs)
+        return await self.wait_vc1_negotiated(limit)
 
-    def partner_vc1(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS):
-        """Give the partner the same map and enable VC1 there now."""
-        self.partner.enable_vc1(vc.TcMap(tc_mask(vc0_tcs), tc_mask(vc1_tcs), True),
-                                credits=self.vc1_credits)
-        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits()
+    async def maps_on(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS):
+        """This side alone: the maps and the enable in one APB write."""
+        try:
+            await self.enable_vc1(tc_mask(vc0_tcs), tc_mask(vc1_tcs))
+        except APBSlvErr:
+            raise AssertionError("the VC_CTRL write that enables VC1 got PSLVERR") from None
 
-    async def vc_status(self):
-        return await self.read_reg(vc.REG_VC_STATUS)
-
-    async def wait_vc1_ready(self, limit=VC1_NEGOTIATION_CYCLES, what="VC1"):
-        """Wait for VC_STATUS.vc1_ready, then for the partner to have negotiated VC1 too."""
-        start = self.cycle
-        status = 0
-        while self.cycle - start < limit:
-            status = await self.vc_status()
-            if status & vc.STATUS_READY and self.partner.vc1_negotiated():
-                return self.cycle
-            await self.cycles(20)
-        ctrl = await self.read_reg(vc.REG_VC_CTRL)
-        raise AssertionError(f"{what} not negotiated within {limit} cycles: VC_STATUS {status:#x}, "
-                             f"VC_CTRL {ctrl:#x}, partner VC1 negotiated "
-                             f"{self.partner.vc1_negotiated()}")
-
-    async def enable_vc1(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS, limit=VC1_NEGOTIATION_CYCLES):
-        await self.set_maps(vc1_tcs, vc0_tcs)
-        self.partner_vc1(vc1_tcs, vc0_tcs)
-        return await self.wait_vc1_ready(limit)
-
-    async def set_weights(self, vc0_weight, vc1_weight):
-        await self.write_reg(vc.REG_VC_ARB, vc.vc_arb_value(vc0_weight, vc1_weight))
+    def partner_on(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS):
+        self.partner_enable_vc1(vc0_map=tc_mask(vc0_tcs), vc1_map=tc_mask(vc1_tcs))
 
     # -------------------------------------------------------------------------
     # Traffic
     # -------------------------------------------------------------------------
 
-    def send_write(self, address, data, tc, requester_id=0x0100):
-        """A memory write from the partner on the VC of its TC."""
-        self.partner.send_tlp(with_tc(tlpmod.mem_write(address, data, requester_id), tc))
-
-    def send_read(self, address, length, tc, tag, requester_id=0x0100):
-        self.partner.send_tlp(with_tc(tl.mem_read(address, length, requester_id, tag), tc))
-
-    def vc_of_tc(self, tc):
-        return self.map.vc_of(tc)
+    def send_write(self, address, data, tc, vc=None):
+        """A memory write from the partner on TC tc, on the partner's VC for it unless vc is given."""
+        self.partner.send_tlp(tlpmod.mem_write(address, data, tc=tc), vc=vc)
 
     def partner_tlps(self, start=0, kind=is_write, tcs=None):
         """(cycle, raw) of the TLPs of a kind the partner received from entry start on."""
         return [(cycle, raw) for cycle, raw in self.partner_log[start:]
                 if kind(raw) and (tcs is None or tc_of(raw) in tcs)]
-
-    # -------------------------------------------------------------------------
-    # AXI master IDs and user fields
-    # -------------------------------------------------------------------------
-
-    async def _watch_ids(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk_i)
-            if self.in_reset:
-                continue
-            for name, log in (("aw", self.m_aw_vc), ("ar", self.m_ar_vc)):
-                if int(getattr(dut, f"m_axi_{name}valid").value) and \
-                        int(getattr(dut, f"m_axi_{name}ready").value):
-                    axi_id = int(getattr(dut, f"m_axi_{name}id").value)
-                    tc = int(getattr(dut, f"m_axi_{name}user").value)
-                    address = int(getattr(dut, f"m_axi_{name}addr").value)
-                    log.append((self.cycle, axi_id, tc, address))
-                    want = vc.AXI_ID.get(self.map.vc_of(tc))
-                    if want is None or axi_id != want:
-                        self.id_faults.append(f"cycle {self.cycle}: {name.upper()} at {address:#x} "
-                                              f"with TC{tc} on ID {axi_id}, expected ID {want}")
-
-    def final_check(self):
-        self.scoreboard.errors.extend(self.id_faults[:5])
-        super().final_check()
 
 
 # =============================================================================
@@ -209,7 +176,7 @@ class TcReadCapture(ReadCapture):
     def send(self, address, length, attr=0):
         tag = self.next_tag
         self.next_tag = (self.next_tag + 1) % 256
-        raw = with_tc(tl.mem_read(address, length, REQUESTER, tag, attr=attr), self.tc)
+        raw = tl.mem_read(address, length, REQUESTER, tag, attr=attr, tc=self.tc)
         self.requests[tag] = tlpmod.decode(raw)
         self.by_tag.pop(tag, None)
         self.tb.partner.send_tlp(raw)

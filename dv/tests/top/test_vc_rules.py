@@ -17,7 +17,7 @@ from test_tl_perf import ERROR_RATE, Stream, steady
 from test_tl_review import EP_ID, held_reads
 from test_vc_env import (TC_VC0, TC_VC1, UNMAPPED_TCS, VC0_TCS, VC1_TCS, TcReadCapture, VcTb,
                          is_read, is_write, tc_of, wait_all, with_tc)
-from test_vc_targets import TcStream, finish_streams, perf_tb
+from test_vc_targets import VC1_INBOUND_BASE, VC1_OUTBOUND_BASE, TcStream, finish_streams, perf_tb
 
 ERR_SEVERITY = 0x108
 SEVERITY_RESET = 0x01040760
@@ -26,10 +26,8 @@ CONTAIN = 2
 
 def response_for(tb, tc, negotiated=True):
     """The model's AXI response of a memory request on TC tc with the link up."""
-    target = tb.map.vc_of(tc)
-    if target is None or (target == vc.VC1 and not negotiated):
-        return tl.AXI_DECERR
-    return tl.AXI_OKAY
+    _, response, _ = vc.axi_request(tb.map, negotiated, tc)
+    return tl.AXI_OKAY if response is None else response
 
 
 async def counts(tb):
@@ -57,7 +55,7 @@ async def vc_every_tc_both_ways(dut):
     tb = VcTb(dut, seed=1801, budget=200_000)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1(VC1_TCS, VC0_TCS)
+    await tb.vc1_on(VC1_TCS, VC0_TCS)
     tb.fill_endpoint(21)
 
     # unmapped inbound TLPs are Malformed, made non-fatal here so the test
@@ -72,7 +70,7 @@ async def vc_every_tc_both_ways(dut):
         data = pattern(tc, 96)
         want = response_for(tb, tc)
         if want == tl.AXI_OKAY:
-            tb.scoreboard.axi_slave_write(address, data)
+            tb.scoreboard.axi_slave_write(address, data, tc)
         result = await tb.axi.write(address, data, awid=tc, user=tc)
         assert result.resp == want, f"TC{tc} write: response {result.resp}, model {want}"
         result = await tb.axi.read(address + 0x800, 64, arid=tc, user=tc)
@@ -87,7 +85,7 @@ async def vc_every_tc_both_ways(dut):
 
     # inbound: the partner files the unmapped TCs under VC0, as a partner
     # whose map differs would
-    tb.partner.set_tc_map(vc.TcMap(0xFF & ~tc_mask_of(VC1_TCS), tc_mask_of(VC1_TCS), True))
+    tb.partner.set_vc_map(vc0=0xFF & ~tc_mask_of(VC1_TCS), vc1=tc_mask_of(VC1_TCS))
     capture = TcReadCapture(tb, 0)
     tb.ram.write(0x40_0000, pattern(3, 0x8000))
     tags = {}
@@ -115,6 +113,7 @@ async def vc_every_tc_both_ways(dut):
     assert changes.get(vc.ERR_VC_UNMAPPED) == 2 * unmapped, f"errors counted {changes}"
     assert changes.get(tl.ERR_MALFORMED) == 2 * unmapped, f"errors counted {changes}"
     assert not contained(tb), "containment with MALFORMED non-fatal"
+    tb.scoreboard.check_inbound_writes()
     tb.check_exactly_one_outcome()
     tb.request_filter = None
     tb.final_check()
@@ -138,10 +137,10 @@ async def vc_unnegotiated_tc_in_id_order(dut):
     await tb.reset()
     await tb.bring_up()
     tb.fill_endpoint(22)
-    await tb.set_maps()
+    await tb.maps_on()
     status = await tb.vc_status()
-    assert status & vc.STATUS_PENDING and not status & vc.STATUS_READY, \
-        f"VC_STATUS {status:#x} with VC1 enabled here only"
+    assert status["pending"] and not status["ready"], \
+        f"VC_STATUS {status['value']:#x} with VC1 enabled here only"
     before = await counts(tb)
 
     # the TC0 reads are held at the partner, so each DECERR is ready before
@@ -154,7 +153,7 @@ async def vc_unnegotiated_tc_in_id_order(dut):
         reads.append((tc, address, cocotb.start_soon(tb.axi.read(address, 64, arid=5, user=tc))))
         data = pattern(n, 64)
         if tc == TC_VC0:
-            tb.scoreboard.axi_slave_write(EP_BAR32 + 0x8_0000 + 0x100 * n, data)
+            tb.scoreboard.axi_slave_write(EP_BAR32 + 0x8_0000 + 0x100 * n, data, tc)
         writes.append((tc, cocotb.start_soon(tb.axi.write(EP_BAR32 + 0x8_0000 + 0x100 * n, data,
                                                           awid=6, user=tc))))
     await tb.wait_for(lambda: len(held) >= 8, 5000, "the TC0 reads at the partner")
@@ -178,8 +177,8 @@ async def vc_unnegotiated_tc_in_id_order(dut):
 
     # once the partner enables VC1 the same TC is answered
     tb.request_filter = None
-    tb.partner_vc1()
-    await tb.wait_vc1_ready()
+    tb.partner_on()
+    await tb.wait_vc1_negotiated()
     result = await tb.axi.read(EP_BAR32 + 0x7000, 64, arid=5, user=TC_VC1)
     assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(EP_BAR32 + 0x7000, 64)
     await tb.quiesce()
@@ -198,7 +197,7 @@ async def vc_same_beat_four_per_beat(dut):
     tb = VcTb(dut, seed=1803, budget=200_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(23)
     before = await counts(tb)
 
@@ -273,14 +272,15 @@ async def vc1_read_passes_held_vc0_writes(dut):
     tb = VcTb(dut, seed=1804, budget=200_000, slave_backpressure=False, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(24)
     tb.ram.write(0x40_0000, pattern(4, 0x4000))
 
     tb.hold_b(True)
     for n in range(8):
         tb.send_write(0x10_0000 + 0x100 * n, pattern(n, 256), TC_VC0)
-    await tb.wait_for(lambda: len(tb.m_aw) >= 8, 5000, "VC0 writes on AXI")
+    await tb.wait_for(lambda: tb.m_aw and not tb.partner.tl_queue and not tb.partner.replay, 5000,
+                      "VC0 writes acknowledged")
 
     # inbound reads of each VC behind the writes
     capture = TcReadCapture(tb, TC_VC1)
@@ -333,10 +333,10 @@ async def vc1_receiver_overflow(dut):
     tb = VcTb(dut, seed=1805, budget=100_000)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.before = await counts(tb)
     tb.hold_writes(True)
-    tb.partner.ignore_vc1_credits = True
+    tb.partner._vc1_has_credit = lambda fc_type, hdr, data: True
     for n in range(40):
         tb.send_write(0x20_0000 + 0x100 * n, pattern(n, 64), TC_VC1)
     await fatal_on_vc1(tb, tl.ERR_RX_OVERFLOW, "VC1 overflow")
@@ -352,7 +352,7 @@ async def vc1_flow_control_protocol_error(dut):
     tb = VcTb(dut, seed=1806, budget=100_000)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.before = await counts(tb)
     dllp = Dllp()
     dllp.type = DllpType.UPDATE_FC_CPL
@@ -372,10 +372,10 @@ async def vc1_starvation_limit(dut):
               vc1_credits={FC_P: (1, 16), FC_NP: (32, 32), FC_CPL: (0, 0)})
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     await tb.write_reg(0x03C, 2)
     tb.before = await counts(tb)
-    tb.partner.hold_vc1_credits = True
+    tb.partner.hold_credits(1)
     for n in range(3):
         await tb.axi.write(EP_BAR32 + 0x100 * n, pattern(n, 64), user=TC_VC1)
     start = tb.cycle
@@ -405,7 +405,7 @@ async def vc_both_loaded_under_errors(dut):
     """Both VCs loaded both ways, one error in 1,000 TLPs and DLLPs each way: 85% of error-free."""
     tb = await perf_tb(dut, 1808, vc1_tcs=VC1_TCS)
     streams = [TcStream(tb, TC_VC0, EP_BAR64, 0x1_0000_0000, axi_id=0),
-               TcStream(tb, TC_VC1, EP_BAR64 + 0x8_0000, 0x2_0000_0000, axi_id=1)]
+               TcStream(tb, TC_VC1, VC1_OUTBOUND_BASE, VC1_INBOUND_BASE, axi_id=1)]
     pair = PairStream(tb, streams)
     for stream in streams:
         stream.queue_outbound(300)
@@ -482,13 +482,13 @@ async def vc_link_loss_any_cycle(dut):
     """LinkUp lost at random cycles under traffic of both VCs: one outcome each, both VCs return."""
     tb = VcTb(dut, seed=1809, budget=400_000)
     await tb.reset()
-    await tb.set_maps()
-    tb.partner_vc1()
+    await tb.maps_on()
+    tb.partner_on()
     tb.fill_endpoint(25)
     for index in range(4):
         await tb.bring_up(limit=30_000)
         if index % 2 == 0:
-            await tb.wait_vc1_ready(what=f"VC1 in round {index}")
+            await tb.wait_vc1_negotiated()
         stop = {"set": False}
         traffic = cocotb.start_soon(both_vc_traffic(tb, 7, stop))
         await tb.cycles(tb.rng.randint(1, 800))
@@ -498,7 +498,7 @@ async def vc_link_loss_any_cycle(dut):
         issued = await traffic
         await check_outcomes(tb, issued, f"round {index}")
     await tb.bring_up(limit=30_000)
-    await tb.wait_vc1_ready(what="VC1 after the last loss")
+    await tb.wait_vc1_negotiated()
     await round_trip_both(tb, "after the last loss")
     tb.scoreboard.checks += 1
     tb.final_check()
@@ -510,7 +510,7 @@ async def vc_reset_alone_mid_traffic(dut):
     tb = VcTb(dut, seed=1810, budget=300_000)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(26)
     stop = {"set": False}
     cocotb.start_soon(both_vc_traffic(tb, 9, stop))
@@ -521,18 +521,17 @@ async def vc_reset_alone_mid_traffic(dut):
     # the first cycle after the reset ends
     await tb.reset()
     tb.tags.restart()
-    tb.map = vc.TcMap()
-    tb.cfg.vc_map = tb.map
+    tb.cfg.vc_map = vc.TcMap()
     status = await tb.vc_status()
     ctrl = await tb.read_reg(vc.REG_VC_CTRL)
-    assert status == vc.VC_STATUS_RESET and ctrl == vc.VC_CTRL_RESET, \
-        f"VC_STATUS {status:#x}, VC_CTRL {ctrl:#x} after the reset"
+    assert status["value"] == vc.VC_STATUS_RESET and ctrl == vc.VC_CTRL_RESET, \
+        f"VC_STATUS {status['value']:#x}, VC_CTRL {ctrl:#x} after the reset"
     result = await tb.axi.read(EP_BAR32, 64, user=TC_VC0)
     assert result.resp == tl.AXI_SLVERR, f"read after the reset answered {result.resp} with DL_Up low"
 
     # the block restarts the link and both VCs negotiate again
     await tb.bring_up(limit=30_000)
-    await tb.enable_vc1()
+    await tb.vc1_on()
     await round_trip_both(tb, "after the reset")
     tb.scoreboard.checks += 1
     tb.final_check()
@@ -548,7 +547,7 @@ async def vc_completion_on_wrong_vc(dut):
     tb = VcTb(dut, seed=1811, budget=100_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(27)
     await tb.write_reg(tl.REG_CPL_TIMEOUT, 4)
     before = await counts(tb)

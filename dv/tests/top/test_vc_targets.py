@@ -5,8 +5,7 @@
 import cocotb
 
 from frp_env.partner import FC_CPL, FC_NP, FC_P
-from frp_env.tb import EP_BAR32, EP_BAR64, FrpTb
-from frp_model import tlp as tlpmod
+from frp_env.tb import EP_BAR32, EP_BAR64, RAM_SIZE, FrpTb
 from frp_model import transaction as tl
 from frp_model.config import (CONTAINMENT_ERRORS_MAX_CYCLES, DL_UP_FALL_MAX_CYCLES,
                               READ_TO_PHY_MAX_CYCLES, THROUGHPUT_MIN, THROUGHPUT_UNDER_ERRORS_MIN,
@@ -25,7 +24,7 @@ HELD_B_READS = 80
 HELD_B_READ_BYTES = 512
 IDLE_SLACK = 1.10
 IDLE_SLACK_CYCLES = 100
-VC1_INBOUND_BASE = 0x2_0000_0000
+VC1_INBOUND_BASE = 0x1_0080_0000
 VC1_OUTBOUND_BASE = EP_BAR64 + 0x8_0000
 
 
@@ -49,8 +48,7 @@ class TcStream(Stream):
             n = self.out_sent
             address = self.out_base + (n * PAYLOAD) % 0x8_0000
             data = pattern(n + 131 * self.tc, PAYLOAD)
-            tb.scoreboard.axi_slave_write(address, data)
-            tb.axi.init_write(address, data, awid=self.axi_id, user=self.tc)
+            tb.axi_write(address, data, tc=self.tc, awid=self.axi_id)
             self.out_sent += 1
 
     def queue_inbound(self, count):
@@ -83,7 +81,7 @@ async def perf_tb(dut, seed, vc1_tcs=None, **args):
     await tb.reset()
     await tb.bring_up()
     if vc1_tcs is not None:
-        await tb.enable_vc1(vc1_tcs)
+        await tb.vc1_on(vc1_tcs)
     return tb
 
 
@@ -103,7 +101,7 @@ async def finish_streams(tb, streams):
     await tb.quiesce(200_000)
     for stream in streams:
         for n in range(stream.in_sent):
-            address = stream.in_base + n * PAYLOAD
+            address = (stream.in_base + n * PAYLOAD) % RAM_SIZE
             assert tb.ram.read(address, PAYLOAD) == pattern(n + 7 + 131 * stream.tc, PAYLOAD), \
                 f"TC{stream.tc} inbound write {n} differs in AXI memory"
     if any(stream.in_sent for stream in streams):
@@ -176,7 +174,7 @@ class Occupancy:
 async def weighted_shares(dut, seed, weights, name):
     """Both VCs loaded outbound at the given weights: total rate and each VC's share."""
     tb = await perf_tb(dut, seed, vc1_tcs=(1, 2, 3, 4, 5, 6, 7))
-    await tb.set_weights(*weights)
+    await tb.set_vc_weights(*weights)
     tcs = (TC_VC0, TC_VC1)
     streams = [TcStream(tb, TC_VC0, EP_BAR64, 0x1_0000_0000, axi_id=0),
                TcStream(tb, TC_VC1, VC1_OUTBOUND_BASE, VC1_INBOUND_BASE, axi_id=1)]
@@ -245,25 +243,6 @@ VC0_HELD_READS = 256
 VC0_EXTRA_WRITES = 8
 
 
-def withhold_vc0(tb):
-    """The partner returns no VC0 credit until released."""
-    partner = tb.partner
-    state = {"held": True}
-    return_credits = partner._return_credits
-
-    def gated():
-        if state["held"]:
-            kept = [item for item in partner.credit_returns if not partner.tlp_is_vc1(item)]
-            partner.credit_returns = type(partner.credit_returns)(
-                item for item in partner.credit_returns if partner.tlp_is_vc1(item))
-            return_credits()
-            partner.credit_returns.extendleft(reversed(kept))
-        else:
-            return_credits()
-    partner._return_credits = gated
-    return state
-
-
 @cocotb.test()
 async def vc1_isolated_from_vc0_credits(dut):
     """VC0 credits withheld 20,000 cycles: VC1 writes both ways 95%, a VC1 read 4 cycles of idle."""
@@ -271,7 +250,7 @@ async def vc1_isolated_from_vc0_credits(dut):
               credits=VC0_HELD_CREDITS)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1((1, 2, 3, 4, 5, 6, 7))
+    await tb.vc1_on((1, 2, 3, 4, 5, 6, 7))
     tb.fill_endpoint(17)
 
     tb.lphy.tx_rate = 1.0
@@ -280,14 +259,13 @@ async def vc1_isolated_from_vc0_credits(dut):
     tb.log.info("idle VC1 read latency samples %s", idle)
 
     # VC0 requests within VC0's share of entries and its queues
-    held = withhold_vc0(tb)
+    tb.partner.hold_credits(0)
     started = tb.cycle
     vc0_writes = VC0_HELD_CREDITS[FC_P][0] + VC0_EXTRA_WRITES
     for n in range(vc0_writes):
         address = EP_BAR32 + 0x4_0000 + 0x100 * n
         data = pattern(n + 900, 256)
-        tb.scoreboard.axi_slave_write(address, data)
-        tb.axi.init_write(address, data, awid=2, user=TC_VC0)
+        tb.axi_write(address, data, tc=TC_VC0, awid=2)
     reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x8_0000 + 0x40 * n, 4, arid=4 + n % 64,
                                            user=TC_VC0))
              for n in range(VC0_HELD_READS)]
@@ -321,7 +299,7 @@ async def vc1_isolated_from_vc0_credits(dut):
 
     # release after 20,000 cycles: the VC0 requests complete
     await tb.cycles(max(0, ISOLATION_CYCLES - (tb.cycle - started)))
-    held["held"] = False
+    tb.partner.hold_credits(0, False)
     results = await wait_all(tb, reads, 60_000, "VC0 reads after the release")
     for n, result in enumerate(results):
         address = EP_BAR32 + 0x8_0000 + 0x40 * n
@@ -358,7 +336,7 @@ async def vc1_reads_past_held_vc0_b(dut):
               tx_rate=1.0)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1((1, 2, 3, 4, 5, 6, 7))
+    await tb.vc1_on((1, 2, 3, 4, 5, 6, 7))
     tb.fill_endpoint(19)
     tb.ram.write(0x30_0000, pattern(5, 0x1_0000))
     idle = await vc1_reads(tb, EP_BAR32, HELD_B_READS, HELD_B_READ_BYTES)
@@ -367,7 +345,10 @@ async def vc1_reads_past_held_vc0_b(dut):
     tb.hold_b(True)
     for n in range(HELD_B_WRITES):
         tb.send_write(0x10_0000 + 0x100 * n, pattern(n, 256), TC_VC0)
-    await tb.wait_for(lambda: len(tb.m_aw) >= HELD_B_WRITES, 20_000, "the VC0 writes on AXI")
+    # the fabric model takes only a few AWs while it holds B, and the rest
+    # wait in the block
+    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 20_000,
+                      "the VC0 writes acknowledged")
 
     # a VC0 read whose completion comes behind them
     vc0_read = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0xF_0000, 64, arid=3, user=TC_VC0))
@@ -412,7 +393,7 @@ async def vc1_read_latency(dut):
     tb = VcTb(dut, seed=1706, slave_backpressure=False, tx_rate=1.0, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(1)
     samples = await read_latency_samples(tb, TC_VC1)
     worst = max(samples)
@@ -428,7 +409,7 @@ async def vc1_write_latency(dut):
     tb = VcTb(dut, seed=1707, slave_backpressure=False, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     samples = await write_latency_samples(tb, TC_VC1)
     worst = max(samples)
     record(tb, "vc1_write_to_axi_cycles", worst, "cycles", f"<= {WRITE_TO_AXI_MAX_CYCLES}; {samples}")
@@ -447,7 +428,7 @@ async def containment_mixed(dut, seed, on_vc1, name):
     tb = VcTb(dut, seed=seed, budget=300_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     held = held_reads(tb)
     tasks = []
     for n in range(256):
@@ -476,7 +457,7 @@ async def containment_mixed(dut, seed, on_vc1, name):
     tb.check_exactly_one_outcome()
     tb.request_filter = None
     await tb.bring_up(limit=60_000)
-    await tb.wait_vc1_ready(what="VC1 after the restart")
+    await tb.wait_vc1_negotiated()
     tb.final_check()
     assert accepted == 256 and answered == 0, f"{accepted} reads accepted and {answered} answered"
     assert cycles <= CONTAINMENT_ERRORS_MAX_CYCLES, \
@@ -536,7 +517,7 @@ async def vc1_idle_read_latency(dut):
     tb = VcTb(dut, seed=1713, slave_backpressure=False, tx_rate=1.0, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     tb.fill_endpoint(1)
     samples = await read_latency_samples(tb, TC_VC0)
     worst = max(samples)
@@ -552,7 +533,7 @@ async def vc1_idle_write_latency(dut):
     tb = VcTb(dut, seed=1714, slave_backpressure=False, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
-    await tb.enable_vc1()
+    await tb.vc1_on()
     samples = await write_latency_samples(tb, TC_VC0)
     worst = max(samples)
     record(tb, "vc1_idle_write_to_axi_cycles", worst, "cycles", f"<= {WRITE_TO_AXI_MAX_CYCLES}; {samples}")
@@ -567,11 +548,11 @@ async def vc1_idle_dl_up_fall(dut):
     """VC1 enabled and negotiated: DL_Up falls within 4 cycles of LinkUp at any cycle."""
     tb = VcTb(dut, seed=1715, budget=400_000)
     await tb.reset()
-    await tb.set_maps()
-    tb.partner_vc1()
+    await tb.maps_on()
+    tb.partner_on()
     for round_index in range(6):
         await tb.bring_up(limit=30_000)
-        await tb.wait_vc1_ready(what=f"VC1 in round {round_index}")
+        await tb.wait_vc1_negotiated()
         if round_index % 2:
             for n in range(8):
                 tb.send_write(0x10000 + 256 * n, bytes(256), TC_VC1 if n % 2 else TC_VC0)
