@@ -86,6 +86,12 @@ class VcTb(TlTb):
             self.tags.retired(head.tag)
         self.partner_send(tlp, note, vc=vc)
 
+    def partner_drained(self):
+        """The partner has sent every TLP queued on either VC and has them acknowledged."""
+        partner = self.partner
+        return (not partner.tl_queue and not partner.vc1.queue and not partner.replay
+                and not partner.replay_queue)
+
     async def quiesce(self, limit=50_000):
         """Wait for every expected write byte of every TC at the partner, then for an idle partner."""
         await self.wait_for(lambda: self.outbound_bytes >= self.scoreboard.expected_outbound_bytes(),

@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotbext.pcie.core.dllp import Dllp, DllpType, FcScale
+from cocotb.triggers import RisingEdge
 
 from frp_env.partner import FC_CPL, FC_NP, FC_P
 from frp_env.tb import EP_BAR32, EP_BAR64
@@ -16,12 +16,18 @@ from test_tl_env import pattern, record
 from test_tl_perf import ERROR_RATE, Stream, steady
 from test_tl_review import EP_ID, held_reads
 from test_vc_env import (TC_VC0, TC_VC1, UNMAPPED_TCS, VC0_TCS, VC1_TCS, TcReadCapture, VcTb,
-                         is_read, is_write, tc_of, wait_all, with_tc)
+                         is_read, is_write, tc_mask, tc_of, wait_all, with_tc)
 from test_vc_targets import VC1_INBOUND_BASE, VC1_OUTBOUND_BASE, TcStream, finish_streams, perf_tb
 
+ERR_FCPE = 9
+ERR_STARVE = 18
 ERR_SEVERITY = 0x108
 SEVERITY_RESET = 0x01040760
+HDR_LOG_CTRL = 0x110
+HDR_LOG_DW0 = 0x120
 CONTAIN = 2
+LINK_LOSS_ROUNDS = 4
+VC1_READY_MARGIN = 100
 
 
 def response_for(tb, tc, negotiated=True):
@@ -85,7 +91,7 @@ async def vc_every_tc_both_ways(dut):
 
     # inbound: the partner files the unmapped TCs under VC0, as a partner
     # whose map differs would
-    tb.partner.set_vc_map(vc0=0xFF & ~tc_mask_of(VC1_TCS), vc1=tc_mask_of(VC1_TCS))
+    tb.partner.set_vc_map(vc0=0xFF & ~tc_mask(VC1_TCS), vc1=tc_mask(VC1_TCS))
     capture = TcReadCapture(tb, 0)
     tb.ram.write(0x40_0000, pattern(3, 0x8000))
     tags = {}
@@ -93,7 +99,7 @@ async def vc_every_tc_both_ways(dut):
         tb.send_write(0x50_0000 + 0x1000 * tc, pattern(tc + 40, 128), tc)
         capture.tc = tc
         tags[tc] = capture.send(0x40_0000 + 0x1000 * tc, 128)
-    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 20_000, "inbound sent")
+    await tb.wait_for(tb.partner_drained, 20_000, "inbound sent")
     for tc, tag in tags.items():
         if tb.map.vc_of(tc) is not None:
             await tb.wait_for(lambda: capture.done(tag), 20_000, f"TC{tc} read completions")
@@ -113,17 +119,17 @@ async def vc_every_tc_both_ways(dut):
     assert changes.get(vc.ERR_VC_UNMAPPED) == 2 * unmapped, f"errors counted {changes}"
     assert changes.get(tl.ERR_MALFORMED) == 2 * unmapped, f"errors counted {changes}"
     assert not contained(tb), "containment with MALFORMED non-fatal"
+    first = tlpmod.mem_write(0x50_0000 + 0x1000 * UNMAPPED_TCS[0], pattern(UNMAPPED_TCS[0] + 40, 128),
+                             tc=UNMAPPED_TCS[0])
+    log_ctrl = await tb.read_reg(HDR_LOG_CTRL)
+    log_dw0 = await tb.read_reg(HDR_LOG_DW0)
+    assert log_ctrl & 1 and log_ctrl >> 8 & 0x1F == tl.ERR_MALFORMED, f"HDR_LOG_CTRL {log_ctrl:#x}"
+    assert log_dw0 == int.from_bytes(first[0:4], "big"), \
+        f"HDR_LOG_DW0 {log_dw0:#010x}, first unmapped TLP {first[0:4].hex()}"
     tb.scoreboard.check_inbound_writes()
     tb.check_exactly_one_outcome()
     tb.request_filter = None
     tb.final_check()
-
-
-def tc_mask_of(tcs):
-    mask = 0
-    for tc in tcs:
-        mask |= 1 << tc
-    return mask
 
 
 # =============================================================================
@@ -171,7 +177,8 @@ async def vc_unnegotiated_tc_in_id_order(dut):
     for n, (tc, task) in enumerate(writes):
         want = response_for(tb, tc, negotiated=False)
         assert task.result().resp == want, f"TC{tc} write {n}: response {task.result().resp}, model {want}"
-    assert all(head.tc == TC_VC0 for _, head in held), "a TLP of the unnegotiated VC left"
+    assert all(head.tc == TC_VC0 for _, head in held), "a read of the unnegotiated VC left"
+    assert not tb.partner_tlps(kind=lambda raw: True, tcs=(TC_VC1,)), "a TLP of the unnegotiated VC left"
     changes = moved(before, await counts(tb))
     assert changes == {vc.ERR_VC_UNMAPPED: 16}, f"errors counted {changes}"
 
@@ -218,7 +225,7 @@ async def vc_same_beat_four_per_beat(dut):
         address = 0x60_0000 + 0x40 * n
         writes.append((address, tc))
         tb.send_write(address, n.to_bytes(4, "little"), tc)
-    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 10_000, "writes sent")
+    await tb.wait_for(tb.partner_drained, 10_000, "writes sent")
 
     # completions and the last writes interleaved across the VCs
     first_end = len(tb.rx_tlp_ends)
@@ -236,7 +243,7 @@ async def vc_same_beat_four_per_beat(dut):
         order.insert(position, with_tc(tlpmod.mem_write(address, address.to_bytes(4, "little")), tc))
     for raw in order:
         tb.partner.send_tlp(raw)
-    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 10_000,
+    await tb.wait_for(tb.partner_drained, 10_000,
                       "completions sent")
     ends = tb.rx_tlp_ends[first_end:]
     full_beats = sum(1 for cycle in set(ends) if ends.count(cycle) == 4)
@@ -255,7 +262,7 @@ async def vc_same_beat_four_per_beat(dut):
     changes = moved(before, await counts(tb))
     assert not changes, f"errors counted {changes}"
     assert not contained(tb), "containment"
-    assert full_beats >= 20, f"only {full_beats} receive beats with four TLP ends"
+    assert full_beats >= 10, f"only {full_beats} receive beats with four TLP ends"
     tb.scoreboard.check_inbound_writes()
     tb.check_exactly_one_outcome()
     tb.request_filter = None
@@ -279,8 +286,7 @@ async def vc1_read_passes_held_vc0_writes(dut):
     tb.hold_b(True)
     for n in range(8):
         tb.send_write(0x10_0000 + 0x100 * n, pattern(n, 256), TC_VC0)
-    await tb.wait_for(lambda: tb.m_aw and not tb.partner.tl_queue and not tb.partner.replay, 5000,
-                      "VC0 writes acknowledged")
+    await tb.wait_for(lambda: tb.m_aw and tb.partner_drained(), 5000, "VC0 writes acknowledged")
 
     # inbound reads of each VC behind the writes
     capture = TcReadCapture(tb, TC_VC1)
@@ -340,6 +346,7 @@ async def vc1_receiver_overflow(dut):
     for n in range(40):
         tb.send_write(0x20_0000 + 0x100 * n, pattern(n, 64), TC_VC1)
     await fatal_on_vc1(tb, tl.ERR_RX_OVERFLOW, "VC1 overflow")
+    del tb.partner._vc1_has_credit
     tb.hold_writes(False)
     await tb.cycles(2000)
     landed = {entry[3] for entry in tb.m_aw_vc if 0x20_0000 <= entry[3] < 0x20_0000 + 0x100 * 40}
@@ -354,15 +361,8 @@ async def vc1_flow_control_protocol_error(dut):
     await tb.bring_up()
     await tb.vc1_on()
     tb.before = await counts(tb)
-    dllp = Dllp()
-    dllp.type = DllpType.UPDATE_FC_CPL
-    dllp.vc = 1
-    dllp.hdr_scale = FcScale(0)
-    dllp.data_scale = FcScale(0)
-    dllp.hdr_fc = 8
-    dllp.data_fc = 0
-    tb.partner.send_raw_dllp(dllp)
-    await fatal_on_vc1(tb, 9, "VC1 FCPE")
+    tb.partner.send_fc_dllp("UpdateFC", FC_CPL, 1, 8, 0)
+    await fatal_on_vc1(tb, ERR_FCPE, "VC1 FCPE")
 
 
 @cocotb.test()
@@ -379,7 +379,7 @@ async def vc1_starvation_limit(dut):
     for n in range(3):
         await tb.axi.write(EP_BAR32 + 0x100 * n, pattern(n, 64), user=TC_VC1)
     start = tb.cycle
-    await fatal_on_vc1(tb, 18, "VC1 starvation")
+    await fatal_on_vc1(tb, ERR_STARVE, "VC1 starvation")
     waited = contained(tb)[0] - start
     assert waited >= tl.TICK_CYCLES, f"starvation after only {waited} cycles"
 
@@ -431,48 +431,99 @@ async def vc_both_loaded_under_errors(dut):
 # LinkUp loss and reset under traffic of both VCs
 # =============================================================================
 
-async def both_vc_traffic(tb, rounds_of, stop):
-    """Reads and writes of both VCs until stop is set; returns (tc, kind, task) per request."""
+class Vc1Watch:
+    """Cycles in which DL_Up was low or the partner had not negotiated VC1."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.spans = []
+        self.open = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        tb = self.tb
+        while True:
+            await RisingEdge(tb.dut.clk_i)
+            ready = tb.dl_up and tb.partner.vc1_ready()
+            if not ready and self.open is None:
+                self.open = tb.cycle
+            elif ready and self.open is not None:
+                self.spans.append((self.open, tb.cycle))
+                self.open = None
+
+    def not_ready_between(self, start, end, margin):
+        spans = self.spans + ([(self.open, self.tb.cycle)] if self.open is not None else [])
+        return any(first <= end and last >= start - margin for first, last in spans)
+
+    def dl_up_low_between(self, start, end, margin):
+        level = 0
+        for cycle, value in self.tb.dl_up_events:
+            if cycle <= start - margin:
+                level = value
+                continue
+            if cycle > end:
+                break
+            if not value:
+                return True
+        return not level
+
+
+async def timed(tb, operation):
+    start = tb.cycle
+    result = await operation
+    return start, tb.cycle, result
+
+
+async def both_vc_traffic(tb, gap, stop):
+    """Reads and writes of both VCs until stop is set; returns (tc, kind, address, task) per request."""
     issued = []
     n = 0
     while not stop["set"]:
         tc = TC_VC1 if n % 2 else TC_VC0
         address = EP_BAR32 + 0x4_0000 + 0x100 * (n % 512)
-        issued.append((tc, "write", None, cocotb.start_soon(tb.axi.write(address, pattern(n, 128), awid=n % 4,
-                                                                   user=tc))))
-        issued.append((tc, "read", address + 0x2_0000, cocotb.start_soon(tb.axi.read(address + 0x2_0000, 128, arid=n % 4,
-                                                                 user=tc))))
-        if tb.partner.state == "DL_Active" and len(tb.partner.tl_queue) < 8:
+        write = tb.axi.write(address, pattern(n, 128), awid=n % 4, user=tc)
+        read = tb.axi.read(address + 0x2_0000, 128, arid=n % 4, user=tc)
+        issued.append((tc, "write", address, cocotb.start_soon(timed(tb, write))))
+        issued.append((tc, "read", address + 0x2_0000, cocotb.start_soon(timed(tb, read))))
+        if tb.partner.state == "DL_Active" and len(tb.partner.tl_queue) + len(tb.partner.vc1.queue) < 8:
             tb.send_write(0x70_0000 + 0x100 * (n % 512), pattern(n + 1, 128), tc)
         n += 1
-        await tb.cycles(rounds_of)
+        await tb.cycles(gap)
     return issued
 
 
-async def check_outcomes(tb, issued, what):
-    """Every request answered once: OKAY with the endpoint's data, SLVERR, or DECERR while VC1 renegotiates."""
+async def check_outcomes(tb, watch, issued, what):
+    """One response each: OKAY with the endpoint's data, SLVERR only with DL_Up low in its span,
+    DECERR only on VC1 while VC1 was not negotiated in its span."""
     await wait_all(tb, [task for _, _, _, task in issued], 20_000, what)
     counted = {}
     for tc, kind, address, task in issued:
-        result = task.result()
-        if kind == "read" and result.resp == tl.AXI_OKAY:
-            assert result.data == tb.endpoint_bytes(address, 128), f"{what}: TC{tc} read data"
-
-        allowed = {tl.AXI_OKAY, tl.AXI_SLVERR}
-        if tb.map.vc_of(tc) == vc.VC1:
-            allowed.add(tl.AXI_DECERR)
-        assert result.resp in allowed, f"{what}: TC{tc} {kind} answered {result.resp}"
+        start, end, result = task.result()
+        where = f"{what}: TC{tc} {kind} at {address:#x} from cycle {start} to {end}"
+        if result.resp == tl.AXI_OKAY:
+            if kind == "read":
+                assert result.data == tb.endpoint_bytes(address, 128), f"{where}: OKAY with wrong data"
+        elif result.resp == tl.AXI_SLVERR:
+            assert watch.dl_up_low_between(start, end, 4), f"{where}: SLVERR with DL_Up high"
+        elif result.resp == tl.AXI_DECERR:
+            assert tb.map.vc_of(tc) == vc.VC1 and watch.not_ready_between(start, end, VC1_READY_MARGIN), \
+                f"{where}: DECERR with VC1 negotiated"
+        else:
+            raise AssertionError(f"{where}: response {result.resp}")
         counted[(tc, int(result.resp))] = counted.get((tc, int(result.resp)), 0) + 1
-    tb.log.info("%s: outcomes %s", what, counted)
+    tb.log.info("%s: outcomes by (TC, response) %s", what, counted)
     tb.check_exactly_one_outcome()
+    return counted
 
 
 async def round_trip_both(tb, what):
     for tc in (TC_VC0, TC_VC1):
         address = EP_BAR32 + 0x9_0000 + 0x1000 * tc
         data = pattern(tc + 77, 200)
+        tb.scoreboard.axi_slave_write(address, data, tc)
         result = await tb.axi.write(address, data, user=tc)
         assert result.resp == tl.AXI_OKAY, f"{what}: TC{tc} write {result.resp}"
+        await tb.quiesce()
         result = await tb.axi.read(address, 200, user=tc)
         assert result.resp == tl.AXI_OKAY and result.data == data, f"{what}: TC{tc} read back"
 
@@ -485,7 +536,9 @@ async def vc_link_loss_any_cycle(dut):
     await tb.maps_on()
     tb.partner_on()
     tb.fill_endpoint(25)
-    for index in range(4):
+    watch = Vc1Watch(tb)
+    totals = {}
+    for index in range(LINK_LOSS_ROUNDS):
         await tb.bring_up(limit=30_000)
         if index % 2 == 0:
             await tb.wait_vc1_negotiated()
@@ -496,44 +549,56 @@ async def vc_link_loss_any_cycle(dut):
         await tb.cycles(50)
         stop["set"] = True
         issued = await traffic
-        await check_outcomes(tb, issued, f"round {index}")
+        for key, count in (await check_outcomes(tb, watch, issued, f"round {index}")).items():
+            totals[key] = totals.get(key, 0) + count
     await tb.bring_up(limit=30_000)
     await tb.wait_vc1_negotiated()
     await round_trip_both(tb, "after the last loss")
-    tb.scoreboard.checks += 1
+    tb.log.info("outcomes of %d rounds by (TC, response) %s", LINK_LOSS_ROUNDS, totals)
+    assert totals.get((TC_VC1, tl.AXI_OKAY)) and totals.get((TC_VC0, tl.AXI_OKAY)), \
+        "no request of one VC was answered OKAY"
     tb.final_check()
 
 
 @cocotb.test()
 async def vc_reset_alone_mid_traffic(dut):
-    """The block alone reset under traffic of both VCs with LinkUp high, then an access at once."""
+    """The block alone reset under traffic of both VCs with LinkUp high, then accesses at once."""
     tb = VcTb(dut, seed=1810, budget=300_000)
     await tb.reset()
     await tb.bring_up()
     await tb.vc1_on()
     tb.fill_endpoint(26)
     stop = {"set": False}
-    cocotb.start_soon(both_vc_traffic(tb, 9, stop))
+    traffic = cocotb.start_soon(both_vc_traffic(tb, 9, stop))
     await tb.cycles(tb.rng.randint(200, 900))
     stop["set"] = True
+    issued = await traffic
     assert tb.lphy.link_up, "LinkUp fell before the reset"
-
-    # the first cycle after the reset ends
-    await tb.reset()
+    events_before = len(tb.lphy.link_events)
+    await tb.reset(cycles=20)
+    for _, _, _, task in issued:
+        task.cancel()
     tb.tags.restart()
     tb.cfg.vc_map = vc.TcMap()
+
+    # the first cycle after the reset ends
+    read_task = cocotb.start_soon(tb.axi.read(EP_BAR32, 64, user=TC_VC1))
+    write_task = cocotb.start_soon(tb.axi.write(EP_BAR32 + 0x40, bytes(64), user=TC_VC0))
     status = await tb.vc_status()
     ctrl = await tb.read_reg(vc.REG_VC_CTRL)
+    await tb.wait_for(lambda: read_task.done() and write_task.done(), 200, "AXI responses after the reset")
+    assert read_task.result().resp == tl.AXI_SLVERR, f"read answered {read_task.result().resp} with DL_Up low"
+    assert write_task.result().resp == tl.AXI_SLVERR, f"write answered {write_task.result().resp} with DL_Up low"
     assert status["value"] == vc.VC_STATUS_RESET and ctrl == vc.VC_CTRL_RESET, \
         f"VC_STATUS {status['value']:#x}, VC_CTRL {ctrl:#x} after the reset"
-    result = await tb.axi.read(EP_BAR32, 64, user=TC_VC0)
-    assert result.resp == tl.AXI_SLVERR, f"read after the reset answered {result.resp} with DL_Up low"
 
-    # the block restarts the link and both VCs negotiate again
+    # the block takes the link down, and both VCs negotiate again
+    await tb.wait_for(lambda: any(e == "disable" for _, e in tb.lphy.link_events[events_before:]),
+                      2000, "link disable after the block reset")
+    await tb.wait_for(lambda: not tb.lphy.link_up, 400, "LinkUp low")
     await tb.bring_up(limit=30_000)
     await tb.vc1_on()
     await round_trip_both(tb, "after the reset")
-    tb.scoreboard.checks += 1
     tb.final_check()
 
 

@@ -7,13 +7,14 @@ import cocotb
 from frp_env.partner import FC_CPL, FC_NP, FC_P
 from frp_env.tb import EP_BAR32, EP_BAR64, RAM_SIZE, FrpTb
 from frp_model import transaction as tl
+from frp_model import vc
 from frp_model.config import (CONTAINMENT_ERRORS_MAX_CYCLES, DL_UP_FALL_MAX_CYCLES,
                               READ_TO_PHY_MAX_CYCLES, THROUGHPUT_MIN, THROUGHPUT_UNDER_ERRORS_MIN,
                               WRITE_TO_AXI_MAX_CYCLES, link_tlp_rate)
 from test_tl_env import pattern, record
 from test_tl_perf import CREDIT_BATCH, ERROR_RATE, HEADER_DWS, PAYLOAD, Stream, steady
 from test_tl_review import held_reads
-from test_vc_env import (LARGE_CREDITS, TC_VC0, TC_VC1, TcReadCapture, VcTb, is_read, is_write,
+from test_vc_env import (LARGE_CREDITS, TC_VC0, TC_VC1, VC1, TcReadCapture, VcTb, is_read, is_write,
                          read_latency_samples, tc_of, wait_all, write_latency_samples)
 
 ISOLATION_CYCLES = 20_000
@@ -58,6 +59,15 @@ class TcStream(Stream):
                                pattern(n + 7 + 131 * self.tc, PAYLOAD), self.tc)
             self.in_sent += 1
 
+    def top_up(self):
+        partner = self.tb.partner
+        outbound, _ = self.counts()
+        if self.out_sent - outbound < 400:
+            self.queue_outbound(200)
+        queue = partner.vc1.queue if partner.vc_map.vc_of(self.tc) == VC1 else partner.tl_queue
+        if len(queue) < 400:
+            self.queue_inbound(200)
+
     def in_range(self, address):
         return self.in_base <= address < self.in_base + 0x40_0000
 
@@ -92,8 +102,7 @@ async def start_stream(tb, stream):
 
 
 async def finish_streams(tb, streams):
-    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 200_000,
-                      "inbound writes sent")
+    await tb.wait_for(tb.partner_drained, 200_000, "inbound writes sent")
     for stream in streams:
         await tb.wait_for(lambda: stream.counts()[1] >= stream.in_sent, 200_000,
                           f"TC{stream.tc} inbound writes on AXI")
@@ -106,7 +115,7 @@ async def finish_streams(tb, streams):
                 f"TC{stream.tc} inbound write {n} differs in AXI memory"
     if any(stream.in_sent for stream in streams):
         tb.scoreboard.check_inbound_writes()
-    if len(streams) == 1 and streams[0].out_sent:
+    if any(stream.out_sent for stream in streams):
         tb.scoreboard.check_outbound_writes()
     for address, value in tb.scoreboard.mirror.items():
         if tb.endpoint_bytes(address, 1)[0] != value:
@@ -215,7 +224,7 @@ async def weighted_shares(dut, seed, weights, name):
     record(tb, f"vc_weights_{name}", f"{rate:.3f}", "of the link TLP rate",
            f">= {THROUGHPUT_MIN}; VC0 share {shares[0]:.3f} (weight share {wanted[0]:.3f}), "
            f"VC1 share {shares[1]:.3f} (weight share {wanted[1]:.3f}) over {loaded_total} TLPs")
-    await finish_streams(tb, [])
+    await finish_streams(tb, streams)
     assert rate >= THROUGHPUT_MIN, f"both VCs {rate:.3f} of the link rate, target {THROUGHPUT_MIN}"
     for vc_index in range(2):
         assert abs(shares[vc_index] - wanted[vc_index]) <= SHARE_TOLERANCE, \
@@ -279,7 +288,7 @@ async def vc1_isolated_from_vc0_credits(dut):
     out_rate, in_rate, cycles = await steady(tb, stream, 2000)
     link = link_tlp_rate(PAYLOAD, HEADER_DWS)
     share = min(out_rate, in_rate) / link
-    await tb.wait_for(lambda: not tb.partner.tl_queue and stream.counts()[1] >= stream.in_sent, 50_000,
+    await tb.wait_for(lambda: tb.partner_drained() and stream.counts()[1] >= stream.in_sent, 50_000,
                       "VC1 inbound writes on AXI")
     await tb.wait_for(lambda: stream.counts()[0] >= stream.out_sent, 50_000, "VC1 outbound writes sent")
 
@@ -315,18 +324,32 @@ async def vc1_isolated_from_vc0_credits(dut):
 # VC1 reads while the B of VC0 writes is held
 # =============================================================================
 
-async def vc1_reads(tb, base, count, length):
-    first = len(tb.s_ar)
+async def vc1_read_round(tb, out_base, in_base, what):
+    """80 outbound reads of 512 bytes and 16 inbound reads of 512 bytes, all on VC1.
+
+    Returns the cycles from the first outbound read's start to the last one's
+    end. Data and responses are checked against the endpoint and AXI memory.
+    """
+    capture = TcReadCapture(tb, TC_VC1)
+    tags = [capture.send(in_base + 0x200 * n, 512) for n in range(16)]
+    first_ar = len(tb.m_ar_vc)
     start = tb.cycle
-    tasks = [cocotb.start_soon(tb.axi.read(base + length * n, length, arid=8 + n % 32, user=TC_VC1))
-             for n in range(count)]
-    results = await wait_all(tb, tasks, 40_000, "VC1 reads")
+    tasks = [cocotb.start_soon(tb.axi.read(out_base + HELD_B_READ_BYTES * n, HELD_B_READ_BYTES,
+                                           arid=8 + n % 32, user=TC_VC1))
+             for n in range(HELD_B_READS)]
+    results = await wait_all(tb, tasks, 40_000, f"{what}: VC1 reads")
+    cycles = tb.cycle - start
     for n, result in enumerate(results):
-        address = base + length * n
-        assert result.resp == tl.AXI_OKAY, f"VC1 read {n} response {result.resp}"
-        assert result.data == tb.endpoint_bytes(address, length), f"VC1 read {n} data differs"
-    assert len(tb.s_ar) - first == count
-    return tb.cycle - start
+        address = out_base + HELD_B_READ_BYTES * n
+        assert result.resp == tl.AXI_OKAY, f"{what}: VC1 read {n} response {result.resp}"
+        assert result.data == tb.endpoint_bytes(address, HELD_B_READ_BYTES), f"{what}: VC1 read {n} data"
+    for tag in tags:
+        await tb.wait_for(lambda: capture.done(tag), 20_000, f"{what}: VC1 inbound read completions")
+        capture.check(tag)
+    issued = [entry for entry in tb.m_ar_vc[first_ar:] if entry[1] == vc.AXI_ID[VC1]]
+    assert issued, f"{what}: no VC1 read issued on the AXI master"
+    tb.request_filter = None
+    return cycles
 
 
 @cocotb.test()
@@ -339,35 +362,24 @@ async def vc1_reads_past_held_vc0_b(dut):
     await tb.vc1_on((1, 2, 3, 4, 5, 6, 7))
     tb.fill_endpoint(19)
     tb.ram.write(0x30_0000, pattern(5, 0x1_0000))
-    idle = await vc1_reads(tb, EP_BAR32, HELD_B_READS, HELD_B_READ_BYTES)
+    idle = await vc1_read_round(tb, EP_BAR32, 0x30_0000, "idle")
 
-    # 64 VC0 writes whose B the fabric holds
+    # 64 VC0 writes whose B the fabric holds. The fabric model takes only a
+    # few AWs while it holds B, and the rest wait in the block.
+    b_before = len(tb.m_b)
     tb.hold_b(True)
     for n in range(HELD_B_WRITES):
         tb.send_write(0x10_0000 + 0x100 * n, pattern(n, 256), TC_VC0)
-    # the fabric model takes only a few AWs while it holds B, and the rest
-    # wait in the block
-    await tb.wait_for(lambda: not tb.partner.tl_queue and not tb.partner.replay, 20_000,
-                      "the VC0 writes acknowledged")
+    await tb.wait_for(tb.partner_drained, 20_000, "the VC0 writes acknowledged")
 
-    # a VC0 read whose completion comes behind them
+    # a VC0 read whose completion comes behind them, then VC1 reads both ways
     vc0_read = cocotb.start_soon(tb.axi.read(EP_BAR32 + 0xF_0000, 64, arid=3, user=TC_VC0))
-
-    # VC1 reads both ways
-    capture = TcReadCapture(tb, TC_VC1)
-    tags = []
-    for n in range(16):
-        tag = capture.send(0x30_0000 + 0x200 * n, 512)
-        tags.append(tag)
-    held = await vc1_reads(tb, EP_BAR32 + 0x2_0000, HELD_B_READS, HELD_B_READ_BYTES)
-    for tag in tags:
-        await tb.wait_for(lambda: capture.done(tag), 20_000, "VC1 inbound read completions")
-        capture.check(tag)
-    b_given = len(tb.m_b)
+    held = await vc1_read_round(tb, EP_BAR32 + 0x2_0000, 0x30_8000, "VC0 B held")
+    b_given = len(tb.m_b) - b_before
     assert not vc0_read.done(), "the VC0 read returned while the B of the writes ahead was held"
     record(tb, "vc1_reads_held_b_cycles", held, "cycles",
            f"<= {IDLE_SLACK:.2f} x idle + {IDLE_SLACK_CYCLES}; idle {idle}, "
-           f"{HELD_B_READS * HELD_B_READ_BYTES // 1024} KiB")
+           f"{HELD_B_READS * HELD_B_READ_BYTES // 1024} KiB read")
 
     tb.hold_b(False)
     result = await vc0_read
@@ -375,7 +387,6 @@ async def vc1_reads_past_held_vc0_b(dut):
         "the VC0 read after the release"
     await tb.wait_for(tb.inbound_done, 20_000, "inbound writes on AXI")
     tb.scoreboard.check_inbound_writes()
-    tb.request_filter = None
     await tb.quiesce()
     tb.final_check()
     assert b_given == 0, f"{b_given} B responses given while held"
