@@ -5,7 +5,7 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-No test of the suite fails on the current design, and ``dv/tests/known_failures.txt`` lists none.
+The tests of the second virtual channel (Verification of the Transaction Layer, section 2.16) fail on this design, which has no VC1 yet, at the ``VC_CTRL`` write that enables VC1. ``test_cpl_ring_hold.split_read_held_while_ring_laps`` fails because the reads behind a held read do not return while it waits, which the R side of the second virtual channel changes. All of them are listed in ``dv/tests/known_failures.txt``. No other test of the suite fails on the current design.
 
 The four tests that failed in the previous revision pass now. ``test_cpl_hold.cpl_held_writes_continue`` and ``cpl_held_writes_stop`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses. They now hold the completion queue's handshake with the tracker by forcing both nets low between clock edges, and they check every read's R data behind the B of each inbound write received on the link ahead of its completion. A force applied at a rising edge reached the registers before the assertions sampled it, and the queue's hold assertion fired on the release. ``test_dllp_order.dllp_order_full_rate`` and ``dllp_order_backpressure`` checked the DLLP order within every beat, which the decided rule of Interface Specification 4.4 does not require. They now check every owed Ack, Nak and UpdateFC against the model and the bounds of that section.
 
@@ -38,7 +38,7 @@ Setup timing at 360 MHz is met on the release commit (+61.5 ps, no failing endpo
 
 The following weaknesses were found by tests, proofs, synthesis or reasoning and are not fixed.
 
-- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test on the design before the chunk ring change and still seen on the current design, where none of the 133 reads returned while the held read waited, with all 576 of their completions delivered. The test logs this count and does not check it. A slow completer may therefore hold the R data of later reads until its completion arrives or times out, and without end when ``CPL_TIMEOUT`` is 0.
+- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test on the design before the chunk ring change and still seen on the current design, where none of the 133 reads returned while the held read waited, with all 576 of their completions delivered. The test now requires them to return and fails on this design (section 1). A slow completer may therefore hold the R data of later reads until its completion arrives or times out, and without end when ``CPL_TIMEOUT`` is 0.
 - Posted TLPs that containment drops between the data link and the posted header queue of the receive buffers, if there are any, are not counted in ``DISCARD_COUNT``. Found by reasoning. The outbound tracker counts the TLPs that a write would still have made at a DL_Up fall by repeating the rules of its segment search, and no assertion ties the two.
 - Replay's purge and replay request follow only the last Ack or Nak of a beat. An earlier valid Ack in a beat whose last Ack is invalid purges nothing until the next valid one. Every invalid one is counted as DLPE. The credit gate and replay proofs drive one DLLP a cycle into the first slot, so the per-slot checks of a beat are shown only by ``test_rxerr_design`` and ``test_tl_gaps``.
 - A completion that passes the early completion check but breaks the tracker's rules ends its read at once with SLVERR and closes its tag. Such completions sent to many open reads at once, before the tracker has handled the first of each, can still fill the 512-entry completion header queue, and a completion refused then is a fatal Receiver Overflow, counted and logged. Found by reasoning, no test drives it.

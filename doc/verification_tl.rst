@@ -432,17 +432,18 @@ Test                                  Checks                                    
                                       R254 return, five 4 KiB reads (64 completions each) and 128 more
                                       8-byte reads are answered in full. With R0 to R255 their space
                                       adds up to the 2,048 granules of the 32 KiB completion buffer.
-                                      Then R255's second completion: every read OKAY with the
-                                      endpoint's data exactly once, no Receiver Overflow, Malformed
-                                      TLP, Unexpected Completion or completion timeout, no
-                                      containment. Cycle budget 60,000
+                                      The reads behind R255 are on other ARIDs and must all return
+                                      while R255 waits. Then R255's second completion: every read
+                                      OKAY with the endpoint's data exactly once, no Receiver
+                                      Overflow, Malformed TLP, Unexpected Completion or completion
+                                      timeout, no containment. Cycle budget 60,000
 ``reduced_completion_burst``          Reduced build: 256 reads held at the partner, then answered back    Interface Specification
                                       to back, two one-DW completions each, more than the 256             4, 5.5
                                       completion headers. Every read OKAY with the endpoint's data, no
                                       Receiver Overflow, no containment
 ====================================  ==================================================================  ===========================
 
-Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. Both tests fail on this design and are listed as expected failures (frp_root_port Known Issues, section 1).
+Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. The R side that returns a read whose data is complete while an older read of another AXI ID waits comes with the second virtual channel (Interface Specification 12.6), so ``split_read_held_while_ring_laps`` fails on this design, where none of the 133 reads behind R255 returns while it waits, and is listed in ``dv/tests/known_failures.txt``.
 
 2.14 Completions Held in the Completion Queue
 ---------------------------------------------
@@ -535,6 +536,106 @@ Test                            Outcome   Note
                                           each counted once as an Unexpected Completion
 ``crs_reads_outstanding``       pass      1,181 cycles, 2 s
 ==============================  ========  ================================================================
+
+2.16 Second Virtual Channel
+---------------------------
+
+The tests of the second virtual channel are in ``dv/tests/top/test_vc_targets.py`` (targets) and ``dv/tests/top/test_vc_rules.py`` (rules), on the harness of ``dv/tests/top/test_vc_env.py``. Unless a test says otherwise, both sides enable VC1 with the same maps in one APB write each, TC3, TC5 and TC6 on VC1, TC1 and TC2 on VC0, TC4 and TC7 unmapped, and the test waits for ``VC_STATUS.vc1_ready`` and for the partner's own VC1 negotiation. The partner advertises 127 posted headers and 2,047 posted data credits on VC1. Outbound requests carry their TC in ``s_axi_awuser`` and ``s_axi_aruser``. The harness checks every AXI master AW and AR against the model's map (ID 0 for VC0, ID 1 for VC1, the TLP's TC in the user field), the inbound write order per VC, and the bytes of the outbound writes of each TC in order. Expected AXI responses come from the model's AXI request rule, which ranks DL_Up and containment first, the address windows next and the TC last (Interface Specification 12.4).
+
+The following table lists the target tests. Each prints its figure as a ``MEASURED`` line and fails when the figure misses the target.
+
+========================================  ==================================================================  ==============================
+Test                                      Checks and measures                                                 Target
+========================================  ==================================================================  ==============================
+``vc1_throughput_both_ways``              256-byte posted writes both ways on TC3, TC1 to TC7 on VC1, set up  95% of the link TLP rate,
+                                          and measured as ``throughput_both_ways`` over 2,000 TLPs each way.  Interface Specification 12.5
+                                          No write on another TC, AXI and endpoint memory against the model
+``vc_weights_even``,                      Outbound 256-byte writes of TC0 and TC3 offered on the AXI slave    95% together, each VC's share
+``vc_weights_three_to_one``               in the order of the weights, ``VC_ARB`` 1:1 and 3:1, over 2,000     within 5 points of its
+                                          TLPs. A VC is loaded while it has writes with a B response that     weight's share, Interface
+                                          have not reached the partner. The shares are taken over the TLPs    Specification 12.7
+                                          sent while both VCs are loaded, and at least 1,000 of them must be
+``vc1_isolated_from_vc0_credits``         The partner withholds every VC0 credit return for 20,000 cycles.    95% of the link TLP rate; at
+                                          With 32 VC0 non-posted and 16 posted headers advertised, 256 VC0    most 4 cycles over idle,
+                                          reads of 4 bytes (32 sent, 224 held, VC0's share of the tracker)    findings V2 and V7
+                                          and 24 VC0 writes (8 held) are taken first. Then VC1 writes both
+                                          ways over 2,000 TLPs, then eight VC1 3-DW reads with no VC1 write
+                                          queued, LPHY ready always high, against eight taken before the
+                                          hold. After the release every VC0 request completes with the
+                                          endpoint's data
+``vc1_reads_past_held_vc0_b``             80 outbound VC1 reads of 512 bytes (40 KiB, over the 32 KiB of the  Finding V1
+                                          VC0 ring) and 16 inbound VC1 reads of 512 bytes, first idle, then
+                                          with the B of 64 VC0 inbound writes held and a VC0 read whose
+                                          completion comes behind them. Every read returns its data, the
+                                          inbound reads issue on ARID 1, the VC0 read waits until the B
+                                          responses are given
+``vc1_read_latency``                      3-DW read on TC3, AR handshake to first DW on the LPHY, eight       10 cycles
+                                          samples
+``vc1_write_latency``                     Inbound write on TC3, last DW on the LPHY to AWVALID, eight         16 cycles
+                                          samples
+``vc_containment_256_both``               256 reads of 1 to 4 beats of 32 bytes, the odd ones on VC1 (128     512 cycles
+                                          each, 192 and 256 beats owed), held at the partner. LinkUp loss:
+                                          every read SLVERR, cycles to the last, VC1 negotiates again
+``vc1_idle_throughput_both_ways``,        The release 1.0 targets on TC0 with VC1 enabled, negotiated and     95%, 85%, 10 cycles,
+``vc1_idle_throughput_under_errors``,     idle. The error run uses 3,000 TLPs with errors against 1,500       16 cycles, 4 cycles and
+``vc1_idle_read_latency``,                clean. ``vc1_idle_dl_up_fall`` drops LinkUp in six rounds, VC1      512 cycles, the requirements
+``vc1_idle_write_latency``,               negotiated in each. ``vc1_idle_containment_256`` holds 224 VC0
+``vc1_idle_dl_up_fall``,                  reads and 32 VC1 reads (the four-beat ones, 128 beats owed) at the
+``vc1_idle_containment_256``              LinkUp loss
+========================================  ==================================================================  ==============================
+
+The held-B test has no figure of its own in the specification, so it accepts up to 10% and 100 cycles over the idle run for the LPHY model's random acceptance and the partner's random delays. The isolation test offers 256 VC0 reads, and only 224 fit VC0's share of tracker entries at the reset ``VC1_SHARE``. It therefore lets the partner answer the first 32, which use the 32 VC0 non-posted credits advertised, and the other 224 stay within the share while the credits are withheld. A VC0 read beyond the share would hold the AR channel for both VCs (Interface Specification 12.6).
+
+The following table lists the rule tests.
+
+=====================================  ==================================================================  ==============================
+Test                                   Checks                                                              Covers
+=====================================  ==================================================================  ==============================
+``vc_every_tc_both_ways``              A write and a read on each of TC0 to TC7 from the AXI slave, then   Interface Specification 12.4,
+                                       from the partner, which puts TC4 and TC7 on VC0. Responses from     12.9
+                                       the model, TLPs at the partner exactly on the mapped TCs,
+                                       VC_UNMAPPED 4 and MALFORMED 4 (made non-fatal), the first unmapped
+                                       TLP in the header log, AXI IDs and user fields, completions with
+                                       the request's TC
+``vc_unnegotiated_tc_in_id_order``     VC1 enabled here only. 16 reads on one ARID and 16 writes on one    Finding V5
+                                       AWID alternate TC0 and TC3, the TC0 reads held at the partner
+                                       until the DECERRs are due: each response in its ID's order as the
+                                       model gives it, no TC3 TLP, VC_UNMAPPED 16. Then TC3 answers once
+                                       the partner negotiates VC1
+``vc_same_beat_four_per_beat``         64 VC0 and 32 VC1 reads of two one-DW completions each, the         Finding V4
+                                       completions interleaved across the VCs with 8 one-DW writes, with
+                                       60 VC0 and 28 VC1 posted writes held in the receive queues by the
+                                       AXI master. Data, memory, no error counted, at least 10 receive
+                                       beats with four TLP ends
+``vc1_read_passes_held_vc0_writes``    B of 8 VC0 inbound writes held: the VC1 inbound read issues and     Interface Specification 12.8,
+                                       completes and the VC1 outbound read returns R, the VC0 inbound      12.10
+                                       read does not issue and the VC0 outbound read does not return
+                                       until the B responses are given
+``vc1_receiver_overflow``              40 VC1 writes from a partner that ignores its VC1 credits, AXI      Interface Specification 12.9
+                                       writes held: RX_OVERFLOW, containment, not every write on AXI
+``vc1_flow_control_protocol_error``    A VC1 UpdateFC with 8 completion headers after infinite ones: FCPE  Interface Specification 12.9
+                                       and containment
+``vc1_starvation_limit``               One VC1 posted header advertised and its return withheld,           Interface Specification 12.9
+                                       ``STARVE_LIMIT`` of 2 ticks: STARVE and containment no earlier
+                                       than one tick after the writes
+``vc_both_loaded_under_errors``        TC0 and TC3 writes both ways, one error in 1,000 TLPs and DLLPs     85% of the error-free figure
+                                       each way over 3,000 TLPs against 1,500 clean
+``vc_link_loss_any_cycle``             Four LinkUp losses at random cycles under reads and writes of both  Interface Specification 12.2
+                                       VCs, two of them while VC1 may still be negotiating. OKAY with the
+                                       endpoint's data, SLVERR only with DL_Up low within the request's
+                                       span, DECERR only on VC1 while it was not negotiated, one response
+                                       each, then a round trip on each VC
+``vc_reset_alone_mid_traffic``         The block alone reset under traffic of both VCs with LinkUp high.   Interface Specification 12.3
+                                       An AXI read, an AXI write and an APB read in the first cycle
+                                       after: SLVERR, ``VC_STATUS`` and ``VC_CTRL`` at reset values. Then
+                                       link-disable, both VCs negotiate again, a round trip on each
+``vc_completion_on_wrong_vc``          A TC3 read answered with TC0 completions: UNEXP_CPL, the read ends  Interface Specification 12.4
+                                       in SLVERR by its 4-tick timeout, no containment
+=====================================  ==================================================================  ==============================
+
+The link-loss and reset tests check the AXI outcomes and the recovery of both VCs. They do not check the inbound write data across the loss, which the release 1.0 link-loss tests do for VC0.
+
+The 25 tests were run on their suite seeds through the pytest entry of ``make test`` with ``-k``, on the release 1.0 design of this branch, which has no VC1. Every one fails at its first VC1 step, the ``VC_CTRL`` write that enables VC1, which gets PSLVERR, and all are listed in ``dv/tests/known_failures.txt``. None of them has yet run on a design with VC1, so no figure of this section has been measured. To find testbench faults behind that first step, a probe that is not part of the suite replaced the VC1 set-up and carried the TC3 traffic as TC0 on VC0. Under it the throughput, arbitration, held-B, latency, containment, four-per-beat, link-loss, reset and error-rate tests ran their steps without a testbench error, and failed only where VC1 itself is needed (the reads behind the held B, the four-per-beat credits and the VC registers). Its figures are those of VC0 and are not given here.
 
 3 Target Measurements
 =====================
