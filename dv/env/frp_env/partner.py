@@ -161,8 +161,11 @@ class Vc1Link:
         self.block_init2_seen = False
         self.block_fc_corrupted = False
         self.init1_sent_at = None
+        self.fi2_source_sent_at = None
         self.initfc_queue = collections.deque()
         self.initfc_sets_sent = 0
+        self.init2_sets_sent = 0
+        self.fi2 = False
         self.initfc_due = None
         self.tx_limit = {}
         self.tx_consumed = {t: [0, 0] for t in range(3)}
@@ -171,11 +174,6 @@ class Vc1Link:
         self.credit_returns = collections.deque()
         self.updfc_pending = set()
         self.updfc_due = None
-
-    @property
-    def open(self):
-        """The receive side takes VC1 TLPs from the start of FC_INIT1."""
-        return self.state != VC1_OFF
 
 
 # =============================================================================
@@ -209,9 +207,9 @@ class LinkPartner:
         # VC1: its own map, credits and queue, and the VC arbiter
         self.vc1 = Vc1Link(vc1_credits or DEFAULT_VC1_CREDITS)
         self.vc_map = TcMap(vc0_map, vc1_map, False)
-        self.vc_map.vc0 = vc0_map & 0xFF
         self.arbiter = WeightedRoundRobin(*vc_weights)
         self.vc1_send_in_init2 = False
+        self.ignore_vc1_credits = False
         self.credits_held = {0: False, 1: False}
         self.fc_faults = []
         self._picked_vc = 0
@@ -255,9 +253,17 @@ class LinkPartner:
         self.state = DL_INACTIVE
         self._reset_dl()
 
-    @property
     def vc1_credits(self):
+        """The partner's VC1 advertisement, {FC type: (header, data)}."""
         return self.vc1.credits
+
+    @property
+    def hold_vc1_credits(self):
+        return self.credits_held[1]
+
+    @hold_vc1_credits.setter
+    def hold_vc1_credits(self, held):
+        self.credits_held[1] = bool(held)
 
     # -------------------------------------------------------------------------
     # State
@@ -426,12 +432,23 @@ class LinkPartner:
         """TLPs per round of each VC in the partner's transmit arbiter."""
         self.arbiter.set_weights(vc0_weight, vc1_weight)
 
-    def enable_vc1(self, at=None):
-        """Enable VC1 now, or at cycle at.
+    def set_tc_map(self, tcmap):
+        """The partner's maps from a TcMap. The enable goes with enable_vc1()."""
+        self.set_vc_map(tcmap.vc0, tcmap.vc1)
+
+    def enable_vc1(self, vc_map=None, credits=None, at=None):
+        """Enable VC1 now, or at cycle at, with the partner's maps and VC1 credits when given.
 
         Its FC_INIT1 starts once VC0 is DL_Active, and again after every
-        later entry to DL_Active while it stays enabled.
+        later entry to DL_Active while it stays enabled. New credits apply
+        from the next VC1 FC_INIT1.
         """
+        if vc_map is not None:
+            self.set_tc_map(vc_map)
+        if credits is not None:
+            self.vc1.credits = dict(credits)
+            if self.vc1.state == VC1_OFF:
+                self.vc1.reset()
         if at is not None and at > self.cycle:
             self.vc1.enable_at = at
             return
@@ -458,6 +475,13 @@ class LinkPartner:
 
     def vc1_ready(self):
         return self.vc1.state == VC1_ACTIVE
+
+    vc1_negotiated = vc1_ready
+
+    @staticmethod
+    def tlp_is_vc1(item):
+        """True for an entry of a credit return queue that belongs to VC1."""
+        return len(item) > 4 and item[4] == 1
 
     def vc1_idle(self):
         return not self.vc1.queue
@@ -555,6 +579,8 @@ class LinkPartner:
         self.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
 
     def _return_credits(self):
+        # VC1 returns go with VC0's, so a test that paces this call paces both
+        self._vc1_return_credits()
         if self.credits_held[0]:
             return
         while self.credit_returns and self.credit_returns[0][0] <= self.cycle:
@@ -576,6 +602,8 @@ class LinkPartner:
         limit = vc1.tx_limit.get(fc_type)
         if limit is None:
             return False
+        if self.ignore_vc1_credits:
+            return True
         consumed = vc1.tx_consumed[fc_type]
         hdr_ok = limit[0] is None or (limit[0] - (consumed[0] + hdr)) % HDR_MOD <= HDR_MOD // 2
         data_ok = limit[1] is None or (limit[1] - (consumed[1] + data)) % DATA_MOD <= DATA_MOD // 2
@@ -597,14 +625,14 @@ class LinkPartner:
             self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} header credits ({note})")
         if advertised[1] and (allocated[1] - received[1]) % DATA_MOD > DATA_MOD // 2:
             self.violation(f"block exceeded VC1 {FC_NAMES[fc_type]} data credits ({note})")
-        vc1.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data))
+        vc1.credit_returns.append((self.cycle + self.credit_return_delay, fc_type, hdr, data, 1))
 
     def _vc1_return_credits(self):
         vc1 = self.vc1
-        if self.credits_held[1]:
+        if self.credits_held[1] or vc1.state == VC1_OFF:
             return
         while vc1.credit_returns and vc1.credit_returns[0][0] <= self.cycle:
-            _, fc_type, hdr, data = vc1.credit_returns.popleft()
+            _, fc_type, hdr, data, _ = vc1.credit_returns.popleft()
             advertised = vc1.credits[fc_type]
             if not advertised[0] and not advertised[1]:
                 continue
@@ -675,7 +703,7 @@ class LinkPartner:
 
         kind, fc_type = fc_kind(dllp)
         if kind is not None and dllp.vc != 0:
-            self._receive_fc_other_vc(dllp, kind, fc_type, injected)
+            self._receive_fc_other_vc(dllp, kind, fc_type)
         elif dllp.type in (DllpType.ACK, DllpType.NAK):
             self._receive_acknak(dllp)
         elif dllp.type in INIT1_TYPES or dllp.type in INIT2_TYPES:
@@ -743,7 +771,7 @@ class LinkPartner:
                 continue
             limit[index] = value
 
-    def _receive_fc_other_vc(self, dllp, kind, fc_type, injected):
+    def _receive_fc_other_vc(self, dllp, kind, fc_type):
         self.stats[f"rx_vc{dllp.vc}_{kind}"] += 1
         if dllp.vc >= 2:
             self.violation(f"{kind} for VC{dllp.vc} from the block")
@@ -791,6 +819,9 @@ class LinkPartner:
             self._vc1_fi2()
         if not vc1.block_init1_seen and not vc1.block_fc_corrupted:
             self.violation("VC1 UpdateFC from the block before any VC1 InitFC")
+        if vc1.fi2_source_sent_at is None:
+            self.violation("VC1 UpdateFC from the block before the partner sent anything that "
+                           "could set its VC1 FI2")
         limit = vc1.tx_limit.get(fc_type)
         if limit is None:
             return
@@ -806,8 +837,17 @@ class LinkPartner:
             limit[index] = value
 
     def _vc1_fi2(self):
+        # As at the block, FC_INIT2 ends only once an InitFC2 set has gone out
         vc1 = self.vc1
-        self.event("VC1 FI2")
+        if not vc1.fi2:
+            self.event("VC1 FI2")
+        vc1.fi2 = True
+        if vc1.init2_sets_sent:
+            self._vc1_active()
+
+    def _vc1_active(self):
+        vc1 = self.vc1
+        self.event("VC1 negotiated")
         vc1.state = VC1_ACTIVE
         vc1.initfc_queue.clear()
         vc1.initfc_due = None
@@ -946,6 +986,9 @@ class LinkPartner:
         self.stats["rx_vc1_tlp"] += 1
         if vc1.init1_sent_at is None:
             self.violation(f"VC1 TLP from the block before the partner sent its VC1 InitFC1, {where}")
+        elif vc1.fi2_source_sent_at is None:
+            self.violation(f"VC1 TLP from the block before the partner sent anything that could "
+                           f"set its VC1 FI2, {where}")
         elif not vc1.block_init2_seen and not vc1.block_fc_corrupted:
             self.violation(f"VC1 TLP from the block before it sent a VC1 InitFC2, {where}")
         if vc1.state == VC1_INIT2:
@@ -1012,7 +1055,6 @@ class LinkPartner:
         vc1 = self.vc1
         if vc1.state == VC1_OFF:
             return
-        self._vc1_return_credits()
         if vc1.state in (VC1_INIT1, VC1_INIT2):
             if vc1.initfc_due is not None and cycle >= vc1.initfc_due and not vc1.initfc_queue:
                 self._vc1_queue_initfc()
@@ -1038,11 +1080,18 @@ class LinkPartner:
         vc1 = self.vc1
         if vc1.state in (VC1_INIT1, VC1_INIT2) and vc1.initfc_queue:
             dllp = vc1.initfc_queue.popleft()
-            if not vc1.initfc_queue:
-                vc1.initfc_sets_sent += 1
             if dllp.type in INIT1_TYPES and vc1.init1_sent_at is None:
                 vc1.init1_sent_at = self.cycle
-            return self._dllp_packet(dllp, "VC1 InitFC")
+            if dllp.type in INIT2_TYPES and vc1.fi2_source_sent_at is None:
+                vc1.fi2_source_sent_at = self.cycle
+            packet = self._dllp_packet(dllp, "VC1 InitFC")
+            if not vc1.initfc_queue:
+                vc1.initfc_sets_sent += 1
+                if dllp.type in INIT2_TYPES:
+                    vc1.init2_sets_sent += 1
+                    if vc1.fi2:
+                        self._vc1_active()
+            return packet
         if vc1.state == VC1_ACTIVE and vc1.updfc_pending:
             fc_type = min(vc1.updfc_pending)
             vc1.updfc_pending.discard(fc_type)
@@ -1225,6 +1274,8 @@ class LinkPartner:
             (self.vc1.queue if vc == 1 else self.tl_queue).appendleft(item)
             return Packet(TLP, crc.frame_tlp(seq, tlp, nullify=True), err=True, note="nullified")
         if vc == 1:
+            if self.vc1.fi2_source_sent_at is None:
+                self.vc1.fi2_source_sent_at = self.cycle
             self._vc1_consume(fc_type, hdr, data)
             self.stats["tx_vc1_tlp"] += 1
             self.cover["vc1_tlp_to_block"] += 1
