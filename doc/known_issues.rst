@@ -5,7 +5,7 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-The tests of the second virtual channel (Verification of the Transaction Layer, section 2.16) fail on this design, which has no VC1 yet, at the ``VC_CTRL`` write that enables VC1. ``test_cpl_ring_hold.split_read_held_while_ring_laps`` fails because the reads behind a held read do not return while it waits, which the R side of the second virtual channel changes. All of them are listed in ``dv/tests/known_failures.txt``. No other test of the suite fails on the current design.
+The tests of the second virtual channel (frp_root_port Verification: Transaction Layer Tests, section 2.16) fail on this design, which has no VC1 yet, at the ``VC_CTRL`` write that enables VC1. ``test_cpl_ring_hold.split_read_held_while_ring_laps`` fails because the reads behind a held read do not return while it waits, which the R side of the second virtual channel changes. All of them are listed in ``dv/tests/known_failures.txt``. No other test of the suite fails on the current design.
 
 The four tests that failed in the previous revision pass now. ``test_cpl_hold.cpl_held_writes_continue`` and ``cpl_held_writes_stop`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses. They now hold the completion queue's handshake with the tracker by forcing both nets low between clock edges, and they check every read's R data behind the B of each inbound write received on the link ahead of its completion. A force applied at a rising edge reached the registers before the assertions sampled it, and the queue's hold assertion fired on the release. ``test_dllp_order.dllp_order_full_rate`` and ``dllp_order_backpressure`` checked the DLLP order within every beat, which the decided rule of Interface Specification 4.4 does not require. They now check every owed Ack, Nak and UpdateFC against the model and the bounds of that section.
 

@@ -342,11 +342,11 @@ async def vc1_receiver_overflow(dut):
     await tb.vc1_on()
     tb.before = await counts(tb)
     tb.hold_writes(True)
-    tb.partner._vc1_has_credit = lambda fc_type, hdr, data: True
+    tb.partner.ignore_vc1_credits = True
     for n in range(40):
         tb.send_write(0x20_0000 + 0x100 * n, pattern(n, 64), TC_VC1)
     await fatal_on_vc1(tb, tl.ERR_RX_OVERFLOW, "VC1 overflow")
-    del tb.partner._vc1_has_credit
+    tb.partner.ignore_vc1_credits = False
     tb.hold_writes(False)
     await tb.cycles(2000)
     landed = {entry[3] for entry in tb.m_aw_vc if 0x20_0000 <= entry[3] < 0x20_0000 + 0x100 * 40}

@@ -82,12 +82,14 @@ async def perf_tb(dut, seed, vc1_tcs=None, **args):
     """The throughput set-up of test_tl_perf, with VC1 enabled when vc1_tcs is given."""
     tb = VcTb(dut, seed=seed, budget=2_000_000, slave_backpressure=False, axi_backpressure=False,
               credits=LARGE_CREDITS, **args)
-    return_credits = tb.partner._return_credits
-
-    def batched():
-        if tb.partner.cycle % CREDIT_BATCH == 0:
-            return_credits()
-    tb.partner._return_credits = batched
+    # both VCs return credits in batches, as test_tl_perf does for VC0
+    def batched(return_credits):
+        def step():
+            if tb.partner.cycle % CREDIT_BATCH == 0:
+                return_credits()
+        return step
+    tb.partner._return_credits = batched(tb.partner._return_credits)
+    tb.partner._vc1_return_credits = batched(tb.partner._vc1_return_credits)
     await tb.reset()
     await tb.bring_up()
     if vc1_tcs is not None:
