@@ -560,11 +560,11 @@ Test                                      Checks and measures                   
 ``vc1_isolated_from_vc0_credits``         The partner withholds every VC0 credit return for 20,000 cycles.    95% of the link TLP rate; at
                                           With 32 VC0 non-posted and 16 posted headers advertised, 256 VC0    most 4 cycles over idle,
                                           reads of 4 bytes (32 sent, 224 held, VC0's share of the tracker)    findings V2 and V7
-                                          and 24 VC0 writes (8 held) are taken first. Then VC1 writes both
-                                          ways over 2,000 TLPs, then eight VC1 3-DW reads with no VC1 write
-                                          queued, LPHY ready always high, against eight taken before the
-                                          hold. After the release every VC0 request completes with the
-                                          endpoint's data
+                                          and 24 VC0 writes (8 held) are offered first. VC1 writes both
+                                          ways follow at once over 2,000 TLPs, then eight VC1 3-DW reads
+                                          with no VC1 write queued, LPHY ready always high, against eight
+                                          taken before the hold. All of it must end within the hold. After
+                                          the release every VC0 request completes with the endpoint's data
 ``vc1_reads_past_held_vc0_b``             80 outbound VC1 reads of 512 bytes (40 KiB, over the 32 KiB of the  Finding V1
                                           VC0 ring) and 16 inbound VC1 reads of 512 bytes, first idle, then
                                           with the B of 64 VC0 inbound writes held and a VC0 read whose

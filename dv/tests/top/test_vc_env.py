@@ -2,8 +2,6 @@
 # test_vc_env.py : helpers of the second virtual channel tests
 # =============================================================================
 
-from cocotbext.apb.constants import APBSlvErr
-
 from frp_env.partner import FC_CPL, FC_NP, FC_P
 from frp_env.tb import EP_BAR32, WatchdogExpired
 from frp_model import tlp as tlpmod
@@ -111,10 +109,7 @@ class VcTb(TlTb):
 
     async def maps_on(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS):
         """This side alone: the maps and the enable in one APB write."""
-        try:
-            await self.enable_vc1(tc_mask(vc0_tcs), tc_mask(vc1_tcs))
-        except APBSlvErr:
-            raise AssertionError("the VC_CTRL write that enables VC1 got PSLVERR") from None
+        await self.enable_vc1(tc_mask(vc0_tcs), tc_mask(vc1_tcs))
 
     def partner_on(self, vc1_tcs=VC1_TCS, vc0_tcs=VC0_TCS):
         self.partner_enable_vc1(vc0_map=tc_mask(vc0_tcs), vc1_map=tc_mask(vc1_tcs))

@@ -280,11 +280,9 @@ async def vc1_isolated_from_vc0_credits(dut):
     reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x8_0000 + 0x40 * n, 4, arid=4 + n % 64,
                                            user=TC_VC0))
              for n in range(VC0_HELD_READS)]
-    await tb.wait_for(lambda: len(tb.s_ar) >= 8 + VC0_HELD_READS, 10_000, "VC0 reads taken")
-    vc0_sent = len(tb.partner_tlps(kind=is_read, tcs=(TC_VC0,)))
-    tb.log.info("VC0: %d reads taken, %d at the partner", VC0_HELD_READS, vc0_sent)
 
-    # VC1 writes both ways
+    # VC1 writes both ways. The AW intake is free, while the AR intake waits
+    # for the quarantine of the 32 answered VC0 reads.
     stream = TcStream(tb, TC_VC1, VC1_OUTBOUND_BASE, VC1_INBOUND_BASE, axi_id=1)
     await start_stream(tb, stream)
     out_rate, in_rate, cycles = await steady(tb, stream, 2000)
@@ -293,6 +291,9 @@ async def vc1_isolated_from_vc0_credits(dut):
     await tb.wait_for(lambda: tb.partner_drained() and stream.counts()[1] >= stream.in_sent, 50_000,
                       "VC1 inbound writes on AXI")
     await tb.wait_for(lambda: stream.counts()[0] >= stream.out_sent, 50_000, "VC1 outbound writes sent")
+    await tb.wait_for(lambda: len(tb.s_ar) >= 8 + VC0_HELD_READS, 10_000, "VC0 reads taken")
+    vc0_sent = len(tb.partner_tlps(kind=is_read, tcs=(TC_VC0,)))
+    tb.log.info("VC0: %d reads taken, %d at the partner by cycle %d", VC0_HELD_READS, vc0_sent, tb.cycle)
 
     # VC1 reads with no VC1 write queued ahead
     tb.lphy.tx_rate = 1.0
