@@ -26,6 +26,7 @@ SEVERITY_RESET = 0x01040760
 HDR_LOG_CTRL = 0x110
 HDR_LOG_DW0 = 0x120
 CONTAIN = 2
+PREFILL = (56, 24)
 LINK_LOSS_ROUNDS = 4
 VC1_READY_MARGIN = 100
 
@@ -217,37 +218,42 @@ async def vc_same_beat_four_per_beat(dut):
         reads.append((address, cocotb.start_soon(tb.axi.read(address, 8, arid=n % 16, size=2, user=tc))))
     await tb.wait_for(lambda: len(held) >= 96, 10_000, "reads at the partner")
 
-    # posted writes fill both VCs' receive queues to four headers short
+    # posted writes fill both VCs' receive queues to eight headers short
     tb.hold_writes(True)
     writes = []
-    for n in range(60 + 28):
-        tc = TC_VC1 if n >= 60 else TC_VC0
+    for n in range(PREFILL[0] + PREFILL[1]):
+        tc = TC_VC1 if n >= PREFILL[0] else TC_VC0
         address = 0x60_0000 + 0x40 * n
         writes.append((address, tc))
         tb.send_write(address, n.to_bytes(4, "little"), tc)
     await tb.wait_for(tb.partner_drained, 10_000, "writes sent")
 
-    # completions and the last writes interleaved across the VCs
-    first_end = len(tb.rx_tlp_ends)
+    # completions of both VCs with the last eight writes of each VC among
+    # them, sent in pairs so the partner's arbiter puts both VCs in a beat
+    first_end = len(tb.vc_ports.rx)
     by_vc = {0: [], 1: []}
     for _, head in held:
-        by_vc[1 if head.tc == TC_VC1 else 0].extend(with_tc(raw, head.tc)
-                                                    for raw in legal_completions(tb, head))
-    extra = [(0x68_0000 + 0x40 * n, TC_VC1 if n % 2 else TC_VC0) for n in range(8)]
-    order = []
-    while by_vc[0] or by_vc[1]:
-        for key in (0, 1):
-            if by_vc[key]:
-                order.append(by_vc[key].pop(0))
-    for position, (address, tc) in zip(range(8, 8 * 9, 8), extra):
-        order.insert(position, with_tc(tlpmod.mem_write(address, address.to_bytes(4, "little")), tc))
-    for raw in order:
+        by_vc[1 if head.tc == TC_VC1 else 0].extend(legal_completions(tb, head))
+    extra = [(0x68_0000 + 0x40 * n, TC_VC1 if n % 2 else TC_VC0) for n in range(16)]
+    for position, (address, tc) in enumerate(extra):
+        by_vc[1 if tc == TC_VC1 else 0].insert(8 * (position // 2) + 4,
+                                               tlpmod.mem_write(address, address.to_bytes(4, "little"), tc=tc))
+    for raw in [raw for pair in zip(by_vc[0], by_vc[1]) for raw in pair] + \
+            by_vc[0][len(by_vc[1]):] + by_vc[1][len(by_vc[0]):]:
         tb.partner.send_tlp(raw)
-    await tb.wait_for(tb.partner_drained, 10_000,
-                      "completions sent")
-    ends = tb.rx_tlp_ends[first_end:]
-    full_beats = sum(1 for cycle in set(ends) if ends.count(cycle) == 4)
-    tb.log.info("%d TLPs in %d beats, %d beats with four TLP ends", len(ends), len(set(ends)), full_beats)
+    await tb.wait_for(tb.partner_drained, 10_000, "completions sent")
+    beats = {}
+    for edge, header in tb.vc_ports.rx[first_end:]:
+        beats.setdefault(edge, []).append(header)
+    mixed = [headers for headers in beats.values()
+             if len(headers) == 4 and {tb.map.vc_of(tc_of(h)) for h in headers} == {vc.VC0, vc.VC1}]
+    posted_both = sum(1 for headers in beats.values()
+                      if {tb.map.vc_of(tc_of(h)) for h in headers if is_write(h)} == {vc.VC0, vc.VC1})
+    cpl_both = sum(1 for headers in beats.values()
+                   if {tb.map.vc_of(tc_of(h)) for h in headers if h[0] & 0x1F == tlpmod.TYPE_CPL} ==
+                   {vc.VC0, vc.VC1})
+    tb.log.info("%d receive beats, %d with four TLP ends of both VCs, %d with writes of both VCs, "
+                "%d with completions of both VCs", len(beats), len(mixed), posted_both, cpl_both)
 
     tb.hold_writes(False)
     results = await wait_all(tb, [task for _, task in reads], 20_000, "reads")
@@ -262,7 +268,9 @@ async def vc_same_beat_four_per_beat(dut):
     changes = moved(before, await counts(tb))
     assert not changes, f"errors counted {changes}"
     assert not contained(tb), "containment"
-    assert full_beats >= 10, f"only {full_beats} receive beats with four TLP ends"
+    assert len(mixed) >= 10 and posted_both and cpl_both, \
+        f"stimulus: {len(mixed)} beats with four TLP ends of both VCs, {posted_both} with writes " \
+        f"and {cpl_both} with completions of both VCs"
     tb.scoreboard.check_inbound_writes()
     tb.check_exactly_one_outcome()
     tb.request_filter = None
@@ -626,7 +634,7 @@ async def vc_completion_on_wrong_vc(dut):
     result = await read
     changes = moved(before, await counts(tb))
     assert result.resp == tl.AXI_SLVERR, f"the read answered {result.resp}"
-    assert changes.get(tl.ERR_UNEXP_CPL, 0) >= 1 and changes.get(tl.ERR_CPL_TIMEOUT) == 1, \
+    assert changes.get(tl.ERR_UNEXP_CPL) == 1 and changes.get(tl.ERR_CPL_TIMEOUT) == 1, \
         f"errors counted {changes}"
     assert not contained(tb), "containment"
     tb.request_filter = None
