@@ -604,11 +604,13 @@ Test                                   Checks                                   
                                        until the DECERRs are due: each response in its ID's order as the
                                        model gives it, no TC3 TLP, VC_UNMAPPED 16. Then TC3 answers once
                                        the partner negotiates VC1
-``vc_same_beat_four_per_beat``         64 VC0 and 32 VC1 reads of two one-DW completions each, the         Finding V4
-                                       completions interleaved across the VCs with 8 one-DW writes, with
-                                       60 VC0 and 28 VC1 posted writes held in the receive queues by the
-                                       AXI master. Data, memory, no error counted, at least 10 receive
-                                       beats with four TLP ends
+``vc_same_beat_four_per_beat``         64 VC0 and 32 VC1 reads of two one-DW completions each, with 56     Finding V4
+                                       VC0 and 24 VC1 one-DW posted writes held in the receive queues by
+                                       the AXI master. The completions are then sent with 8 more writes
+                                       of each VC among them, filling both queues. Data, memory, no error
+                                       counted, and as a check of the stimulus at least 10 receive beats
+                                       with four TLP ends of both VCs, one with writes of both VCs and
+                                       one with completions of both VCs
 ``vc1_read_passes_held_vc0_writes``    B of 8 VC0 inbound writes held: the VC1 inbound read issues and     Interface Specification 12.8,
                                        completes and the VC1 outbound read returns R, the VC0 inbound      12.10
                                        read does not issue and the VC0 outbound read does not return
@@ -631,8 +633,8 @@ Test                                   Checks                                   
                                        An AXI read, an AXI write and an APB read in the first cycle
                                        after: SLVERR, ``VC_STATUS`` and ``VC_CTRL`` at reset values. Then
                                        link-disable, both VCs negotiate again, a round trip on each
-``vc_completion_on_wrong_vc``          A TC3 read answered with TC0 completions: UNEXP_CPL, the read ends  Interface Specification 12.4
-                                       in SLVERR by its 4-tick timeout, no containment
+``vc_completion_on_wrong_vc``          A TC3 read answered with a TC0 completion: UNEXP_CPL once, the      Interface Specification 12.4
+                                       read ends in SLVERR by its 4-tick timeout, no containment
 =====================================  ==================================================================  ==============================
 
 The link-loss and reset tests check the AXI outcomes and the recovery of both VCs. They do not check the inbound write data across the loss, which the release 1.0 link-loss tests do for VC0.
