@@ -193,6 +193,7 @@ async def split_read_held_while_ring_laps(dut):
     owed = LARGE_READS * LARGE_BYTES // 64 + 2 * LATER_READS
     await tb.wait_for(lambda: sum(counts) == owed and tb.partner.idle() and not tb.partner.replay,
                       20_000, "completions of the reads behind R255 sent and acknowledged")
+    await tb.cycles(500)
     answerer.cancel()
     assert sum(counts) == owed, f"{sum(counts)} completions sent, {owed} expected"
     tb.log.info("%d completions of %d reads behind R255 delivered by cycle %d",
@@ -205,7 +206,6 @@ async def split_read_held_while_ring_laps(dut):
     except AssertionError:
         await log_errors(tb, before)
         raise
-    await tb.cycles(500)
     assert not first[-1][2].done(), "R255 returned before its second completion"
     tb.log.info("the reads behind R255 returned by cycle %d", tb.cycle)
 
