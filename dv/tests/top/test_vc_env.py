@@ -132,7 +132,7 @@ class VcTb(TlTb):
 # Measurements
 # =============================================================================
 
-async def read_latency_samples(tb, tc, count=8, base=EP_BAR32, quiet=None):
+async def read_latency_samples(tb, tc, count=8, base=EP_BAR32, quiet=None, arid=None):
     """Cycles from each 3-DW read's AR handshake to its first DW on the LPHY, read on TC tc."""
     samples = []
     for n in range(count):
@@ -141,7 +141,7 @@ async def read_latency_samples(tb, tc, count=8, base=EP_BAR32, quiet=None):
         first_ar = len(tb.s_ar)
         first_tx = len(tb.tx_tlps)
         address = base + 0x100 * n + 4 * n
-        result = await tb.axi.read(address, 4, user=tc)
+        result = await tb.axi.read(address, 4, arid=arid, user=tc)
         assert result.resp == tl.AXI_OKAY, f"TC{tc} read at {address:#x}: response {result.resp}"
         assert result.data == tb.endpoint_bytes(address, 4), f"TC{tc} read at {address:#x}: data"
         sent = [cycle for cycle, dw0 in tb.tx_tlps[first_tx:]

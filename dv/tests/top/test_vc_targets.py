@@ -253,6 +253,10 @@ VC0_HELD_CREDITS = {FC_P: (16, 256), FC_NP: (32, 32), FC_CPL: (0, 0)}
 VC0_HELD_READS = 256
 VC0_EXTRA_WRITES = 8
 
+# The VC1 reads use an ARID of their own, because a read behind a held VC0
+# read on its ID would wait for it.
+LATENCY_ARID = 100
+
 
 @cocotb.test()
 async def vc1_isolated_from_vc0_credits(dut):
@@ -265,7 +269,7 @@ async def vc1_isolated_from_vc0_credits(dut):
     tb.fill_endpoint(17)
 
     tb.lphy.tx_rate = 1.0
-    idle = await read_latency_samples(tb, TC_VC1)
+    idle = await read_latency_samples(tb, TC_VC1, arid=LATENCY_ARID)
     tb.lphy.tx_rate = 0.684
     tb.log.info("idle VC1 read latency samples %s", idle)
 
@@ -298,7 +302,7 @@ async def vc1_isolated_from_vc0_credits(dut):
     # VC1 reads with no VC1 write queued ahead
     tb.lphy.tx_rate = 1.0
     loaded = await read_latency_samples(tb, TC_VC1, base=EP_BAR32 + 0x2000,
-                                        quiet=lambda: FrpTb.quiesce(tb))
+                                        quiet=lambda: FrpTb.quiesce(tb), arid=LATENCY_ARID)
     tb.lphy.tx_rate = 0.684
     slowdown = max(loaded) - max(idle)
     still_held = tb.cycle - started < ISOLATION_CYCLES
