@@ -236,8 +236,8 @@ async def vc_same_beat_four_per_beat(dut):
         by_vc[1 if head.tc == TC_VC1 else 0].extend(legal_completions(tb, head))
     extra = [(0x68_0000 + 0x40 * n, TC_VC1 if n % 2 else TC_VC0) for n in range(16)]
     for position, (address, tc) in enumerate(extra):
-        by_vc[1 if tc == TC_VC1 else 0].insert(8 * (position // 2) + 4,
-                                               tlpmod.mem_write(address, address.to_bytes(4, "little"), tc=tc))
+        write = tlpmod.mem_write(address, address.to_bytes(4, "little"), tc=tc)
+        by_vc[1 if tc == TC_VC1 else 0].insert(8 * (position // 2) + 4, write)
     for raw in [raw for pair in zip(by_vc[0], by_vc[1]) for raw in pair] + \
             by_vc[0][len(by_vc[1]):] + by_vc[1][len(by_vc[0]):]:
         tb.partner.send_tlp(raw)
@@ -595,8 +595,8 @@ async def vc_reset_alone_mid_traffic(dut):
     status = await tb.vc_status()
     ctrl = await tb.read_reg(vc.REG_VC_CTRL)
     await tb.wait_for(lambda: read_task.done() and write_task.done(), 200, "AXI responses after the reset")
-    assert read_task.result().resp == tl.AXI_SLVERR, f"read answered {read_task.result().resp} with DL_Up low"
-    assert write_task.result().resp == tl.AXI_SLVERR, f"write answered {write_task.result().resp} with DL_Up low"
+    for name, task in (("read", read_task), ("write", write_task)):
+        assert task.result().resp == tl.AXI_SLVERR, f"{name} answered {task.result().resp} with DL_Up low"
     assert status["value"] == vc.VC_STATUS_RESET and ctrl == vc.VC_CTRL_RESET, \
         f"VC_STATUS {status['value']:#x}, VC_CTRL {ctrl:#x} after the reset"
 

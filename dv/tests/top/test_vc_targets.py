@@ -319,8 +319,8 @@ async def vc1_isolated_from_vc0_credits(dut):
     results = await wait_all(tb, reads, 60_000, "VC0 reads after the release")
     for n, result in enumerate(results):
         address = EP_BAR32 + 0x8_0000 + 0x40 * n
-        assert result.resp == tl.AXI_OKAY and result.data == tb.endpoint_bytes(address, 4), \
-            f"VC0 read {n}: response {result.resp}, data {'equal' if result.data == tb.endpoint_bytes(address, 4) else 'differs'}"
+        assert result.resp == tl.AXI_OKAY, f"VC0 read {n}: response {result.resp}"
+        assert result.data == tb.endpoint_bytes(address, 4), f"VC0 read {n}: data differs"
     await finish_streams(tb, [stream])
     assert share >= THROUGHPUT_MIN, f"VC1 throughput {share:.3f} with VC0 credits withheld"
     assert slowdown <= ISOLATION_SLOWDOWN_MAX, \
