@@ -78,11 +78,8 @@ class TcStream(Stream):
         return outbound, inbound
 
 
-async def perf_tb(dut, seed, vc1_tcs=None, **args):
-    """The throughput set-up of test_tl_perf, with VC1 enabled when vc1_tcs is given."""
-    tb = VcTb(dut, seed=seed, budget=2_000_000, slave_backpressure=False, axi_backpressure=False,
-              credits=LARGE_CREDITS, **args)
-    # both VCs return credits in batches, as test_tl_perf does for VC0
+def batch_credit_returns(tb):
+    """Both VCs of the partner return credits in batches, as test_tl_perf does for VC0."""
     def batched(return_credits):
         def step():
             if tb.partner.cycle % CREDIT_BATCH == 0:
@@ -90,6 +87,13 @@ async def perf_tb(dut, seed, vc1_tcs=None, **args):
         return step
     tb.partner._return_credits = batched(tb.partner._return_credits)
     tb.partner._vc1_return_credits = batched(tb.partner._vc1_return_credits)
+
+
+async def perf_tb(dut, seed, vc1_tcs=None, **args):
+    """The throughput set-up of test_tl_perf, with VC1 enabled when vc1_tcs is given."""
+    tb = VcTb(dut, seed=seed, budget=2_000_000, slave_backpressure=False, axi_backpressure=False,
+              credits=LARGE_CREDITS, **args)
+    batch_credit_returns(tb)
     await tb.reset()
     await tb.bring_up()
     if vc1_tcs is not None:
@@ -263,6 +267,7 @@ async def vc1_isolated_from_vc0_credits(dut):
     """VC0 credits withheld 20,000 cycles: VC1 writes both ways 95%, a VC1 read 4 cycles of idle."""
     tb = VcTb(dut, seed=1704, budget=400_000, slave_backpressure=False, axi_backpressure=False,
               credits=VC0_HELD_CREDITS)
+    batch_credit_returns(tb)
     await tb.reset()
     await tb.bring_up()
     await tb.vc1_on((1, 2, 3, 4, 5, 6, 7))
