@@ -79,14 +79,13 @@ class TcStream(Stream):
 
 
 def batch_credit_returns(tb):
-    """Both VCs of the partner return credits in batches, as test_tl_perf does for VC0."""
-    def batched(return_credits):
-        def step():
-            if tb.partner.cycle % CREDIT_BATCH == 0:
-                return_credits()
-        return step
-    tb.partner._return_credits = batched(tb.partner._return_credits)
-    tb.partner._vc1_return_credits = batched(tb.partner._vc1_return_credits)
+    """The partner returns credits in batches, as in test_tl_perf. Its VC1 returns go with VC0's."""
+    return_credits = tb.partner._return_credits
+
+    def batched():
+        if tb.partner.cycle % CREDIT_BATCH == 0:
+            return_credits()
+    tb.partner._return_credits = batched
 
 
 async def perf_tb(dut, seed, vc1_tcs=None, **args):
