@@ -264,6 +264,28 @@ module frp_root_port
   logic                           ib_cd_ready;
   payload_beat_t                  ib_cd;
 
+  // Transmit queue side of the VC1 groups
+  logic          [       VCS-1:0]               txq_fc_valid;
+  fc_credit_t    [       VCS-1:0][FC_TYPES-1:0] txq_fc;
+  vc_state_e                                    vc1_state;
+  /* verilator lint_off UNUSEDSIGNAL */  // VC1 sides with no sink in the other units yet
+  logic          [       VCS-1:0]               txq_p_ready;
+  logic          [       VCS-1:0]               txq_np_ready;
+  logic          [       VCS-1:0]               txq_cpl_ready;
+  vc_e                                          tx_tlp_vc;
+  logic                                         vc1_idle_tx_queue;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VC1 held off until the tracker, the bridge and link control drive it
+  assign ob_p_ready          = txq_p_ready[VC0];
+  assign ob_np_ready         = txq_np_ready[VC0];
+  assign ib_cpl_ready        = txq_cpl_ready[VC0];
+  assign txq_fc_valid[VC0]   = partner_fc_valid;
+  assign txq_fc_valid[VC1]   = 1'b0;
+  assign txq_fc[VC0]         = partner_fc;
+  assign txq_fc[VC1]         = '0;
+  assign vc1_state           = VC_OFF;
+
   logic                           np_cancel_valid;
   logic          [ TAG_IDX_W-1:0] np_cancel_index;
   logic                           np_done_valid;
@@ -461,23 +483,24 @@ module frp_root_port
       .cfg_i             (cfg),
       .ctm_i             (ctm),
       .dl_up_i           (dl_up),
+      .vc1_state_i       (vc1_state),
       .ob_p_valid_i      (ob_p_valid),
-      .ob_p_ready_o      (ob_p_ready),
+      .ob_p_ready_o      (txq_p_ready),
       .ob_p_i            (ob_p),
       .ob_pd_valid_i     (ob_pd_valid),
       .ob_pd_ready_o     (ob_pd_ready),
       .ob_pd_i           (ob_pd),
       .ob_np_valid_i     (ob_np_valid),
-      .ob_np_ready_o     (ob_np_ready),
+      .ob_np_ready_o     (txq_np_ready),
       .ob_np_i           (ob_np),
       .ib_cpl_valid_i    (ib_cpl_valid),
-      .ib_cpl_ready_o    (ib_cpl_ready),
+      .ib_cpl_ready_o    (txq_cpl_ready),
       .ib_cpl_i          (ib_cpl),
       .ib_cd_valid_i     (ib_cd_valid),
       .ib_cd_ready_o     (ib_cd_ready),
       .ib_cd_i           (ib_cd),
-      .partner_fc_valid_i(partner_fc_valid),
-      .partner_fc_i      (partner_fc),
+      .partner_fc_valid_i(txq_fc_valid),
+      .partner_fc_i      (txq_fc),
       .rx_fc_i           (rx_fc_slots),
       .np_cancel_valid_i (np_cancel_valid),
       .np_cancel_index_i (np_cancel_index),
@@ -487,6 +510,8 @@ module frp_root_port
       .tx_tlp_valid_o    (tx_tlp_valid),
       .tx_tlp_ready_i    (tx_tlp_ready),
       .tx_tlp_o          (tx_tlp),
+      .tx_tlp_vc_o       (tx_tlp_vc),
+      .vc1_idle_o        (vc1_idle_tx_queue),
       .drained_o         (drained_tx_queue),
       .discard_o         (discard_tx_queue),
       .err_o             (err_tx_queue)

@@ -15,10 +15,12 @@ module frp_tx_queue_fmt
     // selected TLP
     input  logic                          load_i,
     input  fc_type_e                      load_kind_i,
+    input  vc_e                           load_vc_i,
     /* verilator lint_off UNUSEDSIGNAL */  // stamp and ordering fields serve the arbiter only
     input  txq_entry_t                    load_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          free_o,
+    output vc_e                           vc_o,
     // payload rows
     input  logic                          pd_valid_i,
     input  payload_beat_t                 pd_i,
@@ -30,12 +32,14 @@ module frp_tx_queue_fmt
     output logic                          tx_tlp_valid_o,
     input  logic                          tx_tlp_ready_i,
     output tx_tlp_beat_t                  tx_tlp_o,
+    output vc_e                           tx_tlp_vc_o,
     // non-posted leaving or dropped at the output
     output logic                          done_valid_o,
     output logic          [TAG_IDX_W-1:0] done_index_o,
     output logic                          done_discard_o,
     output logic                          dropped_o,
-    output logic                          idle_o
+    output logic                          idle_o,
+    output logic                          vc1_busy_o
 );
 
   localparam int unsigned OUT_DEPTH = 2;
@@ -47,6 +51,7 @@ module frp_tx_queue_fmt
 
   logic                                    sel_valid_q;
   fc_type_e                                sel_kind_q;
+  vc_e                                     sel_vc_q;
   tlp_hdr_t                                sel_hdr_q;
   logic                                    sel_4dw_q;
   logic                                    sel_np_data_q;
@@ -119,6 +124,7 @@ module frp_tx_queue_fmt
     out_in.beat.sop     = sel_first_q;
     out_in.beat.eop     = last;
     out_in.beat.eop_pos = last ? sel_eop_pos_q : POS_W'(BEAT_DWS - 1);
+    out_in.vc           = sel_vc_q;
     out_in.np_sop       = sel_first_q && (sel_kind_q == FC_NP);
     out_in.index        = sel_index_q;
   end
@@ -131,6 +137,7 @@ module frp_tx_queue_fmt
     if (!rst_ni) begin
       sel_valid_q   <= 1'b0;
       sel_kind_q    <= FC_P;
+      sel_vc_q      <= VC0;
       sel_beats_q   <= '0;
       sel_rows_q    <= '0;
       sel_first_q   <= 1'b0;
@@ -139,6 +146,7 @@ module frp_tx_queue_fmt
     end else if (clear_i) begin
       sel_valid_q   <= 1'b0;
       sel_kind_q    <= FC_P;
+      sel_vc_q      <= VC0;
       sel_beats_q   <= '0;
       sel_rows_q    <= '0;
       sel_first_q   <= 1'b0;
@@ -147,6 +155,7 @@ module frp_tx_queue_fmt
     end else if (load_i) begin
       sel_valid_q   <= 1'b1;
       sel_kind_q    <= load_kind_i;
+      sel_vc_q      <= load_vc_i;
       sel_beats_q   <= load_entry_i.beats;
       sel_rows_q    <= load_entry_i.rows;
       sel_first_q   <= 1'b1;
@@ -206,6 +215,7 @@ module frp_tx_queue_fmt
 
   assign tx_tlp_valid_o = out_valid && !flush_i;
   assign tx_tlp_o       = out_head.beat;
+  assign tx_tlp_vc_o    = out_head.vc;
 
   assign done_valid_o   = out_pop && out_head.np_sop;
   assign done_index_o   = out_head.index;
@@ -215,6 +225,22 @@ module frp_tx_queue_fmt
   assign dropped_o      = out_pop && flush_i && out_head.beat.eop;
 
   assign idle_o         = !sel_valid_q && (out_count == '0);
+  assign vc_o           = sel_vc_q;
+
+  // VC1 beats in the output FIFO
+  logic [1:0] vc1_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_beats_q <= '0;
+    end else if (clear_i) begin
+      vc1_beats_q <= '0;
+    end else begin
+      vc1_beats_q <= vc1_beats_q + 2'(go && (sel_vc_q == VC1)) - 2'(out_pop && (out_head.vc == VC1));
+    end
+  end
+
+  assign vc1_busy_o     = (sel_valid_q && (sel_vc_q == VC1)) || (vc1_beats_q != '0);
 
   // ===========================================================================
   // Checks
@@ -230,6 +256,10 @@ module frp_tx_queue_fmt
               (pd_pop_o || cd_pop_o) && !flush_i |-> (row.last == (sel_rows_q == ROWS_W'(1))))
   `FRP_ASSERT(a_txq_fmt_rows_fit, sel_valid_q |-> (sel_rows_q <= ROWS_W'(sel_beats_q)))
   `FRP_ASSERT_KNOWN(a_txq_fmt_valid_known, tx_tlp_valid_o)
+  `FRP_ASSERT(a_txq_fmt_vc1_beats, vc1_beats_q <= out_count)
+  `FRP_ASSERT(a_txq_fmt_tlp_one_vc,
+              (tx_tlp_valid_o && tx_tlp_ready_i && !tx_tlp_o.eop) |=> (!tx_tlp_valid_o || flush_i
+              || $stable(tx_tlp_vc_o)))
   `FRP_ASSERT(a_txq_fmt_beat_known, tx_tlp_valid_o |-> !$isunknown(tx_tlp_o))
 
 endmodule

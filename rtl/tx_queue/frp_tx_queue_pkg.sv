@@ -17,6 +17,11 @@ package frp_tx_queue_pkg;
   localparam int unsigned CPL_ROWS = 128;
   localparam int unsigned PREFETCH = 3;
 
+  // Rows of each payload store kept for VC0, the rest are VC1's
+  localparam int unsigned P_ROWS_VC0 = 64;
+  localparam int unsigned CPL_ROWS_VC0 = 64;
+  localparam int unsigned HDR_LIST_W = 9;
+
   // ===========================================================================
   // Field widths
   // ===========================================================================
@@ -54,6 +59,7 @@ package frp_tx_queue_pkg;
   // Beat in the output FIFO with what np_done needs
   typedef struct packed {
     tx_tlp_beat_t         beat;
+    vc_e                  vc;
     logic                 np_sop;
     logic [TAG_IDX_W-1:0] index;
   } txq_out_t;
