@@ -671,10 +671,13 @@ module frp_tx_queue
   // Weighted round robin at TLP boundaries. The VC holding the turn sends up
   // to its weight plus one TLPs, and a VC with nothing eligible gives its turn
   // away. The choice only steers the grant of the pick stage, so it adds no
-  // stage to the read path.
+  // stage to the read path. The weight is taken at the first TLP of a turn,
+  // so a weight written mid-turn applies from that VC's next turn.
   logic [        VCS-1:0] vc_any;
   vc_e                    turn_q;
   logic [VC_WEIGHT_W-1:0] turn_sent_q;
+  logic [VC_WEIGHT_W-1:0] turn_limit_q;
+  logic [VC_WEIGHT_W-1:0] turn_limit;
   vc_e                    pick_vc;
   vc_e                    turn_other;
   logic [FC_TYPES-1:0]    pick_grant;
@@ -695,27 +698,32 @@ module frp_tx_queue
   assign pick_grant = grant[VC0] | grant[VC1];
   assign pick       = (pick_grant != '0);
 
+  assign turn_limit = (turn_sent_q == '0) ? cfg_i.vc.weight[turn_q] : turn_limit_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q      <= VC0;
-      turn_sent_q <= '0;
+      turn_q       <= VC0;
+      turn_sent_q  <= '0;
+      turn_limit_q <= '0;
     end else if (clear) begin
-      turn_q      <= VC0;
-      turn_sent_q <= '0;
+      turn_q       <= VC0;
+      turn_sent_q  <= '0;
+      turn_limit_q <= '0;
     end else if (pick) begin
       if (pick_vc == turn_q) begin
-        if (turn_sent_q >= cfg_i.vc.weight[turn_q]) begin
+        turn_limit_q <= turn_limit;
+        if (turn_sent_q >= turn_limit) begin
           turn_q      <= turn_other;
           turn_sent_q <= '0;
         end else begin
           turn_sent_q <= turn_sent_q + 1'b1;
         end
       end else if (cfg_i.vc.weight[pick_vc] == '0) begin
-        turn_q      <= turn_q;
         turn_sent_q <= '0;
       end else begin
-        turn_q      <= pick_vc;
-        turn_sent_q <= VC_WEIGHT_W'(1);
+        turn_q       <= pick_vc;
+        turn_sent_q  <= VC_WEIGHT_W'(1);
+        turn_limit_q <= cfg_i.vc.weight[pick_vc];
       end
     end
   end
