@@ -5,15 +5,34 @@ Transmit Credits and Ordering Datasheet
 1 Design
 ========
 
-The transmit queues (``frp_tx_queue``) hold outbound posted requests from the tracker, non-posted requests from the tracker and completions from the inbound bridge. A round-robin arbiter picks one TLP at a time among the queue heads that pass the partner's credit gate and the ordering rules, and a formatter places it on the aligned transmit stream towards the transmit data link. The unit contains five RAM queues, three credit gates, the order counters, two order marks, a cancel bit array, the arbiter and the formatter.
+The transmit queues (``frp_tx_queue``) hold outbound posted requests from the tracker, non-posted requests from the tracker and completions from the inbound bridge, for each of the two virtual channels. Within each VC a round-robin arbiter picks among the queue heads that pass the partner's credit gate of that VC and the ordering rules of that VC. A weighted round-robin VC arbiter chooses between the two VCs at TLP boundaries, and a formatter places the chosen TLP on the aligned transmit stream towards the transmit data link. For each VC the unit contains three header queues, three credit gates, the order counters, two order marks and a type arbiter. The two payload stores, the cancel bit array, the VC arbiter and the formatter are shared.
+
+With VC1 disabled nothing enters the VC1 queues, and the VC arbiter always grants VC0, so the unit picks, orders and times every TLP as the single-channel design did. The one difference is the depth of the payload stores seen by VC0 (section 2.2).
+
+The following table gives the ports that the second VC adds or widens. The other ports are as in the single-channel design.
+
+==========================  =========  ==========================================  =================================================
+Port                        Direction  Type                                        Function
+==========================  =========  ==========================================  =================================================
+``vc1_state_i``             in         ``vc_state_e``                              VC1 state from link control
+``ob_p_ready_o``            out        ``logic [VCS-1:0]``                         Posted header ready, per VC
+``ob_np_ready_o``           out        ``logic [VCS-1:0]``                         Non-posted request ready, per VC
+``ib_cpl_ready_o``          out        ``logic [VCS-1:0]``                         Completion header ready, per VC
+``partner_fc_valid_i``      in         ``logic [VCS-1:0]``                         Partner initial credits valid (VC0 a pulse,
+                                                                                   VC1 a level)
+``partner_fc_i``            in         ``fc_credit_t [VCS-1:0][FC_TYPES-1:0]``     Partner initial credits per VC and type
+``tx_tlp_vc_o``             out        ``vc_e``                                    VC of the TLP on the aligned stream
+``vc1_idle_o``              out        ``logic``                                   No VC1 TLP queued or being formatted
+==========================  =========  ==========================================  =================================================
 
 The following table lists the modules.
 
 ============================  ===========================================================
 Module                        Function
 ============================  ===========================================================
-``frp_tx_queue``              Queues, order counters, cancel bits, arbiter, starvation
+``frp_tx_queue``              Queues, order counters, cancel bits, arbiters, starvation
 ``frp_tx_queue_fifo``         RAM FIFO with bypass and a three-entry head prefetch
+``frp_tx_queue_store``        Payload store with one region and prefetch per VC
 ``frp_tx_queue_credit``       Credit limit, credits consumed and gate of one type
 ``frp_tx_queue_fmt``          Selected TLP, beat assembly and two-entry output FIFO
 ``frp_tx_queue_mark``         Entry count and order mark of one stamped queue
@@ -23,34 +42,50 @@ Module                        Function
 2 Queues
 ========
 
+2.1 Header Queues
+-----------------
+
 Every queue is a one-read one-write RAM behind ``frp_ram_1r1w`` with a three-entry flop buffer at its head. An entry that arrives while the RAM holds nothing older goes straight into the buffer, so an idle queue adds one cycle. Otherwise it is written to the RAM and read into the buffer as space allows. Three buffer entries sustain one pop per cycle without using the consumer's pop in the RAM read enable.
 
 The three header queues also keep their head in a register of its own (``HEAD_REG``), loaded in every cycle with the entry that the read pointer will select in the next one. The arbiter's credit, order and cancel checks then start at flops rather than behind the read pointer's fan-out into every bit of the head select, and the pop only chooses between two prepared values. The assertion ``a_txq_fifo_head_reg`` checks that the register equals the selected entry whenever the queue holds one. The payload queues keep the plain select, because their rows go to the formatter's data path only.
 
-The following table gives the queue sizes.
+The following table gives the queue sizes. The header queues are placed once per VC, and the payload stores are shared by both VCs.
 
-=====================  ========  ============  ==============================================
-Queue                  Entries   Width (bit)   Reason for the size
-=====================  ========  ============  ==============================================
-Posted headers         128       212           RAM tile depth
-Non-posted headers     256       212           One per tracker index, so it never fills
-Completion headers     128       212           RAM tile depth
-Posted payload         128       1025          16 KiB, one 1024-bit row per entry
-Completion payload     128       1025          16 KiB, one 1024-bit row per entry
-=====================  ========  ============  ==============================================
+=====================  ==================  ============  ==============================================
+Queue                  Entries             Width (bit)   Reason for the size
+=====================  ==================  ============  ==============================================
+Posted headers         128 per VC          213           RAM tile depth
+Non-posted headers     256 per VC          213           One per tracker index, so it never fills
+Completion headers     128 per VC          213           RAM tile depth
+Posted payload         64 per VC (128)     1025          16 KiB, one 1024-bit row per entry
+Completion payload     64 per VC (128)     1025          16 KiB, one 1024-bit row per entry
+=====================  ==================  ============  ==============================================
 
-Each of the queues above can hold up to three entries more in its head buffer. The posted payload is 16 KiB rather than the 8 KiB of the architecture specification (section 6). The formatter must read a 1024-bit row per cycle to sustain the posted write rate, and the RAM macro is 128 rows deep, so 128 rows of 1024 bits is the smallest store that keeps one row per cycle.
+Each header queue can hold up to three entries more in its head buffer, and each VC's region of a payload store likewise. The posted payload is 16 KiB rather than the 8 KiB of the architecture specification (section 6). The formatter must read a 1024-bit row per cycle to sustain the posted write rate, and the RAM macro is 128 rows deep, so 128 rows of 1024 bits is the smallest store that keeps one row per cycle.
 
-A header is accepted independently of its payload. A header with data becomes eligible only after its whole payload is in the payload queue, so the formatter never stalls in the middle of a TLP. The unit counts payloads whose last row has arrived and that no picked header has claimed, and the n-th header with data takes the n-th payload.
+The tracker may hold up to 256 non-posted requests of either VC, so each VC's non-posted queue has 256 entries. The two queues together have twice the 256 slots that the tracker indices need.
+
+A header is accepted independently of its payload. A header with data becomes eligible only after its whole payload is in the payload store, so the formatter never stalls in the middle of a TLP. The unit counts, per VC, payloads whose last row has arrived and that no picked header has claimed, and the n-th header with data of a VC takes the n-th payload of that VC.
+
+A request is taken when its valid is high and the ready of its own VC (``tx_req_t.vc``) is high, so a full queue of one VC never holds a request of the other VC at the sink. The entry's order stamp is the posted count of its own VC.
 
 The queue entry keeps the header, the request's index and NP data DW, its order stamp and the sizes that the arbiter and formatter need. These sizes are worked out on entry: the number of output beats, payload rows, data credits, the position of the last DW, and whether the entry's own ID equals ``cfg_i.root_id``.
+
+2.2 Payload Regions
+-------------------
+
+Each payload store is one RAM of 128 rows with one write and one read a cycle, shared by both VCs. Rows 0 to 63 hold VC0 payload and rows 64 to 127 VC1 payload (``P_ROWS_VC0`` and ``CPL_ROWS_VC0`` of the unit package). Each region is a ring of its own with its own pointers, bypass and three-entry prefetch, so a VC1 payload held for credits never stops VC0 payload. When both regions want a prefetch read in one cycle they take turns. A region stops asking once its prefetch is full, so the region that the formatter is reading gets every read within three cycles.
+
+The payload streams carry no VC. A payload row takes the VC of the oldest header with data of the same stream whose payload has not started, and the rest of its rows follow it. A payload may reach the unit before its header, because the tracker pushes a header only when the TLP's last segment is taken. While VC1 is off (``vc1_state_i`` is VC_OFF) no VC1 header can exist, so such a payload is taken into the VC0 region at once and counted ahead, and the next header with data, which must be VC0, takes it. While VC1 is not off, a payload whose header has not arrived waits with its ready low.
+
+The region size was chosen from ``test_tl_perf::throughput_both_ways``, which measured 0.971 of the link TLP rate outbound with 32, 64 and 128 VC0 rows alike. With 64 rows each VC therefore meets the target alone, and when both are loaded each needs about half the link.
 
 3 Credit Gates
 ==============
 
 Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one. Each gate keeps CREDIT_LIMIT - CREDITS_CONSUMED in a register of its own beside the two counters, so the test subtracts the need from one register. A grant lowers it by the need, and an UpdateFC sets it to the new limit less the consumed count, which the UpdateFC check already forms. The assertion ``a_txq_credit_avail`` checks it against the limit and the consumed count.
 
-The limits are loaded from ``partner_fc_i`` when ``partner_fc_valid_i`` pulses, and the consumed counters are cleared at the same time. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i``, which carries every flow control DLLP of a beat in its end slot (kind UPDATE, while DL_Up is high), sets the limit. The credits are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
+Each VC has its own three gates, and each gate sees only the UpdateFC slots of ``rx_fc_i`` whose ``vc`` is its VC. The VC0 limits are loaded from ``partner_fc_i[VC0]`` when ``partner_fc_valid_i[VC0]`` pulses, and the consumed counters are cleared at the same time. ``partner_fc_valid_i[VC1]`` is a level that is high from the end of VC1 FC_INIT2 until VC1 is torn down or disabled. The VC1 gates load ``partner_fc_i[VC1]`` on its rise and forget every credit on its fall. No VC1 TLP is picked unless ``partner_fc_valid_i[VC1]`` is high and ``vc1_state_i`` is VC_READY. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i``, which carries every flow control DLLP of a beat in its end slot (kind UPDATE, while DL_Up is high), sets the limit. The credits of both VCs are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
 The following table gives the UpdateFC checks. A failing UpdateFC is a flow control protocol error and is ignored as a whole, including a good field in the same DLLP. The check of a finite field is made against the credits consumed rather than the old limit, so a series of UpdateFCs that each advance less than half the range cannot build up more than half the range available.
 
@@ -69,11 +104,11 @@ A passing UpdateFC may also lower the limit, as long as the limit stays at or ab
 4.1 Order Stamps
 ----------------
 
-The unit counts posted TLPs in (accepted into the posted queue) and out (picked). A non-posted request or completion records the count in at its arrival as its stamp. It may be picked when the count out minus its stamp, taken as a signed 12-bit number, is zero or more. A posted TLP accepted in the same cycle as a non-posted request or completion is not counted as ahead of it. Posted TLPs are never held by non-posted requests or completions, because the arbiter only chooses among eligible heads.
+Ordering is kept within each VC, and nothing of one VC waits for a posted TLP of the other. For each VC the unit counts posted TLPs in (accepted into the posted queue) and out (picked). A non-posted request or completion records the count in at its arrival as its stamp. It may be picked when the count out minus its stamp, taken as a signed 12-bit number, is zero or more. A posted TLP accepted in the same cycle as a non-posted request or completion is not counted as ahead of it. Posted TLPs are never held by non-posted requests or completions, because the arbiter only chooses among eligible heads.
 
 The signed compare is exact only while the count out lies within 2,048 of the stamp. A request can wait at the head of its queue for non-posted credits, and a completion for completion credits, while posted TLPs go on being sent, so the count out could pass its stamp by a whole stamp range, and the entry would then wait for posted TLPs queued after it. Each of the two queues therefore takes marks. A mark records the entries then queued and the count in. Once the count out reaches the mark's count, those entries are ordered, their number is kept in an ordered count and lowered by each pop, and the next mark is taken in the following cycle. An entry counted there is ordered whatever its stamp reads. An entry is counted by a mark taken no later than the count out reaching its stamp, and that mark closes when the count out has passed the stamp by at most the 131 posted TLPs the queue and its prefetch hold and two more, so every stamp that is still compared is read correctly. The count out only rises, so an entry found ordered stays ordered until it leaves.
 
-The mark logic is one module, ``frp_tx_queue_mark``, placed once for the non-posted queue (``u_np_mark``) and once for the completion queue (``u_cpl_mark``). Its parameter ``COUNT_W`` sets the width of the entry, mark and ordered counts (9 and 8 bits). Each instance also keeps the entry count of its queue.
+The mark logic is one module, ``frp_tx_queue_mark``, placed for each VC once for the non-posted queue (``u_np_mark``) and once for the completion queue (``u_cpl_mark``). Its parameter ``COUNT_W`` sets the width of the entry, mark and ordered counts (9 and 8 bits). Each instance also keeps the entry count of its queue.
 
 The following assertions check the marks. The first two are part of ``frp_tx_queue_mark``, so they check both queues.
 
@@ -101,21 +136,34 @@ Completion             IDO                                  ``cfg_i.ido_en``, ID
 Non-posted request     IDO                                  ``cfg_i.ido_en``, IDO attribute, Requester ID differs
 =====================  ===================================  =====================================================
 
-IDO must compare the entry's ID with the Requester ID of every older posted TLP still queued. The comparison is cheap because every outbound posted TLP carries the root ID as Requester ID. The unit keeps the count of queued posted TLPs whose Requester ID differs from ``cfg_i.root_id``. An entry passes by IDO only when that count is zero and its own ID differs from the root ID. A completion formed by the inbound bridge carries the root ID as Completer ID, so it never passes the root's own posted writes by IDO, and the same holds for the root's own reads. The assertion ``a_txq_cpl_ido_id`` checks that a completion that passes by IDO has a Completer ID different from the Requester ID of the posted queue head. The count covers every queued posted TLP, including younger ones, which is conservative.
+IDO must compare the entry's ID with the Requester ID of every older posted TLP of its VC still queued. The comparison is cheap because every outbound posted TLP carries the root ID as Requester ID. The unit keeps, per VC, the count of queued posted TLPs whose Requester ID differs from ``cfg_i.root_id``. An entry passes by IDO only when that count is zero and its own ID differs from the root ID. A completion formed by the inbound bridge carries the root ID as Completer ID, so it never passes the root's own posted writes by IDO, and the same holds for the root's own reads. The assertion ``a_txq_cpl_ido_id`` checks that a completion that passes by IDO has a Completer ID different from the Requester ID of the posted queue head. The count covers every queued posted TLP, including younger ones, which is conservative.
 
-5 Arbiter and Cancel
-====================
+5 Arbiters and Cancel
+=====================
 
-A head is eligible when DL_Up is high, no containment is active, its credit gate passes, its ordering rule passes and, for a header with data, its payload is complete. The arbiter grants round robin among the eligible types, starting after the last grant, and loads the formatter when the formatter is free or ends its current TLP in that cycle. The grant consumes the credits and pops the head.
+5.1 Type Arbiter
+----------------
 
-The tracker cancels a queued non-posted request by index on ``np_cancel_valid_i``. The unit keeps a queued bit and a cancel bit per index (256 each). The cancel bit is read only for the index at the head of the non-posted queue, so no search of the queue is needed. A cancelled head is popped and reported on ``np_done`` with discard set, before the credit gate and without consuming credits. A cancel for an index that is not queued, or whose request has already been picked, is ignored, and that request is reported with discard clear when it leaves.
+A head is eligible when DL_Up is high, no containment is active, its VC may send, its credit gate passes, its ordering rule passes and, for a header with data, its payload is complete. Each VC's type arbiter chooses round robin among its eligible types, starting after that VC's last grant. The chosen head of the VC that the VC arbiter picks is loaded into the formatter when the formatter is free or ends its current TLP in that cycle. The grant consumes the credits of that VC and pops the head.
 
-``np_done`` is registered and pulses one cycle after the event. A request is reported with discard clear when its first beat is accepted by the transmit data link. A request leaving the output and a cancelled head may meet in one cycle, in which case the cancelled head waits one cycle.
+5.2 VC Arbiter
+--------------
+
+The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 1 at reset. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
+
+The arbiter's state is registers, and its choice only steers the grant and the head select of the pick stage. It adds no stage to the 3-DW read path.
+
+5.3 Cancel
+----------
+
+The tracker cancels a queued non-posted request by index on ``np_cancel_valid_i``. The unit keeps a queued bit and a cancel bit per index (256 each), shared by both VCs because an index is never in use on both. The cancel bit is read only for the index at the head of each VC's non-posted queue, so no search of the queue is needed. A cancelled head is popped and reported on ``np_done`` with discard set, before the credit gate and without consuming credits. A cancel for an index that is not queued, or whose request has already been picked, is ignored, and that request is reported with discard clear when it leaves.
+
+``np_done`` is registered and pulses one cycle after the event. A request is reported with discard clear when its first beat is accepted by the transmit data link. A request leaving the output and a cancelled head may meet in one cycle, in which case the cancelled head waits one cycle. When the heads of both VCs are to be discarded in one cycle, VC0's goes first.
 
 6 Formatter
 ===========
 
-The formatter sends one TLP start per beat at DW 0. The first beat holds the 3-DW or 4-DW header followed by the first payload DWs, and each later beat holds the payload shifted up by the header size. The DWs of a row that do not fit are carried into the next beat. ``eop_pos`` points at the last DW of the TLP, and it is 31 on beats that are not the last. A 256-byte write with a 4-DW header takes three beats. The formatter produces one beat per cycle into a two-entry output FIFO, whose head drives ``tx_tlp_*``.
+The formatter sends one TLP start per beat at DW 0. The first beat holds the 3-DW or 4-DW header followed by the first payload DWs, and each later beat holds the payload shifted up by the header size. The DWs of a row that do not fit are carried into the next beat. ``eop_pos`` points at the last DW of the TLP, and it is 31 on beats that are not the last. A 256-byte write with a 4-DW header takes three beats. The formatter produces one beat per cycle into a two-entry output FIFO, whose head drives ``tx_tlp_*``. ``tx_tlp_vc_o`` gives the VC of the TLP and is valid with every beat.
 
 The following table gives the pipeline from an input handshake to the output.
 
@@ -123,7 +171,8 @@ The following table gives the pipeline from an input handshake to the output.
 Stage    Work                                                 Register
 =======  ===================================================  ==================================
 1        Entry decode, bypass into the head buffer            Head buffer of the queue
-2        Credit gates, ordering, cancel check, round robin    Selected TLP in the formatter
+2        Credit gates, ordering, cancel check, type and VC    Selected TLP in the formatter
+         round robin
 3        Beat assembly                                        Output FIFO
 =======  ===================================================  ==================================
 
@@ -138,19 +187,35 @@ The following table gives the errors that the unit reports on ``err_o``.
 Error           Cause                                                           Action
 ==============  ==============================================================  ===============================
 ERR_FCPE        UpdateFC failing a check of section 3, counted per DLLP         UpdateFC ignored
-ERR_STARVE      Posted head blocked only by credits for ``starve_limit`` ticks  One pulse per blocked period
+ERR_STARVE      Posted head of a VC blocked only by credits for                 One count per VC per blocked
+                ``starve_limit`` ticks                                          period
 ==============  ==============================================================  ===============================
 
 Every UpdateFC of a beat arrives on its own end slot of ``rx_fc_i``. Each is checked alone against the credits consumed, the last passing one of each type sets the limit, and ``err_o`` (``err_cnt_t``) carries the number that failed in the beat, up to four.
 
-``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. The count restarts whenever the posted head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
+``cfg_i.starve_limit`` counts ticks of 1024 cycles of a free-running prescaler, and zero turns the check off. Each VC's posted head is timed alone. The count restarts whenever that head is sent or is no longer blocked by credits, so the error comes after more than limit and at most limit plus one ticks of continuous blocking.
 
-While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-posted head is still discarded. While ``ctm_i.active`` is high, ``tx_tlp_valid_o`` is held low, even in the middle of a TLP, and every queue is emptied at one entry per cycle per queue. The transmit data link holds its ready low for the whole of containment and drops a partly taken TLP on ``ctm_i.clear``, so a TLP cut short here is never completed on the link. The output FIFO and the formatter are emptied without the transmit data link, and every non-posted request so dropped is reported with discard set. Inputs are still accepted and dropped. On ``ctm_i.clear`` every pointer, counter, credit gate and cancel bit returns to its reset value, and no input transfer is taken in that cycle. ``drained_o`` is high when every queue, the formatter and the output FIFO are empty.
+While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-posted head is still discarded. While ``ctm_i.active`` is high, ``tx_tlp_valid_o`` is held low, even in the middle of a TLP, and every queue of both VCs is emptied at one entry per cycle per queue. The non-posted heads of the two VCs share the ``np_done`` port, so they leave one per cycle. Every discarded TLP of either VC counts in ``discard_o``. The transmit data link holds its ready low for the whole of containment and drops a partly taken TLP on ``ctm_i.clear``, so a TLP cut short here is never completed on the link. The output FIFO and the formatter are emptied without the transmit data link, and every non-posted request so dropped is reported with discard set. Inputs are still accepted and dropped. On ``ctm_i.clear`` every pointer, counter, credit gate and cancel bit returns to its reset value, and no input transfer is taken in that cycle. ``drained_o`` is high when every queue of both VCs, the formatter and the output FIFO are empty. ``vc1_idle_o`` is high when no VC1 header or payload is queued and the formatter and its output FIFO hold no VC1 TLP.
 
 8 Checks
 ========
 
 The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
+
+The following table gives the assertions that VC1 adds.
+
+==============================  ====================================================================================
+Assertion                       Check
+==============================  ====================================================================================
+``a_txq_vc1_credits_valid``     No VC1 TLP is picked unless VC1 is VC_READY and its partner credits are valid
+``a_txq_vc_within_credits``     A VC is granted only a type whose own credit gate passes
+``a_txq_vc_wait_bound``         A VC eligible at every boundary waits at most the other VC's weight plus one TLPs,
+                                checked while the weights do not change
+``a_txq_store_write_region``    Every payload write stays in the rows of its VC's region
+``a_txq_store_read_region``     Every payload read stays in the rows of its VC's region
+``a_txq_store_ahead_vc0``       A payload taken ahead of its header is claimed by a VC0 header
+``a_txq_fmt_tlp_one_vc``        ``tx_tlp_vc_o`` holds across the beats of one TLP
+==============================  ====================================================================================
 
 The following table gives the cover points.
 
@@ -165,4 +230,4 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +94.4 ps and a layout estimate of +52.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``rx_fc_i`` and ``ctm_i``), which the receive data link and the registers drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone meets 360 MHz at the slow corner with a netlist slack of +94.4 ps and a layout estimate of +52.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``rx_fc_i`` and ``ctm_i``), which the receive data link and the registers drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The VC arbiter, the VC1 queues and the payload regions add a 2:1 VC select ahead of the head select of the pick stage and ahead of the formatter's row select, and the unit has not been synthesized since. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
