@@ -11,6 +11,7 @@ module frp_tx_queue_store
     parameter int unsigned DEPTH    = 128,
     parameter int unsigned REGION0  = 64,
     parameter int unsigned PREFETCH = 3,
+    parameter int unsigned STAGE    = 3,
     parameter int unsigned LIST_W   = 9,
     parameter int unsigned ADDR_W   = $clog2(DEPTH),
     parameter int unsigned CNT_W    = $clog2(DEPTH + 1)
@@ -18,6 +19,7 @@ module frp_tx_queue_store
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       clear_i,
+    input  logic                       flush_i,
     // headers with data in stream order
     input  logic                       hdr_push_i,
     input  vc_e                        hdr_vc_i,
@@ -38,6 +40,8 @@ module frp_tx_queue_store
   localparam int unsigned BUF_CNT_W = $clog2(PREFETCH + 1);
   localparam int unsigned LIST_DEPTH = 1 << LIST_W;
   localparam int unsigned AHEAD_W = $clog2(DEPTH + VCS * PREFETCH + 2);
+  localparam int unsigned STAGE_PTR_W = $clog2(STAGE);
+  localparam int unsigned STAGE_CNT_W = $clog2(STAGE + 1);
 
   localparam logic [VCS-1:0][ADDR_W-1:0] BASE = {ADDR_W'(REGION0), ADDR_W'(0)};
   localparam logic [VCS-1:0][CNT_W-1:0] SIZE = {CNT_W'(DEPTH - REGION0), CNT_W'(REGION0)};
@@ -46,9 +50,12 @@ module frp_tx_queue_store
   // VC of each row
   // ===========================================================================
 
-  // A payload may reach the store before its header. While VC1 is off every
-  // payload is VC0, so a row with no header yet is taken as VC0 and counted
-  // ahead. Otherwise a payload waits for its header, whose VC it takes.
+  // A payload may reach the store before its header, because the tracker
+  // pushes a header once the TLP's last segment is taken. While VC1 is off
+  // every payload is VC0, so a row with no header yet goes to the VC0 region
+  // and is counted ahead. Otherwise the row waits in the stage until its
+  // header names the VC. The stage holds more rows than the tracker can send
+  // ahead of a header, so the header is always pushed.
   logic                  cur_valid_q;
   vc_e                   cur_vc_q;
   logic [LIST_DEPTH-1:0] list_q;
@@ -57,11 +64,24 @@ module frp_tx_queue_store
   logic [      LIST_W:0] list_count_q;
   logic [   AHEAD_W-1:0] ahead_q;
 
+  logic [     STAGE-1:0][WIDTH-1:0] stage_q;
+  logic [     STAGE-1:0]            stage_last_q;
+  logic [STAGE_PTR_W-1:0]           stage_wr_q;
+  logic [STAGE_PTR_W-1:0]           stage_rd_q;
+  logic [STAGE_CNT_W-1:0]           stage_count_q;
+
   logic                  list_any;
   vc_e                   list_head;
+  logic                  stage_any;
+  logic [   WIDTH-1:0]   row_data;
+  logic                  row_last;
   logic                  row_known;
   vc_e                   row_vc;
   logic                  push;
+  logic                  direct;
+  logic                  stage_in;
+  logic                  stage_out;
+  logic                  store;
   logic                  start;
   logic                  guessed;
   logic                  matched;
@@ -71,49 +91,80 @@ module frp_tx_queue_store
 
   assign list_any     = (list_count_q != '0);
   assign list_head    = vc_e'(list_q[list_rd_q]);
+  assign stage_any    = (stage_count_q != '0);
+
+  // The row offered to the regions is the stage head, else the input
+  assign row_data     = stage_any ? stage_q[stage_rd_q] : push_data_i;
+  assign row_last     = stage_any ? stage_last_q[stage_rd_q] : push_last_i;
   assign row_known    = cur_valid_q || list_any || guess_vc0_i;
   assign row_vc       = cur_valid_q ? cur_vc_q : (list_any ? list_head : VC0);
   assign push_vc_o    = row_vc;
-  assign push_ready_o = row_known && region_room[row_vc];
+
+  assign push_ready_o = stage_any ? (stage_count_q != STAGE_CNT_W'(STAGE))
+                                  : (!row_known || region_room[row_vc]);
   assign push         = push_valid_i && push_ready_o;
-  assign start        = push && !cur_valid_q;
+  assign direct       = push && !stage_any && row_known;
+  assign stage_in     = push && !direct;
+  assign stage_out    = stage_any && row_known && region_room[row_vc] && !flush_i;
+  assign store        = direct || stage_out;
+
+  assign start        = store && !cur_valid_q;
   assign list_pop     = start && list_any;
   assign guessed      = start && !list_any;
   assign matched      = hdr_push_i && ((ahead_q != '0) || guessed);
   assign list_push    = hdr_push_i && !matched;
 
+  // A flush drops every header and every partial payload, so the pairing of
+  // rows with headers starts again behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q  <= 1'b0;
-      cur_vc_q     <= VC0;
-      list_wr_q    <= '0;
-      list_rd_q    <= '0;
-      list_count_q <= '0;
-      ahead_q      <= '0;
-    end else if (clear_i) begin
-      cur_valid_q  <= 1'b0;
-      cur_vc_q     <= VC0;
-      list_wr_q    <= '0;
-      list_rd_q    <= '0;
-      list_count_q <= '0;
-      ahead_q      <= '0;
+      cur_valid_q   <= 1'b0;
+      cur_vc_q      <= VC0;
+      list_wr_q     <= '0;
+      list_rd_q     <= '0;
+      list_count_q  <= '0;
+      ahead_q       <= '0;
+      stage_wr_q    <= '0;
+      stage_rd_q    <= '0;
+      stage_count_q <= '0;
+    end else if (clear_i || flush_i) begin
+      cur_valid_q   <= 1'b0;
+      cur_vc_q      <= VC0;
+      list_wr_q     <= '0;
+      list_rd_q     <= '0;
+      list_count_q  <= '0;
+      ahead_q       <= '0;
+      stage_wr_q    <= '0;
+      stage_rd_q    <= '0;
+      stage_count_q <= '0;
     end else begin
-      if (push) begin
-        cur_valid_q <= !push_last_i;
+      if (store) begin
+        cur_valid_q <= !row_last;
       end
       if (start) begin
         cur_vc_q <= row_vc;
       end
-      list_wr_q    <= list_wr_q + LIST_W'(list_push);
-      list_rd_q    <= list_rd_q + LIST_W'(list_pop);
-      list_count_q <= list_count_q + (LIST_W + 1)'(list_push) - (LIST_W + 1)'(list_pop);
-      ahead_q      <= ahead_q + AHEAD_W'(guessed) - AHEAD_W'(matched);
+      list_wr_q     <= list_wr_q + LIST_W'(list_push);
+      list_rd_q     <= list_rd_q + LIST_W'(list_pop);
+      list_count_q  <= list_count_q + (LIST_W + 1)'(list_push) - (LIST_W + 1)'(list_pop);
+      ahead_q       <= ahead_q + AHEAD_W'(guessed) - AHEAD_W'(matched);
+      if (stage_in) begin
+        stage_wr_q <= (stage_wr_q == STAGE_PTR_W'(STAGE - 1)) ? '0 : stage_wr_q + 1'b1;
+      end
+      if (stage_out) begin
+        stage_rd_q <= (stage_rd_q == STAGE_PTR_W'(STAGE - 1)) ? '0 : stage_rd_q + 1'b1;
+      end
+      stage_count_q <= stage_count_q + STAGE_CNT_W'(stage_in) - STAGE_CNT_W'(stage_out);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (list_push) begin
       list_q[list_wr_q] <= hdr_vc_i;
+    end
+    if (stage_in) begin
+      stage_q[stage_wr_q]      <= push_data_i;
+      stage_last_q[stage_wr_q] <= push_last_i;
     end
   end
 
@@ -145,10 +196,13 @@ module frp_tx_queue_store
 
   for (genvar v = 0; v < VCS; v++) begin : g_region
     assign region_room[v] = (ram_count_q[v] != SIZE[v]);
-    assign region_push[v] = push && (row_vc == vc_e'(v));
+    assign region_push[v] = store && (row_vc == vc_e'(v));
     assign pop_valid_o[v] = (buf_count_q[v] != '0);
     assign pop[v]         = pop_valid_o[v] && pop_ready_i[v];
-    assign empty_o[v]     = (ram_count_q[v] == '0) && !inflight_q[v] && (buf_count_q[v] == '0);
+
+    // Staged rows may be of either VC
+    assign empty_o[v]     = (ram_count_q[v] == '0) && !inflight_q[v] && (buf_count_q[v] == '0)
+                          && !stage_any;
 
     // A row skips the RAM while nothing older of its VC is stored or read
     assign bypass[v] = (ram_count_q[v] == '0) && !inflight_q[v]
@@ -172,7 +226,7 @@ module frp_tx_queue_store
 
     always_ff @(posedge clk_i) begin
       if (buf_write[v]) begin
-        buf_q[v][buf_wr_q[v]] <= inflight_q[v] ? ram_rdata : push_data_i;
+        buf_q[v][buf_wr_q[v]] <= inflight_q[v] ? ram_rdata : row_data;
       end
     end
   end
@@ -188,7 +242,7 @@ module frp_tx_queue_store
     end
   end
 
-  assign ram_write = push && !bypass[row_vc];
+  assign ram_write = store && !bypass[row_vc];
   assign waddr     = BASE[row_vc] + wr_ptr_q[row_vc];
   assign raddr     = BASE[read_vc] + rd_ptr_q[read_vc];
 
@@ -200,7 +254,7 @@ module frp_tx_queue_store
       .rst_ni (rst_ni),
       .we_i   (ram_write),
       .waddr_i(waddr),
-      .wdata_i(push_data_i),
+      .wdata_i(row_data),
       .re_i   (ram_read != '0),
       .raddr_i(raddr),
       .rdata_o(ram_rdata)
@@ -278,7 +332,6 @@ module frp_tx_queue_store
     `FRP_ASSERT(a_txq_store_ram_range, ram_count_q[v] <= SIZE[v])
     `FRP_ASSERT(a_txq_store_buf_room,
                 buf_write[v] |-> (buf_count_q[v] < BUF_CNT_W'(PREFETCH)) || pop[v])
-    `FRP_ASSERT(a_txq_store_order, (region_push[v] && bypass[v]) |-> !inflight_q[v])
     `FRP_ASSERT(a_txq_store_pop_known, pop_valid_o[v] |-> !$isunknown(pop_data_o[v]))
   end
 
