@@ -32,7 +32,7 @@ Module                        Function
 ============================  ===========================================================
 ``frp_tx_queue``              Queues, order counters, cancel bits, arbiters, starvation
 ``frp_tx_queue_fifo``         RAM FIFO with bypass and a three-entry head prefetch
-``frp_tx_queue_store``        Payload store with one region and prefetch per VC
+``frp_tx_queue_store``        Payload store with a region and prefetch per VC and a stage
 ``frp_tx_queue_credit``       Credit limit, credits consumed and gate of one type
 ``frp_tx_queue_fmt``          Selected TLP, beat assembly and two-entry output FIFO
 ``frp_tx_queue_mark``         Entry count and order mark of one stamped queue
@@ -76,7 +76,7 @@ The queue entry keeps the header, the request's index and NP data DW, its order 
 
 Each payload store is one RAM of 128 rows with one write and one read a cycle, shared by both VCs. Rows 0 to 63 hold VC0 payload and rows 64 to 127 VC1 payload (``P_ROWS_VC0`` and ``CPL_ROWS_VC0`` of the unit package). Each region is a ring of its own with its own pointers, bypass and three-entry prefetch, so a VC1 payload held for credits never stops VC0 payload. When both regions want a prefetch read in one cycle they take turns. A region stops asking once its prefetch is full, so the region that the formatter is reading gets every read within three cycles.
 
-The payload streams carry no VC. A payload row takes the VC of the oldest header with data of the same stream whose payload has not started, and the rest of its rows follow it. A payload may reach the unit before its header, because the tracker pushes a header only when the TLP's last segment is taken. While VC1 is off (``vc1_state_i`` is VC_OFF) no VC1 header can exist, so such a payload is taken into the VC0 region at once and counted ahead, and the next header with data, which must be VC0, takes it. While VC1 is not off, a payload whose header has not arrived waits with its ready low.
+The payload streams carry no VC. A payload row takes the VC of the oldest header with data of the same stream whose payload has not started, and the rest of its rows follow it. A payload may reach the unit before its header, because the tracker pushes a header only when the TLP's last segment is taken. While VC1 is off (``vc1_state_i`` is VC_OFF) no VC1 header can exist, so such a payload is taken into the VC0 region at once and counted ahead, and the next header with data, which must be VC0, takes it. While VC1 is not off, rows whose header has not arrived wait in a three-row stage in front of the regions, and later rows queue behind them. The tracker can send at most three rows of a 512-byte write before the header of that write is pushed, because its realigner holds two, so the header always arrives. A flush empties the stage and restarts the pairing of rows with headers, because the tracker drops partial payloads and their headers at the same time.
 
 The region size was chosen from ``test_tl_perf::throughput_both_ways``, which measured 0.971 of the link TLP rate outbound with 32, 64 and 128 VC0 rows alike. With 64 rows each VC therefore meets the target alone, and when both are loaded each needs about half the link.
 

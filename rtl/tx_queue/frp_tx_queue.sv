@@ -960,10 +960,17 @@ module frp_tx_queue
     end
   end
 
+  // The other VC holds the turn whenever it picks past a waiting VC, and a
+  // turn that began before the wait keeps the weight it started with
   for (genvar v = 0; v < VCS; v++) begin : g_wait_check
+    logic [VC_WEIGHT_W-1:0] wait_bound;
+
+    assign wait_bound = (turn_sent_q != '0) && (turn_limit_q > cfg_i.vc.weight[1-v])
+                      ? turn_limit_q : cfg_i.vc.weight[1-v];
+
     `FRP_ASSERT(a_txq_vc_wait_bound,
                 (pick && vc_any[v] && (pick_vc != vc_e'(v)) && !weight_moved_q[v])
-                |-> (waited_q[v] <= (VC_WEIGHT_W + 1)'(cfg_i.vc.weight[1-v])))
+                |-> (turn_q != vc_e'(v)) && (waited_q[v] <= (VC_WEIGHT_W + 1)'(wait_bound)))
   end
 
   // ===========================================================================
