@@ -93,9 +93,25 @@ module frp_tx_queue_store
   assign list_head    = vc_e'(list_q[list_rd_q]);
   assign stage_any    = (stage_count_q != '0);
 
+  // Stage head select over the STAGE entries only, because the read pointer
+  // has a spare code
+  logic [WIDTH-1:0] stage_head;
+  logic             stage_head_last;
+
+  always_comb begin
+    stage_head      = stage_q[0];
+    stage_head_last = stage_last_q[0];
+    for (int n = 1; n < STAGE; n++) begin
+      if (stage_rd_q == STAGE_PTR_W'(n)) begin
+        stage_head      = stage_q[n];
+        stage_head_last = stage_last_q[n];
+      end
+    end
+  end
+
   // The row offered to the regions is the stage head, else the input
-  assign row_data     = stage_any ? stage_q[stage_rd_q] : push_data_i;
-  assign row_last     = stage_any ? stage_last_q[stage_rd_q] : push_last_i;
+  assign row_data     = stage_any ? stage_head : push_data_i;
+  assign row_last     = stage_any ? stage_head_last : push_last_i;
   assign row_known    = cur_valid_q || list_any || guess_vc0_i;
   assign row_vc       = cur_valid_q ? cur_vc_q : (list_any ? list_head : VC0);
   assign push_vc_o    = row_vc;
