@@ -230,4 +230,6 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone meets 360 MHz at the slow corner with a netlist slack of +94.4 ps and a layout estimate of +52.0 ps (``make synth-unit UNIT=tx_queue``). Both start at ports that see a third of the period outside the unit (``rx_fc_i`` and ``ctm_i``), which the receive data link and the registers drive from flops. The second stage holds the 12-bit credit compares, the order compare and the round robin ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The VC arbiter, the VC1 queues and the payload regions add a 2:1 VC select ahead of the head select of the pick stage and ahead of the formatter's row select, and the unit has not been synthesized since. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +200.2 ps and a layout estimate of +35.0 ps (``make synth-unit UNIT=tx_queue``). The worst netlist paths start at ports that see a third of the period outside the unit (``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``partner_fc_valid_i[VC1]`` through the VC1 eligibility, the VC arbiter and the pick into the formatter. The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+
+The VC1 paths of the unit have been run only in a standalone testbench outside the repository, because no other unit drives VC1 on this branch. The top level ties ``vc1_state_i`` to VC_OFF and the VC1 credits to not valid. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
