@@ -8,14 +8,16 @@ module frp_ob_tracker
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
 #(
-    parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES
+    parameter int unsigned CPL_RING_BYTES  = frp_pkg::CPL_RING_BYTES,
+    parameter int unsigned CPL_RING1_BYTES = frp_pkg::CPL_RING1_BYTES
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input frp_cfg_t cfg_i,
-    input ctm_t     ctm_i,
-    input logic     dl_up_i,
-    input mps_e     tx_mps_i,
+    input logic                clk_i,
+    input logic                rst_ni,
+    input frp_cfg_t            cfg_i,
+    input ctm_t                ctm_i,
+    input logic                dl_up_i,
+    input mps_e      [VCS-1:0] tx_mps_i,
+    input vc_state_e           vc1_state_i,
 
     // AXI4 slave
     input  logic [  AXI_ID_W-1:0] s_axi_awid,
@@ -23,6 +25,7 @@ module frp_ob_tracker
     input  logic [           7:0] s_axi_awlen,
     input  logic [           2:0] s_axi_awsize,
     input  logic [           1:0] s_axi_awburst,
+    input  logic [           2:0] s_axi_awuser,
     input  logic                  s_axi_awlock,
     input  logic [           3:0] s_axi_awcache,
     input  logic [           2:0] s_axi_awprot,
@@ -42,6 +45,7 @@ module frp_ob_tracker
     input  logic [           7:0] s_axi_arlen,
     input  logic [           2:0] s_axi_arsize,
     input  logic [           1:0] s_axi_arburst,
+    input  logic [           2:0] s_axi_aruser,
     input  logic                  s_axi_arlock,
     input  logic [           3:0] s_axi_arcache,
     input  logic [           2:0] s_axi_arprot,
@@ -56,13 +60,13 @@ module frp_ob_tracker
 
     // transmit queues
     output logic                          ob_p_valid_o,
-    input  logic                          ob_p_ready_i,
+    input  logic          [      VCS-1:0] ob_p_ready_i,
     output tx_req_t                       ob_p_o,
     output logic                          ob_pd_valid_o,
     input  logic                          ob_pd_ready_i,
     output payload_beat_t                 ob_pd_o,
     output logic                          ob_np_valid_o,
-    input  logic                          ob_np_ready_i,
+    input  logic          [      VCS-1:0] ob_np_ready_i,
     output tx_req_t                       ob_np_o,
     output logic                          np_cancel_valid_o,
     output logic          [TAG_IDX_W-1:0] np_cancel_index_o,
@@ -74,22 +78,24 @@ module frp_ob_tracker
     input  logic                     cq_valid_i,
     output logic                     cq_ready_o,
     input  rx_cpl_t                  cq_i,
-    output logic                     ring_rd_o,
-    output logic    [RING_PTR_W-2:0] ring_rd_granule_o,
-    input  logic    [    BEAT_W-1:0] ring_rd_data_i,
-    output logic    [RING_PTR_W-1:0] ring_release_o,
-    input  logic    [   STAMP_W-1:0] p_retired_i,
+    output logic                              ring_rd_o,
+    output vc_e                               ring_rd_vc_o,
+    output logic    [RING_PTR_W-2:0]          ring_rd_granule_o,
+    input  logic    [    BEAT_W-1:0]          ring_rd_data_i,
+    output logic    [       VCS-1:0][RING_PTR_W-1:0] ring_release_o,
+    input  logic    [       VCS-1:0][   STAMP_W-1:0] p_retired_i,
 
     // early completion check in the receive buffers
-    output tag_open_t                 tag_open_o,
-    output tag_close_t                tag_close_o,
-    input  logic       [CPL_GRAN_W:0] resv_return_i,
+    output tag_open_t                          tag_open_o,
+    output tag_close_t                         tag_close_o,
+    input  logic       [VCS-1:0][CPL_GRAN_W:0] resv_return_i,
     input  cpl_stray_t                cpl_stray_i,
     input  hdr_log_t                  cpl_log_i,
 
     // status
     output hdr_log_t hdr_log_o,
     output logic     drained_o,
+    output logic     vc1_idle_o,
     output discard_t discard_o,
     output err_vec_t err_o
 );
@@ -176,7 +182,7 @@ module frp_ob_tracker
   // Wires
   // ===========================================================================
 
-  logic                          tag_avail;
+  logic          [      VCS-1:0] tag_avail;
   logic          [TAG_IDX_W-1:0] tag_index;
   logic          [          1:0] tag_gen;
   logic                          rd_tag_req;
@@ -189,18 +195,21 @@ module frp_ob_tracker
   alloc_t                        rd_alloc_info;
   alloc_t                        wr_alloc_info;
 
-  logic                          chunk_full;
+  logic          [      VCS-1:0] chunk_full;
   logic                          chunk_claim;
+  vc_e                           chunk_claim_vc;
+  vc_e                           chunk_vc;
   logic          [  CHUNK_W-1:0] chunk_slot;
   logic                          chunk_push;
   chunk_t                        chunk;
   logic                          chunk_garbage;
   logic                          chunk_link;
   logic          [  CHUNK_W-1:0] chunk_link_from;
-  logic signed   [ CREDIT_W-1:0] credit;
-  logic                          admit;
+  logic signed   [      VCS-1:0][CREDIT_W-1:0] credit;
+  logic          [      VCS-1:0] admit;
   logic          [   RESV_W-1:0] admit_granules;
 
+  vc_e                           walk_vc;
   logic                          walk_rd;
   logic          [  CHUNK_W-1:0] walk_slot;
   chunk_t                        walk_chunk;
@@ -227,7 +236,13 @@ module frp_ob_tracker
   logic                          rentry_valid;
   logic                          rentry_ready;
   entry_ref_t                    rentry;
-  logic                          r_beat;
+  logic          [      VCS-1:0] r_beat;
+  vc_e                           b_vc;
+  logic                          rd_vc_err;
+  logic                          wr_vc_err;
+  logic                          rd_vc1_held;
+  logic                          wr_vc1_held;
+  logic                          wr_vc1_take;
 
   logic                          wdone_valid;
   logic                          wdone_ready;
@@ -296,7 +311,7 @@ module frp_ob_tracker
 
   always_ff @(posedge clk_i) begin
     open_q.valid    <= 1'b0;
-    open_q.vc       <= VC0;
+    open_q.vc       <= alloc_info.vc;
     open_q.index    <= tag_index;
     open_q.gen      <= cfg_q.tag10_en ? tag_gen : 2'b00;
     open_q.dws      <= (alloc_info.kind == KIND_DW_WR) ? '0 : CPL_DWS_W'(alloc_info.dw_count);
@@ -321,8 +336,10 @@ module frp_ob_tracker
       .dl_up_i         (dl_up_i),
       .hold_i          (hold),
       .tick_i          (tick_q),
+      .vc1_state_i     (vc1_state_i),
       .s_axi_arid      (s_axi_arid),
       .s_axi_araddr    (s_axi_araddr),
+      .s_axi_aruser    (s_axi_aruser),
       .s_axi_arlen     (s_axi_arlen),
       .s_axi_arsize    (s_axi_arsize),
       .s_axi_arburst   (s_axi_arburst),
@@ -347,6 +364,8 @@ module frp_ob_tracker
       .entry_valid_o   (rentry_valid),
       .entry_ready_i   (rentry_ready),
       .entry_o         (rentry),
+      .vc_err_o        (rd_vc_err),
+      .vc1_held_o      (rd_vc1_held),
       .idle_o          (idle_rd)
   );
 
@@ -364,8 +383,10 @@ module frp_ob_tracker
       .hold_i       (hold),
       .mps_i        (tx_mps_i),
       .tick_i       (tick_q),
+      .vc1_state_i  (vc1_state_i),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awuser (s_axi_awuser),
       .s_axi_awlen  (s_axi_awlen),
       .s_axi_awsize (s_axi_awsize),
       .s_axi_awburst(s_axi_awburst),
@@ -376,7 +397,7 @@ module frp_ob_tracker
       .s_axi_wlast  (s_axi_wlast),
       .s_axi_wvalid (s_axi_wvalid),
       .s_axi_wready (s_axi_wready),
-      .tag_avail_i  (tag_avail),
+      .tag_avail_i  (tag_avail[VC0]),
       .tag_index_i  (tag_index),
       .tag_gen_i    (tag_gen),
       .tag_req_o    (wr_tag_req),
@@ -399,6 +420,9 @@ module frp_ob_tracker
       .entry_ready_i(wentry_ready),
       .entry_o      (wentry),
       .discard_o    (discard_o),
+      .vc_err_o     (wr_vc_err),
+      .vc1_take_o   (wr_vc1_take),
+      .vc1_held_o   (wr_vc1_held),
       .idle_o       (idle_wr)
   );
 
@@ -413,24 +437,31 @@ module frp_ob_tracker
 
   assign np_pick_wr = wr_np_valid && (!rd_np_valid || np_pick_wr_q);
 
+  // A request is taken by the ready of its own VC
+  logic np_ready;
+  logic p_vc_ready;
+
+  assign np_ready   = ob_np_ready_i[ob_np_o.vc];
+  assign p_vc_ready = ob_p_ready_i[p_req.vc];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_pick_wr_q <= 1'b0;
     end else if (clear) begin
       np_pick_wr_q <= 1'b0;
-    end else if (ob_np_valid_o && ob_np_ready_i) begin
+    end else if (ob_np_valid_o && np_ready) begin
       np_pick_wr_q <= !np_pick_wr;
     end
   end
 
   assign ob_np_valid_o = (rd_np_valid || wr_np_valid) && !contain;
   assign ob_np_o       = np_pick_wr ? wr_np : rd_np;
-  assign rd_np_ready   = contain || (!np_pick_wr && ob_np_ready_i);
-  assign wr_np_ready   = contain || (np_pick_wr && ob_np_ready_i);
+  assign rd_np_ready   = contain || (!np_pick_wr && np_ready);
+  assign wr_np_ready   = contain || (np_pick_wr && np_ready);
 
   assign ob_p_valid_o  = p_valid && !contain;
   assign ob_p_o        = p_req;
-  assign p_ready       = contain || ob_p_ready_i;
+  assign p_ready       = contain || p_vc_ready;
   assign ob_pd_valid_o = pd_valid && !contain;
   assign ob_pd_o       = pd_beat;
   assign pd_ready      = contain || ob_pd_ready_i;
@@ -461,6 +492,8 @@ module frp_ob_tracker
       .p_retired_i      (p_retired_i),
       .chunk_full_i     (chunk_full),
       .chunk_claim_o    (chunk_claim),
+      .chunk_claim_vc_o (chunk_claim_vc),
+      .chunk_vc_o       (chunk_vc),
       .chunk_slot_i     (chunk_slot),
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
@@ -489,31 +522,71 @@ module frp_ob_tracker
   // Completion ring
   // ===========================================================================
 
+  // One ring per VC. A completion's chunk goes to the ring of its VC, and the
+  // R side walks the ring of the burst it serves.
+  localparam int unsigned RING1_GRANULES = CPL_RING1_BYTES / GRANULE_BYTES;
+
+  logic   [VCS-1:0][CHUNK_W-1:0] ring_slot;
+  chunk_t [VCS-1:0]              ring_walk_chunk;
+  logic   [VCS-1:0][CHUNK_W-1:0] ring_walk_next;
+
+  assign chunk_slot = ring_slot[chunk_vc];
+  assign walk_chunk = ring_walk_chunk[walk_vc];
+  assign walk_next  = ring_walk_next[walk_vc];
+
   frp_ob_tracker_ring #(
       .RING_GRANULES(CPL_RING_BYTES / GRANULE_BYTES)
   ) u_ring (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),
-      .claim_i         (chunk_claim),
-      .push_i          (chunk_push),
+      .claim_i         (chunk_claim && (chunk_claim_vc == VC0)),
+      .push_i          (chunk_push && (chunk_vc == VC0)),
       .chunk_i         (chunk),
       .garbage_i       (chunk_garbage),
-      .link_i          (chunk_link),
+      .link_i          (chunk_link && (chunk_vc == VC0)),
       .link_from_i     (chunk_link_from),
-      .slot_o          (chunk_slot),
-      .full_o          (chunk_full),
-      .admit_i         (admit),
+      .slot_o          (ring_slot[VC0]),
+      .full_o          (chunk_full[VC0]),
+      .admit_i         (admit[VC0]),
       .admit_granules_i(admit_granules),
-      .resv_return_i   (resv_return_i),
-      .credit_o        (credit),
-      .walk_rd_i       (walk_rd),
+      .resv_return_i   (resv_return_i[VC0]),
+      .credit_o        (credit[VC0]),
+      .walk_rd_i       (walk_rd && (walk_vc == VC0)),
       .walk_slot_i     (walk_slot),
-      .walk_chunk_o    (walk_chunk),
-      .walk_next_o     (walk_next),
-      .consume_i       (consume),
+      .walk_chunk_o    (ring_walk_chunk[VC0]),
+      .walk_next_o     (ring_walk_next[VC0]),
+      .consume_i       (consume && (walk_vc == VC0)),
       .consume_slot_i  (consume_slot),
-      .release_o       (ring_release_o)
+      .release_o       (ring_release_o[VC0])
+  );
+
+  frp_ob_tracker_ring #(
+      .RING_GRANULES(RING1_GRANULES),
+      .CHUNK_SLOTS  (RING1_GRANULES)
+  ) u_ring1 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .claim_i         (chunk_claim && (chunk_claim_vc == VC1)),
+      .push_i          (chunk_push && (chunk_vc == VC1)),
+      .chunk_i         (chunk),
+      .garbage_i       (chunk_garbage),
+      .link_i          (chunk_link && (chunk_vc == VC1)),
+      .link_from_i     (chunk_link_from),
+      .slot_o          (ring_slot[VC1]),
+      .full_o          (chunk_full[VC1]),
+      .admit_i         (admit[VC1]),
+      .admit_granules_i(admit_granules),
+      .resv_return_i   (resv_return_i[VC1]),
+      .credit_o        (credit[VC1]),
+      .walk_rd_i       (walk_rd && (walk_vc == VC1)),
+      .walk_slot_i     (walk_slot),
+      .walk_chunk_o    (ring_walk_chunk[VC1]),
+      .walk_next_o     (ring_walk_next[VC1]),
+      .consume_i       (consume && (walk_vc == VC1)),
+      .consume_slot_i  (consume_slot),
+      .release_o       (ring_release_o[VC1])
   );
 
   // ===========================================================================
@@ -542,6 +615,7 @@ module frp_ob_tracker
       .rd_chunk_head_i  (rd_chunk_head),
       .rd_chunks_i      (rd_chunks),
       .rd_taken_o       (rd_taken),
+      .walk_vc_o        (walk_vc),
       .walk_rd_o        (walk_rd),
       .walk_slot_o      (walk_slot),
       .walk_chunk_i     (walk_chunk),
@@ -549,6 +623,7 @@ module frp_ob_tracker
       .consume_o        (consume),
       .consume_slot_o   (consume_slot),
       .ring_rd_o        (ring_rd_o),
+      .ring_rd_vc_o     (ring_rd_vc_o),
       .ring_rd_granule_o(ring_rd_granule_o),
       .ring_rd_data_i   (ring_rd_data_i),
       .s_axi_rid        (s_axi_rid),
@@ -581,6 +656,7 @@ module frp_ob_tracker
       .wr_resp_i      (wr_resp),
       .wr_taken_o     (wr_taken),
       .s_axi_bid      (s_axi_bid),
+      .b_vc_o         (b_vc),
       .s_axi_bresp    (s_axi_bresp),
       .s_axi_bvalid   (s_axi_bvalid),
       .s_axi_bready   (s_axi_bready),
@@ -595,6 +671,40 @@ module frp_ob_tracker
                         s_axi_arprot, np_done_discard_i};
 
   assign drained_o = idle_table && idle_rd && idle_wr && idle_rdata && idle_bresp;
+
+  // ===========================================================================
+  // VC1 idle
+  // ===========================================================================
+
+  // VC1 bursts past the decode, until the last R beat or the B. Every VC1
+  // entry belongs to such a burst, and bursts in the decode registers are
+  // added from their own flags.
+  localparam int unsigned VC1_COUNT_W = $clog2(RBURSTS + 1) + 1;
+
+  logic [VC1_COUNT_W-1:0] vc1_reads_q;
+  logic [VC1_COUNT_W-1:0] vc1_writes_q;
+  logic                   vc1_read_in;
+  logic                   vc1_read_out;
+  logic                   vc1_write_out;
+
+  assign vc1_read_in   = rburst_valid && (rburst.vc == VC1);
+  assign vc1_read_out  = r_beat[VC1] && s_axi_rlast;
+  assign vc1_write_out = s_axi_bvalid && s_axi_bready && (b_vc == VC1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_reads_q  <= '0;
+      vc1_writes_q <= '0;
+    end else if (clear) begin
+      vc1_reads_q  <= '0;
+      vc1_writes_q <= '0;
+    end else begin
+      vc1_reads_q  <= vc1_reads_q + VC1_COUNT_W'(vc1_read_in) - VC1_COUNT_W'(vc1_read_out);
+      vc1_writes_q <= vc1_writes_q + VC1_COUNT_W'(wr_vc1_take) - VC1_COUNT_W'(vc1_write_out);
+    end
+  end
+
+  assign vc1_idle_o = (vc1_reads_q == '0) && (vc1_writes_q == '0) && !rd_vc1_held && !wr_vc1_held;
 
   // ===========================================================================
   // Completion errors
@@ -624,9 +734,26 @@ module frp_ob_tracker
     end
   end
 
+  // An unmapped TC can be found on both channels in one cycle
+  logic [1:0] unmapped_q;
+  logic       unmapped_pulse;
+
+  assign unmapped_pulse = (unmapped_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmapped_q <= '0;
+    end else if (clear) begin
+      unmapped_q <= '0;
+    end else begin
+      unmapped_q <= unmapped_q + 2'(rd_vc_err) + 2'(wr_vc_err) - 2'(unmapped_pulse);
+    end
+  end
+
   always_comb begin
-    err_o                = table_err;
-    err_o[ERR_UNEXP_CPL] = unexp_pulse;
+    err_o                  = table_err;
+    err_o[ERR_UNEXP_CPL]   = unexp_pulse;
+    err_o[ERR_VC_UNMAPPED] = unmapped_pulse;
   end
 
   // The completion stage's own log comes first in the rare cycle both have one
@@ -639,13 +766,19 @@ module frp_ob_tracker
   // ===========================================================================
 
   `FRP_ASSERT(a_one_grant, !(rd_tag_grant && wr_tag_grant))
-  `FRP_ASSERT(a_grant_avail, alloc |-> tag_avail)
+  `FRP_ASSERT(a_grant_avail, alloc |-> tag_avail[VC1])
+  `FRP_ASSERT(a_grant_vc0_share, wr_tag_grant |-> tag_avail[VC0])
   `FRP_ASSERT(
       a_np_hold,
-      (ob_np_valid_o && !ob_np_ready_i && !ctm_i.active) |=> (ob_np_valid_o || ctm_i.active || !dl_up_i))
+      (ob_np_valid_o && !np_ready && !ctm_i.active) |=> (ob_np_valid_o || ctm_i.active || !dl_up_i))
   `FRP_ASSERT(
       a_p_hold,
-      (ob_p_valid_o && !ob_p_ready_i && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
+      (ob_p_valid_o && !p_vc_ready && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
+  `FRP_ASSERT(a_vc1_reads_count, !((vc1_reads_q == '0) && vc1_read_out && !vc1_read_in))
+  `FRP_ASSERT(a_vc1_writes_count, !((vc1_writes_q == '0) && vc1_write_out && !wr_vc1_take))
+  `FRP_ASSERT(a_unmapped_count, unmapped_q != 2'b11)
+  // I/O and configuration requests are always TC0 on VC0
+  `FRP_ASSERT(a_np_write_vc0, wr_np_valid |-> (wr_np.vc == VC0))
   // Address hold during containment
   `FRP_ASSERT(a_ctm_hold, (ctm_i.active && !addr_open_q) |-> !(s_axi_awready || s_axi_arready))
   `FRP_ASSERT(a_ctm_hold_entry, $rose(ctm_i.active) |-> !addr_open_q)

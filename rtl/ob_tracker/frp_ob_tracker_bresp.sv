@@ -29,6 +29,7 @@ module frp_ob_tracker_bresp
 
     // AXI write response
     output logic [AXI_ID_W-1:0] s_axi_bid,
+    output vc_e                 b_vc_o,
     output logic [         1:0] s_axi_bresp,
     output logic                s_axi_bvalid,
     input  logic                s_axi_bready,
@@ -242,12 +243,14 @@ module frp_ob_tracker_bresp
       worst_q        <= AXI_OKAY;
       s_axi_bvalid   <= 1'b0;
       s_axi_bid      <= '0;
+      b_vc_o         <= VC0;
       s_axi_bresp    <= AXI_OKAY;
     end else if (clear_i) begin
       posted_ready_q <= '0;
       worst_q        <= AXI_OKAY;
       s_axi_bvalid   <= 1'b0;
       s_axi_bid      <= '0;
+      b_vc_o         <= VC0;
       s_axi_bresp    <= AXI_OKAY;
     end else begin
       posted_ready_q <= posted_take ? posted_use : posted_keep;
@@ -259,6 +262,7 @@ module frp_ob_tracker_bresp
       if (b_go) begin
         s_axi_bvalid <= 1'b1;
         s_axi_bid <= wl_head.id;
+        b_vc_o <= wl_head.vc;
         // A non-posted write whose last beat came after DL_Up fell keeps
         // SLVERR whatever its completions say
         s_axi_bresp <= ((wl_head.kind == WDONE_NP) && (wl_head.resp == AXI_OKAY)) ? worst :

@@ -16,10 +16,12 @@ module frp_ob_tracker_decode
     input logic                  dl_up_i,
     input logic                  hold_i,
     input logic     [TICK_W-1:0] tick_i,
+    input vc_state_e             vc1_state_i,
 
     // AXI address channel
     input  logic [  AXI_ID_W-1:0] a_id_i,
     input  logic [AXI_ADDR_W-1:0] a_addr_i,
+    input  tc_t                   a_user_i,
     input  logic [           7:0] a_len_i,
     input  logic [           2:0] a_size_i,
     input  logic [           1:0] a_burst_i,
@@ -36,6 +38,9 @@ module frp_ob_tracker_decode
     output logic      [           2:0] size_o,
     output logic      [    TICK_W-1:0] tick_o,
     output win_e                       win_o,
+    output tc_t                        tc_o,
+    output vc_e                        vc_o,
+    output logic                       vc_err_o,
     output logic                       link_o,
     output axi_resp_e                  resp_o,
     output logic                       alive_o,
@@ -137,6 +142,21 @@ module frp_ob_tracker_decode
   assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i);
   assign take      = a_valid_i && a_ready_o;
 
+  // The TC and its VC are looked up as the address is taken. A memory
+  // burst whose TC is unmapped, or whose VC is not negotiated, gets DECERR.
+  tc_t  user_q;
+  vc_e  user_vc_q;
+  logic user_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      user_q    <= a_user_i;
+      user_vc_q <= frp_tc_vc(cfg_i.vc, a_user_i);
+      user_ok_q <= frp_tc_mapped(cfg_i.vc, a_user_i)
+                && ((frp_tc_vc(cfg_i.vc, a_user_i) == VC0) || (vc1_state_i == VC_READY));
+    end
+  end
+
   // A burst stays alive only while DL_Up stays high from its acceptance
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,6 +234,8 @@ module frp_ob_tracker_decode
   // ===========================================================================
 
   logic              up;
+  logic              win_ok;
+  logic              is_mem;
   logic [BOUNDS-1:0] above;
   logic [BOUNDS-1:0] same;
   logic [BOUNDS-1:0] low_ge;
@@ -252,8 +274,13 @@ module frp_ob_tracker_decode
   assign size_o  = size_q;
   assign tick_o  = tick_q;
   assign win_o   = win_q;
-  assign link_o  = up && incr_q && (win_q != WIN_NONE) && (win_q == win_end);
-  assign resp_o  = (!up || !incr_q) ? AXI_SLVERR : AXI_DECERR;
+  assign is_mem   = (win_q == WIN_MEM);
+  assign win_ok   = (win_q != WIN_NONE) && (win_q == win_end);
+  assign tc_o     = is_mem ? user_q : '0;
+  assign vc_o     = is_mem ? user_vc_q : VC0;
+  assign vc_err_o = up && incr_q && win_ok && is_mem && !user_ok_q;
+  assign link_o   = up && incr_q && win_ok && (!is_mem || user_ok_q);
+  assign resp_o   = (!up || !incr_q) ? AXI_SLVERR : AXI_DECERR;
   assign alive_o = dl_up_i && alive_q;
   assign busy_o  = valid_q || take;
 
@@ -268,11 +295,13 @@ module frp_ob_tracker_decode
   // ===========================================================================
 
   `FRP_ASSERT_HANDSHAKE(a_addr_hs, a_valid_i, a_ready_o, {a_id_i, a_addr_i, a_len_i, a_size_i,
-                                                          a_burst_i})
+                                                          a_burst_i, a_user_i})
   `FRP_ASSERT_KNOWN(a_addr_valid_known, a_valid_i)
   `FRP_ASSERT(a_done_valid, done_i |-> valid_o)
 
   `FRP_COVER(cov_burst_not_incr, valid_o && done_i && !incr_q)
   `FRP_COVER(cov_link_down_at_once, valid_o && done_i && incr_q && !dl_up_i)
+  `FRP_COVER(cov_tc_unmapped, valid_o && done_i && vc_err_o)
+  `FRP_COVER(cov_tc_vc1, valid_o && done_i && link_o && (vc_o == VC1))
 
 endmodule

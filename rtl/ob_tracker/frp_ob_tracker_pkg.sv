@@ -49,6 +49,7 @@ package frp_ob_tracker_pkg;
   // Tracker entry fields written at issue
   typedef struct packed {
     req_kind_e          kind;
+    vc_e                vc;
     logic               is_cfg;
     logic [BYTES_W-1:0] bytes;
     logic [6:0]         lower_addr;
@@ -60,6 +61,7 @@ package frp_ob_tracker_pkg;
   // Read burst as the R side sees it
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
+    vc_e                 vc;
     logic [2:0]          size;
     logic [LINE_W-1:0]   addr;
     logic [7:0]          len;
@@ -77,6 +79,7 @@ package frp_ob_tracker_pkg;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
+    vc_e                 vc;
     wdone_e              kind;
     axi_resp_e           resp;
     logic [POSTED_W-1:0] posted;
@@ -99,6 +102,8 @@ package frp_ob_tracker_pkg;
     logic                  link;
     axi_resp_e             imm_resp;
     win_e                  win;
+    tc_t                   tc;
+    vc_e                   vc;
     mps_e                  mps;
   } wr_cmd_t;
 
@@ -166,11 +171,13 @@ package frp_ob_tracker_pkg;
 
   function automatic logic [DW_W-1:0] frp_ob_dw0(input tlp_fmt_e fmt, input tlp_type_e kind,
                                                  input logic [1:0] gen,
-                                                 input logic [LEN_W-1:0] length);
+                                                 input logic [LEN_W-1:0] length,
+                                                 input tc_t tc = '0);
     hdr_dw0_t dw0;
     dw0        = '0;
     dw0.fmt    = fmt;
     dw0.kind   = kind;
+    dw0.tc     = tc;
     dw0.tag9   = gen[1];
     dw0.tag8   = gen[0];
     dw0.length = length;

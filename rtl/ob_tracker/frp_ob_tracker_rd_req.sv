@@ -16,27 +16,29 @@ module frp_ob_tracker_rd_req
     input logic                  dl_up_i,
     input logic                  hold_i,
     input logic     [TICK_W-1:0] tick_i,
+    input vc_state_e             vc1_state_i,
 
     // AXI read address
     input  logic [  AXI_ID_W-1:0] s_axi_arid,
     input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  tc_t                   s_axi_aruser,
     input  logic [           7:0] s_axi_arlen,
     input  logic [           2:0] s_axi_arsize,
     input  logic [           1:0] s_axi_arburst,
     input  logic                  s_axi_arvalid,
     output logic                  s_axi_arready,
 
-    // tags and ring space
-    input  logic                        tag_avail_i,
-    input  logic        [TAG_IDX_W-1:0] tag_index_i,
-    input  logic        [          1:0] tag_gen_i,
-    output logic                        tag_req_o,
-    input  logic                        tag_grant_i,
-    output alloc_t                      alloc_info_o,
-    input  logic signed [ CREDIT_W-1:0] credit_i,
-    output logic                        admit_o,
-    output logic        [   RESV_W-1:0] admit_granules_o,
-    input  logic                        r_beat_i,
+    // tags and ring space, per VC
+    input  logic        [      VCS-1:0]               tag_avail_i,
+    input  logic        [TAG_IDX_W-1:0]               tag_index_i,
+    input  logic        [          1:0]               tag_gen_i,
+    output logic                                      tag_req_o,
+    input  logic                                      tag_grant_i,
+    output alloc_t                                    alloc_info_o,
+    input  logic signed [      VCS-1:0][CREDIT_W-1:0] credit_i,
+    output logic        [      VCS-1:0]               admit_o,
+    output logic        [   RESV_W-1:0]               admit_granules_o,
+    input  logic        [      VCS-1:0]               r_beat_i,
 
     // requests and R side lists
     output logic       np_valid_o,
@@ -49,6 +51,8 @@ module frp_ob_tracker_rd_req
     input  logic       entry_ready_i,
     output entry_ref_t entry_o,
 
+    output logic vc_err_o,
+    output logic vc1_held_o,
     output logic idle_o
 );
 
@@ -66,6 +70,9 @@ module frp_ob_tracker_rd_req
   logic      [           2:0] ar_size;
   logic      [    TICK_W-1:0] ar_tick;
   win_e                       win_start;
+  tc_t                        ar_tc;
+  vc_e                        ar_vc;
+  logic                       ar_vc_err;
   logic                       link_ok;
   axi_resp_e                  imm_resp;
   logic                       burst_done;
@@ -79,8 +86,10 @@ module frp_ob_tracker_rd_req
       .dl_up_i  (dl_up_i),
       .hold_i   (hold_i),
       .tick_i   (tick_i),
+      .vc1_state_i(vc1_state_i),
       .a_id_i   (s_axi_arid),
       .a_addr_i (s_axi_araddr),
+      .a_user_i (s_axi_aruser),
       .a_len_i  (s_axi_arlen),
       .a_size_i (s_axi_arsize),
       .a_burst_i(s_axi_arburst),
@@ -95,6 +104,9 @@ module frp_ob_tracker_rd_req
       .size_o   (ar_size),
       .tick_o   (ar_tick),
       .win_o    (win_start),
+      .tc_o     (ar_tc),
+      .vc_o     (ar_vc),
+      .vc_err_o (ar_vc_err),
       .link_o   (link_ok),
       .resp_o   (imm_resp),
       .alive_o  (decode_alive),
@@ -145,6 +157,35 @@ module frp_ob_tracker_rd_req
   end
 
   assign owed_ok = frp_ob_at_least(AXI_ADDR_W'(owed_room_q), AXI_ADDR_W'(owed_q));
+
+  // VC0 beat share. While VC1 is enabled, the beats owed to VC0 stay within
+  // R_BEATS_MAX less the VC1 share. A burst longer than the share is never
+  // admitted, and its room is kept negative.
+  logic [  OWED_W-1:0] vc0_owed_q;
+  logic [  OWED_W-1:0] vc0_beats_q;
+  logic [    OWED_W:0] vc0_room_q;
+  logic                vc0_owed_ok;
+  logic                owed_admit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc0_beats_q <= OWED_W'(R_BEATS_MAX);
+    end else begin
+      vc0_beats_q <= !cfg_i.vc.vc1_en ? OWED_W'(R_BEATS_MAX)
+                   : (cfg_i.vc.vc1_beats >= SHARE_W'(R_BEATS_MAX)) ? '0
+                   : OWED_W'(R_BEATS_MAX) - OWED_W'(cfg_i.vc.vc1_beats);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      vc0_room_q <= {1'b0, vc0_beats_q} - (OWED_W + 1)'(1) - (OWED_W + 1)'(s_axi_arlen);
+    end
+  end
+
+  assign vc0_owed_ok = !vc0_room_q[OWED_W]
+                    && frp_ob_at_least(AXI_ADDR_W'(vc0_room_q[OWED_W-1:0]), AXI_ADDR_W'(vc0_owed_q));
+  assign owed_admit  = owed_ok && ((ar_vc == VC1) || vc0_owed_ok);
   // Piece address. Only its low bits are stepped. A burst spans less than
   // 64 KiB, so once the low bits carry, the upper bits are those of the
   // last byte.
@@ -310,11 +351,11 @@ module frp_ob_tracker_rd_req
       end
       default: begin
         if (addr64) begin
-          hdr[0] = frp_ob_dw0(FMT_4DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0]);
+          hdr[0] = frp_ob_dw0(FMT_4DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0], ar_tc);
           hdr[2] = frp_bswap(pcie_addr[63:32]);
           hdr[3] = frp_bswap({pcie_addr[31:2], 2'b00});
         end else begin
-          hdr[0] = frp_ob_dw0(FMT_3DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0]);
+          hdr[0] = frp_ob_dw0(FMT_3DW, TYPE_MEM, gen, piece_q.dw_count[LEN_W-1:0], ar_tc);
           hdr[2] = frp_bswap({pcie_addr[31:2], 2'b00});
         end
       end
@@ -333,15 +374,15 @@ module frp_ob_tracker_rd_req
   logic credit_ok;
 
   assign need_burst = first_q;
-  assign credit_ok = (credit_i >= $signed(CREDIT_W'(piece_q.worst)));
+  assign credit_ok = (credit_i[ar_vc] >= $signed(CREDIT_W'(piece_q.worst)));
 
   // Error burst with no entries
   assign imm_go = decode_valid && piece_valid_q && first_q && !link_issue && burst_ready_i
-                && owed_ok;
+                && owed_admit;
   // Link lost after part of a burst was issued: close its entry list
   assign cut_go = decode_valid && piece_valid_q && !first_q && !link_issue && entry_ready_i;
   assign tag_req_o = decode_valid && link_issue && piece_valid_q && out_ready && entry_ready_i
-                  && credit_ok && tag_avail_i && (!need_burst || (burst_ready_i && owed_ok));
+                  && credit_ok && tag_avail_i[ar_vc] && (!need_burst || (burst_ready_i && owed_admit));
   assign tlp_go = tag_req_o && tag_grant_i;
 
   assign burst_done = imm_go || cut_go || (tlp_go && piece_q.last);
@@ -389,22 +430,32 @@ module frp_ob_tracker_rd_req
   logic [OWED_W-1:0] owed_more;
 
   assign burst_push = imm_go || (tlp_go && need_burst);
-  assign owed_less  = owed_q - OWED_W'(r_beat_i);
+  assign owed_less  = owed_q - OWED_W'(|r_beat_i);
   assign owed_more  = owed_less + OWED_W'(ar_len) + 1'b1;
+
+  logic [OWED_W-1:0] vc0_owed_less;
+  logic [OWED_W-1:0] vc0_owed_more;
+
+  assign vc0_owed_less = vc0_owed_q - OWED_W'(r_beat_i[VC0]);
+  assign vc0_owed_more = vc0_owed_less + OWED_W'(ar_len) + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
+      owed_q     <= '0;
+      vc0_owed_q <= '0;
     end else if (clear_i) begin
-      owed_q <= '0;
+      owed_q     <= '0;
+      vc0_owed_q <= '0;
     end else begin
-      owed_q <= burst_push ? owed_more : owed_less;
+      owed_q     <= burst_push ? owed_more : owed_less;
+      vc0_owed_q <= (burst_push && (ar_vc == VC0)) ? vc0_owed_more : vc0_owed_less;
     end
   end
 
   // Burst record
   assign burst_valid_o           = burst_push;
   assign burst_o.id              = ar_id;
+  assign burst_o.vc              = ar_vc;
   assign burst_o.size            = ar_size;
   assign burst_o.addr            = ar_addr[LINE_W-1:0];
   assign burst_o.len             = ar_len;
@@ -420,13 +471,15 @@ module frp_ob_tracker_rd_req
 
   // Entry fields and ring reservation
   assign alloc_info_o.kind       = is_mem ? KIND_MEM_RD : KIND_DW_RD;
+  assign alloc_info_o.vc         = ar_vc;
   assign alloc_info_o.is_cfg     = (win_start == WIN_CFG);
   assign alloc_info_o.bytes      = piece_q.bytes;
   assign alloc_info_o.lower_addr = cur[6:0];
   assign alloc_info_o.resv       = piece_q.worst;
   assign alloc_info_o.tick       = ar_tick;
   assign alloc_info_o.dw_count   = piece_q.dw_count;
-  assign admit_o                 = tlp_go;
+  assign admit_o[VC0]            = tlp_go && (ar_vc == VC0);
+  assign admit_o[VC1]            = tlp_go && (ar_vc == VC1);
   assign admit_granules_o        = piece_q.worst;
 
   // Request output. While DL_Up is low a request is held back, and it is
@@ -437,7 +490,7 @@ module frp_ob_tracker_rd_req
   tx_req_t       np_in;
 
   assign np_in.hdr     = hdr;
-  assign np_in.vc      = VC0;
+  assign np_in.vc      = ar_vc;
   assign np_in.np_data = '0;
   assign np_in.index   = tag_index_i;
 
@@ -461,11 +514,33 @@ module frp_ob_tracker_rd_req
   assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i,                          ecam_start[31:28], offset_step[PAGE_W-1:32]};
   assign idle_o = !decode_busy && !out_valid;
 
+  // An error burst takes its place among the R responses, so the error is
+  // reported as its answer is queued
+  assign vc_err_o   = imm_go && ar_vc_err;
+  assign vc1_held_o = (decode_valid && (ar_vc == VC1))
+                   || (s_axi_arvalid && s_axi_arready
+                       && (frp_tc_vc(cfg_i.vc, s_axi_aruser) == VC1));
+
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   `FRP_ASSERT(a_owed_limit, owed_q <= OWED_W'(R_BEATS_MAX))
+`ifdef FRP_ASSERT_ON
+  // VC0 share of the owed beats as it was when the address was taken
+  logic [OWED_W-1:0] check_beats_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      check_beats_q <= vc0_beats_q;
+    end
+  end
+
+  `FRP_ASSERT(a_vc0_owed_share, (burst_push && (ar_vc == VC0)) |->
+              ((32'(vc0_owed_q) + 32'(ar_len) + 32'd1) <= 32'(check_beats_q)))
+`endif
+  `FRP_ASSERT(a_vc0_owed_within, vc0_owed_q <= owed_q)
+  `FRP_ASSERT(a_no_tlp_unmapped, tlp_go |-> !ar_vc_err)
   `FRP_ASSERT(a_burst_fits, burst_valid_o |-> burst_ready_i)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
   `FRP_ASSERT(a_tlp_in_page, tlp_go |-> ((13'(cur[11:0]) + 13'(piece_q.bytes)) <= 13'h1000))

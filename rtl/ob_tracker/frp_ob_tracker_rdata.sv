@@ -34,7 +34,8 @@ module frp_ob_tracker_rdata
     input  logic      [          7:0] rd_chunks_i,
     output logic                      rd_taken_o,
 
-    // chunk records
+    // chunk records, in the ring of walk_vc_o
+    output vc_e                  walk_vc_o,
     output logic                 walk_rd_o,
     output logic   [CHUNK_W-1:0] walk_slot_o,
     input  chunk_t               walk_chunk_i,
@@ -44,6 +45,7 @@ module frp_ob_tracker_rdata
 
     // completion ring
     output logic                  ring_rd_o,
+    output vc_e                   ring_rd_vc_o,
     output logic [RING_PTR_W-2:0] ring_rd_granule_o,
     input  logic [    BEAT_W-1:0] ring_rd_data_i,
 
@@ -54,7 +56,7 @@ module frp_ob_tracker_rdata
     output logic                  s_axi_rlast,
     output logic                  s_axi_rvalid,
     input  logic                  s_axi_rready,
-    output logic                  r_beat_o,
+    output logic [       VCS-1:0] r_beat_o,
 
     output logic idle_o
 );
@@ -94,6 +96,7 @@ module frp_ob_tracker_rdata
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
+    vc_e                 vc;
     logic [2:0]          size;
     logic [LINE_W-1:0]   addr;
     logic [7:0]          len;
@@ -255,7 +258,9 @@ module frp_ob_tracker_rdata
   logic entry_ok;
   logic emit_push;
 
-  assign rd_index_o = entry_q.index;
+  assign rd_index_o   = entry_q.index;
+  assign walk_vc_o    = burst_q.vc;
+  assign ring_rd_vc_o = burst_q.vc;
   assign entry_ok   = rd_done_i && ((rd_resp_i != AXI_OKAY) || rd_ones_i || rd_ordered_i);
   assign skip_resp  = force_err_q ? AXI_SLVERR : rd_resp_i;
   assign lines_resp = (burst_q.link || contain_i) ? AXI_SLVERR : burst_q.resp;
@@ -632,6 +637,7 @@ module frp_ob_tracker_rdata
   logic                             line_cross;
 
   assign em_in.id   = bl_head.id;
+  assign em_in.vc   = bl_head.vc;
   assign em_in.size = bl_head.size;
   assign em_in.addr = bl_head.addr;
   assign em_in.len  = bl_head.len;
@@ -664,7 +670,8 @@ module frp_ob_tracker_rdata
   assign s_axi_rresp  = meta_head.resp;
   assign s_axi_rlast  = (beats_left == '0);
   assign beat_go      = s_axi_rvalid && s_axi_rready;
-  assign r_beat_o     = beat_go;
+  assign r_beat_o[VC0] = beat_go && (em_head.vc == VC0);
+  assign r_beat_o[VC1] = beat_go && (em_head.vc == VC1);
   assign meta_pop     = beat_go && line_cross;
   assign data_pop     = meta_pop && meta_head.has_data;
   assign em_pop       = beat_go && s_axi_rlast;

@@ -8,7 +8,8 @@ module frp_ob_tracker_ring
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
 #(
-    parameter int unsigned RING_GRANULES = frp_pkg::RING_GRANULES
+    parameter int unsigned RING_GRANULES = frp_pkg::RING_GRANULES,
+    parameter int unsigned CHUNK_SLOTS         = CHUNKS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,15 +43,39 @@ module frp_ob_tracker_ring
 );
 
   localparam int unsigned END_W = RING_PTR_W + RESV_W;
+  localparam int unsigned CHUNK_SLOT_W = $clog2(CHUNK_SLOTS);
+
+  if ((CHUNK_SLOTS != 2 ** CHUNK_SLOT_W) || (CHUNK_SLOTS > CHUNKS) || (CHUNK_SLOTS < RING_GRANULES)) begin : g_bad_slots
+    $error("frp_ob_tracker_ring: CHUNK_SLOTS %0d is not a power of two from %0d to %0d", CHUNK_SLOTS,
+           RING_GRANULES, CHUNKS);
+  end
+
+  // Slots of the ports in this ring's own width
+  logic [CHUNK_SLOT_W-1:0] link_from;
+  logic [CHUNK_SLOT_W-1:0] walk_slot;
+  logic [CHUNK_SLOT_W-1:0] consume_slot;
+  logic [CHUNK_SLOT_W-1:0] walk_next;
+
+  assign link_from    = link_from_i[CHUNK_SLOT_W-1:0];
+  assign walk_slot    = walk_slot_i[CHUNK_SLOT_W-1:0];
+  assign consume_slot = consume_slot_i[CHUNK_SLOT_W-1:0];
+  assign walk_next_o  = CHUNK_W'(walk_next);
+
+  if (CHUNK_SLOT_W < CHUNK_W) begin : g_narrow
+    logic slot_unused;
+
+    assign slot_unused = ^{link_from_i[CHUNK_W-1:CHUNK_SLOT_W], walk_slot_i[CHUNK_W-1:CHUNK_SLOT_W],
+                           consume_slot_i[CHUNK_W-1:CHUNK_SLOT_W]};
+  end
 
   // ===========================================================================
   // Slot pointers
   // ===========================================================================
 
-  logic [     CHUNK_W:0] wr_slot_q;
-  logic [     CHUNK_W:0] rel_slot_q;
-  logic [     CHUNK_W:0] used;
-  logic [    CHUNKS-1:0] consumed_q;
+  logic [     CHUNK_SLOT_W:0] wr_slot_q;
+  logic [     CHUNK_SLOT_W:0] rel_slot_q;
+  logic [     CHUNK_SLOT_W:0] used;
+  logic [    CHUNK_SLOTS-1:0] consumed_q;
   logic [RING_PTR_W-1:0] arrive_q;
   logic [RING_PTR_W-1:0] chunk_start;
   logic [RING_PTR_W-1:0] chunk_end;
@@ -65,7 +90,7 @@ module frp_ob_tracker_ring
   logic                  full_d;
 
   assign used = wr_slot_q - rel_slot_q;
-  assign slot_o = wr_slot_q[CHUNK_W-1:0];
+  assign slot_o = CHUNK_W'(wr_slot_q[CHUNK_SLOT_W-1:0]);
   assign full_o = full_q;
   assign pop = (wr_slot_q != rel_slot_q) && head_consumed_q;
 
@@ -75,10 +100,10 @@ module frp_ob_tracker_ring
   // slot, whatever the R side does.
   always_comb begin
     unique case ({push_i, claim_i, pop})
-      3'b110:                 full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 2));
-      3'b100, 3'b010, 3'b111: full_d = (used >= (CHUNK_W + 1)'(CHUNKS - 1));
+      3'b110:                 full_d = (used >= (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS - 2));
+      3'b100, 3'b010, 3'b111: full_d = (used >= (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS - 1));
       3'b001:                 full_d = 1'b0;
-      default:                full_d = (used >= (CHUNK_W + 1)'(CHUNKS));
+      default:                full_d = (used >= (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS));
     endcase
   end
 
@@ -94,12 +119,12 @@ module frp_ob_tracker_ring
   // marked consumed in that cycle at the earliest.
   logic                 push_q;
   logic                 garbage_q;
-  logic   [CHUNK_W-1:0] slot_q;
+  logic   [CHUNK_SLOT_W-1:0] slot_q;
   chunk_t               chunk_q;
 
   logic                 end_we_q;
   logic                 end_garbage_q;
-  logic   [CHUNK_W-1:0] end_slot_q;
+  logic   [CHUNK_SLOT_W-1:0] end_slot_q;
   logic   [  END_W-1:0] end_wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,7 +148,7 @@ module frp_ob_tracker_ring
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      slot_q  <= slot_o;
+      slot_q  <= wr_slot_q[CHUNK_SLOT_W-1:0];
       chunk_q <= chunk_i;
     end
     if (push_q) begin
@@ -176,14 +201,14 @@ module frp_ob_tracker_ring
     end else if (clear_i) begin
       consumed_q <= '0;
     end else begin
-      for (int slot = 0; slot < CHUNKS; slot++) begin
-        if (pop && (rel_slot_q[CHUNK_W-1:0] == CHUNK_W'(slot))) begin
+      for (int slot = 0; slot < CHUNK_SLOTS; slot++) begin
+        if (pop && (rel_slot_q[CHUNK_SLOT_W-1:0] == CHUNK_SLOT_W'(slot))) begin
           consumed_q[slot] <= 1'b0;
         end
-        if (end_garbage_q && (end_slot_q == CHUNK_W'(slot))) begin
+        if (end_garbage_q && (end_slot_q == CHUNK_SLOT_W'(slot))) begin
           consumed_q[slot] <= 1'b1;
         end
-        if (consume_i && (consume_slot_i == CHUNK_W'(slot))) begin
+        if (consume_i && (consume_slot == CHUNK_SLOT_W'(slot))) begin
           consumed_q[slot] <= 1'b1;
         end
       end
@@ -193,17 +218,17 @@ module frp_ob_tracker_ring
   // The mark of the oldest chunk is kept in a register of its own, so the
   // release does not wait on a 2,048-way select. A late consume from the R
   // side only picks between the marks of this slot and the next.
-  logic [CHUNK_W-1:0] rel_next;
+  logic [CHUNK_SLOT_W-1:0] rel_next;
   logic               head_stay;
   logic               head_step;
 
-  assign rel_next  = rel_slot_q[CHUNK_W-1:0] + 1'b1;
+  assign rel_next  = rel_slot_q[CHUNK_SLOT_W-1:0] + 1'b1;
   assign head_stay = head_consumed_q
-                   || (end_garbage_q && (end_slot_q == rel_slot_q[CHUNK_W-1:0]))
-                   || (consume_i && (consume_slot_i == rel_slot_q[CHUNK_W-1:0]));
+                   || (end_garbage_q && (end_slot_q == rel_slot_q[CHUNK_SLOT_W-1:0]))
+                   || (consume_i && (consume_slot == rel_slot_q[CHUNK_SLOT_W-1:0]));
   assign head_step = consumed_q[rel_next]
                    || (end_garbage_q && (end_slot_q == rel_next))
-                   || (consume_i && (consume_slot_i == rel_next));
+                   || (consume_i && (consume_slot == rel_next));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,44 +252,44 @@ module frp_ob_tracker_ring
 
   frp_ram_1r1w #(
       .WIDTH($bits(chunk_t)),
-      .DEPTH(CHUNKS)
+      .DEPTH(CHUNK_SLOTS)
   ) u_record (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (push_i && !garbage_i),
-      .waddr_i(slot_o),
+      .waddr_i(wr_slot_q[CHUNK_SLOT_W-1:0]),
       .wdata_i(chunk_i),
       .re_i   (walk_rd_i),
-      .raddr_i(walk_slot_i),
+      .raddr_i(walk_slot),
       .rdata_o(walk_chunk_o)
   );
 
   frp_ram_1r1w #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(CHUNKS)
+      .WIDTH(CHUNK_SLOT_W),
+      .DEPTH(CHUNK_SLOTS)
   ) u_next (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (link_i),
-      .waddr_i(link_from_i),
-      .wdata_i(slot_o),
+      .waddr_i(link_from),
+      .wdata_i(wr_slot_q[CHUNK_SLOT_W-1:0]),
       .re_i   (walk_rd_i),
-      .raddr_i(walk_slot_i),
-      .rdata_o(walk_next_o)
+      .raddr_i(walk_slot),
+      .rdata_o(walk_next)
   );
 
   // The end RAM reads at a copy of the release slot that has no reset. The
   // address pins of its 32 register files load the net heavily, and a copy
   // with the same reset as rel_slot_q would be merged back into it.
-  logic [CHUNK_W-1:0] end_raddr_q;
+  logic [CHUNK_SLOT_W-1:0] end_raddr_q;
 
   always_ff @(posedge clk_i) begin
-    end_raddr_q <= clear_i ? '0 : (rel_slot_q[CHUNK_W-1:0] + CHUNK_W'(pop));
+    end_raddr_q <= clear_i ? '0 : (rel_slot_q[CHUNK_SLOT_W-1:0] + CHUNK_SLOT_W'(pop));
   end
 
   frp_ram_1r1w #(
       .WIDTH(END_W),
-      .DEPTH(CHUNKS)
+      .DEPTH(CHUNK_SLOTS)
   ) u_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -325,23 +350,23 @@ module frp_ob_tracker_ring
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT(a_ring_slots_fit, used + (CHUNK_W + 1)'(claim_q) <= (CHUNK_W + 1)'(CHUNKS))
-  `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_W + 1)'(CHUNKS)))
+  `FRP_ASSERT(a_ring_slots_fit, used + (CHUNK_SLOT_W + 1)'(claim_q) <= (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS))
+  `FRP_ASSERT(a_ring_no_push_full, push_i |-> (used < (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS)))
   `FRP_ASSERT(a_ring_push_claimed, push_i |-> claim_q)
   `FRP_ASSERT(a_ring_full_no_credit, full_q |-> (credit_q == '0))
   `FRP_ASSERT(a_ring_credit_range, (credit_q <= $signed(CREDIT_W'(RING_GRANULES))
               ) && (credit_q >= $signed(CREDIT_W'(0))))
   `FRP_ASSERT(
       a_ring_end_before_release,
-      pop |-> !((push_q && (slot_q == rel_slot_q[CHUNK_W-1:0])) || (end_we_q && (end_slot_q == rel_slot_q[CHUNK_W-1:0]))))
+      pop |-> !((push_q && (slot_q == rel_slot_q[CHUNK_SLOT_W-1:0])) || (end_we_q && (end_slot_q == rel_slot_q[CHUNK_SLOT_W-1:0]))))
   `FRP_ASSERT(
       a_ring_consume_live,
-      consume_i |-> ((consume_slot_i - rel_slot_q[CHUNK_W-1:0]) < used[CHUNK_W-1:0] || used[CHUNK_W]))
+      consume_i |-> ((consume_slot - rel_slot_q[CHUNK_SLOT_W-1:0]) < used[CHUNK_SLOT_W-1:0] || used[CHUNK_SLOT_W]))
 
-  `FRP_ASSERT(a_ring_end_addr, pop |-> (end_raddr_q == rel_slot_q[CHUNK_W-1:0]))
-  `FRP_ASSERT(a_ring_head_consumed, head_consumed_q == consumed_q[rel_slot_q[CHUNK_W-1:0]])
-  `FRP_ASSERT(a_ring_full_reg, full_q == (used + (CHUNK_W + 1)'(claim_q) >= (CHUNK_W + 1)'(CHUNKS)))
-  `FRP_ASSERT(a_ring_pop_same, pop == ((used != '0) && consumed_q[rel_slot_q[CHUNK_W-1:0]]))
+  `FRP_ASSERT(a_ring_end_addr, pop |-> (end_raddr_q == rel_slot_q[CHUNK_SLOT_W-1:0]))
+  `FRP_ASSERT(a_ring_head_consumed, head_consumed_q == consumed_q[rel_slot_q[CHUNK_SLOT_W-1:0]])
+  `FRP_ASSERT(a_ring_full_reg, full_q == (used + (CHUNK_SLOT_W + 1)'(claim_q) >= (CHUNK_SLOT_W + 1)'(CHUNK_SLOTS)))
+  `FRP_ASSERT(a_ring_pop_same, pop == ((used != '0) && consumed_q[rel_slot_q[CHUNK_SLOT_W-1:0]]))
 
   `FRP_COVER(cov_ring_fully_reserved, credit_q == '0)
 

@@ -16,7 +16,7 @@ module frp_ob_tracker_table
     input logic     [TICK_W-1:0] tick_i,
 
     // tag allocation
-    output logic                   tag_avail_o,
+    output logic   [      VCS-1:0] tag_avail_o,
     output logic   [TAG_IDX_W-1:0] tag_index_o,
     output logic   [          1:0] tag_gen_o,
     input  logic                   alloc_i,
@@ -32,11 +32,13 @@ module frp_ob_tracker_table
     input  logic                  cq_valid_i,
     output logic                  cq_ready_o,
     input  rx_cpl_t               cq_i,
-    input  logic    [STAMP_W-1:0] p_retired_i,
+    input  logic    [VCS-1:0][STAMP_W-1:0] p_retired_i,
 
-    // ring chunks
-    input  logic                 chunk_full_i,
+    // ring chunks, in the ring of the completion's VC
+    input  logic   [    VCS-1:0] chunk_full_i,
     output logic                 chunk_claim_o,
+    output vc_e                  chunk_claim_vc_o,
+    output vc_e                  chunk_vc_o,
     input  logic   [CHUNK_W-1:0] chunk_slot_i,
     output logic                 chunk_push_o,
     output chunk_t               chunk_o,
@@ -84,6 +86,7 @@ module frp_ob_tracker_table
   logic      [TAGS-1:0][        1:0] gen_q;
   req_kind_e [TAGS-1:0]              kind_q;
   logic      [TAGS-1:0]              is_cfg_q;
+  vc_e       [TAGS-1:0]              vc_q;
   logic      [TAGS-1:0][BYTES_W-1:0] remaining_q;
   logic      [TAGS-1:0][        6:0] next_la_q;
   logic      [TAGS-1:0][ TICK_W-1:0] tick_q;
@@ -109,8 +112,10 @@ module frp_ob_tracker_table
   logic [$clog2(TAGS+1)-1:0] free_count;
   logic                      free_ready;
 
+  logic tag_avail;
+
   assign fresh_avail = !fresh_q[TAG_IDX_W];
-  assign tag_avail_o = fresh_avail || free_out_valid;
+  assign tag_avail   = fresh_avail || free_out_valid;
   assign tag_index_o = fresh_avail ? fresh_q[TAG_IDX_W-1:0] : free_out_data[TAG_IDX_W-1:0];
   assign tag_gen_o   = fresh_avail ? 2'b01 : free_out_data[FREE_W-1:TAG_IDX_W];
   assign free_pop    = alloc_i && !fresh_avail;
@@ -148,7 +153,7 @@ module frp_ob_tracker_table
   logic    cpl_valid_q;
   rx_cpl_t cpl_q;
 
-  assign cq_ready_o = !chunk_full_i;
+  assign cq_ready_o = !chunk_full_i[cq_i.vc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +197,8 @@ module frp_ob_tracker_table
   assign in_end_la = 8'(in_dw2.lower_addr) + 8'(in_bytes[6:0]);
 
   // A completion with data claims its chunk slot as it is taken
-  assign chunk_claim_o = cq_valid_i && cq_ready_o && in_has_data;
+  assign chunk_claim_o    = cq_valid_i && cq_ready_o && in_has_data;
+  assign chunk_claim_vc_o = cq_i.vc;
 
   always_ff @(posedge clk_i) begin
     if (cq_valid_i && cq_ready_o) begin
@@ -326,6 +332,7 @@ module frp_ob_tracker_table
   // Ring chunk for the data of every completion taken. Its space was
   // reserved by its read and passed the early check, so nothing is charged.
   assign chunk_push_o      = c_active && c_has_data;
+  assign chunk_vc_o        = cpl_q.vc;
   assign chunk_o.granule   = cpl_q.granule;
   assign chunk_o.dw_count  = c_len;
   assign chunk_garbage_o   = !(c_we && c_append);
@@ -387,7 +394,7 @@ module frp_ob_tracker_table
                      && taken_q[scan_q]
                      && (quar_q[scan_q] ? s_quar_due
                                         : (cfg_i.quarantine == '0));
-  assign s_stamp_diff = p_retired_i - stamp_q[scan_q];
+  assign s_stamp_diff = p_retired_i[vc_q[scan_q]] - stamp_q[scan_q];
   assign s_ordered = stamp_valid_q[scan_q] && !s_stamp_diff[STAMP_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,7 +438,7 @@ module frp_ob_tracker_table
   logic [STAMP_W-1:0] c_stamp_gap;
   logic               c_stamp_ordered;
 
-  assign c_stamp_gap     = p_retired_i - cpl_q.stamp;
+  assign c_stamp_gap     = p_retired_i[cpl_q.vc] - cpl_q.stamp;
   assign c_stamp_ordered = !c_stamp_gap[STAMP_W-1];
 
   assign alloc_index = tag_index_o;
@@ -465,6 +472,7 @@ module frp_ob_tracker_table
         ordered_q[i]     <= 1'b0;
         gen_q[i]         <= 2'b00;
         kind_q[i]        <= KIND_MEM_RD;
+        vc_q[i]          <= VC0;
         is_cfg_q[i]      <= 1'b0;
         resp_q[i]        <= AXI_OKAY;
         chunks_q[i]      <= '0;
@@ -495,6 +503,7 @@ module frp_ob_tracker_table
         ordered_q[i]     <= 1'b0;
         gen_q[i]         <= alloc_gen;
         kind_q[i]        <= alloc_info_i.kind;
+        vc_q[i]          <= alloc_info_i.vc;
         is_cfg_q[i]      <= alloc_info_i.is_cfg;
         resp_q[i]        <= AXI_OKAY;
         chunks_q[i]      <= '0;
@@ -589,7 +598,7 @@ module frp_ob_tracker_table
 
   logic [STAMP_W-1:0] rd_stamp_diff;
 
-  assign rd_stamp_diff = p_retired_i - stamp_q[rd_index_i];
+  assign rd_stamp_diff = p_retired_i[vc_q[rd_index_i]] - stamp_q[rd_index_i];
   assign rd_done_o = done_q[rd_index_i] || contain_i;
   assign rd_resp_o = contain_i ? AXI_SLVERR : resp_q[rd_index_i];
   assign rd_ones_o = ones_q[rd_index_i];
@@ -601,6 +610,57 @@ module frp_ob_tracker_table
   assign wr_resp_o = contain_i ? AXI_SLVERR : resp_q[wr_index_i];
 
   assign idle_o = ((busy_q & ~done_q) == '0) && !cpl_valid_q;
+
+  // ===========================================================================
+  // Entry share of VC0
+  // ===========================================================================
+
+  // While VC1 is enabled, VC0 holds at most TAGS less the VC1 share of the
+  // entries, counted from allocation until the index is freed. The free is
+  // counted one cycle late, which keeps the count off the scan path and only
+  // holds VC0 back for that cycle.
+  localparam int unsigned COUNT_W = TAG_IDX_W + 1;
+
+  logic [COUNT_W-1:0] vc0_held_q;
+  logic [COUNT_W-1:0] vc0_held_d;
+  logic [COUNT_W-1:0] vc0_limit_q;
+  logic               vc0_room_q;
+  logic               vc0_free_q;
+  logic               vc1_en_q;
+
+  always_comb begin
+    vc0_held_d = vc0_held_q;
+    if (alloc_i && (alloc_info_i.vc == VC0)) begin
+      vc0_held_d = vc0_held_d + 1'b1;
+    end
+    if (vc0_free_q) begin
+      vc0_held_d = vc0_held_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc0_held_q  <= '0;
+      vc0_free_q  <= 1'b0;
+      vc0_limit_q <= COUNT_W'(TAGS);
+      vc0_room_q  <= 1'b1;
+      vc1_en_q    <= 1'b0;
+    end else if (clear_i) begin
+      vc0_held_q  <= '0;
+      vc0_free_q  <= 1'b0;
+      vc0_room_q  <= 1'b1;
+    end else begin
+      vc0_held_q  <= vc0_held_d;
+      vc0_free_q  <= s_free && (vc_q[scan_q] == VC0);
+      vc0_limit_q <= (cfg_i.vc.vc1_entries >= SHARE_W'(TAGS)) ? '0
+                   : COUNT_W'(TAGS) - COUNT_W'(cfg_i.vc.vc1_entries);
+      vc0_room_q  <= vc0_held_d < vc0_limit_q;
+      vc1_en_q    <= cfg_i.vc.vc1_en;
+    end
+  end
+
+  assign tag_avail_o[VC0] = tag_avail && (!vc1_en_q || vc0_room_q);
+  assign tag_avail_o[VC1] = tag_avail;
 
   logic fields_unused;
 
@@ -654,7 +714,7 @@ module frp_ob_tracker_table
   `FRP_ASSERT(a_one_outcome_per_cycle, !(c_outcome_we && s_outcome_we && (c_index == scan_q)))
   `FRP_ASSERT(a_outcome_once_cpl, c_outcome_we |-> !done_q[c_index])
   `FRP_ASSERT(a_outcome_once_scan, s_outcome_we |-> !done_q[scan_q])
-  `FRP_ASSERT(a_alloc_free, alloc_i |-> (tag_avail_o && !busy_q[alloc_index]))
+  `FRP_ASSERT(a_alloc_free, alloc_i |-> (tag_avail && !busy_q[alloc_index]))
   `FRP_ASSERT(a_scan_tick_ahead, scan_tick_q == tick_q[scan_q])
   `FRP_ASSERT(a_done_live,
               np_done_valid_i |-> (busy_q[np_done_index_i] && !left_q[np_done_index_i]))
@@ -662,6 +722,13 @@ module frp_ob_tracker_table
   `FRP_ASSERT(a_free_count, 32'(free_count) <= 32'(fresh_q))
   `FRP_ASSERT(a_gen_nonzero, (alloc_i && cfg_i.tag10_en) |-> (alloc_gen != 2'b00))
   `FRP_ASSERT_KNOWN(a_cq_known, cq_valid_i)
+
+  // The early check drops a completion on another VC than its request's
+  `FRP_ASSERT(a_cpl_vc, (c_active && c_match) |-> (cpl_q.vc == vc_q[c_index]))
+  // VC0 is admitted within its share while VC1 is enabled
+  `FRP_ASSERT(a_vc0_entry_share, (alloc_i && (alloc_info_i.vc == VC0) && vc1_en_q)
+              |-> (vc0_held_q < $past(vc0_limit_q)))
+  `FRP_ASSERT(a_vc0_held, 32'(vc0_held_q) <= TAGS)
 
   // A read found ordered stays ordered until its entry takes a new stamp
   logic rd_restamp;

@@ -19,6 +19,8 @@ module frp_ob_tracker_wr_hdr
 
     // burst and beat
     input win_e              win_i,
+    input tc_t               tc_i,
+    input vc_e               vc_i,
     input logic              start_i,
     input logic [      31:0] line_start_i,
     input logic              beat_end_i,
@@ -68,7 +70,7 @@ module frp_ob_tracker_wr_hdr
   always_comb begin
     p_hdr = '0;
     p_hdr[0] = frp_ob_dw0(addr64 ? FMT_4DW_DATA : FMT_3DW_DATA, TYPE_MEM, 2'b00,
-                          tlp_dw_i[LEN_W-1:0]);
+                          tlp_dw_i[LEN_W-1:0], tc_i);
     p_hdr[1] = frp_ob_dw1(cfg_i.root_id, 8'h00, (tlp_dw_i == DWCNT_W'(1)) ? 4'h0 : tlp_last_be_i,
                           tlp_first_be_i);
     if (addr64) begin
@@ -163,11 +165,11 @@ module frp_ob_tracker_wr_hdr
   end
 
   assign p_in.hdr      = p_hdr;
-  assign p_in.vc       = VC0;
+  assign p_in.vc       = vc_i;
   assign p_in.np_data  = '0;
   assign p_in.index    = '0;
   assign np_in.hdr     = np_hdr;
-  assign np_in.vc      = VC0;
+  assign np_in.vc      = vc_i;
   assign np_in.np_data = np_data;
   assign np_in.index   = tag_index_i;
 

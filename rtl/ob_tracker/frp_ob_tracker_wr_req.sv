@@ -15,12 +15,14 @@ module frp_ob_tracker_wr_req
     input logic                  contain_i,
     input logic                  dl_up_i,
     input logic                  hold_i,
-    input mps_e                  mps_i,
+    input mps_e     [   VCS-1:0] mps_i,
     input logic     [TICK_W-1:0] tick_i,
+    input vc_state_e             vc1_state_i,
 
     // AXI write address and data
     input  logic [  AXI_ID_W-1:0] s_axi_awid,
     input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  tc_t                   s_axi_awuser,
     input  logic [           7:0] s_axi_awlen,
     input  logic [           2:0] s_axi_awsize,
     input  logic [           1:0] s_axi_awburst,
@@ -61,6 +63,9 @@ module frp_ob_tracker_wr_req
     output entry_ref_t entry_o,
 
     output discard_t discard_o,
+    output logic     vc_err_o,
+    output logic     vc1_take_o,
+    output logic     vc1_held_o,
     output logic     idle_o
 );
 
@@ -77,6 +82,9 @@ module frp_ob_tracker_wr_req
   logic      [           2:0] dec_size;
   logic      [    TICK_W-1:0] dec_tick;
   win_e                       dec_win;
+  tc_t                        dec_tc;
+  vc_e                        dec_vc;
+  logic                       dec_vc_err;
   logic                       dec_link;
   axi_resp_e                  dec_resp;
   logic                       dec_alive;
@@ -91,8 +99,10 @@ module frp_ob_tracker_wr_req
       .dl_up_i  (dl_up_i),
       .hold_i   (hold_i),
       .tick_i   (tick_i),
+      .vc1_state_i(vc1_state_i),
       .a_id_i   (s_axi_awid),
       .a_addr_i (s_axi_awaddr),
+      .a_user_i (s_axi_awuser),
       .a_len_i  (s_axi_awlen),
       .a_size_i (s_axi_awsize),
       .a_burst_i(s_axi_awburst),
@@ -107,6 +117,9 @@ module frp_ob_tracker_wr_req
       .size_o   (dec_size),
       .tick_o   (dec_tick),
       .win_o    (dec_win),
+      .tc_o     (dec_tc),
+      .vc_o     (dec_vc),
+      .vc_err_o (dec_vc_err),
       .link_o   (dec_link),
       .resp_o   (dec_resp),
       .alive_o  (dec_alive),
@@ -136,7 +149,9 @@ module frp_ob_tracker_wr_req
   assign cmd_in.link     = dec_link;
   assign cmd_in.imm_resp = dec_resp;
   assign cmd_in.win      = dec_win;
-  assign cmd_in.mps      = mps_i;
+  assign cmd_in.tc       = dec_tc;
+  assign cmd_in.vc       = dec_vc;
+  assign cmd_in.mps      = mps_i[dec_vc];
 
   assign cmd_push        = dec_valid && cmd_in_ready;
 
@@ -175,6 +190,8 @@ module frp_ob_tracker_wr_req
   logic      [  TICK_W-1:0] aw_tick_q;
   axi_resp_e                imm_resp_q;
   win_e                     win_q;
+  tc_t                      tc_q;
+  vc_e                      vc_q;
   mps_e                     mps_q;
   logic                     live;
 
@@ -216,6 +233,8 @@ module frp_ob_tracker_wr_req
       aw_id_q   <= cmd.id;
       aw_size_q <= cmd.size;
       aw_tick_q <= cmd.tick;
+      tc_q      <= cmd.tc;
+      vc_q      <= cmd.vc;
       mps_q     <= cmd.mps;
     end
   end
@@ -581,6 +600,8 @@ module frp_ob_tracker_wr_req
       .tag_index_i   (tag_index_i),
       .tag_gen_i     (tag_gen_i),
       .win_i         (win_q),
+      .tc_i          (tc_q),
+      .vc_i          (vc_q),
       .start_i       (promote),
       .line_start_i  (line_start),
       .beat_end_i    (beat_end),
@@ -651,6 +672,7 @@ module frp_ob_tracker_wr_req
 
   // Entry fields
   assign alloc_info_o.kind = KIND_DW_WR;
+  assign alloc_info_o.vc = vc_q;
   assign alloc_info_o.is_cfg = (win_q == WIN_CFG);
   assign alloc_info_o.bytes = BYTES_W'(4);
   assign alloc_info_o.lower_addr = '0;
@@ -667,6 +689,7 @@ module frp_ob_tracker_wr_req
   assign posted_total = hdr_push ? posted_next : posted_q;
   assign wdone_valid_o = burst_end;
   assign wdone_o.id = aw_id_q;
+  assign wdone_o.vc = vc_q;
   assign wdone_o.resp = !w_ok_q ? AXI_SLVERR : (link_q ? AXI_OKAY : imm_resp_q);
   assign wdone_o.posted = posted_total;
   assign wdone_o.kind   = (pend_valid_q || go_np) ? WDONE_NP :
@@ -676,6 +699,14 @@ module frp_ob_tracker_wr_req
 
   assign idle_o = !dec_busy && !cmd_ready && !aw_valid_q && !w_valid_q && !p_out_valid
                && !pd_out_valid && !np_out_valid;
+
+  // VC1 bursts from the decode on, for the idle check. A burst counts from
+  // the cycle it leaves the decode until its B.
+  assign vc_err_o   = cmd_push && dec_vc_err;
+  assign vc1_take_o = cmd_push && (dec_vc == VC1);
+  assign vc1_held_o = (dec_valid && (dec_vc == VC1))
+                   || (s_axi_awvalid && s_axi_awready
+                       && (frp_tc_vc(cfg_i.vc, s_axi_awuser) == VC1));
 
   // ===========================================================================
   // Checks
@@ -735,6 +766,9 @@ module frp_ob_tracker_wr_req
 
   `FRP_ASSERT_HANDSHAKE(a_w_hs, s_axi_wvalid, s_axi_wready, {s_axi_wdata, s_axi_wstrb, s_axi_wlast})
   `FRP_ASSERT(a_quiet_down, !dl_up_i |-> !(p_valid_o || pd_valid_o || np_valid_o))
+  // A burst answered at once, DECERR for its TC included, sends no TLP
+  `FRP_ASSERT(a_no_tlp_unlinked, (hdr_push || go_np) |-> link_q)
+  `FRP_ASSERT(a_no_tlp_unmapped, (cmd_push && dec_vc_err) |-> !dec_link)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   // TLP length with the segment length as encode and subtract

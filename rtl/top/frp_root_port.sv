@@ -558,20 +558,44 @@ module frp_root_port
   // Outbound tracker
   // ===========================================================================
 
+  // VC1 of the tracker's neighbours, tied idle where they have no VC1 port
+  mps_e      [VCS-1:0]                 ob_tx_mps;
+  vc_state_e                           ob_vc1_state;
+  logic      [VCS-1:0]                 ob_p_ready_vc;
+  logic      [VCS-1:0]                 ob_np_ready_vc;
+  vc_e                                 ob_ring_rd_vc;
+  logic      [VCS-1:0][RING_PTR_W-1:0] ob_ring_release;
+  logic      [VCS-1:0][   STAMP_W-1:0] ob_p_retired;
+  logic      [VCS-1:0][  CPL_GRAN_W:0] ob_resv_return;
+  logic                                vc1_idle_ob_tracker;
+  logic                                ob_vc1_unused;
+
+  assign ob_tx_mps      = {MPS_128, tx_mps.posted};  // link_ctrl VC1 limit
+  assign ob_vc1_state   = VC_OFF;  // link_ctrl VC1 state
+  assign ob_p_ready_vc  = {1'b0, ob_p_ready};  // tx_queue VC1 queues
+  assign ob_np_ready_vc = {1'b0, ob_np_ready};
+  assign ob_p_retired   = {STAMP_W'(0), p_retired};  // ib_bridge VC1 count
+  assign ob_resv_return = {(CPL_GRAN_W + 1)'(0), cpl_resv_return};  // rx_buf VC1 ring
+  assign ring_release   = ob_ring_release[VC0];
+  assign ob_vc1_unused  = ^{ob_ring_rd_vc, ob_ring_release[VC1], vc1_idle_ob_tracker};
+
   frp_ob_tracker #(
-      .CPL_RING_BYTES(CPL_RING_BYTES)
+      .CPL_RING_BYTES (CPL_RING_BYTES),
+      .CPL_RING1_BYTES(CPL_RING1_BYTES)
   ) u_ob_tracker (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
-      .tx_mps_i         (tx_mps.posted),
+      .tx_mps_i         (ob_tx_mps),
+      .vc1_state_i      (ob_vc1_state),
       .s_axi_awid       (s_axi_awid),
       .s_axi_awaddr     (s_axi_awaddr),
       .s_axi_awlen      (s_axi_awlen),
       .s_axi_awsize     (s_axi_awsize),
       .s_axi_awburst    (s_axi_awburst),
+      .s_axi_awuser     (s_axi_awuser),
       .s_axi_awlock     (s_axi_awlock),
       .s_axi_awcache    (s_axi_awcache),
       .s_axi_awprot     (s_axi_awprot),
@@ -591,6 +615,7 @@ module frp_root_port
       .s_axi_arlen      (s_axi_arlen),
       .s_axi_arsize     (s_axi_arsize),
       .s_axi_arburst    (s_axi_arburst),
+      .s_axi_aruser     (s_axi_aruser),
       .s_axi_arlock     (s_axi_arlock),
       .s_axi_arcache    (s_axi_arcache),
       .s_axi_arprot     (s_axi_arprot),
@@ -603,13 +628,13 @@ module frp_root_port
       .s_axi_rvalid     (s_axi_rvalid),
       .s_axi_rready     (s_axi_rready),
       .ob_p_valid_o     (ob_p_valid),
-      .ob_p_ready_i     (ob_p_ready),
+      .ob_p_ready_i     (ob_p_ready_vc),
       .ob_p_o           (ob_p),
       .ob_pd_valid_o    (ob_pd_valid),
       .ob_pd_ready_i    (ob_pd_ready),
       .ob_pd_o          (ob_pd),
       .ob_np_valid_o    (ob_np_valid),
-      .ob_np_ready_i    (ob_np_ready),
+      .ob_np_ready_i    (ob_np_ready_vc),
       .ob_np_o          (ob_np),
       .np_cancel_valid_o(np_cancel_valid),
       .np_cancel_index_o(np_cancel_index),
@@ -620,17 +645,19 @@ module frp_root_port
       .cq_ready_o       (cq_ready),
       .cq_i             (cq),
       .ring_rd_o        (ring_rd),
+      .ring_rd_vc_o     (ob_ring_rd_vc),
       .ring_rd_granule_o(ring_rd_granule),
       .ring_rd_data_i   (ring_rd_data),
-      .ring_release_o   (ring_release),
-      .p_retired_i      (p_retired),
+      .ring_release_o   (ob_ring_release),
+      .p_retired_i      (ob_p_retired),
       .tag_open_o       (tag_open),
       .tag_close_o      (tag_close),
-      .resv_return_i    (cpl_resv_return),
+      .resv_return_i    (ob_resv_return),
       .cpl_stray_i      (cpl_stray),
       .cpl_log_i        (cpl_log),
       .hdr_log_o        (hdr_log_tracker),
       .drained_o        (drained_ob_tracker),
+      .vc1_idle_o       (vc1_idle_ob_tracker),
       .discard_o        (discard_ob_tracker),
       .err_o            (err_ob_tracker)
   );
