@@ -7,6 +7,7 @@
 module frp_ob_tracker_ramfifo #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 512,
+    parameter int unsigned OUT_DEPTH = 2,
     parameter int unsigned PTR_W = $clog2(DEPTH)
 ) (
     input  logic             clk_i,
@@ -21,13 +22,12 @@ module frp_ob_tracker_ramfifo #(
     output logic             empty_o
 );
 
-  localparam int unsigned OUT_DEPTH = 2;
 
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [  PTR_W:0] stored_q;
   logic             pending_q;
-  logic [      1:0] out_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic [PTR_W+1:0] total;
   logic             push;
   logic             fetch;
@@ -37,7 +37,7 @@ module frp_ob_tracker_ramfifo #(
   assign total      = (PTR_W + 2)'(stored_q) + (PTR_W + 2)'(pending_q) + (PTR_W + 2)'(out_count);
   assign in_ready_o = (total < (PTR_W + 2)'(DEPTH));
   assign push       = in_valid_i && in_ready_o;
-  assign fetch      = (stored_q != '0) && ((2'(pending_q) + out_count) < 2'(OUT_DEPTH));
+  assign fetch      = (stored_q != '0) && ((32'(pending_q) + 32'(out_count)) < OUT_DEPTH);
 
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin

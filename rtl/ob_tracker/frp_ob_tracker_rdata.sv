@@ -74,7 +74,9 @@ module frp_ob_tracker_rdata
     W_STEP,
     W_DISCARD,
     W_SKIP,
-    W_ERRLINES
+    W_ERRLINES,
+    W_MOVE,
+    W_ROTATE
   } walk_e;
 
   typedef struct packed {
@@ -114,6 +116,129 @@ module frp_ob_tracker_rdata
   logic                            el_pop;
   entry_ref_t                      el_head;
   logic       [$clog2(TAGS+1)-1:0] entry_count_unused;
+
+  // Entries with the last flag in the issue-order list. While one is there,
+  // every entry of the burst at the head of the list has been issued.
+  logic [TAG_IDX_W:0] lasts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lasts_q <= '0;
+    end else if (clear_i) begin
+      lasts_q <= '0;
+    end else begin
+      lasts_q <= lasts_q + (TAG_IDX_W + 1)'(entry_valid_i && entry_i.last)
+                         - (TAG_IDX_W + 1)'(el_pop && el_head.last);
+    end
+  end
+
+  // ===========================================================================
+  // Held lists
+  // ===========================================================================
+
+  // The lists keep four words at their outputs, which lets them give one
+  // a cycle while containment empties them.
+  //
+  // A burst whose first entry waits, with another burst behind it, is moved
+  // with its entries to the held list of its VC, so that later reads can
+  // pass it. A held burst is served when its first entry is ready. A burst
+  // of an AXI ID that has a held burst follows it into the same list, which
+  // keeps the order of each ID. A held head that is not ready and is the
+  // only held burst of its ID goes to the back of its list with its
+  // entries, so one read that never completes cannot stop the others.
+  localparam int unsigned HELD_W = $clog2(RBURSTS + 1);
+
+  logic       [VCS-1:0] hb_push;
+  logic       [VCS-1:0] hb_pop;
+  logic       [VCS-1:0] hb_valid;
+  logic       [VCS-1:0] hb_empty;
+  logic       [VCS-1:0] hb_room;
+  rd_burst_t  [VCS-1:0] hb_head;
+  rd_burst_t            hb_in;
+  logic       [VCS-1:0] he_push;
+  logic       [VCS-1:0] he_pop;
+  logic       [VCS-1:0] he_valid;
+  logic       [VCS-1:0] he_empty;
+  logic       [VCS-1:0] he_room;
+  entry_ref_t [VCS-1:0] he_head;
+  entry_ref_t           he_in;
+  logic                 any_held;
+
+  for (genvar held = 0; held < VCS; held++) begin : g_held
+    frp_ob_tracker_ramfifo #(
+        .WIDTH    ($bits(rd_burst_t)),
+        .DEPTH    (RBURSTS),
+        .OUT_DEPTH(4)
+    ) u_held_bursts (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .in_valid_i (hb_push[held]),
+        .in_ready_o (hb_room[held]),
+        .in_data_i  (hb_in),
+        .out_valid_o(hb_valid[held]),
+        .out_ready_i(hb_pop[held]),
+        .out_data_o (hb_head[held]),
+        .empty_o    (hb_empty[held])
+    );
+
+    // Twice the entries, so that a list holding every entry still has room
+    // to move its head to the back
+    frp_ob_tracker_ramfifo #(
+        .WIDTH    ($bits(entry_ref_t)),
+        .DEPTH    (2 * TAGS),
+        .OUT_DEPTH(4)
+    ) u_held_entries (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .in_valid_i (he_push[held]),
+        .in_ready_o (he_room[held]),
+        .in_data_i  (he_in),
+        .out_valid_o(he_valid[held]),
+        .out_ready_i(he_pop[held]),
+        .out_data_o (he_head[held]),
+        .empty_o    (he_empty[held])
+    );
+  end
+
+  assign any_held = !(&hb_empty);
+
+  // Held bursts of each AXI ID and the list that holds them
+  logic [(1<<AXI_ID_W)-1:0][HELD_W-1:0] held_count_q;
+  logic [(1<<AXI_ID_W)-1:0]             held_list_q;
+  logic                                 hb_any_push;
+  logic                                 hb_any_pop;
+  vc_e                                  hb_push_list;
+  logic [AXI_ID_W-1:0]                  hb_pop_id;
+
+  assign hb_any_push  = |hb_push;
+  assign hb_any_pop   = |hb_pop;
+  assign hb_push_list = hb_push[VC1] ? VC1 : VC0;
+  assign hb_pop_id    = hb_pop[VC1] ? hb_head[VC1].id : hb_head[VC0].id;
+
+  for (genvar id = 0; id < (1 << AXI_ID_W); id++) begin : g_held_id
+    logic push_hit;
+    logic pop_hit;
+
+    assign push_hit = hb_any_push && (hb_in.id == AXI_ID_W'(id));
+    assign pop_hit  = hb_any_pop && (hb_pop_id == AXI_ID_W'(id));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
+      end else if (clear_i) begin
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
+      end else begin
+        held_count_q[id] <= held_count_q[id] + HELD_W'(push_hit) - HELD_W'(pop_hit);
+        if (push_hit) begin
+          held_list_q[id] <= hb_push_list;
+        end
+      end
+    end
+  end
 
   frp_ob_tracker_ramfifo #(
       .WIDTH($bits(rd_burst_t)),
@@ -176,6 +301,13 @@ module frp_ob_tracker_rdata
   logic                                  dis_pending_q;
   logic                                  force_err_q;
   logic       [             CHUNK_W-1:0] walk_next_q;
+  logic                                  src_held_q;
+  vc_e                                   src_list_q;
+  logic                                  follow_q;
+  vc_e                                   follow_list_q;
+  vc_e                                   move_list_q;
+  logic                                  emitted_q;
+  vc_e                                   rotate_list_q;
   axi_resp_e                             skip_resp;
   axi_resp_e                             lines_resp;
 
@@ -257,20 +389,148 @@ module frp_ob_tracker_rdata
 
   logic entry_ok;
   logic emit_push;
+  logic emit_ok;
 
-  assign rd_index_o   = entry_q.index;
+  // Entries of the burst being walked, from the issue-order list or from
+  // the held list it was served from
+  logic       cur_valid;
+  entry_ref_t cur_head;
+  logic       cur_pop;
+
+  assign cur_valid = src_held_q ? he_valid[src_list_q] : el_valid;
+  assign cur_head  = src_held_q ? he_head[src_list_q] : el_head;
+
+  // ---------------------------------------------------------------------------
+  // Held list probe
+  // ---------------------------------------------------------------------------
+
+  // In the states that do not look up their own entry, the lookup reads the
+  // first entry of a held burst, one list a cycle in turn. The result is
+  // registered, and it stands only while that burst stays at the head.
+  logic probe_state;
+  vc_e  probe_list;
+  logic probe_turn_q;
+  logic probe_ok_q;
+  vc_e  probe_for_q;
+  logic probe_fresh_q;
+
+  assign probe_state = (state_q == W_IDLE) || (state_q == W_ENTRY) || (state_q == W_ERRLINES)
+                    || (state_q == W_MOVE) || (state_q == W_ROTATE);
+  assign probe_list  = (hb_valid[VC1] && (!hb_valid[VC0] || probe_turn_q)) ? VC1 : VC0;
+
+  assign rd_index_o   = probe_state ? he_head[probe_list].index : entry_q.index;
   assign walk_vc_o    = burst_q.vc;
   assign ring_rd_vc_o = burst_q.vc;
-  assign entry_ok   = rd_done_i && ((rd_resp_i != AXI_OKAY) || rd_ones_i || rd_ordered_i);
-  assign skip_resp  = force_err_q ? AXI_SLVERR : rd_resp_i;
-  assign lines_resp = (burst_q.link || contain_i) ? AXI_SLVERR : burst_q.resp;
+  assign entry_ok     = rd_done_i && ((rd_resp_i != AXI_OKAY) || rd_ones_i || rd_ordered_i);
+  assign skip_resp    = force_err_q ? AXI_SLVERR : rd_resp_i;
+  assign lines_resp   = (burst_q.link || contain_i) ? AXI_SLVERR : burst_q.resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_turn_q  <= 1'b0;
+      probe_ok_q    <= 1'b0;
+      probe_for_q   <= VC0;
+      probe_fresh_q <= 1'b0;
+    end else if (clear_i) begin
+      probe_turn_q  <= 1'b0;
+      probe_ok_q    <= 1'b0;
+      probe_for_q   <= VC0;
+      probe_fresh_q <= 1'b0;
+    end else begin
+      probe_turn_q  <= !probe_turn_q;
+      probe_ok_q    <= entry_ok;
+      probe_for_q   <= probe_list;
+      probe_fresh_q <= probe_state && hb_valid[probe_list] && hb_head[probe_list].link
+                    && he_valid[probe_list] && !hb_pop[probe_list] && !he_pop[probe_list];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Burst choice
+  // ---------------------------------------------------------------------------
+
+  // A held burst is ready when it has no entries, during containment, or
+  // when the probe found its first entry ready. Otherwise the head of the
+  // issue-order list is taken, if its ID has nothing held. A burst with
+  // entries is taken while something is held only once all its entries
+  // have been issued, because one still waiting for ring space must not
+  // keep the walker from held reads that free it.
+  logic      [VCS-1:0] held_ready;
+  logic                pick_held;
+  vc_e                 pick_list;
+  logic                main_follow;
+  vc_e                 main_list;
+  logic                pick_main;
+  logic                pick_follow;
+  logic                take;
+  rd_burst_t           take_burst;
+
+  always_comb begin
+    for (int list = 0; list < VCS; list++) begin
+      held_ready[list] = hb_valid[list] && (!hb_head[list].link || contain_i
+                      || (probe_ok_q && probe_fresh_q && (probe_for_q == vc_e'(list))));
+    end
+  end
+
+  assign pick_held   = |held_ready;
+  assign pick_list   = held_ready[VC0] ? VC0 : VC1;
+  assign main_follow = (held_count_q[bl_head.id] != '0);
+  assign main_list   = vc_e'(held_list_q[bl_head.id]);
+  // A burst ending in W_ERRLINES may be draining its own last entry, which
+  // is not one of the next burst's
+  logic               next_issued;
+  logic [TAG_IDX_W:0] lasts_own;
+
+  assign lasts_own   = (TAG_IDX_W + 1)'((state_q == W_ERRLINES) && drain_q && !src_held_q);
+  assign next_issued = (lasts_q > lasts_own);
+  assign pick_main   = !pick_held && bl_valid
+                    && (bl_head.link ? (!any_held || next_issued) : !main_follow);
+  assign pick_follow = !pick_held && bl_valid && !bl_head.link && main_follow;
+  assign take_burst  = pick_held ? hb_head[pick_list] : bl_head;
+
+  // A burst that follows a held one of its ID is walked to its parking
+  // even during containment
+  logic take_walk;
+
+  assign take_walk = take_burst.link && (!contain_i || (!pick_held && main_follow));
+
+  // Held head to move to the back of its list
+  logic rotate;
+  logic rotate_alone;
+
+  assign rotate_alone = (held_count_q[hb_head[probe_for_q].id] == HELD_W'(1));
+  assign rotate       = !pick_held && !pick_main && !pick_follow && !contain_i && probe_fresh_q
+                     && !probe_ok_q && rotate_alone;
+
+  // ---------------------------------------------------------------------------
+  // Parking
+  // ---------------------------------------------------------------------------
+
+  // Only a burst from the issue-order list that has sent nothing to the R
+  // side and has all its entries issued can be parked. It is parked when it
+  // follows a held burst of its ID, or when its first entry waits while
+  // something else could go ahead.
+  logic park;
+  vc_e  park_list;
+
+  assign park      = (state_q == W_WAIT) && !src_held_q && !emitted_q
+                  && (entry_q.last || (lasts_q != '0))
+                  && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
+  assign park_list = follow_q ? follow_list_q : burst_q.vc;
 
   always_comb begin
     state_d           = state_q;
     step              = '0;
+    take              = 1'b0;
     bl_pop            = 1'b0;
     el_pop            = 1'b0;
-    emit_push         = 1'b0;
+    cur_pop           = 1'b0;
+    hb_push           = '0;
+    hb_pop            = '0;
+    hb_in             = burst_q;
+    he_push           = '0;
+    he_pop            = '0;
+    he_in             = entry_q;
     rd_taken_o        = 1'b0;
     walk_rd_o         = 1'b0;
     walk_slot_o       = slot_q;
@@ -281,24 +541,51 @@ module frp_ob_tracker_rdata
 
     unique case (state_q)
       W_IDLE: begin
-        if (bl_valid && emit_ready) begin
-          bl_pop    = 1'b1;
-          emit_push = 1'b1;
-          state_d   = (bl_head.link && !contain_i) ? W_ENTRY : W_ERRLINES;
+        if (pick_held || pick_main) begin
+          take    = 1'b1;
+          state_d = take_walk ? W_ENTRY : W_ERRLINES;
+        end else if (pick_follow) begin
+          bl_pop             = 1'b1;
+          hb_in              = bl_head;
+          hb_push[main_list] = 1'b1;
+        end else if (rotate) begin
+          hb_in                = hb_head[probe_for_q];
+          hb_pop[probe_for_q]  = 1'b1;
+          hb_push[probe_for_q] = 1'b1;
+          state_d              = W_ROTATE;
+        end
+      end
+
+      W_ROTATE: begin
+        if (he_valid[rotate_list_q]) begin
+          he_in                  = he_head[rotate_list_q];
+          he_pop[rotate_list_q]  = 1'b1;
+          he_push[rotate_list_q] = 1'b1;
+          if (he_head[rotate_list_q].last) begin
+            state_d = W_IDLE;
+            if (pick_held || pick_main) begin
+              take    = 1'b1;
+              state_d = take_walk ? W_ENTRY : W_ERRLINES;
+            end
+          end
         end
       end
 
       W_ENTRY: begin
-        if (contain_i) begin
+        if (contain_i && !follow_q) begin
           state_d = W_ERRLINES;
-        end else if (el_valid) begin
-          el_pop  = 1'b1;
-          state_d = el_head.cut ? W_ERRLINES : W_WAIT;
+        end else if (cur_valid) begin
+          cur_pop = 1'b1;
+          state_d = (cur_head.cut && !follow_q) ? W_ERRLINES : W_WAIT;
         end
       end
 
       W_WAIT: begin
-        if (contain_i) begin
+        if (park) begin
+          hb_push[park_list] = 1'b1;
+          he_push[park_list] = 1'b1;
+          state_d            = entry_q.last ? W_IDLE : W_MOVE;
+        end else if (contain_i) begin
           state_d = W_ERRLINES;
         end else if (entry_ok) begin
           if (rd_resp_i != AXI_OKAY) begin
@@ -307,6 +594,17 @@ module frp_ob_tracker_rdata
             state_d = W_SKIP;
           end else begin
             state_d = W_FETCH;
+          end
+        end
+      end
+
+      W_MOVE: begin
+        if (el_valid) begin
+          el_pop               = 1'b1;
+          he_in                = el_head;
+          he_push[move_list_q] = 1'b1;
+          if (el_head.last) begin
+            state_d = W_IDLE;
           end
         end
       end
@@ -323,7 +621,7 @@ module frp_ob_tracker_rdata
       W_STEP: begin
         if (contain_i) begin
           state_d = W_ERRLINES;
-        end else if (meta_room && data_room) begin
+        end else if (meta_room && data_room && emit_ok) begin
           step.valid   = 1'b1;
           step.ring    = 1'b1;
           step.close   = close_data;
@@ -361,7 +659,7 @@ module frp_ob_tracker_rdata
       W_SKIP: begin
         if (contain_i) begin
           state_d = W_ERRLINES;
-        end else if (meta_room && (data_room || (skip_resp != AXI_OKAY))) begin
+        end else if (meta_room && (data_room || (skip_resp != AXI_OKAY)) && emit_ok) begin
           step.valid = 1'b1;
           step.ones  = rd_ones_i;
           step.err   = (skip_resp != AXI_OKAY);
@@ -377,30 +675,44 @@ module frp_ob_tracker_rdata
       end
 
       W_ERRLINES: begin
-        if (drain_q && el_valid) begin
-          el_pop = 1'b1;
+        if (drain_q && cur_valid) begin
+          cur_pop = 1'b1;
         end
-        if ((lines_left_q != '0) && meta_room) begin
+        if ((lines_left_q != '0) && meta_room && emit_ok) begin
           step.valid = 1'b1;
           step.err   = 1'b1;
           step.resp  = lines_resp;
           step.close = 1'b1;
         end
         // The next burst starts in the same cycle to keep one line a cycle
-        if (((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room))
-            && (!drain_q || (el_valid && el_head.last))) begin
+        if (((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room && emit_ok))
+            && (!drain_q || (cur_valid && cur_head.last))) begin
           state_d = W_IDLE;
-          if (bl_valid && emit_ready) begin
-            bl_pop    = 1'b1;
-            emit_push = 1'b1;
-            state_d   = (bl_head.link && !contain_i) ? W_ENTRY : W_ERRLINES;
+          if (pick_held || pick_main) begin
+            take    = 1'b1;
+            state_d = take_walk ? W_ENTRY : W_ERRLINES;
           end
         end
       end
 
       default: state_d = W_IDLE;
     endcase
+
+    // The burst taken leaves its list
+    if (take) begin
+      bl_pop            = !pick_held;
+      hb_pop[pick_list] = pick_held;
+    end
+    if (cur_pop) begin
+      el_pop              = !src_held_q;
+      he_pop[src_list_q]  = src_held_q;
+    end
   end
+
+  // The R side record of a burst is queued with its first line, so a burst
+  // that is parked has none
+  assign emit_ok   = emitted_q || emit_ready;
+  assign emit_push = step.valid && !emitted_q;
 
   // Walker registers
   logic [DWCNT_W-1:0] take_now;
@@ -418,6 +730,13 @@ module frp_ob_tracker_rdata
       dis_pending_q <= 1'b0;
       force_err_q   <= 1'b0;
       entry_q       <= '0;
+      src_held_q    <= 1'b0;
+      src_list_q    <= VC0;
+      follow_q      <= 1'b0;
+      follow_list_q <= VC0;
+      move_list_q   <= VC0;
+      rotate_list_q <= VC0;
+      emitted_q     <= 1'b0;
     end else if (clear_i) begin
       state_q       <= W_IDLE;
       drain_q       <= 1'b0;
@@ -428,13 +747,20 @@ module frp_ob_tracker_rdata
       dis_pending_q <= 1'b0;
       force_err_q   <= 1'b0;
       entry_q       <= '0;
+      src_held_q    <= 1'b0;
+      src_list_q    <= VC0;
+      follow_q      <= 1'b0;
+      follow_list_q <= VC0;
+      move_list_q   <= VC0;
+      rotate_list_q <= VC0;
+      emitted_q     <= 1'b0;
     end else begin
       state_q <= state_d;
 
-      if (bl_pop) begin
-        lines_left_q <= bl_head.lines;
-        lane_q       <= bl_head.addr[LINE_W-1:2];
-        drain_q      <= bl_head.link;
+      if (take) begin
+        lines_left_q <= take_burst.lines;
+        lane_q       <= take_burst.addr[LINE_W-1:2];
+        drain_q      <= take_burst.link;
       end else if (step.valid) begin
         if (step.close) begin
           lines_left_q <= lines_left_q - 1'b1;
@@ -442,15 +768,15 @@ module frp_ob_tracker_rdata
         lane_q <= lane_q + LANE_W'(take_now);
       end
 
-      if (el_pop) begin
-        entry_q <= el_head;
-        if (el_head.last && !bl_pop) begin
+      if (cur_pop) begin
+        entry_q <= cur_head;
+        if (cur_head.last && !take) begin
           drain_q <= 1'b0;
         end
       end
 
-      if ((state_q == W_ENTRY) && el_pop) begin
-        dw_left_q <= dw_count_q[el_head.index];
+      if ((state_q == W_ENTRY) && cur_pop) begin
+        dw_left_q <= dw_count_q[cur_head.index];
       end else if (step.valid && ((state_q == W_STEP) || (state_q == W_SKIP))) begin
         dw_left_q <= dw_left_q - take_now;
       end
@@ -470,6 +796,22 @@ module frp_ob_tracker_rdata
       end
 
       dis_pending_q <= (state_q == W_DISCARD) && walk_rd_o && !contain_i;
+
+      if (take) begin
+        src_held_q    <= pick_held;
+        src_list_q    <= pick_list;
+        follow_q      <= !pick_held && main_follow;
+        follow_list_q <= main_list;
+        emitted_q     <= 1'b0;
+      end else if (emit_push) begin
+        emitted_q <= 1'b1;
+      end
+      if (park) begin
+        move_list_q <= park_list;
+      end
+      if ((state_q == W_IDLE) && rotate) begin
+        rotate_list_q <= probe_for_q;
+      end
     end
   end
 
@@ -567,8 +909,8 @@ module frp_ob_tracker_rdata
     if (p2_q.valid) begin
       line_q <= line_d;
     end
-    if (bl_pop) begin
-      burst_q <= bl_head;
+    if (take) begin
+      burst_q <= take_burst;
     end
   end
 
@@ -636,11 +978,11 @@ module frp_ob_tracker_rdata
   logic                             beat_go;
   logic                             line_cross;
 
-  assign em_in.id   = bl_head.id;
-  assign em_in.vc   = bl_head.vc;
-  assign em_in.size = bl_head.size;
-  assign em_in.addr = bl_head.addr;
-  assign em_in.len  = bl_head.len;
+  assign em_in.id   = burst_q.id;
+  assign em_in.vc   = burst_q.vc;
+  assign em_in.size = burst_q.size;
+  assign em_in.addr = burst_q.addr;
+  assign em_in.len  = burst_q.len;
 
   frp_fifo #(
       .WIDTH($bits(emit_t)),
@@ -694,11 +1036,10 @@ module frp_ob_tracker_rdata
 
   logic fields_unused;
 
-  assign fields_unused = ^{rot_wide[BEAT_W-1:0], entry_q.cut, burst_q.id, burst_q.size,
-                           burst_q.addr, burst_q.len, burst_q.lines};
+  assign fields_unused = ^{rot_wide[BEAT_W-1:0], entry_q.cut, burst_q.lines, hb_room, he_room};
 
-  assign idle_o = (state_q == W_IDLE) && bl_empty && !el_valid && !em_valid && !meta_valid
-               && !p1_q.valid && !p2_q.valid;
+  assign idle_o = (state_q == W_IDLE) && bl_empty && !el_valid && (&hb_empty) && (&he_empty)
+               && !em_valid && !meta_valid && !p1_q.valid && !p2_q.valid;
 
   // ===========================================================================
   // Checks
@@ -710,8 +1051,65 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_line_data_order, (meta_valid && meta_head.has_data) |-> data_valid)
   `FRP_ASSERT(a_step_in_line, step.valid |-> ((32'(step.lane) + 32'(step.take)) <= BEAT_DWS))
   `FRP_ASSERT(a_lines_match, (s_axi_rvalid && s_axi_rlast) |-> meta_valid)
+  `FRP_ASSERT(a_held_burst_room, (hb_push & ~hb_room) == '0)
+  `FRP_ASSERT(a_held_entry_room, (he_push & ~he_room) == '0)
+  `FRP_ASSERT(a_one_held_push, $onehot0(hb_push) && $onehot0(hb_pop))
+  `FRP_ASSERT(a_rotate_alone, ((state_q == W_IDLE) && rotate) |-> hb_head[probe_for_q].link)
+  `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
+  `FRP_ASSERT(a_park_first, park |-> !emitted_q)
+  `FRP_ASSERT(a_follow_held, (take && !pick_held && main_follow) |-> bl_head.link)
+  `FRP_ASSERT(a_held_known, !$isunknown({hb_push, hb_pop, he_push, he_pop}))
+
+  `FRP_COVER(cov_read_parked, park && !follow_q)
+  `FRP_COVER(cov_read_follows, park && follow_q)
+  `FRP_COVER(cov_error_follows, pick_follow && (state_q == W_IDLE))
+  `FRP_COVER(cov_held_served, take && pick_held && hb_head[pick_list].link && !contain_i)
+  `FRP_COVER(cov_held_rotated, (state_q == W_IDLE) && rotate)
+  `FRP_COVER(cov_pass_held, take && !pick_held && any_held && bl_head.link && !contain_i)
 
 `ifdef FRP_ASSERT_ON
+  // Per-ID order of R bursts. The length and start of the last eight bursts
+  // taken on each ID are kept, and every burst that ends on R must be the
+  // oldest of its ID.
+  localparam int unsigned ORDER_KEEP = 8;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  typedef struct packed {
+    logic [7:0]        len;
+    logic [LINE_W-1:0] addr;
+  } order_t;
+
+  order_t [IDS-1:0][ORDER_KEEP-1:0] order_q;
+  logic   [IDS-1:0][HELD_W:0]       order_in_q;
+  logic   [IDS-1:0][HELD_W:0]       order_out_q;
+  order_t                           order_oldest;
+  logic   [HELD_W:0]                order_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_in_q  <= '0;
+      order_out_q <= '0;
+    end else if (clear_i) begin
+      order_in_q  <= '0;
+      order_out_q <= '0;
+    end else begin
+      if (burst_valid_i && burst_ready_o) begin
+        order_q[burst_i.id][order_in_q[burst_i.id][2:0]] <= '{len: burst_i.len, addr: burst_i.addr};
+        order_in_q[burst_i.id] <= order_in_q[burst_i.id] + 1'b1;
+      end
+      if (em_pop) begin
+        order_out_q[em_head.id] <= order_out_q[em_head.id] + 1'b1;
+      end
+    end
+  end
+
+  assign order_oldest = order_q[em_head.id][order_out_q[em_head.id][2:0]];
+  assign order_ahead  = order_in_q[em_head.id] - order_out_q[em_head.id];
+
+  `FRP_ASSERT(a_r_id_order, (em_pop && (32'(order_ahead) <= ORDER_KEEP))
+              |-> ((order_oldest.len == em_head.len) && (order_oldest.addr == em_head.addr)))
+  `FRP_ASSERT(a_r_id_some, em_pop |-> (order_ahead != '0))
+
   // Step sizes as a chain of limits
   logic [DWCNT_W-1:0] check_take;
 
