@@ -36,12 +36,15 @@ module frp_formal_tracker
   // ===========================================================================
 
   logic                       tag_avail;
+  logic       [      VCS-1:0] tag_avail_vc;
   logic       [TAG_IDX_W-1:0] tag_index;
   logic       [          1:0] tag_gen;
   logic                       np_cancel_valid;
   logic       [TAG_IDX_W-1:0] np_cancel_index;
   logic                       cq_ready;
   logic                       chunk_claim;
+  vc_e                        chunk_claim_vc;
+  vc_e                        chunk_vc;
   logic                       chunk_push;
   chunk_t                     chunk;
   logic                       chunk_garbage;
@@ -60,6 +63,11 @@ module frp_formal_tracker
   hdr_log_t                   hdr_log;
   err_vec_t                   err;
 
+  // Both VCs see the same retired count, so the order properties below hold
+  // for an entry of either VC. The VC0 entry share is left to the top-level
+  // assertions.
+  assign tag_avail = tag_avail_vc[VC1];
+
   frp_ob_tracker_table u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -67,7 +75,7 @@ module frp_formal_tracker
       .clear_i          (clear_i),
       .contain_i        (contain_i),
       .tick_i           (tick_i),
-      .tag_avail_o      (tag_avail),
+      .tag_avail_o      (tag_avail_vc),
       .tag_index_o      (tag_index),
       .tag_gen_o        (tag_gen),
       .alloc_i          (alloc_i),
@@ -79,9 +87,11 @@ module frp_formal_tracker
       .cq_valid_i       (cq_valid_i),
       .cq_ready_o       (cq_ready),
       .cq_i             (cq_i),
-      .p_retired_i      (p_retired_i),
-      .chunk_full_i     (chunk_full_i),
+      .p_retired_i      ({VCS{p_retired_i}}),
+      .chunk_full_i     ({VCS{chunk_full_i}}),
       .chunk_claim_o    (chunk_claim),
+      .chunk_claim_vc_o (chunk_claim_vc),
+      .chunk_vc_o       (chunk_vc),
       .chunk_slot_i     (chunk_slot_i),
       .chunk_push_o     (chunk_push),
       .chunk_o          (chunk),
