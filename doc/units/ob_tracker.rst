@@ -11,6 +11,9 @@ TLPs for the transmit queues, owns the 256 tracker entries and their tags,
 checks every completion against its entry, reassembles split completions
 from the completion ring, runs the completion timeout and returns R and B
 responses. The slave is 1024 bits wide with 64-bit addresses and 8-bit IDs.
+Each request belongs to VC0 or VC1 by its traffic class (section 2.6), and
+the two VCs have their own completion rings, ordering stamps and shares of
+the entries and of the owed R beats.
 
 The unit is built from the following modules.
 
@@ -20,11 +23,11 @@ The unit is built from the following modules.
    * - Module
      - Function
    * - ``frp_ob_tracker``
-     - top, coarse timer, tag and non-posted arbitration, containment gating and address hold
+     - top, coarse timer, tag and non-posted arbitration, containment gating and address hold, ring per VC, VC1 idle
    * - ``frp_ob_tracker_decode``
-     - AR or AW register, end address, window decode, link state of the burst
+     - AR or AW register, end address, window decode, TC and VC, link state of the burst
    * - ``frp_ob_tracker_rd_req``
-     - read split, tag and ring admission, read headers
+     - read split, tag and ring admission, owed R beats per VC, read headers
    * - ``frp_ob_tracker_wr_req``
      - current write burst, W register, beat window, TLP issue and length, write page, B records, discard count
    * - ``frp_ob_tracker_wr_cmd``
@@ -36,18 +39,20 @@ The unit is built from the following modules.
    * - ``frp_ob_tracker_realign``
      - posted payload alignment to DW 0
    * - ``frp_ob_tracker_table``
-     - tracker entries, free list, completion stage, timeout scan
+     - tracker entries, free list, completion stage, timeout scan, VC0 entry share
    * - ``frp_ob_tracker_ring``
-     - completion ring chunk records, release pointer, ring space credit
+     - completion ring chunk records, release pointer, ring space credit, one instance per VC
    * - ``frp_ob_tracker_rdata``
-     - R side walker, ring reads, line assembly, R beats
+     - R side walker, held read lists, ring reads, line assembly, R beats
    * - ``frp_ob_tracker_bresp``
      - B responses in request order
    * - ``frp_ob_tracker_ramfifo``
      - FIFO on a one-read one-write RAM for the read burst list
 
-All responses are returned in request order, separately for reads and for
-writes, which meets the AXI per-ID ordering rule.
+B responses are returned in request order. R responses are returned in
+request order for each AXI ID, and a read whose data is ready may pass an
+older read of another ID that waits (section 6.1). Both meet the AXI
+per-ID ordering rule.
 
 2 Request path
 ==============
@@ -158,7 +163,14 @@ the decode stage.
 
 A TLP is issued only when a tag is free, its ring space is free and the
 output FIFO has room. A burst is admitted only while the R beats owed by
-all admitted bursts, its own included, stay at or below 448. A burst whose
+all admitted bursts, its own included, stay at or below 448. While
+``cfg.vc.vc1_en`` is set, a VC0 burst must also keep the beats owed by VC0
+bursts at or below 448 less ``cfg.vc.vc1_beats`` (a share of 448 or more
+leaves VC0 none), and a VC1 burst is held to the total alone. The VC0 room
+is formed from the AXI inputs like the total, and a VC0 burst longer than
+its share is never admitted while the share stands. The beats of a burst
+answered at once count against its VC like any other. With VC1 disabled
+the VC0 limit is 448 and the rule is exactly the single one. A burst whose
 link state is lost after some of its TLPs were issued closes its entry list
 at once.
 
@@ -287,7 +299,62 @@ until containment drops them, or until DL_Up rises again without
 containment. The transmit queue discards what it already holds when
 containment starts.
 
-2.6 Cover points
+2.6 Traffic class and virtual channel
+-------------------------------------
+
+A memory request takes its TC from ``s_axi_awuser`` or ``s_axi_aruser``,
+sampled with the address handshake, and sends it in its TLP headers. I/O
+and configuration requests use TC0 whatever the user field holds. The VC
+of a request is ``frp_tc_vc(cfg.vc, tc)``, looked up when the address is
+taken, so a map or enable change applies to every request taken after it
+reaches the tracker's configuration copy. A memory request whose TC is
+unmapped, or maps to VC1 while ``vc1_state_i`` is not ``VC_READY``, sends no
+TLP. It is answered with DECERR in its place among the responses of its
+channel, as any request answered at once, and raises ERR_VC_UNMAPPED. The
+outcomes rank as follows: DL_Up low, containment, FIXED or WRAP (SLVERR),
+then an address outside every window or a burst that leaves its window
+(DECERR without an error), then the TC (DECERR with ERR_VC_UNMAPPED). The
+read and the write side can each find one in the same cycle, so the errors
+are kept in a small count and ``err_o[ERR_VC_UNMAPPED]`` pulses once for
+each.
+
+Requests carry their VC in ``tx_req_t.vc``. A request on ``ob_p`` or
+``ob_np`` is taken when its valid and the ready of its VC are high. The AW
+and AR intakes stay single and in order, so a request that cannot enter its
+VC's queue holds its channel for both VCs. The posted payload limit of a
+write is the ``tx_mps_i`` entry of its VC, sampled when the burst is
+decoded into the burst queue.
+
+``vc1_idle_o`` is high when no VC1 request is in the AR or AW register, no
+VC1 read burst is between the read issue and its last R beat, and no VC1
+write burst is between the decode and its B. Every VC1 tracker entry
+belongs to one of these bursts.
+
+The following table gives the ports that the second VC adds or changes.
+
+==========================  =========  =====================================================================
+Port                        Direction  Content
+==========================  =========  =====================================================================
+``CPL_RING1_BYTES``         parameter  size of the VC1 completion ring, a power of two up to 32 KiB
+``tx_mps_i``                in         ``mps_e [VCS]``, posted payload limit of each VC
+``vc1_state_i``             in         ``vc_state_e``, VC1 state from link control
+``s_axi_awuser``            in         3 bits, TC of a memory write
+``s_axi_aruser``            in         3 bits, TC of a memory read
+``ob_p_ready_i``            in         ``[VCS]``, posted queue ready of each VC
+``ob_np_ready_i``           in         ``[VCS]``, non-posted queue ready of each VC
+``ring_rd_vc_o``            out        ``vc_e``, ring of ``ring_rd_o``
+``ring_release_o``          out        ``[VCS][RING_PTR_W-1:0]``, release pointer of each ring
+``p_retired_i``             in         ``[VCS][STAMP_W-1:0]``, inbound posted TLPs of each VC retired
+``resv_return_i``           in         ``[VCS][CPL_GRAN_W:0]``, reservation returned to each ring
+``tag_open_o.vc``           out        ring in which the read reserved its space
+``vc1_idle_o``              out        no VC1 request outstanding in the tracker
+==========================  =========  =====================================================================
+
+The VC1 ring uses the pointer format of a ring below full size: its
+granule numbers and release pointer are ``RING_PTR_W`` wide, and the
+receive buffers address the ring with their low bits.
+
+2.7 Cover points
 ----------------
 
 The request path carries the following cover points (``FRP_COVER``).
@@ -328,6 +395,9 @@ The request path carries the following cover points (``FRP_COVER``).
    * - ``cov_link_down_at_once``
      - decode
      - burst answered at once because DL_Up is low, read and write side
+   * - ``cov_tc_unmapped``, ``cov_tc_vc1``
+     - decode
+     - burst answered DECERR for its TC, and burst sent on VC1
 
 Two directed top-level tests drive the request path beyond the shared
 suite. ``test_req_design.window_decode_requests`` sends I/O and ECAM Type 0
@@ -393,6 +463,16 @@ timeout scan read and write them every cycle. The fields are listed below.
    * - stamp, stamp valid, ordered
      - 14
      - R ordering behind inbound posted writes
+
+While ``cfg.vc.vc1_en`` is set, VC0 is given a tag only while it holds
+fewer than 256 less ``cfg.vc.vc1_entries`` entries (a share of 256 or more
+leaves VC0 none), and VC1 while any entry is free. An entry is held from
+its allocation until its index is freed, quarantine included. The count of
+VC0 entries takes a free one cycle late, which keeps it off the scan path
+and only holds VC0 back for that cycle. The limit and the enable are
+registered from the configuration copy. With VC1 disabled VC0 has all 256
+entries, exactly as before. Each entry keeps its VC, and assertion
+``a_vc0_entry_share`` checks that no VC0 tag is granted beyond the share.
 
 An index is freed only when its request has left or been discarded
 (``np_done``), its outcome is known, the R or B side has taken the result
@@ -492,8 +572,9 @@ header, or otherwise the one on ``cpl_log_i``.
 --------------------
 
 A completion without RO may reach R only after every inbound posted TLP
-received before it has retired. Its stamp, the posted count at its arrival,
-is compared with ``p_retired`` by taking the 12-bit difference and reading
+of its own VC received before it has retired. Its stamp, the posted count
+of that VC at its arrival, is compared with ``p_retired_i`` of the entry's
+VC by taking the 12-bit difference and reading
 its sign, which is exact only while the two lie within 2,048 of each other.
 The entry keeps the stamp of its last completion and an ordered flag, and
 the flag, once set, stands until a later completion of the same entry brings
@@ -525,7 +606,14 @@ Assertion                   Check
 ==========================  ==================================================================
 ``a_rd_stays_ordered``      A walked entry found ordered stays ordered until a new stamp
 ``a_ordered_needs_stamp``   No entry is flagged ordered without a stamp
+``a_cpl_vc``                Every completion that matches its entry arrived on the entry's VC
 ==========================  ==================================================================
+
+The early completion check of the receive buffers drops a completion whose
+VC differs from its request's as a stray (Unexpected Completion, header
+logged), and the request ends by its timeout, so the completion stage never
+sees one. ``cq`` is shared by both VCs, and ``cq_i.vc`` names the ring that
+holds the completion's data.
 
 The timeout scan subtracts the 16-bit tick of an entry from the current
 tick. The tick advances once every 1,024 cycles and the scan visits each
@@ -535,6 +623,15 @@ wrap.
 
 5 Completion ring
 =================
+
+Each VC has its own ring (``CPL_RING_BYTES`` for VC0, ``CPL_RING1_BYTES``
+for VC1), with its own chunk slots, release pointer and space credit, and
+the rules below hold for each ring alone. A read reserves in the ring of
+its VC. A completion's chunk goes to the ring that ``cq_i.vc`` names, and
+the R side walks the ring of the burst it serves. ``cq_ready_o`` is the
+full flag of the ring of the completion at the head of ``cq``, so a full
+ring of one VC never holds a completion of the other. The VC1 ring has one
+chunk slot per granule of its own size (512 at 8 KiB).
 
 The receive buffers write completion data into the 32 KiB ring in arrival
 order, each completion from a new 16-byte granule. The completion stage
@@ -629,7 +726,8 @@ Assertion                    Check
 6 Read data and R responses
 ===========================
 
-The R side walks the read bursts in request order. For each entry it waits
+The R side walks the read bursts in request order, except where section 6.1
+lets one pass. For each entry it waits
 for the outcome and, if the entry has data and no RO attribute, for
 ``p_retired`` to reach the stamp of its last completion, through the
 entry's ordered flag or its live compare (section 4.1).
@@ -657,6 +755,67 @@ would hold its first beat until every TLP of the burst has its outcome,
 which adds the time of the slowest completion to every split read. The
 response is therefore kept per beat, and a master that needs one status per
 burst must combine the beat responses itself.
+
+6.1 Held reads
+--------------
+
+A read burst whose first entry waits for its outcome or for posted writes
+is moved out of the way when something else could go ahead: another burst
+behind it in the request list, or a burst already held. The walker moves
+the burst record to the held list of its VC and its entries, one a cycle,
+to the entry list beside it, and goes on with the next burst. Only a burst
+that has sent nothing to the R side and whose entries have all been issued
+is moved. Two lists, one per VC, keep a VC0 read that waits for VC0 posted
+writes from holding a VC1 read.
+
+In the cycles in which the walker does not look up its own entry, the
+lookup reads the first entry of the burst at the head of a held list, one
+list a cycle in turn. The result is registered and stands while that burst
+stays at the head. A held head with a ready first entry, no entries (an
+error burst) or any head during containment is served first. Otherwise the
+next burst of the request list is taken. While anything is held, a burst
+with entries is taken from the request list only once all its entries have
+been issued, because a burst that still waits for ring space must not keep
+the walker from held reads whose release frees it. A held head that is not
+ready and is the only held burst of its AXI ID goes to the back of its list
+with its entries, so a read that never completes does not stop the reads
+held behind it.
+
+The order of each AXI ID is kept by a count of held bursts per ID and the
+list that holds them. A burst of an ID with a held burst, error bursts
+included, follows it into the same list, so responses of one ID, DECERR
+for an unmapped TC among them, leave in request order. During containment
+the held lists are served first and every burst emits its remaining lines
+at one line a cycle, as before, and a burst that follows a held one of its
+ID is still moved behind it. The R side record of a burst is queued with
+its first line rather than when the burst is taken, so a moved burst has
+none.
+
+The following limits remain. A burst is only moved before its first line,
+so a split read that waits on a later entry holds the walker as before. A
+held head that shares its ID with another held burst is not moved to the
+back, and the bursts behind it in its list wait for it. A held burst is
+served a few cycles later than the walker would take it from the request
+list (the probe, the list output and the entry lookup).
+
+The following assertions and cover points check the held lists.
+
+=================================  ===========================================================
+Check                              Event or rule
+=================================  ===========================================================
+``a_r_id_order``                   each R burst that ends is the oldest open burst of its ID,
+                                   by length and start, over the last eight of each ID
+``a_r_id_some``                    an R burst ends only on an ID with an open burst
+``a_park_first``                   a burst is moved only before its first line
+``a_emit_before_end``              every burst has its R side record before its last entry
+``a_held_burst_room``              no held list push without room
+``cov_read_parked``                a read moved for a wait
+``cov_read_follows``               a read moved behind a held read of its ID
+``cov_error_follows``              an error burst moved behind a held read of its ID
+``cov_held_served``                a held read served
+``cov_held_rotated``               a held head moved to the back of its list
+``cov_pass_held``                  a read taken from the request list while reads are held
+=================================  ===========================================================
 
 The following cover points are placed in the completion side.
 
@@ -714,7 +873,10 @@ containment, and ``drained_o`` is low in any cycle an address is taken.
 While ``ctm_i.active`` is high, completions are dropped, the outputs to the
 transmit queues are held low and their contents dropped, every entry is
 treated as answered with SLVERR, and the R side emits the remaining lines
-of every burst at one line per cycle. ``ctm_i.clear`` returns all state to
+of every burst at one line per cycle. Requests of both VCs are answered
+this way. The held lists are served first, every held head counts as
+ready, and the owed R beats of both VCs together stay within 448, so the
+bound of 512 cycles holds as with one VC. ``ctm_i.clear`` returns all state to
 its reset value. ``drained_o`` is high when no request is queued, no entry
 waits for its outcome and no R or B response is pending. An address being
 taken on AR or AW in the same cycle, and a read burst still in the RAM of the
@@ -794,6 +956,19 @@ writes, window misses, a completion timeout followed by the late
 completion, SLVERR while DL_Up is low, 256 outstanding reads answered
 during containment, and traffic after ``ctm_i.clear``, with 10-bit and
 8-bit tags. Four seeds pass with assertions on.
+
+The second VC was checked at the top level only, on a build in which the
+neighbouring units do not yet have their VC1 ports and the top ties their
+VC1 side idle (VC1 state ``VC_OFF``, VC1 queue ready low, VC1 retired count
+and ring return zero). The existing top-level tests pass on it, with VC1
+disabled. In ``test_cpl_ring_hold.split_read_held_while_ring_laps`` the 133
+reads issued behind the held read R255 now all return before R255's
+second completion is sent, where before none did. ``test_tl_review.containment_256_reads``
+measures 455 cycles and ``test_tl_outbound.read_latency`` 10 cycles, as
+before. No test has yet sent a request on VC1, a TC other than 0, an
+unmapped TC, or traffic with ``vc1_en`` set, so the VC1 ring, the entry and
+beat shares, the DECERR answer for an unmapped TC and ``vc1_idle_o`` have
+been exercised by no simulation.
 
 The following were not run at unit level: completions with bit errors in
 Byte Count, Lower Address and Tag, four one-DW completions per beat,
