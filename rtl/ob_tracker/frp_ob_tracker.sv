@@ -777,7 +777,20 @@ module frp_ob_tracker
   `FRP_ASSERT(a_vc1_reads_count, !((vc1_reads_q == '0) && vc1_read_out && !vc1_read_in))
   `FRP_ASSERT(a_vc1_writes_count, !((vc1_writes_q == '0) && vc1_write_out && !wr_vc1_take))
   `FRP_ASSERT(a_unmapped_count, unmapped_q != 2'b11)
-  // I/O and configuration requests are always TC0 on VC0
+  // TC0 is always VC0, and I/O and configuration requests are TC0 on VC0
+  hdr_dw0_t p_dw0;
+  hdr_dw0_t np_dw0;
+
+  assign p_dw0  = frp_hdr_dw0(ob_p_o.hdr);
+  assign np_dw0 = frp_hdr_dw0(ob_np_o.hdr);
+
+  logic dw0_unused;
+
+  assign dw0_unused = ^{p_dw0, np_dw0};
+
+  `FRP_ASSERT(a_p_tc0_vc0, (ob_p_valid_o && (p_dw0.tc == '0)) |-> (ob_p_o.vc == VC0))
+  `FRP_ASSERT(a_np_tc0_vc0, (ob_np_valid_o && (np_dw0.tc == '0)) |-> (ob_np_o.vc == VC0))
+  `FRP_ASSERT(a_np_dw_tc0, (ob_np_valid_o && (np_dw0.kind != TYPE_MEM)) |-> (np_dw0.tc == '0))
   `FRP_ASSERT(a_np_write_vc0, wr_np_valid |-> (wr_np.vc == VC0))
   // Address hold during containment
   `FRP_ASSERT(a_ctm_hold, (ctm_i.active && !addr_open_q) |-> !(s_axi_awready || s_axi_arready))

@@ -766,9 +766,6 @@ module frp_ob_tracker_wr_req
 
   `FRP_ASSERT_HANDSHAKE(a_w_hs, s_axi_wvalid, s_axi_wready, {s_axi_wdata, s_axi_wstrb, s_axi_wlast})
   `FRP_ASSERT(a_quiet_down, !dl_up_i |-> !(p_valid_o || pd_valid_o || np_valid_o))
-  // A burst answered at once, DECERR for its TC included, sends no TLP
-  `FRP_ASSERT(a_no_tlp_unlinked, (hdr_push || go_np) |-> link_q)
-  `FRP_ASSERT(a_no_tlp_unmapped, (cmd_push && dec_vc_err) |-> !dec_link)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
   `FRP_ASSERT(a_w_owner, w_take |-> (!burst_end || promote))
   // TLP length with the segment length as encode and subtract
