@@ -734,19 +734,25 @@ module frp_ob_tracker
     end
   end
 
-  // An unmapped TC can be found on both channels in one cycle
-  logic [1:0] unmapped_q;
-  logic       unmapped_pulse;
+  // An unmapped TC can be found on both channels in one cycle, and both
+  // channels together can find more than one a cycle for a while, so the
+  // count saturates like the one above.
+  logic [UNEXP_W-1:0] unmapped_q;
+  logic [UNEXP_W-1:0] unmapped_sum;
+  logic               unmapped_pulse;
 
   assign unmapped_pulse = (unmapped_q != '0);
+  assign unmapped_sum   = unmapped_q + UNEXP_W'(rd_vc_err) + UNEXP_W'(wr_vc_err);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unmapped_q <= '0;
     end else if (clear) begin
       unmapped_q <= '0;
+    end else if (unmapped_sum < unmapped_q) begin
+      unmapped_q <= '1;
     end else begin
-      unmapped_q <= unmapped_q + 2'(rd_vc_err) + 2'(wr_vc_err) - 2'(unmapped_pulse);
+      unmapped_q <= unmapped_sum - UNEXP_W'(unmapped_pulse);
     end
   end
 
@@ -776,7 +782,6 @@ module frp_ob_tracker
       (ob_p_valid_o && !p_vc_ready && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
   `FRP_ASSERT(a_vc1_reads_count, !((vc1_reads_q == '0) && vc1_read_out && !vc1_read_in))
   `FRP_ASSERT(a_vc1_writes_count, !((vc1_writes_q == '0) && vc1_write_out && !wr_vc1_take))
-  `FRP_ASSERT(a_unmapped_count, unmapped_q != 2'b11)
   // TC0 is always VC0, and I/O and configuration requests are TC0 on VC0
   hdr_dw0_t p_dw0;
   hdr_dw0_t np_dw0;
