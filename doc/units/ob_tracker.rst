@@ -777,9 +777,9 @@ next burst of the request list is taken. While anything is held, a burst
 with entries is taken from the request list only once all its entries have
 been issued, because a burst that still waits for ring space must not keep
 the walker from held reads whose release frees it. A held head that is not
-ready and is the only held burst of its AXI ID goes to the back of its list
-with its entries, so a read that never completes does not stop the reads
-held behind it.
+ready, is the only held burst of its AXI ID and has other bursts behind it
+in its list goes to the back of the list with its entries, so a read that
+never completes does not stop the reads held behind it.
 
 The order of each AXI ID is kept by a count of held bursts per ID and the
 list that holds them. A burst of an ID with a held burst, error bursts
@@ -796,7 +796,10 @@ so a split read that waits on a later entry holds the walker as before. A
 held head that shares its ID with another held burst is not moved to the
 back, and the bursts behind it in its list wait for it. A held burst is
 served a few cycles later than the walker would take it from the request
-list (the probe, the list output and the entry lookup).
+list (the probe, the list output and the entry lookup). Moving a held head
+to the back takes one cycle per entry, and the walker serves nothing in
+those cycles, so a split read of many entries that waits at the head of a
+list delays the others by that much on each turn.
 
 The following assertions and cover points check the held lists.
 

@@ -204,6 +204,21 @@ module frp_ob_tracker_rdata
 
   assign any_held = !(&hb_empty);
 
+  // Bursts in each held list, so that a list of one is not turned round
+  logic [VCS-1:0][HELD_W-1:0] hb_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hb_count_q <= '0;
+    end else if (clear_i) begin
+      hb_count_q <= '0;
+    end else begin
+      for (int list = 0; list < VCS; list++) begin
+        hb_count_q[list] <= hb_count_q[list] + HELD_W'(hb_push[list]) - HELD_W'(hb_pop[list]);
+      end
+    end
+  end
+
   // Held bursts of each AXI ID and the list that holds them
   logic [(1<<AXI_ID_W)-1:0][HELD_W-1:0] held_count_q;
   logic [(1<<AXI_ID_W)-1:0]             held_list_q;
@@ -500,7 +515,7 @@ module frp_ob_tracker_rdata
 
   assign rotate_alone = (held_count_q[hb_head[probe_for_q].id] == HELD_W'(1));
   assign rotate       = !pick_held && !pick_main && !pick_follow && !contain_i && probe_fresh_q
-                     && !probe_ok_q && rotate_alone;
+                     && !probe_ok_q && rotate_alone && (hb_count_q[probe_for_q] > HELD_W'(1));
 
   // ---------------------------------------------------------------------------
   // Parking
@@ -1054,6 +1069,8 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_held_burst_room, (hb_push & ~hb_room) == '0)
   `FRP_ASSERT(a_held_entry_room, (he_push & ~he_room) == '0)
   `FRP_ASSERT(a_one_held_push, $onehot0(hb_push) && $onehot0(hb_pop))
+  `FRP_ASSERT(a_held_count, (hb_empty[VC0] == (hb_count_q[VC0] == '0))
+              && (hb_empty[VC1] == (hb_count_q[VC1] == '0)))
   `FRP_ASSERT(a_rotate_alone, ((state_q == W_IDLE) && rotate) |-> hb_head[probe_for_q].link)
   `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
   `FRP_ASSERT(a_park_first, park |-> !emitted_q)
