@@ -9,7 +9,7 @@ module frp_ob_tracker_ring
   import frp_ob_tracker_pkg::*;
 #(
     parameter int unsigned RING_GRANULES = frp_pkg::RING_GRANULES,
-    parameter int unsigned CHUNK_SLOTS         = CHUNKS
+    parameter int unsigned CHUNK_SLOTS   = CHUNKS
 ) (
     input logic clk_i,
     input logic rst_ni,
