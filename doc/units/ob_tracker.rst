@@ -963,8 +963,13 @@ during containment, and traffic after ``ctm_i.clear``, with 10-bit and
 The second VC was checked at the top level only, on a build in which the
 neighbouring units do not yet have their VC1 ports and the top ties their
 VC1 side idle (VC1 state ``VC_OFF``, VC1 queue ready low, VC1 retired count
-and ring return zero). The existing top-level tests pass on it, with VC1
-disabled. In ``test_cpl_ring_hold.split_read_held_while_ring_laps`` the 133
+and ring return zero). On it, 240 of the 242 top-level tests and both
+reduced-size tests pass with VC1 disabled. The two that fail,
+``test_regs_ctm.regs_write_strobes`` and ``test_regs_ctm.regs_unmapped_pslverr``,
+are register block checks of the new VC registers and error bits, and fail
+in the same way without the tracker changes. The table proofs
+(``tracker.sby``, tasks ``proof`` and ``order``) pass with both VCs given
+the same retired count, and the harness simulation passes on two seeds. In ``test_cpl_ring_hold.split_read_held_while_ring_laps`` the 133
 reads issued behind the held read R255 now all return before R255's
 second completion is sent, where before none did. ``test_tl_review.containment_256_reads``
 measures 455 cycles and ``test_tl_outbound.read_latency`` 10 cycles, as
