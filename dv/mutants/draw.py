@@ -7,7 +7,10 @@
 The first draw writes the table. A later draw keeps every row and only adds
 new ones (--add N), so a row never changes once it has been run.
 
-Usage: draw.py [--add N]
+With --unit, the new rows are drawn from that unit's lines only, for a unit
+whose rows have all left the table because their lines are gone.
+
+Usage: draw.py [--add N] [--unit UNIT]
 """
 
 import argparse
@@ -244,10 +247,12 @@ def pick_test(unit, path, text):
 # Draw
 # =============================================================================
 
-def candidates():
+def candidates(unit=None):
     control, datapath = [], []
     for path in sorted((ROOT / "rtl").glob("*/*.sv")):
         if path.parent.name in EXCLUDED_DIRS or EXCLUDED_FILES.search(path.name):
+            continue
+        if unit is not None and path.parent.name != unit:
             continue
         for number, text in logic_lines(path):
             if not faults(text):
@@ -306,7 +311,10 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    parser.add_argument("--unit", help="draw the added rows from this unit only")
     args = parser.parse_args()
+    if args.unit and not args.add:
+        sys.exit("--unit goes with --add")
     rows = read_table()
     if rows and not args.add:
         sys.exit(f"{TABLE.name} exists; rows are only added (--add N)")
@@ -320,10 +328,10 @@ def main():
             lines = path.read_text().splitlines()
             taken |= {f"{row['file']}:{number}" for number, text in enumerate(lines, 1)
                       if text == row["old_text"]}
-    control, datapath = candidates()
+    control, datapath = candidates(args.unit)
     control = [entry for entry in control if entry not in taken]
     datapath = [entry for entry in datapath if entry not in taken]
-    salt = len(rows)
+    salt = f"{len(rows)}:{args.unit}" if args.unit else len(rows)
     picks = [(entry, "control") for entry in shuf(control, (wanted + 1) // 2, f"control:{salt}")]
     picks += [(entry, "datapath") for entry in shuf(datapath, wanted // 2, f"datapath:{salt}")]
     # Rows whose line is gone leave the table, so ids continue after the
