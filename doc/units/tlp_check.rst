@@ -13,6 +13,10 @@ later. Every ending TLP is checked by its own header-rule instance
 (``frp_tlp_check_rules``), so five TLPs can end in one beat at full rate. The
 ECRC is computed over the data as it streams by ``frp_tlp_check_ecrc``.
 
+Every TLP is given the VC that the TC/VC map assigns to its TC
+(``frp_tc_vc`` with ``cfg_i.vc``), on ``rx_chk_o.sop_vc`` at its start and
+``rx_chk_o.eop_vc`` at its end. The receive buffers file it under that VC.
+
 The checker keeps only header-level rules. Checks that need the request of a
 completion (tag, requester ID, byte count, lower address, status) run in the
 outbound tracker, and firewall checks run in the inbound bridge.
@@ -60,8 +64,11 @@ The checker holds little state, given in the following table.
    * - ``state_q``
      - 32
      - ECRC register of the open TLP at the end of the last beat
+   * - ``open_vc_q``
+     - 1
+     - VC of the open TLP, found at its start
 
-All three return to reset on ``ctm_i.clear``.
+All four return to reset on ``ctm_i.clear``.
 
 4 Rules
 =======
@@ -89,7 +96,8 @@ request, poisoned.
        with data
      - malformed, drop
    * - Traffic class
-     - TC not 0
+     - TC not mapped by the TC/VC map (``frp_tc_mapped`` with ``cfg_i.vc``),
+       or a message with TC other than 0
      - malformed, drop
    * - 4 KB boundary
      - memory request whose address and Length cross a 4 KB boundary
@@ -131,6 +139,22 @@ one within the setting that passes the other rules is not malformed. The
 cover point ``cov_rules_over_setting_below_512`` records a TLP refused at a
 setting of 128 or 256 bytes that 512 bytes would have passed.
 
+4.1 VC of a TLP
+---------------
+
+The VC is found from the TC of the start DW and the map in the cycle the
+start arrives. The end of a TLP is given the VC of its start, also when the
+TLP spans beats, so its payload and its header are always filed under one
+VC. An unmapped TC gives VC0, and such a TLP is dropped as Malformed. The map
+can change only while VC1 is disabled, but ``VC_CTRL.vc1_en`` can be set
+while a TLP is being received, and a TC present in both maps then moves to
+VC1 between the start and the end. Such a TLP stays on VC0.
+
+``vc1_tlp_seen_o`` is high for one cycle, the cycle after ``rx_tlp_i``,
+when at least one TLP that ended in the beat with ``eop_ok`` has VC1. Link
+control uses it as the FI2 event of VC1. It is raised for a TLP that the
+rules then drop, because the TLP was still sent on VC1.
+
 5 ECRC
 ======
 
@@ -171,6 +195,8 @@ outputs.
      - number of poisoned posted requests that ended in the beat
    * - ``hdr_log_o``
      - the first TLP of the beat with an error, its error and header
+   * - ``vc1_tlp_seen_o``
+     - a TLP accepted by the data link ended on VC1 (section 4.1)
 
 ``err_o`` holds a count of up to five per error type (``err_cnt_t``), so
 every TLP with an error counts, however many end in one beat.
@@ -183,6 +209,6 @@ silent:
 
 * The checker has two stages, so that the ECRC fits the clock.
 * Posted MsgD other than Vendor_Defined Type 1 is answered UR and dropped.
-* Only ``cfg_i.mps`` is read. It is used directly in stage 1 without a
-  register of its own, so a TLP ending in the cycle of a change is checked
-  against the new value.
+* Only ``cfg_i.mps`` and ``cfg_i.vc`` are read. They are used directly in
+  stage 1 without a register of their own, so a TLP ending in the cycle of a
+  change is checked against the new value.

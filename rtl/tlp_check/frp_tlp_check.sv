@@ -10,7 +10,7 @@ module frp_tlp_check
 (
     input  logic         clk_i,
     input  logic         rst_ni,
-    // Only the MPS setting is read
+    // Only the MPS setting and the TC/VC map are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  frp_cfg_t     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,6 +18,7 @@ module frp_tlp_check
     input  rx_tlp_beat_t rx_tlp_i,
     output rx_chk_beat_t rx_chk_o,
     output hdr_log_t     hdr_log_o,
+    output logic         vc1_tlp_seen_o,
     output err_cnt_t     err_o
 );
 
@@ -119,6 +120,7 @@ module frp_tlp_check
   // ===========================================================================
 
   logic      [RX_SLOTS-1:0][1:0] sop_queue;
+  vc_e       [RX_SLOTS-1:0]      sop_vc;
   rx_queue_e [RX_SLOTS-1:0]      end_queue;
   logic      [RX_SLOTS-1:0]      end_ecrc;
   logic      [RX_SLOTS-1:0]      end_malformed;
@@ -134,6 +136,7 @@ module frp_tlp_check
 
     assign start_dw0 = hdr_dw0_t'(frp_bswap(rx_tlp_i.data[rx_tlp_i.sop_pos[slot]*DW_W+:DW_W]));
     assign sop_queue[slot] = sop[slot] ? tlp_queue(start_dw0.fmt, start_dw0.kind) : RXQ_NONE;
+    assign sop_vc[slot]    = sop[slot] ? frp_tc_vc(cfg_i.vc, start_dw0.tc) : VC0;
 
     frp_tlp_check_rules #(
         .CNT_W(CNT_W)
@@ -142,6 +145,7 @@ module frp_tlp_check
         .rst_ni       (rst_ni),
         .valid_i      (eop[slot]),
         .mps_i        (cfg_i.mps),
+        .vc_i         (cfg_i.vc),
         .hdr_i        (rx_tlp_i.eop_hdr[slot]),
         .dws_i        (dws[slot]),
         .queue_o      (end_queue[slot]),
@@ -151,6 +155,36 @@ module frp_tlp_check
         .poisoned_o   (end_poisoned[slot]),
         .silent_o     (end_silent[slot])
     );
+  end
+
+  // ===========================================================================
+  // VC of each TLP
+  // ===========================================================================
+
+  // A TLP keeps the VC found at its start, so its payload and its header are
+  // filed under one VC even if the map changes while it is received.
+  vc_e                open_vc_q;
+  vc_e [RX_SLOTS-1:0] end_vc;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      end_vc[slot] = sop_vc[slot];
+      if (end_carry[slot]) begin
+        end_vc[slot] = open_vc_q;
+      end else if (open_q && slot > 0) begin
+        end_vc[slot] = sop_vc[slot-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_vc_q <= VC0;
+    end else if (ctm_i.clear) begin
+      open_vc_q <= VC0;
+    end else if (beat_valid && last_start_open) begin
+      open_vc_q <= sop_vc[last_start];
+    end
   end
 
   // ===========================================================================
@@ -196,23 +230,34 @@ module frp_tlp_check
   logic      [RX_SLOTS-1:0]            end_unsupported_q;
   logic      [RX_SLOTS-1:0]            end_poisoned_q;
   logic      [RX_SLOTS-1:0]            end_silent_q;
+  vc_e       [RX_SLOTS-1:0]            sop_vc_q;
+  vc_e       [RX_SLOTS-1:0]            end_vc_q;
+  logic                                vc1_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      sop_q    <= '0;
-      eop_q    <= '0;
-      eop_ok_q <= '0;
+      valid_q    <= 1'b0;
+      sop_q      <= '0;
+      eop_q      <= '0;
+      eop_ok_q   <= '0;
+      vc1_seen_q <= 1'b0;
     end else if (ctm_i.clear) begin
-      valid_q  <= 1'b0;
-      sop_q    <= '0;
-      eop_q    <= '0;
-      eop_ok_q <= '0;
+      valid_q    <= 1'b0;
+      sop_q      <= '0;
+      eop_q      <= '0;
+      eop_ok_q   <= '0;
+      vc1_seen_q <= 1'b0;
     end else begin
-      valid_q  <= beat_valid;
-      sop_q    <= sop;
-      eop_q    <= eop;
-      eop_ok_q <= rx_tlp_i.eop_ok & eop;
+      valid_q    <= beat_valid;
+      sop_q      <= sop;
+      eop_q      <= eop;
+      eop_ok_q   <= rx_tlp_i.eop_ok & eop;
+      vc1_seen_q <= 1'b0;
+      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+        if (eop[slot] && rx_tlp_i.eop_ok[slot] && (end_vc[slot] == VC1)) begin
+          vc1_seen_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -228,6 +273,8 @@ module frp_tlp_check
     end_unsupported_q <= end_unsupported;
     end_poisoned_q    <= end_poisoned;
     end_silent_q      <= end_silent;
+    sop_vc_q          <= sop_vc;
+    end_vc_q          <= end_vc;
   end
 
   // ===========================================================================
@@ -309,6 +356,8 @@ module frp_tlp_check
   logic     [RX_SLOTS-1:0][HDR_W-1:0] out_eop_hdr_q;
   logic     [RX_SLOTS-1:0][      1:0] out_sop_queue_q;
   logic     [RX_SLOTS-1:0][      1:0] out_eop_queue_q;
+  vc_e      [RX_SLOTS-1:0]            out_sop_vc_q;
+  vc_e      [RX_SLOTS-1:0]            out_eop_vc_q;
   err_cnt_t                           err_q;
   logic                               log_valid_q;
   err_e                               log_err_q;
@@ -355,6 +404,8 @@ module frp_tlp_check
     out_eop_hdr_q   <= eop_hdr_q;
     out_sop_queue_q <= sop_queue_q;
     out_eop_queue_q <= end_queue_q;
+    out_sop_vc_q    <= sop_vc_q;
+    out_eop_vc_q    <= end_vc_q;
     log_hdr_q       <= hdr_log_d.hdr;
   end
 
@@ -367,8 +418,8 @@ module frp_tlp_check
   assign rx_chk_o.beat.eop_ok  = out_eop_ok_q;
   assign rx_chk_o.beat.eop_hdr = out_eop_hdr_q;
   assign rx_chk_o.sop_queue    = out_sop_queue_q;
-  assign rx_chk_o.sop_vc       = '{default: VC0};
-  assign rx_chk_o.eop_vc       = '{default: VC0};
+  assign rx_chk_o.sop_vc       = out_sop_vc_q;
+  assign rx_chk_o.eop_vc       = out_eop_vc_q;
   assign rx_chk_o.eop_queue    = out_eop_queue_q;
   assign rx_chk_o.eop_drop     = out_drop_q;
   assign rx_chk_o.eop_ur       = out_ur_q;
@@ -376,6 +427,7 @@ module frp_tlp_check
   assign hdr_log_o.valid       = log_valid_q;
   assign hdr_log_o.err         = log_err_q;
   assign hdr_log_o.hdr         = log_hdr_q;
+  assign vc1_tlp_seen_o        = vc1_seen_q;
 
   // ===========================================================================
   // Checks

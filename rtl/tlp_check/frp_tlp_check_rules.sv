@@ -14,6 +14,7 @@ module frp_tlp_check_rules
     input  logic                  rst_ni,
     input  logic                  valid_i,
     input  mps_e                  mps_i,
+    input  vc_cfg_t               vc_i,
     input  tlp_hdr_t              hdr_i,
     input  logic      [CNT_W-1:0] dws_i,
     output rx_queue_e             queue_o,
@@ -79,7 +80,8 @@ module frp_tlp_check_rules
   assign length_bad = (dws_i != dws_expected);
   assign mps_dws = LEN_EFF_W'(32) << mps_i;
   assign mps_bad = has_data && (len_eff > mps_dws);
-  assign tc_bad = (dw0.tc != 3'd0);
+  // A message may only use TC0, whatever the map holds
+  assign tc_bad = !frp_tc_mapped(vc_i, dw0.tc) || ((kind_class == CLASS_MSG) && (dw0.tc != 3'd0));
   assign page_cross = (kind_class inside {CLASS_MEM, CLASS_MEM_LK})
                     && (page_end > (LEN_EFF_W + 1)'(PAGE_DWS));
 

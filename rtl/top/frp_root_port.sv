@@ -496,15 +496,21 @@ module frp_root_port
   // TLP checker
   // ===========================================================================
 
+  // VC1 FI2 is not yet taken by link control on this branch
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic vc1_tlp_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   frp_tlp_check u_tlp_check (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .cfg_i    (cfg),
-      .ctm_i    (ctm),
-      .rx_tlp_i (rx_tlp),
-      .rx_chk_o (rx_chk),
-      .hdr_log_o(hdr_log_check),
-      .err_o    (err_tlp_check)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .ctm_i         (ctm),
+      .rx_tlp_i      (rx_tlp),
+      .rx_chk_o      (rx_chk),
+      .hdr_log_o     (hdr_log_check),
+      .vc1_tlp_seen_o(vc1_tlp_seen),
+      .err_o         (err_tlp_check)
   );
 
   // ===========================================================================
