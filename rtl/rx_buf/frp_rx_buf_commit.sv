@@ -14,7 +14,8 @@ module frp_rx_buf_commit
     parameter int unsigned CPLQ_HDRS      = frp_pkg::CPLQ_HDRS,
     parameter int unsigned CPL_RING_BYTES = frp_pkg::CPL_RING_BYTES,
     parameter int unsigned HQ_CNT_W       = $clog2(frp_pkg::PQ_HDRS) + 1,
-    parameter int unsigned CQ_CNT_W       = $clog2(frp_pkg::CPLQ_HDRS) + 1
+    parameter int unsigned CQ_CNT_W       = $clog2(frp_pkg::CPLQ_HDRS) + 1,
+    parameter vc_e         VC             = VC0
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -29,6 +30,8 @@ module frp_rx_buf_commit
     input  logic       [ HQ_CNT_W-1:0]      pq_count_i,
     input  logic       [ HQ_CNT_W-1:0]      npq_count_i,
     input  logic       [ CQ_CNT_W-1:0]      cq_count_i,
+    input  logic       [   PUSH_W-1:0]      cq_base_i,
+    input  logic                            cq_stop_i,
     output logic       [     SEGS-1:0]      seg_fit_o,
     output logic       [ RX_SLOTS-1:0]      pq_take_o,
     output logic       [ RX_SLOTS-1:0]      npq_take_o,
@@ -235,15 +238,19 @@ module frp_rx_buf_commit
       end
       credit_bad_tree[slot] = credit_bad;
 
-      // Header slots, counted against every kept TLP ahead in the beat
+      // Header slots, counted against every kept TLP ahead in the beat. The
+      // completion queue is shared, and the completions of VC1 are placed
+      // behind every kept completion of VC0 in the beat (cq_base_i). They are
+      // stopped when one of VC0 is refused, so the queue takes a prefix.
       kept = tlp.valid && tlp.keep;
       ok_p = ((pq_count_i + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(PQ_HDRS)) && p_fit[slot] && !credit_bad;
       ok_np = ((npq_count_i + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(NPQ_HDRS)) && !credit_bad;
-      ok_c = ((cq_count_i + CQ_CNT_W'(tlp.pos)) < CQ_CNT_W'(CPLQ_HDRS)) && c_fit[slot];
+      ok_c = ((cq_count_i + CQ_CNT_W'(cq_base_i) + CQ_CNT_W'(tlp.pos)) < CQ_CNT_W'(CPLQ_HDRS))
+           && c_fit[slot];
 
       commit_p[slot] = kept && (tlp.dest == RXQ_P) && ok_p && !stop_p;
       commit_np[slot] = kept && (tlp.dest == RXQ_NP) && ok_np && !stop_p && !stop_np;
-      commit_c[slot] = kept && (tlp.dest == RXQ_CPL) && ok_c && !stop_p && !stop_c;
+      commit_c[slot] = kept && (tlp.dest == RXQ_CPL) && ok_c && !stop_p && !stop_c && !cq_stop_i;
       stop_p = stop_p || (kept && (tlp.dest == RXQ_P) && !ok_p);
       stop_np = stop_np || (kept && (tlp.dest == RXQ_NP) && !ok_np);
       stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
@@ -297,7 +304,7 @@ module frp_rx_buf_commit
             RXQ_CPL: begin
               cq_entry[place] = '{
                   hdr: tlp.hdr,
-                  vc: VC0,
+                  vc: VC,
                   granule: tlp.base[C_PTR_W-2:0],
                   stamp: stamp[slot]
               };

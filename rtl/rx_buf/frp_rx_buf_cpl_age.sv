@@ -8,7 +8,8 @@ module frp_rx_buf_cpl_age
   import frp_pkg::*;
   import frp_rx_buf_pkg::*;
 #(
-    parameter int unsigned CQ_CNT_W = $clog2(frp_pkg::CPLQ_HDRS) + 1
+    parameter int unsigned CQ_CNT_W = $clog2(frp_pkg::CPLQ_HDRS) + 1,
+    parameter vc_e         VC       = VC0
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -33,6 +34,11 @@ module frp_rx_buf_cpl_age
   // 3 * RX_SLOTS posted TLPs old, less than half the stamp range, so its
   // stamp is read correctly until then. An aged head leaves with the stamp
   // of an aged request.
+  //
+  // The queue is shared by both VCs and each VC keeps its own marks on its
+  // own posted count. A mark counts the completions of either VC, and once
+  // it is ripe the completions of this VC among them are aged. The head is
+  // given the stamp of this instance only when it is of this VC.
   localparam int unsigned MARK_IDX_W = $clog2(CPL_MARKS + 1);
 
   logic [CPL_MARKS-1:0]               cpl_mark_valid_q;
@@ -132,7 +138,8 @@ module frp_rx_buf_cpl_age
     end
   end
   `FRP_ASSERT(a_rxb_cq_stamp_recent,
-              cq_valid_i |-> (32'(STAMP_W'(p_count_i - cq_o.stamp)) <= STAMP_AGE))
+              (cq_valid_i && (cq_head_i.vc == VC))
+              |-> (32'(STAMP_W'(p_count_i - cq_o.stamp)) <= STAMP_AGE))
   `FRP_ASSERT(a_rxb_cpl_aged_range,
               cpl_aged_q <= (cpl_mark_valid_q[0] ? cpl_mark_count_q[0] : cq_count_i))
   `FRP_ASSERT(a_rxb_cpl_mark_room,
@@ -143,6 +150,6 @@ module frp_rx_buf_cpl_age
   `FRP_ASSERT(a_rxb_cpl_cover_bound,
               32'(CPL_MARK_GAP + STAMP_AGE + 3 * RX_SLOTS) < 2 ** (STAMP_W - 1))
 
-  `FRP_COVER(cov_rx_cpl_aged, cq_valid_i && (cpl_aged_q != '0))
+  `FRP_COVER(cov_rx_cpl_aged, cq_valid_i && (cq_head_i.vc == VC) && (cpl_aged_q != '0))
 
 endmodule

@@ -22,7 +22,7 @@ module frp_rx_buf_cpl_check
     input  tag_close_t                  tag_close_i,
     input  logic         [RX_SLOTS-1:0][HDR_W-1:0] beat_hdr_i,
     output logic         [RX_SLOTS-1:0] pass_o,
-    output logic         [CPL_GRAN_W:0] resv_return_o,
+    output logic         [VCS-1:0][CPL_GRAN_W:0] resv_return_o,
     output cpl_stray_t                  stray_count_o,
     output hdr_log_t                    stray_log_o
 );
@@ -45,6 +45,7 @@ module frp_rx_buf_cpl_check
   logic [      TAGS-1:0][          1:0] gen_q;
   logic [      TAGS-1:0][    DWS_W-1:0] dws_q;
   logic [      TAGS-1:0][   GRAN_W-1:0] gran_q;
+  vc_e  [      TAGS-1:0]                vc_q;
 
   // Record writes of the check stage, applied one cycle after it
   logic [  RX_SLOTS-1:0]                wr_valid_q;
@@ -163,6 +164,8 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0]                                 s2_rid_ok_q;
   logic [  RX_SLOTS-1:0]                                 s2_open_q;
   logic [  RX_SLOTS-1:0][           1:0]                 s2_entry_gen_q;
+  vc_e  [  RX_SLOTS-1:0]                                 s2_entry_vc_q;
+  vc_e  [TAG_CLOSES-1:0]                                 s2_close_vc_q;
   logic [  RX_SLOTS-1:0][     DWS_W-1:0]                 s2_owed_dws_q;
   logic [  RX_SLOTS-1:0][    GRAN_W-1:0]                 s2_owed_gran_q;
   logic [  RX_SLOTS-1:0][   AHEAD_W-1:0]                 s2_same_q;
@@ -246,6 +249,10 @@ module frp_rx_buf_cpl_check
       s2_gen_q[slot]       <= s1_gen_q[slot];
       s2_rid_ok_q[slot]    <= s1_rid_ok_q[slot];
       s2_entry_gen_q[slot] <= gen_q[s1_index_q[slot]];
+      s2_entry_vc_q[slot]  <= vc_q[s1_index_q[slot]];
+    end
+    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+      s2_close_vc_q[close] <= vc_q[tag_close_i.index[close]];
     end
     s2_open_q        <= look_open;
     s2_owed_dws_q    <= look_dws;
@@ -366,7 +373,7 @@ module frp_rx_buf_cpl_check
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       match[slot] = cand[slot] && open[slot] && (s2_gen_q[slot] == s2_entry_gen_q[slot])
-                 && s2_rid_ok_q[slot];
+                 && s2_rid_ok_q[slot] && (rx_chk_i.eop_vc[slot] == s2_entry_vc_q[slot]);
     end
     pass        = '0;
     taken_ahead = '0;
@@ -403,7 +410,8 @@ module frp_rx_buf_cpl_check
   logic [TAG_CLOSES-1:0]               left_valid_q;
   logic [TAG_CLOSES-1:0][GRAN_W-1:0]   close_gran_q;
   logic [TAG_CLOSES-1:0][RX_SLOTS-1:0] close_same_q;
-  logic [  CPL_GRAN_W:0]               resv_return_d;
+  vc_e  [TAG_CLOSES-1:0]               close_vc_q;
+  logic [       VCS-1:0][CPL_GRAN_W:0] resv_return_d;
 
   always_comb begin
     for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
@@ -415,9 +423,11 @@ module frp_rx_buf_cpl_check
       end
     end
     resv_return_d = '0;
-    for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
-      if (left_valid_q[close]) begin
-        resv_return_d = resv_return_d + (CPL_GRAN_W + 1)'(close_left[close]);
+    for (int unsigned vc = 0; vc < VCS; vc++) begin
+      for (int unsigned close = 0; close < TAG_CLOSES; close++) begin
+        if (left_valid_q[close] && (close_vc_q[close] == vc_e'(vc))) begin
+          resv_return_d[vc] = resv_return_d[vc] + (CPL_GRAN_W + 1)'(close_left[close]);
+        end
       end
     end
   end
@@ -468,6 +478,7 @@ module frp_rx_buf_cpl_check
     shut_index_q <= s2_close_index_q;
     close_gran_q <= close_gran;
     close_same_q <= s2_close_same_q;
+    close_vc_q   <= s2_close_vc_q;
   end
 
   // ===========================================================================
@@ -511,6 +522,7 @@ module frp_rx_buf_cpl_check
         gen_q[index]  <= tag_open_i.gen;
         dws_q[index]  <= tag_open_i.dws;
         gran_q[index] <= tag_open_i.granules;
+        vc_q[index]   <= tag_open_i.vc;
       end else begin
         for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
           if (wr_valid_q[slot] && (wr_index_q[slot] == TAG_IDX_W'(index))) begin
@@ -597,6 +609,7 @@ module frp_rx_buf_cpl_check
   logic [RX_SLOTS-1:0] stray_unused;
   logic [RX_SLOTS-1:0] stray_stale;
   logic [RX_SLOTS-1:0] stray_requester;
+  logic [RX_SLOTS-1:0] stray_vc;
   logic [RX_SLOTS-1:0] stray_long;
   logic [RX_SLOTS-1:0] chained;
   logic                open_reused;
@@ -610,6 +623,8 @@ module frp_rx_buf_cpl_check
       stray_unused[slot]    = stray[slot] && unused;
       stray_stale[slot]     = stray[slot] && stale;
       stray_requester[slot] = stray[slot] && !unused && !stale && !s2_rid_ok_q[slot];
+      stray_vc[slot]        = stray[slot] && !unused && !stale && s2_rid_ok_q[slot]
+                            && (rx_chk_i.eop_vc[slot] != s2_entry_vc_q[slot]);
       stray_long[slot]      = stray[slot] && match[slot];
       chained[slot]         = pass[slot] && (taken_ahead[slot] != '0);
     end
@@ -633,6 +648,7 @@ module frp_rx_buf_cpl_check
   `FRP_COVER(cov_stray_unused_tag, |stray_unused)
   `FRP_COVER(cov_stray_stale_gen, |stray_stale)
   `FRP_COVER(cov_stray_requester, |stray_requester)
+  `FRP_COVER(cov_stray_wrong_vc, |stray_vc)
   `FRP_COVER(cov_stray_too_long, |stray_long)
   `FRP_COVER(cov_cpl_same_read_in_beat, |chained)
   `FRP_COVER(cov_cpl_bypass, |(pass & bypassed))

@@ -7,7 +7,9 @@
 module frp_rx_buf_front
   import frp_pkg::*;
   import frp_rx_buf_pkg::*;
-(
+#(
+    parameter vc_e VC = VC0
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
@@ -59,6 +61,23 @@ module frp_rx_buf_front
   assign sop = rx_chk_i.beat.sop & {RX_SLOTS{rx_chk_i.beat.valid}};
   assign eop = rx_chk_i.beat.eop & {RX_SLOTS{rx_chk_i.beat.valid}};
 
+  // TLPs of the other VC
+  //
+  // Each VC has its own front, which sees every TLP of the beat for the
+  // framing and files those of the other VC under no queue, so they take
+  // no ring space, no credit and no queue place here.
+  rx_queue_e [RX_SLOTS-1:0] sop_queue;
+  rx_queue_e [RX_SLOTS-1:0] eop_queue;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      sop_queue[slot] = (rx_chk_i.sop_vc[slot] == VC) ? rx_queue_e'(rx_chk_i.sop_queue[slot])
+                                                       : RXQ_NONE;
+      eop_queue[slot] = (rx_chk_i.eop_vc[slot] == VC) ? rx_queue_e'(rx_chk_i.eop_queue[slot])
+                                                       : RXQ_NONE;
+    end
+  end
+
   for (genvar slot = 0; slot < RX_SLOTS; slot++) begin : g_start
     tlp_hdr_t start_hdr;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -101,7 +120,7 @@ module frp_rx_buf_front
     a_ok_q      <= rx_chk_i.beat.eop_ok;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       a_keep_q[slot] <= !rx_chk_i.eop_drop[slot]
-                     && ((rx_queue_e'(rx_chk_i.eop_queue[slot]) != RXQ_CPL) || cpl_pass_i[slot]);
+                     && ((eop_queue[slot] != RXQ_CPL) || cpl_pass_i[slot]);
     end
     a_ur_q  <= rx_chk_i.eop_ur;
     a_hdr_q <= rx_chk_i.beat.eop_hdr;
@@ -110,8 +129,8 @@ module frp_rx_buf_front
     end
     a_data_q <= rx_chk_i.beat.data;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      a_queue_q[slot]     <= rx_queue_e'(rx_chk_i.sop_queue[slot]);
-      a_eop_queue_q[slot] <= rx_queue_e'(rx_chk_i.eop_queue[slot]);
+      a_queue_q[slot]     <= sop_queue[slot];
+      a_eop_queue_q[slot] <= eop_queue[slot];
     end
   end
 

@@ -517,44 +517,93 @@ module frp_root_port
   // Receive buffers
   // ===========================================================================
 
+  // VC1 side of the receive buffers. Until the neighbours take their VC1
+  // ports, VC1 is held off: its queues are never popped (no VC1 traffic
+  // arrives while VC1 is disabled), its ring is released from its reset
+  // pointer, and its UpdateFCs are never sent.
+  vc_state_e                                  rxb_vc1_state;
+  /* verilator lint_off UNUSEDSIGNAL */  // VC1 outputs wait for their sinks
+  logic          [     VCS-1:0]               rxb_pq_valid;
+  logic          [     VCS-1:0]               rxb_pq_ready;
+  rx_req_t       [     VCS-1:0]               rxb_pq;
+  logic          [     VCS-1:0]               rxb_pqd_valid;
+  logic          [     VCS-1:0]               rxb_pqd_ready;
+  payload_beat_t [     VCS-1:0]               rxb_pqd;
+  logic          [     VCS-1:0]               rxb_npq_valid;
+  logic          [     VCS-1:0]               rxb_npq_ready;
+  rx_req_t       [     VCS-1:0]               rxb_npq;
+  logic          [     VCS-1:0][RING_PTR_W-1:0] rxb_ring_release;
+  logic          [     VCS-1:0][  CPL_GRAN_W:0] rxb_resv_return;
+  logic          [     VCS-1:0][  FC_TYPES-1:0] rxb_updfc_req;
+  fc_credit_t    [     VCS-1:0][  FC_TYPES-1:0] rxb_updfc_credit;
+  logic                                       rxb_vc1_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [     VCS-1:0][  FC_TYPES-1:0] rxb_updfc_sent;
+
+  // VC1 tied off
+  assign rxb_vc1_state         = VC_OFF;
+  assign rxb_pq_ready          = {1'b0, pq_ready};
+  assign rxb_pqd_ready         = {1'b0, pqd_ready};
+  assign rxb_npq_ready         = {1'b0, npq_ready};
+  assign rxb_ring_release      = {RING_PTR_W'(0), ring_release};
+  assign rxb_updfc_sent[VC1]   = '0;
+  assign rxb_updfc_sent[VC0]   = updfc_sent;
+
+  assign pq_valid        = rxb_pq_valid[VC0];
+  assign pq              = rxb_pq[VC0];
+  assign pqd_valid       = rxb_pqd_valid[VC0];
+  assign pqd             = rxb_pqd[VC0];
+  assign npq_valid       = rxb_npq_valid[VC0];
+  assign npq             = rxb_npq[VC0];
+  assign cpl_resv_return = rxb_resv_return[VC0];
+  assign updfc_req       = rxb_updfc_req[VC0];
+  assign updfc_credit    = rxb_updfc_credit[VC0];
+
   frp_rx_buf #(
-      .PQ_HDRS       (PQ_HDRS),
-      .PQ_BYTES      (PQ_BYTES),
-      .NPQ_HDRS      (NPQ_HDRS),
-      .CPLQ_HDRS     (CPLQ_HDRS),
-      .CPL_RING_BYTES(CPL_RING_BYTES)
+      .PQ_HDRS        (PQ_HDRS),
+      .PQ_BYTES       (PQ_BYTES),
+      .NPQ_HDRS       (NPQ_HDRS),
+      .CPLQ_HDRS      (CPLQ_HDRS),
+      .CPL_RING_BYTES (CPL_RING_BYTES),
+      .PQ1_HDRS       (PQ1_HDRS),
+      .PQ1_BYTES      (PQ1_BYTES),
+      .NPQ1_HDRS      (NPQ1_HDRS),
+      .CPL_RING1_BYTES(CPL_RING1_BYTES)
   ) u_rx_buf (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
+      .vc1_state_i      (rxb_vc1_state),
       .rx_tlp_i         (rx_tlp),
       .rx_chk_i         (rx_chk),
-      .pq_valid_o       (pq_valid),
-      .pq_ready_i       (pq_ready),
-      .pq_o             (pq),
-      .pqd_valid_o      (pqd_valid),
-      .pqd_ready_i      (pqd_ready),
-      .pqd_o            (pqd),
-      .npq_valid_o      (npq_valid),
-      .npq_ready_i      (npq_ready),
-      .npq_o            (npq),
+      .pq_valid_o       (rxb_pq_valid),
+      .pq_ready_i       (rxb_pq_ready),
+      .pq_o             (rxb_pq),
+      .pqd_valid_o      (rxb_pqd_valid),
+      .pqd_ready_i      (rxb_pqd_ready),
+      .pqd_o            (rxb_pqd),
+      .npq_valid_o      (rxb_npq_valid),
+      .npq_ready_i      (rxb_npq_ready),
+      .npq_o            (rxb_npq),
       .cq_valid_o       (cq_valid),
       .cq_ready_i       (cq_ready),
       .cq_o             (cq),
       .ring_rd_i        (ring_rd),
+      .ring_rd_vc_i     (VC0),
       .ring_rd_granule_i(ring_rd_granule),
       .ring_rd_data_o   (ring_rd_data),
-      .ring_release_i   (ring_release),
+      .ring_release_i   (rxb_ring_release),
       .tag_open_i       (tag_open),
       .tag_close_i      (tag_close),
-      .resv_return_o    (cpl_resv_return),
+      .resv_return_o    (rxb_resv_return),
       .cpl_stray_o      (cpl_stray),
       .cpl_log_o        (cpl_log),
-      .updfc_req_o      (updfc_req),
-      .updfc_credit_o   (updfc_credit),
-      .updfc_sent_i     (updfc_sent),
+      .updfc_req_o      (rxb_updfc_req),
+      .updfc_credit_o   (rxb_updfc_credit),
+      .updfc_sent_i     (rxb_updfc_sent),
+      .vc1_idle_o       (rxb_vc1_idle),
       .drained_o        (drained_rx_buf),
       .discard_o        (discard_rx_buf),
       .err_o            (err_rx_buf)

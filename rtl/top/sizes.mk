@@ -6,8 +6,10 @@
 # completion ring and quarters the posted and non-posted header queues, and
 # keeps the completion header queue whole, because no credit covers it. The
 # posted ring keeps its 128 rows, the fewest that still take two rows of
-# register files per bank.
-REDUCED_PARAMS := PQ_HDRS=16 PQ_BYTES=16384 NPQ_HDRS=16 CPL_RING_BYTES=16384
+# register files per bank. VC1 halves its header queues and keeps both of its
+# rings at 8 KiB, one row of register files per bank and the smallest size
+# allowed.
+REDUCED_PARAMS := PQ_HDRS=16 PQ_BYTES=16384 NPQ_HDRS=16 CPL_RING_BYTES=16384 PQ1_HDRS=16 PQ1_BYTES=8192 NPQ1_HDRS=16 CPL_RING1_BYTES=8192
 
 # SIZE=reduced builds lint, elab and synth-unit with them. The layout of the
 # receive buffers always uses the reduced build.

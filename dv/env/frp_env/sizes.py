@@ -9,7 +9,8 @@ SIZES_FILE = ROOT / "rtl" / "top" / "sizes.mk"
 
 # Full sizes of the requirements, the defaults of frp_root_port
 FULL_SIZES = {"PQ_HDRS": 64, "PQ_BYTES": 16384, "NPQ_HDRS": 64, "CPLQ_HDRS": 512,
-              "CPL_RING_BYTES": 32768}
+              "CPL_RING_BYTES": 32768, "PQ1_HDRS": 32, "PQ1_BYTES": 8192, "NPQ1_HDRS": 32,
+              "CPL_RING1_BYTES": 8192}
 
 
 def reduced_sizes(path=SIZES_FILE):
