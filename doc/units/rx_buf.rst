@@ -23,9 +23,19 @@ overwritten by the next TLP. Speculative writes never pass the oldest unread
 granule of the posted ring, nor ``ring_release_i`` in the completion ring, so
 duplicates and TLPs with a bad LCRC never overwrite queued data.
 
+Each virtual channel has its own posted and non-posted header queues,
+posted payload ring, completion ring and credits. Only the completion header
+queue is shared. The front and the commit stage are built once per VC. Both
+copies see every TLP of the beat for the framing, and each files the TLPs of
+the other VC under no queue, so the two VCs share no ring, write port, credit
+counter or queue place, and a full queue of one VC never stops the other.
+The VC of a TLP is the checker's ``sop_vc`` at its start and ``eop_vc`` at
+its end, which always agree (TLP Checker, section 4.1).
+
 Each TLP's payload starts on a 16-byte granule. Its granule count is
 ceil(Length / 4), which equals its data credits, so the 1,024-granule posted
-ring holds exactly the 1,024 advertised PD credits.
+ring holds exactly the 1,024 advertised PD credits, and the 512-granule
+posted ring of VC1 its 512.
 
 The following table lists the modules of the unit.
 
@@ -35,17 +45,44 @@ Module                      Function
 ``frp_rx_buf``              Unit top with the payload rings, header queues and status
 ``frp_rx_buf_pkg``          Sizes, stage records and the granule count function
 ``frp_rx_buf_cpl_check``    Early completion check against the open tags
-``frp_rx_buf_front``        Stages A and B, with framing, payload runs and allocation
-``frp_rx_buf_commit``       Room and credit compares, commit and queue placement
+``frp_rx_buf_front``        Stages A and B, with framing, payload runs and allocation, one per VC
+``frp_rx_buf_commit``       Room and credit compares, commit and queue placement, one per VC
 ``frp_rx_buf_ring``         DW-banked payload ring with granule-aligned reads
 ``frp_rx_buf_hdrq``         Flop header queue for the posted headers, jobs and requests
 ``frp_rx_buf_cplq``         Completion header queue in banked RAM
 ``frp_rx_buf_pread``        Posted payload reader towards the bridge
 ``frp_rx_buf_np_age``       Stamp ageing of the non-posted requests
-``frp_rx_buf_cpl_age``      Stamp ageing of the completions by queue marks
-``frp_rx_buf_credit``       Credit returns of dropped, popped and read TLPs
-``frp_rx_buf_fc``           Credit counters and UpdateFC requests
+``frp_rx_buf_cpl_age``      Stamp ageing of the completions by queue marks, one per VC
+``frp_rx_buf_credit``       Credit returns of dropped, popped and read TLPs, one per VC
+``frp_rx_buf_fc``           Credit counters and UpdateFC requests, one per VC
 ==========================  ===========================================================
+
+1.1 Ports of the Second VC
+--------------------------
+
+The following table lists the ports that are per VC or that VC1 adds. A port
+given as ``[VCS]`` is an array indexed by ``vc_e``, and ``[VCS][FC_TYPES]``
+is indexed by VC and then by flow control type. The other ports are those of
+the single-VC unit.
+
+==========================================  =========  ==========================================================
+Port                                        Direction  Content
+==========================================  =========  ==========================================================
+``vc1_state_i``                             in         State of VC1 from link control (``vc_state_e``)
+``pq_valid_o``, ``pq_ready_i``, ``pq_o``    out, in    Posted headers of each VC ``[VCS]``
+``pqd_valid_o``, ``pqd_ready_i``, ``pqd_o`` out, in    Posted payload of each VC ``[VCS]``
+``npq_valid_o``, ``npq_ready_i``, ``npq_o`` out, in    Non-posted headers of each VC ``[VCS]``
+``cq_o.vc``                                 out        VC and ring of the completion at the head of the shared queue
+``ring_rd_vc_i``                            in         Ring read by ``ring_rd_i``, one read a cycle over both rings
+``ring_release_i``                          in         Oldest granule still needed in each ring ``[VCS]``
+``resv_return_o``                           out        Reservation returned to each ring ``[VCS]``
+``updfc_req_o``, ``updfc_credit_o``         out        UpdateFC request and credits allocated ``[VCS][FC_TYPES]``
+``updfc_sent_i``                            in         UpdateFC sent ``[VCS][FC_TYPES]``
+``vc1_idle_o``                              out        Nothing of VC1 held (section 7)
+==========================================  =========  ==========================================================
+
+The read data of ``ring_rd_data_o`` comes from the ring that ``ring_rd_vc_i``
+named two cycles earlier.
 
 2 Pipeline
 ==========
@@ -72,7 +109,8 @@ The following table lists the pipeline stages after ``rx_chk_i``.
      - free-space and credit compares, ring writes, commit, queue writes,
        credit counts and returns
 
-A header and its payload are written at the end of stage C and can be popped
+Both VCs pass the same stages in the same cycles, so VC1 adds no cycle. A
+header and its payload are written at the end of stage C and can be popped
 in the next cycle. From ``rx_chk_i`` to ``pq_valid_o`` is three cycles, one
 more than the architecture specification (section 7) budgets for commit and
 header read.
@@ -117,6 +155,7 @@ Assertion                  Check
 ``a_rxb_takes_match``      Non-posted and payload job takes match their commits
 ``a_rxb_fit_tree``         Ring room by compare tree equals the subtraction form
 ``a_rxb_credit_tree``      Credit limit by compare tree equals the subtraction form
+``a_rxb_cq_push_split``    VC1 completions are pushed only behind every kept one of VC0
 =========================  ===========================================================
 
 Each ring must hold exactly half the range of its pointer for the room test,
@@ -139,6 +178,8 @@ It passes when all of the following hold:
 * the record is open,
 * Tag[9:8] equals the generation sent (00 with 8-bit tags),
 * the Requester ID equals ``ROOT_ID``,
+* it arrived on the VC in which its read reserved (``eop_vc`` equals the
+  ``vc`` of the record, taken from ``tag_open_i.vc``),
 * its Length (zero for a completion without data) is at most the DWs owed,
 * its granules, ceil(Length / 4), are at most the granules still reserved.
 
@@ -146,9 +187,15 @@ A completion that passes lowers both counts and is committed as before. Any
 other completion is kept out of the ring and the header queue, counted as an
 Unexpected Completion and logged. The first failing rule gives its kind for
 the cover points (unused tag, which includes generation 00 with 10-bit tags,
-stale generation, Requester ID, too long). A memory read owes its Length in
+stale generation, Requester ID, wrong VC, too long). A completion on the
+wrong VC is discarded, so only data that fits in its own read's space in its
+own ring is ever stored. A memory read owes its Length in
 DWs, because the completions of a read split on the RCB carry exactly its
 DWs. An I/O or configuration read owes one DW and a write owes none.
+
+The VC is compared in the check cycle, against ``eop_vc`` from the
+checker's output register, beside the queue and drop flags that already
+arrive there.
 
 The check samples ``ctm_i.active`` one cycle late to keep it off the pass
 decisions. A completion it passes in the first cycle of containment is still
@@ -228,7 +275,9 @@ without a buffer. The layout estimate, which buffers that net, meets the
 clock with 24.2 ps. The deepest path that the run lists is the stage B
 allocation (``u_front.open_q`` to ``u_front.b_end_data_q``), with 31 levels
 and 500 ps of slack. The unit run places a third of the period outside
-every port.
+every port. These figures are of the single-VC unit. The unit with VC1, which
+holds a second front, commit stage, set of queues and pair of rings, has not
+been synthesized again.
 
 3.3 Ring space
 --------------
@@ -237,8 +286,8 @@ A read reserves ring granules in the tracker's credit when it is admitted,
 and the same number is written into its record. A completion takes ring
 space only out of that reservation, so the ring can never hold more than the
 credit has given out and a completion that passes always fits. At a close
-the record's remaining granules are returned on ``resv_return_o``, two
-closes a cycle at most. A completion that passes after the tracker's outcome
+the record's remaining granules are returned on ``resv_return_o`` of the
+record's VC, two closes a cycle at most. A completion that passes after the tracker's outcome
 but before the close has been applied is paid from the reservation as well,
 and its chunk is released by the tracker like any other.
 
@@ -289,8 +338,20 @@ The following table lists the storage.
    * - Completion data ring
      - 32 KiB
      - 32 ``frp_ram_1r1w`` banks of 256 x 32 bits, one per DW position
+   * - VC1 posted headers and payload jobs
+     - 32 entries each
+     - flops in eight banks, five writes a beat
+   * - VC1 non-posted headers
+     - 32 entries
+     - flops in eight banks, header only
+   * - VC1 posted payload ring
+     - 8 KiB
+     - 32 ``frp_ram_1r1w`` banks of 64 x 32 bits, own tiles
+   * - VC1 completion data ring
+     - 8 KiB
+     - 32 ``frp_ram_1r1w`` banks of 64 x 32 bits, own tiles
    * - Completion check records
-     - 256 entries of 23 bits
+     - 256 entries of 24 bits
      - flops, seven reads and eight writes a cycle
 
 The payload rings have one bank per DW, so every DW of a beat is written
@@ -321,7 +382,10 @@ input rule of the Implementation document (section 1.3) requires. The
 assertion ``a_cplq_row`` compares the register with the row of the written
 entry on every write.
 
-The completion check records hold 5,888 bits, above the size at which arrays
+The VC1 rings are in their own tiles because a TLP of each VC can end in one
+beat, and a ring shared with VC0 would need two writes in one bank.
+
+The completion check records hold 6,144 bits, above the size at which arrays
 go behind the RAM wrappers. They are kept in flops, as the tracker's entry
 fields are, because every cycle reads seven records and writes up to eight.
 
@@ -334,18 +398,23 @@ full sizes of the tables above. The reduced build is the one that the layout
 uses, and it also runs one top-level test in ``make test``
 (``test_reduced_size``). The following table gives both.
 
-==================  ===========  ===========  ==========================================
-Parameter           Full size    Reduced      Allowed
-==================  ===========  ===========  ==========================================
-``PQ_HDRS``         64           16           Power of two, 16 to 64
-``PQ_BYTES``        16,384       16,384       Power of two, 512 to 16,384
-``NPQ_HDRS``        64           16           Power of two, 16 to 64
-``CPLQ_HDRS``       512          512          512 to 1,024
-``CPL_RING_BYTES``  32,768       16,384       Power of two, 8,192 to 32,768
-==================  ===========  ===========  ==========================================
+===================  ===========  ===========  ==========================================
+Parameter            Full size    Reduced      Allowed
+===================  ===========  ===========  ==========================================
+``PQ_HDRS``          64           16           Power of two, 16 to 64
+``PQ_BYTES``         16,384       16,384       Power of two, 512 to 16,384
+``NPQ_HDRS``         64           16           Power of two, 16 to 64
+``CPLQ_HDRS``        512          512          512 to 1,024
+``CPL_RING_BYTES``   32,768       16,384       Power of two, 8,192 to 32,768
+``PQ1_HDRS``         32           16           Power of two, 16 to 64
+``PQ1_BYTES``        8,192        8,192        Power of two, 8,192 to 16,384
+``NPQ1_HDRS``        32           16           Power of two, 16 to 64
+``CPL_RING1_BYTES``  8,192        8,192        Power of two, 8,192 to 32,768
+===================  ===========  ===========  ==========================================
 
 The advertised credits follow the sizes: PH is ``PQ_HDRS``, PD is
-``PQ_BYTES`` / 16, and NPH and NPD are both ``NPQ_HDRS``. The transmit data
+``PQ_BYTES`` / 16, and NPH and NPD are both ``NPQ_HDRS``, and likewise for
+VC1 from ``PQ1_HDRS``, ``PQ1_BYTES`` and ``NPQ1_HDRS``. The transmit data
 link sends the same values in InitFC, and the tracker's ring credit starts
 at ``CPL_RING_BYTES`` / 16 granules. The counters, the queue limits, the
 free-space compares and the ring row counts follow the parameters, while
@@ -364,11 +433,17 @@ answered back to back. The posted ring keeps its 128 rows in the reduced build
 because a smaller ring would have a single row of register files per bank,
 and the reduced build is meant to exercise every structure of the full size.
 The completion header queue keeps its eight banks of 128 rows at every size.
+Both VC1 rings have at least 64 rows, the depth of one register-file tile, so
+neither goes below 8 KiB.
 
 5 Queues
 ========
 
-The queue outputs are listed in the following table.
+The posted, payload and non-posted outputs are one group per VC, and each
+VC's stamps count the posted TLPs of that VC (``p_count_q`` of its own
+commit stage). The completion queue is shared, and the stamp of each
+completion counts the posted TLPs of the VC it arrived on. The queue outputs
+are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +463,8 @@ The queue outputs are listed in the following table.
      - posted TLPs queued before it, or ``STAMP_AGE`` behind the posted
        count once aged (section 5.1)
    * - ``cq_o``
-     - completion header, ``granule`` of its first data granule
+     - completion header, ``vc`` it arrived on, ``granule`` of its first data
+       granule in the ring of that VC
      - posted TLPs queued before it, or ``STAMP_AGE`` behind the posted
        count once aged (section 5.2)
 
@@ -474,6 +550,18 @@ Assertion                       Check
 The marks run through containment, because the completion queue is not
 flushed then, and are cleared with the queue at ``ctm_i.clear``.
 
+Each VC keeps its own marks on its own posted count. A mark counts the
+completions of both VCs queued when it is taken, and once it is ripe the
+completions of its own VC among them are aged, because each of those has a
+stamp at or behind the mark's. The head takes its stamp from the marks of its
+own VC (``cq_o.vc``). With VC1 disabled its posted count stays at zero, so
+VC1 takes no mark.
+
+The completions of VC1 in a beat are placed in the shared queue behind every
+kept completion of VC0 in that beat, counted from stage B, so their places do
+not wait for the commit decisions of VC0. Both VCs keep their own arrival
+order in the queue.
+
 5.3 Other Wrapping Compares
 ---------------------------
 
@@ -491,8 +579,10 @@ which stays below 4,096 for as long as it is compared.
 =========
 
 This side advertises 64 PH, 1024 PD, 64 NPH, 64 NPD and infinite completion
-credits. The counters are 8 bits for headers and 12 bits for data, modular.
-The following table gives when credits move.
+credits on VC0, and 32 PH, 512 PD, 32 NPH, 32 NPD and infinite completion
+credits on VC1. Each VC has its own counters, returns, UpdateFC timer and
+overflow check, and the rules below apply to each VC alone. The counters
+are 8 bits for headers and 12 bits for data, modular. The following table gives when credits move.
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +620,30 @@ its credits are returned and at least every ``cfg_i.updfc_interval`` cycles
 while DL_Up is high. The request is raised only while DL_Up is high, and the
 completion request stays low.
 
+The VC1 receive side is open from the first cycle of VC1 FC_INIT1, so a VC1
+TLP that arrives while ``vc1_state_i`` is ``VC_INIT1`` or ``VC_INIT2`` is
+counted, checked against the VC1 advertisement and queued as in ``VC_READY``.
+VC1 UpdateFCs are requested only while ``vc1_state_i`` is ``VC_READY`` and
+DL_Up is high, and a return before then leaves its request pending until
+VC1 is negotiated. While ``vc1_state_i`` is ``VC_OFF`` the VC1 credit
+counters, returns and timer are held at their reset values.
+
+The following assertions check the credits of each VC.
+
+================================  ==============================================================
+Assertion                         Check
+================================  ==============================================================
+``a_rxb_credit_within_adv``       The available credits never exceed the advertisement
+``a_rxb_credit_covers_queue``     Queued headers and available header credits never exceed
+                                  the queue depth
+``a_rxb_p_write_free``            No posted payload write passes the oldest unread granule
+``a_rxb_c_write_free``            No completion write passes ``ring_release_i`` of its ring
+================================  ==============================================================
+
+The first two are not checked in containment, nor for VC1 in ``VC_OFF``,
+because a VC1 disabled while not idle has its credits cleared before the
+containment that empties its queues.
+
 7 Errors and containment
 ========================
 
@@ -550,8 +664,16 @@ neither queue in containment, so a request left in either would hold
 ``drained_o`` low for good. The job being read and the jobs held by the reader
 run to their last beats, so every write that the bridge has issued still gets
 its payload. The completion queue is left for the tracker to drain. ``ctm_i.clear`` returns every pointer, counter and credit to
-its reset value. ``drained_o`` is high when all queues are empty and no
-payload is being read.
+its reset value. All of this applies to both VCs. ``drained_o`` is high when
+all queues of both VCs are empty and no payload is being read, and
+``discard_o`` counts the posted headers of both VCs flushed by containment.
+
+``vc1_idle_o`` is high when the VC1 posted, payload job and non-posted
+queues are empty, the VC1 payload reader is idle, the shared completion
+queue holds no VC1 completion and every VC1 credit that was advertised has
+been returned. A VC1 TLP in stages A to C is not yet seen, so the output can
+be high for up to three cycles after such a TLP has been accepted by the
+data link.
 
 8 Decisions
 ===========
@@ -589,6 +711,15 @@ silent:
 * Containment does not enter the allocation. During containment a TLP that
   would have been kept still takes its place and is written where it fits,
   but it is never committed, and ``ctm_i.clear`` resets every pointer.
+* A completion of VC0 refused at the commit stops every completion of VC1
+  in the beat as well, because those are placed behind the kept completions
+  of VC0, and the shared queue takes only a prefix. A refusal follows only a
+  fatal error.
+* A posted TLP that fails the commit stops only the kept TLPs of its own VC
+  behind it, with the exception above for completions.
+* The VC1 credit state is cleared while VC1 is ``VC_OFF`` and not on the
+  change of state, so a VC1 TLP is counted from the first cycle of
+  ``VC_INIT1``.
 * ``ring_release_i`` is registered before the free-space check. The release
   pointer only advances, and a completion's space is reserved when its read
   is issued, many cycles before it arrives, so the one-cycle-old value never
@@ -605,10 +736,13 @@ Cover point                      Event
 ``cov_stray_unused_tag``         A completion discarded because no request holds its tag
 ``cov_stray_stale_gen``          A completion discarded for a generation other than the one sent
 ``cov_stray_requester``          A completion discarded for a Requester ID other than ``ROOT_ID``
+``cov_stray_wrong_vc``           A completion discarded for a VC other than its read's
 ``cov_stray_too_long``           A completion discarded as longer than its read still owes
 ``cov_cpl_same_read_in_beat``    A completion passes after an earlier one of its read in the beat
 ``cov_cpl_bypass``               A completion passes on counts taken from the previous check
 ``cov_rx_posted_full``           The posted queue holds 64 headers, or no posted credit is left
+``cov_rx_posted1_full``          The same for VC1
+``cov_rx_cpl_both_vcs``          Completions of both VCs are pushed in one beat
 ``cov_rx_overflow``              A receiver overflow is detected
 ``cov_rx_cpl_refused``           A completion that passed the check is refused at the commit
 ``cov_rx_cpl_aged``              A completion leaves the queue with the aged count above zero
