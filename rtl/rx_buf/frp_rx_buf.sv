@@ -199,9 +199,10 @@ module frp_rx_buf
     localparam int unsigned P_DWA_W      = $clog2(P_ROWS) + POS_W;
     localparam int unsigned C_DWA_W      = $clog2(C_ROWS) + POS_W;
 
-    // VC1 credit state is cleared while VC1 is not negotiated, and its
-    // UpdateFCs are requested only once it is. Its receive side is open from
-    // the start of its FC_INIT1, so a TLP taken then is counted as on VC0.
+    // VC1 credit state is held at reset while VC1 is off, and its UpdateFCs
+    // wait for VC_READY. Its receive side is open from the start of its
+    // FC_INIT1, so a TLP taken in VC_INIT1 or VC_INIT2 is counted as in
+    // VC_READY.
     logic credit_clear;
     logic credit_up;
 
