@@ -65,21 +65,21 @@ given as ``[VCS]`` is an array indexed by ``vc_e``, and ``[VCS][FC_TYPES]``
 is indexed by VC and then by flow control type. The other ports are those of
 the single-VC unit.
 
-==========================================  =========  ==========================================================
-Port                                        Direction  Content
-==========================================  =========  ==========================================================
-``vc1_state_i``                             in         State of VC1 from link control (``vc_state_e``)
-``pq_valid_o``, ``pq_ready_i``, ``pq_o``    out, in    Posted headers of each VC ``[VCS]``
-``pqd_valid_o``, ``pqd_ready_i``, ``pqd_o`` out, in    Posted payload of each VC ``[VCS]``
-``npq_valid_o``, ``npq_ready_i``, ``npq_o`` out, in    Non-posted headers of each VC ``[VCS]``
-``cq_o.vc``                                 out        VC and ring of the completion at the head of the shared queue
-``ring_rd_vc_i``                            in         Ring read by ``ring_rd_i``, one read a cycle over both rings
-``ring_release_i``                          in         Oldest granule still needed in each ring ``[VCS]``
-``resv_return_o``                           out        Reservation returned to each ring ``[VCS]``
-``updfc_req_o``, ``updfc_credit_o``         out        UpdateFC request and credits allocated ``[VCS][FC_TYPES]``
-``updfc_sent_i``                            in         UpdateFC sent ``[VCS][FC_TYPES]``
-``vc1_idle_o``                              out        Nothing of VC1 held (section 7)
-==========================================  =========  ==========================================================
+==============================================  =========  ============================================================
+Port                                            Direction  Content
+==============================================  =========  ============================================================
+``vc1_state_i``                                 in         State of VC1 from link control (``vc_state_e``)
+``pq_valid_o``, ``pq_ready_i``, ``pq_o``        out, in    Posted headers of each VC ``[VCS]``
+``pqd_valid_o``, ``pqd_ready_i``, ``pqd_o``     out, in    Posted payload of each VC ``[VCS]``
+``npq_valid_o``, ``npq_ready_i``, ``npq_o``     out, in    Non-posted headers of each VC ``[VCS]``
+``cq_o.vc``                                     out        VC and ring of the completion at the head of the shared queue
+``ring_rd_vc_i``                                in         Ring read by ``ring_rd_i``, one read a cycle over both rings
+``ring_release_i``                              in         Oldest granule still needed in each ring ``[VCS]``
+``resv_return_o``                               out        Reservation returned to each ring ``[VCS]``
+``updfc_req_o``, ``updfc_credit_o``             out        UpdateFC request and credits allocated ``[VCS][FC_TYPES]``
+``updfc_sent_i``                                in         UpdateFC sent ``[VCS][FC_TYPES]``
+``vc1_idle_o``                                  out        Nothing of VC1 held (section 7)
+==============================================  =========  ============================================================
 
 The read data of ``ring_rd_data_o`` comes from the ring that ``ring_rd_vc_i``
 named two cycles earlier.
