@@ -21,7 +21,7 @@ module frp_rx_buf
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the UpdateFC interval, the root ID and the tag mode are used here
+    // Only the UpdateFC interval, the root ID, the tag mode and the map are used
     input  frp_cfg_t                                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctm_t                                          ctm_i,
@@ -141,7 +141,7 @@ module frp_rx_buf
   // Early completion check
   // ===========================================================================
 
-  logic     [RX_SLOTS-1:0]            cpl_pass;
+  logic     [VCS-1:0][RX_SLOTS-1:0]   cpl_pass;
   hdr_log_t                           stray_log;
   logic     [RX_SLOTS-1:0][HDR_W-1:0] front_hdr;
 
@@ -152,6 +152,7 @@ module frp_rx_buf
       .block_i      (ctm_i.active),
       .tag10_i      (cfg_i.tag10_en),
       .root_id_i    (cfg_i.root_id),
+      .vc_cfg_i     (cfg_i.vc),
       .rx_tlp_i     (rx_tlp_i),
       .rx_chk_i     (rx_chk_i),
       .tag_open_i   (tag_open_i),
@@ -234,7 +235,7 @@ module frp_rx_buf
         .clear_i     (clear),
         .block_i     (ctm_i.active),
         .rx_chk_i    (rx_chk_i),
-        .cpl_pass_i  (cpl_pass),
+        .cpl_pass_i  (cpl_pass[vc]),
         .valid_o     (beat_valid),
         .data_o      (beat_data),
         .seg_o       (seg),

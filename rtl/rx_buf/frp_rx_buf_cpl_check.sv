@@ -13,6 +13,7 @@ module frp_rx_buf_cpl_check
     input  logic                        block_i,
     input  logic                        tag10_i,
     input  logic         [        15:0] root_id_i,
+    input  vc_cfg_t                     vc_cfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the end markers and headers, and the flags of the check, are read
     input  rx_tlp_beat_t                rx_tlp_i,
@@ -21,7 +22,7 @@ module frp_rx_buf_cpl_check
     input  tag_open_t                   tag_open_i,
     input  tag_close_t                  tag_close_i,
     input  logic         [RX_SLOTS-1:0][HDR_W-1:0] beat_hdr_i,
-    output logic         [RX_SLOTS-1:0] pass_o,
+    output logic         [VCS-1:0][RX_SLOTS-1:0] pass_o,
     output logic         [VCS-1:0][CPL_GRAN_W:0] resv_return_o,
     output cpl_stray_t                  stray_count_o,
     output hdr_log_t                    stray_log_o
@@ -65,6 +66,7 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][TAG_IDX_W-1:0] s1_index_q;
   logic [  RX_SLOTS-1:0][          1:0] s1_gen_q;
   logic [  RX_SLOTS-1:0]                s1_rid_ok_q;
+  vc_e  [  RX_SLOTS-1:0]                s1_vc_q;
   logic [  RX_SLOTS-1:0][    DWS_W-1:0] s1_dws_q;
   logic [  RX_SLOTS-1:0][   GRAN_W-1:0] s1_gran_q;
 
@@ -84,11 +86,12 @@ module frp_rx_buf_cpl_check
   logic [RX_SLOTS-1:0][TAG_IDX_W-1:0] tag;
   logic [RX_SLOTS-1:0][          1:0] gen;
   logic [RX_SLOTS-1:0]                rid_ok;
+  vc_e  [RX_SLOTS-1:0]                hdr_vc;
   logic [RX_SLOTS-1:0][    DWS_W-1:0] dws;
 
   for (genvar slot = 0; slot < RX_SLOTS; slot++) begin : g_decode
     /* verilator lint_off UNUSEDSIGNAL */
-    // Fmt, Length, tag and requester ID are all that count here
+    // Fmt, Length, TC, tag and requester ID are all that count here
     hdr_dw0_t     dw0;
     hdr_cpl_dw2_t dw2;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -98,6 +101,7 @@ module frp_rx_buf_cpl_check
     assign dw0 = frp_hdr_dw0(hdr);
     assign dw2 = hdr_cpl_dw2_t'(frp_bswap(hdr[2]));
     assign tag[slot] = dw2.tag;
+    assign hdr_vc[slot] = frp_tc_vc(vc_cfg_i, dw0.tc);
     assign gen[slot] = {dw0.tag9, dw0.tag8};
     assign rid_ok[slot] = (dw2.requester_id == root_id_i);
     assign dws[slot] = !frp_fmt_has_data(
@@ -109,6 +113,7 @@ module frp_rx_buf_cpl_check
     s1_index_q  <= tag;
     s1_gen_q    <= gen;
     s1_rid_ok_q <= rid_ok;
+    s1_vc_q     <= hdr_vc;
     s1_dws_q    <= dws;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       s1_gran_q[slot] <= GRAN_W'((dws[slot] + DWS_W'(3)) >> 2);
@@ -162,6 +167,7 @@ module frp_rx_buf_cpl_check
   logic [  RX_SLOTS-1:0][ TAG_IDX_W-1:0]                 s2_index_q;
   logic [  RX_SLOTS-1:0][           1:0]                 s2_gen_q;
   logic [  RX_SLOTS-1:0]                                 s2_rid_ok_q;
+  vc_e  [  RX_SLOTS-1:0]                                 s2_vc_q;
   logic [  RX_SLOTS-1:0]                                 s2_open_q;
   logic [  RX_SLOTS-1:0][           1:0]                 s2_entry_gen_q;
   vc_e  [  RX_SLOTS-1:0]                                 s2_entry_vc_q;
@@ -248,6 +254,7 @@ module frp_rx_buf_cpl_check
       s2_index_q[slot]     <= s1_index_q[slot];
       s2_gen_q[slot]       <= s1_gen_q[slot];
       s2_rid_ok_q[slot]    <= s1_rid_ok_q[slot];
+      s2_vc_q[slot]        <= s1_vc_q[slot];
       s2_entry_gen_q[slot] <= gen_q[s1_index_q[slot]];
       s2_entry_vc_q[slot]  <= vc_q[s1_index_q[slot]];
     end
@@ -373,7 +380,7 @@ module frp_rx_buf_cpl_check
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       match[slot] = cand[slot] && open[slot] && (s2_gen_q[slot] == s2_entry_gen_q[slot])
-                 && s2_rid_ok_q[slot] && (rx_chk_i.eop_vc[slot] == s2_entry_vc_q[slot]);
+                 && s2_rid_ok_q[slot] && (s2_vc_q[slot] == s2_entry_vc_q[slot]);
     end
     pass        = '0;
     taken_ahead = '0;
@@ -401,7 +408,21 @@ module frp_rx_buf_cpl_check
     end
   end
 
-  assign pass_o = pass;
+  // The VC of the check is that of the header's TC at its end, and the TLP is
+  // filed under the VC of its start (eop_vc). The two differ only when the
+  // map changes while the TLP is received. Each VC's front is told only of
+  // the passes of its own reads, so a completion is never written to a ring
+  // its read did not reserve in, and one filed under the other VC is a stray.
+  logic [RX_SLOTS-1:0] vc_agree;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      vc_agree[slot] = (rx_chk_i.eop_vc[slot] == s2_entry_vc_q[slot]);
+      for (int unsigned v = 0; v < VCS; v++) begin
+        pass_o[v][slot] = pass[slot] && (s2_entry_vc_q[slot] == vc_e'(v));
+      end
+    end
+  end
 
   // Reservation left at a close, after the completions of this beat. It is
   // selected a cycle later from the pass and write flops, which keeps the
@@ -545,7 +566,7 @@ module frp_rx_buf_cpl_check
   logic       [RX_SLOTS-1:0] log_pick_q;
   tlp_hdr_t                  log_hdr;
 
-  assign stray = cand & ~pass;
+  assign stray = cand & ~(pass & vc_agree);
 
   // The strays of a beat are counted a cycle after the check, which keeps
   // the adder off the end of the check's own path
@@ -624,7 +645,7 @@ module frp_rx_buf_cpl_check
       stray_stale[slot]     = stray[slot] && stale;
       stray_requester[slot] = stray[slot] && !unused && !stale && !s2_rid_ok_q[slot];
       stray_vc[slot]        = stray[slot] && !unused && !stale && s2_rid_ok_q[slot]
-                            && (rx_chk_i.eop_vc[slot] != s2_entry_vc_q[slot]);
+                            && (!vc_agree[slot] || (s2_vc_q[slot] != s2_entry_vc_q[slot]));
       stray_long[slot]      = stray[slot] && match[slot];
       chained[slot]         = pass[slot] && (taken_ahead[slot] != '0);
     end

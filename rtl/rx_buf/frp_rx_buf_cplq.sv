@@ -53,6 +53,8 @@ module frp_rx_buf_cplq
   logic [  BANKS-1:0][WIDTH-1:0] wdata;
   logic [  BANKS-1:0][WIDTH-1:0] rdata;
 
+  // The data of every place goes to its bank whether it is pushed or not, so
+  // the late push count reaches only the write enables.
   always_comb begin
     we       = '0;
     slot_row = '0;
@@ -60,10 +62,10 @@ module frp_rx_buf_cplq
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       logic [PTR_W-1:0] index;
       index = wr_ptr_q + PTR_W'(slot);
+      wdata[index[BANK_W-1:0]] = push_data_i[slot];
       if (PUSH_W'(slot) < push_count_i) begin
         we[index[BANK_W-1:0]]       = 1'b1;
         slot_row[index[BANK_W-1:0]] = index[PTR_W-1:BANK_W];
-        wdata[index[BANK_W-1:0]]    = push_data_i[slot];
       end
     end
   end
