@@ -193,9 +193,13 @@ own ring is ever stored. A memory read owes its Length in
 DWs, because the completions of a read split on the RCB carry exactly its
 DWs. An I/O or configuration read owes one DW and a write owes none.
 
-The VC is compared in the check cycle, against ``eop_vc`` from the
-checker's output register, beside the queue and drop flags that already
-arrive there.
+The VC of the check is found from the TC of the header and ``cfg_i.vc``
+in cycle -2, like the other header fields. The TLP itself is filed under the
+VC of its start (``eop_vc``), and the two differ only when the map changes
+while it is received. Each VC's front is therefore told only of the passes
+of reads of its own VC, and a completion that passes but is filed under the
+other VC is counted as a stray, so no completion is written to a ring that
+its read did not reserve in.
 
 The check samples ``ctm_i.active`` one cycle late to keep it off the pass
 decisions. A completion it passes in the first cycle of containment is still
@@ -266,18 +270,15 @@ open reaches the record at the earliest four cycles after it. An open wins
 over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
-Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=rx_buf``) gives 267,398 cells, 92,177 um2 including the register files
-and 38,366 registers. The netlist misses the 2.78 ns clock by 386.9 ps at 16
-endpoints, all on the path from ``ring_rd_granule_i`` to the read address
-pins of the completion ring, where one cell drives 16 register-file pins
-without a buffer. The layout estimate, which buffers that net, meets the
-clock with 24.2 ps. The deepest path that the run lists is the stage B
-allocation (``u_front.open_q`` to ``u_front.b_end_data_q``), with 31 levels
-and 500 ps of slack. The unit run places a third of the period outside
-every port. These figures are of the single-VC unit. The unit with VC1, which
-holds a second front, commit stage, set of queues and pair of rings, has not
-been synthesized again.
+Synthesis of the unit alone at the slow corner with both VCs (``make
+synth-unit UNIT=rx_buf``, full size) gives 363,609 cells, 120,252 um2
+including the register files and 55,588 registers. The netlist meets the
+2.78 ns clock with 56.7 ps and the layout estimate with 47.4 ps, and no
+endpoint fails. The worst path, 42 cells deep, runs from the VC0 posted free
+pointer through the commit of VC0, the stop of the VC1 completions on a
+refused VC0 completion and the sum of both push counts into the completion
+queue counters. The unit run places a third of the period outside every
+port.
 
 3.3 Ring space
 --------------
