@@ -224,8 +224,8 @@ The following table gives the stages, counted against the beat's arrival on
    * - Cycle
      - Work
    * - -2
-     - tag, generation, Requester ID compare, Length and data link accept of
-       every ending TLP from ``rx_tlp_i``, registered
+     - tag, generation, Requester ID compare, VC of the TC, Length and data
+       link accept of every ending TLP from ``rx_tlp_i``, registered
    * - -1
      - record read for every slot and both closes with the writes of the
        check one cycle ahead taken from their flops, index equality between
