@@ -86,6 +86,8 @@ any         VC_OFF      ``cfg_i.vc.vc1_en`` clear, or DL_Active left at this edg
 
 VC1 therefore starts in the cycle after DL_Active is entered at the earliest, whichever of the enable and DL_Active comes last, and it leaves at the same edge as DL_Active for every teardown of section 4 (LinkUp loss, containment, link-disable). A cleared enable takes VC1 to VC_OFF at the next edge. VC1 has no timeout and waits in VC_INIT1 for as long as the partner sends no VC1 InitFC. A VC1 that is still enabled negotiates again after the next entry to DL_Active.
 
+The register block takes its read data in the APB setup phase, one cycle after the write that set or cleared the enable can have ended. It therefore reads ``vc1_status_o`` rather than the state register. ``vc1_status_o`` is ``VC_OFF`` in every cycle in which the first row's condition does not hold, ``VC_INIT1`` in the cycle in which VC_OFF is left, and the state register otherwise. A read of ``VC_STATUS`` right after the enable write thus returns FC_INIT1, and one right after a disable returns zero. The later transitions are shown a cycle after they are decided, as ``vc1_state_o`` shows them.
+
 3.2 InitFC Requests
 -------------------
 
@@ -124,6 +126,7 @@ Port                    Dir     Type                             Content
 ``partner_fc_o``        out     ``fc_credit_t [VCS][FC_TYPES]``  Recorded initial credits of each VC
 ``tx_mps_o``            out     ``tx_mps_t [VCS]``               Payload limits of each VC
 ``vc1_state_o``         out     ``vc_state_e``                   State of the VC1 machine
+``vc1_status_o``        out     ``vc_state_e``                   VC1 state for ``VC_STATUS``, enable and teardown applied
 ``err_o``               out     ``err_cnt_t``                    Adds ``ERR_VC_DISABLE``
 ======================  ======  ===============================  ===========================================================
 
@@ -178,6 +181,7 @@ Init timeout expiry to link-disable    1       link-disable register
 ``cfg_i.mps`` to ``tx_mps_o``          1       payload limit register
 DL_Active entry to VC_INIT1            1       VC1 state register
 Enable cleared to VC_OFF               1       VC1 state register
+Enable change to ``vc1_status_o``      0       combinational from registers
 Enable cleared to ``ERR_VC_DISABLE``   1       error register
 =====================================  ======  ============================================
 
@@ -188,7 +192,7 @@ The requirement is 4 cycles from LinkUp falling to DL_Up falling. No project tes
 
 The module carries concurrent assertions that DL_Up matches DL_Active, that ``dl_up_fall_o`` is high exactly in the cycle before DL_Up falls, that the partner credits are given only on entry to DL_Active with FI1 set, that the InitFC request is high only in DL_Init, that ``initfc_sent_i`` comes only with a request, that FC_INIT1 is entered only on a rising LinkUp, that link-disable falls only after LinkUp was sampled low, and that DL_Up is low in the cycle after containment starts. For the DL_Init timeout they check that a first expiry gives a retrain pulse of exactly one cycle and keeps the state in DL_Init, that the escalation step is set only in DL_Init, that no expiry fires while the entry to DL_Active is pending, that the timer does not leave 1 while DL_Init continues without an expiry, and, against a record of the retrain port kept for the assertions alone, that a second expiry comes only after a retrain pulse of the same DL_Init period and that each period sees at most one such pulse. For the payload limit they check that both fields read ``MPS_128`` while DL_Up is low and in the first cycle of DL_Active, never exceed the setting of the cycle before, fit in the recorded finite data credits of their kind whenever above ``MPS_128``, and never hold the reserved code.
 
-For VC1 they check that VC_READY is entered only from VC_INIT2 with FI2 of VC1 set, a VC1 InitFC2 set sent and no set in progress, that VC1 is in VC_OFF whenever the state is not DL_Active or the registered enable is clear, that ``partner_fc_valid_o[VC1]`` is high only in VC_READY with FI1 of VC1 set, that the recorded VC1 credits do not change in VC_READY, that the request of each VC is high only in its own DLCMSM states, that a busy disable counts once, and that ``tx_mps_o[VC1]`` reads ``MPS_128`` outside VC_READY and in its first cycle and otherwise keeps to the setting and the VC1 credits. The assertion on the InitFC request allows the VC1 states beside DL_Init, and the one on ``initfc_sent_i`` requires a request in the VC1 states as well.
+For VC1 they check that VC_READY is entered only from VC_INIT2 with FI2 of VC1 set, a VC1 InitFC2 set sent and no set in progress, that VC1 is in VC_OFF whenever the state is not DL_Active or the registered enable is clear, that ``partner_fc_valid_o[VC1]`` is high only in VC_READY with FI1 of VC1 set, that the recorded VC1 credits do not change in VC_READY, that the request of each VC is high only in its own DLCMSM states, that a busy disable counts once, that ``vc1_status_o`` leaves VC_OFF in the cycle in which the machine's start condition holds, reads VC_OFF whenever the enable is clear and otherwise differs from the state register only by the state taken at the next edge, and that ``tx_mps_o[VC1]`` reads ``MPS_128`` outside VC_READY and in its first cycle and otherwise keeps to the setting and the VC1 credits. The assertion on the InitFC request allows the VC1 states beside DL_Init, and the one on ``initfc_sent_i`` requires a request in the VC1 states as well.
 
 The following table gives the cover points.
 

@@ -174,6 +174,14 @@ Field              Source
 ``vc1_idle``       ``vc1_idle_i``, the AND of the units' VC1 idles
 =================  ==================================================
 
+Read data is taken in the setup phase, which can be the cycle right after
+the write that changed ``vc1_en``. Link control therefore gives
+``vc1_state_i`` with the enable and the exit from DL_Active already applied
+(link control datasheet, section 3.1), so the fields agree with ``vc1_en`` in
+every cycle. Assertions check that the fields read zero whenever ``vc1_en``
+is clear, and that the state is not ``VC_OFF`` while ``vc1_en`` is set in
+DL_Active with LinkUp sampled high and no containment.
+
 ``VC_DISCARD`` adds ``vc_discard_i``, the flow control DLLPs of one receive
 beat discarded by the receive data link, and saturates at 0xFFFF. A write
 with any strobe set clears it, and the discards of that cycle count from
@@ -184,7 +192,7 @@ The following table gives the inputs that VC1 adds.
 ==================  ================  ===========================================
 Input               Type              Meaning
 ==================  ================  ===========================================
-``vc1_state_i``     ``vc_state_e``    VC1 flow control state from link control
+``vc1_state_i``     ``vc_state_e``    VC1 state for ``VC_STATUS``
 ``vc1_idle_i``      1 bit             Nothing of VC1 is held in any unit
 ``vc_discard_i``    3 bits            Flow control DLLPs discarded in this cycle
 ==================  ================  ===========================================

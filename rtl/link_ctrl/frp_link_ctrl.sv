@@ -37,6 +37,7 @@ module frp_link_ctrl
 
     output dl_state_e dl_state_o,
     output vc_state_e vc1_state_o,
+    output vc_state_e vc1_status_o,
     output logic      dl_up_o,
     output logic      dl_up_fall_o,
     output logic      link_idle_o,
@@ -456,8 +457,16 @@ module frp_link_ctrl
     end
   end
 
+  // The register block takes read data a cycle ahead of the access phase, so
+  // its view applies this cycle's enable and teardown at once. A read right
+  // after the VC_CTRL write then sees the state that the write started.
+  vc_state_e vc1_status;
+
+  assign vc1_status = !vc1_live ? VC_OFF : (vc1_state_q == VC_OFF) ? VC_INIT1 : vc1_state_q;
+
   assign dl_state_o      = state_q;
   assign vc1_state_o     = vc1_state_q;
+  assign vc1_status_o    = vc1_status;
   assign initfc_req_o    = init_req_q;
   assign initfc_phase2_o = (state_q == DL_INIT2) || (vc1_state_q == VC_INIT2);
   assign initfc_vc_o     = vc1_in_init ? VC1 : VC0;
@@ -626,6 +635,9 @@ module frp_link_ctrl
               |-> (FC_DATA_W'(8) << vc1_mps_q.cpl) <= vc1_credit_q[FC_CPL].data)
   `FRP_ASSERT(a_vc1_mps_within_setting, (vc1_mps_q.posted <= $past(cfg_i.mps))
               && (vc1_mps_q.cpl <= $past(cfg_i.mps)))
+  `FRP_ASSERT(a_vc1_status_next, (vc1_status != vc1_state_q) |-> (vc1_status == vc1_state_d))
+  `FRP_ASSERT(a_vc1_status_enable, vc1_live |-> (vc1_status != VC_OFF))
+  `FRP_ASSERT(a_vc1_status_disable, !cfg_i.vc.vc1_en |-> (vc1_status == VC_OFF))
   `FRP_ASSERT_KNOWN(a_vc1_state_known, vc1_state_q)
 
   // Payload limit

@@ -668,8 +668,9 @@ module frp_regs
   `FRP_ASSERT(a_regs_map_fixed, cfg_q.vc.vc1_en |=> $stable(cfg_q.vc.tc_map))
   `FRP_ASSERT(a_regs_map_tc0, cfg_q.vc.tc_map[VC0][0] && !cfg_q.vc.tc_map[VC1][0])
   `FRP_ASSERT(a_regs_map_refused, (done && apb_pwrite && pslverr_q) |=> $stable(cfg_q.vc))
-  `FRP_ASSERT(a_regs_vc_status_off, !cfg_q.vc.vc1_en && (vc1_state_i == VC_OFF)
-                                    |-> (vc_status_value[3:0] == '0))
+  `FRP_ASSERT(a_regs_vc_status_off, !cfg_q.vc.vc1_en |-> (vc_status_value[3:0] == '0))
+  `FRP_ASSERT(a_regs_vc_status_active, cfg_q.vc.vc1_en && (dl_state_i == DL_ACTIVE) && !link_idle_i
+                                       && !ctm_o.active && !ctm_o.clear |-> (vc1_state_i != VC_OFF))
   `FRP_ASSERT(a_regs_stored_after_handed, tx_stored_i |-> (inflight_q != '0) || tx_handed_i)
 
 endmodule

@@ -203,7 +203,7 @@ module frp_root_port
   logic          [     VCS-1:0]               partner_fc_valid;
   fc_credit_t    [     VCS-1:0][FC_TYPES-1:0] partner_fc;
   tx_mps_t       [     VCS-1:0]               tx_mps;
-  vc_state_e                                  vc1_state;
+  vc_state_e                                  vc1_status;
   logic                                       vc1_tlp_seen;
   logic                                       vc1_idle;
   logic                                       vc1_idle_dl_tx;
@@ -368,7 +368,8 @@ module frp_root_port
       .partner_fc_o       (partner_fc),
       .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
-      .vc1_state_o        (vc1_state),
+      .vc1_state_o        (),
+      .vc1_status_o       (vc1_status),
       .dl_up_o            (dl_up),
       .dl_up_fall_o       (dl_up_fall),
       .link_idle_o        (link_idle),
@@ -813,7 +814,7 @@ module frp_root_port
   vc_state_e vc1_state_regs;
   logic      vc1_idle_all;
 
-  assign vc1_state_regs = vc1_state;
+  assign vc1_state_regs = vc1_status;
   assign vc1_idle_all   = vc1_idle_ib_bridge && vc1_idle;
 
   frp_regs #(

@@ -17,7 +17,9 @@ DL_Active. LinkUp loss, containment and any exit from DL_Active take VC1 out
 of use at the edge that leaves DL_Active, and a cleared enable at the next
 edge. Link control's own timing conventions are those of its datasheet: the
 state and every report are registered, and VC1 starts at the edge after the
-first cycle in which both conditions hold.
+first cycle in which both conditions hold. The state given to the register
+block leaves VC_OFF in that first cycle and returns to it in the cycle that
+the enable or DL_Active is lost.
 """
 
 VC_OFF, VC_INIT1, VC_INIT2, VC_READY = range(4)
@@ -72,6 +74,7 @@ class Vc1Model:
                 new = VC_READY if fi2 and sent2 and now["link_up"] and set_idle else VC_INIT2
             else:
                 new = VC_READY
+            self._check_status(t, now, state, live)
 
             if state == VC_OFF:
                 recorded = [None] * 3
@@ -108,6 +111,17 @@ class Vc1Model:
             self.errors.append(f"cycle {t}: initfc_phase2 {now['initfc_phase2']}, expected {int(phase2)}")
         if now["init_req"] and not (now["dl_state"] in (DL_INIT1, DL_INIT2) or in_init):
             self.errors.append(f"cycle {t}: InitFC requested in DL state {now['dl_state']}, VC1 state {state}")
+
+    def _check_status(self, t, now, state, live):
+        """The register view takes the enable and the exit from DL_Active in their own cycle."""
+        if not live:
+            want = VC_OFF
+        elif state == VC_OFF:
+            want = VC_INIT1
+        else:
+            want = state
+        if now["vc1_status"] != want:
+            self.errors.append(f"cycle {t}: vc1_status {now['vc1_status']}, expected {want}")
 
     def _check_next(self, t, now, nxt, state, new, recorded, before):
         valid = new == VC_READY and state != VC_READY

@@ -27,6 +27,7 @@ module tb_link_ctrl
     output logic [            VCS*$bits(tx_mps_t)-1:0] tx_mps_o,
     output logic [                                1:0] dl_state_o,
     output logic [                                1:0] vc1_state_o,
+    output logic [                                1:0] vc1_status_o,
     output logic                                       dl_up_o,
     output logic                                       dl_up_fall_o,
     output logic                                       link_idle_o,
@@ -39,6 +40,7 @@ module tb_link_ctrl
   tx_mps_t     [  VCS-1:0]               tx_mps;
   dl_state_e                             dl_state;
   vc_state_e                             vc1_state;
+  vc_state_e                             vc1_status;
   vc_e                                   initfc_vc;
   err_cnt_t                              err;
 
@@ -68,6 +70,7 @@ module tb_link_ctrl
       .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
       .vc1_state_o        (vc1_state),
+      .vc1_status_o       (vc1_status),
       .dl_up_o            (dl_up_o),
       .dl_up_fall_o       (dl_up_fall_o),
       .link_idle_o        (link_idle_o),
@@ -79,6 +82,7 @@ module tb_link_ctrl
   assign tx_mps_o     = tx_mps;
   assign dl_state_o   = dl_state;
   assign vc1_state_o  = vc1_state;
+  assign vc1_status_o = vc1_status;
   assign err_o        = err;
 
 endmodule

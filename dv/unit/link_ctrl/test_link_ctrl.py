@@ -225,6 +225,7 @@ class LcBench:
             "initfc_phase2": int(dut.initfc_phase2_o.value),
             "dl_state": int(dut.dl_state_o.value),
             "vc1_state": int(dut.vc1_state_o.value),
+            "vc1_status": int(dut.vc1_status_o.value),
             "disable": int(dut.lphy_link_disable_o.value),
             "partner_valid": [valid & 1, valid >> 1 & 1],
             "partner_fc": fcs,
