@@ -203,6 +203,7 @@ module frp_root_port
   logic          [     VCS-1:0]               partner_fc_valid;
   fc_credit_t    [     VCS-1:0][FC_TYPES-1:0] partner_fc;
   tx_mps_t       [     VCS-1:0]               tx_mps;
+  vc_state_e                                  vc1_state;
   vc_state_e                                  vc1_status;
   logic                                       vc1_tlp_seen;
   logic                                       vc1_idle;
@@ -231,17 +232,15 @@ module frp_root_port
   // VC1 ties until the neighbour units carry VC1: the transmit queues send
   // VC0 only, the receive buffers request no VC1 UpdateFC, the checker maps
   // no TC to VC1, and only the transmit data link reports its VC1 idle state.
-  assign tx_tlp_vc         = VC0;
   assign updfc_req[VC1]    = '0;
   assign updfc_credit[VC1] = '0;
   assign vc1_tlp_seen      = 1'b0;
-  assign vc1_idle          = vc1_idle_dl_tx;
 
   // No reader yet: the register block and the VC0-only units
   /* verilator lint_off UNUSEDSIGNAL */
   logic vc_unread;
 
-  assign vc_unread = ^{updfc_sent[VC1], partner_fc_valid[VC1], partner_fc[VC1]};
+  assign vc_unread = ^{updfc_sent[VC1], partner_fc_valid[VC1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -282,11 +281,28 @@ module frp_root_port
   logic                           ob_np_ready;
   tx_req_t                        ob_np;
   logic                           ib_cpl_valid;
-  logic                           ib_cpl_ready;
   tx_req_t                        ib_cpl;
   logic                           ib_cd_valid;
   logic                           ib_cd_ready;
   payload_beat_t                  ib_cd;
+
+  // Transmit queue side of the VC1 groups. Link control gives the VC0
+  // credits as a one-cycle load and keeps the VC1 credits stable through
+  // VC_READY, and the transmit queues take VC1's valid as that level.
+  logic          [       VCS-1:0]               txq_fc_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // VC1 sides with no sink in the other units yet
+  logic          [       VCS-1:0]               txq_p_ready;
+  logic          [       VCS-1:0]               txq_np_ready;
+  logic          [       VCS-1:0]               txq_cpl_ready;
+  logic                                         vc1_idle_tx_queue;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign txq_fc_valid[VC0] = partner_fc_valid[VC0];
+  assign txq_fc_valid[VC1] = vc1_state == VC_READY;
+
+  // VC1 held off until the tracker and the bridge take it
+  assign ob_p_ready          = txq_p_ready[VC0];
+  assign ob_np_ready         = txq_np_ready[VC0];
 
   logic                           np_cancel_valid;
   logic          [ TAG_IDX_W-1:0] np_cancel_index;
@@ -368,7 +384,7 @@ module frp_root_port
       .partner_fc_o       (partner_fc),
       .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
-      .vc1_state_o        (),
+      .vc1_state_o        (vc1_state),
       .vc1_status_o       (vc1_status),
       .dl_up_o            (dl_up),
       .dl_up_fall_o       (dl_up_fall),
@@ -496,23 +512,24 @@ module frp_root_port
       .cfg_i             (cfg),
       .ctm_i             (ctm),
       .dl_up_i           (dl_up),
+      .vc1_state_i       (vc1_state),
       .ob_p_valid_i      (ob_p_valid),
-      .ob_p_ready_o      (ob_p_ready),
+      .ob_p_ready_o      (txq_p_ready),
       .ob_p_i            (ob_p),
       .ob_pd_valid_i     (ob_pd_valid),
       .ob_pd_ready_o     (ob_pd_ready),
       .ob_pd_i           (ob_pd),
       .ob_np_valid_i     (ob_np_valid),
-      .ob_np_ready_o     (ob_np_ready),
+      .ob_np_ready_o     (txq_np_ready),
       .ob_np_i           (ob_np),
       .ib_cpl_valid_i    (ib_cpl_valid),
-      .ib_cpl_ready_o    (ib_cpl_ready),
+      .ib_cpl_ready_o    (txq_cpl_ready),
       .ib_cpl_i          (ib_cpl),
       .ib_cd_valid_i     (ib_cd_valid),
       .ib_cd_ready_o     (ib_cd_ready),
       .ib_cd_i           (ib_cd),
-      .partner_fc_valid_i(partner_fc_valid[VC0]),
-      .partner_fc_i      (partner_fc[VC0]),
+      .partner_fc_valid_i(txq_fc_valid),
+      .partner_fc_i      (partner_fc),
       .rx_fc_i           (rx_fc_slots),
       .np_cancel_valid_i (np_cancel_valid),
       .np_cancel_index_i (np_cancel_index),
@@ -522,6 +539,8 @@ module frp_root_port
       .tx_tlp_valid_o    (tx_tlp_valid),
       .tx_tlp_ready_i    (tx_tlp_ready),
       .tx_tlp_o          (tx_tlp),
+      .tx_tlp_vc_o       (tx_tlp_vc),
+      .vc1_idle_o        (vc1_idle_tx_queue),
       .drained_o         (drained_tx_queue),
       .discard_o         (discard_tx_queue),
       .err_o             (err_tx_queue)
@@ -711,7 +730,7 @@ module frp_root_port
   assign ib_npq[VC0]          = npq;
   assign ib_npq[VC1]          = '0;
   assign npq_ready            = ib_npq_ready[VC0];
-  assign ib_cpl_ready_vc      = {1'b0, ib_cpl_ready};
+  assign ib_cpl_ready_vc      = txq_cpl_ready;
   assign ib_tx_mps[VC0]       = tx_mps[VC0].cpl;
   assign ib_tx_mps[VC1]       = tx_mps[VC1].cpl;
   assign p_retired            = ib_p_retired[VC0];
@@ -815,7 +834,8 @@ module frp_root_port
   logic      vc1_idle_all;
 
   assign vc1_state_regs = vc1_status;
-  assign vc1_idle_all   = vc1_idle_ib_bridge && vc1_idle;
+  assign vc1_idle_all   = vc1_idle;
+  assign vc1_idle       = vc1_idle_dl_tx && vc1_idle_tx_queue && vc1_idle_ib_bridge;
 
   frp_regs #(
       .ERR_VECS(3),
