@@ -261,6 +261,12 @@ the packer, and the replay unit stops its replay, until the containment that
 follows every fall of DL_Up clears them. The sequence number is kept until
 that clear.
 
+No Ack, Nak, InitFC or UpdateFC is built in a cycle with ``dl_up_fall_i`` or
+``ctm_i.clear`` high. The slots are emptied at the end of that cycle, so such a
+DLLP would never reach the LPHY, and no ``acknak_sent_o`` or
+``updfc_sent_o`` is given for it. A request still high then is dropped by its
+source once DL_Up is low.
+
 While ``ctm_i.active`` is high no TLP beat is accepted, started or continued
 in the packer, and DLLPs still go out. A beat that the LPHY has not taken
 stays in the output register, unchanged, through containment.
@@ -314,8 +320,9 @@ except when DL_Up falls and at the containment clear.
 
 The DLLP builder asserts that at most one VC has its InitFC set requested,
 that a VC1 DLLP is built only in DL_Active, that a DLLP built while both
-VCs want the slot is of the VC whose turn it is, and that the turn passes to
-the other VC after each DLLP built.
+VCs want the slot is of the VC whose turn it is, that the turn passes to
+the other VC after each DLLP built, and that no Ack, Nak or UpdateFC is
+reported sent in a flush cycle.
 ``a_vc1_busy_after_start`` requires the VC1 idle report to be low after a
 VC1 TLP is taken.
 
@@ -332,6 +339,8 @@ Cover point                   Event
                               is free
 ``cov_vc1_init_holds_slot``   A VC1 InitFC keeps the slot from a VC0
                               UpdateFC
+``cov_flush_with_updfc_due``  A flush while a VC has a flow control DLLP
+                              due
 ``cov_vc1_tlp_start``         A VC1 TLP taken
 ``cov_vc1_acked``             The last VC1 TLP acknowledged
 ============================= ===============================================
@@ -358,6 +367,9 @@ Test                                Case
 ``test_dl_tx_vc1_idle``             VC1 idle report over random VC mixes and
                                     Acks, through the sequence wrap
 ``test_dl_tx_vc1_idle_link_down``   VC1 TLPs unacknowledged when DL_Up falls
+``test_dl_tx_dl_up_fall_dllps_due`` Acks and UpdateFCs of both VCs requested
+                                    in every cycle up to and through the DL_Up
+                                    fall, none reported sent in its last cycle
 =================================== ==========================================
 
 12. Measurements

@@ -74,7 +74,9 @@ module frp_dl_tx_dllp
   logic              ack_build;
   logic [  DW_W-1:0] ack_spec;
 
-  assign ack_build     = !ack_valid_q && acknak_req_i.valid && (dl_state_i == DL_ACTIVE);
+  // Nothing is built in a flush cycle. The flush drops the slot at the same
+  // edge, and a sent report would tell the source the DLLP had gone out.
+  assign ack_build     = !ack_valid_q && acknak_req_i.valid && (dl_state_i == DL_ACTIVE) && !clear_i;
   assign acknak_sent_o = ack_build;
   assign ack_spec      = {acknak_req_i.nak ? DLLP_NAK : DLLP_ACK, 12'h000, acknak_req_i.seq};
 
@@ -141,8 +143,9 @@ module frp_dl_tx_dllp
   // the other VC refilling the slot every cycle cannot keep it out. With
   // VC1 idle VC0 always has the slot.
   assign fc_vc      = (fc_want[VC1] && ((turn_q == VC1) || !fc_want[VC0])) ? VC1 : VC0;
-  assign init_build = !fc_valid_q && init_on[fc_vc];
-  assign upd_build  = fc_free && !init_on[fc_vc] && upd_found[fc_vc] && (dl_state_i == DL_ACTIVE);
+  assign init_build = !fc_valid_q && init_on[fc_vc] && !clear_i;
+  assign upd_build  = fc_free && !init_on[fc_vc] && upd_found[fc_vc] && (dl_state_i == DL_ACTIVE)
+                   && !clear_i;
 
   always_comb begin
     updfc_sent_o = '0;
@@ -277,6 +280,8 @@ module frp_dl_tx_dllp
   `FRP_COVER(cov_both_vcs_want, fc_free && (fc_want == '1))
   `FRP_COVER(cov_vc1_init_holds_slot, fc_taken && init_on[VC1] && (fc_vc == VC1) && upd_found[VC0])
   `FRP_ASSERT(a_set_end_valid, fc_set_end_q |-> fc_valid_q)
+  `FRP_ASSERT(a_flush_sends_nothing, clear_i |-> !acknak_sent_o && (updfc_sent_o == '0))
+  `FRP_COVER(cov_flush_with_updfc_due, clear_i && (fc_want != '0))
   `FRP_ASSERT(a_acknak_active, ack_build |-> (dl_state_i == DL_ACTIVE))
   `FRP_ASSERT_KNOWN(a_dllp_valid_known, dllp_valid_o)
   `FRP_ASSERT_KNOWN(a_sent_known, {acknak_sent_o, initfc_sent_o, updfc_sent_o})

@@ -711,6 +711,33 @@ async def test_dl_tx_dl_up_fall(dut):
     bench.check(drained=False)
 
 
+@cocotb.test()
+async def test_dl_tx_dl_up_fall_dllps_due(dut):
+    """An Ack and UpdateFCs of both VCs fall due in the last cycle before DL_Up falls: none is reported sent."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.queue = mixed_tlps(bench.rng, 100)
+    bench.ready_at = random_ready(bench.rng, 0.8)
+    bench.updfc_chance = [0.05, 0.05, 0.0]
+    bench.vc1_updfc_chance = [0.05, 0.05, 0.0]
+    bench.acknak_chance = 0.05
+    fall = bench.rng.randint(300, 500)
+    bench.state_at = lambda cycle: DL_ACTIVE if cycle < fall else DL_INACTIVE
+    # requests stop long enough before the fall for both slots to empty
+    bench.requests_until = fall - 150
+    await bench.run(cycles=fall - 1)
+    assert bench.cycle == fall - 1, f"bench at cycle {bench.cycle}, expected {fall - 1}"
+    bench.acknak = {"valid": 1, "nak": 0, "seq": 5}
+    bench.updfc_req = [1, 1, 0]
+    bench.vc1_updfc_req = [1, 1, 0]
+    await bench.run(cycles=40)
+    last = fall - 1
+    sent = [e for e in bench.events if e[0] in ("acknak", "updfc") and e[1] >= last]
+    assert not sent, f"DL_Up fell after cycle {last}, and these were reported sent from then on: {sent}"
+    assert any(e[0] == "updfc" for e in bench.events), "no UpdateFC sent before the flush"
+    assert not bench.errors, "\n".join(bench.errors[:MAX_ERRORS])
+
+
 # =============================================================================
 # Beats held by the LPHY
 # =============================================================================
