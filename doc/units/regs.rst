@@ -155,11 +155,12 @@ the strobes, which APB holds from then on, and it is registered with the
 address hit, so it adds nothing to the output path. An assertion checks that
 the maps never change while VC1 is enabled.
 
-A write that clears ``vc1_en`` while ``vc1_idle_i`` is low raises
-``ERR_VC_DISABLE`` in the next cycle. The error is fatal at reset, so it
-starts containment, which covers both VCs because every unit reports drained
-only once its VC1 state is empty as well. The enable stays clear, because
-containment does not change the configuration. ``ERR_VC_UNMAPPED`` is raised
+A write that clears ``vc1_en`` while VC1 is not idle is the VC_DISABLE
+error. Link control raises it on its ``err_o`` (link control datasheet,
+section 3.4), and this unit counts it like any other report. The error is
+fatal at reset, so it starts containment, which covers both VCs because
+every unit reports drained only once its VC1 state is empty as well. The
+enable stays clear, because containment does not change the configuration. ``ERR_VC_UNMAPPED`` is raised
 by the outbound tracker and is non-fatal at reset.
 
 ``VC_STATUS`` is read from the inputs. The following table gives its fields.
@@ -252,8 +253,11 @@ The following decisions were taken where the plan was silent.
 
 - The error classes (correctable, uncorrectable, counted, message) are fixed in
   hardware. Only uncorrectable errors have a programmable severity.
-- ``ERR_VC_DISABLE`` is raised inside the register unit, from the write that
-  clears the enable, and is summed with the unit reports like any other.
+- ``ERR_VC_DISABLE`` has a single source, link control, so that a busy
+  disable counts once and triggers containment once. Assertions check that
+  the counter adds at most one a cycle and never in two cycles running, and
+  that a report comes only within two cycles of the write that cleared the
+  enable.
 - The reports of all units are summed per error before the counter add, so
   the counter path holds a small adder tree (at most four pulses and six
   counts of up to seven) ahead of the 16-bit saturating add. The inbound bridge still

@@ -283,16 +283,6 @@ module frp_regs
   assign map_refused = apb_pwrite && sel.vc_ctrl && cfg_q.vc.vc1_en
                     && (map_next != cfg_q.vc.tc_map);
 
-  // Clearing the enable while VC1 still holds traffic is the VC_DISABLE error
-  logic vc_disable_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vc_disable_q <= 1'b0;
-    end else begin
-      vc_disable_q <= wr && wr_sel.vc_ctrl && cfg_q.vc.vc1_en && !vc_ctrl_next[0] && !vc1_idle_i;
-    end
-  end
   assign ecam_bus_next = merge({16'b0, cfg_q.secondary_bus, cfg_q.ecam_buses}, apb_pwdata, wmask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,16 +435,8 @@ module frp_regs
   logic [15:0] ctm_entered;
   logic [15:0] ctm_retriggered;
 
-  // Errors raised here
-  err_vec_t err_own;
-
-  always_comb begin
-    err_own                 = '0;
-    err_own[ERR_VC_DISABLE] = vc_disable_q;
-  end
-
   frp_regs_err #(
-      .VECS(ERR_VECS + 1),
+      .VECS(ERR_VECS),
       .CNTS(ERR_CNTS)
   ) u_err (
       .clk_i              (clk_i),
@@ -466,7 +448,7 @@ module frp_regs
       .wmask_i            (wmask),
       .hit_o              (hit_err),
       .rdata_o            (rdata_err),
-      .err_vec_i          ({err_vec_i, err_own}),
+      .err_vec_i          (err_vec_i),
       .err_cnt_i          (err_cnt_i),
       .hdr_log_check_i    (hdr_log_check_i),
       .hdr_log_tracker_i  (hdr_log_tracker_i),
@@ -671,6 +653,26 @@ module frp_regs
   `FRP_ASSERT(a_regs_vc_status_off, !cfg_q.vc.vc1_en |-> (vc_status_value[3:0] == '0))
   `FRP_ASSERT(a_regs_vc_status_active, cfg_q.vc.vc1_en && (dl_state_i == DL_ACTIVE) && !link_idle_i
                                        && !ctm_o.active && !ctm_o.clear |-> (vc1_state_i != VC_OFF))
+`ifdef FRP_ASSERT_ON
+  // VC_DISABLE reports of every unit
+  logic [7:0] vc_disable_reports;
+  logic       vc1_cleared;
+
+  always_comb begin
+    vc_disable_reports = '0;
+    for (int unsigned unit = 0; unit < ERR_VECS; unit++) begin
+      vc_disable_reports = vc_disable_reports + 8'(err_vec_i[unit][ERR_VC_DISABLE]);
+    end
+    for (int unsigned unit = 0; unit < ERR_CNTS; unit++) begin
+      vc_disable_reports = vc_disable_reports + 8'(err_cnt_i[unit][ERR_VC_DISABLE]);
+    end
+  end
+
+  assign vc1_cleared = wr && wr_sel.vc_ctrl && cfg_q.vc.vc1_en && !vc_ctrl_next[0];
+
+  `FRP_ASSERT(a_regs_vc_disable_after_clear,
+              (vc_disable_reports != '0) |-> $past(vc1_cleared) || $past(vc1_cleared, 2))
+`endif
   `FRP_ASSERT(a_regs_stored_after_handed, tx_stored_i |-> (inflight_q != '0) || tx_handed_i)
 
 endmodule

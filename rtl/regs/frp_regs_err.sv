@@ -323,6 +323,10 @@ module frp_regs_err
     `FRP_ASSERT(a_err_status_sets, err_seen[e] |=> status_q[e])
   end
   `FRP_ASSERT(a_err_pme_clear_pulse, pme_clear_o |=> !pme_clear_o)
+
+  // A VC_CTRL write takes two cycles, so one busy disable is one count
+  `FRP_ASSERT(a_err_vc_disable_single, err_inc[ERR_VC_DISABLE] <= INC_W'(1))
+  `FRP_ASSERT(a_err_vc_disable_apart, err_seen[ERR_VC_DISABLE] |=> !err_seen[ERR_VC_DISABLE])
   `FRP_ASSERT(a_err_log_holds, (log_valid_q && !log_rearm) |=> ($stable(log_hdr_q) && log_valid_q))
   `FRP_ASSERT_KNOWN(a_err_levels_known, {err_cor_o, err_nonfatal_o, err_fatal_o, trigger_o})
 
