@@ -75,7 +75,7 @@ Outside DL_Active every TLP is dropped with no Ack, Nak or error pulse, which in
 
 The first accepted TLP not yet covered by an Ack or Nak loads the AckNak latency timer with ``cfg_i.ack_latency``. When it reaches zero an Ack is owed. A duplicate makes an Ack owed at once, and a Nak is owed when NAK_SCHEDULED is set. ``acknak_req_o`` is high while an Ack or Nak is owed, with ``nak`` set if a Nak is owed and ``seq`` always NEXT_RCV_SEQ-1 as it is in that cycle. An ``acknak_sent_i`` pulse covers everything owed and every accepted TLP up to then, so the request falls in the next cycle unless a new event arrived in the same cycle. A Nak owed and not yet sent is still sent if TLPs are accepted in the meantime, and it then names the newer NEXT_RCV_SEQ-1.
 
-All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, while containment is active and on ``ctm_i.clear``.
+All of this state, NEXT_RCV_SEQ included, returns to zero outside DL_Active, while containment is active and on ``ctm_i.clear``. An Ack or Nak still owed then is dropped and never sent, because the transmit data link builds no DLLP in the cycle before DL_Up falls.
 
 5 DLLP Decode
 =============
@@ -122,7 +122,7 @@ Sequence state on containment           Cleared while ``ctm_i.active`` is high, 
 8 Assertions
 ============
 
-The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on a sent pulse only with a request, on a Nak only when none is scheduled, on known values of every valid and request, and on the VC decode: a VC1 report only with the enable set, no DLLP both passed and discarded, and a discard only for a good DLLP. Cover points record a beat with four starts, beats with four bad TLPs or four bad DLLPs, and beats with one and with four discards (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``, ``cov_rx_vc_discard``, ``cov_rx_four_vc_discards``).
+The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on an owed Nak staying until it is sent unless DL_Active ends or containment starts, on every owed Ack or Nak being dropped in the cycle after such a teardown, on a sent pulse only with a request, on a Nak only when none is scheduled, on known values of every valid and request, and on the VC decode: a VC1 report only with the enable set, no DLLP both passed and discarded, and a discard only for a good DLLP. Cover points record a beat with four starts, beats with four bad TLPs or four bad DLLPs, and beats with one and with four discards (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``, ``cov_rx_vc_discard``, ``cov_rx_four_vc_discards``).
 
 9 Unit Tests
 ============
@@ -137,3 +137,5 @@ Test                                Case
 ``test_dl_rx_vc_discard_dense``     Beats with up to four discards beside passed DLLPs and Acks
 ``test_dl_rx_vc1_enable_changes``   The enable set and cleared between bursts of traffic
 ==================================  ==========================================================================
+
+``test_dl_rx_nak_owed_at_teardown`` leaves a Nak owed and unsent when containment starts, and in a second round when DL_Active ends, and checks that the request is withdrawn with no assertion failing.

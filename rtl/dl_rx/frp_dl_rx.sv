@@ -111,9 +111,18 @@ module frp_dl_rx
   );
 
   `FRP_ASSERT_KNOWN(a_rx_tlp_valid_known, rx_tlp_o.valid)
-  `FRP_ASSERT(
-      a_acknak_req_stable_nak,
-      acknak_req_o.valid && acknak_req_o.nak && !acknak_sent_i |=> acknak_req_o.valid && acknak_req_o.nak)
+
+`ifdef FRP_ASSERT_ON
+  // An owed Nak stays until it is sent, and every owed Ack or Nak is dropped
+  // with the receive state when DL_Active ends or containment starts
+  logic rx_flush;
+
+  assign rx_flush = ctm_i.clear || ctm_i.active || (dl_state_i != DL_ACTIVE);
+
+  `FRP_ASSERT(a_acknak_req_stable_nak, acknak_req_o.valid && acknak_req_o.nak && !acknak_sent_i && !rx_flush
+                                       |=> acknak_req_o.valid && acknak_req_o.nak)
+  `FRP_ASSERT(a_acknak_req_dropped_on_flush, rx_flush |=> !acknak_req_o.valid)
+`endif
 
   // Cover points
   `FRP_COVER(cov_rx_four_starts, lphy_rx_valid_i && (lphy_rx_sop_i == '1))

@@ -693,6 +693,39 @@ async def test_dl_rx_containment(dut):
 
 
 @cocotb.test()
+async def test_dl_rx_nak_owed_at_teardown(dut):
+    """A Nak still owed when containment starts, or when DL_Active is left, is withdrawn without being sent."""
+    for number, teardown in enumerate(("containment", "state")):
+        bench = RxBench(dut, cocotb.RANDOM_SEED + number, ack_latency=16)
+        await bench.start(clock=number == 0)
+        packer = Packer(bench.rng, idle_chance=0.0)
+        partner = Partner(bench.rng)
+        for _ in range(8):
+            packer.add(partner.good())
+        packer.add(partner.bad())
+        packer.pad_to_beat()
+        bad_beat = packer.position // 32
+        packer.position += 32 * 40
+        packer.pad_to_beat()
+        beats = packer.beats()
+        schedule = {index: index for index in range(len(beats))}
+        # the Nak is offered six cycles after its beat and never sent
+        down = bad_beat + 20
+        ctm_at = (lambda c: int(c >= down)) if teardown == "containment" else (lambda c: 0)
+        state_at = (lambda c: DL_ACTIVE if c < down else DL_INACTIVE) if teardown == "state" \
+            else (lambda c: DL_ACTIVE)
+        model = RxModel(bench.ack_latency)
+        model.run(schedule, beats, state_at, ctm_at=ctm_at)
+        samples, _ = await bench.run(beats, schedule, len(beats) + 20, model, state_at=state_at,
+                                     ctm_at=ctm_at, send_chance=0.0)
+        owed = [c for c in range(down - 8, down + 1) if samples[c]["req"]["valid"] and samples[c]["req"]["nak"]]
+        assert owed == list(range(down - 8, down + 1)), \
+            f"{teardown}: Nak not owed up to the teardown at cycle {down}, owed in {owed}"
+        late = [c for c in range(down + 2, len(beats) + 20) if samples[c]["req"]["valid"]]
+        assert not late, f"{teardown}: Ack or Nak still requested after the teardown, in cycles {late[:8]}"
+
+
+@cocotb.test()
 async def test_dl_rx_random_initial_state(dut):
     """From random initial values, reset then traffic as in the random test."""
     bench = RxBench(dut, cocotb.RANDOM_SEED, ack_latency=20)
