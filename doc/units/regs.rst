@@ -155,11 +155,12 @@ the strobes, which APB holds from then on, and it is registered with the
 address hit, so it adds nothing to the output path. An assertion checks that
 the maps never change while VC1 is enabled.
 
-A write that clears ``vc1_en`` while ``vc1_idle_i`` is low raises
-``ERR_VC_DISABLE`` in the next cycle. The error is fatal at reset, so it
-starts containment, which covers both VCs because every unit reports drained
-only once its VC1 state is empty as well. The enable stays clear, because
-containment does not change the configuration. ``ERR_VC_UNMAPPED`` is raised
+A write that clears ``vc1_en`` while VC1 is not idle is the VC_DISABLE
+error. Link control raises it on its ``err_o`` (link control datasheet,
+section 3.4), and this unit counts it like any other report. The error is
+fatal at reset, so it starts containment, which covers both VCs because
+every unit reports drained only once its VC1 state is empty as well. The
+enable stays clear, because containment does not change the configuration. ``ERR_VC_UNMAPPED`` is raised
 by the outbound tracker and is non-fatal at reset.
 
 ``VC_STATUS`` is read from the inputs. The following table gives its fields.
@@ -174,6 +175,14 @@ Field              Source
 ``vc1_idle``       ``vc1_idle_i``, the AND of the units' VC1 idles
 =================  ==================================================
 
+Read data is taken in the setup phase, which can be the cycle right after
+the write that changed ``vc1_en``. Link control therefore gives
+``vc1_state_i`` with the enable and the exit from DL_Active already applied
+(link control datasheet, section 3.1), so the fields agree with ``vc1_en`` in
+every cycle. Assertions check that the fields read zero whenever ``vc1_en``
+is clear, and that the state is not ``VC_OFF`` while ``vc1_en`` is set in
+DL_Active with LinkUp sampled high and no containment.
+
 ``VC_DISCARD`` adds ``vc_discard_i``, the flow control DLLPs of one receive
 beat discarded by the receive data link, and saturates at 0xFFFF. A write
 with any strobe set clears it, and the discards of that cycle count from
@@ -184,7 +193,7 @@ The following table gives the inputs that VC1 adds.
 ==================  ================  ===========================================
 Input               Type              Meaning
 ==================  ================  ===========================================
-``vc1_state_i``     ``vc_state_e``    VC1 flow control state from link control
+``vc1_state_i``     ``vc_state_e``    VC1 state for ``VC_STATUS``
 ``vc1_idle_i``      1 bit             Nothing of VC1 is held in any unit
 ``vc_discard_i``    3 bits            Flow control DLLPs discarded in this cycle
 ==================  ================  ===========================================
@@ -244,8 +253,11 @@ The following decisions were taken where the plan was silent.
 
 - The error classes (correctable, uncorrectable, counted, message) are fixed in
   hardware. Only uncorrectable errors have a programmable severity.
-- ``ERR_VC_DISABLE`` is raised inside the register unit, from the write that
-  clears the enable, and is summed with the unit reports like any other.
+- ``ERR_VC_DISABLE`` has a single source, link control, so that a busy
+  disable counts once and triggers containment once. Assertions check that
+  the counter adds at most one a cycle and never in two cycles running, and
+  that a report comes only within two cycles of the write that cleared the
+  enable.
 - The reports of all units are summed per error before the counter add, so
   the counter path holds a small adder tree (at most four pulses and six
   counts of up to seven) ahead of the 16-bit saturating add. The inbound bridge still

@@ -204,6 +204,7 @@ module frp_root_port
   fc_credit_t    [     VCS-1:0][FC_TYPES-1:0] partner_fc;
   tx_mps_t       [     VCS-1:0]               tx_mps;
   vc_state_e                                  vc1_state;
+  vc_state_e                                  vc1_status;
   logic                                       vc1_tlp_seen;
   logic                                       vc1_idle;
   logic          [   SEQ_W-1:0]               ackd_seq;
@@ -389,6 +390,7 @@ module frp_root_port
       .tx_mps_o           (tx_mps),
       .dl_state_o         (dl_state),
       .vc1_state_o        (vc1_state),
+      .vc1_status_o       (vc1_status),
       .dl_up_o            (dl_up),
       .dl_up_fall_o       (dl_up_fall),
       .link_idle_o        (link_idle),
@@ -840,7 +842,7 @@ module frp_root_port
       .intx_i           (intx_o),
       .pme_i            (pme_status),
       .pme_clear_o      (pme_clear),
-      .vc1_state_i      (vc1_state),
+      .vc1_state_i      (vc1_status),
       .vc1_idle_i       (vc1_idle),
       .vc_discard_i     (vc_discard),
       .discard_queue_i  (discard_tx_queue),
