@@ -136,10 +136,10 @@ module frp_tx_queue
 
   logic                         pd_push_ready;
   logic                         cd_push_ready;
-  logic                         pd_push;
-  logic                         cd_push;
   vc_e                          pd_vc;
   vc_e                          cd_vc;
+  logic                         pd_stored_last;
+  logic                         cd_stored_last;
   logic                         vc1_off;
   logic [VCS-1:0]               pd_valid;
   logic [VCS-1:0]               cd_valid;
@@ -154,8 +154,6 @@ module frp_tx_queue
 
   assign ob_pd_ready_o = pd_push_ready && !clear;
   assign ib_cd_ready_o = cd_push_ready && !clear;
-  assign pd_push       = ob_pd_valid_i && ob_pd_ready_o;
-  assign cd_push       = ib_cd_valid_i && ib_cd_ready_o;
 
   // Containment empties the payload stores wholesale, because the headers
   // they belong to are dropped as well.
@@ -184,7 +182,8 @@ module frp_tx_queue
       .push_ready_o(pd_push_ready),
       .push_data_i (ob_pd_i),
       .push_last_i (ob_pd_i.last),
-      .push_vc_o   (pd_vc),
+      .store_vc_o  (pd_vc),
+      .store_last_o(pd_stored_last),
       .pop_valid_o (pd_valid),
       .pop_ready_i (pd_pop),
       .pop_data_o  (pd_row),
@@ -209,7 +208,8 @@ module frp_tx_queue
       .push_ready_o(cd_push_ready),
       .push_data_i (ib_cd_i),
       .push_last_i (ib_cd_i.last),
-      .push_vc_o   (cd_vc),
+      .store_vc_o  (cd_vc),
+      .store_last_o(cd_stored_last),
       .pop_valid_o (cd_valid),
       .pop_ready_i (cd_pop),
       .pop_data_o  (cd_row),
@@ -361,11 +361,13 @@ module frp_tx_queue
     logic                  p_claim;
     logic                  cpl_claim;
 
-    // The claim comes late from the grant, so it only selects between sums
+    // A payload counts when its last row enters its VC's region, not when it
+    // enters the stage, because a staged row has no VC yet. The claim comes
+    // late from the grant, so it only selects between sums.
     assign p_payloads_in   = p_payloads_q
-                           + PAYLOADS_W'(pd_push && ob_pd_i.last && (pd_vc == vc_e'(v)));
+                           + PAYLOADS_W'(pd_stored_last && (pd_vc == vc_e'(v)));
     assign cpl_payloads_in = cpl_payloads_q
-                           + PAYLOADS_W'(cd_push && ib_cd_i.last && (cd_vc == vc_e'(v)));
+                           + PAYLOADS_W'(cd_stored_last && (cd_vc == vc_e'(v)));
     assign p_claim         = grant[v][FC_P] && p_head_vc[v].row_data;
     assign cpl_claim       = grant[v][FC_CPL] && cpl_head_vc[v].row_data;
 

@@ -29,7 +29,8 @@ module frp_tx_queue_store
     output logic                       push_ready_o,
     input  logic [   WIDTH-1:0]        push_data_i,
     input  logic                       push_last_i,
-    output vc_e                        push_vc_o,
+    output vc_e                        store_vc_o,
+    output logic                       store_last_o,
     output logic [     VCS-1:0]        pop_valid_o,
     input  logic [     VCS-1:0]        pop_ready_i,
     output logic [     VCS-1:0][WIDTH-1:0] pop_data_o,
@@ -114,7 +115,7 @@ module frp_tx_queue_store
   assign row_last     = stage_any ? stage_head_last : push_last_i;
   assign row_known    = cur_valid_q || list_any || guess_vc0_i;
   assign row_vc       = cur_valid_q ? cur_vc_q : (list_any ? list_head : VC0);
-  assign push_vc_o    = row_vc;
+  assign store_vc_o   = row_vc;
 
   assign push_ready_o = stage_any ? (stage_count_q != STAGE_CNT_W'(STAGE))
                                   : (!row_known || region_room[row_vc]);
@@ -123,6 +124,7 @@ module frp_tx_queue_store
   assign stage_in     = push && !direct;
   assign stage_out    = stage_any && row_known && region_room[row_vc] && !flush_i;
   assign store        = direct || stage_out;
+  assign store_last_o = store && row_last;
 
   assign start        = store && !cur_valid_q;
   assign list_pop     = start && list_any;
