@@ -920,13 +920,40 @@ module frp_tx_queue
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i, clk_i, rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o[ob_np_i.vc], ob_np_i, clk_i,
                         rst_ni && run)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o[ib_cpl_i.vc], ib_cpl_i)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o[ib_cpl_i.vc], ib_cpl_i,
+                        clk_i, rst_ni && vc1_off)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i)
   `FRP_ASSERT_KNOWN(a_txq_grant_known, grant)
   `FRP_ASSERT(a_txq_grant_onehot, $onehot0(grant))
   `FRP_ASSERT(a_txq_nothing_down, !dl_up_i |-> (grant == '0))
   `FRP_ASSERT(a_txq_np_index_free, np_push |-> !np_queued_q[ob_np_i.index])
   `FRP_ASSERT(a_txq_np_done_queued, done_valid |-> np_queued_q[done_index])
+
+  // With VC1 in use the bridge may withdraw a completion header that was not
+  // taken in favour of the other VC, so its hold is checked per VC: the next
+  // offer of that VC must be the same header.
+  logic    [VCS-1:0] cpl_held_q;
+  tx_req_t [VCS-1:0] cpl_held_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_held_q <= '0;
+    end else if (clear || ctm_i.active) begin
+      cpl_held_q <= '0;
+    end else if (ib_cpl_valid_i) begin
+      cpl_held_q[ib_cpl_i.vc] <= !ib_cpl_ready_o[ib_cpl_i.vc];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ib_cpl_valid_i) begin
+      cpl_held_req_q[ib_cpl_i.vc] <= ib_cpl_i;
+    end
+  end
+
+  `FRP_ASSERT(a_txq_ib_cpl_vc_hold,
+              (ib_cpl_valid_i && cpl_held_q[ib_cpl_i.vc] && !ctm_i.active)
+              |-> (ib_cpl_i == cpl_held_req_q[ib_cpl_i.vc]))
 
   // No VC1 TLP starts without valid VC1 credits
   `FRP_ASSERT(a_txq_vc1_credits_valid,
