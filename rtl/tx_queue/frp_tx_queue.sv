@@ -666,6 +666,28 @@ module frp_tx_queue
     `FRP_ASSERT(a_txq_cpl_ido_id,
                 (grant[v][FC_CPL] && !cpl_stamp_ok[v] && !cpl_ro_pass[v] && p_head_valid[v])
                 |-> (cpl_head_completer != p_head_requester))
+
+    // A payload counted complete has its last row in the VC's own region
+    logic [PAYLOADS_W-1:0] p_ends_q;
+    logic [PAYLOADS_W-1:0] cpl_ends_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        p_ends_q   <= '0;
+        cpl_ends_q <= '0;
+      end else if (clear) begin
+        p_ends_q   <= '0;
+        cpl_ends_q <= '0;
+      end else begin
+        p_ends_q   <= p_ends_q + PAYLOADS_W'(pd_stored_last && (pd_vc == vc_e'(v)))
+                    - PAYLOADS_W'(pd_pop[v] && pd_row[v].last);
+        cpl_ends_q <= cpl_ends_q + PAYLOADS_W'(cd_stored_last && (cd_vc == vc_e'(v)))
+                    - PAYLOADS_W'(cd_pop[v] && cd_row[v].last);
+      end
+    end
+
+    `FRP_ASSERT(a_txq_p_payload_stored, p_payloads_q <= p_ends_q)
+    `FRP_ASSERT(a_txq_cpl_payload_stored, cpl_payloads_q <= cpl_ends_q)
   end
 
   // ===========================================================================
