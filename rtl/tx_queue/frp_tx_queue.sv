@@ -136,10 +136,10 @@ module frp_tx_queue
 
   logic                         pd_push_ready;
   logic                         cd_push_ready;
-  logic                         pd_push;
-  logic                         cd_push;
   vc_e                          pd_vc;
   vc_e                          cd_vc;
+  logic                         pd_stored_last;
+  logic                         cd_stored_last;
   logic                         vc1_off;
   logic [VCS-1:0]               pd_valid;
   logic [VCS-1:0]               cd_valid;
@@ -154,8 +154,6 @@ module frp_tx_queue
 
   assign ob_pd_ready_o = pd_push_ready && !clear;
   assign ib_cd_ready_o = cd_push_ready && !clear;
-  assign pd_push       = ob_pd_valid_i && ob_pd_ready_o;
-  assign cd_push       = ib_cd_valid_i && ib_cd_ready_o;
 
   // Containment empties the payload stores wholesale, because the headers
   // they belong to are dropped as well.
@@ -184,7 +182,8 @@ module frp_tx_queue
       .push_ready_o(pd_push_ready),
       .push_data_i (ob_pd_i),
       .push_last_i (ob_pd_i.last),
-      .push_vc_o   (pd_vc),
+      .store_vc_o  (pd_vc),
+      .store_last_o(pd_stored_last),
       .pop_valid_o (pd_valid),
       .pop_ready_i (pd_pop),
       .pop_data_o  (pd_row),
@@ -209,7 +208,8 @@ module frp_tx_queue
       .push_ready_o(cd_push_ready),
       .push_data_i (ib_cd_i),
       .push_last_i (ib_cd_i.last),
-      .push_vc_o   (cd_vc),
+      .store_vc_o  (cd_vc),
+      .store_last_o(cd_stored_last),
       .pop_valid_o (cd_valid),
       .pop_ready_i (cd_pop),
       .pop_data_o  (cd_row),
@@ -361,11 +361,13 @@ module frp_tx_queue
     logic                  p_claim;
     logic                  cpl_claim;
 
-    // The claim comes late from the grant, so it only selects between sums
+    // A payload counts when its last row enters its VC's region, not when it
+    // enters the stage, because a staged row has no VC yet. The claim comes
+    // late from the grant, so it only selects between sums.
     assign p_payloads_in   = p_payloads_q
-                           + PAYLOADS_W'(pd_push && ob_pd_i.last && (pd_vc == vc_e'(v)));
+                           + PAYLOADS_W'(pd_stored_last && (pd_vc == vc_e'(v)));
     assign cpl_payloads_in = cpl_payloads_q
-                           + PAYLOADS_W'(cd_push && ib_cd_i.last && (cd_vc == vc_e'(v)));
+                           + PAYLOADS_W'(cd_stored_last && (cd_vc == vc_e'(v)));
     assign p_claim         = grant[v][FC_P] && p_head_vc[v].row_data;
     assign cpl_claim       = grant[v][FC_CPL] && cpl_head_vc[v].row_data;
 
@@ -664,6 +666,28 @@ module frp_tx_queue
     `FRP_ASSERT(a_txq_cpl_ido_id,
                 (grant[v][FC_CPL] && !cpl_stamp_ok[v] && !cpl_ro_pass[v] && p_head_valid[v])
                 |-> (cpl_head_completer != p_head_requester))
+
+    // A payload counted complete has its last row in the VC's own region
+    logic [PAYLOADS_W-1:0] p_ends_q;
+    logic [PAYLOADS_W-1:0] cpl_ends_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        p_ends_q   <= '0;
+        cpl_ends_q <= '0;
+      end else if (clear) begin
+        p_ends_q   <= '0;
+        cpl_ends_q <= '0;
+      end else begin
+        p_ends_q   <= p_ends_q + PAYLOADS_W'(pd_stored_last && (pd_vc == vc_e'(v)))
+                    - PAYLOADS_W'(pd_pop[v] && pd_row[v].last);
+        cpl_ends_q <= cpl_ends_q + PAYLOADS_W'(cd_stored_last && (cd_vc == vc_e'(v)))
+                    - PAYLOADS_W'(cd_pop[v] && cd_row[v].last);
+      end
+    end
+
+    `FRP_ASSERT(a_txq_p_payload_stored, p_payloads_q <= p_ends_q)
+    `FRP_ASSERT(a_txq_cpl_payload_stored, cpl_payloads_q <= cpl_ends_q)
   end
 
   // ===========================================================================
@@ -918,13 +942,40 @@ module frp_tx_queue
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i, clk_i, rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o[ob_np_i.vc], ob_np_i, clk_i,
                         rst_ni && run)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o[ib_cpl_i.vc], ib_cpl_i)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o[ib_cpl_i.vc], ib_cpl_i,
+                        clk_i, rst_ni && vc1_off)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i)
   `FRP_ASSERT_KNOWN(a_txq_grant_known, grant)
   `FRP_ASSERT(a_txq_grant_onehot, $onehot0(grant))
   `FRP_ASSERT(a_txq_nothing_down, !dl_up_i |-> (grant == '0))
   `FRP_ASSERT(a_txq_np_index_free, np_push |-> !np_queued_q[ob_np_i.index])
   `FRP_ASSERT(a_txq_np_done_queued, done_valid |-> np_queued_q[done_index])
+
+  // With VC1 in use the bridge may withdraw a completion header that was not
+  // taken in favour of the other VC, so its hold is checked per VC: the next
+  // offer of that VC must be the same header.
+  logic    [VCS-1:0] cpl_held_q;
+  tx_req_t [VCS-1:0] cpl_held_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_held_q <= '0;
+    end else if (clear || ctm_i.active) begin
+      cpl_held_q <= '0;
+    end else if (ib_cpl_valid_i) begin
+      cpl_held_q[ib_cpl_i.vc] <= !ib_cpl_ready_o[ib_cpl_i.vc];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ib_cpl_valid_i) begin
+      cpl_held_req_q[ib_cpl_i.vc] <= ib_cpl_i;
+    end
+  end
+
+  `FRP_ASSERT(a_txq_ib_cpl_vc_hold,
+              (ib_cpl_valid_i && cpl_held_q[ib_cpl_i.vc] && !ctm_i.active)
+              |-> (ib_cpl_i == cpl_held_req_q[ib_cpl_i.vc]))
 
   // No VC1 TLP starts without valid VC1 credits
   `FRP_ASSERT(a_txq_vc1_credits_valid,
