@@ -60,6 +60,7 @@ module frp_formal_tracker
   logic                       wr_done;
   axi_resp_e                  wr_resp;
   logic                       idle;
+  logic                       vc1_open;
   hdr_log_t                   hdr_log;
   err_vec_t                   err;
 
@@ -112,6 +113,7 @@ module frp_formal_tracker
       .wr_resp_o        (wr_resp),
       .wr_taken_i       (wr_taken_i),
       .idle_o           (idle),
+      .vc1_open_o       (vc1_open),
       .hdr_log_o        (hdr_log),
       .err_o            (err)
   );

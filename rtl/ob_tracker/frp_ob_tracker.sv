@@ -266,6 +266,7 @@ module frp_ob_tracker
   payload_beat_t                 pd_beat;
 
   logic                          idle_table;
+  logic                          vc1_open;
   hdr_log_t                      table_log;
   err_vec_t                      table_err;
   logic                          idle_rd;
@@ -514,6 +515,7 @@ module frp_ob_tracker
       .wr_resp_o        (wr_resp),
       .wr_taken_i       (wr_taken),
       .idle_o           (idle_table),
+      .vc1_open_o       (vc1_open),
       .hdr_log_o        (table_log),
       .err_o            (table_err)
   );
@@ -782,6 +784,10 @@ module frp_ob_tracker
       (ob_p_valid_o && !p_vc_ready && !ctm_i.active) |=> (ob_p_valid_o || ctm_i.active || !dl_up_i))
   `FRP_ASSERT(a_vc1_reads_count, !((vc1_reads_q == '0) && vc1_read_out && !vc1_read_in))
   `FRP_ASSERT(a_vc1_writes_count, !((vc1_writes_q == '0) && vc1_write_out && !wr_vc1_take))
+  // Every VC1 entry without its outcome belongs to a counted burst. During
+  // containment the R side answers bursts whose entries stay open until the
+  // clear.
+  `FRP_ASSERT(a_vc1_idle_entries, (vc1_idle_o && !contain) |-> !vc1_open)
   // TC0 is always VC0, and I/O and configuration requests are TC0 on VC0
   hdr_dw0_t p_dw0;
   hdr_dw0_t np_dw0;

@@ -44,7 +44,8 @@ module frp_ob_tracker_decode
     output logic                       link_o,
     output axi_resp_e                  resp_o,
     output logic                       alive_o,
-    output logic                       busy_o
+    output logic                       busy_o,
+    output logic                       vc1_o
 );
 
   // ===========================================================================
@@ -283,6 +284,10 @@ module frp_ob_tracker_decode
   assign resp_o   = (!up || !incr_q) ? AXI_SLVERR : AXI_DECERR;
   assign alive_o = dl_up_i && alive_q;
   assign busy_o  = valid_q || take;
+
+  // A burst that crosses 64 KiB waits with valid_o low, so the VC1 flag
+  // follows the register rather than valid_o
+  assign vc1_o = (valid_q && (vc_o == VC1)) || (take && (frp_tc_vc(cfg_i.vc, a_user_i) == VC1));
 
   logic cfg_unused;
 

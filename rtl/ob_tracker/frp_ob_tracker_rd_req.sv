@@ -62,6 +62,7 @@ module frp_ob_tracker_rd_req
 
   logic                       decode_valid;
   logic                       decode_busy;
+  logic                       decode_vc1;
   logic                       decode_alive;
   logic      [  AXI_ID_W-1:0] ar_id;
   logic      [AXI_ADDR_W-1:0] ar_addr;
@@ -110,7 +111,8 @@ module frp_ob_tracker_rd_req
       .link_o   (link_ok),
       .resp_o   (imm_resp),
       .alive_o  (decode_alive),
-      .busy_o   (decode_busy)
+      .busy_o   (decode_busy),
+      .vc1_o    (decode_vc1)
   );
 
   // PCIe page and I/O and ECAM offsets of the start address, summed from
@@ -517,9 +519,7 @@ module frp_ob_tracker_rd_req
   // An error burst takes its place among the R responses, so the error is
   // reported as its answer is queued
   assign vc_err_o   = imm_go && ar_vc_err;
-  assign vc1_held_o = (decode_valid && (ar_vc == VC1))
-                   || (s_axi_arvalid && s_axi_arready
-                       && (frp_tc_vc(cfg_i.vc, s_axi_aruser) == VC1));
+  assign vc1_held_o = decode_vc1;
 
   // ===========================================================================
   // Checks

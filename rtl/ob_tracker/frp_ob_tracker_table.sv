@@ -66,6 +66,7 @@ module frp_ob_tracker_table
     input  logic                      wr_taken_i,
 
     output logic     idle_o,
+    output logic     vc1_open_o,
     output hdr_log_t hdr_log_o,
     output err_vec_t err_o
 );
@@ -610,6 +611,14 @@ module frp_ob_tracker_table
   assign wr_resp_o = contain_i ? AXI_SLVERR : resp_q[wr_index_i];
 
   assign idle_o = ((busy_q & ~done_q) == '0) && !cpl_valid_q;
+
+  // VC1 entries still waiting for their outcome
+  always_comb begin
+    vc1_open_o = 1'b0;
+    for (int i = 0; i < TAGS; i++) begin
+      vc1_open_o |= busy_q[i] && !done_q[i] && (vc_q[i] == VC1);
+    end
+  end
 
   // ===========================================================================
   // Entry share of VC0

@@ -75,6 +75,7 @@ module frp_ob_tracker_wr_req
 
   logic                       dec_valid;
   logic                       dec_busy;
+  logic                       dec_vc1;
   logic      [  AXI_ID_W-1:0] dec_id;
   logic      [AXI_ADDR_W-1:0] dec_addr;
   logic      [AXI_ADDR_W-1:0] dec_end_unused;
@@ -123,7 +124,8 @@ module frp_ob_tracker_wr_req
       .link_o   (dec_link),
       .resp_o   (dec_resp),
       .alive_o  (dec_alive),
-      .busy_o   (dec_busy)
+      .busy_o   (dec_busy),
+      .vc1_o    (dec_vc1)
   );
 
   // ===========================================================================
@@ -704,9 +706,7 @@ module frp_ob_tracker_wr_req
   // the cycle it leaves the decode until its B.
   assign vc_err_o   = cmd_push && dec_vc_err;
   assign vc1_take_o = cmd_push && (dec_vc == VC1);
-  assign vc1_held_o = (dec_valid && (dec_vc == VC1))
-                   || (s_axi_awvalid && s_axi_awready
-                       && (frp_tc_vc(cfg_i.vc, s_axi_awuser) == VC1));
+  assign vc1_held_o = dec_vc1;
 
   // ===========================================================================
   // Checks
