@@ -327,8 +327,11 @@ decoded into the burst queue.
 
 ``vc1_idle_o`` is high when no VC1 request is in the AR or AW register, no
 VC1 read burst is between the read issue and its last R beat, and no VC1
-write burst is between the decode and its B. Every VC1 tracker entry
-belongs to one of these bursts.
+write burst is between the decode and its B. A burst in the AR or AW
+register counts from its address handshake, also while it waits for the
+decode of a 64 KiB crossing. Every VC1 tracker entry without its outcome
+belongs to one of these bursts, which assertion ``a_vc1_idle_entries``
+checks against the entry table outside containment.
 
 The following table gives the ports that the second VC adds or changes.
 
