@@ -796,6 +796,44 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_tlp_mps_boundary, hdr_push |-> ((tlp_addr & ~limit_mask)
       == ((tlp_addr + 12'({tlp_dw, 2'b00}) - 12'd1) & ~limit_mask)))
 
+`ifdef FRP_ASSERT_ON
+  // TC error of each burst, carried beside the burst queue to the current
+  // burst, so that no TLP leaves a burst answered for its TC
+  logic       check_err_valid;
+  logic       check_err_head;
+  logic       check_err_q;
+  logic [1:0] check_err_count_unused;
+
+  frp_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_check_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (cmd_push),
+      .in_ready_o (),
+      .in_data_i  (dec_vc_err),
+      .out_valid_o(check_err_valid),
+      .out_ready_i(promote),
+      .out_data_o (check_err_head),
+      .count_o    (check_err_count_unused)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_err_q <= 1'b0;
+    end else if (clear_i) begin
+      check_err_q <= 1'b0;
+    end else if (promote) begin
+      check_err_q <= check_err_head;
+    end
+  end
+
+  `FRP_ASSERT(a_check_err_step, check_err_valid == cmd_ready)
+  `FRP_ASSERT(a_no_tlp_unmapped, (hdr_push || go_np) |-> !check_err_q)
+`endif
+
   `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && cmd_alive_ahead)
   `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)
 
