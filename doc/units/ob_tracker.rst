@@ -316,7 +316,8 @@ then an address outside every window or a burst that leaves its window
 (DECERR without an error), then the TC (DECERR with ERR_VC_UNMAPPED). The
 read and the write side can each find one in the same cycle, so the errors
 are kept in a small count and ``err_o[ERR_VC_UNMAPPED]`` pulses once for
-each.
+each. Assertion ``a_no_tlp_unmapped`` of the read and of the write side
+checks that such a burst sends no TLP.
 
 Requests carry their VC in ``tx_req_t.vc``. A request on ``ob_p`` or
 ``ob_np`` is taken when its valid and the ready of its VC are high. The AW
