@@ -75,6 +75,7 @@ module frp_ob_tracker_wr_req
 
   logic                       dec_valid;
   logic                       dec_busy;
+  logic                       dec_vc1;
   logic      [  AXI_ID_W-1:0] dec_id;
   logic      [AXI_ADDR_W-1:0] dec_addr;
   logic      [AXI_ADDR_W-1:0] dec_end_unused;
@@ -123,7 +124,8 @@ module frp_ob_tracker_wr_req
       .link_o   (dec_link),
       .resp_o   (dec_resp),
       .alive_o  (dec_alive),
-      .busy_o   (dec_busy)
+      .busy_o   (dec_busy),
+      .vc1_o    (dec_vc1)
   );
 
   // ===========================================================================
@@ -704,9 +706,7 @@ module frp_ob_tracker_wr_req
   // the cycle it leaves the decode until its B.
   assign vc_err_o   = cmd_push && dec_vc_err;
   assign vc1_take_o = cmd_push && (dec_vc == VC1);
-  assign vc1_held_o = (dec_valid && (dec_vc == VC1))
-                   || (s_axi_awvalid && s_axi_awready
-                       && (frp_tc_vc(cfg_i.vc, s_axi_awuser) == VC1));
+  assign vc1_held_o = dec_vc1;
 
   // ===========================================================================
   // Checks
@@ -795,6 +795,44 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_tlp_mps, hdr_push |-> (tlp_dw <= limit_dws))
   `FRP_ASSERT(a_tlp_mps_boundary, hdr_push |-> ((tlp_addr & ~limit_mask)
       == ((tlp_addr + 12'({tlp_dw, 2'b00}) - 12'd1) & ~limit_mask)))
+
+`ifdef FRP_ASSERT_ON
+  // TC error of each burst, carried beside the burst queue to the current
+  // burst, so that no TLP leaves a burst answered for its TC
+  logic       check_err_valid;
+  logic       check_err_head;
+  logic       check_err_q;
+  logic [1:0] check_err_count_unused;
+
+  frp_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_check_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (cmd_push),
+      .in_ready_o (),
+      .in_data_i  (dec_vc_err),
+      .out_valid_o(check_err_valid),
+      .out_ready_i(promote),
+      .out_data_o (check_err_head),
+      .count_o    (check_err_count_unused)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_err_q <= 1'b0;
+    end else if (clear_i) begin
+      check_err_q <= 1'b0;
+    end else if (promote) begin
+      check_err_q <= check_err_head;
+    end
+  end
+
+  `FRP_ASSERT(a_check_err_step, check_err_valid == cmd_ready)
+  `FRP_ASSERT(a_no_tlp_unmapped, (hdr_push || go_np) |-> !check_err_q)
+`endif
 
   `FRP_COVER(cov_write_ahead_at_fall, dl_up_q && !dl_up_i && cmd_alive_ahead)
   `FRP_COVER(cov_write_last_beat_at_fall, dl_up_q && !dl_up_i && w_take && s_axi_wlast)
