@@ -731,9 +731,9 @@ silent:
 
 The following cover points are placed in the receive buffers.
 
-===============================  ==============================================================
+===============================  ===================================================================
 Cover point                      Event
-===============================  ==============================================================
+===============================  ===================================================================
 ``cov_stray_unused_tag``         A completion discarded because no request holds its tag
 ``cov_stray_stale_gen``          A completion discarded for a generation other than the one sent
 ``cov_stray_requester``          A completion discarded for a Requester ID other than ``ROOT_ID``
@@ -746,5 +746,6 @@ Cover point                      Event
 ``cov_rx_cpl_both_vcs``          Completions of both VCs are pushed in one beat
 ``cov_rx_overflow``              A receiver overflow is detected
 ``cov_rx_cpl_refused``           A completion that passed the check is refused at the commit
-``cov_rx_cpl_aged``              A completion leaves the queue with the aged count above zero
-===============================  ==============================================================
+``cov_rx_cpl_aged``              A completion of VC0 leaves the queue with the aged count above zero
+``cov_rx_cpl1_aged``             The same for a completion of VC1
+===============================  ===================================================================

@@ -150,6 +150,12 @@ module frp_rx_buf_cpl_age
   `FRP_ASSERT(a_rxb_cpl_cover_bound,
               32'(CPL_MARK_GAP + STAMP_AGE + 3 * RX_SLOTS) < 2 ** (STAMP_W - 1))
 
-  `FRP_COVER(cov_rx_cpl_aged, cq_valid_i && (cq_head_i.vc == VC) && (cpl_aged_q != '0))
+  // The coverage summary merges the instances of a module by source line, so
+  // each VC's point is written on a line of its own.
+  if (VC == VC0) begin : g_cov_vc0
+    `FRP_COVER(cov_rx_cpl_aged, cq_valid_i && (cq_head_i.vc == VC) && (cpl_aged_q != '0))
+  end else begin : g_cov_vc1
+    `FRP_COVER(cov_rx_cpl1_aged, cq_valid_i && (cq_head_i.vc == VC) && (cpl_aged_q != '0))
+  end
 
 endmodule
