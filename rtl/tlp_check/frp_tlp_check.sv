@@ -164,7 +164,19 @@ module frp_tlp_check
   // A TLP keeps the VC found at its start, so its payload and its header are
   // filed under one VC even if the map changes while it is received.
   vc_e                open_vc_q;
+  vc_e                last_start_vc;
   vc_e [RX_SLOTS-1:0] end_vc;
+
+  // Picked by constant indices, because last_start can name a slot past the
+  // last one
+  always_comb begin
+    last_start_vc = VC0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (last_start == SLOT_W'(slot)) begin
+        last_start_vc = sop_vc[slot];
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -183,7 +195,7 @@ module frp_tlp_check
     end else if (ctm_i.clear) begin
       open_vc_q <= VC0;
     end else if (beat_valid && last_start_open) begin
-      open_vc_q <= sop_vc[last_start];
+      open_vc_q <= last_start_vc;
     end
   end
 
