@@ -253,6 +253,7 @@ class LinkPartner:
         self.state = DL_INACTIVE
         self._reset_dl()
 
+    @property
     def vc1_credits(self):
         """The partner's VC1 advertisement, {FC type: (header, data)}."""
         return self.vc1.credits

@@ -215,7 +215,7 @@ class FrpTb:
 
         self.partner = LinkPartner(seed=seed + 1, credits=credits, **partner_args)
         self.cfg.partner = lambda: self.partner.credits
-        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits()
+        self.cfg.partner_vc1 = lambda: self.partner.vc1_credits
         self.cfg.vc_map = vcmod.TcMap()
         self.lphy = LphyModel(dut, self.partner, seed=seed + 2)
         if link_up_at_reset:
@@ -309,8 +309,8 @@ class FrpTb:
         endpoint.upstream_tx_handler = upstream
         return endpoint
 
-    def _partner_send_tlp(self, tlp, note=None):
-        self.partner_send(tlp, note)
+    def _partner_send_tlp(self, tlp, note=None, vc=None):
+        self.partner_send(tlp, note, vc=vc)
 
     def _partner_tlp(self, raw, seq):
         self.scoreboard.partner_received(raw)

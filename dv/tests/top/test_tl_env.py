@@ -129,11 +129,11 @@ class TlTb(FrpTb):
             return bytes(self.ep_mem64[address - EP_BAR64:address - EP_BAR64 + length])
         return bytes(self.ep_mem32[address - EP_BAR32:address - EP_BAR32 + length])
 
-    def _partner_send_tlp(self, tlp, note=None):
+    def _partner_send_tlp(self, tlp, note=None, vc=None):
         head = tlpmod.decode(tlp)
         if head.is_cpl and head.byte_count <= 4 * head.dw_length - (head.lower_address & 3):
             self.tags.retired(head.tag)
-        super()._partner_send_tlp(tlp, note)
+        super()._partner_send_tlp(tlp, note, vc=vc)
 
     def _partner_tlp(self, raw, seq):
         self.partner_log.append((self.cycle, bytes(raw)))

@@ -76,14 +76,6 @@ class VcTb(TlTb):
     def m_ar_vc(self):
         return self.vc_log["m_ar"]
 
-    # The shared harness drops the vc argument of the partner's send_tlp on
-    # its way through, so it is passed on here.
-    def _partner_send_tlp(self, tlp, note=None, vc=None):
-        head = tlpmod.decode(tlp)
-        if head.is_cpl and head.byte_count <= 4 * head.dw_length - (head.lower_address & 3):
-            self.tags.retired(head.tag)
-        self.partner_send(tlp, note, vc=vc)
-
     def partner_drained(self):
         """The partner has sent every TLP queued on either VC and has them acknowledged."""
         partner = self.partner
