@@ -123,11 +123,11 @@ class RegsTb(TlTb):
 
     async def write_severity(self, value):
         await self.write_checked(0x108, value)
-        self.errors.severity = value & 0x0006FF60
+        self.errors.severity = value & regmap.BY_NAME["ERR_SEVERITY"].writable
 
     async def clear_errors(self):
         """Clear status, counters, root status and the header log."""
-        await self.write_checked(0x100, 0x007FFFFF)
+        await self.write_checked(0x100, regmap.BY_NAME["ERR_STATUS"].clear)
         for error in range(regmap.ERRORS):
             await self.write_checked(0x180 + 4 * error, 0)
         await self.write_checked(0x10C, 0x7)

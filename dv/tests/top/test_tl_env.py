@@ -16,7 +16,6 @@ from frp_model import transaction as tl
 BEAT_DWS = 32
 SLOTS = 4
 POS_W = 5
-ERRORS = 23
 
 
 def pattern(seed, size):
@@ -169,9 +168,6 @@ class TlTb(FrpTb):
 
     async def write_reg(self, address, value):
         await self.apb.write(address, value)
-
-    async def error_counts(self):
-        return [await self.read_reg(tl.REG_ERR_COUNT + 4 * e) for e in range(ERRORS)]
 
     async def set_firewall(self, window, base, limit, control):
         offset = tl.REG_FW + tl.FW_STRIDE * window
