@@ -573,6 +573,8 @@ def test_regmap_vc_registers():
     assert regmap.write_error(ctrl, 0x0002_0101, 0x0004_0101)
     assert regmap.after_write(ctrl, 0x0002_0101, 0x0004_0101) == 0x0002_0101
     assert regmap.after_write(regmap.BY_NAME["VC_ARB"], 0, 0xFFFF_FFFF) == 0x003F_003F
+    assert regmap.vc_status(vc.VC_CTRL_RESET) == vc.VC_STATUS_RESET
+    assert regmap.vc_status(vc.VC_CTRL_RESET | vc.VC_CTRL_VC1_EN) == vc.STATUS_IDLE | vc.STATUS_PENDING
 
 
 def test_vc_arb_and_share_fields():

@@ -164,6 +164,21 @@ def write_error(reg, old, value, strobe=0xF):
     return False
 
 
+def vc_status(vc_ctrl, channel=None, idle=True):
+    """VC_STATUS for a VC_CTRL value and the VC1 state of the link.
+
+    Without a channel the link is taken as not in DL_Active, so VC1 is not
+    in use and vc1_pending follows vc1_en (Register Map, section 8.4).
+    """
+    if channel is None:
+        channel = vcmod.Vc1Channel()
+        if vc_ctrl & vcmod.VC_CTRL_VC1_EN:
+            channel.enable()
+    elif bool(vc_ctrl & vcmod.VC_CTRL_VC1_EN) != channel.enabled:
+        raise ValueError(f"VC_CTRL {vc_ctrl:#x} and the VC1 channel disagree on vc1_en")
+    return channel.status(idle)
+
+
 def ctrl_mps(value):
     """MPS in bytes held in a CTRL value."""
     return 128 << ((value & CTRL_MPS_MASK) >> CTRL_MPS_SHIFT)

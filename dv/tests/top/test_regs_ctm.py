@@ -272,15 +272,26 @@ async def regs_write_strobes(dut):
     await tb.cycles(20)
     shadow = {reg.offset: reg.reset for reg in regmap.REGISTERS}
     shadow[0x018] |= regmap.LS_LINK_IDLE
+    vc_ctrl = regmap.BY_NAME["VC_CTRL"].offset
+    vc_status = regmap.BY_NAME["VC_STATUS"].offset
     for rounds in range(3):
         for reg in regmap.REGISTERS:
             value = rng.getrandbits(32)
             strobe = 0xF if rounds == 0 else rng.randrange(16)
             if reg.name == "CTRL" and (value >> 8 & 7) >= 6:
                 value &= ~0x200
-            await tb.write_checked(reg.offset, value, strobe)
+
+            # A map change while vc1_en is set gets pslverr (Register Map, section 8.1)
+            if regmap.write_error(reg, shadow[reg.offset], value, strobe):
+                await tb.apb.write(reg.offset, value, strb=strobe, error_expected=True)
+                await tb._expect_slverr(reg.offset, 1, 1)
+            else:
+                await tb.write_checked(reg.offset, value, strobe)
             if reg.writable or reg.clear or reg.read_clear:
                 shadow[reg.offset] = regmap.after_write(reg, shadow[reg.offset], value, strobe)
+
+            # The link stays down, so VC_STATUS follows vc1_en alone
+            shadow[vc_status] = regmap.vc_status(shadow[vc_ctrl])
             got = await tb.read_checked(reg.offset)
             if got != shadow[reg.offset]:
                 tb.scoreboard.error(f"{reg.name}: wrote {value:#010x} strobe {strobe:#x}, read "
