@@ -646,6 +646,10 @@ class FrpTb:
     async def vc_discard(self):
         return await self.read_reg(vcmod.REG_VC_DISCARD)
 
+    async def clear_vc_discard(self, strobe=0xF):
+        """Clear VC_DISCARD, which any write with a byte strobe set does."""
+        await self.apb.write(vcmod.REG_VC_DISCARD, 0, strb=strobe)
+
     def vc1_enabled_at(self, cycle):
         enabled = False
         for when, level in self.vc1_en_log:

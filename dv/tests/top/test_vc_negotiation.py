@@ -245,8 +245,12 @@ async def vc1_partner_enables_first(dut):
     assert sent.seen == low, "a partner VC1 DLLP was sent during the enable write"
     discarded = await tb.vc_discard()
     assert discarded == counter.count, f"VC_DISCARD {discarded}, expected {counter.count}"
+
+    # VC_DISCARD is RC, cleared by a write and kept by a read (Register Map, sections 1 and 8.5)
+    assert await tb.vc_discard() == discarded, "VC_DISCARD changed by its read"
+    await tb.clear_vc_discard()
     await negotiated_with_traffic(tb, 8102)
-    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by its read, or counting a negotiated VC1"
+    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by its write, or counting a negotiated VC1"
     await closing_checks(tb, before)
 
 
@@ -635,7 +639,11 @@ async def vc_fc_other_vcs(dut):
     await tb.cycles(50)
     expected = counter.count
     assert await tb.vc_discard() == expected, f"VC_DISCARD after {sent} DLLPs, expected {expected}"
-    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by its read"
+
+    # RC: a read keeps the count, a write with any strobe clears it (Register Map, sections 1 and 8.5)
+    assert await tb.vc_discard() == expected, "VC_DISCARD changed by its read"
+    await tb.clear_vc_discard(strobe=0x4)
+    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by a write"
     await expect_status(tb, "VC1 disabled", False, False, vcmod.NOT_IN_USE)
     await vc_traffic(tb, 8141, tcs=(0,), reads=2)
 
