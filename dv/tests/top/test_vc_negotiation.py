@@ -339,6 +339,81 @@ async def vc1_partner_never(dut):
 
 
 # =============================================================================
+# VC_STATUS straight after VC_CTRL writes
+# =============================================================================
+
+async def status_after_write(tb, write, what):
+    """VC_STATUS from a read whose setup phase is the cycle after a VC_CTRL write took effect."""
+    await write()
+    status = await tb.vc_status()
+
+    # the monitor records each transfer one edge after the master returns
+    await tb.cycles(2)
+    ends = {(entry[1], entry[2]): entry[0] for entry in tb.apb_log[-4:]}
+    write_end = ends.get((1, vcmod.REG_VC_CTRL))
+    read_end = ends.get((0, vcmod.REG_VC_STATUS))
+    assert write_end is not None and read_end == write_end + 2, \
+        f"{what}: VC_STATUS read not back to back with the VC_CTRL write ({write_end}, {read_end})"
+    return status["value"]
+
+
+@cocotb.test()
+async def vc1_status_at_once(dut):
+    """VC_STATUS read right after each enable and idle disable, with the link down, in FC_INIT1 and negotiated."""
+    tb = RegsTb(dut, seed=8151, budget=200_000)
+    await tb.reset()
+    await tb.cycles(20)
+    before = await tb.error_counts()
+    channel = vcmod.Vc1Channel()
+
+    async def expect_after(write, what):
+        value = await status_after_write(tb, write, what)
+        want = channel.status()
+        assert value == want, f"{what}: VC_STATUS {value:#x}, expected {want:#x}"
+
+    # link down: pending, VC1 not in use
+    channel.enable()
+    await expect_after(lambda: tb.enable_vc1(VC0_MAP, VC1_MAP), "enabled with the link down")
+    await tb.cycles(100)
+    await expect_status(tb, "link still down", False, True, channel.state)
+    await tb.bring_up()
+    channel.entered_dl_active()
+    await expect_status(tb, "after DL_Up", False, True, vcmod.FC_INIT1)
+
+    # idle disable in FC_INIT1, then enabled again in DL_Active
+    assert channel.disable(idle=True) is None
+    await expect_after(tb.disable_vc1, "disabled in FC_INIT1")
+    channel.enable()
+    await expect_after(tb.enable_vc1, "enabled again in DL_Active")
+    assert channel.state == vcmod.FC_INIT1
+
+    # The partner enables after the block, so the block needs only its InitFCs.
+    partner_on_block_maps(tb)
+    start_wait = tb.cycle
+    while not (await tb.vc_status())["ready"]:
+        if tb.cycle - start_wait > NEGOTIATION_LIMIT:
+            raise WatchdogExpired(f"block VC1 not negotiated; {tb.describe()}")
+        await tb.cycles(16)
+    for fc_type, credits in tb.partner.vc1_credits.items():
+        channel.initfc(1, fc_type, *credits)
+    channel.fi2 = True
+    channel.init2_set_sent()
+    channel.step()
+    await expect_status(tb, "negotiated", True, False, channel.state)
+
+    # idle disable once negotiated
+    assert channel.disable(idle=True) is None
+    await expect_after(tb.disable_vc1, "disabled once negotiated")
+    tb.partner.disable_vc1()
+
+    # nothing else changed, and TC0 carries traffic as before
+    assert len(tb.dl_up_events) == 1, f"DL_Up changed: {tb.dl_up_events}"
+    assert not any(levels[2] for _, levels in tb.levels), "containment during the VC1 mode changes"
+    await vc_traffic(tb, 8151, tcs=(0,), reads=2)
+    await closing_checks(tb, before)
+
+
+# =============================================================================
 # Lost, corrupted and repeated InitFC
 # =============================================================================
 
