@@ -9,7 +9,7 @@ import cocotb
 from frp_env.dl_ports import DlPortMonitor
 from frp_env.lphy import BEAT_DWS, POS_W, SLOTS
 from frp_env.lphy import TLP as TLP_PACKET
-from frp_env.tb import EP_BAR32
+from frp_env.tb import EP_BAR32, EP_REGION
 from frp_model import regmap
 from frp_model import tlp as tlpmod
 from frp_model import vc as vcmod
@@ -528,7 +528,7 @@ async def dllp_order_two_vcs(dut):
         events = []
         for n in range(count):
             tc = VC1_TC if n % 2 else 0
-            address = EP_BAR32 + 0x400 * (n % 32) + (0x10_0000 if tc else 0)
+            address = EP_BAR32 + 0x400 * (n % 32) + (EP_REGION // 2 if tc else 0)
             events.append(tb.axi_write(address, pattern(seed + 5000 + n, 4 * (1 + (n * 11) % 64)), tc=tc))
             while sum(not event.is_set() for event in events) >= 8:
                 await tb.cycles(1)
