@@ -592,7 +592,7 @@ The outcomes of an AXI slave request rank in this order: DL_Up low or containmen
 12.5 Flow control and storage
 -----------------------------
 
-The block advertises on VC1 32 posted headers, 512 posted data credits (8 KiB), 32 non-posted headers, 32 non-posted data credits and infinite completion credits, or the values that the VC1 size parameters give (section 2.8). Each VC has its own posted and non-posted receive queues, completion ring, credit counters, UpdateFC timer and Receiver Overflow check, and the rules of section 4.2 apply to each VC alone: the FCPE checks, the payload limit from that VC's partner initial data credits, and the posted starvation limit. UpdateFCs of VC1 are sent only while VC1 is negotiated.
+The block advertises on VC1 32 posted headers, 512 posted data credits (8 KiB), 32 non-posted headers, 32 non-posted data credits and infinite completion credits, or the values that the VC1 size parameters give (section 2.8). Each VC has its own posted and non-posted receive queues, completion ring, credit counters, UpdateFC timer and Receiver Overflow check, and the rules of section 4.2 apply to each VC alone: the FCPE checks, the payload limit from that VC's partner initial data credits, and the posted starvation limit. UpdateFCs of VC1 are sent only while VC1 is negotiated, on credit returns and on the ``UPDFC_INTERVAL`` timer as for VC0. The timer matters more on VC1: a partner that lost this side's last VC1 InitFC2 leaves its VC1 FC_INIT2 only on a later VC1 UpdateFC, so with ``UPDFC_INTERVAL`` of 0 and no credit return such a partner stays in FC_INIT2. The VC1 receive queues are empty whenever VC1 FC_INIT1 starts, because a teardown clears them and a disable is idle only when they are empty.
 
 A read reserves its completion space in the ring of its own VC (32 KiB for VC0, 8 KiB for VC1 at the default sizes), so completions held for ordering on one VC never stop the admission of reads of the other. The completion header queue is shared by both VCs, because completions have infinite credits and wait for order in the tracker, not in that queue. The outbound posted and completion payload stores of 16 KiB each are split into a fixed region per VC.
 
@@ -623,7 +623,7 @@ The shares keep VC0 requests that are stopped by withheld VC0 credits from takin
 12.7 Arbitration
 ----------------
 
-The transmit arbiter keeps the P, NP and Cpl rules of section 11 inside each VC and chooses between the VCs at TLP boundaries by weighted round robin. VC0 sends up to ``VC_ARB.vc0_weight`` + 1 TLPs and then VC1 up to ``VC_ARB.vc1_weight`` + 1 TLPs in each round. A VC with no TLP that it may send, because its queues are empty or its head waits for credits or order, gives its turn away at once. With both VCs loaded and neither blocked, each VC's share of TLPs is its weight's share. The inbound bridge chooses between the VCs' ordered heads for AXI issue with the same weights. A weight change takes effect at the next round.
+The transmit arbiter keeps the P, NP and Cpl rules of section 11 inside each VC and chooses between the VCs at TLP boundaries by weighted round robin. VC0 sends up to ``VC_ARB.vc0_weight`` + 1 TLPs and then VC1 up to ``VC_ARB.vc1_weight`` + 1 TLPs in each round. A VC with no TLP that it may send, because its queues are empty or its head waits for credits or order, gives its turn away at once. With both VCs loaded and neither blocked, each VC's share of TLPs is its weight's share. The inbound bridge chooses between the VCs' ordered heads for AXI issue with the same weights. A weight change takes effect from the next turn of its VC.
 
 12.8 Ordering
 -------------

@@ -605,7 +605,7 @@ Bits     Field          Type    Reset   Meaning
 21:16    vc1_weight     RW      0       VC1 takes ``vc1_weight`` + 1 TLPs per round
 =======  =============  ======  ======  ==============================================
 
-A weight change takes effect at the next round.
+A weight change takes effect from the next turn of its VC.
 
 8.3 VC1_SHARE (0x098)
 ---------------------
