@@ -100,12 +100,15 @@ Signal group              From                  To                  Content
 ``rx_fc_slots``           dl_rx                 link_ctrl, tx_queue Every flow control DLLP of VC0 and VC1 in a beat, with its ``vc``
 ``vc_discard``            dl_rx                 regs                Count of flow control DLLPs of a beat discarded for VC 2 to 7 or a disabled VC1
 ``initfc_req``            link_ctrl             dl_tx               Adds ``initfc_vc``, the VC of the requested set (VC0 in DL_Init, VC1 in DL_Active)
-``partner_fc``            link_ctrl             tx_queue            ``partner_fc_valid [VCS]`` and ``partner_fc [VCS][FC_TYPES]``; VC1 is valid from the end of
-                                                                    its FC_INIT2 until it is torn down or disabled
+``partner_fc``            link_ctrl             tx_queue            ``partner_fc_valid [VCS]`` and ``partner_fc [VCS][FC_TYPES]``; each valid is a one-cycle load,
+                                                                    and VC1's credits stay stable in ``VC_READY``, so the top gives the transmit queues
+                                                                    ``vc1_state == VC_READY`` as VC1's valid
 ``tx_mps``                link_ctrl             ob_tracker,         ``tx_mps_t [VCS]``, the payload limits of each VC
                                                 ib_bridge
-``vc1_state``             link_ctrl             regs, ob_tracker,   ``vc_state_e``; ``VC_READY`` is the negotiated state, in which VC1 TLPs may be sent and
+``vc1_state``             link_ctrl             ob_tracker,         ``vc_state_e``; ``VC_READY`` is the negotiated state, in which VC1 TLPs may be sent and
                                                 tx_queue, rx_buf    UpdateFCs of VC1 are requested
+``vc1_status``            link_ctrl             regs                The VC1 state as ``VC_STATUS`` shows it, which changes in the cycle that ``vc1_en`` or
+                                                                    DL_Active changes, so that a read right after a write of ``VC_CTRL`` sees its effect
 ``vc1_tlp_seen``          tlp_check             link_ctrl           A TLP that the data link accepted and whose TC maps to VC1, for FI2 of VC1
 ``vc1_idle``              tx_queue, dl_tx,      link_ctrl, regs     Per unit: nothing of VC1 queued, unacknowledged, outstanding or held; ANDed at the top
                           rx_buf, ob_tracker,
