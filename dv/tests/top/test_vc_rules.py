@@ -629,13 +629,17 @@ async def vc_completion_on_wrong_vc(dut):
     await tb.wait_for(lambda: held, 5000, "the VC1 read at the partner")
     head = held[0][1]
     assert head.tc == TC_VC1, f"the read left on TC{head.tc}"
-    for raw in tl.completions_for_read(head, tb.endpoint_bytes, EP_ID):
+
+    # the read covers its whole 128-byte beat, so two completions answer it
+    # and each is an Unexpected Completion of its own
+    completions = tl.completions_for_read(head, tb.endpoint_bytes, EP_ID)
+    for raw in completions:
         tb.partner.send_tlp(with_tc(raw, TC_VC0))
     result = await read
     changes = moved(before, await counts(tb))
     assert result.resp == tl.AXI_SLVERR, f"the read answered {result.resp}"
-    assert changes.get(tl.ERR_UNEXP_CPL) == 1 and changes.get(tl.ERR_CPL_TIMEOUT) == 1, \
-        f"errors counted {changes}"
+    assert changes.get(tl.ERR_UNEXP_CPL) == len(completions) and changes.get(tl.ERR_CPL_TIMEOUT) == 1, \
+        f"errors counted {changes} for {len(completions)} completions on VC0"
     assert not contained(tb), "containment"
     tb.request_filter = None
     await round_trip_both(tb, "after the wrong-VC completion")
