@@ -277,17 +277,22 @@ async def vc1_isolated_from_vc0_credits(dut):
     tb.lphy.tx_rate = 0.684
     tb.log.info("idle VC1 read latency samples %s", idle)
 
-    # VC0 requests within VC0's share of entries and its queues
+    # VC0 requests within VC0's share of entries and its queues. The reads
+    # go first and the writes once the NP credits are spent, because a read
+    # accepted behind a write that waits for P credits may not pass it.
     tb.partner.hold_credits(0)
     started = tb.cycle
+    reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x8_0000 + 0x40 * n, 4, arid=4 + n % 64,
+                                           user=TC_VC0))
+             for n in range(VC0_HELD_READS)]
+    np_credits = VC0_HELD_CREDITS[FC_NP][0]
+    await tb.wait_for(lambda: len(tb.partner_tlps(kind=is_read, tcs=(TC_VC0,))) >= np_credits, 5000,
+                      "VC0 reads on every NP credit")
     vc0_writes = VC0_HELD_CREDITS[FC_P][0] + VC0_EXTRA_WRITES
     for n in range(vc0_writes):
         address = EP_BAR32 + 0x4_0000 + 0x100 * n
         data = pattern(n + 900, 256)
         tb.axi_write(address, data, tc=TC_VC0, awid=2)
-    reads = [cocotb.start_soon(tb.axi.read(EP_BAR32 + 0x8_0000 + 0x40 * n, 4, arid=4 + n % 64,
-                                           user=TC_VC0))
-             for n in range(VC0_HELD_READS)]
 
     # VC1 writes both ways. The AW intake is free, while the AR intake waits
     # for the quarantine of the 32 answered VC0 reads.
