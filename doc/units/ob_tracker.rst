@@ -316,7 +316,8 @@ then an address outside every window or a burst that leaves its window
 (DECERR without an error), then the TC (DECERR with ERR_VC_UNMAPPED). The
 read and the write side can each find one in the same cycle, so the errors
 are kept in a small count and ``err_o[ERR_VC_UNMAPPED]`` pulses once for
-each.
+each. Assertion ``a_no_tlp_unmapped`` of the read and of the write side
+checks that such a burst sends no TLP.
 
 Requests carry their VC in ``tx_req_t.vc``. A request on ``ob_p`` or
 ``ob_np`` is taken when its valid and the ready of its VC are high. The AW
@@ -327,8 +328,11 @@ decoded into the burst queue.
 
 ``vc1_idle_o`` is high when no VC1 request is in the AR or AW register, no
 VC1 read burst is between the read issue and its last R beat, and no VC1
-write burst is between the decode and its B. Every VC1 tracker entry
-belongs to one of these bursts.
+write burst is between the decode and its B. A burst in the AR or AW
+register counts from its address handshake, also while it waits for the
+decode of a 64 KiB crossing. Every VC1 tracker entry without its outcome
+belongs to one of these bursts, which assertion ``a_vc1_idle_entries``
+checks against the entry table outside containment.
 
 The following table gives the ports that the second VC adds or changes.
 

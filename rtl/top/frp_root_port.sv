@@ -207,7 +207,6 @@ module frp_root_port
   vc_state_e                                  vc1_status;
   logic                                       vc1_tlp_seen;
   logic                                       vc1_idle;
-  logic                                       vc1_idle_dl_tx;
   logic          [   SEQ_W-1:0]               ackd_seq;
   logic                                       retrain_req;
   logic                                       retrain_sw;
@@ -229,88 +228,98 @@ module frp_root_port
   fc_credit_t    [VCS-1:0][FC_TYPES-1:0] updfc_credit;
   logic          [VCS-1:0][FC_TYPES-1:0] updfc_sent;
 
-  // VC1 ties until the neighbour units carry VC1: the transmit queues send
-  // VC0 only, the receive buffers request no VC1 UpdateFC, the checker maps
-  // no TC to VC1, and only the transmit data link reports its VC1 idle state.
-  assign updfc_req[VC1]    = '0;
-  assign updfc_credit[VC1] = '0;
-  assign vc1_tlp_seen      = 1'b0;
-
-  // No reader yet: the register block and the VC0-only units
+  // Link control's VC1 credit load pulse is not read, because the transmit
+  // queues take the VC_READY level as VC1's valid.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic vc_unread;
+  logic vc1_load_unread;
 
-  assign vc_unread = ^{updfc_sent[VC1], partner_fc_valid[VC1]};
+  assign vc1_load_unread = partner_fc_valid[VC1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Transaction layer wires
   // ===========================================================================
 
-  rx_chk_beat_t                   rx_chk;
+  rx_chk_beat_t                                   rx_chk;
 
-  logic                           pq_valid;
-  logic                           pq_ready;
-  rx_req_t                        pq;
-  logic                           pqd_valid;
-  logic                           pqd_ready;
-  payload_beat_t                  pqd;
-  logic                           npq_valid;
-  logic                           npq_ready;
-  rx_req_t                        npq;
-  logic                           cq_valid;
-  logic                           cq_ready;
-  rx_cpl_t                        cq;
-  logic                           ring_rd;
-  logic          [RING_PTR_W-2:0] ring_rd_granule;
-  logic          [    BEAT_W-1:0] ring_rd_data;
-  logic          [RING_PTR_W-1:0] ring_release;
-  tag_open_t                      tag_open;
-  tag_close_t                     tag_close;
-  logic          [  CPL_GRAN_W:0] cpl_resv_return;
-  cpl_stray_t                     cpl_stray;
-  hdr_log_t                       cpl_log;
+  logic          [     VCS-1:0]                   pq_valid;
+  logic          [     VCS-1:0]                   pq_ready;
+  rx_req_t       [     VCS-1:0]                   pq;
+  logic          [     VCS-1:0]                   pqd_valid;
+  logic          [     VCS-1:0]                   pqd_ready;
+  payload_beat_t [     VCS-1:0]                   pqd;
+  logic          [     VCS-1:0]                   npq_valid;
+  logic          [     VCS-1:0]                   npq_ready;
+  rx_req_t       [     VCS-1:0]                   npq;
+  logic                                           cq_valid;
+  logic                                           cq_ready;
+  rx_cpl_t                                        cq;
+  logic                                           ring_rd;
+  vc_e                                            ring_rd_vc;
+  logic          [RING_PTR_W-2:0]                 ring_rd_granule;
+  logic          [    BEAT_W-1:0]                 ring_rd_data;
+  logic          [     VCS-1:0][RING_PTR_W-1:0]   ring_release;
+  tag_open_t                                      tag_open;
+  tag_close_t                                     tag_close;
+  logic          [     VCS-1:0][  CPL_GRAN_W:0]   cpl_resv_return;
+  cpl_stray_t                                     cpl_stray;
+  hdr_log_t                                       cpl_log;
 
-  logic                           ob_p_valid;
-  tx_req_t                        ob_p;
-  logic                           ob_pd_valid;
-  logic                           ob_pd_ready;
-  payload_beat_t                  ob_pd;
-  logic                           ob_np_valid;
-  tx_req_t                        ob_np;
-  logic                           ib_cpl_valid;
-  tx_req_t                        ib_cpl;
-  logic                           ib_cd_valid;
-  logic                           ib_cd_ready;
-  payload_beat_t                  ib_cd;
+  logic                                           ob_p_valid;
+  logic          [     VCS-1:0]                   ob_p_ready;
+  tx_req_t                                        ob_p;
+  logic                                           ob_pd_valid;
+  logic                                           ob_pd_ready;
+  payload_beat_t                                  ob_pd;
+  logic                                           ob_np_valid;
+  logic          [     VCS-1:0]                   ob_np_ready;
+  tx_req_t                                        ob_np;
+  logic                                           ib_cpl_valid;
+  logic          [     VCS-1:0]                   ib_cpl_ready;
+  tx_req_t                                        ib_cpl;
+  logic                                           ib_cd_valid;
+  logic                                           ib_cd_ready;
+  payload_beat_t                                  ib_cd;
 
-  // Transmit queue side of the VC1 groups. Link control gives the VC0
-  // credits as a one-cycle load and keeps the VC1 credits stable through
-  // VC_READY, and the transmit queues take VC1's valid as that level.
-  logic          [       VCS-1:0]               txq_fc_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // VC1 sides with no sink in the other units yet
-  logic          [       VCS-1:0]               txq_p_ready;
-  logic          [       VCS-1:0]               txq_np_ready;
-  logic          [       VCS-1:0]               txq_cpl_ready;
-  logic                                         vc1_idle_tx_queue;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           np_cancel_valid;
+  logic          [ TAG_IDX_W-1:0]                 np_cancel_index;
+  logic                                           np_done_valid;
+  logic          [ TAG_IDX_W-1:0]                 np_done_index;
+  logic                                           np_done_discard;
+
+  logic          [     VCS-1:0][   STAMP_W-1:0]   p_retired;
+  logic                                           msg_valid;
+  tlp_hdr_t                                       msg;
+  logic                                           pme_status;
+  logic                                           pme_clear;
+
+  // Payload limits of each VC, posted for the tracker and completion for
+  // the bridge
+  mps_e          [     VCS-1:0]                   ob_mps;
+  mps_e          [     VCS-1:0]                   ib_mps;
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_mps
+    assign ob_mps[vc] = tx_mps[vc].posted;
+    assign ib_mps[vc] = tx_mps[vc].cpl;
+  end
+
+  // VC1 credit valid of the transmit queues. Link control loads VC0's
+  // credits with a one-cycle pulse and holds VC1's stable in VC_READY, and
+  // the queues take VC1's valid as that level.
+  logic          [     VCS-1:0]                   txq_fc_valid;
 
   assign txq_fc_valid[VC0] = partner_fc_valid[VC0];
   assign txq_fc_valid[VC1] = vc1_state == VC_READY;
 
-  // VC1 held off until the tracker and the bridge take it
+  // VC1 idle, nothing of VC1 anywhere in the block
+  logic                                           vc1_idle_dl_tx;
+  logic                                           vc1_idle_tx_queue;
+  logic                                           vc1_idle_rx_buf;
+  logic                                           vc1_idle_ob_tracker;
+  logic                                           vc1_idle_ib_bridge;
 
-  logic                           np_cancel_valid;
-  logic          [ TAG_IDX_W-1:0] np_cancel_index;
-  logic                           np_done_valid;
-  logic          [ TAG_IDX_W-1:0] np_done_index;
-  logic                           np_done_discard;
-
-  logic          [VCS-1:0][STAMP_W-1:0] ib_p_retired;
-  logic                           msg_valid;
-  tlp_hdr_t                       msg;
-  logic                           pme_status;
-  logic                           pme_clear;
+  assign vc1_idle = vc1_idle_dl_tx && vc1_idle_tx_queue && vc1_idle_rx_buf
+                 && vc1_idle_ob_tracker && vc1_idle_ib_bridge;
 
   // ===========================================================================
   // Errors and drain
@@ -510,16 +519,16 @@ module frp_root_port
       .dl_up_i           (dl_up),
       .vc1_state_i       (vc1_state),
       .ob_p_valid_i      (ob_p_valid),
-      .ob_p_ready_o      (txq_p_ready),
+      .ob_p_ready_o      (ob_p_ready),
       .ob_p_i            (ob_p),
       .ob_pd_valid_i     (ob_pd_valid),
       .ob_pd_ready_o     (ob_pd_ready),
       .ob_pd_i           (ob_pd),
       .ob_np_valid_i     (ob_np_valid),
-      .ob_np_ready_o     (txq_np_ready),
+      .ob_np_ready_o     (ob_np_ready),
       .ob_np_i           (ob_np),
       .ib_cpl_valid_i    (ib_cpl_valid),
-      .ib_cpl_ready_o    (txq_cpl_ready),
+      .ib_cpl_ready_o    (ib_cpl_ready),
       .ib_cpl_i          (ib_cpl),
       .ib_cd_valid_i     (ib_cd_valid),
       .ib_cd_ready_o     (ib_cd_ready),
@@ -547,14 +556,15 @@ module frp_root_port
   // ===========================================================================
 
   frp_tlp_check u_tlp_check (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .cfg_i    (cfg),
-      .ctm_i    (ctm),
-      .rx_tlp_i (rx_tlp),
-      .rx_chk_o (rx_chk),
-      .hdr_log_o(hdr_log_check),
-      .err_o    (err_tlp_check)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .ctm_i         (ctm),
+      .rx_tlp_i      (rx_tlp),
+      .rx_chk_o      (rx_chk),
+      .hdr_log_o     (hdr_log_check),
+      .vc1_tlp_seen_o(vc1_tlp_seen),
+      .err_o         (err_tlp_check)
   );
 
   // ===========================================================================
@@ -562,17 +572,22 @@ module frp_root_port
   // ===========================================================================
 
   frp_rx_buf #(
-      .PQ_HDRS       (PQ_HDRS),
-      .PQ_BYTES      (PQ_BYTES),
-      .NPQ_HDRS      (NPQ_HDRS),
-      .CPLQ_HDRS     (CPLQ_HDRS),
-      .CPL_RING_BYTES(CPL_RING_BYTES)
+      .PQ_HDRS        (PQ_HDRS),
+      .PQ_BYTES       (PQ_BYTES),
+      .NPQ_HDRS       (NPQ_HDRS),
+      .CPLQ_HDRS      (CPLQ_HDRS),
+      .CPL_RING_BYTES (CPL_RING_BYTES),
+      .PQ1_HDRS       (PQ1_HDRS),
+      .PQ1_BYTES      (PQ1_BYTES),
+      .NPQ1_HDRS      (NPQ1_HDRS),
+      .CPL_RING1_BYTES(CPL_RING1_BYTES)
   ) u_rx_buf (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
+      .vc1_state_i      (vc1_state),
       .rx_tlp_i         (rx_tlp),
       .rx_chk_i         (rx_chk),
       .pq_valid_o       (pq_valid),
@@ -588,6 +603,7 @@ module frp_root_port
       .cq_ready_i       (cq_ready),
       .cq_o             (cq),
       .ring_rd_i        (ring_rd),
+      .ring_rd_vc_i     (ring_rd_vc),
       .ring_rd_granule_i(ring_rd_granule),
       .ring_rd_data_o   (ring_rd_data),
       .ring_release_i   (ring_release),
@@ -596,9 +612,10 @@ module frp_root_port
       .resv_return_o    (cpl_resv_return),
       .cpl_stray_o      (cpl_stray),
       .cpl_log_o        (cpl_log),
-      .updfc_req_o      (updfc_req[VC0]),
-      .updfc_credit_o   (updfc_credit[VC0]),
-      .updfc_sent_i     (updfc_sent[VC0]),
+      .updfc_req_o      (updfc_req),
+      .updfc_credit_o   (updfc_credit),
+      .updfc_sent_i     (updfc_sent),
+      .vc1_idle_o       (vc1_idle_rx_buf),
       .drained_o        (drained_rx_buf),
       .discard_o        (discard_rx_buf),
       .err_o            (err_rx_buf)
@@ -607,20 +624,6 @@ module frp_root_port
   // ===========================================================================
   // Outbound tracker
   // ===========================================================================
-
-  // VC1 of the tracker's neighbours, tied idle where they have no VC1 port
-  mps_e      [VCS-1:0]                 ob_tx_mps;
-  vc_e                                 ob_ring_rd_vc;
-  logic      [VCS-1:0][RING_PTR_W-1:0] ob_ring_release;
-  logic      [VCS-1:0][  CPL_GRAN_W:0] ob_resv_return;
-  logic                                vc1_idle_ob_tracker;
-  logic                                ob_vc1_unused;
-
-  assign ob_tx_mps[VC0] = tx_mps[VC0].posted;
-  assign ob_tx_mps[VC1] = tx_mps[VC1].posted;
-  assign ob_resv_return = {(CPL_GRAN_W + 1)'(0), cpl_resv_return};  // rx_buf VC1 ring
-  assign ring_release   = ob_ring_release[VC0];
-  assign ob_vc1_unused  = ^{ob_ring_rd_vc, ob_ring_release[VC1], vc1_idle_ob_tracker};
 
   frp_ob_tracker #(
       .CPL_RING_BYTES (CPL_RING_BYTES),
@@ -631,7 +634,7 @@ module frp_root_port
       .cfg_i            (cfg),
       .ctm_i            (ctm),
       .dl_up_i          (dl_up),
-      .tx_mps_i         (ob_tx_mps),
+      .tx_mps_i         (ob_mps),
       .vc1_state_i      (vc1_state),
       .s_axi_awid       (s_axi_awid),
       .s_axi_awaddr     (s_axi_awaddr),
@@ -671,13 +674,13 @@ module frp_root_port
       .s_axi_rvalid     (s_axi_rvalid),
       .s_axi_rready     (s_axi_rready),
       .ob_p_valid_o     (ob_p_valid),
-      .ob_p_ready_i     (txq_p_ready),
+      .ob_p_ready_i     (ob_p_ready),
       .ob_p_o           (ob_p),
       .ob_pd_valid_o    (ob_pd_valid),
       .ob_pd_ready_i    (ob_pd_ready),
       .ob_pd_o          (ob_pd),
       .ob_np_valid_o    (ob_np_valid),
-      .ob_np_ready_i    (txq_np_ready),
+      .ob_np_ready_i    (ob_np_ready),
       .ob_np_o          (ob_np),
       .np_cancel_valid_o(np_cancel_valid),
       .np_cancel_index_o(np_cancel_index),
@@ -688,14 +691,14 @@ module frp_root_port
       .cq_ready_o       (cq_ready),
       .cq_i             (cq),
       .ring_rd_o        (ring_rd),
-      .ring_rd_vc_o     (ob_ring_rd_vc),
+      .ring_rd_vc_o     (ring_rd_vc),
       .ring_rd_granule_o(ring_rd_granule),
       .ring_rd_data_i   (ring_rd_data),
-      .ring_release_o   (ob_ring_release),
-      .p_retired_i      (ib_p_retired),
+      .ring_release_o   (ring_release),
+      .p_retired_i      (p_retired),
       .tag_open_o       (tag_open),
       .tag_close_o      (tag_close),
-      .resv_return_i    (ob_resv_return),
+      .resv_return_i    (cpl_resv_return),
       .cpl_stray_i      (cpl_stray),
       .cpl_log_i        (cpl_log),
       .hdr_log_o        (hdr_log_tracker),
@@ -715,47 +718,13 @@ module frp_root_port
 
   assign bridge_dl_up = dl_up && !dl_up_fall;
 
-  // Per-VC groups of the bridge. The VC1 side stays idle until its
-  // neighbours have it: no VC1 queue entries, no VC1 completion space.
-  logic          [VCS-1:0]              ib_pq_valid;
-  rx_req_t       [VCS-1:0]              ib_pq;
-  logic          [VCS-1:0]              ib_pqd_valid;
-  payload_beat_t [VCS-1:0]              ib_pqd;
-  logic          [VCS-1:0]              ib_npq_valid;
-  rx_req_t       [VCS-1:0]              ib_npq;
-  logic          [VCS-1:0]              ib_cpl_ready_vc;
-  mps_e          [VCS-1:0]              ib_tx_mps;
-  logic                                 vc1_idle_ib_bridge;
-  /* verilator lint_off UNUSEDSIGNAL */  // the VC1 side has no receiver yet
-  logic          [VCS-1:0]              ib_pq_ready;
-  logic          [VCS-1:0]              ib_pqd_ready;
-  logic          [VCS-1:0]              ib_npq_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // VC1 tie-offs
-  assign ib_pq_valid          = {1'b0, pq_valid};
-  assign ib_pq[VC0]           = pq;
-  assign ib_pq[VC1]           = '0;
-  assign pq_ready             = ib_pq_ready[VC0];
-  assign ib_pqd_valid         = {1'b0, pqd_valid};
-  assign ib_pqd[VC0]          = pqd;
-  assign ib_pqd[VC1]          = '0;
-  assign pqd_ready            = ib_pqd_ready[VC0];
-  assign ib_npq_valid         = {1'b0, npq_valid};
-  assign ib_npq[VC0]          = npq;
-  assign ib_npq[VC1]          = '0;
-  assign npq_ready            = ib_npq_ready[VC0];
-  assign ib_cpl_ready_vc      = txq_cpl_ready;
-  assign ib_tx_mps[VC0]       = tx_mps[VC0].cpl;
-  assign ib_tx_mps[VC1]       = tx_mps[VC1].cpl;
-
   frp_ib_bridge u_ib_bridge (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .ctm_i         (ctm),
       .dl_up_i       (bridge_dl_up),
-      .tx_mps_i      (ib_tx_mps),
+      .tx_mps_i      (ib_mps),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
@@ -793,24 +762,24 @@ module frp_root_port
       .m_axi_rlast   (m_axi_rlast),
       .m_axi_rvalid  (m_axi_rvalid),
       .m_axi_rready  (m_axi_rready),
-      .pq_valid_i    (ib_pq_valid),
-      .pq_ready_o    (ib_pq_ready),
-      .pq_i          (ib_pq),
-      .pqd_valid_i   (ib_pqd_valid),
-      .pqd_ready_o   (ib_pqd_ready),
-      .pqd_i         (ib_pqd),
-      .npq_valid_i   (ib_npq_valid),
-      .npq_ready_o   (ib_npq_ready),
-      .npq_i         (ib_npq),
+      .pq_valid_i    (pq_valid),
+      .pq_ready_o    (pq_ready),
+      .pq_i          (pq),
+      .pqd_valid_i   (pqd_valid),
+      .pqd_ready_o   (pqd_ready),
+      .pqd_i         (pqd),
+      .npq_valid_i   (npq_valid),
+      .npq_ready_o   (npq_ready),
+      .npq_i         (npq),
       .ib_cpl_valid_o(ib_cpl_valid),
-      .ib_cpl_ready_i(ib_cpl_ready_vc),
+      .ib_cpl_ready_i(ib_cpl_ready),
       .ib_cpl_o      (ib_cpl),
       .ib_cd_valid_o (ib_cd_valid),
       .ib_cd_ready_i (ib_cd_ready),
       .ib_cd_o       (ib_cd),
       .msg_valid_o   (msg_valid),
       .msg_o         (msg),
-      .p_retired_o   (ib_p_retired),
+      .p_retired_o   (p_retired),
       .hdr_log_o     (hdr_log_bridge),
       .drained_o     (drained_ib_bridge),
       .vc1_idle_o    (vc1_idle_ib_bridge),
@@ -841,15 +810,6 @@ module frp_root_port
   // ===========================================================================
   // Registers and containment
   // ===========================================================================
-
-  // VC1 state and idles of the other units, at their idle values until they
-  // report them
-  vc_state_e vc1_state_regs;
-  logic      vc1_idle_all;
-
-  assign vc1_state_regs = vc1_status;
-  assign vc1_idle_all   = vc1_idle;
-  assign vc1_idle       = vc1_idle_dl_tx && vc1_idle_tx_queue && vc1_idle_ib_bridge;
 
   frp_regs #(
       .ERR_VECS(3),
@@ -882,8 +842,8 @@ module frp_root_port
       .intx_i           (intx_o),
       .pme_i            (pme_status),
       .pme_clear_o      (pme_clear),
-      .vc1_state_i      (vc1_state_regs),
-      .vc1_idle_i       (vc1_idle_all),
+      .vc1_state_i      (vc1_status),
+      .vc1_idle_i       (vc1_idle),
       .vc_discard_i     (vc_discard),
       .discard_queue_i  (discard_tx_queue),
       .discard_replay_i (discard_replay),
