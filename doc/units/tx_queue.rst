@@ -65,7 +65,7 @@ Each header queue can hold up to three entries more in its head buffer, and each
 
 The tracker may hold up to 256 non-posted requests of either VC, so each VC's non-posted queue has 256 entries. The two queues together have twice the 256 slots that the tracker indices need.
 
-A header is accepted independently of its payload. A header with data becomes eligible only after its whole payload is in the payload store, so the formatter never stalls in the middle of a TLP. The unit counts, per VC, payloads whose last row has arrived and that no picked header has claimed, and the n-th header with data of a VC takes the n-th payload of that VC.
+A header is accepted independently of its payload. A header with data becomes eligible only after its whole payload is in the payload store, so the formatter never stalls in the middle of a TLP. The unit counts, per VC, payloads whose last row has been written into that VC's region and that no picked header has claimed, and the n-th header with data of a VC takes the n-th payload of that VC. A row waiting in the stage of section 2.2 has no VC yet and is not counted.
 
 A request is taken when its valid is high and the ready of its own VC (``tx_req_t.vc``) is high, so a full queue of one VC never holds a request of the other VC at the sink. The entry's order stamp is the posted count of its own VC.
 
@@ -149,7 +149,7 @@ A head is eligible when DL_Up is high, no containment is active, its VC may send
 5.2 VC Arbiter
 --------------
 
-The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 1 at reset. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
+The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 0 at reset, so each turn is one TLP. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
 
 The arbiter's state is registers, and its choice only steers the grant and the head select of the pick stage. It adds no stage to the 3-DW read path.
 
@@ -214,7 +214,10 @@ Assertion                       Check
 ``a_txq_store_write_region``    Every payload write stays in the rows of its VC's region
 ``a_txq_store_read_region``     Every payload read stays in the rows of its VC's region
 ``a_txq_store_ahead_vc0``       A payload taken ahead of its header is claimed by a VC0 header
+``a_txq_p_payload_stored``      A posted payload counted complete has its last row in its VC's region
+``a_txq_cpl_payload_stored``    A completion payload counted complete has its last row in its VC's region
 ``a_txq_fmt_tlp_one_vc``        ``tx_tlp_vc_o`` holds across the beats of one TLP
+``a_txq_ib_cpl_vc_hold``        A completion header of a VC that was not taken is offered again unchanged
 ==============================  ====================================================================================
 
 The following table gives the cover points.
@@ -232,4 +235,4 @@ Cover point                     Event
 
 The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +200.2 ps and a layout estimate of +35.0 ps (``make synth-unit UNIT=tx_queue``). The worst netlist paths start at ports that see a third of the period outside the unit (``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``partner_fc_valid_i[VC1]`` through the VC1 eligibility, the VC arbiter and the pick into the formatter. The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
 
-The VC1 paths of the unit have been run only in a standalone testbench outside the repository, because no other unit drives VC1 on this branch. The top level ties ``vc1_state_i`` to VC_OFF and the VC1 credits to not valid. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
+At the top level the VC1 outbound tests ``vc_weights_even``, ``vc_weights_three_to_one``, ``vc1_idle_throughput_both_ways`` and ``vc1_starvation_limit`` pass. The VC1 tests that need VC1 completions or inbound VC1 TLPs cannot pass until the receive buffers and the TLP checker take VC1, so the VC1 completion paths of the unit have run at the top level only for VC0. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
