@@ -16,7 +16,6 @@ from frp_model import transaction as tl
 BEAT_DWS = 32
 SLOTS = 4
 POS_W = 5
-ERRORS = 23
 
 
 def pattern(seed, size):
@@ -129,11 +128,11 @@ class TlTb(FrpTb):
             return bytes(self.ep_mem64[address - EP_BAR64:address - EP_BAR64 + length])
         return bytes(self.ep_mem32[address - EP_BAR32:address - EP_BAR32 + length])
 
-    def _partner_send_tlp(self, tlp, note=None):
+    def _partner_send_tlp(self, tlp, note=None, vc=None):
         head = tlpmod.decode(tlp)
         if head.is_cpl and head.byte_count <= 4 * head.dw_length - (head.lower_address & 3):
             self.tags.retired(head.tag)
-        super()._partner_send_tlp(tlp, note)
+        super()._partner_send_tlp(tlp, note, vc=vc)
 
     def _partner_tlp(self, raw, seq):
         self.partner_log.append((self.cycle, bytes(raw)))
@@ -169,9 +168,6 @@ class TlTb(FrpTb):
 
     async def write_reg(self, address, value):
         await self.apb.write(address, value)
-
-    async def error_counts(self):
-        return [await self.read_reg(tl.REG_ERR_COUNT + 4 * e) for e in range(ERRORS)]
 
     async def set_firewall(self, window, base, limit, control):
         offset = tl.REG_FW + tl.FW_STRIDE * window
