@@ -977,10 +977,25 @@ the same retired count, and the harness simulation passes on two seeds. In ``tes
 reads issued behind the held read R255 now all return before R255's
 second completion is sent, where before none did. ``test_tl_review.containment_256_reads``
 measures 455 cycles and ``test_tl_outbound.read_latency`` 10 cycles, as
-before. No test has yet sent a request on VC1, a TC other than 0, an
-unmapped TC, or traffic with ``vc1_en`` set, so the VC1 ring, the entry and
-beat shares, the DECERR answer for an unmapped TC and ``vc1_idle_o`` have
-been exercised by no simulation.
+before.
+
+The top-level VC tests (``test_vc_rules``, ``test_vc_targets`` and
+``test_vc_modes``) were then run on the integration in which the transmit
+queues, link control and the inbound bridge have VC1 and the receive
+buffers do not yet. Their completion queue marks every completion VC0, and
+the top returns every unused reservation to the VC0 ring.
+``test_vc_rules.vc_unnegotiated_tc_in_id_order`` passes its checks of the
+DECERR responses in ID order, of the TLPs sent and of the VC_UNMAPPED count,
+and stops afterwards at the partner's VC1 negotiation, which waits for VC1
+UpdateFCs of the receive buffers. ``vc1_idle_throughput_both_ways``,
+``vc1_idle_throughput_under_errors``, ``vc1_idle_read_latency`` and
+``vc1_idle_write_latency`` pass with VC1 enabled and TC0 traffic. Every test
+that sends a VC1 read stops on ``a_ring_credit_range`` of the VC0 ring or on
+``a_cpl_vc``, both caused by the receive side without VC1. The VC1 ring, VC1
+read data, the held lists with VC1 reads and the entry and beat shares
+under load have therefore been exercised by no passing simulation. The top
+does not yet include ``vc1_idle_o`` in the VC1 idle that it gives link
+control and the register block.
 
 The following were not run at unit level: completions with bit errors in
 Byte Count, Lower Address and Tag, four one-DW completions per beat,
