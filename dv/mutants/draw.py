@@ -57,8 +57,20 @@ def logic_lines(path):
     out = []
     in_block_comment = False
     macro_depth = 0
+    # Lines under `ifdef FRP_ASSERT_ON hold the checkers' own state, not design
+    checker_depth = 0
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         text = raw
+        directive = raw.strip()
+        if checker_depth > 0:
+            if directive.startswith(("`ifdef", "`ifndef")):
+                checker_depth += 1
+            elif directive.startswith("`endif"):
+                checker_depth -= 1
+            continue
+        if directive.startswith("`ifdef FRP_ASSERT_ON"):
+            checker_depth = 1
+            continue
         if in_block_comment:
             if "*/" not in text:
                 continue
@@ -132,6 +144,9 @@ def op_off_by_one(text):
     mask = _outside_brackets(text)
     for match in re.finditer(r"(?<![\w'])(\d+'[dD])?(\d+)(?![\w'])", text):
         if not mask[match.start()]:
+            continue
+        # One more on a dividend can leave the quotient as it was (513 / 16)
+        if re.match(r"\s*[/%]", text[match.end():]):
             continue
         prefix = match.group(1) or ""
         value = int(match.group(2))
