@@ -175,10 +175,10 @@ class OutboundPeriods:
         self.lost_writes = 0
         self.checks = 0
 
-    def write_issued(self, address, data):
+    def write_issued(self, address, data, tc=0):
         base = address + self.cfg.mem_offset
         self.writes.append({"pairs": [(base + k, b) for k, b in enumerate(data)],
-                            "period": self.link.period, "resp": None})
+                            "period": self.link.period, "resp": None, "tc": tc})
         return len(self.writes) - 1
 
     def response(self, index, resp):
@@ -190,11 +190,6 @@ class OutboundPeriods:
         head = tlpmod.decode(raw)
         pairs = tlpmod.enabled_bytes(head)
         period = self.link.period
-        try:
-            check_mem_write_tlps(self.cfg, [(a - self.cfg.mem_offset, v) for a, v in pairs], [raw])
-        except OutboundError as exc:
-            self.errors.append(f"write TLP at {head.address:#x}: {exc}")
-            return
         while True:
             if self.index >= len(self.writes):
                 self.errors.append(f"write TLP at {head.address:#x} of {len(pairs)} bytes in period "
@@ -202,6 +197,13 @@ class OutboundPeriods:
                 return
             write = self.writes[self.index]
             if write["pairs"][self.offset:self.offset + len(pairs)] == pairs:
+                # the TLP rules, TC included, are those of the write it continues
+                try:
+                    check_mem_write_tlps(self.cfg, [(a - self.cfg.mem_offset, v) for a, v in pairs], [raw],
+                                         write["tc"])
+                except OutboundError as exc:
+                    self.errors.append(f"write TLP at {head.address:#x}: {exc}")
+                    return
                 self.checks += 1
                 if write["period"] != period:
                     self.errors.append(f"write TLP at {head.address:#x} reached the partner in link-up "

@@ -113,7 +113,7 @@ async def vc1_disable_busy(dut):
     for n in range(min(headers, data // 16) + 16):
         address = EP_BAR32 + 0x6_0000 + 0x200 * n
         payload = pattern(8211 + n, 256)
-        writes.append((board.write_issued(address, payload),
+        writes.append((board.write_issued(address, payload, VC1_TC),
                        tb.axi_write_unchecked(address, payload, tc=VC1_TC)))
     await tb.cycles(2000)
     status = await tb.vc_status()

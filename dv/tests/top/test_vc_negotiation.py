@@ -145,7 +145,7 @@ async def vc_traffic(tb, seed, count=24, tcs=(0, VC0_TC, VC1_TC), reads=4):
             tb.partner_write(inbound + 0x1000 * tc + 0x100 * n,
                              pattern(seed + 31 * tc + n, 4 * (1 + n % 32)), tc=tc)
             if board.link_loss:
-                index = board.outbound.write_issued(address, data)
+                index = board.outbound.write_issued(address, data, tc)
                 write = tb.axi_write_unchecked(address, data, tc=tc)
                 await write.wait()
                 board.outbound.response(index, write.data.resp)
@@ -163,7 +163,7 @@ async def vc_traffic(tb, seed, count=24, tcs=(0, VC0_TC, VC1_TC), reads=4):
         for n in range(reads):
             address = EP_BAR64 + base + 0x800 * tc + 0x40 * n
             data = pattern(seed + 7 * tc + n, 64)
-            index = board.outbound.write_issued(address, data) if board.link_loss else None
+            index = board.outbound.write_issued(address, data, tc) if board.link_loss else None
             write = (tb.axi_write_unchecked if board.link_loss else tb.axi_write)(address, data, tc=tc)
             await write.wait()
             if index is not None:
@@ -608,7 +608,7 @@ async def vc1_linkloss_negotiated(dut):
     for n in range(min(headers, data // 16) + 8):
         address = EP_BAR32 + EP_VC1 + 0x200 * n
         payload = pattern(8500 + n, 256)
-        queued.append((board.write_issued(address, payload),
+        queued.append((board.write_issued(address, payload, VC1_TC),
                        tb.axi_write_unchecked(address, payload, tc=VC1_TC)))
     await tb.cycles(1000)
     received = tb.partner.stats["rx_vc1_tlp"]
