@@ -446,8 +446,8 @@ async def vc1_initfc_corrupted(dut):
 
 @cocotb.test()
 async def vc1_initfc_repeated(dut):
-    """The partner's first twelve VC1 InitFC DLLPs arrive twice."""
-    await faulted_negotiation(dut, 8113, "repeat", 12)
+    """The partner's first six VC1 InitFC DLLPs, its InitFC1 and InitFC2 sets, arrive twice."""
+    await faulted_negotiation(dut, 8113, "repeat", 6)
 
 
 @cocotb.test()
