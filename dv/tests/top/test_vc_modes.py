@@ -17,6 +17,7 @@ from test_vc_negotiation import (INBOUND_VC0, INBOUND_VC1, VC0_MAP, VC0_TC, VC1_
 REG_CTM_COUNT = 0x01C
 MALFORMED_BIT = 1 << tl.ERR_MALFORMED
 UNMAPPED_TC = 6
+POSTED_STORE_BYTES = 16 * 1024
 
 
 async def start_negotiated(dut, seed, **args):
@@ -104,13 +105,17 @@ async def vc1_disable_busy(dut):
     partner = tb.partner
     partner.hold_credits(1)
 
-    # VC1 writes beyond the partner's VC1 posted credits, so they wait queued
+    # VC1 writes beyond the partner's VC1 posted credits, so they wait queued.
+    # A posted write gets OKAY once its TLPs are in the transmit queue
+    # (Interface Specification, section 5.3), so the writes fill the whole
+    # posted payload store (16 KiB, section 12.5) and 16 more wait at the AXI
+    # intake for containment.
     # The link-loss scoreboard takes these as writes that may be cut short by
     # containment. Each one's TLP follows the one before in issue order.
     board = tb.scoreboard.outbound
     headers, data = partner.vc1_credits[FC_P]
     writes = []
-    for n in range(min(headers, data // 16) + 16):
+    for n in range(min(headers, data // 16) + POSTED_STORE_BYTES // 256 + 16):
         address = EP_BAR32 + 0x6_0000 + 0x200 * n
         payload = pattern(8211 + n, 256)
         writes.append((board.write_issued(address, payload, VC1_TC),
