@@ -5,11 +5,7 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-The tests of the second virtual channel (frp_root_port Verification: Transaction Layer Tests, section 2.16) fail on this design, which has no VC1 yet, at the ``VC_CTRL`` write that enables VC1. ``test_cpl_ring_hold.split_read_held_while_ring_laps`` fails because the reads behind a held read do not return while it waits, which the R side of the second virtual channel changes. All of them are listed in ``dv/tests/known_failures.txt``. No other test of the suite fails on the current design.
-
-The four tests that failed in the previous revision pass now. ``test_cpl_hold.cpl_held_writes_continue`` and ``cpl_held_writes_stop`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses. They now hold the completion queue's handshake with the tracker by forcing both nets low between clock edges, and they check every read's R data behind the B of each inbound write received on the link ahead of its completion. A force applied at a rising edge reached the registers before the assertions sampled it, and the queue's hold assertion fired on the release. ``test_dllp_order.dllp_order_full_rate`` and ``dllp_order_backpressure`` checked the DLLP order within every beat, which the decided rule of Interface Specification 4.4 does not require. They now check every owed Ack, Nak and UpdateFC against the model and the bounds of that section.
-
-The VC1 negotiation and mode tests (``test_vc_negotiation``, ``test_vc_modes``) and ``test_dllp_order.dllp_order_two_vcs`` fail on this design, which has no VC1 yet, at their first access to a VC register or to the VC_UNMAPPED or VC_DISABLE counter, which gets PSLVERR. They are listed in ``dv/tests/known_failures.txt``. Their steps after that access have not yet run against a design.
+No test of the suite fails on the current design, and ``dv/tests/known_failures.txt`` lists none. The tests of the second virtual channel (``test_vc_negotiation``, ``test_vc_modes``, ``test_vc_targets``, ``test_vc_rules``, ``test_dllp_order.dllp_order_two_vcs``) and the rewritten ``test_cpl_ring_hold.split_read_held_while_ring_laps``, which now requires the reads behind a held read to return while it waits, pass on it.
 
 2 Missed Targets
 ================
@@ -40,7 +36,6 @@ Setup timing at 360 MHz is met on the release commit (+61.5 ps, no failing endpo
 
 The following weaknesses were found by tests, proofs, synthesis or reasoning and are not fixed.
 
-- Reads admitted after a read whose last completion is held do not return while it waits, although all their completions have arrived (``test_cpl_ring_hold.split_read_held_while_ring_laps``, 133 reads of other IDs). Found by a test on the design before the chunk ring change and still seen on the current design, where none of the 133 reads returned while the held read waited, with all 576 of their completions delivered. The test now requires them to return and fails on this design (section 1). A slow completer may therefore hold the R data of later reads until its completion arrives or times out, and without end when ``CPL_TIMEOUT`` is 0.
 - Posted TLPs that containment drops between the data link and the posted header queue of the receive buffers, if there are any, are not counted in ``DISCARD_COUNT``. Found by reasoning. The outbound tracker counts the TLPs that a write would still have made at a DL_Up fall by repeating the rules of its segment search, and no assertion ties the two.
 - Replay's purge and replay request follow only the last Ack or Nak of a beat. An earlier valid Ack in a beat whose last Ack is invalid purges nothing until the next valid one. Every invalid one is counted as DLPE. The credit gate and replay proofs drive one DLLP a cycle into the first slot, so the per-slot checks of a beat are shown only by ``test_rxerr_design`` and ``test_tl_gaps``.
 - A completion that passes the early completion check but breaks the tracker's rules ends its read at once with SLVERR and closes its tag. Such completions sent to many open reads at once, before the tracker has handled the first of each, can still fill the 512-entry completion header queue, and a completion refused then is a fatal Receiver Overflow, counted and logged. Found by reasoning, no test drives it.
@@ -123,11 +118,23 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The register block's select structure for the write decode carries the read-only selects too, and lint waives the unused bits on that signal, so a write select that a change left unused would not be flagged.
 - ``make gls`` with units given as gates in an RTL top (``GLS_GATES``) fails in the four-state run, because assertions of the outbound tracker and the receive buffers compare data that is still unknown after reset (for example ``a_walk_take`` and ``a_rxb_fit_tree``, 186 firings). The whole-netlist runs of ``make gls`` have no RTL assertions and are not affected.
 - The run records of synthesis, layout and equivalence give the peak memory of the largest single process of the run, not of the whole run, and need GNU time, without which those targets fail and say so.
-- With ``UPDFC_INTERVAL`` at 0 a partner whose VC1 FC_INIT2 missed this block's last VC1 InitFC2 stays in FC_INIT2 until this block sends a VC1 TLP or returns VC1 credits, because no timed VC1 UpdateFC follows. Found by the VC1 negotiation model (model checking document, rule 22). The Interface Specification does not state it, and none of the VC1 negotiation tests sets the interval to 0.
-- The VC1 negotiation model needs the VC1 receive queues to be empty when VC1 FC_INIT1 starts (model checking document, rule 23), which containment gives after a LinkUp loss. The Interface Specification does not state it as a rule of its own.
-- A side that clears ``vc1_en`` while its partner stays negotiated cannot negotiate VC1 again without a LinkUp loss, because a negotiated partner ignores InitFC1, so software must disable VC1 at both sides before enabling it again, as the base specification asks. Found by reasoning. Neither the Register Map nor the VC1 model covers it, and none of the VC1 negotiation and mode tests enables VC1 again after a disable.
-- The register summary of the Register Map gives ``VC_STATUS`` a reset value of 0x00000000, while the field table of its section 8.4 gives ``vc1_idle`` a reset of 1. The VC negotiation and mode tests expect ``vc1_idle`` set at reset, as the model does.
 - The two-VC DLLP order test checks the round robin of the flow control DLLPs of the two VCs only through the bounds of Interface Specification 4.4, because the ports do not show when a DLLP falls due.
+- With ``UPDFC_INTERVAL`` at 0 a partner whose VC1 FC_INIT2 missed this block's last VC1 InitFC2 stays in FC_INIT2 until this block returns VC1 credits (Interface Specification, section 12.5, and the model checking document, rule 22). None of the VC1 tests sets the interval to 0.
+- VC1 disabled and enabled again on one side only does not negotiate again until the partner also leaves VC1 or the link goes down (Interface Specification, section 12.3). The VC1 negotiation model leaves the disable out, and no test enables VC1 again after a disable.
+- The two-VC bounds of the flow control DLLPs in Interface Specification 4.4 (243 ready cycles after a credit return, ``UPDFC_INTERVAL`` + 241 for the timed UpdateFC) were derived and are checked by ``test_dllp_order.dllp_order_two_vcs`` and the transmit data link unit tests, whose largest waits were well inside them. They were not shown to be tight.
+- The AXI master's R and B channels are shared by both VCs. A VC0 R beat that the bridge's VC0 read buffer (four beats) cannot take blocks the VC1 beats behind it on the channel, unless the fabric reorders between IDs. Found by reasoning, no test drives it.
+- With 127 of the bridge's 128 write descriptors in use, a VC0 request that holds the turn while it waits (for example a read behind VC0 writes) keeps VC1 from the last place until the count drops. VC1 then loses one place, and nothing deadlocks. Found by reasoning.
+- The bridge's assertions that the AXI ID matches the TLP's VC compare the ID with the state of the VC that drives it, so they check little more than the wiring. A VC1 read passing VC0 writes is checked by ``test_vc_rules.vc1_read_passes_held_vc0_writes`` and by no proof. The posted order proof grants every request as one VC alone would.
+- The non-posted queues of the transmit queues hold 256 entries per VC, 512 slots in all, rather than one slot per tracker index across both VCs. They never fill, at twice the storage.
+- While VC1 is enabled, a VC0 write payload that reaches the transmit queues ahead of its header passes a three-row stage, which adds latency to VC0 writes that was not measured. The stage relies on the tracker sending at most about three rows of a 512-byte write before its header, which the tracker's realigner does and no assertion ties to it.
+- A VC1 credit load of the transmit queues that falls in the cycle of a containment clear or a DL_Up fall would be lost until the VC1 valid falls and rises again. Link control takes VC1 out of VC_READY at the edge at which DL_Active ends, so no such cycle is known to occur. Found by reasoning.
+- The receive buffers' ``vc1_idle`` output can stay high for up to three cycles after a VC1 TLP is accepted, while the TLP is still in their first stages. A ``VC_CTRL`` write that clears ``vc1_en`` in those cycles is taken as an idle disable, and the TLP is then filed under a VC that is no longer in use. Found by reasoning, no test drives it.
+- A VC0 completion refused by the receive buffers (a Receiver Overflow, which follows only a fatal error) also stops every VC1 completion of the same beat.
+- A TLP whose VC changes under it, because ``vc1_en`` is set while it arrives and its TC is in both maps, stays on the VC of its start. A completion caught this way is discarded as a stray and its read ends by its timeout.
+- A read held on the tracker's R side can be moved aside only before its first line, so a split read that waits on a later entry still blocks the reads behind it, as in release 1.0. A held head that shares its AXI ID with another held read is never moved to the back of its list.
+- A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds the AR channel for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
+- The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
+- The synthesis, layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +200.2 ps with a layout estimate of +35.0 ps (transmit queues) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
 
 4 Not Built or Not Run
 ======================
@@ -138,4 +145,5 @@ The following parts are not built or were not run.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
+- The second virtual channel is built and passes its tests, but the release runs (synthesis, layout, equivalence, netlist simulation, the two-core CI run) were not repeated on its RTL, so no release 1.1 is declared.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
