@@ -244,6 +244,22 @@ async def mps_512_credits_256(dut):
     tb.final_check()
 
 
+@cocotb.test()
+async def mps_512_credits_31(dut):
+    """MPS 512 with 31 posted and 31 completion data credits, the top of the 256-byte row: TLPs of 256 bytes."""
+    credits = {FC_P: (4, 31), FC_NP: (4, 4), FC_CPL: (4, 31)}
+    tb = TlTb(dut, seed=3404, budget=500_000, credits=credits, credit_return_delay=20)
+    await tb.reset()
+    tb.endpoint.pcie_cap.max_payload_size = mps_code(256)
+    tb.partner.max_payload = 256
+    await tb.bring_up()
+    assert tb.cfg.mps == 512 and tb.cfg.posted_limit == 256 and tb.cfg.cpl_limit == 256, \
+        "the model's limits for 31 data credits are not 256 bytes"
+    await both_ways(tb, 3404, (512, 513, 1024, 2048, 768), inbound=40)
+    await no_errors(tb, "MPS 512 with 31 data credits")
+    tb.final_check()
+
+
 # =============================================================================
 # Received TLP longer than the MPS setting
 # =============================================================================
