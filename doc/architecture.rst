@@ -97,7 +97,8 @@ VC1 adds a second set of credits, queues, rings and ordering state beside VC0, a
 Signal group              From                  To                  Content
 ========================  ====================  ==================  =============================================================================================
 ``rx_fc``                 dl_rx                 link_ctrl           ``dl_fc_t [VCS][FC_TYPES]``, the last flow control DLLP of each VC and type in a beat
-``rx_fc_slots``           dl_rx                 link_ctrl, tx_queue Every flow control DLLP of VC0 and VC1 in a beat, with its ``vc``
+``rx_fc_slots``           dl_rx                 link_ctrl,          Every flow control DLLP of VC0 and VC1 in a beat, with its ``vc``
+                                                tx_queue
 ``vc_discard``            dl_rx                 regs                Count of flow control DLLPs of a beat discarded for VC 2 to 7 or a disabled VC1
 ``initfc_req``            link_ctrl             dl_tx               Adds ``initfc_vc``, the VC of the requested set (VC0 in DL_Init, VC1 in DL_Active)
 ``partner_fc``            link_ctrl             tx_queue            ``partner_fc_valid [VCS]`` and ``partner_fc [VCS][FC_TYPES]``; each valid is a one-cycle load,

@@ -127,6 +127,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The bridge's assertions that the AXI ID matches the TLP's VC compare the ID with the state of the VC that drives it, so they check little more than the wiring. A VC1 read passing VC0 writes is checked by ``test_vc_rules.vc1_read_passes_held_vc0_writes`` and by no proof. The posted order proof grants every request as one VC alone would.
 - The non-posted queues of the transmit queues hold 256 entries per VC, 512 slots in all, rather than one slot per tracker index across both VCs. They never fill, at twice the storage.
 - While VC1 is enabled, a VC0 write payload that reaches the transmit queues ahead of its header passes a three-row stage, which adds latency to VC0 writes that was not measured. The stage relies on the tracker sending at most about three rows of a 512-byte write before its header, which the tracker's realigner does and no assertion ties to it.
+- The VC1 credit valid register of the transmit queues is not reset by the containment clear, so a VC1 valid held high through a clear would leave the VC1 credit gates without a reload. Link control lowers it at the edge at which DL_Active ends, so this cannot happen with the present wiring. Found by reasoning.
 - A VC1 credit load of the transmit queues that falls in the cycle of a containment clear or a DL_Up fall would be lost until the VC1 valid falls and rises again. Link control takes VC1 out of VC_READY at the edge at which DL_Active ends, so no such cycle is known to occur. Found by reasoning.
 - The receive buffers' ``vc1_idle`` output can stay high for up to three cycles after a VC1 TLP is accepted, while the TLP is still in their first stages. A ``VC_CTRL`` write that clears ``vc1_en`` in those cycles is taken as an idle disable, and the TLP is then filed under a VC that is no longer in use. Found by reasoning, no test drives it.
 - A VC0 completion refused by the receive buffers (a Receiver Overflow, which follows only a fatal error) also stops every VC1 completion of the same beat.
@@ -134,7 +135,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - A read held on the tracker's R side can be moved aside only before its first line, so a split read that waits on a later entry still blocks the reads behind it, as in release 1.0. A held head that shares its AXI ID with another held read is never moved to the back of its list.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds the AR channel for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
-- The synthesis, layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +200.2 ps with a layout estimate of +35.0 ps (transmit queues) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
+- The synthesis, layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +91.2 ps with a layout estimate of +15.0 ps (transmit queues, whose worst path now runs from ``dl_up_i`` into the posted store's header list count) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
 
 4 Not Built or Not Run
 ======================

@@ -347,7 +347,7 @@ Test                               Outcome   Seen
 =================================  ========  ===========================================================
 
 With the simulator's error limit raised, so that the assertion does not stop the run, the tests' own checks fail on p14. In ``replay_timing_few_outstanding`` a replay after a Nak that named the newest TLP seen left out the newest TLP sent before the replay (TLP 414 after Nak 411). In the other two replay timing tests the block sent no new TLP for 4,000 cycles with writes in flight.
-=======
+
 The transmit data link unit testbench also has a test that holds beats on the LPHY port, so that the skid register of the beat queue fills behind the output register. The following table gives it.
 
 ====================================  ==========================================================================================================================
