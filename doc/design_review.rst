@@ -345,7 +345,7 @@ Five rules of the block were decided in this revision: the AXI slave width, the 
 7 Review of the Second Virtual Channel
 ======================================
 
-The addendum for the second virtual channel was reviewed once before design work by a reviewer who had the requirements, the architecture and the addendum. Five serious and three minor faults were reported. All eight were accepted and the addendum was fixed. The following table gives each finding, its fix and the test that covers it. The tests were written before the VC1 design and stay in ``dv/tests/known_failures.txt`` until it is integrated.
+The addendum for the second virtual channel was reviewed once before design work by a reviewer who had the requirements, the architecture and the addendum. Five serious and three minor faults were reported. All eight were accepted and the addendum was fixed. The following table gives each finding, its fix and the test that covers it. The tests were written from the specification before the VC1 design and pass on it.
 
 .. list-table::
    :header-rows: 1
