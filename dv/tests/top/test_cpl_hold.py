@@ -25,6 +25,13 @@ LATER_HELD = 160
 LATER_BEHIND = (20, 80, 140)
 RELEASE_BOUND = 2000
 
+VC0_MAP = 0x0F
+VC1_MAP = 0xF0
+VC1_TC = 5
+VC1_STAMP_AGE = 1280
+VC1_WAIT_READS = 2
+VC1_GROUP = 1400
+
 
 class HeldReads:
     """Fabric reads with R held, each answered when the test says so.
@@ -97,14 +104,14 @@ class HeldReads:
             if int(dut.s_axi_rready.value) and int(dut.s_axi_rlast.value):
                 open_bursts.pop(0)
 
-    def read(self, address):
+    def read(self, address, tc=0):
         async def run():
-            result = await self.tb.axi.read(address, READ_BYTES)
+            result = await self.tb.axi.read(address, READ_BYTES, user=tc)
             self.done[address] = (self.tb.cycle, result)
         return cocotb.start_soon(run())
 
-    def write(self, address, data):
-        self.tb.partner.send_tlp(tlpmod.mem_write(address, data, requester_id=REQUESTER))
+    def write(self, address, data, tc=0):
+        self.tb.partner.send_tlp(tlpmod.mem_write(address, data, requester_id=REQUESTER, tc=tc))
 
     def answer(self, address):
         answer(self.tb, self.heads[address], chunk=READ_BYTES)
@@ -326,6 +333,62 @@ async def cpl_later_held(dut, seed):
     await held_finish(tb, log, reads, tasks, errors_before)
 
 
+async def cpl_hold_vc1(dut, seed):
+    tb, errors_before, log = await held_start(dut, seed, 400_000)
+    await tb.bring_up_vc1(VC0_MAP, VC1_MAP)
+    tb.axi.read_if.r_channel.pause = True
+
+    wait_reads = [EP_BAR32 + 0x1_0000 + 0x1000 * n for n in range(VC1_WAIT_READS)]
+    last_read = EP_BAR32 + 0x2_0000
+    reads = wait_reads + [last_read]
+    tasks = [log.read(address, tc=VC1_TC) for address in reads]
+    await tb.wait_for(lambda: len(log.heads) >= len(reads), 20_000, "every VC1 read at the partner")
+    assert all(head.tc == VC1_TC for head in log.heads.values()), "a read left on another TC"
+    await tb.cycles(200)
+    await hold_intake(tb)
+
+    # A VC1 write and a VC1 completion, then more VC1 writes than the VC1
+    # ageing bound, twice
+    vc1_before = tb.partner.stats["tx_vc1_tlp"]
+    for n, address in enumerate(wait_reads):
+        log.write(TARGET_BASE + 0x1000 * n, pattern(n + 40, 64), tc=VC1_TC)
+        log.answer(address)
+        for k in range(VC1_GROUP):
+            log.write(FILLER_BASE + 0x40 * (n * VC1_GROUP + k), pattern(k, 4), tc=VC1_TC)
+        await tb.cycles(200)
+    await tb.wait_for(lambda: not tb.partner.vc1.queue, 200_000, "the partner's VC1 writes sent")
+    await tb.wait_for(lambda: len(tb.m_b) >= log.bursts, 200_000,
+                      f"B responses of all {log.bursts} VC1 write bursts with R held")
+    sent = tb.partner.stats["tx_vc1_tlp"] - vc1_before
+    assert sent >= VC1_WAIT_READS * (VC1_GROUP + 2), f"only {sent} TLPs sent on VC1"
+    passing = log.bursts - log.fence(wait_reads[0])
+    assert passing > VC1_STAMP_AGE, f"only {passing} VC1 writes pass the first completion"
+    held = int(dut.u_rx_buf.cq_count.value)
+    assert held >= VC1_WAIT_READS, f"{held} completions in the completion queue at the end of the writes"
+    assert int(dut.cq_valid.value) == 0, "the tracker sees a completion during the hold"
+    assert not log.done, f"reads {sorted(hex(a) for a in log.done)} returned while R was held"
+
+    # The last read's completion follows a VC1 write whose B is held
+    tb.hold_b(True)
+    log.write(TARGET_BASE + 0x8000, pattern(77, 64), tc=VC1_TC)
+    log.answer(last_read)
+    await tb.wait_for(lambda: not tb.partner.vc1.queue, 20_000, "the last write and completion sent")
+    await tb.wait_for(lambda: int(dut.u_rx_buf.cq_count.value) >= VC1_WAIT_READS + 1, 20_000,
+                      "the last completion in the completion queue")
+
+    await release_intake(tb)
+    released = tb.cycle
+    tb.axi.read_if.r_channel.pause = False
+    for address in wait_reads:
+        await tb.wait_for(lambda: address in log.done, 30_000,
+                          f"the VC1 read of {address:#x} after the R release at cycle {released}")
+    await tb.cycles(2000)
+    assert last_read not in log.done, "the VC1 read behind the held B returned before its B"
+    tb.hold_b(False)
+    await tb.wait_for(lambda: last_read in log.done, 30_000, "the VC1 read behind the held B")
+    await held_finish(tb, log, reads, tasks, errors_before)
+
+
 @cocotb.test()
 async def cpl_held_writes_continue(dut):
     """R held while 6,505 posted writes pass five waiting completions and retire, then released."""
@@ -342,3 +405,9 @@ async def cpl_held_writes_stop(dut):
 async def cpl_held_later_writes_held(dut):
     """Completions passed by just over a stamp range, released with the B of 160 later writes held."""
     await cpl_later_held(dut, 3603)
+
+
+@cocotb.test()
+async def cpl_held_vc1(dut):
+    """VC1 completions held while 2,800 VC1 posted writes pass them and retire, then released."""
+    await cpl_hold_vc1(dut, 3604)

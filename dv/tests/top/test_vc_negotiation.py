@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.dllp import Dllp
 
 from frp_env.lphy import DLLP, Packet
-from frp_env.partner import FC_KINDS, VC1_INIT2, fc_kind
+from frp_env.partner import FC_KINDS, VC1_INIT1, VC1_INIT2, fc_kind
 from frp_env.tb import EP_BAR32, EP_BAR64, WatchdogExpired
 from frp_model import regmap
 from frp_model import transaction as tl
@@ -451,6 +451,39 @@ async def vc1_initfc_repeated(dut):
 
 
 @cocotb.test()
+async def vc1_partner_fc_faults(dut):
+    """The partner's own fault injection drops, corrupts and repeats its VC1 InitFCs, then its VC1 UpdateFCs."""
+    tb = await start(dut, 8117)
+    before = await tb.error_counts()
+    partner = tb.partner
+    faults = {"drop": 3, "corrupt": 3, "repeat": 3}
+    partner.inject_fc_faults(vc=1, kinds=("InitFC1", "InitFC2"), **faults)
+    await tb.enable_vc1(VC0_MAP, VC1_MAP)
+    partner_on_block_maps(tb)
+    await negotiated_with_traffic(tb, 8117)
+    for action, count in faults.items():
+        assert partner.stats[f"vc1_fc_{action}"] == count, \
+            f"{partner.stats[f'vc1_fc_{action}']} of {count} VC1 InitFCs faulted ({action})"
+
+    # UpdateFCs faulted while the block's VC1 writes need them
+    updates = {"drop": 2, "corrupt": 2, "repeat": 2}
+    partner.inject_fc_faults(vc=1, kinds=("UpdateFC",), **updates)
+    await vc_traffic(tb, 8118, tcs=(VC1_TC,))
+    await tb.wait_for(lambda: not partner.fc_faults, 20_000, "every VC1 UpdateFC fault used")
+    await vc_traffic(tb, 8119, tcs=(0, VC1_TC), reads=2)
+    for action, count in updates.items():
+        total = faults[action] + count
+        assert partner.stats[f"vc1_fc_{action}"] == total, \
+            f"{partner.stats[f'vc1_fc_{action}']} of {total} VC1 flow control DLLPs faulted ({action})"
+    bad = await tb.error_count(tl.ERR_BAD_DLLP) - before[tl.ERR_BAD_DLLP]
+    corrupted = faults["corrupt"] + updates["corrupt"]
+    assert bad == corrupted, f"Bad DLLP counted {bad}, expected {corrupted}"
+    await settle(tb)
+    await expect_status(tb, "after the faulted UpdateFCs", True, False, vcmod.NEGOTIATED)
+    await closing_checks(tb, before, allowed=(tl.ERR_BAD_DLLP,))
+
+
+@cocotb.test()
 async def vc1_init1_lost(dut):
     """Every VC1 InitFC1-P of the partner is lost, so the block records P from InitFC2 (model rule 21)."""
     tb = await start(dut, 8114)
@@ -541,12 +574,14 @@ async def link_loss_and_back(tb, channel, on_down=None):
     channel.entered_dl_active()
 
 
-async def linkloss_in_state(dut, seed, held_filters, state):
+async def linkloss_in_state(dut, seed, held_filters, state, block_filters=(), partner_state=None):
     tb = RegsTb(dut, seed=seed, budget=400_000, link_loss=True)
     await tb.reset()
     await tb.bring_up()
     channel = model_channel(tb)
     tb.partner.tx_filter = chain(*held_filters)
+    if block_filters:
+        tb.partner.rx_filter = chain(*block_filters)
     await tb.enable_vc1(VC0_MAP, VC1_MAP)
     channel.enable()
     partner_on_block_maps(tb)
@@ -557,9 +592,12 @@ async def linkloss_in_state(dut, seed, held_filters, state):
     await tb.cycles(3000)
     await expect_pending_held(tb, 2000, channel.state)
     assert channel.state == state, f"model VC1 state {channel.state}, wanted {state}"
+    if partner_state is not None:
+        assert tb.partner.vc1.state == partner_state, \
+            f"partner in {tb.partner.vc1.state} at the loss, wanted {partner_state}"
 
     await link_loss_and_back(tb, channel)
-    for item in held_filters:
+    for item in (*held_filters, *block_filters):
         item.active = False
     assert channel.state == vcmod.FC_INIT1
     await negotiated_with_traffic(tb, seed)
@@ -574,6 +612,14 @@ async def linkloss_in_state(dut, seed, held_filters, state):
 async def vc1_linkloss_init1(dut):
     """LinkUp lost while the block is in VC1 FC_INIT1, VC1 negotiates after the next DL_Active."""
     await linkloss_in_state(dut, 8121, [FcFilter(vc=1, kinds=("InitFC1", "InitFC2"))], vcmod.FC_INIT1)
+
+
+@cocotb.test()
+async def vc1_linkloss_both_init1(dut):
+    """LinkUp lost while the block and the partner are both in VC1 FC_INIT1, VC1 negotiates after the next DL_Active."""
+    await linkloss_in_state(dut, 8124, [FcFilter(vc=1, kinds=("InitFC1", "InitFC2"))], vcmod.FC_INIT1,
+                            block_filters=[FcFilter(vc=1, kinds=("InitFC1", "InitFC2"))],
+                            partner_state=VC1_INIT1)
 
 
 @cocotb.test()
