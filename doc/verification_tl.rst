@@ -639,6 +639,32 @@ Test                                   Checks                                   
 
 The link-loss and reset tests check the AXI outcomes and the recovery of both VCs. They do not check the inbound write data across the loss, which the release 1.0 link-loss tests do for VC0.
 
+The following table lists three tests that reach points of the VC1 cover plan that no other test reaches, two in ``dv/tests/top/test_vc_negotiation.py`` and one in ``dv/tests/top/test_cpl_hold.py``. VC0 carries TC0 to TC3 and VC1 carries TC4 to TC7 in the first two, and TC5 is the VC1 TC of all three.
+
+=============================  ==================================================================  ================================
+Test                           Checks                                                              Cover point
+=============================  ==================================================================  ================================
+``vc1_partner_fc_faults``      The partner's own fault injection drops 3, corrupts 3 and repeats   ``partner.vc1_fc_fault_injected``
+                               3 of its VC1 InitFC1 and InitFC2 DLLPs. Once negotiated, it drops,
+                               corrupts and repeats 2 VC1 UpdateFCs each under VC1 writes both
+                               ways. Every fault used, Bad DLLP counted once per corrupted DLLP,
+                               writes and read-backs of TC0, TC2 and TC5 against what was sent,
+                               ``VC_STATUS`` negotiated and idle, no other error counted
+``vc1_linkloss_both_init1``    VC1 InitFCs of both sides lost, so the block and the partner hold   ``partner.link_down_vc1_fc_init1``
+                               VC1 in FC_INIT1 (``VC_STATUS`` pending for 2,000 cycles), then
+                               LinkUp lost. After DL_Active VC1 negotiates again with traffic
+                               checked and the inbound and outbound writes on the scoreboard
+``cpl_held_vc1``               The completion queue's handshake held as in ``test_cpl_hold``,      ``g_cpl_age[1]`` of the receive
+                               VC1 negotiated. Two 128-byte VC1 reads, each answered behind a      buffers, ``cov_rx_cpl1_aged``
+                               64-byte VC1 write and followed by 1,400 VC1 writes of 4 bytes, so
+                               that more than 1,280 VC1 posted TLPs pass the first completion and
+                               retire. A third follows a VC1 write whose B is held and must not
+                               return in the 2,000 cycles before that B. Every read OKAY with the
+                               endpoint's data, its R data after the B of every VC1 write burst
+                               received ahead of its completion, no error counted
+=============================  ==================================================================  ================================
+
+
 The 25 tests were run on their suite seeds through the pytest entry of ``make test`` with ``-k``, on the release 1.0 design of this branch, which has no VC1. Every one fails at its first VC1 step, the ``VC_CTRL`` write that enables VC1, which gets PSLVERR, and all are listed in ``dv/tests/known_failures.txt``. None of them has yet run on a design with VC1, so no figure of this section has been measured. To find testbench faults behind that first step, a probe that is not part of the suite replaced the VC1 set-up and carried the TC3 traffic as TC0 on VC0. Under it the throughput, arbitration, held-B, latency, containment, four-per-beat, link-loss, reset and error-rate tests ran their steps without a testbench error, and failed only where VC1 itself is needed (the reads behind the held B, the four-per-beat credits and the VC registers). Its figures are those of VC0 and are not given here.
 
 3 Target Measurements
