@@ -362,6 +362,38 @@ Test                                  Checks
 
 The test passed on the design in 5 s of wall time (11,518 cycles), with more than 450 drops of one cycle and of several cycles each. With row m31 of the mutant table it failed in both runs of ``dv/mutants/run.py`` on a copy of the table that names it. With the assertions on, ``a_outq_skid_behind_out`` stopped it at the first edge after the first reset. With them off (``--no-assert``), the test's own checks failed in the first cycle after that reset, where a beat was offered that nothing had requested.
 
+4.1 Second Virtual Channel
+--------------------------
+
+The following table lists the top-level tests of the negotiation and mode changes of VC1 and what each one checks. The transaction-layer tests of VC1 are in the transaction layer test plan, section 2.16.
+
+=================================================  ======================================================================================================================================================
+Test                                               Checks
+=================================================  ======================================================================================================================================================
+``test_vc_negotiation.vc1_block_enables_first``    The block enables VC1 and waits in FC_INIT1 until the partner enables it 4000 cycles later.
+``test_vc_negotiation.vc1_partner_enables_first``  The partner enables VC1 first: its InitFCs are discarded and counted until the block enables.
+``test_vc_negotiation.vc1_same_cycle``             Both sides enable VC1 in one cycle.
+``test_vc_negotiation.vc1_partner_never``          The partner never enables VC1: pending stays set, VC1 requests get DECERR in ID order, VC0 at full rate.
+``test_vc_negotiation.vc1_status_at_once``         VC_STATUS read right after each enable and idle disable, with the link down, in FC_INIT1 and negotiated.
+``test_vc_negotiation.vc1_initfc_lost``            The partner's first eight VC1 InitFC1 and InitFC2 DLLPs are lost.
+``test_vc_negotiation.vc1_initfc_corrupted``       The partner's first eight VC1 InitFC DLLPs arrive with a bad CRC.
+``test_vc_negotiation.vc1_initfc_repeated``        The partner's first six VC1 InitFC DLLPs, its InitFC1 and InitFC2 sets, arrive twice.
+``test_vc_negotiation.vc1_partner_fc_faults``      The partner's own fault injection drops, corrupts and repeats its VC1 InitFCs, then its VC1 UpdateFCs.
+``test_vc_negotiation.vc1_init1_lost``             Every VC1 InitFC1-P of the partner is lost, so the block records P from InitFC2 (model rule 21).
+``test_vc_negotiation.vc1_block_initfc2_lost``     Every VC1 InitFC2 of the block is lost at the partner, which then leaves FC_INIT2 on a VC1 UpdateFC (model rule 22).
+``test_vc_negotiation.vc1_updatefc_lost``          The block's VC1 UpdateFCs are lost while the partner's VC1 writes need twice the VC1 credits (model rule 22).
+``test_vc_negotiation.vc1_linkloss_init1``         LinkUp lost while the block is in VC1 FC_INIT1, VC1 negotiates after the next DL_Active.
+``test_vc_negotiation.vc1_linkloss_both_init1``    LinkUp lost while the block and the partner are both in VC1 FC_INIT1, VC1 negotiates after the next DL_Active.
+``test_vc_negotiation.vc1_linkloss_init2``         LinkUp lost while the block is in VC1 FC_INIT2, VC1 negotiates after the next DL_Active.
+``test_vc_negotiation.vc1_linkloss_negotiated``    LinkUp lost with VC1 writes held at the AXI master, then VC1 writes up to the VC1 credits (model rule 23).
+``test_vc_negotiation.vc1_tlps_in_fc_init1``       Partner VC1 writes arrive while the block is in VC1 FC_INIT1 with VC0 traffic running: each delivered once, in order.
+``test_vc_negotiation.vc_fc_other_vcs``            Flow control DLLPs for VC 2 to 7 and for a disabled VC1 are counted in VC_DISCARD and do nothing else.
+``test_vc_modes.vc1_disable_idle``                 VC1 cleared while idle: VC_STATUS back to idle only, VC1 TCs unmapped, Malformed and DECERR after.
+``test_vc_modes.vc1_disable_busy``                 VC1 cleared with VC1 writes waiting for credits: VC_DISABLE, containment, VC1 still disabled after the restart.
+``test_vc_modes.vc_map_write_enabled``             Map writes while VC1 is enabled get PSLVERR and change no field (finding V6).
+``test_dllp_order.dllp_order_two_vcs``             VC1 enabled, writes both ways on both VCs: UpdateFCs of both VCs and every owed DLLP within the two-VC bounds.
+=================================================  ======================================================================================================================================================
+
 5 Cover Points
 ==============
 
