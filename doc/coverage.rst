@@ -32,31 +32,31 @@ A test that fails still counts its coverage, because its stimulus ran up to the 
 2 Results
 =========
 
-The following table gives the figures measured by ``make coverage`` on the release commit a702785, in the run of ``.ci/run`` on a clean clone with an empty HOME and 8 cores, which shared the machine with the layouts of the release runs. The suite ran 325 tests on 6 workers in 17.4 minutes, 244 of them with coverage counters, and each of those 244 wrote its coverage file.
+The following table gives the figures measured by ``make coverage`` on commit e202366, the first with the second virtual channel in every unit, in a run of ``.ci/run`` on a clean clone with an empty HOME and 8 cores. The figures of the release 1.0 commit a702785 were 98.4 % of the lines and 98.1 % of the branches.
 
 ============  =================  =======  ==================  =======
 Unit          Lines hit/total    Lines    Branches hit/total  Branches
 ============  =================  =======  ==================  =======
-common        80/80              100.0 %  40/40               100.0 %
-dl_rx         406/449            90.4 %   92/92               100.0 %
-dl_tx         441/441            100.0 %  148/148             100.0 %
-ib_bridge     505/514            98.2 %   133/146             91.1 %
-link_ctrl     146/147            99.3 %   50/50               100.0 %
+common        84/84              100.0 %  40/40               100.0 %
+dl_rx         424/467            90.8 %   92/92               100.0 %
+dl_tx         461/461            100.0 %  164/164             100.0 %
+ib_bridge     590/600            98.3 %   177/188             94.1 %
+link_ctrl     215/217            99.1 %   80/80               100.0 %
 msg           34/34              100.0 %  16/16               100.0 %
-ob_tracker    1297/1306          99.3 %   401/406             98.8 %
-regs          408/409            99.8 %   92/96               95.8 %
+ob_tracker    1520/1531          99.3 %   474/480             98.8 %
+regs          448/449            99.8 %   95/100              95.0 %
 replay        263/263            100.0 %  84/84               100.0 %
-rx_buf        1064/1068          99.6 %   143/144             99.3 %
-tlp_check     250/266            94.0 %   53/56               94.6 %
-tx_queue      373/373            100.0 %  118/118             100.0 %
-Total         5267/5350          98.4 %   1370/1396           98.1 %
+rx_buf        1113/1119          99.5 %   155/158             98.1 %
+tlp_check     280/296            94.6 %   63/66               95.5 %
+tx_queue      566/570            99.3 %   202/202             100.0 %
+Total         5998/6091          98.5 %   1642/1670           98.3 %
 ============  =================  =======  ==================  =======
 
-Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.4 %) and the branches of ``ib_bridge`` (91.1 %). In both, most of the misses are in functions of the unit package (``frp_dl_rx_pkg.sv`` and ``frp_ib_bridge_pkg.sv``) that run only at elaboration. The summary lists every line and branch arm that no test reached, by file and line.
+Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.8 %) and the branches of ``ib_bridge`` (94.1 %). In ``dl_rx`` most of the misses are in functions of the unit package, as in release 1.0.
 
-77 of the 78 cover points were hit. One RTL point is waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID.
+110 of the 111 cover points were hit, the VC1 points of the RTL and of the partner included. One RTL point is waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID.
 
 3 Limits
 ========
 
-The RTL holds no cover properties, so ``--coverage-user`` adds no points and the summary reports none. The cover points of the test plan are counted by the testbench and printed per test (Verification Datasheet, section 5), and are not collected by this target. Toggle and expression coverage are not measured.
+The RTL cover properties are counted through ``--coverage-user`` and the bench cover points by the testbench (Verification Datasheet, section 5), and the summary gives both. Toggle and expression coverage are not measured.
