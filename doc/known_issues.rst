@@ -28,6 +28,10 @@ The following targets of the requirements are not met. Each figure names the mak
      - margin at the slow corner
      - Among the 2,000 worst endpoints of the release commit, the deepest paths have 35 to 40 levels, in the receive buffers (the count of aged non-posted requests into itself, 40 levels, +268 ps) and from replay's active flag into the transmit queues' cancel flags (35 levels, +163 ps) (Implementation, section 2.8)
      - ``make synth``
+   * - Setup timing at 360 MHz, slow corner, on the RTL of the second virtual channel
+     - 0 ps or more, no failing endpoint
+     - -8.8 ps (total -25.7 ps) at five endpoints, all in the outbound tracker's count of held reads per AXI ID (``u_rdata.held_count_q``), from the read pointer of a held burst list, with the layout estimate at +34.9 ps, 1,097,900 cells, no clock relaxed and the synthesis step's checks passed. One attempt, on commit 8656640 with a clean tree
+     - ``make synth``
 
 Setup timing at 360 MHz is met on the release commit (+61.5 ps, no failing endpoint, no clock relaxed, the synthesis step's check passed), and every unit is laid out, checked, proved equal to its RTL and simulated as a whole netlist on that one commit (Implementation, sections 2.8 and 8).
 
@@ -135,7 +139,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - A read held on the tracker's R side can be moved aside only before its first line, so a split read that waits on a later entry still blocks the reads behind it, as in release 1.0. A held head that shares its AXI ID with another held read is never moved to the back of its list.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds the AR channel for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
-- The synthesis, layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +91.2 ps with a layout estimate of +15.0 ps (transmit queues, whose worst path now runs from ``dl_up_i`` into the posted store's header list count) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
+- The layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Its synthesis misses the clock by 8.8 ps (section 2). Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +91.2 ps with a layout estimate of +15.0 ps (transmit queues, whose worst path now runs from ``dl_up_i`` into the posted store's header list count) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
 
 4 Not Built or Not Run
 ======================
