@@ -298,35 +298,38 @@ class DllpSchedule:
                 self.error(edge, f"Nak {seq} with no Nak owed")
 
     def _updatefc(self, edge, fc_type, header, data):
-        name = f"UpdateFC-{FC_NAMES[fc_type]}"
+        self._check_updatefc(edge, fc_type, f"UpdateFC-{FC_NAMES[fc_type]}", header, data)
+
+    def _check_updatefc(self, edge, key, name, header, data):
+        """One UpdateFC against the flow control state kept under key."""
         if not self.active:
             return
-        if fc_type not in self.initial:
+        if key not in self.initial:
             self.error(edge, f"{name} sent, although completion credits are infinite")
             return
 
         # repeat of the type
-        previous = self.owed[UPDATEFC].get(fc_type)
+        previous = self.owed[UPDATEFC].get(key)
         if previous is not None:
             self.waits[UPDATEFC].append(self.wait(previous.edge, edge))
-        self.owed[UPDATEFC][fc_type] = Owed(UPDATEFC, edge, name)
+        self.owed[UPDATEFC][key] = Owed(UPDATEFC, edge, name)
 
         # never more than received, never back
-        initial = self.initial[fc_type]
-        received = self.received[fc_type]
+        initial = self.initial[key]
+        received = self.received[key]
         for index, value, mod in ((0, header, HDR_MOD), (1, data, DATA_MOD)):
             field = ("HdrFC", "DataFC")[index]
             most = (initial[index] + received[index]) % mod
             if not not_behind(most, value, mod):
                 self.error(edge, f"{name} {field} {value} above the {most} that the TLPs "
                                  f"received so far can free")
-            floor = self.last_update.get(fc_type, initial)[index]
+            floor = self.last_update.get(key, initial)[index]
             if not not_behind(value, floor, mod):
                 self.error(edge, f"{name} {field} {value} behind the earlier {floor}")
-        self.last_update[fc_type] = (header, data)
+        self.last_update[key] = (header, data)
 
         # returns that this UpdateFC carries
-        returns = self.owed[RETURN][fc_type]
+        returns = self.owed[RETURN].get(key, ())
         while returns:
             target = returns[0]
             wanted = [(initial[index] + target.value[index]) % mod

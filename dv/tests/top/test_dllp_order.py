@@ -14,9 +14,8 @@ from frp_model import regmap
 from frp_model import tlp as tlpmod
 from frp_model import vc as vcmod
 from frp_model.config import FC_NP, FC_P
-from frp_model.credits import DATA_MOD, HDR_MOD
 from frp_model.dl_transmit import (ACK, FC_NAMES, INITFC, NAK, NEW_TLP, REPLAYED_TLP, RETURN, TLP, UPDATEFC,
-                                   DllpSchedule, Owed, classify, not_behind, seq_after, tlp_credits)
+                                   DllpSchedule, Owed, classify, seq_after, tlp_credits)
 from frp_model.transaction import AXI_OKAY
 from test_regs_ctm import RegsTb
 from test_tl_env import pattern
@@ -454,40 +453,7 @@ class TwoVcSchedule(DllpSchedule):
 
     def _updatefc(self, edge, fc_type, header, data):
         vc = self.fc_vcs.popleft()
-        name = f"VC{vc} UpdateFC-{FC_NAMES[fc_type]}"
-        if not self.active:
-            return
-        key = (vc, fc_type)
-        if key not in self.initial:
-            self.error(edge, f"{name} sent, although completion credits are infinite")
-            return
-
-        previous = self.owed[UPDATEFC].get(key)
-        if previous is not None:
-            self.waits[UPDATEFC].append(self.wait(previous.edge, edge))
-        self.owed[UPDATEFC][key] = Owed(UPDATEFC, edge, name)
-
-        initial = self.initial[key]
-        received = self.received[key]
-        for index, value, mod in ((0, header, HDR_MOD), (1, data, DATA_MOD)):
-            field = ("HdrFC", "DataFC")[index]
-            most = (initial[index] + received[index]) % mod
-            if not not_behind(most, value, mod):
-                self.error(edge, f"{name} {field} {value} above the {most} that the TLPs "
-                                 f"received so far can free")
-            floor = self.last_update.get(key, initial)[index]
-            if not not_behind(value, floor, mod):
-                self.error(edge, f"{name} {field} {value} behind the earlier {floor}")
-        self.last_update[key] = (header, data)
-
-        returns = self.owed[RETURN].get(key, ())
-        while returns:
-            target = returns[0]
-            wanted = [(initial[index] + target.value[index]) % mod
-                      for index, mod in ((0, HDR_MOD), (1, DATA_MOD))]
-            if not (not_behind(header, wanted[0], HDR_MOD) and not_behind(data, wanted[1], DATA_MOD)):
-                break
-            self.waits[RETURN].append(self.wait(returns.popleft().edge, edge))
+        self._check_updatefc(edge, (vc, fc_type), f"VC{vc} UpdateFC-{FC_NAMES[fc_type]}", header, data)
 
     def finish(self, edge):
         errors = super().finish(edge)
