@@ -758,19 +758,7 @@ class LinkPartner:
             self._fi2()
         if not self.block_init2_seen and self.block_init1_sets == 0:
             self.violation("UpdateFC from the block before any InitFC")
-        limit = self.tx_limit.get(fc_type)
-        if limit is None:
-            return
-        for index, value, mod in ((0, dllp.hdr_fc, HDR_MOD), (1, dllp.data_fc, DATA_MOD)):
-            if limit[index] is None:
-                if value:
-                    self.violation(f"UpdateFC {FC_NAMES[fc_type]} nonzero for infinite credits")
-                continue
-            step = (value - limit[index]) % mod
-            if step >= mod // 2:
-                self.violation(f"UpdateFC {FC_NAMES[fc_type]} moved the limit back or too far")
-                continue
-            limit[index] = value
+        self._advance_limit(self.tx_limit.get(fc_type), dllp, f"UpdateFC {FC_NAMES[fc_type]}")
 
     def _receive_fc_other_vc(self, dllp, kind, fc_type):
         self.stats[f"rx_vc{dllp.vc}_{kind}"] += 1
@@ -823,17 +811,20 @@ class LinkPartner:
         if vc1.fi2_source_sent_at is None:
             self.violation("VC1 UpdateFC from the block before the partner sent anything that "
                            "could set its VC1 FI2")
-        limit = vc1.tx_limit.get(fc_type)
+        self._advance_limit(vc1.tx_limit.get(fc_type), dllp, f"VC1 UpdateFC {FC_NAMES[fc_type]}")
+
+    def _advance_limit(self, limit, dllp, name):
+        """Move a transmit credit limit to an UpdateFC, checking each field's step."""
         if limit is None:
             return
         for index, value, mod in ((0, dllp.hdr_fc, HDR_MOD), (1, dllp.data_fc, DATA_MOD)):
             if limit[index] is None:
                 if value:
-                    self.violation(f"VC1 UpdateFC {FC_NAMES[fc_type]} nonzero for infinite credits")
+                    self.violation(f"{name} nonzero for infinite credits")
                 continue
             step = (value - limit[index]) % mod
             if step >= mod // 2:
-                self.violation(f"VC1 UpdateFC {FC_NAMES[fc_type]} moved the limit back or too far")
+                self.violation(f"{name} moved the limit back or too far")
                 continue
             limit[index] = value
 
