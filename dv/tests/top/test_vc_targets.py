@@ -414,36 +414,47 @@ async def vc1_reads_past_held_vc0_b(dut):
 # VC1 latencies
 # =============================================================================
 
-@cocotb.test()
-async def vc1_read_latency(dut):
-    """A 3-DW read on a TC of VC1 from the AR handshake to its first DW on the LPHY."""
-    tb = VcTb(dut, seed=1706, slave_backpressure=False, tx_rate=1.0, axi_backpressure=False)
+async def read_latency_test(dut, seed, tc, name, failure):
+    """Worst 3-DW read on a TC, AR handshake to first DW on the LPHY, with VC1 enabled."""
+    tb = VcTb(dut, seed=seed, slave_backpressure=False, tx_rate=1.0, axi_backpressure=False)
     await tb.reset()
     await tb.bring_up()
     await tb.vc1_on()
     tb.fill_endpoint(1)
-    samples = await read_latency_samples(tb, TC_VC1)
+    samples = await read_latency_samples(tb, tc)
     worst = max(samples)
-    record(tb, "vc1_read_to_phy_cycles", worst, "cycles", f"<= {READ_TO_PHY_MAX_CYCLES}; {samples}")
+    record(tb, name, worst, "cycles", f"<= {READ_TO_PHY_MAX_CYCLES}; {samples}")
     tb.scoreboard.checks += 1
     tb.final_check()
-    assert worst <= READ_TO_PHY_MAX_CYCLES, f"VC1 3-DW read took {worst} cycles to the LPHY"
+    assert worst <= READ_TO_PHY_MAX_CYCLES, failure.format(worst)
+
+
+async def write_latency_test(dut, seed, tc, name, failure):
+    """Worst inbound write on a TC, last DW on the LPHY to AWVALID, with VC1 enabled."""
+    tb = VcTb(dut, seed=seed, slave_backpressure=False, axi_backpressure=False)
+    await tb.reset()
+    await tb.bring_up()
+    await tb.vc1_on()
+    samples = await write_latency_samples(tb, tc)
+    worst = max(samples)
+    record(tb, name, worst, "cycles", f"<= {WRITE_TO_AXI_MAX_CYCLES}; {samples}")
+    await tb.wait_for(tb.inbound_done, 10_000, "inbound writes on AXI")
+    tb.scoreboard.check_inbound_writes()
+    tb.final_check()
+    assert worst <= WRITE_TO_AXI_MAX_CYCLES, failure.format(worst)
+
+
+@cocotb.test()
+async def vc1_read_latency(dut):
+    """A 3-DW read on a TC of VC1 from the AR handshake to its first DW on the LPHY."""
+    await read_latency_test(dut, 1706, TC_VC1, "vc1_read_to_phy_cycles", "VC1 3-DW read took {} cycles to the LPHY")
 
 
 @cocotb.test()
 async def vc1_write_latency(dut):
     """An inbound write on a TC of VC1 from its last DW on the LPHY to AWVALID."""
-    tb = VcTb(dut, seed=1707, slave_backpressure=False, axi_backpressure=False)
-    await tb.reset()
-    await tb.bring_up()
-    await tb.vc1_on()
-    samples = await write_latency_samples(tb, TC_VC1)
-    worst = max(samples)
-    record(tb, "vc1_write_to_axi_cycles", worst, "cycles", f"<= {WRITE_TO_AXI_MAX_CYCLES}; {samples}")
-    await tb.wait_for(tb.inbound_done, 10_000, "inbound writes on AXI")
-    tb.scoreboard.check_inbound_writes()
-    tb.final_check()
-    assert worst <= WRITE_TO_AXI_MAX_CYCLES, f"VC1 inbound write took {worst} cycles to AWVALID"
+    await write_latency_test(dut, 1707, TC_VC1, "vc1_write_to_axi_cycles",
+                             "VC1 inbound write took {} cycles to AWVALID")
 
 
 # =============================================================================
@@ -541,33 +552,15 @@ async def vc1_idle_throughput_under_errors(dut):
 @cocotb.test()
 async def vc1_idle_read_latency(dut):
     """VC1 enabled and idle: a TC0 3-DW read within 10 cycles."""
-    tb = VcTb(dut, seed=1713, slave_backpressure=False, tx_rate=1.0, axi_backpressure=False)
-    await tb.reset()
-    await tb.bring_up()
-    await tb.vc1_on()
-    tb.fill_endpoint(1)
-    samples = await read_latency_samples(tb, TC_VC0)
-    worst = max(samples)
-    record(tb, "vc1_idle_read_to_phy_cycles", worst, "cycles", f"<= {READ_TO_PHY_MAX_CYCLES}; {samples}")
-    tb.scoreboard.checks += 1
-    tb.final_check()
-    assert worst <= READ_TO_PHY_MAX_CYCLES, f"TC0 3-DW read took {worst} cycles with VC1 idle"
+    await read_latency_test(dut, 1713, TC_VC0, "vc1_idle_read_to_phy_cycles",
+                            "TC0 3-DW read took {} cycles with VC1 idle")
 
 
 @cocotb.test()
 async def vc1_idle_write_latency(dut):
     """VC1 enabled and idle: a TC0 inbound write within 16 cycles."""
-    tb = VcTb(dut, seed=1714, slave_backpressure=False, axi_backpressure=False)
-    await tb.reset()
-    await tb.bring_up()
-    await tb.vc1_on()
-    samples = await write_latency_samples(tb, TC_VC0)
-    worst = max(samples)
-    record(tb, "vc1_idle_write_to_axi_cycles", worst, "cycles", f"<= {WRITE_TO_AXI_MAX_CYCLES}; {samples}")
-    await tb.wait_for(tb.inbound_done, 10_000, "inbound writes on AXI")
-    tb.scoreboard.check_inbound_writes()
-    tb.final_check()
-    assert worst <= WRITE_TO_AXI_MAX_CYCLES, f"TC0 inbound write took {worst} cycles with VC1 idle"
+    await write_latency_test(dut, 1714, TC_VC0, "vc1_idle_write_to_axi_cycles",
+                             "TC0 inbound write took {} cycles with VC1 idle")
 
 
 @cocotb.test()
