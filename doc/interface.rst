@@ -7,7 +7,7 @@ frp_root_port Interface Specification
 
 ``frp_root_port`` is a PCI Express root port for one x8 link at 32 GT/s. It contains the data link layer and the transaction layer of two virtual channels, VC0 and VC1 (section 12), and ends below at a framed-packet interface to a separate logical physical layer (LPHY). Above, it has a 1024-bit AXI4 master for inbound traffic, a 1024-bit AXI4 slave for outbound traffic, an APB4 register port and level outputs. This document gives everything that can be seen at those ports. The architecture specification describes how the block is built.
 
-The whole block runs on ``clk_i`` at 360 MHz. ``rst_ni`` is an active-low asynchronous reset that is synchronized inside the block, so its release takes effect two clock edges after ``rst_ni`` rises.
+The whole block runs on ``clk_i`` at 360 MHz. ``rst_ni`` is an active-low asynchronous reset that is synchronized inside the block. Every valid and ready output is low until the third rising edge of ``clk_i`` at which ``rst_ni`` is sampled high. The first cycle after reset is the cycle that follows that edge.
 
 The AXI slave is 1024 bits wide rather than the 256 bits first requested. The posted-write throughput target needs about 27 GB/s of outbound write data, and a 256-bit slave at 360 MHz carries 11.5 GB/s, which is 40% of that.
 
@@ -127,7 +127,7 @@ Parameter              Default  Size
 
 Each direction carries 32 DWs per beat. Byte i of a packet in transmission order is in bits [8i+7:8i] of the packet's DW sequence, so the first byte of a DW is in its bits [7:0]. A TLP header's Fmt field is therefore in bits [7:5] of its first DW.
 
-A beat has up to four start markers and up to four end markers. Valid markers are packed from slot 0 and sorted by DW position. A packet may span beats, and at most one packet crosses each beat boundary. DWs outside packets carry no meaning. On transmit, packets within a beat follow each other with no idle DW between them. On receive, idle DWs may appear anywhere between packets.
+A beat has up to four start markers and up to four end markers. Valid markers are packed from slot 0 and sorted by DW position. A packet may span beats, and at most one packet crosses each beat boundary. DWs outside packets carry no meaning. On transmit, packets within a beat follow each other with no idle DW between them. On receive, idle DWs may appear anywhere between packets. Every packet on the receive interface is at least two DWs long. The LPHY drops shorter fragments.
 
 3.2 Packet formats
 ------------------
@@ -178,7 +178,7 @@ An entry to DL_Active that waits only for an InitFC2 set in progress is not lost
 
 The escalation belongs to one DL_Init period, which ends when the block leaves DL_Init for any reason. If LinkUp is lost between the two expiries, the block returns to DL_Inactive with no error and no link-disable, and the next DL_Init starts again with a first expiry. If ``lphy_link_up_i`` was sampled low at the edge before an expiry, the expiry does not take place and the block returns to DL_Inactive with no error.
 
-If the block enters DL_Active at the edge of an expiry, the entry wins. Neither output pulses, and the expiry is not counted as an error. Containment that starts in DL_Init takes the block to DL_Inactive at that edge and raises link-disable. This ends the DL_Init period and clears the timer, so no later expiry follows. If containment starts at the edge of a first expiry, no retrain pulse is sent.
+If the block enters DL_Active at the edge of an expiry, the entry wins. Neither output pulses, and the expiry is not counted as an error. Containment that starts in DL_Init takes the block to DL_Inactive at that edge and raises link-disable. This ends the DL_Init period and clears the timer, so no later expiry follows. Link control acts on containment at the edge at which it raises link-disable, one edge after ``contain_o`` rises. A first expiry at that edge sends no retrain pulse and counts in ``INIT_TO``.
 
 3.4 Transmit when DL_Up falls
 -----------------------------
@@ -309,7 +309,7 @@ A TLP that has been sent and not acknowledged when the link goes down may or may
 5.1 Windows
 -----------
 
-Every AXI slave request is decoded by its start address against three windows. A request that starts outside them gets DECERR at once.
+Every AXI slave request is decoded by its first and its last byte against three windows. A request whose first and last bytes do not lie in one window gets DECERR at once. Where windows overlap, the memory window is taken before the I/O window and the I/O window before ECAM.
 
 =================  ===========================================  ============================================
 Window             Range                                        Request
@@ -324,12 +324,12 @@ A memory request goes to the AXI address plus MEM_OFFSET with bits [11:0] of MEM
 5.2 Requests
 ------------
 
-Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at gaps in the write strobes so that every TLP has contiguous byte enables except in its first and last DW. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room. Otherwise it is decoded once the write taking W beats has ended, which is after that write's last W beat is accepted, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, the TC is that of section 12.4 and the attributes are zero.
+Writes are split into TLPs at the posted payload limit (section 4.2) and at 4 KiB boundaries, at addresses aligned to the limit, and at every gap in the write strobes, so that the enabled bytes of every TLP are contiguous. A DW whose enabled bytes are not contiguous is sent alone as a TLP of one DW. A burst of beats of one or two bytes makes one TLP per beat. A write with every strobe low sends no TLP and gets OKAY. The limit is sampled once for each write, when its address is decoded, and every TLP of that write uses it, also when the limit changes before its last W beat. Decoded writes wait in a two-burst queue behind the write that is taking W beats, which is not one of the two. A write is decoded one cycle after its AW handshake while the queue has room. Otherwise it is decoded once the write taking W beats has ended, which is after that write's last W beat is accepted, so with W held the first three writes are decoded at once and the fourth only after the first write's last W beat. Reads are split at the maximum read request size (``MRRS``) and at 4 KiB boundaries, and each TLP takes one tag. With 10-bit tags the tag is ``{generation, index}``, the generation running 01, 10, 11 per index. The containment clear restarts every index at generation 01, because every request has had its outcome by then. With 8-bit tags the tag is the index. Requester ID is ``ROOT_ID``, the TC is that of section 12.4 and the attributes are zero.
 
 5.3 Responses
 -------------
 
-A posted memory write gets OKAY on B when each of its TLPs has been accepted into the transmit queue or discarded with the link. An I/O or configuration write gets B when its completions arrive. A read returns R data when all its completions have arrived. Responses follow the order AXI requires for each ID. The following table gives the response for each outcome.
+A posted memory write gets OKAY on B when each of its TLPs has been accepted into the transmit queue or discarded with the link. An I/O or configuration write gets B when its completions arrive. A read returns its R beats in address order, each once the completions that carry its bytes have arrived. Responses follow the order AXI requires for each ID. B responses are returned in AW order across all IDs. The following table gives the response for each outcome.
 
 ========================================================================  ==============
 Outcome                                                                   Response
@@ -342,6 +342,7 @@ Completion with CRS for a configuration read, ``CTRL.cfg_ur_ones`` clear  SLVERR
 Completion with CRS for a configuration write                             SLVERR
 Completion with CRS for a memory or I/O request                           DECERR
 Completion with CA, or poisoned completion                                SLVERR
+EP on a completion without data                                           Ignored
 Completion that breaks the completion rules (section 5.5)                 SLVERR at once
 Completion timeout (``CPL_TIMEOUT`` ticks of 1024 cycles)                 SLVERR
 DL_Up low, or containment                                                 SLVERR at once
@@ -387,7 +388,7 @@ Requester ID other than ``ROOT_ID``                                             
 Length more than the DWs the request still owes, or more granules than it still holds                  Too long
 =====================================================================================================  ====================
 
-A request owes its Length in DWs (one for I/O and configuration reads, none for writes) less the Length of each earlier completion of it that was not discarded, including completions that end in the same beat ahead of it. A completion without data owes nothing. Such discards never delay or displace a valid completion. A completion that is not discarded is then checked against its request as in section 5.3, with the errors of the Register Map, section 6.1. That check is serialized with the completion timeout, so a completion that meets its request's timeout either gives the outcome or, arriving after it, is counted once as an Unexpected Completion. A request whose timeout falls due gets its outcome within 256 cycles of the timer tick at which it falls due, whatever completions arrive meanwhile.
+A request owes its Length in DWs (one for I/O and configuration reads, none for writes) less the Length of each earlier completion of it that was not discarded, including completions that end in the same beat ahead of it. A completion's granules are counted from its Length at the address its request expects next, whatever its Lower Address. A completion without data owes nothing. Such discards never delay or displace a valid completion. A completion that is not discarded is then checked against its request as in section 5.3, with the errors of the Register Map, section 6.1. That check is serialized with the completion timeout, so a completion that meets its request's timeout either gives the outcome or, arriving after it, is counted once as an Unexpected Completion. A request whose timeout falls due gets its outcome within 256 cycles of the timer tick at which it falls due, whatever completions arrive meanwhile.
 
 A completion with status SC that is not discarded breaks the completion rules when its Byte Count is not the number of bytes its memory read still expects, its Lower Address is not that of the next byte, its Length does not end a final completion at the last byte, a completion that is not final does not end on a 64-byte RCB boundary, a memory read completion carries no data, an I/O or configuration read completion does not carry exactly one DW, or a write completion carries data. It is dropped, its header is logged and it counts as a Malformed TLP (fatal by default). Because it has already been taken off what its request owes, no later completion can complete that request, so the request ends at once with SLVERR and every later completion of it is an Unexpected Completion. A completion that was not discarded and still finds no space, which the space rule above excludes for completions that follow the 64-byte RCB, is dropped, logged and counted as a Receiver Overflow (fatal), never lost without an error.
 
@@ -429,7 +430,7 @@ AXI read SLVERR or DECERR                       Completion with CA or UR        
 AXI write SLVERR or DECERR                      Logged                                                 Non-fatal
 ==============================================  =====================================================  =========================
 
-The ECRC of a TLP with TD set is the LCRC's CRC-32 over the header and data with Type bit 0 and EP taken as 1, placed after the data with its least significant byte first, so it equals ``zlib.crc32`` of those bytes. Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
+The ECRC of a TLP with TD set is the LCRC's CRC-32 over the header and data with Type bit 0 and EP taken as 1, placed after the data with its least significant byte first, so it equals ``zlib.crc32`` of those bytes. Every TLP that the data link accepted and the transaction layer then dropped returns its credits at once. A TLP with an undefined Fmt and Type takes and returns no flow control credit. A read ends at the first completion whose R beats include an error. That completion carries no data and has status CA if any of its beats had SLVERR, UR otherwise. AXI_M counts once for the read. A root port accepts memory reads and writes and messages from below. Every other non-posted request (I/O, configuration, locked reads, AtomicOps) is answered with UR.
 
 7 Messages and Interrupts
 =========================
@@ -475,7 +476,7 @@ An inbound write, an MSI included, is issued once ``m_axi_awvalid`` or ``m_axi_w
 10 Reset
 ========
 
-``rst_ni`` resets the whole block, which has one clock domain. While the synchronized reset is active, and in the two cycles it takes to release, every valid and ready output is low: ``lphy_tx_valid_o``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``apb_pready``, and the level outputs are low. Receive beats during reset are ignored. In the first cycle after reset the AXI slave and APB accept a request, and an AXI slave request gets SLVERR because DL_Up is low. A block that leaves reset with LinkUp high raises link-disable (section 3.3).
+``rst_ni`` resets the whole block, which has one clock domain. Every valid and ready output is low until the third rising edge of ``clk_i`` at which ``rst_ni`` is sampled high: ``lphy_tx_valid_o``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``apb_pready``. The level outputs are low too. The first cycle after reset is the cycle that follows that edge. Receive beats during reset are ignored. In the first cycle after reset the AXI slave and APB accept a request, and an AXI slave request gets SLVERR because DL_Up is low. A block that leaves reset with LinkUp high raises link-disable (section 3.3).
 
 A reset of this block alone while the link is up therefore takes the link down. The partner sees LinkUp fall and both data link layers restart from DL_Inactive. Outbound requests outstanding at the reset get no response, because the AXI fabric must be reset with the block.
 
@@ -490,6 +491,8 @@ Requests                                                     Outcome
 Outbound write, then outbound read of the same address       The read is not sent before the write's TLPs (posted before non-posted)
 Outbound read and write on different AXI channels at once    Order free: the block orders them by acceptance
 Outbound completion and an older outbound posted write       The completion waits unless RO is set, or IDO is set and its Completer ID differs from the write's Requester ID
+                                                             Completions of one VC leave in the order they were formed, so an RO completion behind a waiting
+                                                             completion waits with it
 Inbound write, then inbound read of the same address         The read's AR waits for the write's B
 Inbound read held while later posted writes retire           The read issues once the posted TLPs before it have retired, however many pass it
 Two inbound writes to one address                            Issued in arrival order on one ID
@@ -529,18 +532,19 @@ The receive side of VC1 is open from the first cycle of VC1 FC_INIT1. A VC1 TLP 
 
 The following table gives the flow control DLLPs of VC1 in each state, and those of other VC IDs. Each discard in the last two rows counts once in ``VC_DISCARD``, also when several end in one receive beat.
 
-===================================================  ========================================================================
-DLLP and state                                       Outcome
-===================================================  ========================================================================
-InitFC1 or InitFC2 of VC1 in VC1 FC_INIT1            The first of each type sets the partner's VC1 initial credits
-InitFC2 of VC1 in VC1 FC_INIT1                       Also counts toward the end of FC_INIT1
-UpdateFC of VC1 in VC1 FC_INIT1                      Ignored
-InitFC2 or UpdateFC of VC1 in VC1 FC_INIT2           Sets FI2 of VC1
-InitFC1 or InitFC2 of VC1 once VC1 is negotiated     Ignored
-UpdateFC of VC1 once VC1 is negotiated               Sets the VC1 credit limit of its type (section 4.2)
-Any flow control DLLP of VC1 while VC1 is disabled   Discarded and counted, no error
-Any flow control DLLP of VC 2 to 7                   Discarded and counted, no error
-===================================================  ========================================================================
+=======================================================  ========================================================================
+DLLP and state                                           Outcome
+=======================================================  ========================================================================
+InitFC1 or InitFC2 of VC1 in VC1 FC_INIT1                The first of each type sets the partner's VC1 initial credits
+InitFC2 of VC1 in VC1 FC_INIT1                           Also counts toward the end of FC_INIT1
+UpdateFC of VC1 in VC1 FC_INIT1                          Ignored
+InitFC2 or UpdateFC of VC1 in VC1 FC_INIT2               Sets FI2 of VC1
+InitFC1 or InitFC2 of VC1 once VC1 is negotiated         Ignored
+UpdateFC of VC1 once VC1 is negotiated                   Sets the VC1 credit limit of its type (section 4.2)
+Any flow control DLLP of VC1 before VC1 FC_INIT1 starts  Ignored, not counted
+Any flow control DLLP of VC1 while VC1 is disabled       Discarded and counted, no error
+Any flow control DLLP of VC 2 to 7                       Discarded and counted, no error
+=======================================================  ========================================================================
 
 The partner's VC1 initial credits are checked as those of VC0 (section 4.2), and each failing DLLP is an ``ERR_FCPE``. They take effect when VC1 is negotiated. LinkUp loss, containment and link-disable tear down both VCs, and VC1 negotiates again after the next entry to DL_Active if it is still enabled.
 

@@ -31,7 +31,7 @@ WO      Write only. Writing 1 has the stated effect for one cycle. The
         field reads as 0.
 RC      Read only. A write with any byte strobe set clears the whole
         field. The events of the clearing cycle count from zero in
-        ``ERR_COUNT`` and are lost in ``CTM_COUNT``.
+        ``ERR_COUNT`` and ``VC_DISCARD`` and are lost in ``CTM_COUNT``.
 RRC     Read only, cleared by a read. A read returns the field and
         clears it. Events of the cycle in which the read data is taken
         (the setup phase) count from zero in the cleared field, so no
@@ -279,7 +279,8 @@ Offset  Register            Bits     Reset        Unit    Meaning
 ======  ==================  =======  ===========  ======  ===================================
 0x020   ``ACK_LATENCY``     15:0     128          cycle   Longest wait before an owed Ack
 0x024   ``REPLAY_TIMEOUT``  15:0     1,024        cycle   REPLAY_TIMER expiry
-0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets
+0x028   ``FC_RESEND``       15:0     256          cycle   Gap between InitFC sets. 0 sends
+                                                          the sets back to back
 0x02C   ``INIT_TIMEOUT``    23:0     65,536       cycle   DL_Init time before a retrain
                                                           request, and again before a
                                                           link-disable. A load of 0 never
@@ -295,7 +296,9 @@ All timer fields are RW.
 
 A ``CPL_TIMEOUT`` of 0 turns the completion timeout off. An outbound request
 then waits for its completions until they arrive or containment answers it
-with SLVERR.
+with SLVERR. A request times out when the ticks since its acceptance reach the
+current value, so a write also applies to waiting requests, those taken while
+it was 0 included.
 
 ``INIT_TIMEOUT`` starts when the link enters DL_Init. Its first expiry
 requests a retrain and starts the timeout again, and a second expiry before
@@ -347,7 +350,8 @@ The ECAM bus register sizes the ECAM window at 1 MiB per bus.
 =======  ==============  ======  ======  ==============================================
 Bits     Field           Type    Reset   Meaning
 =======  ==============  ======  ======  ==============================================
-7:0      ecam_buses      RW      16      Number of buses in the ECAM window
+7:0      ecam_buses      RW      16      Number of buses in the ECAM window.
+                                         0 gives no ECAM window
 15:8     secondary_bus   RW      1       Bus number directly below this port. Bus
                                          numbers above it are sent as Type 1.
 =======  ==============  ======  ======  ==============================================

@@ -330,9 +330,10 @@ Event                                  Action                                   
 Posted write outside the firewall      dropped, retired                             UR, header
 Non-posted request refused here        UR completion                                UR, header
 Request queued with ``ur`` set         dropped or UR completion                     none
-SLVERR on any beat of a completion     that completion sent as CA without data,     AXI_M
-                                       rest of the read discarded
-DECERR on any beat of a completion     as above with UR status                      AXI_M
+SLVERR on any beat of a completion     that completion sent as CA without data,     AXI_M, once
+                                       rest of the read discarded                   per read
+DECERR without SLVERR in a completion  as above with UR status                      AXI_M, once
+                                                                                    per read
 SLVERR or DECERR on a B response       write retired                                AXI_M
 =====================================  ===========================================  ===========
 
