@@ -221,7 +221,7 @@ The designers' directed tests of the same rules are in ``test_credit_design.py``
 2.10 Gaps and discard counts
 ----------------------------
 
-The following table lists the tests in ``dv/tests/top/test_tl_gaps.py``, ``dv/tests/top/test_rx_refused.py`` and ``dv/tests/top/test_discard_count.py``. The discard counts are those of ``DISCARD_COUNT``, modelled as two saturating halves that a read returns and clears.
+The following table lists the tests in ``dv/tests/top/test_tl_gaps.py``, ``dv/tests/top/test_rx_refused.py``, ``dv/tests/top/test_rx_overrun.py``, ``dv/tests/reduced/test_reduced_overrun.py`` and ``dv/tests/top/test_discard_count.py``. The discard counts are those of ``DISCARD_COUNT``, modelled as two saturating halves that a read returns and clears.
 
 ======================================  ==================================================================  ===========================
 Test                                    Checks                                                              Covers
@@ -246,6 +246,14 @@ Test                                    Checks                                  
                                         write in its beat is refused and its read ends in SLVERR at the
                                         timeout, the others complete, RX_OVERFLOW counts every TLP past
                                         the credits or behind one in its beat
+``rx_overrun_vc0_recovers``             56 writes of 512 bytes sent past the VC0 data credits behind a held  Interface Specification 6.4
+                                        AXI master with RX_OVERFLOW masked, then 30 within the credits:
+                                        only the writes past the credits are dropped and counted, every
+                                        later write lands once
+``rx_overrun_vc1_recovers``             The same on VC1, 32 writes into its 8 KiB ring, then 12 within the   Interface Specification 6.4
+                                        credits
+``reduced_rx_overrun_vc0``              Reduced build: the checks of ``rx_overrun_vc0_recovers`` at 16       Interface Specification 6.4
+                                        posted header credits
 ``discard_at_dl_up_fall``               TLPs sent with the partner's Acks withheld, then writes queued      Interface Specification 4.4,
                                         behind an LPHY that takes nothing, LinkUp lost: the lower half       5.3
                                         counts every TLP of both, a write leaves it, a read clears it,

@@ -209,6 +209,7 @@ class LinkPartner:
         self.vc_map = TcMap(vc0_map, vc1_map, False)
         self.arbiter = WeightedRoundRobin(*vc_weights)
         self.vc1_send_in_init2 = False
+        self.ignore_vc0_credits = False
         self.ignore_vc1_credits = False
         self.credits_held = {0: False, 1: False}
         self.fc_faults = []
@@ -557,6 +558,8 @@ class LinkPartner:
         limit = self.tx_limit.get(fc_type)
         if limit is None:
             return False
+        if self.ignore_vc0_credits:
+            return True
         consumed = self.tx_consumed[fc_type]
         hdr_ok = limit[0] is None or (limit[0] - (consumed[0] + hdr)) % HDR_MOD <= HDR_MOD // 2
         data_ok = limit[1] is None or (limit[1] - (consumed[1] + data)) % DATA_MOD <= DATA_MOD // 2
