@@ -9,6 +9,10 @@ AXI_OKAY = 0
 AXI_SLVERR = 2
 AXI_DECERR = 3
 
+# Completion buffer of VC0 in granules of 16 bytes
+GRANULE_BYTES = 16
+CPL_RING_GRANULES = 32768 // GRANULE_BYTES
+
 
 # =============================================================================
 # Window decode
@@ -191,3 +195,21 @@ def _first_difference(want, seen):
         if a != b:
             return f"byte {index}: expected {a[0]:#x}={a[1]:#04x}, got {b[0]:#x}={b[1]:#04x}"
     return f"{len(seen)} bytes written, expected {len(want)}"
+
+
+def read_granules(address, length, mrrs):
+    """Completion buffer granules of an outbound read of length bytes.
+
+    The read is split into TLPs at MRRS and 4 KiB boundaries. A TLP of n
+    DWs holds ceil(n / 4) granules, and one more when it does not start on
+    a 16-byte boundary.
+    """
+    granules = 0
+    end = address + length
+    while address < end:
+        step = min(end, (address // mrrs + 1) * mrrs, (address // 0x1000 + 1) * 0x1000)
+        first = address & ~3
+        span = ((step + 3) & ~3) - first
+        granules += -(-span // GRANULE_BYTES) + (1 if first % GRANULE_BYTES else 0)
+        address = step
+    return granules
