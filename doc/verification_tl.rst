@@ -192,13 +192,16 @@ Test                                   Checks                                   
 2.8 Register settings
 ---------------------
 
-The following table lists the tests in ``dv/tests/top/test_regs_settings.py``. Each sets a register that no other test reads or uses and checks its effect against the model.
+The following table lists the tests in ``dv/tests/top/test_regs_settings.py`` and ``dv/tests/top/test_updfc_lost.py``. Each checks the effect of a register setting against the model.
 
 =========================================  ================================================================
 Test                                       Checks
 =========================================  ================================================================
 ``fc_resend_spacing``                      InitFC sets start FC_RESEND cycles apart (100 and 300)
 ``updfc_interval_spacing``                 Longest UpdateFC gap equals UPDFC_INTERVAL, no UpdateFC-Cpl
+``updfc_zero_lost_updatefc``               UPDFC_INTERVAL of 0, every UpdateFC lost until the held writes
+                                           reach AXI: the next UpdateFC-P within 65,536 + 145 cycles of the
+                                           last lost one, and the queued writes land
 ``quarantine_index_reuse``                 No tracker index is reused within QUARANTINE ticks
 ``starvation_limit``                       STARVE reported after STARVE_LIMIT ticks, masked and severity cases
 ``cfg_ur_ones_setting``                    UR configuration reads give all ones with CFG_UR_ONES, else
@@ -337,7 +340,7 @@ Test                                        Checks                              
 2.12 Held Reads and the End of Containment
 ------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py``, ``dv/tests/top/test_ctm_owed.py``, ``dv/tests/top/test_ctm_late.py`` and ``dv/tests/top/test_ctm_read_held.py``.
+The following table lists the tests in ``dv/tests/top/test_read_wait.py``, ``dv/tests/top/test_ctm_stream.py``, ``dv/tests/top/test_ctm_owed.py``, ``dv/tests/top/test_ctm_late.py``, ``dv/tests/top/test_ctm_read_held.py`` and ``dv/tests/top/test_ar_admission.py``.
 
 ===============================  ==================================================================  ===========================
 Test                             Checks                                                              Covers
@@ -398,6 +401,12 @@ Test                             Checks                                         
                                  it. After each restart no completion for the read may reach the
                                  partner and no TLP may be sent on the link, and checked writes and
                                  reads both ways follow the last round
+``ar_admission_owed_beats``      27 reads of 16 beats of 4 bytes held at the partner, then one of    Interface Specification 5.4
+                                 256 beats: no AR handshake takes the owed R beats past 448, and
+                                 after a LinkUp loss every read taken is answered within 512 cycles
+``ar_admission_ring_space``      64 reads of 512 bytes held at the partner fill the 32 KiB           Interface Specification 5.4,
+                                 completion buffer: a 65th read gets no AR handshake while they      5.5
+                                 are held, then all 65 complete with the endpoint's data
 ===============================  ==================================================================  ===========================
 
 Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the latest of the first cycle of containment in which ``lphy_link_up_i`` is sampled low, the last cycle of containment with a B handshake on the AXI master and the last cycle of containment with an R handshake on the AXI master. The W beats owed at T0 (W) are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. L is taken from the AW and AR handshakes of the containment as given below. The first cycle with ``contain_o`` low must come no later than T0 + 1,024 + W + L, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound from T0 to the end: ``s_axi_bready`` and ``s_axi_rready`` high, and WVALID high in every cycle in which an accepted write owes a beat. A cycle with WVALID low is allowed only while the oldest write still owing was taken in an open cycle O (``contain_o``, ``s_axi_awready`` and ``s_axi_arready`` high) and the cycle is O + 2 or earlier. This is the W offer condition of the Interface Specification (9) exactly, so a legal run cannot fail it. AUTO_RESTART is left at its reset value and no release is written in these tests, so the release clash condition holds. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.

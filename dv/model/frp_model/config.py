@@ -152,11 +152,19 @@ CONTAINMENT_END_MAX_CYCLES = 1024
 UPDFC_GAP_MIN = 2
 
 
+# An UPDFC_INTERVAL of 0 is taken as the longest interval the 16-bit field can
+# give, so the timed UpdateFCs never stop and a lost one is always sent again.
+UPDFC_INTERVAL_ZERO = 65_536
+
+
+def updfc_interval_cycles(interval):
+    """Cycles of the UpdateFC timer for an UPDFC_INTERVAL value."""
+    return UPDFC_INTERVAL_ZERO if interval == 0 else interval
+
+
 def updfc_longest_gap(interval):
-    """Longest gap in cycles between UpdateFCs of one type on a quiet link, None when off."""
-    if interval == 0:
-        return None
-    return max(interval, UPDFC_GAP_MIN)
+    """Longest gap in cycles between UpdateFCs of one type on a quiet link."""
+    return max(updfc_interval_cycles(interval), UPDFC_GAP_MIN)
 
 
 def link_tlp_rate(payload_bytes, header_dws):

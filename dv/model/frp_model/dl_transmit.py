@@ -5,7 +5,7 @@
 import collections
 
 from . import tlp as tlpmod
-from .config import FC_CPL, FC_NP, FC_P
+from .config import FC_CPL, FC_NP, FC_P, updfc_interval_cycles
 from .credits import DATA_MOD, HDR_MOD
 from .dl_receive import SEQ_MOD, DlReceiveModel
 
@@ -34,7 +34,7 @@ def ack_bound(ack_latency):
 
 
 def repeat_bound(updfc_interval):
-    return updfc_interval + 145
+    return updfc_interval_cycles(updfc_interval) + 145
 
 
 def seq_after(a, b):
