@@ -390,6 +390,7 @@ Test                                               Checks
 ``test_vc_negotiation.vc_fc_other_vcs``            Flow control DLLPs for VC 2 to 7 and for a disabled VC1 are counted in VC_DISCARD and do nothing else.
 ``test_vc_modes.vc1_disable_idle``                 VC1 cleared while idle: VC_STATUS back to idle only, VC1 TCs unmapped, Malformed and DECERR after.
 ``test_vc_modes.vc1_disable_busy``                 VC1 cleared with VC1 writes waiting for credits: VC_DISABLE, containment, VC1 still disabled after the restart.
+``test_vc1_disable_window.vc1_disable_after_tlp``  VC1 cleared 1 to 14 cycles after the last beat of a VC1 write held at the AXI master: VC_DISABLE and containment each time, none when idle.
 ``test_vc_modes.vc_map_write_enabled``             Map writes while VC1 is enabled get PSLVERR and change no field (finding V6).
 ``test_dllp_order.dllp_order_two_vcs``             VC1 enabled, writes both ways on both VCs: UpdateFCs of both VCs and every owed DLLP within the two-VC bounds.
 =================================================  ======================================================================================================================================================
