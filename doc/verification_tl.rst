@@ -202,6 +202,7 @@ Test                                       Checks
 ``updfc_zero_lost_updatefc``               UPDFC_INTERVAL of 0, every UpdateFC lost until the held writes
                                            reach AXI: the next UpdateFC-P within 65,536 + 145 cycles of the
                                            last lost one, and the queued writes land
+``updfc_zero_lost_updatefc_vc1``           The same on VC1, within the two-VC bound of 65,536 + 241 cycles
 ``quarantine_index_reuse``                 No tracker index is reused within QUARANTINE ticks
 ``starvation_limit``                       STARVE reported after STARVE_LIMIT ticks, masked and severity cases
 ``cfg_ur_ones_setting``                    UR configuration reads give all ones with CFG_UR_ONES, else
