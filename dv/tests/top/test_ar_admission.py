@@ -94,7 +94,7 @@ class ArWatch:
 
 @cocotb.test()
 async def ar_admission_owed_beats(dut):
-    """A read whose R beats would take the owed beats past 448 waits at AR, so containment answers in 512 cycles."""
+    """A read that would take the owed R beats past 448 waits at AR, so containment answers in 512 cycles."""
     tb = TlTb(dut, seed=5301, budget=60_000, slave_backpressure=False)
     await tb.reset()
     await tb.bring_up()

@@ -113,7 +113,8 @@ async def lost_updatefc(tb, vc, tc, bound):
                         f"UpdateFC-P, posted header gate at limit {link.tx_limit[FC_P][0]}, "
                         f"consumed {link.tx_consumed[FC_P][0]}, next UpdateFC-P at {following}")
     assert following is not None, "the late writes went with no UpdateFC-P after the lost one"
-    assert following - last <= bound, f"UpdateFC-P {following - last} cycles after the lost one, bound {bound}"
+    gap = following - last
+    assert gap <= bound, f"UpdateFC-P {gap} cycles after the lost one, bound {bound}"
 
     await tb.wait_for(tb.inbound_done, DELIVERY_CYCLES, "the late writes on AXI")
     for n in range(sent):
