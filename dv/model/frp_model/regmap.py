@@ -24,6 +24,7 @@ class Register:
     read_clear: bool = False
     clear_on_read: bool = False  # RRC, a read returns the value and clears it
     live: bool = False     # follows block state, reset value holds only while idle
+    rc_fields: tuple = ()  # masks of the RC fields, each cleared whole by a strobed lane
 
 
 # =============================================================================
@@ -37,7 +38,8 @@ def _map():
         Register(0x010, "CTRL",           0x0000221F, writable=0x0000773F),
         Register(0x014, "ROOT_ID",        0x00000000, writable=0x0000FFFF),
         Register(0x018, "LINK_STATUS",    0x00000000, live=True),
-        Register(0x01C, "CTM_COUNT",      0x00000000, read_clear=True),
+        Register(0x01C, "CTM_COUNT",      0x00000000, read_clear=True,
+                 rc_fields=(0x0000FFFF, 0xFFFF0000)),
         Register(0x020, "ACK_LATENCY",    0x00000080, writable=0x0000FFFF),
         Register(0x024, "REPLAY_TIMEOUT", 0x00000400, writable=0x0000FFFF),
         Register(0x028, "FC_RESEND",      0x00000100, writable=0x0000FFFF),
@@ -68,7 +70,8 @@ def _map():
         Register(0x094, "VC_ARB",         0x00000000, writable=0x003F003F),
         Register(0x098, "VC1_SHARE",      0x00400020, writable=0x01FF01FF),
         Register(0x09C, "VC_STATUS",      0x00000010, live=True),
-        Register(0x0A0, "VC_DISCARD",     0x00000000, read_clear=True, live=True),
+        Register(0x0A0, "VC_DISCARD",     0x00000000, read_clear=True, live=True,
+                 rc_fields=(0x0000FFFF,)),
         Register(0x100, "ERR_STATUS",     0x00000000, clear=0x01FFFFFF),
         Register(0x104, "ERR_MASK",       0x00000000, writable=0x01FFFFFF),
         Register(0x108, "ERR_SEVERITY",   0x01040760, writable=0x0186FF60),
@@ -78,7 +81,8 @@ def _map():
         Register(0x118, "INTX_STATUS",    0x00000000, live=True),
     ]
     regs += [Register(0x120 + 4 * k, f"HDR_LOG_DW{k}", 0) for k in range(4)]
-    regs += [Register(0x180 + 4 * e, f"ERR_COUNT{e}", 0, read_clear=True) for e in range(ERRORS)]
+    regs += [Register(0x180 + 4 * e, f"ERR_COUNT{e}", 0, read_clear=True, rc_fields=(0x0000FFFF,))
+             for e in range(ERRORS)]
     for n in range(FW_WINDOWS):
         base = 0x200 + FW_STRIDE * n
         first = n == 0
@@ -146,7 +150,12 @@ def after_write(reg, old, value, strobe=0xF):
     """Value read back after a write, from the access type of each bit."""
     lanes = strobe_mask(strobe)
     if reg.read_clear:
-        return 0 if strobe else old
+        # Register Map 1: a low lane keeps its bits, and a strobed lane clears its whole field
+        new = old
+        for field in reg.rc_fields or (0xFFFFFFFF,):
+            if lanes & field:
+                new &= ~field
+        return new
     if reg.name == "VC_CTRL":
         return vcmod.vc_ctrl_write(old, value, strobe)[0]
     writable = reg.writable
