@@ -646,6 +646,7 @@ AXI master: 128 reads outstanding                Interface Specification 6.2   n
 AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  ``window_decode_requests``, ``outbound_write_sizes``, ``outbound_read_sizes``
                                                  5.2
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
+AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``
 INTA to INTD level outputs                       Interface Specification 7     ``intx_messages``, ``intx_status_register``
 Error and containment level outputs              Interface Specification 8, 9  ``err_bad_lcrc_correctable``, ``error_messages``, ``ctm_malformed_auto_restart``
@@ -657,6 +658,8 @@ No space advertised that the block lacks         Interface Specification 4.2   `
                                                                                ``rx_overflow_per_beat``
 One outcome for every non-posted request         Interface Specification 5.3,  ``containment_256_reads``, ``poisoned_completion_at_timeout``,
                                                  5.5, 9                        ``np_credits_withheld_tag10``
+Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``
+                                                 12.6
 Nothing crosses without DL_Up                    Interface Specification 3.4,  ``linkloss_seed_1`` to ``_3``, ``writes_at_dl_up_fall``,
                                                  5.3, 10                       ``first_cycle_tlp_after_reset``
 Bad packets counted, logged, never forwarded     Interface Specification 6.4,  ``exact_counts_bad_lcrc``, ``exact_counts_malformed``, ``err_poisoned_write``
@@ -664,6 +667,7 @@ Bad packets counted, logged, never forwarded     Interface Specification 6.4,  `
 95% of the link TLP rate both ways               Verification Datasheet 6      ``throughput_both_ways``
 85% of that rate with 1/1000 errors              Verification Datasheet 6      ``throughput_under_errors``
 3-DW read to the LPHY in 10 cycles               Interface Specification 5.2   ``read_latency``
+3-DW read in 10 cycles beside UpdateFCs          Interface Specification 5.2   ``read_latency_updatefc_vc0``, ``read_latency_updatefc_vc1``
 Inbound write to AXI issue in 16 cycles          Interface Specification 6.1   ``inbound_write_latency``
 DL_Up falls within 4 cycles of LinkUp            Interface Specification 4.1   ``dl_up_fall_latency``
 256 outstanding requests answered in 512 cycles  Interface Specification 5.4,  ``containment_256_reads`` (asserts all 256 reads accepted and unanswered at the
@@ -697,6 +701,7 @@ Replay and timer held in recovery                Interface Specification 3.3   `
 Modular credit gates, infinite credits           Interface Specification 4.2   ``tiny_partner_credits``, ``restart_posted_credits``,
                                                                                ``over_advertised_posted_data``
 Posted requests pass non-posted ones             Interface Specification 11    ``posted_passes_starved_reads``
+Weighted round robin between the VCs             Interface Specification 12.7  ``vc_arb_full_runs``
 Relaxed Ordering                                 Interface Specification 5.3,  ``completion_passes_by_ro``
                                                  11
 ID-Based Ordering                                Interface Specification 11    ``ido_completion_order``
@@ -746,12 +751,14 @@ PM_PME and PME status                            Interface Specification 7,    `
                                                  Register Map 6.6
 Error status, mask, severity and counters        Interface Specification 8,    ``exact_counts_several_units``, ``counter_saturation``, ``err_masked_fatal``,
                                                  Register Map 6                ``err_status_clear_strobes``
+RC fields cleared by their own byte lanes        Register Map 1, 3.6, 6.3      ``ctm_count_field_strobes``, ``err_count_lane_strobes``
 Containment: block, answer, drain, restart       Interface Specification 9     ``ctm_malformed_auto_restart``, ``ctm_manual_release``,
                                                                                ``issued_writes_fatal_error_1``, ``ctm_owed_surprise_down``
 Containment end within 1,024 + W + L of T0,      Interface Specification 9     ``ctm_stream_*``, ``ctm_owed_*``, ``ctm_late_burst_after_t0``,
 T0 from LinkUp, inbound B and inbound R                                        ``ctm_read_held_r``
 Containment retrigger and release meeting        Interface Specification 11,   ``ctm_release_meets_fatal_error``
                                                  Register Map 3.6
+Containment with an inbound R beat held back     Interface Specification 9     ``ctm_link_loss_rready_held``, ``ctm_malformed_rready_held``
 DISCARD_COUNT                                    Interface Specification 4.4,  ``discard_at_dl_up_fall``, ``discard_in_containment``,
                                                  9, Register Map 3.7           ``discard_count_saturation``
 Sequence wrap with a replay spanning it          Interface Specification 4.4   ``sequence_wrap_replay``
