@@ -226,24 +226,32 @@ module frp_rx_buf
     logic                       open_start;
     logic        [   SEG_W-1:0] open_seg;
     rcv_credit_t                rcv;
+    logic                       rewind_p;
+    logic        [ P_PTR_W-1:0] rewind_p_ptr;
+    logic                       rewind_c;
+    logic        [ C_PTR_W-1:0] rewind_c_ptr;
 
     frp_rx_buf_front #(
         .VC(V_VC)
     ) u_front (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .clear_i     (clear),
-        .block_i     (ctm_i.active),
-        .rx_chk_i    (rx_chk_i),
-        .cpl_pass_i  (cpl_pass[vc]),
-        .valid_o     (beat_valid),
-        .data_o      (beat_data),
-        .seg_o       (seg),
-        .end_o       (tlp_end),
-        .open_start_o(open_start),
-        .open_seg_o  (open_seg),
-        .rcv_o       (rcv),
-        .hdr_o       (vc_front_hdr[vc])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (clear),
+        .block_i       (ctm_i.active),
+        .rx_chk_i      (rx_chk_i),
+        .cpl_pass_i    (cpl_pass[vc]),
+        .rewind_p_i    (rewind_p),
+        .rewind_p_ptr_i(rewind_p_ptr),
+        .rewind_c_i    (rewind_c),
+        .rewind_c_ptr_i(rewind_c_ptr),
+        .valid_o       (beat_valid),
+        .data_o        (beat_data),
+        .seg_o         (seg),
+        .end_o         (tlp_end),
+        .open_start_o  (open_start),
+        .open_seg_o    (open_seg),
+        .rcv_o         (rcv),
+        .hdr_o         (vc_front_hdr[vc])
     );
 
     assign cq_end[vc] = tlp_end;
@@ -272,8 +280,17 @@ module frp_rx_buf
       assign v_cq_base = '0;
       assign v_cq_stop = 1'b0;
     end else begin : g_cq_behind
+      logic [RX_SLOTS-1:0] vc0_refused_kept;
+
+      // A dead completion of VC0 took no place, so it stops nothing of VC1
+      always_comb begin
+        for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+          vc0_refused_kept[slot] = refused[VC0][slot] && cq_end[VC0][slot].keep;
+        end
+      end
+
       assign v_cq_base = cq_base;
-      assign v_cq_stop = |refused[VC0];
+      assign v_cq_stop = |vc0_refused_kept;
     end
 
     frp_rx_buf_commit #(
@@ -315,7 +332,11 @@ module frp_rx_buf
         .overflow_o    (overflow[vc]),
         .refused_o     (refused[vc]),
         .drop_o        (drop),
-        .fc_index_o    (fc_index)
+        .fc_index_o    (fc_index),
+        .rewind_p_o    (rewind_p),
+        .rewind_p_ptr_o(rewind_p_ptr),
+        .rewind_c_o    (rewind_c),
+        .rewind_c_ptr_o(rewind_c_ptr)
     );
 
     // =========================================================================

@@ -46,7 +46,11 @@ module frp_rx_buf_commit
     output logic       [ RX_SLOTS-1:0]      overflow_o,
     output logic       [ RX_SLOTS-1:0]      refused_o,
     output logic       [ RX_SLOTS-1:0]      drop_o,
-    output logic       [ RX_SLOTS-1:0][1:0] fc_index_o
+    output logic       [ RX_SLOTS-1:0][1:0] fc_index_o,
+    output logic                            rewind_p_o,
+    output logic       [  P_PTR_W-1:0]      rewind_p_ptr_o,
+    output logic                            rewind_c_o,
+    output logic       [  C_PTR_W-1:0]      rewind_c_ptr_o
 );
 
   localparam int unsigned P_GRANULES = PQ_BYTES / GRANULE_BYTES;
@@ -145,17 +149,34 @@ module frp_rx_buf_commit
     end
   end
 
+  // A TLP left open behind a rewind writes no more of its payload
+  logic  rewind_p;
+  logic  rewind_c;
+  logic  behind_p_q;
+  logic  behind_c_q;
+  logic  open_start_fit;
+  ring_e open_start_ring;
+
+  always_comb begin
+    open_start_fit  = 1'b1;
+    open_start_ring = RING_NONE;
+    for (int unsigned index = 0; index < SEGS; index++) begin
+      if (open_seg_i == SEG_W'(index)) begin
+        open_start_fit  = seg_fit[index];
+        open_start_ring = seg_i[index].ring;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_fit_q <= 1'b1;
     end else if (clear_i) begin
       open_fit_q <= 1'b1;
     end else if (open_start_i) begin
-      for (int unsigned index = 0; index < SEGS; index++) begin
-        if (open_seg_i == SEG_W'(index)) begin
-          open_fit_q <= seg_fit[index];
-        end
-      end
+      open_fit_q <= open_start_fit
+                 && !((rewind_p || behind_p_q) && (open_start_ring == RING_P))
+                 && !((rewind_c || behind_c_q) && (open_start_ring == RING_CPL));
     end
   end
 
@@ -197,8 +218,8 @@ module frp_rx_buf_commit
   // A kept TLP that fails its checks stops the kept TLPs of its queue behind
   // it in the beat, and a posted one stops all of them, so the TLPs taken are
   // a prefix of the kept ones of each queue and their places and stamps come
-  // from stage B. The failure is a receiver overflow, which is fatal, or a
-  // completion without space. The three queues are decided apart, so that a
+  // from stage B. The failure is a receiver overflow or a completion without
+  // space. The three queues are decided apart, so that a
   // completion's ring check never reaches a posted commit.
   always_comb begin
     logic stop_p;
@@ -243,10 +264,11 @@ module frp_rx_buf_commit
       // behind every kept completion of VC0 in the beat (cq_base_i). They are
       // stopped when one of VC0 is refused, so the queue takes a prefix.
       kept = tlp.valid && tlp.keep;
-      ok_p = ((pq_count_i + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(PQ_HDRS)) && p_fit[slot] && !credit_bad;
+      ok_p = ((pq_count_i + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(PQ_HDRS)) && p_fit[slot] && !credit_bad
+           && !(behind_p_q && (tlp.granules != '0));
       ok_np = ((npq_count_i + HQ_CNT_W'(tlp.pos)) < HQ_CNT_W'(NPQ_HDRS)) && !credit_bad;
       ok_c = ((cq_count_i + CQ_CNT_W'(cq_base_i) + CQ_CNT_W'(tlp.pos)) < CQ_CNT_W'(CPLQ_HDRS))
-           && c_fit[slot];
+           && c_fit[slot] && !(behind_c_q && (tlp.granules != '0));
 
       commit_p[slot] = kept && (tlp.dest == RXQ_P) && ok_p && !stop_p;
       commit_np[slot] = kept && (tlp.dest == RXQ_NP) && ok_np && !stop_p && !stop_np;
@@ -256,11 +278,13 @@ module frp_rx_buf_commit
       stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
 
       overflow[slot] = counted[slot]
-                     && (credit_bad || (tlp.keep && !(commit_p[slot] || commit_np[slot])));
+                     && (credit_bad || tlp.stopped
+                         || (tlp.keep && !(commit_p[slot] || commit_np[slot])));
 
       // A completion that passed the early check always has its space, so
       // a refusal here is reported rather than lost without trace
-      refused[slot] = kept && (tlp.dest == RXQ_CPL) && !commit_c[slot];
+      refused[slot] = (kept && (tlp.dest == RXQ_CPL) && !commit_c[slot])
+                    || (tlp.valid && tlp.stopped && (tlp.dest == RXQ_CPL));
       stamp[slot] = p_count_q + STAMP_W'(tlp.posted_before);
 
       // Credits of an accepted TLP that is not queued are returned
@@ -380,6 +404,78 @@ module frp_rx_buf_commit
   end
 
   // ===========================================================================
+  // Rewind
+  // ===========================================================================
+
+  // The TLPs committed to a ring in a beat are a prefix of its kept TLPs, so
+  // the first one refused sits at the place where the commits end, and its
+  // base is the end of the last one committed. The beat behind a rewind was
+  // placed from the old pointer, and its refusals rewind nothing.
+  logic [RX_SLOTS-1:0]               c_take;
+  logic [  RX_SLOTS:0]               c_end;
+  logic [  RX_SLOTS:0]               p_kept_at;
+  logic [  RX_SLOTS:0]               c_kept_at;
+  logic [  RX_SLOTS:0][C_PTR_W-1:0]  p_base_at;
+  logic [  RX_SLOTS:0][C_PTR_W-1:0]  c_base_at;
+  logic [   C_PTR_W-1:0]             rewind_p_ptr;
+  logic [   C_PTR_W-1:0]             rewind_c_ptr;
+
+  always_comb begin
+    c_take    = '0;
+    p_kept_at = '0;
+    c_kept_at = '0;
+    p_base_at = '0;
+    c_base_at = '0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      logic kept;
+      kept = tlp_end_i[slot].valid && tlp_end_i[slot].keep;
+      for (int unsigned place = 0; place < RX_SLOTS; place++) begin
+        if (tlp_end_i[slot].pos == PUSH_W'(place)) begin
+          c_take[place] = c_take[place] || commit_c[slot];
+          if (kept && (tlp_end_i[slot].dest == RXQ_P)) begin
+            p_kept_at[place] = 1'b1;
+            p_base_at[place] = tlp_end_i[slot].base;
+          end
+          if (kept && (tlp_end_i[slot].dest == RXQ_CPL)) begin
+            c_kept_at[place] = 1'b1;
+            c_base_at[place] = tlp_end_i[slot].base;
+          end
+        end
+      end
+    end
+  end
+
+  assign c_end = packed_end(c_take);
+
+  always_comb begin
+    rewind_p     = 1'b0;
+    rewind_c     = 1'b0;
+    rewind_p_ptr = '0;
+    rewind_c_ptr = '0;
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      rewind_p     = rewind_p || (p_end[step] && p_kept_at[step]);
+      rewind_c     = rewind_c || (c_end[step] && c_kept_at[step]);
+      rewind_p_ptr = rewind_p_ptr | (p_base_at[step] & {C_PTR_W{p_end[step]}});
+      rewind_c_ptr = rewind_c_ptr | (c_base_at[step] & {C_PTR_W{c_end[step]}});
+    end
+    rewind_p = rewind_p && !behind_p_q;
+    rewind_c = rewind_c && !behind_c_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_p_q <= 1'b0;
+      behind_c_q <= 1'b0;
+    end else if (clear_i) begin
+      behind_p_q <= 1'b0;
+      behind_c_q <= 1'b0;
+    end else begin
+      behind_p_q <= rewind_p;
+      behind_c_q <= rewind_c;
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -398,6 +494,10 @@ module frp_rx_buf_commit
   assign refused_o      = refused;
   assign drop_o         = drop;
   assign fc_index_o     = fc_index;
+  assign rewind_p_o     = rewind_p;
+  assign rewind_p_ptr_o = P_PTR_W'(rewind_p_ptr);
+  assign rewind_c_o     = rewind_c;
+  assign rewind_c_ptr_o = rewind_c_ptr;
 
   // Subtract forms of the room and credit checks, read by assertions only
   logic [    SEGS-1:0] seg_fit_sub;
@@ -457,6 +557,10 @@ module frp_rx_buf_commit
   `FRP_ASSERT(a_rxb_credit_tree, credit_bad_tree == credit_bad_sub)
   `FRP_ASSERT(a_rxb_ring_span, &seg_span_ok)
   `FRP_ASSERT(a_rxb_posted_packed, (pq_take & (pq_take + 1'b1)) == '0)
+  `FRP_ASSERT(a_rxb_cpl_packed, (c_take & (c_take + 1'b1)) == '0)
+  `FRP_ASSERT(a_rxb_rewind_count,
+              (rewind_c || behind_c_q)
+              || (int'($countones(c_take)) == $countones(c_kept_at)))
   `FRP_ASSERT(a_rxb_p_count_step, p_count_d == p_count_q + STAMP_W'($countones(commit_p)))
   `FRP_ASSERT(a_rxb_discard_step,
               discard_d == DISCARD_W'(pq_count_i) + DISCARD_W'($countones(commit_p)))

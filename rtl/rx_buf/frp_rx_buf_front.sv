@@ -16,6 +16,10 @@ module frp_rx_buf_front
     input  logic                        block_i,
     input  rx_chk_beat_t                rx_chk_i,
     input  logic         [RX_SLOTS-1:0] cpl_pass_i,
+    input  logic                        rewind_p_i,
+    input  logic         [ P_PTR_W-1:0] rewind_p_ptr_i,
+    input  logic                        rewind_c_i,
+    input  logic         [ C_PTR_W-1:0] rewind_c_ptr_i,
     output logic                        valid_o,
     output logic         [  BEAT_W-1:0] data_o,
     output seg_t         [    SEGS-1:0] seg_o,
@@ -149,6 +153,7 @@ module frp_rx_buf_front
   logic        [LEN_EFF_W-1:0]                open_len_q;
   logic        [   GCNT_W-1:0]                open_gran_q;
   logic        [  C_PTR_W-1:0]                open_base_q;
+  logic                                       open_dead_q;
   logic        [  P_PTR_W-1:0]                alloc_p_q;
   logic        [  C_PTR_W-1:0]                alloc_c_q;
 
@@ -163,6 +168,7 @@ module frp_rx_buf_front
   logic        [     SEGS-1:0]                seg_ended;
   logic        [     SEGS-1:0][    POS_W-1:0] seg_end_pos;
   logic        [     SEGS-1:0]                seg_keep;
+  logic        [     SEGS-1:0]                seg_dead;
   ring_e       [     SEGS-1:0]                seg_ring;
   logic        [     SEGS-1:0][   GCNT_W-1:0] seg_gran;
   logic        [     SEGS-1:0][LEN_EFF_W-1:0] seg_len;
@@ -193,6 +199,7 @@ module frp_rx_buf_front
     seg_ended   = '0;
     seg_end_pos = '1;
     seg_keep    = '0;
+    seg_dead    = '0;
     seg_ring    = '{default: RING_NONE};
     seg_gran    = '0;
     seg_len     = '0;
@@ -217,6 +224,10 @@ module frp_rx_buf_front
         seg_keep[seg]    = a_ok_q[slot] && a_keep_q[slot] && (a_eop_queue_q[slot] != RXQ_NONE);
       end
     end
+
+    // An open TLP placed behind a rewind ends unkept and takes no space
+    seg_dead[0] = seg_keep[0] && open_dead_q;
+    seg_keep[0] = seg_keep[0] && !open_dead_q;
   end
 
   // ===========================================================================
@@ -329,6 +340,33 @@ module frp_rx_buf_front
     end
   end
 
+  // Rewind
+  //
+  // The commit stage refuses a kept TLP one cycle after its place was taken
+  // here, and then sets the ring's pointer back to the end of the last TLP
+  // it committed. This beat was placed behind the refused TLP, so the commit
+  // refuses its TLPs of that ring in the next cycle, and the TLP left open
+  // behind it is marked dead and ends unkept.
+  logic  open_next;
+  ring_e open_ring_next;
+  logic  open_dead_d;
+
+  always_comb begin
+    open_next      = a_valid_q ? open_d : open_q;
+    open_ring_next = open_ring_q;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      if (a_valid_q && last_start_open && (last_start == SLOT_W'(slot))) begin
+        open_ring_next = seg_ring[slot+1];
+      end
+    end
+
+    open_dead_d = open_dead_q && !(a_valid_q && (last_start_open || !open_d));
+    if (open_next && ((rewind_p_i && (open_ring_next == RING_P))
+                      || (rewind_c_i && (open_ring_next == RING_CPL)))) begin
+      open_dead_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q        <= 1'b0;
@@ -337,6 +375,7 @@ module frp_rx_buf_front
       open_len_q    <= '0;
       open_gran_q   <= '0;
       open_base_q   <= '0;
+      open_dead_q   <= 1'b0;
       alloc_p_q     <= '0;
       alloc_c_q     <= '0;
     end else if (clear_i) begin
@@ -346,19 +385,23 @@ module frp_rx_buf_front
       open_len_q    <= '0;
       open_gran_q   <= '0;
       open_base_q   <= '0;
+      open_dead_q   <= 1'b0;
       alloc_p_q     <= '0;
       alloc_c_q     <= '0;
-    end else if (a_valid_q) begin
-      open_q        <= open_d;
-      open_offset_q <= open_offset_d;
-      alloc_p_q     <= alloc_p_d;
-      alloc_c_q     <= alloc_c_d;
-      for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-        if (last_start_open && (last_start == SLOT_W'(slot))) begin
-          open_ring_q <= seg_ring[slot+1];
-          open_len_q  <= seg_len[slot+1];
-          open_gran_q <= seg_gran[slot+1];
-          open_base_q <= seg_base[slot+1];
+    end else begin
+      open_dead_q <= open_dead_d;
+      alloc_p_q   <= rewind_p_i ? rewind_p_ptr_i : alloc_p_d;
+      alloc_c_q   <= rewind_c_i ? rewind_c_ptr_i : alloc_c_d;
+      if (a_valid_q) begin
+        open_q        <= open_d;
+        open_offset_q <= open_offset_d;
+        for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+          if (last_start_open && (last_start == SLOT_W'(slot))) begin
+            open_ring_q <= seg_ring[slot+1];
+            open_len_q  <= seg_len[slot+1];
+            open_gran_q <= seg_gran[slot+1];
+            open_base_q <= seg_base[slot+1];
+          end
         end
       end
     end
@@ -427,7 +470,7 @@ module frp_rx_buf_front
   always_comb begin
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       kept[slot] = a_eop_q[slot] && a_ok_q[slot] && a_keep_q[slot] && !block_i
-                 && (a_eop_queue_q[slot] != RXQ_NONE);
+                 && (a_eop_queue_q[slot] != RXQ_NONE) && !((slot == 0) && open_q && open_dead_q);
       kept_job[slot] = kept[slot] && (a_eop_queue_q[slot] == RXQ_P) && (a_end_gran_q[slot] != '0);
     end
 
@@ -469,6 +512,7 @@ module frp_rx_buf_front
       end_d[slot].valid         = a_eop_q[slot];
       end_d[slot].ok            = a_ok_q[slot] && !block_i;
       end_d[slot].keep          = seg_keep[seg] && !block_i;
+      end_d[slot].stopped       = seg_dead[seg] && !block_i;
       end_d[slot].ur            = a_ur_q[slot];
       end_d[slot].dest          = a_eop_queue_q[slot];
       end_d[slot].carried       = (slot == 0) && open_q;
@@ -547,5 +591,6 @@ module frp_rx_buf_front
 
   `FRP_ASSERT(a_front_ends_paired, a_valid_q |-> (eop_count <= sop_count + COUNT_W'(open_q)))
   `FRP_ASSERT(a_front_open_ring_known, open_q |-> !$isunknown(open_ring_q))
+  `FRP_ASSERT(a_front_dead_open, open_dead_q |-> open_q)
 
 endmodule

@@ -59,6 +59,7 @@ package frp_rx_buf_pkg;
     logic                 valid;
     logic                 ok;
     logic                 keep;
+    logic                 stopped;
     logic                 ur;
     rx_queue_e            dest;
     logic                 carried;
