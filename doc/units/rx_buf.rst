@@ -19,7 +19,8 @@ completion must also pass the early completion check of section 3, which
 compares it with the request it answers before its data is committed to the
 completion ring. A TLP that
 is not kept leaves the write pointers where they were, so its data is
-overwritten by the next TLP. Speculative writes never pass the oldest unread
+overwritten by the next TLP, and a kept TLP refused at the commit gives its
+ring space back (section 2.2). Speculative writes never pass the oldest unread
 granule of the posted ring, nor ``ring_release_i`` in the completion ring, so
 duplicates and TLPs with a bad LCRC never overwrite queued data.
 
@@ -160,6 +161,39 @@ Assertion                  Check
 
 Each ring must hold exactly half the range of its pointer for the room test,
 and elaboration stops with an error otherwise.
+
+2.2 Refused TLPs
+----------------
+
+Stage B places every kept TLP in its ring before the commit stage knows
+whether it is taken. When the commit refuses a kept posted TLP or completion
+(a receiver overflow), it sets that ring's allocation pointer back to the
+end of the last TLP it committed, which is the base of the first TLP
+refused, so the ring holds only committed payload. The TLPs committed to a
+ring in a beat are a prefix of its kept TLPs, so the pointer is picked by
+the same one-hot end of the commits as the posted count.
+
+The beat in stage B in that cycle was placed from the old pointer. In the
+next cycle the commit stage refuses each of its TLPs that has payload for
+that ring, and these refusals do not move the pointer again. A TLP of that
+ring left open behind the refusal is marked dead in the front. It writes no
+more payload, takes no space when it ends, ends unkept and is counted as a
+receiver overflow with its credits returned. The TLPs refused in this way
+stop the kept TLPs behind them in their beat as any refused TLP does
+(section 8).
+
+The following table lists the assertions of the refusal.
+
+=========================  ===========================================================
+Assertion                  Check
+=========================  ===========================================================
+``a_rxb_cpl_packed``       Completion takes are packed from place 0
+``a_rxb_rewind_count``     Every kept completion is committed unless the ring is set
+                           back in this beat or the one before
+``a_front_dead_open``      A dead TLP is always the open TLP
+``a_rxb_ring_span``        No written segment ends more than twice its ring past the
+                           oldest unread granule
+=========================  ===========================================================
 
 3 Early Completion Check
 ========================
@@ -649,9 +683,9 @@ containment that empties its queues.
 ========================
 
 ``err_o[ERR_RX_OVERFLOW]`` (``err_cnt_t``) counts the accepted TLPs of a beat
-that exceed the advertised credits, or are kept by the checker but find no
-room for their payload or header. Each such TLP is dropped and its credits
-are returned. A completion that
+that exceed the advertised credits, are kept by the checker but find no
+room for their payload or header, or are refused behind such a TLP (sections
+2.2 and 8). Each such TLP is dropped and its credits are returned. A completion that
 passed the early check and is refused at the commit raises the same error,
 and its header goes to the tracker on ``cpl_log_o``.
 
@@ -690,10 +724,11 @@ silent:
 * Non-posted data credits are returned as ceil(Length / 4), the amount
   counted on receipt, so AtomicOps of more than 16 bytes keep the counters
   balanced.
-* A TLP that overflows its credits or its space advances the allocation
-  pointer, so TLPs behind it in the same beat keep their places. The gap
-  this leaves is freed as later payload is read and occurs only with a
-  receiver overflow, which is fatal.
+* A TLP refused at the commit gives its ring space back by setting the
+  allocation pointer back (section 2.2), rather than by placing the TLPs
+  behind it again, which would put the commit decision in front of the
+  allocation sums. The TLPs with payload placed behind it in the next beat
+  are refused as well.
 * A kept TLP that fails the commit (a receiver overflow, or a completion
   without ring or header space) stops the kept TLPs of its own queue behind
   it in the same beat, and a posted one stops all of them. Those are dropped
