@@ -566,7 +566,7 @@ Map write that would change either map while VC1 is enabled       ``pslverr``, n
 
 A VC1 that is disabled and enabled again negotiates from VC1 FC_INIT1, and a partner that stayed negotiated ignores its InitFC DLLPs, so the negotiation completes only after the partner has also left VC1 or after the next LinkUp loss. Software must therefore disable VC1 on both sides before enabling it again, or take the link down.
 
-VC1 is idle when no VC1 TLP is queued for transmission or sent and not yet acknowledged, no VC1 request is outstanding in the tracker, and nothing received on VC1 is held in the receive buffers or the inbound bridge (``VC_STATUS.vc1_idle``).
+VC1 is idle when no VC1 TLP is queued for transmission or sent and not yet acknowledged, no VC1 request is outstanding in the tracker, and nothing received on VC1 is held in the receive buffers or the inbound bridge (``VC_STATUS.vc1_idle``). A received TLP whose TC maps to VC1 makes VC1 not idle from the cycle after the LPHY receive beat that carries the first DW of its header (cycle b + 1 for a TLP that lies within beat b). A disable is judged on the idle state in the access phase of the ``VC_CTRL`` write.
 
 12.4 TC at each port
 --------------------

@@ -103,7 +103,12 @@ A TLP abandoned by the next beat (section 2) gets an end marker on DW 31 of the 
 
 ``eop_hdr`` is taken from the held beat and the first three DWs of the next one, or from the saved header of a TLP that started in an earlier output beat. DW 3 is zeroed for a 3-DW header. DLLPs do not appear on ``rx_tlp_o``.
 
-7 Decisions and Limits
+7 VC1 Report
+============
+
+``vc1_rx_o`` tells link control that a VC1 TLP is on its way to the receive buffers, which count it only once it is committed. The input register decodes the TC of every TLP start from the header DW after its sequence DW, which is DW 0 of the next beat for a start in DW 31, and maps it with ``cfg_i.vc``. The output is high while a beat in the input register holds the start of a TLP whose TC maps to VC1, while such a TLP is open across beats, and for 9 cycles after its last beat, because that beat shows in the receive buffers' queue counts and credits 10 cycles after it is in the input register. Stage 5 holds a beat that ends with a TLP open until the next valid beat, so the count stops in each cycle without a beat while a packet is open. The report does not wait for the LCRC or the sequence check, so a bad or duplicate VC1 TLP also raises it. The top-level assertion ``a_vc1_rx_reported`` checks that the report is high for every VC1 TLP from the checker's output up to the receive buffers' commit.
+
+8 Decisions and Limits
 ======================
 
 The following table lists the choices made where the architecture specification is silent, and the known limits.
@@ -119,13 +124,13 @@ Beat held for the next beat             A beat with an open TLP waits for the ne
 Sequence state on containment           Cleared while ``ctm_i.active`` is high, so no TLP is accepted during containment
 ======================================  ==================================================================================
 
-8 Assertions
+9 Assertions
 ============
 
 The modules carry concurrent assertions on the input marker order, on the pairing of ends with starts (at most one orphan end per beat), on an abandoned TLP being the one left open by the held beat, on the output marker count, on accepts only in DL_Active and only for good TLPs, on the Ack/Nak request dropping after ``acknak_sent_i``, on an owed Nak staying until it is sent unless DL_Active ends or containment starts, on every owed Ack or Nak being dropped in the cycle after such a teardown, on a sent pulse only with a request, on a Nak only when none is scheduled, on known values of every valid and request, and on the VC decode: a VC1 report only with the enable set, no DLLP both passed and discarded, and a discard only for a good DLLP. Cover points record a beat with four starts, beats with four bad TLPs or four bad DLLPs, and beats with one and with four discards (``cov_rx_four_starts``, ``cov_rx_four_tlp_errors``, ``cov_rx_four_dllp_errors``, ``cov_rx_vc_discard``, ``cov_rx_four_vc_discards``).
 
-9 Unit Tests
-============
+10 Unit Tests
+=============
 
 The receive data link unit tests (``dv/unit/dl_rx``) pack TLPs and DLLPs into LPHY beats and check every output against the receive model, which decodes each flow control DLLP from its bytes and expects it in ``rx_fc_o`` and ``rx_fc_slots_o`` or in the discard count. The following table lists the tests of the VC decode. The other tests send flow control DLLPs of VC 1 to 7 with VC1 disabled among their random DLLPs.
 

@@ -706,9 +706,9 @@ all queues of both VCs are empty and no payload is being read, and
 ``vc1_idle_o`` is high when the VC1 posted, payload job and non-posted
 queues are empty, the VC1 payload reader is idle, the shared completion
 queue holds no VC1 completion and every VC1 credit that was advertised has
-been returned. A VC1 TLP in stages A to C is not yet seen, so the output can
-be high for up to three cycles after such a TLP has been accepted by the
-data link.
+been returned. A VC1 TLP in stages A to C is not yet counted here, and the
+receive data link reports it to link control until it is (Receive Data
+Link, section 7).
 
 8 Decisions
 ===========

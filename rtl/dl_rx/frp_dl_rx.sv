@@ -10,7 +10,7 @@ module frp_dl_rx
 (
     input logic      clk_i,
     input logic      rst_ni,
-    // Only the AckNak latency and the VC1 enable are read
+    // Only the AckNak latency, the VC1 enable and the TC/VC map are read
     /* verilator lint_off UNUSEDSIGNAL */
     input frp_cfg_t  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +35,7 @@ module frp_dl_rx
     output dl_acknak_t                             acknak_req_o,
     input  logic                                   acknak_sent_i,
     output logic         [ERR_CNT_W-1:0]           vc_discard_o,
+    output logic                                   vc1_rx_o,
     output err_cnt_t                               err_o
 );
 
@@ -50,6 +51,7 @@ module frp_dl_rx
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (ctm_i.clear),
+      .vc_cfg_i          (cfg_i.vc),
       .lphy_rx_valid_i   (lphy_rx_valid_i),
       .lphy_rx_data_i    (lphy_rx_data_i),
       .lphy_rx_sop_i     (lphy_rx_sop_i),
@@ -58,7 +60,8 @@ module frp_dl_rx
       .lphy_rx_eop_i     (lphy_rx_eop_i),
       .lphy_rx_eop_pos_i (lphy_rx_eop_pos_i),
       .lphy_rx_eop_err_i (lphy_rx_eop_err_i),
-      .loc_o             (loc)
+      .loc_o             (loc),
+      .vc1_rx_o          (vc1_rx_o)
   );
 
   // ===========================================================================

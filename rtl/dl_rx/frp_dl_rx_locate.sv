@@ -11,6 +11,7 @@ module frp_dl_rx_locate
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input vc_cfg_t vc_cfg_i,
 
     input logic                         lphy_rx_valid_i,
     input logic [BEAT_W-1:0]            lphy_rx_data_i,
@@ -21,7 +22,8 @@ module frp_dl_rx_locate
     input logic [ SLOTS-1:0][POS_W-1:0] lphy_rx_eop_pos_i,
     input logic [ SLOTS-1:0]            lphy_rx_eop_err_i,
 
-    output loc_beat_t loc_o
+    output loc_beat_t loc_o,
+    output logic      vc1_rx_o
 );
 
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
@@ -211,6 +213,83 @@ module frp_dl_rx_locate
     loc_o             = loc_q;
     loc_o.marks.valid = loc_valid_q;
   end
+
+  // ===========================================================================
+  // VC1 TLPs
+  // ===========================================================================
+
+  // The TC of a TLP is in the header DW after its sequence DW, which is DW 0
+  // of the next beat for a start in the last DW
+  logic [SLOTS-1:0] start_vc1;
+  logic             hdr_next_q;
+  logic             next_vc1;
+  logic             vc1_open_q;
+  logic             vc1_open_d;
+  logic             vc1_tlp;
+
+  function automatic logic tc_is_vc1(input dw_t dw);
+    tlp_hdr_t hdr;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the TC is read
+    hdr_dw0_t dw0;
+    /* verilator lint_on UNUSEDSIGNAL */
+    hdr = {{(HDR_W - DW_W) {1'b0}}, dw};
+    dw0 = frp_hdr_dw0(hdr);
+    return frp_tc_vc(vc_cfg_i, dw0.tc) == VC1;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      start_vc1[s] = in_sop_q[s] && !in_sop_dllp_q[s] && (in_sop_pos_q[s] != POS_W'(BEAT_DWS - 1))
+                  && tc_is_vc1(dws[in_sop_pos_q[s]+1'b1]);
+    end
+    next_vc1 = in_valid_q && hdr_next_q && tc_is_vc1(dws[0]);
+
+    vc1_open_d = vc1_open_q;
+    if (in_valid_q) begin
+      vc1_open_d = open_out && ((starts == '0) ? (vc1_open_q || next_vc1)
+                                              : start_vc1[SLOT_W'(starts-1'b1)]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_next_q <= 1'b0;
+      vc1_open_q <= 1'b0;
+    end else if (clear_i) begin
+      hdr_next_q <= 1'b0;
+      vc1_open_q <= 1'b0;
+    end else begin
+      vc1_open_q <= vc1_open_d;
+      if (in_valid_q) begin
+        hdr_next_q <= open_out && (starts != '0) && !in_sop_dllp_q[SLOT_W'(starts-1'b1)]
+                   && (in_sop_pos_q[SLOT_W'(starts-1'b1)] == POS_W'(BEAT_DWS - 1));
+      end
+    end
+  end
+
+  assign vc1_tlp = (in_valid_q && (start_vc1 != '0)) || next_vc1 || vc1_open_q;
+
+  // A VC1 TLP is reported until the receive buffers hold it. Its last beat
+  // shows in their queue counts and credits 10 cycles after it is in the
+  // input register, and later by one cycle for each cycle without a beat
+  // while a packet is open, because stage 5 holds a beat with a TLP open
+  // until the next beat.
+  localparam int unsigned VC1_TRAIL = 9;
+
+  logic [$clog2(VC1_TRAIL+1)-1:0] vc1_trail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_trail_q <= '0;
+    end else if (vc1_tlp) begin
+      vc1_trail_q <= ($clog2(VC1_TRAIL + 1))'(VC1_TRAIL);
+    end else if ((vc1_trail_q != '0) && !(open_q && !in_valid_q)) begin
+      vc1_trail_q <= vc1_trail_q - 1'b1;
+    end
+  end
+
+  assign vc1_rx_o = vc1_tlp || (vc1_trail_q != '0);
 
   // ===========================================================================
   // Assertions

@@ -317,9 +317,12 @@ module frp_root_port
   logic                                           vc1_idle_rx_buf;
   logic                                           vc1_idle_ob_tracker;
   logic                                           vc1_idle_ib_bridge;
+  logic                                           vc1_rx;
 
+  // A VC1 TLP in the receive data link or the checker is not yet held by the
+  // receive buffers, so the data link reports it from its input register
   assign vc1_idle = vc1_idle_dl_tx && vc1_idle_tx_queue && vc1_idle_rx_buf
-                 && vc1_idle_ob_tracker && vc1_idle_ib_bridge;
+                 && vc1_idle_ob_tracker && vc1_idle_ib_bridge && !vc1_rx;
 
   // ===========================================================================
   // Errors and drain
@@ -424,6 +427,7 @@ module frp_root_port
       .acknak_req_o      (acknak_req),
       .acknak_sent_i     (acknak_sent),
       .vc_discard_o      (vc_discard),
+      .vc1_rx_o          (vc1_rx),
       .err_o             (err_dl_rx)
   );
 
@@ -866,5 +870,29 @@ module frp_root_port
   `FRP_ASSERT(a_dl_up_only_active, dl_up |-> (dl_state == DL_ACTIVE), clk_i, rst_n)
   `FRP_ASSERT(a_tx_hold, (lphy_tx_valid_o && !lphy_tx_ready_i) |=> lphy_tx_valid_o, clk_i,
               rst_n && !dl_up_fall && !ctm.clear)
+
+`ifdef FRP_ASSERT_ON
+  // A VC1 TLP from the checker's output to the receive buffers' commit
+  logic       vc1_chk_end;
+  logic [1:0] vc1_chk_end_q;
+
+  always_comb begin
+    vc1_chk_end = 1'b0;
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      vc1_chk_end = vc1_chk_end
+                 || (rx_chk.beat.valid && rx_chk.beat.eop[slot] && (rx_chk.eop_vc[slot] == VC1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      vc1_chk_end_q <= '0;
+    end else begin
+      vc1_chk_end_q <= {vc1_chk_end_q[0], vc1_chk_end};
+    end
+  end
+
+  `FRP_ASSERT(a_vc1_rx_reported, (vc1_chk_end || (vc1_chk_end_q != '0)) |-> vc1_rx, clk_i, rst_n)
+`endif
 
 endmodule
