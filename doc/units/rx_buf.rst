@@ -171,10 +171,10 @@ whether it is taken. When the commit refuses a kept posted TLP or completion
 end of the last TLP it committed, which is the base of the first TLP
 refused, so the ring holds only committed payload. The TLPs committed to a
 ring in a beat are a prefix of its kept TLPs, so the pointer is picked by
-the same one-hot end of the commits as the posted count.
+the one-hot end of the commits, as the posted count is.
 
 The beat in stage B in that cycle was placed from the old pointer. In the
-next cycle the commit stage refuses each of its TLPs that has payload for
+next cycle the commit stage refuses every TLP of that beat with payload for
 that ring, and these refusals do not move the pointer again. A TLP of that
 ring left open behind the refusal is marked dead in the front. It writes no
 more payload, takes no space when it ends, ends unkept and is counted as a
