@@ -328,7 +328,10 @@ module frp_ob_tracker
   // Read requests
   // ===========================================================================
 
-  frp_ob_tracker_rd_req u_rd_req (
+  frp_ob_tracker_rd_req #(
+      .VC0_GRANULES(CPL_RING_BYTES / GRANULE_BYTES),
+      .VC1_GRANULES(CPL_RING1_BYTES / GRANULE_BYTES)
+  ) u_rd_req (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_q),

@@ -27,6 +27,9 @@ module frp_ob_tracker_decode
     input  logic [           1:0] a_burst_i,
     input  logic                  a_valid_i,
     output logic                  a_ready_o,
+    input  logic                  a_admit_i,
+    output win_e                  a_win_o,
+    output logic [      SPAN_W:0] a_low_o,
 
     // decoded burst
     output logic                       valid_o,
@@ -140,8 +143,12 @@ module frp_ob_tracker_decode
   // drop it, and one being taken counts as busy so that containment cannot
   // see the tracker drained and clear in the next cycle. During containment
   // the tracker holds both channels while it waits to be seen drained.
-  assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i);
+  assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i) && a_admit_i;
   assign take      = a_valid_i && a_ready_o;
+
+  // Offered burst for the admission check of the read side
+  assign a_win_o = frp_ob_window(windows, a_addr_i);
+  assign a_low_o = low_next;
 
   // The TC and its VC are looked up as the address is taken. A memory
   // burst whose TC is unmapped, or whose VC is not negotiated, gets DECERR.
@@ -182,7 +189,7 @@ module frp_ob_tracker_decode
     if (take) begin
       id_q   <= a_id_i;
       addr_q <= a_addr_i;
-      win_q  <= frp_ob_window(windows, a_addr_i);
+      win_q  <= a_win_o;
       low_q  <= low_next[SPAN_W-1:0];
       len_q  <= a_len_i;
       size_q <= a_size_i;

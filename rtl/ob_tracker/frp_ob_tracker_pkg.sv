@@ -28,6 +28,12 @@ package frp_ob_tracker_pkg;
   localparam int unsigned GRAN_DWS = GRANULE_BYTES / 4;
   // Low address bits that hold the span of any burst (256 beats of 128 bytes)
   localparam int unsigned SPAN_W = 16;
+  localparam int unsigned AXI_BURST_BEATS = 256;
+  // Largest completion ring need of a read inside one 4 KiB page: a memory
+  // read of 256 granules that starts off a granule boundary, and an I/O or
+  // configuration read of 1,024 DWs, 256 of them on a granule boundary
+  localparam int unsigned PAGE_MEM_GRANULES = 257;
+  localparam int unsigned PAGE_DW_GRANULES = 1792;
 
   // ===========================================================================
   // Windows and request kinds

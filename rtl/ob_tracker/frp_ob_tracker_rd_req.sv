@@ -7,7 +7,10 @@
 module frp_ob_tracker_rd_req
   import frp_pkg::*;
   import frp_ob_tracker_pkg::*;
-(
+#(
+    parameter int unsigned VC0_GRANULES = frp_pkg::RING_GRANULES,
+    parameter int unsigned VC1_GRANULES = frp_pkg::CPL_RING1_BYTES / frp_pkg::GRANULE_BYTES
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input frp_cfg_t              cfg_i,
@@ -77,6 +80,9 @@ module frp_ob_tracker_rd_req
   logic                       link_ok;
   axi_resp_e                  imm_resp;
   logic                       burst_done;
+  logic                       ar_admit;
+  win_e                       offer_win;
+  logic      [      SPAN_W:0] offer_low;
 
   frp_ob_tracker_decode u_decode (
       .clk_i    (clk_i),
@@ -96,6 +102,9 @@ module frp_ob_tracker_rd_req
       .a_burst_i(s_axi_arburst),
       .a_valid_i(s_axi_arvalid),
       .a_ready_o(s_axi_arready),
+      .a_admit_i(ar_admit),
+      .a_win_o  (offer_win),
+      .a_low_o  (offer_low),
       .valid_o  (decode_valid),
       .done_i   (burst_done),
       .id_o     (ar_id),
@@ -138,8 +147,6 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  logic [    OWED_W-1:0] owed_q;
-  logic                  owed_ok;
   logic                  first_q;
   logic [    SPAN_W-1:0] cur_low_q;
   logic                  cur_up_q;
@@ -148,26 +155,9 @@ module frp_ob_tracker_rd_req
   logic [AXI_ADDR_W-1:0] cur;
   logic [AXI_ADDR_W-1:0] next;
 
-  // The R beats a burst may find owed, R_BEATS_MAX less its own, are
-  // formed as its address is taken, so admission is one compare of flops
-  logic [OWED_W-1:0] owed_room_q;
-
-  always_ff @(posedge clk_i) begin
-    if (s_axi_arvalid && s_axi_arready) begin
-      owed_room_q <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
-    end
-  end
-
-  assign owed_ok = frp_ob_at_least(AXI_ADDR_W'(owed_room_q), AXI_ADDR_W'(owed_q));
-
   // VC0 beat share. While VC1 is enabled, the beats owed to VC0 stay within
-  // R_BEATS_MAX less the VC1 share. A burst longer than the share is never
-  // admitted, and its room is kept negative.
-  logic [  OWED_W-1:0] vc0_owed_q;
-  logic [  OWED_W-1:0] vc0_beats_q;
-  logic [    OWED_W:0] vc0_room_q;
-  logic                vc0_owed_ok;
-  logic                owed_admit;
+  // R_BEATS_MAX less the VC1 share.
+  logic [OWED_W-1:0] vc0_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,15 +169,6 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s_axi_arvalid && s_axi_arready) begin
-      vc0_room_q <= {1'b0, vc0_beats_q} - (OWED_W + 1)'(1) - (OWED_W + 1)'(s_axi_arlen);
-    end
-  end
-
-  assign vc0_owed_ok = !vc0_room_q[OWED_W]
-                    && frp_ob_at_least(AXI_ADDR_W'(vc0_room_q[OWED_W-1:0]), AXI_ADDR_W'(vc0_owed_q));
-  assign owed_admit  = owed_ok && ((ar_vc == VC1) || vc0_owed_ok);
   // Piece address. Only its low bits are stepped. A burst spans less than
   // 64 KiB, so once the low bits carry, the upper bits are those of the
   // last byte.
@@ -379,12 +360,11 @@ module frp_ob_tracker_rd_req
   assign credit_ok = (credit_i[ar_vc] >= $signed(CREDIT_W'(piece_q.worst)));
 
   // Error burst with no entries
-  assign imm_go = decode_valid && piece_valid_q && first_q && !link_issue && burst_ready_i
-                && owed_admit;
+  assign imm_go = decode_valid && piece_valid_q && first_q && !link_issue && burst_ready_i;
   // Link lost after part of a burst was issued: close its entry list
   assign cut_go = decode_valid && piece_valid_q && !first_q && !link_issue && entry_ready_i;
   assign tag_req_o = decode_valid && link_issue && piece_valid_q && out_ready && entry_ready_i
-                  && credit_ok && tag_avail_i[ar_vc] && (!need_burst || (burst_ready_i && owed_admit));
+                  && credit_ok && tag_avail_i[ar_vc] && (!need_burst || burst_ready_i);
   assign tlp_go = tag_req_o && tag_grant_i;
 
   assign burst_done = imm_go || cut_go || (tlp_go && piece_q.last);
@@ -425,34 +405,173 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  // Beats owed on R by admitted bursts
   logic burst_push;
 
-  logic [OWED_W-1:0] owed_less;
-  logic [OWED_W-1:0] owed_more;
-
   assign burst_push = imm_go || (tlp_go && need_burst);
-  assign owed_less  = owed_q - OWED_W'(|r_beat_i);
-  assign owed_more  = owed_less + OWED_W'(ar_len) + 1'b1;
 
-  logic [OWED_W-1:0] vc0_owed_less;
-  logic [OWED_W-1:0] vc0_owed_more;
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
 
+  localparam int unsigned NEED_W = 15;
+  localparam int unsigned ROOM_W = NEED_W + 2;
+  localparam int unsigned FAST_BEATS = R_BEATS_MAX - AXI_BURST_BEATS;
+  localparam int unsigned FAST_VC0 = (PAGE_DW_GRANULES < VC0_GRANULES) ? PAGE_DW_GRANULES
+                                                                      : VC0_GRANULES;
+  localparam int unsigned FAST_VC1 = (PAGE_MEM_GRANULES < VC1_GRANULES) ? PAGE_MEM_GRANULES
+                                                                       : VC1_GRANULES;
+
+  // Ring need of the offered burst, the sum of the reservations of its TLPs.
+  // Every TLP after the first starts on a granule boundary, so a memory read
+  // needs its span in granules, one more when it starts off a boundary, and
+  // one less when it is a single TLP that ends in an earlier DW of its last
+  // granule than it starts in. An I/O or configuration read needs one
+  // granule per DW and one more for each DW off a boundary.
+  logic [NEED_W-1:0] offer_dws;
+  logic [NEED_W-1:0] offer_granules;
+  logic              offer_skew;
+  logic              offer_single;
+  logic [      11:0] offer_mask;
+  logic [NEED_W-1:0] need_mem;
+  logic [NEED_W-1:0] need_dw;
+  logic [NEED_W-1:0] offer_need;
+  vc_e               offer_vc;
+
+  assign offer_dws      = NEED_W'(offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2]) + 1'b1;
+  assign offer_granules = NEED_W'(offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4]) + 1'b1;
+  assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
+  assign offer_mask     = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
+  assign offer_single   = !offer_low[SPAN_W]
+                       && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
+                            & ~SPAN_W'(offer_mask)) == '0);
+  assign need_mem       = offer_granules + NEED_W'(offer_skew)
+                        - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]));
+  assign need_dw        = (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
+  assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
+                        : (offer_win == WIN_MEM)    ? need_mem
+                        : (offer_win == WIN_NONE)   ? '0
+                        : need_dw;
+  assign offer_vc       = (offer_win == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+
+  // Check of the offered burst, registered, valid while it is still offered
+  logic              ar_take;
+  logic              check_q;
+  vc_e               check_vc_q;
+  logic              check_vc1_en_q;
+  logic [NEED_W-1:0] check_need_q;
+  logic [       7:0] check_len_q;
+  logic [OWED_W-1:0] check_owed_room_q;
+
+  assign ar_take = s_axi_arvalid && s_axi_arready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= 1'b0;
+    end else if (clear_i) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= s_axi_arvalid && !ar_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_vc_q        <= offer_vc;
+    check_vc1_en_q    <= cfg_i.vc.vc1_en;
+    check_need_q      <= offer_need;
+    check_len_q       <= s_axi_arlen;
+    check_owed_room_q <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
+  end
+
+  // Owed R beats and ring space held by the burst in the AR register. A
+  // burst is charged in the cycle after its handshake, from the check
+  // registers and the AR register. The AR register is busy in that cycle,
+  // so every handshake sees the counts with all bursts before it.
+  logic                          charge_q;
+  logic [OWED_W-1:0]             owed_q;
+  logic [OWED_W-1:0]             vc0_owed_q;
+  logic [VCS-1:0][NEED_W-1:0]    pending_q;
+  logic [OWED_W-1:0]             owed_less;
+  logic [OWED_W-1:0]             owed_more;
+  logic [OWED_W-1:0]             vc0_owed_less;
+  logic [OWED_W-1:0]             vc0_owed_more;
+
+  assign owed_less     = owed_q - OWED_W'(|r_beat_i);
+  assign owed_more     = owed_less + OWED_W'(ar_len) + 1'b1;
   assign vc0_owed_less = vc0_owed_q - OWED_W'(r_beat_i[VC0]);
   assign vc0_owed_more = vc0_owed_less + OWED_W'(ar_len) + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      charge_q   <= 1'b0;
       owed_q     <= '0;
       vc0_owed_q <= '0;
     end else if (clear_i) begin
+      charge_q   <= 1'b0;
       owed_q     <= '0;
       vc0_owed_q <= '0;
     end else begin
-      owed_q     <= burst_push ? owed_more : owed_less;
-      vc0_owed_q <= (burst_push && (ar_vc == VC0)) ? vc0_owed_more : vc0_owed_less;
+      charge_q   <= ar_take;
+      owed_q     <= charge_q ? owed_more : owed_less;
+      vc0_owed_q <= (charge_q && (ar_vc == VC0)) ? vc0_owed_more : vc0_owed_less;
     end
   end
+
+  // Each TLP moves its reservation from the pending count to the ring
+  // credit, and the rest is dropped when the burst ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (clear_i) begin
+      pending_q <= '0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (charge_q) begin
+          pending_q[vc] <= (ar_vc == vc_e'(vc)) ? check_need_q : '0;
+        end else if (burst_done) begin
+          pending_q[vc] <= '0;
+        end else if (admit_o[vc]) begin
+          pending_q[vc] <= (pending_q[vc] > NEED_W'(piece_q.worst)) ?
+              pending_q[vc] - NEED_W'(piece_q.worst) : '0;
+        end
+      end
+    end
+  end
+
+  // Ring space free for new bursts, per VC
+  logic signed [ROOM_W-1:0] room       [VCS];
+  logic signed [ROOM_W-1:0] check_room;
+
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      room[vc] = $signed({{(ROOM_W - CREDIT_W) {credit_i[vc][CREDIT_W-1]}}, credit_i[vc]})
+               - $signed(ROOM_W'(pending_q[vc]));
+    end
+  end
+
+  assign check_room = room[check_vc_q];
+
+  // Ready stays high while every count has room for the largest read inside
+  // one 4 KiB page, on either VC. Otherwise a burst is taken once its own
+  // check, made in the cycle before, finds it room. Both come from flops, so
+  // no AR input reaches s_axi_arready.
+  logic fast;
+  logic checked;
+
+  assign fast = frp_ob_at_least(AXI_ADDR_W'(FAST_BEATS), AXI_ADDR_W'(owed_q))
+             && ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(AXI_BURST_BEATS)
+                 <= (OWED_W + 1)'(vc0_beats_q))
+             && (room[VC0] >= $signed(ROOM_W'(FAST_VC0)))
+             && (room[VC1] >= $signed(ROOM_W'(FAST_VC1)));
+
+  // A VC1 enable or disable in between moves the offered burst to another VC
+  assign checked = check_q && (check_vc1_en_q == cfg_i.vc.vc1_en)
+                && frp_ob_at_least(AXI_ADDR_W'(check_owed_room_q), AXI_ADDR_W'(owed_q))
+                && ((check_vc_q == VC1)
+                    || ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
+                        <= (OWED_W + 1)'(vc0_beats_q)))
+                && (check_room >= $signed(ROOM_W'(check_need_q)));
+
+  assign ar_admit = fast || checked;
 
   // Burst record
   assign burst_valid_o           = burst_push;
@@ -526,20 +645,16 @@ module frp_ob_tracker_rd_req
   // ===========================================================================
 
   `FRP_ASSERT(a_owed_limit, owed_q <= OWED_W'(R_BEATS_MAX))
-`ifdef FRP_ASSERT_ON
-  // VC0 share of the owed beats as it was when the address was taken
-  logic [OWED_W-1:0] check_beats_q;
-
-  always_ff @(posedge clk_i) begin
-    if (s_axi_arvalid && s_axi_arready) begin
-      check_beats_q <= vc0_beats_q;
-    end
-  end
-
-  `FRP_ASSERT(a_vc0_owed_share, (burst_push && (ar_vc == VC0)) |->
-              ((32'(vc0_owed_q) + 32'(ar_len) + 32'd1) <= 32'(check_beats_q)))
-`endif
   `FRP_ASSERT(a_vc0_owed_within, vc0_owed_q <= owed_q)
+  `FRP_ASSERT(a_ar_counted, charge_q |-> !s_axi_arready)
+  `FRP_ASSERT(a_ar_owed_fits, ar_take |->
+              ((32'(owed_q) + 32'(s_axi_arlen) + 32'd1) <= R_BEATS_MAX))
+  `FRP_ASSERT(a_ar_vc0_share_fits, (ar_take && (offer_vc == VC0)) |->
+              ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
+  // Only a burst larger than any inside one 4 KiB page can be taken on the
+  // fast path without its ring space
+  `FRP_ASSERT(a_ar_ring_fits, (ar_take && (32'(offer_need) <= ((offer_vc == VC0) ? FAST_VC0 : FAST_VC1)))
+              |-> (room[offer_vc] >= $signed(ROOM_W'(offer_need))))
   `FRP_ASSERT(a_no_tlp_unmapped, tlp_go |-> !ar_vc_err)
   `FRP_ASSERT(a_burst_fits, burst_valid_o |-> burst_ready_i)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
@@ -551,11 +666,12 @@ module frp_ob_tracker_rd_req
   `FRP_ASSERT(a_np_quiet_down, !dl_up_i |-> !np_valid_o)
 
   `FRP_ASSERT(a_link_issue, (decode_valid && piece_valid_q) |-> (link_issue == link_ok))
-  `FRP_ASSERT(a_owed_room, decode_valid |-> (owed_ok == ((32'(owed_q) + 32'(ar_len) + 32'd1)
-                                                     <= R_BEATS_MAX)))
 
-  `FRP_COVER(cov_read_owed_limit, decode_valid && first_q && link_issue && !owed_ok)
-  `FRP_COVER(cov_read_ring_wait, decode_valid && link_issue && !credit_ok)
+  `FRP_COVER(cov_read_owed_limit, s_axi_arvalid && check_q && !fast
+             && !frp_ob_at_least(AXI_ADDR_W'(check_owed_room_q), AXI_ADDR_W'(owed_q)))
+  `FRP_COVER(cov_read_ring_wait, s_axi_arvalid && check_q && !fast
+             && (check_room < $signed(ROOM_W'(check_need_q))))
+  `FRP_COVER(cov_read_checked, ar_take && !fast)
   `FRP_COVER(cov_read_mem_3dw, tlp_go && is_mem && !addr64)
   `FRP_COVER(cov_read_mem_4dw, tlp_go && is_mem && addr64)
   `FRP_COVER(cov_read_io, tlp_go && (win_start == WIN_IO))
