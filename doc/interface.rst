@@ -371,7 +371,7 @@ From cycle F on, and while DL_Up stays low, the AXI slave passes no TLP to the t
 5.4 Limits
 ----------
 
-Up to 256 non-posted TLPs are outstanding. A read is accepted only while its completion space is free in the 32 KiB completion buffer and the R beats owed by all accepted reads stay at or below 448, so containment answers all of them within 512 cycles.
+Up to 256 non-posted TLPs are outstanding. A read is accepted at its AR handshake, and only while its completion space (section 5.5, summed over its TLPs) is free in the completion buffer of its VC (32 KiB for VC0) and the R beats owed by all accepted reads, its own included, stay at or below 448, so containment answers all of them within 512 cycles. Until then ``s_axi_arready`` stays low. A read that needs more completion space than the largest read inside one 4 KiB page (1,792 granules on VC0, 257 on VC1), or than the whole buffer where that is smaller, is accepted while that much is free, and its TLPs then wait for their own space. Only a read that crosses 4 KiB, which AXI does not allow, or a large I/O or configuration read at a reduced buffer size needs that much.
 
 5.5 Received completions
 ------------------------

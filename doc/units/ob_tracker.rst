@@ -143,9 +143,7 @@ configuration bursts are cut into one-DW requests, each with its own tag.
 The window result of the decode cycle is kept with the piece, and at issue
 only DL_Up, the alive bit and containment are added to it, because these
 can only take the link state away. A burst answered at once (error or
-DL_Up low) also waits for the cut cycle. The room for R beats that a burst
-may find owed, 447 less its ``len``, is formed as its address is taken, so
-the R-beat limit is one compare of flops.
+DL_Up low) also waits for the cut cycle.
 
 The PCIe page of the first TLP is summed from the AXI inputs as the address
 is taken, like the I/O and ECAM offsets, and later TLPs of the burst step
@@ -162,17 +160,51 @@ plain add or compare of that width as a ripple chain that does not fit in
 the decode stage.
 
 A TLP is issued only when a tag is free, its ring space is free and the
-output FIFO has room. A burst is admitted only while the R beats owed by
-all admitted bursts, its own included, stay at or below 448. While
-``cfg.vc.vc1_en`` is set, a VC0 burst must also keep the beats owed by VC0
-bursts at or below 448 less ``cfg.vc.vc1_beats`` (a share of 448 or more
-leaves VC0 none), and a VC1 burst is held to the total alone. The VC0 room
-is formed from the AXI inputs like the total, and a VC0 burst longer than
-its share is never admitted while the share stands. The beats of a burst
-answered at once count against its VC like any other. With VC1 disabled
-the VC0 limit is 448 and the rule is exactly the single one. A burst whose
-link state is lost after some of its TLPs were issued closes its entry list
-at once.
+output FIFO has room. A burst whose link state is lost after some of its
+TLPs were issued closes its entry list at once.
+
+A read is admitted at its AR handshake, and ``s_axi_arready`` stays low
+until it fits. It fits while the R beats owed by all admitted bursts, its
+own included, stay at or below 448 and the ring of its VC has its ring need
+free. While ``cfg.vc.vc1_en`` is set, a VC0 burst must also keep the beats
+owed by VC0 bursts at or below 448 less ``cfg.vc.vc1_beats`` (a share of
+448 or more leaves VC0 none), and a VC1 burst is held to the total alone.
+The beats of a burst answered at once count against its VC like any
+other. The ring need of a burst is the sum of the reservations of its TLPs.
+A memory read needs its span in 16-byte granules, one more when it starts
+off a granule boundary, and one less when it is a single TLP that ends in
+an earlier DW of its last granule than it starts in. An I/O or
+configuration read needs one granule per DW and one more for each DW off a
+granule boundary. A burst that sends no TLP (outside every window, FIXED
+or WRAP) needs no ring space.
+
+The counts are kept in ``rd_req``. The owed beats of all bursts and of VC0
+bursts count down with each R beat, and the ring need of the burst in the
+AR register is held in a pending count per VC, from which each TLP moves
+its reservation to the ring credit. The rest is dropped when the burst
+ends. The free ring space of a VC is its ring credit less its pending
+count. A burst is charged in the cycle after its handshake, from the
+registers of the check below and of the AR register. The AR register is
+busy in that cycle, so every handshake sees all earlier bursts in the
+counts (assertion ``a_ar_counted``).
+
+Ready comes from flops alone. It is high while the counts have room for
+the largest read inside one 4 KiB page on either VC: at most 192 beats
+owed, 256 beats left in the VC0 share, and ring space free for 1,792
+granules on VC0 (an I/O read of 1,024 DWs, or the whole ring if smaller)
+and 257 on VC1. An idle read is therefore taken in its first cycle.
+Otherwise the beats, VC, owed-beat room and ring need of the offered burst
+are registered in every cycle, and ready rises in the next cycle if the
+burst still offered fits the counts of that cycle. A VC1 enable or disable
+between the two cycles holds ready low for that cycle. With the counts
+short of the largest read, a read is taken one cycle after it is first
+offered, which costs no throughput, because the check of the next burst
+runs while the AR register cuts the current one. A burst larger than any
+read inside one 4 KiB page, which AXI does not allow, or an I/O or
+configuration read larger than the VC0 ring, can be taken while only that
+largest space is free, and its TLPs then wait for their ring space one by
+one. Assertions ``a_ar_owed_fits``, ``a_ar_vc0_share_fits`` and
+``a_ar_ring_fits`` check the rule at each handshake.
 
 2.4 Writes
 ----------
@@ -371,10 +403,13 @@ The request path carries the following cover points (``FRP_COVER``).
      - Event
    * - ``cov_read_owed_limit``
      - rd_req
-     - read admission held at the R-beat limit of 448
+     - AR held at the R-beat limit of 448
    * - ``cov_read_ring_wait``
      - rd_req
-     - read admission held for completion ring space
+     - AR held for completion ring space
+   * - ``cov_read_checked``
+     - rd_req
+     - read taken after its own check, the counts short of the largest read
    * - ``cov_read_mem_3dw``, ``cov_read_mem_4dw``
      - rd_req
      - memory read with a 3-DW and a 4-DW header
@@ -654,8 +689,10 @@ start inside a granule. Ring space is a credit that starts at 2,048
 granules, or ``CPL_RING_BYTES`` / 16 where the top level sets a smaller
 ring (Receive Buffers, section 4.1). It is reduced by each reservation and increased by each release
 and by ``resv_return_i``, the reservation that the early check finds unused
-when it closes a request. A read is admitted only while the credit covers
-its reservation, so the credit never falls below zero.
+when it closes a request. A read TLP is issued only while the credit covers
+its reservation, so the credit never falls below zero. A read is taken on
+AR only while the credit less the pending count of its VC covers the
+reservations of all its TLPs (section 2.3).
 
 Only completions that passed the early check reach the ring, and each is
 paid out of its own read's reservation there, so no chunk is charged to the
@@ -906,6 +943,9 @@ set by construction where marked.
      - Source
    * - AR handshake to ``ob_np`` valid
      - 3 cycles
+     - construction
+   * - ARVALID to AR handshake, AR register free
+     - 0 cycles while the counts have room for the largest read, else 1
      - construction
    * - read TLPs issued
      - 1 per cycle
