@@ -192,7 +192,9 @@ Ready comes from flops alone. It is high while the counts have room for
 the largest read inside one 4 KiB page on either VC: at most 192 beats
 owed, 256 beats left in the VC0 share, and ring space free for 1,792
 granules on VC0 (an I/O read of 1,024 DWs, or the whole ring if smaller)
-and 257 on VC1. An idle read is therefore taken in its first cycle.
+and 257 on VC1. An idle read is therefore taken in its first cycle, unless
+``cfg.vc.vc1_beats`` leaves VC0 fewer than 256 beats, in which case every
+read takes the checked path below.
 Otherwise the beats, VC, owed-beat room and ring need of the offered burst
 are registered in every cycle, and ready rises in the next cycle if the
 burst still offered fits the counts of that cycle. A VC1 enable or disable
