@@ -1023,7 +1023,9 @@ module frp_ob_tracker_rdata
 
   assign s_axi_rvalid = em_valid && meta_valid && (data_valid || !meta_head.has_data);
   assign s_axi_rid    = em_head.id;
-  assign s_axi_rdata  = data_head;
+  // An error line has no data FIFO word, and the head there may be written
+  // by a later read while the beat waits, so error beats give zero
+  assign s_axi_rdata  = meta_head.has_data ? data_head : '0;
   assign s_axi_rresp  = meta_head.resp;
   assign s_axi_rlast  = (beats_left == '0);
   assign beat_go      = s_axi_rvalid && s_axi_rready;
@@ -1060,7 +1062,8 @@ module frp_ob_tracker_rdata
   // Checks
   // ===========================================================================
 
-  `FRP_ASSERT_HANDSHAKE(a_r_hs, s_axi_rvalid, s_axi_rready, {s_axi_rid, s_axi_rresp, s_axi_rlast})
+  `FRP_ASSERT_HANDSHAKE(a_r_hs, s_axi_rvalid, s_axi_rready,
+                        {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
   `FRP_ASSERT(a_meta_no_overflow, line_push |-> meta_ready)
   `FRP_ASSERT(a_data_no_overflow, (line_push && line_meta.has_data) |-> data_ready)
   `FRP_ASSERT(a_line_data_order, (meta_valid && meta_head.has_data) |-> data_valid)
