@@ -742,7 +742,10 @@ rotated into place at the AXI address and merged into the line. A line
 leaves when it is full or at the end of the burst. Lines go through an
 8-deep response FIFO and a 4-deep data FIFO, and the beat emitter repeats a
 line for every narrow beat that falls in it. An entry in error skips its
-ring reads and walks its chunk list only to mark the chunks consumed.
+ring reads and walks its chunk list only to mark the chunks consumed. A
+line in error has no word in the data FIFO, and its beats carry zero
+RDATA. Every R field stays stable from RVALID to the handshake (assertion
+``a_r_hs``).
 
 The size of a walk step is the least of the DWs left in the chunk, the
 room left in the line, the room left in the ring read and the DWs left in
@@ -775,35 +778,43 @@ writes from holding a VC1 read.
 In the cycles in which the walker does not look up its own entry, the
 lookup reads the first entry of the burst at the head of a held list, one
 list a cycle in turn. The result is registered and stands while that burst
-stays at the head. A held head with a ready first entry, no entries (an
-error burst) or any head during containment is served first. Otherwise the
-next burst of the request list is taken. While anything is held, a burst
-with entries is taken from the request list only once all its entries have
+stays at the head. A held head that is the oldest held burst of its AXI ID
+is served first when its first entry is ready, when it has no entries (an
+error burst) or during containment. Otherwise the next burst of the
+request list is taken. While anything is held, a burst with entries is
+taken from the request list only once all its entries have
 been issued, because a burst that still waits for ring space must not keep
-the walker from held reads whose release frees it. A held head that is not
-ready, is the only held burst of its AXI ID and has other bursts behind it
-in its list goes to the back of the list with its entries, so a read that
-never completes does not stop the reads held behind it.
+the walker from held reads whose release frees it.
 
-The order of each AXI ID is kept by a count of held bursts per ID and the
-list that holds them. A burst of an ID with a held burst, error bursts
-included, follows it into the same list, so responses of one ID, DECERR
-for an unmapped TC among them, leave in request order. During containment
-the held lists are served first and every burst emits its remaining lines
-at one line a cycle, as before, and a burst that follows a held one of its
-ID is still moved behind it. The R side record of a burst is queued with
-its first line rather than when the burst is taken, so a moved burst has
-none.
+A burst of an ID with a held burst, error bursts included, is held too, in
+the list of its own VC, so responses of one ID, DECERR for an unmapped TC
+among them, leave in request order. Each held burst carries its place in
+the order of its ID, taken from a count of the bursts of that ID held so
+far, and a count of those served gives the place of the oldest. A held
+head that is not ready, or is not the oldest of its ID, goes to the back of its list
+when the list holds another burst, so a complete read passes an older read
+of another ID that waits, whatever IDs are held behind it. The two counts
+are stepped one cycle after the push or the service, and each lookup adds
+the step still pending. Whether a head is the oldest is registered and
+stands while the head stays and no held burst is served.
+
+During containment the held lists are served first and every burst emits
+its remaining lines at one line a cycle. A head that is not the
+oldest of its ID still goes to the back, and a burst that follows a held
+one of its ID is still moved behind it. The R side record of a burst is
+queued with its first line rather than when the burst is taken, so a moved
+burst has none.
 
 The following limits remain. A burst is only moved before its first line,
 so a split read that waits on a later entry holds the walker as before. A
-held head that shares its ID with another held burst is not moved to the
-back, and the bursts behind it in its list wait for it. A held burst is
-served a few cycles later than the walker would take it from the request
-list (the probe, the list output and the entry lookup). Moving a held head
-to the back takes one cycle per entry, and the walker serves nothing in
-those cycles, so a split read of many entries that waits at the head of a
-list delays the others by that much on each turn.
+held burst is served a few cycles later than the walker would take it from
+the request list (the probe, the list output and the entry lookup). Moving
+a held head to the back takes one cycle per entry, and the walker serves
+nothing in those cycles, so a split read of many entries that waits at the
+head of a list delays the others by that much on each turn. A burst held
+behind an older one of its ID that has gone to the back reaches the head
+first and goes round again, so when several bursts of one ID become ready
+together, each can take one turn of its list.
 
 The following assertions and cover points check the held lists.
 
@@ -820,7 +831,10 @@ Check                              Event or rule
 ``cov_read_follows``               a read moved behind a held read of its ID
 ``cov_error_follows``              an error burst moved behind a held read of its ID
 ``cov_held_served``                a held read served
+``a_held_oldest``                  a held burst is served only as the oldest of its ID
+``a_rotate_room``                  a head moves to the back only in a list of two or more
 ``cov_held_rotated``               a held head moved to the back of its list
+``cov_held_blocked``               a head behind an older one of its ID moved to the back
 ``cov_pass_held``                  a read taken from the request list while reads are held
 =================================  ===========================================================
 
