@@ -200,7 +200,7 @@ While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-post
 8 Checks
 ========
 
-The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
+The unit carries concurrent assertions on its five input handshakes and on its output handshake. The input checks are off while DL_Up is low or containment is active, because the tracker withdraws its offers when DL_Up falls or containment starts and the inbound bridge withdraws its completion headers and payload beats when containment starts. The output check is off during containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
 
 The following table gives the assertions that VC1 adds.
 

@@ -936,15 +936,16 @@ module frp_tx_queue
   // Checks
   // ===========================================================================
 
-  // The tracker withdraws an offer when DL_Up falls or containment starts
+  // The tracker withdraws an offer when DL_Up falls or containment starts,
+  // and the bridge withdraws its completions when containment starts
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_p_hs, ob_p_valid_i, ob_p_ready_o[ob_p_i.vc], ob_p_i, clk_i,
                         rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_pd_hs, ob_pd_valid_i, ob_pd_ready_o, ob_pd_i, clk_i, rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ob_np_hs, ob_np_valid_i, ob_np_ready_o[ob_np_i.vc], ob_np_i, clk_i,
                         rst_ni && run)
   `FRP_ASSERT_HANDSHAKE(a_txq_ib_cpl_hs, ib_cpl_valid_i, ib_cpl_ready_o[ib_cpl_i.vc], ib_cpl_i,
-                        clk_i, rst_ni && vc1_off)
-  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i)
+                        clk_i, rst_ni && run && vc1_off)
+  `FRP_ASSERT_HANDSHAKE(a_txq_ib_cd_hs, ib_cd_valid_i, ib_cd_ready_o, ib_cd_i, clk_i, rst_ni && run)
   `FRP_ASSERT_KNOWN(a_txq_grant_known, grant)
   `FRP_ASSERT(a_txq_grant_onehot, $onehot0(grant))
   `FRP_ASSERT(a_txq_nothing_down, !dl_up_i |-> (grant == '0))
