@@ -623,7 +623,7 @@ The shares keep VC0 requests that are stopped by withheld VC0 credits from takin
 12.7 Arbitration
 ----------------
 
-The transmit arbiter keeps the P, NP and Cpl rules of section 11 inside each VC and chooses between the VCs at TLP boundaries by weighted round robin. VC0 sends up to ``VC_ARB.vc0_weight`` + 1 TLPs and then VC1 up to ``VC_ARB.vc1_weight`` + 1 TLPs in each round. A VC with no TLP that it may send, because its queues are empty or its head waits for credits or order, gives its turn away at once. With both VCs loaded and neither blocked, each VC's share of TLPs is its weight's share. The inbound bridge chooses between the VCs' ordered heads for AXI issue with the same weights. A weight change takes effect from the next turn of its VC.
+The transmit arbiter keeps the P, NP and Cpl rules of section 11 inside each VC and chooses between the VCs at TLP boundaries by weighted round robin. VC0 sends up to ``VC_ARB.vc0_weight`` + 1 TLPs and then VC1 up to ``VC_ARB.vc1_weight`` + 1 TLPs in each round. A VC with no TLP that it may send, because its queues are empty or its head waits for credits or order, gives its turn away at once. A head whose payload is still being written into the transmit queues keeps the turn, unless a full payload store holds that payload back. With both VCs loaded and neither blocked, each VC's share of TLPs is its weight's share. The inbound bridge chooses between the VCs' ordered heads for AXI issue with the same weights. A weight change takes effect from the next turn of its VC.
 
 12.8 Ordering
 -------------

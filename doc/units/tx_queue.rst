@@ -149,7 +149,9 @@ A head is eligible when DL_Up is high, no containment is active, its VC may send
 5.2 VC Arbiter
 --------------
 
-The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 0 at reset, so each turn is one TLP. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
+The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 0 at reset, so each turn is one TLP. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn.
+
+A posted or completion head that passes its credit gate and ordering rule but whose payload is not yet complete in its region does not give the turn away. The tracker and the inbound bridge push a header with data only after its payload has left the fabric, so the rest of its rows reach the region within a few cycles. Until then nothing is picked. Rows enter the regions in stream order, so a row bound for a full region holds back the rows of both VCs behind it. While the store reports such a row (``blocked_o``, registered), a head waiting for its payload gives the turn away as an empty VC does. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
 
 The arbiter's state is registers, and its choice only steers the grant and the head select of the pick stage. It adds no stage to the 3-DW read path.
 

@@ -151,6 +151,8 @@ module frp_tx_queue
   logic [VCS-1:0]               fmt_cd_pop;
   logic [VCS-1:0]               pd_empty;
   logic [VCS-1:0]               cd_empty;
+  logic                         pd_blocked;
+  logic                         cd_blocked;
 
   assign ob_pd_ready_o = pd_push_ready && !clear;
   assign ib_cd_ready_o = cd_push_ready && !clear;
@@ -187,7 +189,8 @@ module frp_tx_queue
       .pop_valid_o (pd_valid),
       .pop_ready_i (pd_pop),
       .pop_data_o  (pd_row),
-      .empty_o     (pd_empty)
+      .empty_o     (pd_empty),
+      .blocked_o   (pd_blocked)
   );
 
   frp_tx_queue_store #(
@@ -213,7 +216,8 @@ module frp_tx_queue
       .pop_valid_o (cd_valid),
       .pop_ready_i (cd_pop),
       .pop_data_o  (cd_row),
-      .empty_o     (cd_empty)
+      .empty_o     (cd_empty),
+      .blocked_o   (cd_blocked)
   );
 
   // ===========================================================================
@@ -272,6 +276,7 @@ module frp_tx_queue
   logic        [VCS-1:0]                np_cancelled;
   logic        [VCS-1:0]                np_discard;
   logic        [VCS-1:0][FC_TYPES-1:0]  eligible;
+  logic        [VCS-1:0]                arriving;
   logic        [VCS-1:0][FC_TYPES-1:0]  choice;
   logic        [VCS-1:0][FC_TYPES-1:0]  grant;
   logic        [VCS-1:0][FC_TYPES-1:0]  credit_ok;
@@ -552,6 +557,15 @@ module frp_tx_queue
                                && credit_ok[v][FC_CPL]
                                && (!cpl_head_vc[v].row_data || (cpl_payloads_q != '0));
 
+    // A header is queued only once its payload has left the fabric, so a head
+    // that waits for nothing but its payload rows will be sendable within a
+    // few cycles, unless a full region holds the rows back
+    assign arriving[v] = run && vc_open[v]
+                       && ((p_head_valid[v] && p_head_vc[v].row_data && (p_payloads_q == '0)
+                            && credit_ok[v][FC_P] && !pd_blocked)
+                        || (cpl_head_valid[v] && cpl_head_vc[v].row_data && (cpl_payloads_q == '0)
+                            && cpl_order_ok && credit_ok[v][FC_CPL] && !cd_blocked));
+
     // Round robin over the three types, starting after the VC's last grant
     always_comb begin
       choice[v] = '0;
@@ -696,10 +710,13 @@ module frp_tx_queue
 
   // Weighted round robin at TLP boundaries. The VC holding the turn sends up
   // to its weight plus one TLPs, and a VC with nothing eligible gives its turn
-  // away. The choice only steers the grant of the pick stage, so it adds no
-  // stage to the read path. The weight is taken at the first TLP of a turn,
-  // so a weight written mid-turn applies from that VC's next turn.
+  // away unless its head is only waiting for payload rows still arriving, in
+  // which case nothing is picked until they are in. The choice only steers
+  // the grant of the pick stage, so it adds no stage to the read path. The
+  // weight is taken at the first TLP of a turn, so a weight written mid-turn
+  // applies from that VC's next turn.
   logic [        VCS-1:0] vc_any;
+  logic [        VCS-1:0] vc_hold;
   vc_e                    turn_q;
   logic [VC_WEIGHT_W-1:0] turn_sent_q;
   logic [VC_WEIGHT_W-1:0] turn_limit_q;
@@ -715,12 +732,13 @@ module frp_tx_queue
   txq_entry_t             cpl_head;
 
   for (genvar v = 0; v < VCS; v++) begin : g_any
-    assign vc_any[v] = (eligible[v] != '0);
+    assign vc_any[v]  = (eligible[v] != '0);
+    assign vc_hold[v] = vc_any[v] || arriving[v];
     assign grant[v]  = (fmt_free && (pick_vc == vc_e'(v))) ? choice[v] : '0;
   end
 
   assign turn_other = vc_e'(!turn_q);
-  assign pick_vc    = (vc_any[turn_q] || !vc_any[turn_other]) ? turn_q : turn_other;
+  assign pick_vc    = (vc_hold[turn_q] || !vc_any[turn_other]) ? turn_q : turn_other;
   assign pick_grant = grant[VC0] | grant[VC1];
   assign pick       = (pick_grant != '0);
 

@@ -34,7 +34,8 @@ module frp_tx_queue_store
     output logic [     VCS-1:0]        pop_valid_o,
     input  logic [     VCS-1:0]        pop_ready_i,
     output logic [     VCS-1:0][WIDTH-1:0] pop_data_o,
-    output logic [     VCS-1:0]        empty_o
+    output logic [     VCS-1:0]        empty_o,
+    output logic                       blocked_o
 );
 
   localparam int unsigned BUF_PTR_W = $clog2(PREFETCH);
@@ -325,6 +326,27 @@ module frp_tx_queue_store
       end
     end
   end
+
+  // ===========================================================================
+  // Blocked rows
+  // ===========================================================================
+
+  // Rows are stored in stream order, so a row bound for a full region holds
+  // back the rows of both VCs behind it. The flag is a cycle late, which
+  // only delays the arbiter's reaction to it by a cycle.
+  logic blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= 1'b0;
+    end else if (clear_i || flush_i) begin
+      blocked_q <= 1'b0;
+    end else begin
+      blocked_q <= row_known && !region_room[row_vc];
+    end
+  end
+
+  assign blocked_o = blocked_q;
 
   // ===========================================================================
   // Checks
