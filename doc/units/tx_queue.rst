@@ -235,6 +235,6 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +91.2 ps and a layout estimate of +15.0 ps (``make synth-unit UNIT=tx_queue``). Before the payload count moved to the region write these were +200.2 ps and +35.0 ps. The worst netlist paths start at ports that see a third of the period outside the unit (``dl_up_i``, ``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``dl_up_i`` through the flush and the stage release into the header list count of the posted payload store, and the next from ``partner_fc_valid_i[VC1]`` through the VC1 eligibility, the VC arbiter and the pick into the formatter. The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +17.5 ps and a layout estimate of +3.2 ps (``make synth-unit UNIT=tx_queue``). The worst netlist paths start at ports that see a third of the period outside the unit (``dl_up_i``, ``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``partner_fc_valid_i[VC1]`` through the VC1 credit gates and turn hold, the VC arbiter and the pick into the head register of VC0's posted queue, and the deepest from ``ctm_i`` through the flush and the stage release into the header list count of the posted payload store (+57 ps). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
 
 At the top level the 25 tests of ``test_vc_targets`` and ``test_vc_rules`` pass with the receive buffers and the TLP checker of VC1 in place, so VC1 completions reach the unit there. The tests of ``test_vc_modes`` and ``test_vc_negotiation`` have not been run against the current queues. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
