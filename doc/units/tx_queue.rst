@@ -149,7 +149,9 @@ A head is eligible when DL_Up is high, no containment is active, its VC may send
 5.2 VC Arbiter
 --------------
 
-The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 0 at reset, so each turn is one TLP. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
+The VC arbiter is a weighted round robin at TLP boundaries. The VC that holds the turn sends up to ``cfg_i.vc.weight[vc]`` + 1 TLPs (1 to 64) and then passes the turn to the other VC. Both weights are 0 at reset, so each turn is one TLP. A VC with no eligible head gives its turn away at once, and the other VC's pick then counts as the first TLP of its own turn.
+
+A posted or completion head that passes its credit gate and ordering rule but whose payload is not yet complete in its region does not give the turn away. The tracker and the inbound bridge push a header with data only after its payload has left the fabric, so the rest of its rows reach the region within a few cycles. Until then nothing is picked. Rows enter the regions in stream order, so a row bound for a full region holds back the rows of both VCs behind it. While the store reports such a row (``blocked_o``, registered), a head waiting for its payload gives the turn away as an empty VC does. The weight is taken at the first TLP of a turn, so a weight written during a turn applies from that VC's next turn. A VC that has an eligible head at every TLP boundary starts a TLP within the other VC's weight plus one boundaries.
 
 The arbiter's state is registers, and its choice only steers the grant and the head select of the pick stage. It adds no stage to the 3-DW read path.
 
@@ -200,7 +202,7 @@ While DL_Up is low nothing is picked. Queued TLPs wait, and a cancelled non-post
 8 Checks
 ========
 
-The unit carries concurrent assertions on its five input handshakes and on the output handshake outside containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
+The unit carries concurrent assertions on its five input handshakes and on its output handshake. The input checks are off while DL_Up is low or containment is active, because the tracker withdraws its offers when DL_Up falls or containment starts and the inbound bridge withdraws its completion headers and payload beats when containment starts. The output check is off during containment. Others check that credits are never consumed past the gate, that an accepted UpdateFC or initial value never leaves more than half the counter range available, that a non-posted request or completion passes an older posted TLP only by RO or IDO, that every ``np_done`` names a queued index, that no index is queued twice, and that the payload row marked last is the one the header's Length gives. No assertion depends on the partner keeping to the flow control rules, because a partner that breaks them is reported as ERR_FCPE.
 
 The following table gives the assertions that VC1 adds.
 
@@ -233,6 +235,6 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +91.2 ps and a layout estimate of +15.0 ps (``make synth-unit UNIT=tx_queue``). Before the payload count moved to the region write these were +200.2 ps and +35.0 ps. The worst netlist paths start at ports that see a third of the period outside the unit (``dl_up_i``, ``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``dl_up_i`` through the flush and the stage release into the header list count of the posted payload store, and the next from ``partner_fc_valid_i[VC1]`` through the VC1 eligibility, the VC arbiter and the pick into the formatter. The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +17.5 ps and a layout estimate of +3.2 ps (``make synth-unit UNIT=tx_queue``). The worst netlist paths start at ports that see a third of the period outside the unit (``dl_up_i``, ``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``partner_fc_valid_i[VC1]`` through the VC1 credit gates and turn hold, the VC arbiter and the pick into the head register of VC0's posted queue, and the deepest from ``ctm_i`` through the flush and the stage release into the header list count of the posted payload store (+57 ps). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
 
 At the top level the 25 tests of ``test_vc_targets`` and ``test_vc_rules`` pass with the receive buffers and the TLP checker of VC1 in place, so VC1 completions reach the unit there. The tests of ``test_vc_modes`` and ``test_vc_negotiation`` have not been run against the current queues. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
