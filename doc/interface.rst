@@ -219,7 +219,7 @@ DL_Up falls within four cycles of LinkUp falling (measured by the DL_Up test, ma
 4.2 Flow Control
 ----------------
 
-The block advertises on VC0 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data, and on VC1 the credits of section 12.5. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high, within the bound that the Register Map (section 4) gives, which is never below two cycles because both types share one DLLP per beat. It never sends an UpdateFC for completions.
+The block advertises on VC0 64 posted headers, 1024 posted data credits (16 KiB), 64 non-posted headers, 64 non-posted data credits, and infinite completion headers and data, and on VC1 the credits of section 12.5. It sends UpdateFC DLLPs for P and NP when credits are returned and at least every ``UPDFC_INTERVAL`` cycles while DL_Up is high (65,536 cycles for a value of 0), within the bound that the Register Map (section 4) gives, which is never below two cycles because both types share one DLLP per beat. It never sends an UpdateFC for completions.
 
 The partner's credits are counted with 8-bit header and 12-bit data counters and the modular rules of the PCI Express Base Specification (Transaction Layer, Flow Control). A field of zero in the initial advertisement means infinite credits. The first InitFC1 or InitFC2 of each type received in FC_INIT1 sets the initial credits, which take effect on entry to DL_Active. An UpdateFC received in DL_Active sets the credit limit of its type. The block never sends a TLP that would leave fewer than zero credits of either kind available.
 
@@ -280,11 +280,10 @@ Starting event                                 DLLP                             
 End of an accepted TLP                         Ack or Nak naming it or a later TLP       The larger of ``ACK_LATENCY`` + 58 and 104
 End of a TLP for which a Nak is owed           Nak                                       104
 Return of P or NP credits                      UpdateFC of that type with those credits  147
-UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type            ``UPDFC_INTERVAL`` + 145, for an interval
-                                                                                         of 1 or more
+UpdateFC of P or NP taken by the LPHY          Next UpdateFC of the same type            ``UPDFC_INTERVAL`` + 145
 =============================================  ========================================  ==========================================
 
-The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer, counted from and including the cycle of the offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles, again counted from the cycle of its offer. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The replay reader was not shown to offer a started TLP in consecutive cycles, so during a replay the bounds rest on that assumption. An ``UPDFC_INTERVAL`` of 0 stops the timed UpdateFCs, and then only the third bound applies. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
+The sequence check sees a TLP four cycles after its receive beat. The AckNak latency timer starts when it accepts the first TLP not yet covered by an Ack or Nak, and the Ack is offered to the packer ``ACK_LATENCY`` + 3 cycles later. A Nak is offered two cycles after the check. An owed Ack or Nak can wait for an earlier one that holds its one-entry slot, and that one is taken into the packer within 47 ready cycles of its offer, counted from and including the cycle of the offer. An owed UpdateFC can wait for the flow control DLLP that holds its slot and for one UpdateFC of the other type, each taken within 47 ready cycles of its offer. Once offered, a DLLP reaches the LPHY within 52 ready cycles, again counted from the cycle of its offer. In that time it waits for the end of the TLP being packed (at most 135 DWs with the sequence DW and LCRC), for one DLLP of the other class and the TLP taken with it, for up to two beats closed early on their marker limits, and for the beats ahead of it (at most 18 in the beat queue and the output registers, and 4 in the packing ring). The bounds take the beats of a started TLP to be offered by its source in consecutive cycles, as the transmit queues offer them, and each cycle in which the source of a started TLP has no beat for it lengthens a wait by one cycle. The replay reader was not shown to offer a started TLP in consecutive cycles, so during a replay the bounds rest on that assumption. In the bounds on the next UpdateFC an ``UPDFC_INTERVAL`` of 0 counts as 65,536. The quiet-link bound of ``UPDFC_INTERVAL`` is given in the Register Map, section 4.
 
 While ``VC_CTRL.vc1_en`` is set, the flow control DLLPs of both VCs (VC1 InitFC sets in VC1 FC_INIT1 and FC_INIT2, and UpdateFCs of either VC) share the flow control class. They take turns at it: when both VCs have one due, the VC whose DLLP was not built last goes first, and within each VC UpdateFC-P and UpdateFC-NP take turns as before. The order between the classes and the Ack and Nak bounds do not change. An owed UpdateFC of either VC can then wait for the flow control DLLP that holds its slot, a DLLP of the other VC, one UpdateFC of the other type of its own VC and a second DLLP of the other VC, each taken within 47 ready cycles of its offer. Ahead of each VC1 InitFC that takes its turn from a VC0 UpdateFC the slot stays empty for one cycle. The following table gives the two bounds that change while VC1 is enabled. With VC1 disabled the table above holds unchanged.
 
@@ -293,8 +292,8 @@ Starting event                                 DLLP                             
 =============================================  ========================================  ==========================================
 Return of P or NP credits of VC0 or VC1        UpdateFC of that VC and type with those   243
                                                credits
-UpdateFC of P or NP of VC0 or VC1 taken by     Next UpdateFC of the same VC and type     ``UPDFC_INTERVAL`` + 241, for an interval
-the LPHY                                                                                 of 1 or more
+UpdateFC of P or NP of VC0 or VC1 taken by     Next UpdateFC of the same VC and type     ``UPDFC_INTERVAL`` + 241
+the LPHY
 =============================================  ========================================  ==========================================
 
 VC1 has no bound on its InitFC sets, because VC1 negotiation has no timeout. Its sets start ``FC_RESEND`` cycles apart as those of VC0 do, and at most one VC0 UpdateFC is built between two DLLPs of one set.
@@ -592,7 +591,7 @@ The outcomes of an AXI slave request rank in this order: DL_Up low or containmen
 12.5 Flow control and storage
 -----------------------------
 
-The block advertises on VC1 32 posted headers, 512 posted data credits (8 KiB), 32 non-posted headers, 32 non-posted data credits and infinite completion credits, or the values that the VC1 size parameters give (section 2.8). Each VC has its own posted and non-posted receive queues, completion ring, credit counters, UpdateFC timer and Receiver Overflow check, and the rules of section 4.2 apply to each VC alone: the FCPE checks, the payload limit from that VC's partner initial data credits, and the posted starvation limit. UpdateFCs of VC1 are sent only while VC1 is negotiated, on credit returns and on the ``UPDFC_INTERVAL`` timer as for VC0. The timer matters more on VC1: a partner that lost this side's last VC1 InitFC2 leaves its VC1 FC_INIT2 only on a later VC1 UpdateFC, so with ``UPDFC_INTERVAL`` of 0 and no credit return such a partner stays in FC_INIT2. The VC1 receive queues are empty whenever VC1 FC_INIT1 starts, because a teardown clears them and a disable is idle only when they are empty.
+The block advertises on VC1 32 posted headers, 512 posted data credits (8 KiB), 32 non-posted headers, 32 non-posted data credits and infinite completion credits, or the values that the VC1 size parameters give (section 2.8). Each VC has its own posted and non-posted receive queues, completion ring, credit counters, UpdateFC timer and Receiver Overflow check, and the rules of section 4.2 apply to each VC alone: the FCPE checks, the payload limit from that VC's partner initial data credits, and the posted starvation limit. UpdateFCs of VC1 are sent only while VC1 is negotiated, on credit returns and on the ``UPDFC_INTERVAL`` timer as for VC0. A partner that lost this side's last VC1 InitFC2 leaves its VC1 FC_INIT2 on the next VC1 UpdateFC, which the timer sends even when no credits are returned. The VC1 receive queues are empty whenever VC1 FC_INIT1 starts, because a teardown clears them and a disable is idle only when they are empty.
 
 A read reserves its completion space in the ring of its own VC (32 KiB for VC0, 8 KiB for VC1 at the default sizes), so completions held for ordering on one VC never stop the admission of reads of the other. The completion header queue is shared by both VCs, because completions have infinite credits and wait for order in the tracker, not in that queue. The outbound posted and completion payload stores of 16 KiB each are split into a fixed region per VC.
 

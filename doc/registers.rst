@@ -285,6 +285,7 @@ Offset  Register            Bits     Reset        Unit    Meaning
                                                           link-disable. A load of 0 never
                                                           expires
 0x030   ``UPDFC_INTERVAL``  15:0     4,096        cycle   Longest gap between UpdateFCs
+                                                          (0 = 65,536)
 0x034   ``CPL_TIMEOUT``     15:0     1,024        tick    Completion timeout (0 = off)
 0x038   ``QUARANTINE``      15:0     4            tick    Time before a tag index is reused
 0x03C   ``STARVE_LIMIT``    23:0     0            tick    Posted TLP credit wait that counts
@@ -315,8 +316,8 @@ at the LPHY transmit interface while DL_Up is high, no TLP is sent or
 received and the LPHY is ready in every cycle. The transmit data link appends one DLLP to a beat per cycle, and
 UpdateFC-P and UpdateFC-NP share it, so one type can repeat at most every
 second cycle. The longest gap is therefore the larger of ``UPDFC_INTERVAL``
-and 2 cycles, and a value of 1 acts as 2. A value of 0 stops the timed
-UpdateFCs, and UpdateFCs are then sent only when credits are returned. Under traffic the
+and 2 cycles, and a value of 1 acts as 2. A value of 0 is taken as 65,536
+cycles, the longest interval, so the timed UpdateFCs never stop. Under traffic the
 gap is at most ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready
 (Interface Specification, section 4.4).
 

@@ -618,7 +618,8 @@ returns and added to them after the register, which keeps the read of the
 queue head off the return adder without moving the return
 (``a_rxb_np_return``). An UpdateFC is requested for a type whenever
 its credits are returned and at least every ``cfg_i.updfc_interval`` cycles
-while DL_Up is high. The request is raised only while DL_Up is high, and the
+while DL_Up is high. An interval of 0 gives 65,536 cycles, because the timer
+compares with the interval less one in 16 bits. The request is raised only while DL_Up is high, and the
 completion request stays low.
 
 The VC1 receive side is open from the first cycle of VC1 FC_INIT1, so a VC1

@@ -40,7 +40,9 @@ module frp_rx_buf_fc
   logic       [15:0] timer_q;
   logic              timer_due;
 
-  assign timer_due = dl_up_i && (interval_i != '0) && (timer_q >= interval_i - 16'd1);
+  // An interval of 0 wraps to a compare with 0xFFFF, which is a period of
+  // 65,536 cycles, so the timer never stops.
+  assign timer_due = dl_up_i && (timer_q >= interval_i - 16'd1);
 
   // ===========================================================================
   // CREDITS_RECEIVED and CREDITS_ALLOCATED, modular
