@@ -29,9 +29,10 @@ W1C     Reads the status. Writing 1 clears the bit, writing 0 has no
         effect. A new event in the same cycle as the clear wins.
 WO      Write only. Writing 1 has the stated effect for one cycle. The
         field reads as 0.
-RC      Read only. A write with any byte strobe set clears the whole
-        field. The events of the clearing cycle count from zero in
-        ``ERR_COUNT`` and are lost in ``CTM_COUNT``.
+RC      Read only. A write with the strobe of any byte of the field
+        set clears the whole field, and a field whose strobes are all
+        low is left unchanged. The events of the clearing cycle count
+        from zero in ``ERR_COUNT`` and are lost in ``CTM_COUNT``.
 RRC     Read only, cleared by a read. A read returns the field and
         clears it. Events of the cycle in which the read data is taken
         (the setup phase) count from zero in the cleared field, so no

@@ -65,8 +65,8 @@ most once a cycle, and ``err_cnt_i`` a count per error from link control, the re
 link, replay, the transmit queues, the TLP checker and the receive buffers. Any report sets its status bit in the next cycle,
 and every report is added to its counter in the next cycle, whatever the
 mask, so two units raising one error in the same cycle add two. A counter
-saturates at 0xFFFF, and a write to it clears it and counts the events of the
-same cycle from zero. Status bits
+saturates at 0xFFFF, and a write with a strobe set in bytes 0 or 1 clears it
+and counts the events of the same cycle from zero. Status bits
 of root messages also set ``ROOT_STATUS``. The levels ``err_cor_o``,
 ``err_nonfatal_o`` and ``err_fatal_o`` are registered ORs of the unmasked
 status bits of each class, so they follow a status change by one cycle.
@@ -134,6 +134,10 @@ A trigger while ``ctm_o.active`` is high, or in the cycle in which the
 sequencer leaves for IDLE, is counted in ``CTM_COUNT.retriggered`` and
 otherwise ignored. The error itself is still recorded in status and counted.
 
+A write to ``CTM_COUNT`` clears ``entered`` when a strobe of bytes 0 or 1 is
+set and ``retriggered`` when a strobe of bytes 2 or 3 is set. A cleared field
+drops the count of the same cycle.
+
 A trigger in the same cycle as a release during containment wins. The
 sequencer does not leave in that cycle, drops the release and any release
 remembered before it, and sets ``manual_q``. While ``manual_q`` is set the
@@ -185,8 +189,8 @@ DL_Active with LinkUp sampled high and no containment.
 
 ``VC_DISCARD`` adds ``vc_discard_i``, the flow control DLLPs of one receive
 beat discarded by the receive data link, and saturates at 0xFFFF. A write
-with any strobe set clears it, and the discards of that cycle count from
-zero as in ``ERR_COUNT``.
+with a strobe set in bytes 0 or 1 clears it, and the discards of that cycle
+count from zero as in ``ERR_COUNT``.
 
 The following table gives the inputs that VC1 adds.
 

@@ -20,7 +20,7 @@ module frp_formal_ctm
     input logic                            release_i,
     input logic                            drained_i,
     input logic                            link_idle_i,
-    input logic                            count_clear_i,
+    input logic [                     1:0] count_clear_i,
     input logic [$clog2(RESP_MAX + 1)-1:0] owed_i,
     input logic                            beat_ready_i
 );
@@ -180,12 +180,14 @@ module frp_formal_ctm
       leave_ok_q      <= settled && drain_ok;
       restart_ok_q    <= !clash && ((auto_restart_i && !manual_q) || release_i || release_seen_q);
       release_ok_q    <= !clash && (release_i || release_seen_q) && drained_i && link_idle_i;
-      if (count_clear_i) begin
-        entered_q     <= '0;
-        retriggered_q <= '0;
+      if (count_clear_i[0]) begin
+        entered_q <= '0;
       end else if (enter) begin
         entered_q <= (entered_q == COUNT_MAX) ? entered_q : entered_q + 1'b1;
-      end else if (trigger_i) begin
+      end
+      if (count_clear_i[1]) begin
+        retriggered_q <= '0;
+      end else if (trigger_i && !enter) begin
         retriggered_q <= (retriggered_q == COUNT_MAX) ? retriggered_q : retriggered_q + 1'b1;
       end
     end

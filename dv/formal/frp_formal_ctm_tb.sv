@@ -23,7 +23,7 @@ module frp_formal_ctm_tb;
   logic              release_write;
   logic              drained;
   logic              link_idle;
-  logic              count_clear;
+  logic [       1:0] count_clear;
   logic [RESP_W-1:0] owed;
   logic              beat_ready;
 
@@ -82,7 +82,7 @@ module frp_formal_ctm_tb;
     release_write = 1'b0;
     drained       = 1'b1;
     link_idle     = 1'b0;
-    count_clear   = 1'b0;
+    count_clear   = '0;
     owed          = '0;
     beat_ready    = 1'b1;
     repeat (4) @(negedge clk);
@@ -94,7 +94,7 @@ module frp_formal_ctm_tb;
       // Trigger, release and counters
       trigger       = u_harness.ctm.active ? (pick(40) == 0) : (pick(30) == 0);
       release_write = (pick(u_harness.in_release ? 6 : 25) == 0);
-      count_clear   = (pick(3000) == 0);
+      count_clear   = {(pick(3000) == 0), (pick(3000) == 0)};
       if (pick(200) == 0) begin
         auto_restart = !auto_restart;
       end

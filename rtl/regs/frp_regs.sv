@@ -408,7 +408,7 @@ module frp_regs
   assign cfg_o = cfg_q;
 
   // Command pulses
-  logic ctm_count_clear;
+  logic [1:0] ctm_count_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,7 +424,9 @@ module frp_regs
 
   assign retrain_o = retrain_q;
 
-  assign ctm_count_clear = wr && wr_sel.ctm_count && (apb_pstrb != '0);
+  // Each counter field is cleared by the strobes of its own two bytes
+  assign ctm_count_clear[0] = wr && wr_sel.ctm_count && (apb_pstrb[1:0] != '0);
+  assign ctm_count_clear[1] = wr && wr_sel.ctm_count && (apb_pstrb[3:2] != '0);
 
   // ===========================================================================
   // Errors and containment
@@ -541,7 +543,7 @@ module frp_regs
   logic [16:0] vc_discard_sum;
   logic        vc_discard_clear;
 
-  assign vc_discard_clear = wr && wr_sel.vc_discard && (apb_pstrb != '0);
+  assign vc_discard_clear = wr && wr_sel.vc_discard && (apb_pstrb[1:0] != '0);
   assign vc_discard_sum   = (vc_discard_clear ? 17'd0 : 17'(vc_discard_q)) + 17'(vc_discard_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -17,7 +17,7 @@ module frp_regs_ctm
     input  logic               release_i,
     input  logic               drained_i,
     input  logic               link_idle_i,
-    input  logic               count_clear_i,
+    input  logic [        1:0] count_clear_i,
     output ctm_t               ctm_o,
     output logic               wait_o,
     output logic [COUNT_W-1:0] entered_o,
@@ -129,10 +129,7 @@ module frp_regs_ctm
     entered_d     = entered_q;
     retriggered_d = retriggered_q;
 
-    if (count_clear_i) begin
-      entered_d     = '0;
-      retriggered_d = '0;
-    end else if (trigger_i && (state_q == CTM_IDLE)) begin
+    if (trigger_i && (state_q == CTM_IDLE)) begin
       if (entered_q != '1) begin
         entered_d = entered_q + 1'b1;
       end
@@ -140,6 +137,14 @@ module frp_regs_ctm
       if (retriggered_q != '1) begin
         retriggered_d = retriggered_q + 1'b1;
       end
+    end
+
+    // A clear wins over an event in the same cycle
+    if (count_clear_i[0]) begin
+      entered_d = '0;
+    end
+    if (count_clear_i[1]) begin
+      retriggered_d = '0;
     end
   end
 

@@ -185,7 +185,7 @@ module frp_regs_err
 
   assign count_table = $bits(count_table)'(count_q);
 
-  assign count_clear = wr_i && wr_sel.count && (wmask_i != '0);
+  assign count_clear = wr_i && wr_sel.count && (wmask_i[COUNT_W-1:0] != '0);
 
   // A write to a counter clears it, and errors reported in the same cycle
   // count from zero.
