@@ -94,8 +94,13 @@ Appends stop while more than 94 DWs are held, which leaves room for one DLLP
 and one whole fragment.
 
 A full region is passed to the beat queue whenever the queue can take it. A
-partly filled region is passed on only when no packet is open, no packet is
+partly filled region is passed on only when no packet is open, no TLP is
 offered in that cycle and the queue holds nothing behind the output register.
+A DLLP offered in such a cycle is not added to that region, which would hold
+the region for one more cycle. It is placed at DW 0 of the next region
+instead, while the partly filled region is passed on. A DLLP offered
+together with a TLP is added with it when both fit, and otherwise it starts
+the next region in the same way and the TLP follows it in a later cycle.
 A DLLP offered without a TLP while the queue holds nothing behind the output
 register closes its region as it is appended, so DLLPs offered every cycle
 (UpdateFCs at an ``UPDFC_INTERVAL`` of 1 or 2) leave in the next beat instead
@@ -352,7 +357,10 @@ The transmit data link unit tests (``dv/unit/dl_tx``) parse every LPHY beat
 back into packets and check the TLPs against those offered and stored, and
 the DLLPs against the requests that the unit reported sent, VC included. A
 model of the VC1 idle report follows the VC of each TLP taken and the
-ACKD_SEQ driven by the bench. The following table lists the tests of VC1.
+ACKD_SEQ driven by the bench. ``test_dl_tx_read_beside_dllp`` offers single
+3-DW reads with an Ack or UpdateFC requested from four cycles before to six
+cycles after each, and requires every read to be driven to the LPHY after
+the third edge (section 2). The following table lists the tests of VC1.
 
 =================================== ==========================================
 Test                                Case
@@ -385,15 +393,16 @@ single-VC release run through the same synthesis version.
 =================== ============ ===============================================
 RTL                 Slack        Worst path
 =================== ============ ===============================================
-With VC1            +26.0 ps     ``tx_tlp_i`` end position into the LCRC 1
-                    (estimate    stage (20 levels)
-                    +3.8 ps)
-Single VC           +5.1 ps      The same path (16 levels)
-                    (estimate
+With VC1            +21.0 ps     ``replay_beat_i`` through the packer's append
+                    (estimate    decision to the DLLP placement in the ring
+                    +5.0 ps)     (29 levels)
+Single VC           +5.1 ps      ``tx_tlp_i`` end position into the LCRC 1
+                    (estimate    stage (16 levels)
                     +1.4 ps)
 =================== ============ ===============================================
 
-The VC changes do not touch this path. Moves of this size on untouched
-paths are described in the Implementation document, section 1.5. The figures of release 1.0, +80.5 ps on the path from
+With VC1 the path into the LCRC 1 stage has +25 ps (20 levels). The VC
+changes do not touch it. Moves of this size on untouched paths are
+described in the Implementation document, section 1.5. The figures of release 1.0, +80.5 ps on the path from
 ``replay_beat_i`` through the packer's decision to ``replay_ready_o``, came
 from an earlier synthesis version.

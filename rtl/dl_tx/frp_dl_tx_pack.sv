@@ -135,6 +135,7 @@ module frp_dl_tx_pack
   logic [REGION_W-1:0] wr_region;
   logic [  MARK_W-1:0] sops_here;
   logic [  MARK_W-1:0] eops_here;
+  logic [  RING_W-1:0] region_next;
   logic                dllp_ends_here;
   logic                tlp_starts_here_after;
   logic [         1:0] src_fits_both;
@@ -148,6 +149,7 @@ module frp_dl_tx_pack
   assign wr_region = wr_q[RING_W-1:POS_W];
   assign sops_here = sop_count_q[wr_region];
   assign eops_here = eop_count_q[wr_region];
+  assign region_next = {wr_region + 1'b1, POS_W'(0)};
   assign room = fill_q <= FILL_W'(FILL_MAX);
 
   assign dllp_ends_here = wr_pos != POS_W'(BEAT_DWS - 1);
@@ -182,7 +184,10 @@ module frp_dl_tx_pack
   logic do_dllp;
   logic do_tlp;
   logic pad;
+  logic part_idle;
   logic flush;
+  logic split;
+  logic split_seal;
   logic seal;
   logic emit;
   logic close;
@@ -192,7 +197,9 @@ module frp_dl_tx_pack
   // A DLLP and a TLP that fit together also fit as the DLLP alone, so the
   // DLLP is taken without looking at the fragment. This keeps the TLP
   // sources off the DLLP sent flags that link control reads.
-  assign do_dllp = room && dllp_avail && fits_dllp;
+  // A DLLP offered to an idle queue with a part-filled region goes to the
+  // next region instead, so it never needs that region's markers.
+  assign do_dllp = room && dllp_avail && (fits_dllp || part_idle);
 
   // The TLP decision is taken for each source, so that each take reads the
   // region limits of its own source only
@@ -202,7 +209,7 @@ module frp_dl_tx_pack
     pad = 1'b0;
     if (room && !open_q) begin
       if (dllp_avail) begin
-        pad = !fits_dllp;
+        pad = !fits_dllp && !part_idle;
       end else if (frag_avail) begin
         pad = !fits_tlp;
       end
@@ -228,15 +235,23 @@ module frp_dl_tx_pack
   // are queued it waits for more packets, so no queued beat carries idle DWs.
   // The offer is tested instead of the append decision, which is equivalent
   // below one beat of fill and keeps the packet length off this path.
-  assign flush = beat_idle_i && !open_q && (fill_q != '0) && (fill_q < FILL_W'(BEAT_DWS))
-              && !dllp_avail && !frag_avail;
-  // A DLLP offered alone to an idle queue closes its part-filled beat as it
-  // is appended, so a DLLP that is offered every cycle (UpdateFCs at the
+  assign part_idle = beat_idle_i && !open_q && (fill_q != '0) && (fill_q < FILL_W'(BEAT_DWS));
+  assign flush     = part_idle && !dllp_avail && !frag_avail;
+
+  // A DLLP offered in that state does not join the waiting beat, which would
+  // hold the beat for another cycle. The beat goes out and the DLLP starts
+  // the next region. A TLP offered with the DLLP still joins the beat when
+  // both fit, so small TLPs keep sharing beats.
+  assign split      = part_idle && dllp_avail && !(frag_avail && fits_both);
+  assign split_seal = split && !frag_avail;
+
+  // A DLLP offered alone to an idle queue closes its region as it is
+  // appended, so a DLLP that is offered every cycle (UpdateFCs at the
   // shortest interval) leaves in the next beat rather than waiting for four.
-  assign seal = beat_idle_i && do_dllp && !frag_avail && dllp_ends_here
+  assign seal = beat_idle_i && do_dllp && !frag_avail && dllp_ends_here && !split
              && (fill_q < FILL_W'(BEAT_DWS - DLLP_DWS));
-  assign emit = flush || (beat_ready_i && (fill_q >= FILL_W'(BEAT_DWS)));
-  assign close = pad || flush;
+  assign emit = flush || split || (beat_ready_i && (fill_q >= FILL_W'(BEAT_DWS)));
+  assign close = pad || flush || split;
 
   assign dllp_take_o = do_dllp;
   assign replay_ready_o = use_replay && src_do_tlp[REPLAY];
@@ -246,6 +261,7 @@ module frp_dl_tx_pack
   // Placement
   // ===========================================================================
 
+  logic      [RING_W-1:0]             dllp_at;
   logic      [RING_W-1:0]             dllp_end;
   logic      [RING_W-1:0]             tlp_at;
   logic      [RING_W-1:0]             tlp_end;
@@ -254,7 +270,8 @@ module frp_dl_tx_pack
   beat_dws_t                          rotated_base;
   beat_dws_t                          rotated;
 
-  assign dllp_end = wr_q + RING_W'(1);
+  assign dllp_at  = split ? region_next : wr_q;
+  assign dllp_end = dllp_at + RING_W'(1);
   assign tlp_at   = wr_q + (do_dllp ? RING_W'(DLLP_DWS) : RING_W'(0));
   assign tlp_end  = do_dllp ? src_end_after[use_replay] : src_end_plain[use_replay];
 
@@ -269,7 +286,6 @@ module frp_dl_tx_pack
 
   // Every outcome of the append is summed from the flops and the source
   // lengths beforehand, and the decision only selects
-  logic [RING_W-1:0]             region_next;
   logic [FILL_W-1:0]             close_dws;
   logic [       1:0][RING_W-1:0] src_wr_tlp;
   logic [       1:0][RING_W-1:0] src_wr_both;
@@ -279,7 +295,6 @@ module frp_dl_tx_pack
   logic [FILL_W-1:0]             fill_sum;
   logic [FILL_W-1:0]             fill_d;
 
-  assign region_next = {wr_region + 1'b1, POS_W'(0)};
   assign close_dws   = FILL_W'(BEAT_DWS) - FILL_W'(wr_pos);
 
   always_comb begin
@@ -297,7 +312,10 @@ module frp_dl_tx_pack
   always_comb begin
     wr_d     = wr_q;
     fill_sum = fill_q;
-    if (seal || close) begin
+    if (split) begin
+      wr_d     = region_next + RING_W'(split_seal ? BEAT_DWS : DLLP_DWS);
+      fill_sum = fill_q + close_dws + FILL_W'(split_seal ? BEAT_DWS : DLLP_DWS);
+    end else if (seal || close) begin
       wr_d     = region_next;
       fill_sum = fill_q + close_dws;
     end else if (do_tlp) begin
@@ -328,6 +346,9 @@ module frp_dl_tx_pack
     if (seal) begin
       added = close_dws;
     end
+    if (split_seal) begin
+      added = close_dws + FILL_W'(BEAT_DWS);
+    end
   end
 
   // ===========================================================================
@@ -357,7 +378,7 @@ module frp_dl_tx_pack
       if (do_tlp && (do_dllp ? span_after_dllp[dw] : span_plain[dw])) begin
         ring_d[dw] = rotated[dw%BEAT_DWS];
       end
-      if (do_dllp && (RING_W'(dw) == wr_q)) begin
+      if (do_dllp && (RING_W'(dw) == dllp_at)) begin
         ring_d[dw] = dllp_i[DW_W-1:0];
       end
       if (do_dllp && (RING_W'(dw) == dllp_end)) begin
@@ -391,8 +412,8 @@ module frp_dl_tx_pack
         sop_count_d[region] = '0;
         eop_count_d[region] = '0;
       end
-      if (do_dllp && (wr_region == REGION_W'(region))) begin
-        sop_pos_d[region][sop_count_d[region][MARK_W-2:0]] = wr_pos;
+      if (do_dllp && (dllp_at[RING_W-1:POS_W] == REGION_W'(region))) begin
+        sop_pos_d[region][sop_count_d[region][MARK_W-2:0]] = dllp_at[POS_W-1:0];
         sop_dllp_d[region][sop_count_d[region][MARK_W-2:0]] = 1'b1;
         sop_count_d[region] = sop_count_d[region] + 1'b1;
       end
@@ -483,8 +504,11 @@ module frp_dl_tx_pack
   `FRP_ASSERT(a_start_has_sop, (do_tlp && !open_q) |-> frag_sop)
   `FRP_ASSERT(a_middle_no_sop, (do_tlp && open_q) |-> !frag_sop)
   `FRP_ASSERT(a_pad_mid_region, pad |-> (wr_pos != '0))
-  `FRP_ASSERT(a_flush_in_read_region, flush |-> (wr_region == rd_q))
-  `FRP_ASSERT(a_emit_whole_or_flush, (emit && (fill_q < FILL_W'(BEAT_DWS))) |-> flush)
+  `FRP_ASSERT(a_flush_in_read_region, (flush || split) |-> (wr_region == rd_q))
+  `FRP_ASSERT(a_emit_whole_or_flush, (emit && (fill_q < FILL_W'(BEAT_DWS))) |-> (flush || split))
+  `FRP_ASSERT(a_split_no_tlp, split |-> (do_dllp && !do_tlp && !pad))
+  `FRP_ASSERT(a_split_next_empty,
+              split |-> ((sop_count_q[wr_region+1'b1] == '0) && (eop_count_q[wr_region+1'b1] == '0)))
   `FRP_ASSERT(a_flush_appends_nothing, flush |-> !(do_dllp || do_tlp || pad))
   `FRP_ASSERT_KNOWN(a_beat_valid_known, beat_valid_o)
   `FRP_ASSERT_KNOWN(a_beat_marks_known, beat_valid_o ? beat_o.marks : '0)

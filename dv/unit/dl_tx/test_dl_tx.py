@@ -24,6 +24,11 @@ CTM = PKG["ctm_t"]
 WATCHDOG_CYCLES = 30000
 MAX_ERRORS = 12
 
+# A 3-DW read accepted with the beat queue empty and the LPHY ready is driven
+# to the LPHY after the third edge (unit document, section 2), and taken at
+# the fourth
+READ_EDGES = 3
+
 LINK_SHARE = 0.684
 POSTED_256_DWS = 70
 THROUGHPUT_TARGET = 0.95 * LINK_SHARE * 32 / POSTED_256_DWS
@@ -49,6 +54,7 @@ class TxBench:
         # transmit queue side
         self.queue = []
         self.bodies = []
+        self.taken_at = []
         self.offer = None
         self.beats = []
         self.tx_chance = 1.0
@@ -138,6 +144,7 @@ class TxBench:
             words, sop, eop, _ = self.offer
             if sop:
                 self.bodies.append(self.pending_body)
+                self.taken_at.append(cycle)
                 self.tlp_vcs.append(self.pending_vc)
                 vc1_start = self.pending_vc == 1
             self.offer = None
@@ -457,6 +464,41 @@ async def test_dl_tx_random_traffic(dut):
     bench.check()
     kinds = {e[0] for e in bench.events}
     assert {"acknak", "updfc"} <= kinds, f"DLLP classes seen: {kinds}"
+
+
+@cocotb.test()
+async def test_dl_tx_read_beside_dllp(dut):
+    """Single 3-DW reads with an Ack or UpdateFC raised a few cycles before or after each."""
+    bench = TxBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.replay = ReplayModel(rng, capacity=2000)
+    await bench.run(cycles=10)
+    kinds = ("ack", "updfc_p", "updfc_np", "none")
+    raised = Counter()
+    for _ in range(240):
+        kind = rng.choice(kinds)
+        offset = rng.randint(-4, 6)
+        raised[kind] += 1
+        if offset > 0:
+            bench.queue.append(tlp_body(rng, kind=rng.choice(["mrd32", "mrd64"])))
+            await bench.run(cycles=offset, drain=False)
+        if kind == "ack":
+            bench.acknak = {"valid": 1, "nak": 0, "seq": rng.getrandbits(12)}
+        elif kind != "none":
+            bench.updfc_req[0 if kind == "updfc_p" else 1] = 1
+        if offset <= 0:
+            await bench.run(cycles=-offset, drain=False)
+            bench.queue.append(tlp_body(rng, kind=rng.choice(["mrd32", "mrd64"])))
+        await bench.run()
+    bench.check()
+    tlps = [p for p in bench.parser.packets if not p["dllp"]]
+    assert len(tlps) == len(bench.taken_at) == 240, f"{len(tlps)} TLPs out, {len(bench.taken_at)} taken"
+    edges = [packet["cycle"] - taken - 1 for packet, taken in zip(tlps, bench.taken_at)]
+    dut._log.info("reads %d, DLLPs raised %s, edges to the LPHY %s", len(tlps), dict(raised),
+                  dict(sorted(Counter(edges).items())))
+    slow = [(index, count) for index, count in enumerate(edges) if count != READ_EDGES]
+    assert not slow, f"reads not driven {READ_EDGES} edges after acceptance (index, edges): {slow[:12]}"
 
 
 @cocotb.test()
