@@ -11,7 +11,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SIZE_KEYS = ("die_um", "core_um", "cells", "macros", "physical_cells")
 ROUTING_KEYS = ("routed_nets", "unrouted_nets")
-TIMING_KEYS = ("setup_worst_ps", "setup_total_ps", "hold_worst_ps", "hold_total_ps")
+TIMING_KEYS = ("setup_worst_ps", "setup_total_ps", "hold_worst_ps", "hold_total_ps",
+               "recovery_worst_ps", "removal_worst_ps")
 
 
 class ReportError(Exception):
@@ -181,6 +182,8 @@ def check_ports(netlist, sdc, top):
         if not match:
             raise ReportError(f"{sdc}: unparsed line '{line}'")
         kind, options, names = match.groups()
+        if "-reference_pin" in options.split():
+            raise ReportError(f"{sdc}: port delay counted from a register pin: '{line}'")
         limits = {flag for flag in ("-min", "-max") if flag in options.split()} or {"-min", "-max"}
         for name in names.split():
             seen.setdefault((name, kind), set()).update(limits)
@@ -241,11 +244,11 @@ def main():
         values = {key: number(timing[key], checks_path, key) for key in TIMING_KEYS}
         print(f"{args.top}: {corner} setup {values['setup_worst_ps']:+.1f} ps "
               f"(total {values['setup_total_ps']:.1f}), hold {values['hold_worst_ps']:+.1f} ps "
-              f"(total {values['hold_total_ps']:.1f})")
-        if values["setup_worst_ps"] < 0:
-            failures.append(f"setup slack {values['setup_worst_ps']} ps at {corner}")
-        if values["hold_worst_ps"] < 0:
-            failures.append(f"hold slack {values['hold_worst_ps']} ps at {corner}")
+              f"(total {values['hold_total_ps']:.1f}), recovery "
+              f"{values['recovery_worst_ps']:+.1f} ps, removal {values['removal_worst_ps']:+.1f} ps")
+        for kind in ("setup", "hold", "recovery", "removal"):
+            if values[f"{kind}_worst_ps"] < 0:
+                failures.append(f"{kind} slack {values[f'{kind}_worst_ps']} ps at {corner}")
 
     # The last line stands alone in the summary of make pnr, so it carries the
     # commit and the tree state as well

@@ -5,9 +5,9 @@
 # The flow's final report gives setup slack over all corners at once, in
 # free text, and no count of unrouted nets. This hook is sourced after it,
 # with the routed design and its extracted parasitics loaded, and writes the
-# figures per corner. Each section starts with a line "== NAME" and holds
-# "key value" lines only, so that syn/check_layout.py can refuse anything it
-# does not expect.
+# figures per corner, recovery and removal among them. Each section starts
+# with a line "== NAME" and holds "key value" lines only, so that
+# syn/check_layout.py can refuse anything it does not expect.
 
 set report_path $::env(REPORTS_DIR)/6_layout_checks.rpt
 set channel [open $report_path w]
@@ -78,12 +78,30 @@ foreach name $unrouted_names {
 # Timing by corner
 # -----------------------------------------------------------------------------
 
+# Recovery and removal at the asynchronous pins of the registers. A corner
+# with no such path writes "none", which the check refuses.
+set async_pins [all_registers -async_pins]
+
+proc async_worst {kind corner pins} {
+  if {[llength $pins] == 0} { return none }
+  set worst ""
+  foreach path [find_timing_paths -path_delay $kind -corner $corner -to $pins \
+                  -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} { set worst $slack }
+  }
+  if {$worst eq ""} { return none }
+  return [format %.2f $worst]
+}
+
 foreach corner $::env(CORNERS) {
   puts $channel "== timing $corner"
   puts $channel [format "setup_worst_ps %.2f" [worst_slack -max -corner $corner]]
   puts $channel [format "setup_total_ps %.2f" [total_negative_slack -max -corner $corner]]
   puts $channel [format "hold_worst_ps %.2f" [worst_slack -min -corner $corner]]
   puts $channel [format "hold_total_ps %.2f" [total_negative_slack -min -corner $corner]]
+  puts $channel "recovery_worst_ps [async_worst max $corner $async_pins]"
+  puts $channel "removal_worst_ps [async_worst min $corner $async_pins]"
 }
 
 close $channel
@@ -94,5 +112,9 @@ foreach corner $::env(CORNERS) {
   foreach kind {max min} {
     report_checks -path_delay $kind -corner $corner -group_path_count 3 \
       -format full >> $paths_path
+    if {[llength $async_pins] > 0} {
+      report_checks -path_delay $kind -corner $corner -to $async_pins \
+        -group_path_count 1 -format full >> $paths_path
+    }
   }
 }

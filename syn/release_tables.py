@@ -162,7 +162,7 @@ def layout_figures(run, unit):
     }
     for corner in check_layout.CORNERS:
         timing = sections[f"timing {corner}"]
-        for kind in ("setup", "hold"):
+        for kind in ("setup", "hold", "recovery", "removal"):
             key = f"{kind}_worst_ps"
             result[f"{kind}_{corner}"] = check_layout.number(timing[key], checks_path, key)
 
@@ -451,14 +451,17 @@ def main():
                          f"{values['die'][0]:.2f} x {values['die'][1]:.2f}",
                          count(values["routed"]), count(values["unrouted"]), count(values["drc"]),
                          slack(values["setup_WC"]), slack(values["hold_WC"]),
-                         slack(values["setup_BC"]), slack(values["hold_BC"]), values["check"],
+                         slack(values["recovery_WC"]), slack(values["removal_WC"]),
+                         slack(values["setup_BC"]), slack(values["hold_BC"]),
+                         slack(values["recovery_BC"]), slack(values["removal_BC"]), values["check"],
                          seconds(values["elapsed"]), memory(values["memory"])))
         text += ["", heading("Units, Layout", "-"), "",
                  "The following table gives each unit by ``make pnr-layout UNIT=<unit>`` and "
                  f"``make pnr-check UNIT=<unit>`` at commit {short}. Slacks are the worst at "
                  "each corner, in ps.", "",
                  table(("Unit", "Cells", "Macros", "Die (um)", "Routed", "Unrouted",
-                        "DRC", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Check",
+                        "DRC", "Setup WC", "Hold WC", "Recovery WC", "Removal WC",
+                        "Setup BC", "Hold BC", "Recovery BC", "Removal BC", "Check",
                         "Time (s)", "Memory (MB)"), rows)]
 
     if "equiv" in args.flows:
