@@ -65,12 +65,12 @@ export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
 # Figures read by syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 
-# Link control and messages have about 2,570 port bits around less than
+# Link control and messages have up to 2,927 port bits around less than
 # 80 um2 of logic, so their die is sized for the pins. The receive data link
 # has 5,347 port bits, which need a lower utilization than the others.
 ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
-  export DIE_AREA  = 0 0 70 70
-  export CORE_AREA = 2 2 68 68
+  export DIE_AREA  = 0 0 76 76
+  export CORE_AREA = 2 2 74 74
 else
   export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
   export CORE_ASPECT_RATIO = 1
