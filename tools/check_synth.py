@@ -2,8 +2,9 @@
 # =============================================================================
 # check_synth.py : checks of a gatesyn run on its log and reports
 # =============================================================================
-"""Fails a synthesis run that relaxed its clock, left a macro input net on
-logic that reaches several macros, or merged a register copy of the RTL.
+"""Fails a synthesis run that misses setup, relaxed its clock, left a macro
+input net on logic that reaches several macros, or merged a register copy of
+the RTL.
 
 Usage: check_synth.py RUN_DIR COPIES_LIST UNIT RTL_DIR
 UNIT is "full" for the whole design or the name of one unit.
@@ -11,6 +12,7 @@ Exit 0 when every check passes, 1 when one fails, 2 when an input cannot be
 read or parsed.
 """
 
+import math
 import re
 import sys
 from collections import Counter
@@ -38,6 +40,42 @@ def read_lines(path):
         return Path(path).read_text().splitlines()
     except OSError as error:
         raise Unreadable(f"{path}: {error.strerror}") from error
+
+
+# =============================================================================
+# Setup slack
+# =============================================================================
+
+def summary_figure(lines, key, kind):
+    found = [line.split() for line in lines if line.split()[:1] == [key]]
+    if len(found) != 1 or len(found[0]) != 2:
+        raise Unreadable(f"summary.txt has no single '{key}' figure")
+    try:
+        value = kind(found[0][1])
+    except ValueError:
+        raise Unreadable(f"summary.txt: {key} is '{found[0][1]}', not a number") from None
+    if not math.isfinite(value):
+        raise Unreadable(f"summary.txt: {key} is '{found[0][1]}', not a finite number")
+    return value
+
+
+def check_slack(run):
+    """The worst setup slack must be 0 or more and no endpoint may fail. The
+    count of failing.txt must agree with the summary."""
+    summary = read_lines(run / "summary.txt")
+    wns = summary_figure(summary, "wns_ps", float)
+    tns = summary_figure(summary, "tns_ps", float)
+    failing = summary_figure(summary, "failing_endpoints", int)
+    listed = sum(1 for line in read_lines(run / "failing.txt") if line.startswith("Endpoint "))
+    if listed != failing:
+        raise Unreadable(f"failing.txt lists {listed} endpoints, summary.txt gives {failing}")
+
+    problems = []
+    if wns < 0:
+        problems.append(f"setup slack {wns} ps, total {tns} ps")
+    if failing:
+        problems.append(f"{failing} failing endpoints")
+    return problems, [f"setup: wns {wns} ps, tns {tns} ps, {failing} failing endpoints"]
 
 
 # =============================================================================
@@ -206,7 +244,7 @@ def main(argv):
     run, copies, unit, rtl = Path(argv[1]), Path(argv[2]), argv[3], Path(argv[4])
     problems, notes = [], []
     try:
-        for found, told in (check_clock(run), check_macro_inputs(run),
+        for found, told in (check_slack(run), check_clock(run), check_macro_inputs(run),
                             check_copies(run, copies, unit, rtl)):
             problems += found
             notes += told
