@@ -119,6 +119,20 @@ Parameter              Default  Size
 ``CPL_RING1_BYTES``    8,192    VC1 completion data ring, bytes
 =====================  =======  ======================================================
 
+2.9 Port timing
+---------------
+
+Every port but ``clk_i`` and ``rst_ni`` is synchronous to the rising edge of ``clk_i``. The registers outside the block that drive its inputs and take its outputs are assumed to see that edge 150 ps after it reaches ``clk_i`` (their clock tree latency), and each port has a delay outside the block from those registers' edge. The following table gives these delays and the window after the edge at ``clk_i`` in which each port may change.
+
+==========================  ================  ================  ==========================
+Ports                       Min delay (ps)    Max delay (ps)    Window at the pin (ps)
+==========================  ================  ================  ==========================
+Inputs                      20                917               170 to 1,067
+Outputs                     20                917               180 to 1,961
+==========================  ================  ================  ==========================
+
+An input must be stable outside its window. An output changes only inside its window, which follows from the delays with 50 ps of clock uncertainty. ``rst_ni`` is asynchronous, and its release is synchronized inside the block (section 10).
+
 3 LPHY Interface
 ================
 
