@@ -33,20 +33,21 @@ The library list, the cell exclusions and the unit list are kept in ``syn/asap7.
 
 The following table gives the constraints of ``syn/frp_root_port.sdc``. The same file constrains the whole design and each unit.
 
-=============================  ==========================================================
-Constraint                     Value
-=============================  ==========================================================
-Clock ``clk`` on ``clk_i``     2778 ps
-Clock uncertainty              50 ps for setup, 20 ps for hold
-Input delay, data and reset    max 917 ps (a third of the period), min 20 ps
-Output delay                   max 917 ps, min 20 ps
-Reference of the port delays   clock arrival at the first flip-flop of the block by name
-False path                     from ``rst_ni``
-=============================  ==========================================================
+====================================  ============================================================
+Constraint                            Value
+====================================  ============================================================
+Clock ``clk`` on ``clk_i``            2778 ps
+Clock uncertainty                     50 ps, for setup and for hold
+Port clock ``clk_io``                 Virtual, 2778 ps, source latency 150 ps
+Input delay, data and unit reset      max 917 ps (a third of the period), min 20 ps, on ``clk_io``
+Output delay                          max 917 ps, min 20 ps, on ``clk_io``
+Latency of ``clk`` before the tree    150 ps, ideal
+False path                            from ``rst_ni``, in the whole design only
+====================================  ============================================================
 
-Every port delay counts from the clock's arrival at one flip-flop of the block, the first by name that is not a macro. Before the clock tree is built that arrival is the ideal edge, so synthesis and placement see the plain budgets. After it, the port delays move with the tree, as the registers of the neighbouring unit do, because they hang from the same tree. With an ideal reference a 20 ps minimum input delay arrives about one tree latency before the capturing edge (up to 212 ps at the slow corner in the receive data link), and hold repair has to pad every input by that much.
+Every port delay counts from the edge at ``clk_i``. The registers outside the block that launch its inputs and capture its outputs are taken to see that edge 150 ps later, and the virtual clock ``clk_io`` carries this as a source latency, because the timer drops a network latency of a virtual clock once the tree is built. Until then ``clk`` has the same 150 ps as an ideal latency, so synthesis and placement see the plain budgets. After the tree is built each register sees its own propagated latency. A tree longer than 150 ps therefore tightens input hold and output setup by the difference, and a shorter one tightens output hold. The Interface Specification (Port Timing) gives these figures to the integrator.
 
-The reset keeps its port delays so that every port is constrained, but it is not timed. It enters through the synchronizer, and the reset tree behind the synchronizer is left unbuffered by synthesis. Its recovery checks are timed after the tree is built.
+In the whole design ``rst_ni`` enters only the reset synchronizer and is not timed. In a unit ``rst_ni`` is the synchronized reset, which the whole design drives from a register of the synchronizer. It keeps the delays of every input port, and its release is timed by the recovery and removal checks of the unit's registers. The constraints tell the two cases apart by the synchronizer instance ``u_rst_sync``. Synthesis leaves the reset net unbuffered, so the reset tree is built and met in layout, and the layout check fails on negative recovery or removal slack at either corner (section 4.4).
 
 A unit built alone sees a third of the period outside each of its ports, also on ports that another unit drives straight from a register. Paths that start at such a port (``cfg_i`` is the common case) can fail in the unit run and pass in the whole design. Section 3 marks them.
 
@@ -105,12 +106,12 @@ Two setup slacks are given for each netlist because they answer different questi
 
 The levels of a path are the cells after the launching register or port, as the summary of each run counts them. Buffers and inverters of the fan-out trees count as levels.
 
-Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error. After each run the synthesis step fails if the tool relaxed the clock because a path was out of reach, if a macro input net breaks the rule of section 1.3, or if a register copy of section 1.5 was merged.
+Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error. After each run the synthesis step fails if the netlist slack is negative or any endpoint fails, if the tool relaxed the clock because a path was out of reach, if a macro input net breaks the rule of section 1.3, or if a register copy of section 1.5 was merged.
 
 1.5 Logic Depth
 ---------------
 
-Small RTL changes have moved the netlist slack of the whole design by up to 200 ps between runs, on paths the change did not touch, and every run so far missed 360 MHz on another path. The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the false path of section 1.2 stay as they are.
+Small RTL changes have moved the netlist slack of the whole design by up to 200 ps between runs, on paths the change did not touch, and every run so far missed 360 MHz on another path. The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the reset exception of section 1.2 stay as they are.
 
 Synthesis joins registers that hold the same value from reset on. A copy written in the RTL to share out a heavy fan-out is therefore declared with the ``keep`` attribute and listed in ``syn/register_copies.txt``, and the synthesis step fails if any bit of a listed register is merged or if a register (``*_q``) with the attribute is missing from the list. The following table gives the listed registers, all of the outbound tracker.
 
@@ -631,11 +632,11 @@ The rows, neighbouring macros and power grid are also kept 6 um from the pin edg
 4.2 Port Delays and Hold
 ------------------------
 
-In the first layout of link control, hold failed at four endpoints: -87 ps at the slow corner from ``cfg_i`` to ``resend_q`` and -1.8 ps at the fast corner from ``link_up_q`` to ``link_up_prev_q``. Two settings were changed, and no constraint was eased. The port delays now count from the clock at a register of the block (section 1.2), so an input is timed as the register of the neighbouring unit that drives it. Before, a 20 ps minimum input delay arrived one tree latency before the capture edge, which is 81 ps to 89 ps at the slow corner and 42 ps to 45 ps at the fast corner in link control. Hold repair now aims 20 ps over the constraint, because the detailed placement and routing that follow the last repair move short paths by a few picoseconds, which left the fast-corner miss. The clock uncertainty of 50 ps still applies to hold.
+The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2). After the tree is built, an input is timed against the propagated clock of the register that captures it, and an output against that of the register that launches it. Every hold check carries the 50 ps uncertainty, at both corners. Hold repair aims 20 ps over the constraint (``HOLD_SLACK_MARGIN``), because the detailed placement and routing that follow the last repair move short paths by a few picoseconds.
 
-Hold repair pads many paths on the wide units. In the receive data link it added 13,569 hold buffers to 6,339 endpoints, which is most of the growth from the synthesized to the laid-out cell count in section 4.5.
+Three kinds of path make up most of the repair. An input port that goes straight to a register needs padding where the unit's tree is longer than the 150 ps of ``clk_io``, and an output driven straight from a register needs it where the tree is shorter, as at the fast corner in link control (section 4.13). An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin.
 
-The layouts of sections 4 to 7 were run with a clock uncertainty of 50 ps for hold as well as for setup, so every path shorter than about 65 ps at the fast corner was padded, also one that has no logic. The constraints now set 20 ps for hold (section 1.2), because a hold check launches and captures on one edge and the jitter term cancels, and the hold repair margin is unchanged. Two kinds of path make up most of these. An input port that goes straight to a register arrives 20 ps after the reference edge and needs about 40 ps to 75 ps. An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin. Section 4.10 gives the inbound bridge with it.
+The layouts of sections 4.5 to 4.12 and 8 were made under earlier constraints, with every port delay counted from the clock pin of one register of the block, and section 8 with 20 ps of hold uncertainty. Section 4.13 gives layouts under the constraints of section 1.2.
 
 4.3 Unit Size
 -------------
@@ -662,12 +663,13 @@ The reduced build has a third fewer cells, not the fourfold cut of its header qu
 4.4 Layout Check
 ----------------
 
-``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a router DRC violation, and a negative setup or hold slack at either corner. It also fails when a port of the routed netlist lacks a minimum or a maximum delay in the final constraints. The following table gives what it reads.
+``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a router DRC violation, and a negative setup, hold, recovery or removal slack at either corner. Recovery and removal are the worst of the checks at the asynchronous pins of the registers, and a corner with no such check has no figure and fails. The check also fails when a port of the routed netlist lacks a minimum or a maximum delay in the final constraints, or when a port delay counts from a register pin. The following table gives what it reads.
 
 ==============================  ==================================================================
 File                            Figures
 ==============================  ==================================================================
-``6_layout_checks.rpt``         Die, cells, routed and unrouted nets, worst and total slack per corner
+``6_layout_checks.rpt``         Die, cells, routed and unrouted nets, per corner the worst and total
+                                setup and hold slack and the worst recovery and removal slack
 ``5_route_drc.rpt``             Router violations, one entry each
 ``5_2_route.log``               Last violation count of the router, which must match the report
 ``6_final.v``, ``6_final.sdc``  Ports of the unit, and the port delays of the final constraints
@@ -1123,7 +1125,7 @@ The following were not run, or not run to the end, and no figure above stands fo
 - Netlist simulation with delays. Every run is functional, with the timing of the cell models off
 - Traffic on the whole netlist beyond the one write and read each way of section 6, and other seeds
 - Timing at the fast corner before layout, since synthesis times one corner
-- Recovery and removal timing of the reset tree, which no report of the layout lists apart
+- Recovery and removal of the reset tree from the synchronizer to the units, which no layout builds. Each unit layout times its own ``rst_ni`` from the port
 
 8 Runs of the Release Commit
 ============================
