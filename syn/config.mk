@@ -52,10 +52,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 
 # Timing repair
-# Hold is repaired to 20 ps over the constraint at both corners, because the
+# Hold is repaired to 40 ps over the constraint at both corners, because the
 # routed wires and the detailed placement that follow the last repair move
-# the short paths by a few picoseconds.
-export HOLD_SLACK_MARGIN = 20
+# the short paths. With 20 ps an output of the receive data link that the
+# repair after global routing had left alone ended at +0.1 ps at the fast
+# corner.
+export HOLD_SLACK_MARGIN = 40
 export TNS_END_PERCENT   = 100
 
 # The stock hold repair after the clock tree stops at a fifth of the
