@@ -614,7 +614,7 @@ Macro position                  Moved after placement so that the pins lie on M4
 Macro pin edges                 M5 blocked from 0.2 um outside to 0.1 um inside each macro's pin
                                 edge, M4 behind the pins (``syn/macro_pin_blockage.tcl``)
 Clock non-default rule          Upper half of the tree only (``-apply_ndr half``)
-Hold repair                     20 ps over the constraint (``HOLD_SLACK_MARGIN``)
+Hold repair                     40 ps over the constraint (``HOLD_SLACK_MARGIN``)
 Hold repair after the tree      Repeated with a cap of half the instances in added buffers
                                 (``syn/hold_repair.tcl``)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
@@ -632,7 +632,7 @@ The rows, neighbouring macros and power grid are also kept 6 um from the pin edg
 4.2 Port Delays and Hold
 ------------------------
 
-The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2). After the tree is built, an input is timed against the propagated clock of the register that captures it, and an output against that of the register that launches it. Every hold check carries the 50 ps uncertainty, at both corners. Hold repair aims 20 ps over the constraint (``HOLD_SLACK_MARGIN``), because the detailed placement and routing that follow the last repair move short paths by a few picoseconds.
+The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2). After the tree is built, an input is timed against the propagated clock of the register that captures it, and an output against that of the register that launches it. Every hold check carries the 50 ps uncertainty, at both corners. Hold repair aims 40 ps over the constraint (``HOLD_SLACK_MARGIN``), because the detailed placement and routing that follow the last repair move short paths by up to about 20 ps at the fast corner (section 4.13).
 
 Three kinds of path make up most of the repair. An input port that goes straight to a register needs padding where the unit's tree is longer than the 150 ps of ``clk_io``, and an output driven straight from a register needs it where the tree is shorter, as at the fast corner in link control (section 4.13). An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin.
 
