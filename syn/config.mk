@@ -52,10 +52,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 
 # Timing repair
-# Hold is repaired to 20 ps over the constraint at both corners, because the
+# Hold is repaired to 40 ps over the constraint at both corners, because the
 # routed wires and the detailed placement that follow the last repair move
-# the short paths by a few picoseconds.
-export HOLD_SLACK_MARGIN = 20
+# the short paths. With 20 ps an output of the receive data link that the
+# repair after global routing had left alone ended at +0.1 ps at the fast
+# corner.
+export HOLD_SLACK_MARGIN = 40
 export TNS_END_PERCENT   = 100
 
 # The stock hold repair after the clock tree stops at a fifth of the
@@ -65,12 +67,12 @@ export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
 # Figures read by syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 
-# Link control and messages have about 2,570 port bits around less than
+# Link control and messages have up to 2,927 port bits around less than
 # 80 um2 of logic, so their die is sized for the pins. The receive data link
 # has 5,347 port bits, which need a lower utilization than the others.
 ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
-  export DIE_AREA  = 0 0 70 70
-  export CORE_AREA = 2 2 68 68
+  export DIE_AREA  = 0 0 76 76
+  export CORE_AREA = 2 2 74 74
 else
   export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
   export CORE_ASPECT_RATIO = 1
