@@ -761,10 +761,13 @@ async def vc_fc_other_vcs(dut):
     expected = counter.count
     assert await tb.vc_discard() == expected, f"VC_DISCARD after {sent} DLLPs, expected {expected}"
 
-    # RC: a read keeps the count, a write with any strobe clears it (Register Map, sections 1 and 8.5)
+    # RC: a read keeps the count, a write clears it only with a strobe of the
+    # field's own bytes (Register Map, sections 1 and 8.5)
     assert await tb.vc_discard() == expected, "VC_DISCARD changed by its read"
     await tb.clear_vc_discard(strobe=0x4)
-    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by a write"
+    assert await tb.vc_discard() == expected, "VC_DISCARD cleared by a write with no strobe of its bytes"
+    await tb.clear_vc_discard(strobe=0x2)
+    assert await tb.vc_discard() == 0, "VC_DISCARD not cleared by a write with a strobe of its bytes"
     await expect_status(tb, "VC1 disabled", False, False, vcmod.NOT_IN_USE)
     await vc_traffic(tb, 8141, tcs=(0,), reads=2)
 
