@@ -178,7 +178,8 @@ next cycle the commit stage refuses every TLP of that beat with payload for
 that ring, and these refusals do not move the pointer again. A TLP of that
 ring left open behind the refusal is marked dead in the front. It writes no
 more payload, takes no space when it ends, ends unkept and is counted as a
-receiver overflow with its credits returned. The TLPs refused in this way
+receiver overflow. A dead posted TLP has its credits returned, and a dead
+completion is not logged on ``cpl_log_o``. The TLPs refused in this way
 stop the kept TLPs behind them in their beat as any refused TLP does
 (section 8).
 

@@ -280,17 +280,8 @@ module frp_rx_buf
       assign v_cq_base = '0;
       assign v_cq_stop = 1'b0;
     end else begin : g_cq_behind
-      logic [RX_SLOTS-1:0] vc0_refused_kept;
-
-      // A dead completion of VC0 took no place, so it stops nothing of VC1
-      always_comb begin
-        for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-          vc0_refused_kept[slot] = refused[VC0][slot] && cq_end[VC0][slot].keep;
-        end
-      end
-
       assign v_cq_base = cq_base;
-      assign v_cq_stop = |vc0_refused_kept;
+      assign v_cq_stop = |refused[VC0];
     end
 
     frp_rx_buf_commit #(

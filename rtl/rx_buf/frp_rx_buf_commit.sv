@@ -277,14 +277,15 @@ module frp_rx_buf_commit
       stop_np = stop_np || (kept && (tlp.dest == RXQ_NP) && !ok_np);
       stop_c = stop_c || (kept && (tlp.dest == RXQ_CPL) && !ok_c);
 
-      overflow[slot] = counted[slot]
-                     && (credit_bad || tlp.stopped
-                         || (tlp.keep && !(commit_p[slot] || commit_np[slot])));
+      // A dead TLP is counted here whatever its queue, which keeps it off
+      // the completion refusals and the stop of VC1 completions behind them
+      overflow[slot] = (counted[slot]
+                        && (credit_bad || (tlp.keep && !(commit_p[slot] || commit_np[slot]))))
+                     || (tlp.valid && tlp.stopped);
 
       // A completion that passed the early check always has its space, so
       // a refusal here is reported rather than lost without trace
-      refused[slot] = (kept && (tlp.dest == RXQ_CPL) && !commit_c[slot])
-                    || (tlp.valid && tlp.stopped && (tlp.dest == RXQ_CPL));
+      refused[slot] = kept && (tlp.dest == RXQ_CPL) && !commit_c[slot];
       stamp[slot] = p_count_q + STAMP_W'(tlp.posted_before);
 
       // Credits of an accepted TLP that is not queued are returned
