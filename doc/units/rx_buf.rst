@@ -306,13 +306,13 @@ over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
 Synthesis of the unit alone at the slow corner with both VCs (``make
-synth-unit UNIT=rx_buf``, full size) gives 363,609 cells, 120,252 um2
-including the register files and 55,588 registers. The netlist meets the
-2.78 ns clock with 56.7 ps and the layout estimate with 47.4 ps, and no
-endpoint fails. The worst path, 42 cells deep, runs from the VC0 posted free
-pointer through the commit of VC0, the stop of the VC1 completions on a
-refused VC0 completion and the sum of both push counts into the completion
-queue counters. The unit run places a third of the period outside every
+synth-unit UNIT=rx_buf``, full size) gives 363,785 cells, 120,243 um2
+including the register files and 55,601 registers. The netlist misses the
+2.78 ns clock by 48.3 ps at three endpoints, and the layout estimate meets
+it with 24.8 ps. The worst path, 49 cells deep, runs from the VC0 end
+records of stage B through the commit of VC0, the stop of the VC1
+completions on a refused VC0 completion and the sum of both push counts
+into the completion queue counters. The unit run places a third of the period outside every
 port.
 
 3.3 Ring space
