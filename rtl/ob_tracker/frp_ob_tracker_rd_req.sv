@@ -421,46 +421,56 @@ module frp_ob_tracker_rd_req
   localparam int unsigned FAST_VC1 = (PAGE_MEM_GRANULES < VC1_GRANULES) ? PAGE_MEM_GRANULES
                                                                        : VC1_GRANULES;
 
-  // Ring need of the offered burst, the sum of the reservations of its TLPs.
-  // Every TLP after the first starts on a granule boundary, so a memory read
-  // needs its span in granules, one more when it starts off a boundary, and
-  // one less when it is a single TLP that ends in an earlier DW of its last
+  // Ring need of a burst, the sum of the reservations of its TLPs. Every
+  // TLP after the first starts on a granule boundary, so a memory read needs
+  // its span in granules, one more when it starts off a boundary, and one
+  // less when it is a single TLP that ends in an earlier DW of its last
   // granule than it starts in. An I/O or configuration read needs one
   // granule per DW and one more for each DW off a boundary.
-  logic [NEED_W-1:0] offer_dws;
-  logic [NEED_W-1:0] offer_granules;
-  logic              offer_skew;
-  logic              offer_single;
-  logic [      11:0] offer_mask;
-  logic [NEED_W-1:0] need_mem;
-  logic [NEED_W-1:0] need_dw;
-  logic [NEED_W-1:0] offer_need;
-  vc_e               offer_vc;
+  //
+  // The spans in DWs and granules are summed from the AXI inputs without
+  // the end address, as the bytes from the start to the end of the size
+  // mask plus len << size, and the need is formed from them after the
+  // register, so the input path has one adder.
+  localparam int unsigned BYTE_SPAN_W = SPAN_W - 1;
 
-  assign offer_dws      = NEED_W'(offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2]) + 1'b1;
-  assign offer_granules = NEED_W'(offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4]) + 1'b1;
-  assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
-  assign offer_mask     = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
-  assign offer_single   = !offer_low[SPAN_W]
-                       && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
-                            & ~SPAN_W'(offer_mask)) == '0);
-  assign need_mem       = offer_granules + NEED_W'(offer_skew)
-                        - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]));
-  assign need_dw        = (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
-  assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
-                        : (offer_win == WIN_MEM)    ? need_mem
-                        : (offer_win == WIN_NONE)   ? '0
-                        : need_dw;
-  assign offer_vc       = (offer_win == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+  logic [            6:0] size_mask;
+  logic [BYTE_SPAN_W-1:0] len_bytes;
+  logic [BYTE_SPAN_W-1:0] dw_sum;
+  logic [BYTE_SPAN_W-1:0] granule_sum;
+  logic [      11:0]      offer_mask;
+  logic                   offer_single;
+  vc_e                    offer_vc;
+
+  assign size_mask    = 7'((8'd1 << s_axi_arsize) - 1'b1);
+  assign len_bytes    = BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
+  assign dw_sum       = BYTE_SPAN_W'({size_mask[6:2] & ~s_axi_araddr[6:2],
+                                      size_mask[1:0] | s_axi_araddr[1:0]}) + len_bytes;
+  assign granule_sum  = BYTE_SPAN_W'({size_mask[6:4] & ~s_axi_araddr[6:4],
+                                      size_mask[3:0] | s_axi_araddr[3:0]}) + len_bytes;
+  assign offer_mask   = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
+  assign offer_single = !offer_low[SPAN_W]
+                     && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
+                          & ~SPAN_W'(offer_mask)) == '0);
+  assign offer_vc     = (offer_win == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+
+  logic sum_unused;
+
+  assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0]};
 
   // Check of the offered burst, registered, valid while it is still offered
-  logic              ar_take;
-  logic              check_q;
-  vc_e               check_vc_q;
-  logic              check_vc1_en_q;
-  logic [NEED_W-1:0] check_need_q;
-  logic [       7:0] check_len_q;
-  logic [OWED_W-1:0] check_owed_room_q;
+  logic                   ar_take;
+  logic                   check_q;
+  logic                   check_mem_q;
+  logic                   check_dw_q;
+  vc_e                    check_vc_q;
+  logic                   check_vc1_en_q;
+  logic [BYTE_SPAN_W-3:0] check_dw_span_q;
+  logic [BYTE_SPAN_W-5:0] check_granule_span_q;
+  logic                   check_skew_q;
+  logic                   check_short_q;
+  logic [            7:0] check_len_q;
+  logic [     OWED_W-1:0] check_owed_room_q;
 
   assign ar_take = s_axi_arvalid && s_axi_arready;
 
@@ -475,11 +485,31 @@ module frp_ob_tracker_rd_req
   end
 
   always_ff @(posedge clk_i) begin
-    check_vc_q        <= offer_vc;
-    check_vc1_en_q    <= cfg_i.vc.vc1_en;
-    check_need_q      <= offer_need;
-    check_len_q       <= s_axi_arlen;
-    check_owed_room_q <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
+    check_mem_q          <= (s_axi_arburst == AXI_INCR) && (offer_win == WIN_MEM);
+    check_dw_q           <= (s_axi_arburst == AXI_INCR)
+                         && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
+    check_vc_q           <= offer_vc;
+    check_vc1_en_q       <= cfg_i.vc.vc1_en;
+    check_dw_span_q      <= dw_sum[BYTE_SPAN_W-1:2];
+    check_granule_span_q <= granule_sum[BYTE_SPAN_W-1:4];
+    check_skew_q         <= (s_axi_araddr[3:2] != 2'b00);
+    check_short_q        <= offer_single && (offer_low[3:2] < s_axi_araddr[3:2]);
+    check_len_q          <= s_axi_arlen;
+    check_owed_room_q    <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
+  end
+
+  logic [NEED_W-1:0] check_need;
+
+  always_comb begin
+    if (check_mem_q) begin
+      check_need = NEED_W'(check_granule_span_q) + 1'b1 + NEED_W'(check_skew_q)
+                 - NEED_W'(check_short_q);
+    end else if (check_dw_q) begin
+      check_need = (NEED_W'(check_dw_span_q) << 1) - NEED_W'(check_granule_span_q) + 1'b1
+                 + NEED_W'(check_skew_q);
+    end else begin
+      check_need = '0;
+    end
   end
 
   // Owed R beats and ring space held by the burst in the AR register. A
@@ -526,7 +556,7 @@ module frp_ob_tracker_rd_req
     end else begin
       for (int vc = 0; vc < VCS; vc++) begin
         if (charge_q) begin
-          pending_q[vc] <= (ar_vc == vc_e'(vc)) ? check_need_q : '0;
+          pending_q[vc] <= (ar_vc == vc_e'(vc)) ? check_need : '0;
         end else if (burst_done) begin
           pending_q[vc] <= '0;
         end else if (admit_o[vc]) begin
@@ -537,8 +567,11 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  // Ring space free for new bursts, per VC
-  logic signed [ROOM_W-1:0] room       [VCS];
+  // Ring space free for new bursts, per VC, the credit less the pending
+  // count. It is registered with the charge of the cycle taken off, so it
+  // lags only the space that the ring gives back.
+  logic signed [ROOM_W-1:0] room        [VCS];
+  logic signed [ROOM_W-1:0] room_q      [VCS];
   logic signed [ROOM_W-1:0] check_room;
 
   always_comb begin
@@ -548,20 +581,35 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  assign check_room = room[check_vc_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q[VC0] <= ROOM_W'(VC0_GRANULES);
+      room_q[VC1] <= ROOM_W'(VC1_GRANULES);
+    end else if (clear_i) begin
+      room_q[VC0] <= ROOM_W'(VC0_GRANULES);
+      room_q[VC1] <= ROOM_W'(VC1_GRANULES);
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        room_q[vc] <= room[vc] - $signed(ROOM_W'((charge_q && (ar_vc == vc_e'(vc))) ? check_need
+                                                                                    : '0));
+      end
+    end
+  end
+
+  assign check_room = room_q[check_vc_q];
 
   // Ready stays high while every count has room for the largest read inside
   // one 4 KiB page, on either VC. Otherwise a burst is taken once its own
-  // check, made in the cycle before, finds it room. Both come from flops, so
-  // no AR input reaches s_axi_arready.
+  // check, registered in the cycle before, finds it room. Both come from
+  // flops, so no AR input reaches s_axi_arready.
   logic fast;
   logic checked;
 
   assign fast = frp_ob_at_least(AXI_ADDR_W'(FAST_BEATS), AXI_ADDR_W'(owed_q))
              && ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(AXI_BURST_BEATS)
                  <= (OWED_W + 1)'(vc0_beats_q))
-             && (room[VC0] >= $signed(ROOM_W'(FAST_VC0)))
-             && (room[VC1] >= $signed(ROOM_W'(FAST_VC1)));
+             && (room_q[VC0] >= $signed(ROOM_W'(FAST_VC0)))
+             && (room_q[VC1] >= $signed(ROOM_W'(FAST_VC1)));
 
   // A VC1 enable or disable in between moves the offered burst to another VC
   assign checked = check_q && (check_vc1_en_q == cfg_i.vc.vc1_en)
@@ -569,7 +617,7 @@ module frp_ob_tracker_rd_req
                 && ((check_vc_q == VC1)
                     || ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
                         <= (OWED_W + 1)'(vc0_beats_q)))
-                && (check_room >= $signed(ROOM_W'(check_need_q)));
+                && (check_room >= $signed(ROOM_W'(check_need)));
 
   assign ar_admit = fast || checked;
 
@@ -651,10 +699,34 @@ module frp_ob_tracker_rd_req
               ((32'(owed_q) + 32'(s_axi_arlen) + 32'd1) <= R_BEATS_MAX))
   `FRP_ASSERT(a_ar_vc0_share_fits, (ar_take && (offer_vc == VC0)) |->
               ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
-  // Only a burst larger than any inside one 4 KiB page can be taken on the
-  // fast path without its ring space
+`ifdef FRP_ASSERT_ON
+  // Ring need of the offered burst from its end address, as a second form
+  logic [NEED_W-1:0] offer_dws;
+  logic [NEED_W-1:0] offer_granules;
+  logic [NEED_W-1:0] offer_need;
+  logic [NEED_W-1:0] offer_need_q;
+  logic              offer_skew;
+
+  assign offer_dws      = NEED_W'(offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2]) + 1'b1;
+  assign offer_granules = NEED_W'(offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4]) + 1'b1;
+  assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
+  assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
+                        : (offer_win == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
+                            - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]))
+                        : (offer_win == WIN_NONE) ? '0
+                        : (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
+
+  always_ff @(posedge clk_i) begin
+    offer_need_q <= offer_need;
+  end
+
+  `FRP_ASSERT(a_ar_need, check_need == offer_need_q)
+  // Only a burst that needs more than the fast path keeps free can be taken
+  // without its ring space
   `FRP_ASSERT(a_ar_ring_fits, (ar_take && (32'(offer_need) <= ((offer_vc == VC0) ? FAST_VC0 : FAST_VC1)))
               |-> (room[offer_vc] >= $signed(ROOM_W'(offer_need))))
+`endif
+  `FRP_ASSERT(a_ar_room_kept, (room_q[VC0] <= room[VC0]) && (room_q[VC1] <= room[VC1]))
   `FRP_ASSERT(a_no_tlp_unmapped, tlp_go |-> !ar_vc_err)
   `FRP_ASSERT(a_burst_fits, burst_valid_o |-> burst_ready_i)
   `FRP_ASSERT(a_entry_fits, entry_valid_o |-> entry_ready_i)
@@ -670,7 +742,7 @@ module frp_ob_tracker_rd_req
   `FRP_COVER(cov_read_owed_limit, s_axi_arvalid && check_q && !fast
              && !frp_ob_at_least(AXI_ADDR_W'(check_owed_room_q), AXI_ADDR_W'(owed_q)))
   `FRP_COVER(cov_read_ring_wait, s_axi_arvalid && check_q && !fast
-             && (check_room < $signed(ROOM_W'(check_need_q))))
+             && (check_room < $signed(ROOM_W'(check_need))))
   `FRP_COVER(cov_read_checked, ar_take && !fast)
   `FRP_COVER(cov_read_mem_3dw, tlp_go && is_mem && !addr64)
   `FRP_COVER(cov_read_mem_4dw, tlp_go && is_mem && addr64)
