@@ -195,9 +195,16 @@ granules on VC0 (an I/O read of 1,024 DWs, or the whole ring if smaller)
 and 257 on VC1. An idle read is therefore taken in its first cycle, unless
 ``cfg.vc.vc1_beats`` leaves VC0 fewer than 256 beats, in which case every
 read takes the checked path below.
-Otherwise the beats, VC, owed-beat room and ring need of the offered burst
-are registered in every cycle, and ready rises in the next cycle if the
-burst still offered fits the counts of that cycle. A VC1 enable or disable
+Otherwise the VC, owed-beat room and DW and granule spans of the offered
+burst are registered in every cycle, and ready rises in the next cycle if
+the burst still offered fits the counts of that cycle. The spans are summed
+from the AXI inputs without the end address, as the bytes from the start
+to the end of the size mask plus ``len`` shifted by ``size``, so the input
+path has one adder, and the ring need is formed from them after the
+register. The free ring space is registered as well, with the charge of
+the cycle taken off, so it lags only the space that the ring gives back.
+Assertion ``a_ar_need`` compares the need with one formed from the end
+address. A VC1 enable or disable
 between the two cycles holds ready low for that cycle. With the counts
 short of the largest read, a read is taken one cycle after it is first
 offered, which costs no throughput, because the check of the next burst
