@@ -470,7 +470,11 @@ the top-level tests: the six tests of ``test_tl_outbound``,
 point was hit. The I/O, ECAM, FIXED and WRAP points and the R-beat limit
 were hit only by the tests of ``test_req_design``, and the two DL_Up fall
 points only by those and ``test_tl_closure.writes_at_dl_up_fall``. The
-rest of the suite was not run with coverage.
+rest of the suite was not run with coverage. The three read admission
+points (``cov_read_owed_limit``, ``cov_read_ring_wait`` and
+``cov_read_checked``) moved to the AR handshake after that count and have
+not been counted since. ``test_ar_room`` holds a read on AR at the R-beat
+limit and for ring space, and checks that it is taken once it fits.
 
 3 Tracker entries
 =================
