@@ -701,14 +701,19 @@ module frp_ob_tracker_rd_req
               ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
 `ifdef FRP_ASSERT_ON
   // Ring need of the offered burst from its end address, as a second form
+  logic [SPAN_W-3:0] offer_dw_span;
+  logic [SPAN_W-5:0] offer_granule_span;
   logic [NEED_W-1:0] offer_dws;
   logic [NEED_W-1:0] offer_granules;
   logic [NEED_W-1:0] offer_need;
   logic [NEED_W-1:0] offer_need_q;
   logic              offer_skew;
 
-  assign offer_dws      = NEED_W'(offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2]) + 1'b1;
-  assign offer_granules = NEED_W'(offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4]) + 1'b1;
+  // The spans wrap at 64 KiB like the end address
+  assign offer_dw_span      = offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2];
+  assign offer_granule_span = offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4];
+  assign offer_dws          = NEED_W'(offer_dw_span) + 1'b1;
+  assign offer_granules     = NEED_W'(offer_granule_span) + 1'b1;
   assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
   assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
                         : (offer_win == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
