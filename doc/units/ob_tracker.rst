@@ -1218,3 +1218,30 @@ The proofs of the tracker (``make formal-job-tracker`` and ``make
 formal-job-tracker_order``) read only the entry table, so these changes are
 checked by the assertions of the write path in the top-level tests and not
 by a proof.
+
+The held lists with the order counts of section 6.1 were synthesized with
+``make synth-unit UNIT=ob_tracker`` (2 threads). The results are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - netlist slack (``wns_ps``)
+     - +31.2 ps
+   * - failing endpoints
+     - 0
+   * - layout estimate (``estimate_slack_ps``)
+     - +25.6 ps
+   * - worst path
+     - ``u_rdata.state_q`` to ``u_rdata.hb_count_q``, 45 levels
+
+The next worst paths run from the walker state into the counts of the held
+entry lists (``u_rdata.u_held_entries.stored_q``, 43 to 45 levels, +45 ps
+and more). No path into the order counts (``u_rdata.seq_in_q`` and
+``u_rdata.seq_out_q``) is among the 2,000 worst endpoints. An earlier run of
+the same target on these lists, before the turn between the lists was
+added, gave +6.1 ps on the walker state to the held entry list count, so
+the margin of this family moves between runs. The whole design was not
+synthesized again.
