@@ -791,12 +791,17 @@ the list of its own VC, so responses of one ID, DECERR for an unmapped TC
 among them, leave in request order. Each held burst carries its place in
 the order of its ID, taken from a count of the bursts of that ID held so
 far, and a count of those served gives the place of the oldest. A held
-head that is not ready, or is not the oldest of its ID, goes to the back of its list
-when the list holds another burst, so a complete read passes an older read
-of another ID that waits, whatever IDs are held behind it. The two counts
-are stepped one cycle after the push or the service, and each lookup adds
-the step still pending. Whether a head is the oldest is registered and
-stands while the head stays and no held burst is served.
+head that is not the oldest of its ID goes to the back of its list when the
+list holds another burst. A head that is not ready goes to the back when
+its list holds more bursts than are held of its ID, so a complete read
+passes an older read of another ID that waits, whatever IDs are held behind
+it, and a list of one ID keeps its order. The two counts are stepped one
+cycle after the push or the service, and each lookup adds the step still
+pending. Whether a head is the oldest is registered and stands while the
+head stays. A burst served from the other list can make a head the oldest,
+so a head that was not is looked up again, one cycle later. A head that
+follows a served burst of its own ID in the same list, with the next place
+of that ID, is taken as the oldest at once.
 
 During containment the held lists are served first and every burst emits
 its remaining lines at one line a cycle. A head that is not the
@@ -1229,19 +1234,16 @@ the following table.
    * - Figure
      - Value
    * - netlist slack (``wns_ps``)
-     - +31.2 ps
+     - +69.4 ps
    * - failing endpoints
      - 0
    * - layout estimate (``estimate_slack_ps``)
-     - +25.6 ps
+     - +24.9 ps
    * - worst path
-     - ``u_rdata.state_q`` to ``u_rdata.hb_count_q``, 45 levels
+     - ``u_rdata.u_bursts.u_out.rd_ptr_q`` to ``u_rdata.hb_count_q``, 48 levels
 
-The next worst paths run from the walker state into the counts of the held
-entry lists (``u_rdata.u_held_entries.stored_q``, 43 to 45 levels, +45 ps
-and more). No path into the order counts (``u_rdata.seq_in_q`` and
-``u_rdata.seq_out_q``) is among the 2,000 worst endpoints. An earlier run of
-the same target on these lists, before the turn between the lists was
-added, gave +6.1 ps on the walker state to the held entry list count, so
-the margin of this family moves between runs. The whole design was not
-synthesized again.
+The worst paths of the read side run from the request list output and the
+walker state into the counts of the held lists (``u_rdata.hb_count_q`` and
+``u_rdata.u_held_entries.stored_q``, 43 to 48 levels). No path into the
+order counts (``u_rdata.seq_in_q`` and ``u_rdata.seq_out_q``) is among the
+2,000 worst endpoints. The whole design was not synthesized again.

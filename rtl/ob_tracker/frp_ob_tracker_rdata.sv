@@ -237,23 +237,33 @@ module frp_ob_tracker_rdata
   logic [AXI_ID_W-1:0]        held_served_id;
   logic                       held_served_q;
   logic [AXI_ID_W-1:0]        held_served_id_q;
+  logic [HELD_W-1:0]          held_served_seq;
+  logic [HELD_W-1:0]          held_served_seq_q;
+  vc_e                        held_served_list;
+  vc_e                        held_served_list_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_new_q       <= 1'b0;
       held_new_id_q    <= '0;
-      held_served_q    <= 1'b0;
-      held_served_id_q <= '0;
+      held_served_q      <= 1'b0;
+      held_served_id_q   <= '0;
+      held_served_seq_q  <= '0;
+      held_served_list_q <= VC0;
     end else if (clear_i) begin
       held_new_q       <= 1'b0;
       held_new_id_q    <= '0;
-      held_served_q    <= 1'b0;
-      held_served_id_q <= '0;
+      held_served_q      <= 1'b0;
+      held_served_id_q   <= '0;
+      held_served_seq_q  <= '0;
+      held_served_list_q <= VC0;
     end else begin
       held_new_q       <= held_new;
       held_new_id_q    <= hb_in.burst.id;
-      held_served_q    <= held_served;
-      held_served_id_q <= held_served_id;
+      held_served_q      <= held_served;
+      held_served_id_q   <= held_served_id;
+      held_served_seq_q  <= held_served_seq;
+      held_served_list_q <= held_served_list;
     end
   end
 
@@ -287,6 +297,7 @@ module frp_ob_tracker_rdata
   logic [HELD_W-1:0] seq_in_main;
   logic [HELD_W-1:0] seq_out_main;
   logic [VCS-1:0][HELD_W-1:0] seq_out_head;
+  logic [VCS-1:0][HELD_W-1:0] seq_in_head;
 
   assign seq_in_main  = seq_lookup(seq_in_q, held_new_q, held_new_id_q, bl_head.id);
   assign seq_out_main = seq_lookup(seq_out_q, held_served_q, held_served_id_q, bl_head.id);
@@ -294,27 +305,47 @@ module frp_ob_tracker_rdata
   for (genvar list = 0; list < VCS; list++) begin : g_head_seq
     assign seq_out_head[list] = seq_lookup(seq_out_q, held_served_q, held_served_id_q,
                                            hb_head[list].burst.id);
+    assign seq_in_head[list]  = seq_lookup(seq_in_q, held_new_q, held_new_id_q,
+                                           hb_head[list].burst.id);
   end
 
   // Whether each list head is the oldest held burst of its ID, registered.
-  // It stands while the head stays and no held burst is served, because
-  // only the head itself can then step the served place of its ID. A head
-  // moved to the back of the other list leaves it standing, so that a list
-  // that turns every other cycle cannot keep the other list unknown.
+  // It stands while the head stays, because only the head itself can then
+  // step the served place of its ID. A burst served from the other list can
+  // make a head the oldest, so a head that was not is looked up again. A
+  // head moved to the back of the other list leaves it standing, so that a
+  // list that turns every other cycle cannot keep the other list unknown.
   logic [VCS-1:0] head_known_q;
   logic [VCS-1:0] head_oldest_q;
+  logic [VCS-1:0] head_oldest;
+  logic [VCS-1:0] head_others_q;
+
+  // The head that follows a served burst of its own ID in the same list is
+  // the oldest at once, without waiting a cycle for the lookup
+  logic [VCS-1:0] head_next_of_id;
+
+  for (genvar list = 0; list < VCS; list++) begin : g_head_oldest
+    assign head_oldest[list]     = (hb_head[list].seq == seq_out_head[list]);
+    assign head_next_of_id[list] = held_served_q && (held_served_list_q == vc_e'(list))
+                                && (hb_head[list].burst.id == held_served_id_q)
+                                && (hb_head[list].seq == held_served_seq_q + 1'b1);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_known_q  <= '0;
       head_oldest_q <= '0;
+      head_others_q <= '0;
     end else if (clear_i) begin
       head_known_q  <= '0;
       head_oldest_q <= '0;
+      head_others_q <= '0;
     end else begin
       for (int list = 0; list < VCS; list++) begin
-        head_known_q[list]  <= hb_valid[list] && !hb_pop[list] && !held_served;
-        head_oldest_q[list] <= (hb_head[list].seq == seq_out_head[list]);
+        head_known_q[list]  <= hb_valid[list] && !hb_pop[list]
+                            && (!held_served || head_oldest[list]);
+        head_oldest_q[list] <= head_oldest[list];
+        head_others_q[list] <= (HELD_W'(seq_in_head[list] - seq_out_head[list]) < hb_count_q[list]);
       end
     end
   end
@@ -544,7 +575,8 @@ module frp_ob_tracker_rdata
 
   always_comb begin
     for (int list = 0; list < VCS; list++) begin
-      held_ready[list] = hb_valid[list] && head_known_q[list] && head_oldest_q[list]
+      held_ready[list] = hb_valid[list]
+                      && ((head_known_q[list] && head_oldest_q[list]) || head_next_of_id[list])
                       && (!hb_head[list].burst.link || contain_i
                           || (probe_ok_q && probe_fresh_q && (probe_for_q == vc_e'(list))));
     end
@@ -553,9 +585,11 @@ module frp_ob_tracker_rdata
   assign pick_held   = |held_ready;
   assign pick_list   = held_ready[VC0] ? VC0 : VC1;
   assign main_follow = (seq_in_main != seq_out_main);
-  assign held_served    = take && pick_held;
-  assign held_served_id = hb_head[pick_list].burst.id;
-  assign seq_in_walk    = seq_lookup(seq_in_q, held_new_q, held_new_id_q, burst_q.id);
+  assign held_served      = take && pick_held;
+  assign held_served_id   = hb_head[pick_list].burst.id;
+  assign held_served_seq  = hb_head[pick_list].seq;
+  assign held_served_list = pick_list;
+  assign seq_in_walk      = seq_lookup(seq_in_q, held_new_q, held_new_id_q, burst_q.id);
   // A burst ending in W_ERRLINES may be draining its own last entry, which
   // is not one of the next burst's
   logic               next_issued;
@@ -579,7 +613,9 @@ module frp_ob_tracker_rdata
   // served there either. The probe result of each head is kept until the
   // head leaves, and the lists take turns when both heads can move, so that
   // the probe turn and the cycles a moved head is unknown cannot starve a
-  // list.
+  // list. A head that waits is moved only when its list holds a burst of
+  // another ID, because moving it behind its own ID gains nothing and leaves
+  // those bursts out of order for the next turn.
   logic [VCS-1:0] head_unready_q;
   logic [VCS-1:0] head_blocked;
   logic [VCS-1:0] head_turn;
@@ -607,8 +643,8 @@ module frp_ob_tracker_rdata
       head_blocked[list] = head_known_q[list] && !head_oldest_q[list]
                         && (hb_count_q[list] > HELD_W'(1));
       head_turn[list]    = head_blocked[list]
-                        || (head_known_q[list] && head_unready_q[list] && !contain_i
-                            && (hb_count_q[list] > HELD_W'(1)));
+                        || (head_known_q[list] && head_unready_q[list] && head_others_q[list]
+                            && !contain_i);
     end
   end
 
