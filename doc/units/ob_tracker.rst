@@ -841,12 +841,17 @@ the list of its own VC, so responses of one ID, DECERR for an unmapped TC
 among them, leave in request order. Each held burst carries its place in
 the order of its ID, taken from a count of the bursts of that ID held so
 far, and a count of those served gives the place of the oldest. A held
-head that is not ready, or is not the oldest of its ID, goes to the back of its list
-when the list holds another burst, so a complete read passes an older read
-of another ID that waits, whatever IDs are held behind it. The two counts
-are stepped one cycle after the push or the service, and each lookup adds
-the step still pending. Whether a head is the oldest is registered and
-stands while the head stays and no held burst is served.
+head that is not the oldest of its ID goes to the back of its list when the
+list holds another burst. A head that is not ready goes to the back when
+its list holds more bursts than are held of its ID, so a complete read
+passes an older read of another ID that waits, whatever IDs are held behind
+it, and a list of one ID keeps its order. The two counts are stepped one
+cycle after the push or the service, and each lookup adds the step still
+pending. Whether a head is the oldest is registered and stands while the
+head stays. A burst served from the other list can make a head the oldest,
+so a head that was not is looked up again, one cycle later. A head that
+follows a served burst of its own ID in the same list, with the next place
+of that ID, is taken as the oldest at once.
 
 During containment the held lists are served first and every burst emits
 its remaining lines at one line a cycle. A head that is not the
@@ -1271,3 +1276,27 @@ The proofs of the tracker (``make formal-job-tracker`` and ``make
 formal-job-tracker_order``) read only the entry table, so these changes are
 checked by the assertions of the write path in the top-level tests and not
 by a proof.
+
+The held lists with the order counts of section 6.1 were synthesized with
+``make synth-unit UNIT=ob_tracker`` (2 threads). The results are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - netlist slack (``wns_ps``)
+     - +69.4 ps
+   * - failing endpoints
+     - 0
+   * - layout estimate (``estimate_slack_ps``)
+     - +24.9 ps
+   * - worst path
+     - ``u_rdata.u_bursts.u_out.rd_ptr_q`` to ``u_rdata.hb_count_q``, 48 levels
+
+The worst paths of the read side run from the request list output and the
+walker state into the counts of the held lists (``u_rdata.hb_count_q`` and
+``u_rdata.u_held_entries.stored_q``, 43 to 48 levels). No path into the
+order counts (``u_rdata.seq_in_q`` and ``u_rdata.seq_out_q``) is among the
+2,000 worst endpoints. The whole design was not synthesized again.
