@@ -734,7 +734,7 @@ module frp_tx_queue
   for (genvar v = 0; v < VCS; v++) begin : g_any
     assign vc_any[v]  = (eligible[v] != '0);
     assign vc_hold[v] = vc_any[v] || arriving[v];
-    assign grant[v]  = (fmt_free && (pick_vc == vc_e'(v))) ? choice[v] : '0;
+    assign grant[v]   = (fmt_free && (pick_vc == vc_e'(v))) ? choice[v] : '0;
   end
 
   assign turn_other = vc_e'(!turn_q);
