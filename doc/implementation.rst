@@ -106,7 +106,7 @@ Two setup slacks are given for each netlist because they answer different questi
 
 The levels of a path are the cells after the launching register or port, as the summary of each run counts them. Buffers and inverters of the fan-out trees count as levels.
 
-Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error. After each run the synthesis step fails if the netlist slack is negative or any endpoint fails, if the tool relaxed the clock because a path was out of reach, if a macro input net breaks the rule of section 1.3, or if a register copy of section 1.5 was merged.
+Every run also checks the netlist for latches, for cells that no library defines and for combinational loops. A run that cannot read a report it needs ends with an error. After each run the synthesis step fails if the netlist slack is negative or any endpoint fails, if the tool relaxed the clock because a path was out of reach, if a macro input net breaks the rule of section 1.3, or if a register copy of section 1.5 was merged. ``make synth-unit UNIT=link_ctrl`` passes the slack check with +433.6 ps, and a copy of its run folder outside the repository, given a slack of -8.8 ps and one failing endpoint, fails it. A copy with the slack line missing, or with a failing endpoint count that ``failing.txt`` does not match, cannot be checked, which also fails the step.
 
 1.5 Logic Depth
 ---------------
@@ -988,6 +988,34 @@ A run on a changed tree prints a warning when it starts, and the layout check an
 A failed layout check, a difference found by the equivalence checker or a failed simulation is given in the table as a result and does not stop the script. The layout check is run again by the script for its column. ``syn/test_release_tables.py`` tests the script and the commit line of the layout check on made-up run folders of one unit (``python3 -m pytest syn/test_release_tables.py``). It is not part of ``make test``.
 
 The chain was tried on link control and messages by ``make pnr-unit UNIT=<unit> PNR_CORES=2`` and ``make equiv-unit UNIT=<unit> EQ_CORES=2``, on the commit "Print the commit and tree state of a routed unit in the layout check, and fail when the run names no commit". Both units pass ``make pnr-check`` and are equivalent (exit 0), and hold at the fast corner ends at +16.8 ps and +17.1 ps, below the 20 ps repair margin although ``syn/hold_repair.tcl`` met the margin after the clock tree. Run with ``--units link_ctrl msg --flows synth-unit layout equiv``, the script wrote the three unit tables. Replay was run the same way on the commit "Say that the last line of the layout check names the commit and tree state", with ``syn/hold_repair.tcl`` in the flow. After the clock tree the stock repair inserted 11,499 hold buffers and met the margin (+20.0 ps), and the second repair inserted 68 more, because the detailed placement between them had moved short paths under it. The routed layout passes ``make pnr-check`` with no router violation, setup of +403.7 ps and +1,137.5 ps and hold of +24.7 ps and +11.1 ps at WC and BC, in 282 s on two cores at a peak of 1.3 GB, and it is equivalent (exit 0) in 48 s. The receive data link was run the same way on the commit "Give the commit and tree state of each unit in the summary of make equiv". The stock repair after the clock tree stopped at its cap of 13,789 buffers with hold at -3.2 ps, the second repair inserted 1,697 buffers and met the margin (+20.0 ps), and the repair after global routing met it again with 674 more. The routed layout passes ``make pnr-check`` with no router violation, setup of +1,274.6 ps and +1,549.5 ps and hold of +54.6 ps and +4.3 ps at WC and BC, in 245 s on two cores at a peak of 1.3 GB, and it is equivalent (exit 0) in 44 s. Its fast-corner hold is 2 ps lower than the +6.3 ps of section 4.5, on earlier RTL without the second repair, and about 16 ps of the margin is lost between the repair after global routing and the routed wires. A layout of link control on the commit "Refuse in the release tables a run whose tree or commit changed before it ended, or that wrote no end record, and say so in the layout check", during which a document was edited, ended with ``end_tree changed``, and the layout check stated it. Run with its defaults after the script was committed, it failed, named the whole design, the netlist simulations and the nine other units as missing, and refused the runs of the two units as those of an earlier commit.
+
+4.13 Layouts Under the Constraints of Section 1.2
+-------------------------------------------------
+
+Link control, the receive data link and the inbound bridge were laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=3``, one at a time, on the commit "Give the 40 ps hold repair margin in the implementation document" with no change to tracked files. All three pass ``make pnr-check``. The following table gives the results, with slacks in ps. The clock latencies are those of the registers on the paths that the report lists.
+
+==============================  ====================  ====================  ====================
+Figure                          link_ctrl             dl_rx                 ib_bridge
+==============================  ====================  ====================  ====================
+Cells, synthesis                889                   58,488                112,995
+Netlist slack, synthesis        +433.6                +510.9                +260.8
+Die (um)                        76.00 x 76.00         170.77 x 170.77       213.37 x 213.37
+Cells, layout                   2,875                 95,995                246,667
+Routed nets                     3,167                 97,211                252,720
+Unrouted nets, router faults    0, 0                  0, 0                  0, 0
+Setup, WC and BC                +488.4, +696.0        +1,189.9, +1,453.3    +365.6, +670.7
+Hold, WC and BC                 +59.1, +31.0          +83.4, +19.8          +79.7, +29.6
+Recovery, WC and BC             +1,540.3, +1,607.3    +1,223.4, +1,472.6    +997.6, +1,362.8
+Removal, WC and BC              +86.2, +102.6         +156.8, +114.8        +210.6, +136.0
+Clock latency, WC               125 to 135            213 to 237            218 to 369
+Clock latency, BC               65 to 69              122 to 137            143 to 221
+Hold buffers: stock repair,     432 (cap), 1,044, 8   13,896 (cap),         26,719 (cap),
+``hold_repair.tcl``, after                            14,509, 1,187         72,514, 18,821
+global routing
+Flow run time, peak memory      57 s, 0.4 GB          226 s, 1.4 GB         603 s, 3.0 GB
+==============================  ====================  ====================  ====================
+
+In every unit the stock hold repair after the tree stopped at its cap and ``syn/hold_repair.tcl`` met the 40 ps margin. The fast-corner hold of link control and the receive data link ends at a register that drives an output port (``partner_fc_o``, ``rx_tlp_o``), because their trees are shorter than 150 ps there. The inbound bridge's tree reaches 369 ps at the slow corner, far past 150 ps, and its hold buffers make up about half of its layout cells. Its slow-corner setup slack of +365.6 ps, on a path from the input ``ib_cpl_ready_i``, is about half that of section 4.10. An earlier run of the receive data link with a 20 ps repair margin, on the commit "Fail make synth and make synth-unit on negative setup slack or any failing endpoint" with two document commits made during the run, ended at +0.1 ps of hold at the fast corner on ``rx_tlp_o[1169]``, and the margin was raised to 40 ps after it.
 
 5 Equivalence
 =============
