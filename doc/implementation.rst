@@ -45,7 +45,7 @@ Latency of ``clk`` before the tree    150 ps, ideal
 False path                            from ``rst_ni``, in the whole design only
 ====================================  ============================================================
 
-Every port delay counts from the edge at ``clk_i``. The registers outside the block that launch its inputs and capture its outputs are taken to see that edge 150 ps later, and the virtual clock ``clk_io`` carries this as a source latency, because the timer drops a network latency of a virtual clock once the tree is built. Until then ``clk`` has the same 150 ps as an ideal latency, so synthesis and placement see the plain budgets. After the tree is built each register sees its own propagated latency. A tree longer than 150 ps therefore tightens input hold and output setup by the difference, and a shorter one tightens output hold. The Interface Specification (Port Timing) gives these figures to the integrator.
+Every port delay counts from the edge at ``clk_i``. The registers outside the block that launch its inputs and capture its outputs are taken to see that edge 150 ps later, and the virtual clock ``clk_io`` carries this as a source latency, because the timer drops a network latency of a virtual clock once the tree is built. Until then ``clk`` has the same 150 ps as an ideal latency, so synthesis and placement see the plain budgets. After the tree is built each register sees its own propagated latency. A tree longer than 150 ps therefore tightens input hold and output setup by the difference, and a shorter one tightens output hold. The Interface Specification (section 2.9) gives these figures to the integrator.
 
 In the whole design ``rst_ni`` enters only the reset synchronizer and is not timed. In a unit ``rst_ni`` is the synchronized reset, which the whole design drives from a register of the synchronizer. It keeps the delays of every input port, and its release is timed by the recovery and removal checks of the unit's registers. The constraints tell the two cases apart by the synchronizer instance ``u_rst_sync``. Synthesis leaves the reset net unbuffered, so the reset tree is built and met in layout, and the layout check fails on negative recovery or removal slack at either corner (section 4.4).
 
