@@ -498,6 +498,32 @@ start flag (two runs, identical)
 
 The check failed in the first run on two write-address nets of the receive buffers' completion header queue, each driven by an ``OAI21x1`` from the pointer adder and the commit count into the six register files of one bank. Each bank now keeps the row of its next entry in a register that drives those pins (Receive Buffers, section 4). The third run differs from the second only in one constant of the register block, and moved the tracker's worst path by 118 ps, which showed that the write segment search had no margin of its own. The per-entry sums, the first DW index register and the beat start flag took the head select, the shared open TLP length term and the late beat end off those paths (Outbound Tracker, section 2.4). The release RTL gave the same netlist, byte for byte, with 4 threads on the integration branch and with 3 threads on the release commit, and the two runs of the third row gave the same figures.
 
+2.9 Runs Under the Constraints of Section 1.2
+---------------------------------------------
+
+The whole design was synthesized by ``make synth SYN_THREADS=3`` on the commit "Cite the port timing of the Interface Specification by its section number", and the outbound tracker alone by ``make synth-unit UNIT=ob_tracker SYN_THREADS=3`` on the commit "Give the layouts of link control, the receive data link and the inbound bridge under the restored constraints, and the test of the synthesis slack check". Both had no change to tracked files. Both miss 360 MHz in the tracker's held read counts, and the synthesis step fails on both. The following table gives the figures.
+
+=============================  ==========================  ==========================
+Figure                         ``make synth``              ``make synth-unit``,
+                                                           ``ob_tracker``
+=============================  ==========================  ==========================
+Cells                          1,100,748                   261,025
+Registers                      195,471                     56,286
+Netlist slack (WNS, ps)        -9.8                        -36.6
+Total negative slack (ps)      -25.6                       -247.2
+Failing endpoints              5                           13
+Layout slack (ps)              +14.6                       +8.0
+Worst path                     ``u_rdata.g_held[1]``       ``u_rdata.g_held[0]``
+                               read pointer to             read pointer to
+                               ``u_rdata.held_count_q``,   ``u_rdata.held_count_q``,
+                               41 levels                   50 levels
+Clock relaxed                  no                          no
+Check of the synthesis step    failed                      failed
+Run time, 3 threads            206 s, 3.7 GB               71 s, 1.9 GB
+=============================  ==========================  ==========================
+
+The unit run of the same RTL under the constraints of the release commit gave +39.3 ps and no failing endpoint, with the same layout slack (+8.9 ps). The held read counts therefore have no margin of their own, as section 1.5 describes.
+
 3 Paths
 =======
 
