@@ -792,10 +792,7 @@ rotated into place at the AXI address and merged into the line. A line
 leaves when it is full or at the end of the burst. Lines go through an
 8-deep response FIFO and a 4-deep data FIFO, and the beat emitter repeats a
 line for every narrow beat that falls in it. An entry in error skips its
-ring reads and walks its chunk list only to mark the chunks consumed. A
-line in error has no word in the data FIFO, and its beats carry zero
-RDATA. Every R field stays stable from RVALID to the handshake (assertion
-``a_r_hs``).
+ring reads and walks its chunk list only to mark the chunks consumed.
 
 The size of a walk step is the least of the DWs left in the chunk, the
 room left in the line, the room left in the ring read and the DWs left in
@@ -828,48 +825,35 @@ writes from holding a VC1 read.
 In the cycles in which the walker does not look up its own entry, the
 lookup reads the first entry of the burst at the head of a held list, one
 list a cycle in turn. The result is registered and stands while that burst
-stays at the head. A held head that is the oldest held burst of its AXI ID
-is served first when its first entry is ready, when it has no entries (an
-error burst) or during containment. Otherwise the next burst of the
-request list is taken. While anything is held, a burst with entries is
-taken from the request list only once all its entries have
+stays at the head. A held head with a ready first entry, no entries (an
+error burst) or any head during containment is served first. Otherwise the
+next burst of the request list is taken. While anything is held, a burst
+with entries is taken from the request list only once all its entries have
 been issued, because a burst that still waits for ring space must not keep
-the walker from held reads whose release frees it.
+the walker from held reads whose release frees it. A held head that is not
+ready, is the only held burst of its AXI ID and has other bursts behind it
+in its list goes to the back of the list with its entries, so a read that
+never completes does not stop the reads held behind it.
 
-A burst of an ID with a held burst, error bursts included, is held too, in
-the list of its own VC, so responses of one ID, DECERR for an unmapped TC
-among them, leave in request order. Each held burst carries its place in
-the order of its ID, taken from a count of the bursts of that ID held so
-far, and a count of those served gives the place of the oldest. A held
-head that is not the oldest of its ID goes to the back of its list when the
-list holds another burst. A head that is not ready goes to the back when
-its list holds more bursts than are held of its ID, so a complete read
-passes an older read of another ID that waits, whatever IDs are held behind
-it, and a list of one ID keeps its order. The two counts are stepped one
-cycle after the push or the service, and each lookup adds the step still
-pending. Whether a head is the oldest is registered and stands while the
-head stays. A burst served from the other list can make a head the oldest,
-so a head that was not is looked up again, one cycle later. A head that
-follows a served burst of its own ID in the same list, with the next place
-of that ID, is taken as the oldest at once.
-
-During containment the held lists are served first and every burst emits
-its remaining lines at one line a cycle. A head that is not the
-oldest of its ID still goes to the back, and a burst that follows a held
-one of its ID is still moved behind it. The R side record of a burst is
-queued with its first line rather than when the burst is taken, so a moved
-burst has none.
+The order of each AXI ID is kept by a count of held bursts per ID and the
+list that holds them. A burst of an ID with a held burst, error bursts
+included, follows it into the same list, so responses of one ID, DECERR
+for an unmapped TC among them, leave in request order. During containment
+the held lists are served first and every burst emits its remaining lines
+at one line a cycle, as before, and a burst that follows a held one of its
+ID is still moved behind it. The R side record of a burst is queued with
+its first line rather than when the burst is taken, so a moved burst has
+none.
 
 The following limits remain. A burst is only moved before its first line,
 so a split read that waits on a later entry holds the walker as before. A
-held burst is served a few cycles later than the walker would take it from
-the request list (the probe, the list output and the entry lookup). Moving
-a held head to the back takes one cycle per entry, and the walker serves
-nothing in those cycles, so a split read of many entries that waits at the
-head of a list delays the others by that much on each turn. A burst held
-behind an older one of its ID that has gone to the back reaches the head
-first and goes round again, so when several bursts of one ID become ready
-together, each can take one turn of its list.
+held head that shares its ID with another held burst is not moved to the
+back, and the bursts behind it in its list wait for it. A held burst is
+served a few cycles later than the walker would take it from the request
+list (the probe, the list output and the entry lookup). Moving a held head
+to the back takes one cycle per entry, and the walker serves nothing in
+those cycles, so a split read of many entries that waits at the head of a
+list delays the others by that much on each turn.
 
 The following assertions and cover points check the held lists.
 
@@ -886,10 +870,7 @@ Check                              Event or rule
 ``cov_read_follows``               a read moved behind a held read of its ID
 ``cov_error_follows``              an error burst moved behind a held read of its ID
 ``cov_held_served``                a held read served
-``a_held_oldest``                  a held burst is served only as the oldest of its ID
-``a_rotate_room``                  a head moves to the back only in a list of two or more
 ``cov_held_rotated``               a held head moved to the back of its list
-``cov_held_blocked``               a head behind an older one of its ID moved to the back
 ``cov_pass_held``                  a read taken from the request list while reads are held
 =================================  ===========================================================
 
@@ -1276,27 +1257,3 @@ The proofs of the tracker (``make formal-job-tracker`` and ``make
 formal-job-tracker_order``) read only the entry table, so these changes are
 checked by the assertions of the write path in the top-level tests and not
 by a proof.
-
-The held lists with the order counts of section 6.1 were synthesized with
-``make synth-unit UNIT=ob_tracker`` (2 threads). The results are given in
-the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - netlist slack (``wns_ps``)
-     - +69.4 ps
-   * - failing endpoints
-     - 0
-   * - layout estimate (``estimate_slack_ps``)
-     - +24.9 ps
-   * - worst path
-     - ``u_rdata.u_bursts.u_out.rd_ptr_q`` to ``u_rdata.hb_count_q``, 48 levels
-
-The worst paths of the read side run from the request list output and the
-walker state into the counts of the held lists (``u_rdata.hb_count_q`` and
-``u_rdata.u_held_entries.stored_q``, 43 to 48 levels). No path into the
-order counts (``u_rdata.seq_in_q`` and ``u_rdata.seq_out_q``) is among the
-2,000 worst endpoints. The whole design was not synthesized again.

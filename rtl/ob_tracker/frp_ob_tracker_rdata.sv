@@ -141,25 +141,20 @@ module frp_ob_tracker_rdata
   //
   // A burst whose first entry waits, with another burst behind it, is moved
   // with its entries to the held list of its VC, so that later reads can
-  // pass it. A burst of an AXI ID that has a held burst is held too. Each
-  // held burst carries its place in the order of its ID, and only the
-  // oldest held burst of an ID is served. A held head that is not ready, or
-  // not the oldest of its ID, goes to the back of its list with its entries.
+  // pass it. A held burst is served when its first entry is ready. A burst
+  // of an AXI ID that has a held burst follows it into the same list, which
+  // keeps the order of each ID. A held head that is not ready and is the
+  // only held burst of its ID goes to the back of its list with its
+  // entries, so one read that never completes cannot stop the others.
   localparam int unsigned HELD_W = $clog2(RBURSTS + 1);
-  localparam int unsigned IDS    = 1 << AXI_ID_W;
-
-  typedef struct packed {
-    rd_burst_t           burst;
-    logic [HELD_W-1:0]   seq;
-  } held_t;
 
   logic       [VCS-1:0] hb_push;
   logic       [VCS-1:0] hb_pop;
   logic       [VCS-1:0] hb_valid;
   logic       [VCS-1:0] hb_empty;
   logic       [VCS-1:0] hb_room;
-  held_t      [VCS-1:0] hb_head;
-  held_t                hb_in;
+  rd_burst_t  [VCS-1:0] hb_head;
+  rd_burst_t            hb_in;
   logic       [VCS-1:0] he_push;
   logic       [VCS-1:0] he_pop;
   logic       [VCS-1:0] he_valid;
@@ -171,7 +166,7 @@ module frp_ob_tracker_rdata
 
   for (genvar held = 0; held < VCS; held++) begin : g_held
     frp_ob_tracker_ramfifo #(
-        .WIDTH    ($bits(held_t)),
+        .WIDTH    ($bits(rd_burst_t)),
         .DEPTH    (RBURSTS),
         .OUT_DEPTH(4)
     ) u_held_bursts (
@@ -224,128 +219,38 @@ module frp_ob_tracker_rdata
     end
   end
 
-  // Order of held bursts per AXI ID, as the place of the next burst held
-  // and of the next one served. Both are stepped a cycle after the event,
-  // because the ID of a served burst comes from the list output behind the
-  // burst choice, and every lookup adds the event still pending.
-  logic [IDS-1:0][HELD_W-1:0] seq_in_q;
-  logic [IDS-1:0][HELD_W-1:0] seq_out_q;
-  logic                       held_new;
-  logic                       held_new_q;
-  logic [AXI_ID_W-1:0]        held_new_id_q;
-  logic                       held_served;
-  logic [AXI_ID_W-1:0]        held_served_id;
-  logic                       held_served_q;
-  logic [AXI_ID_W-1:0]        held_served_id_q;
-  logic [HELD_W-1:0]          held_served_seq;
-  logic [HELD_W-1:0]          held_served_seq_q;
-  vc_e                        held_served_list;
-  vc_e                        held_served_list_q;
+  // Held bursts of each AXI ID and the list that holds them
+  logic [(1<<AXI_ID_W)-1:0][HELD_W-1:0] held_count_q;
+  logic [(1<<AXI_ID_W)-1:0]             held_list_q;
+  logic                                 hb_any_push;
+  logic                                 hb_any_pop;
+  vc_e                                  hb_push_list;
+  logic [AXI_ID_W-1:0]                  hb_pop_id;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_new_q       <= 1'b0;
-      held_new_id_q    <= '0;
-      held_served_q      <= 1'b0;
-      held_served_id_q   <= '0;
-      held_served_seq_q  <= '0;
-      held_served_list_q <= VC0;
-    end else if (clear_i) begin
-      held_new_q       <= 1'b0;
-      held_new_id_q    <= '0;
-      held_served_q      <= 1'b0;
-      held_served_id_q   <= '0;
-      held_served_seq_q  <= '0;
-      held_served_list_q <= VC0;
-    end else begin
-      held_new_q       <= held_new;
-      held_new_id_q    <= hb_in.burst.id;
-      held_served_q      <= held_served;
-      held_served_id_q   <= held_served_id;
-      held_served_seq_q  <= held_served_seq;
-      held_served_list_q <= held_served_list;
-    end
-  end
+  assign hb_any_push  = |hb_push;
+  assign hb_any_pop   = |hb_pop;
+  assign hb_push_list = hb_push[VC1] ? VC1 : VC0;
+  assign hb_pop_id    = hb_pop[VC1] ? hb_head[VC1].id : hb_head[VC0].id;
 
-  for (genvar id = 0; id < IDS; id++) begin : g_held_id
+  for (genvar id = 0; id < (1 << AXI_ID_W); id++) begin : g_held_id
+    logic push_hit;
+    logic pop_hit;
+
+    assign push_hit = hb_any_push && (hb_in.id == AXI_ID_W'(id));
+    assign pop_hit  = hb_any_pop && (hb_pop_id == AXI_ID_W'(id));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        seq_in_q[id]  <= '0;
-        seq_out_q[id] <= '0;
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
       end else if (clear_i) begin
-        seq_in_q[id]  <= '0;
-        seq_out_q[id] <= '0;
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
       end else begin
-        if (held_new_q && (held_new_id_q == AXI_ID_W'(id))) begin
-          seq_in_q[id] <= seq_in_q[id] + 1'b1;
+        held_count_q[id] <= held_count_q[id] + HELD_W'(push_hit) - HELD_W'(pop_hit);
+        if (push_hit) begin
+          held_list_q[id] <= hb_push_list;
         end
-        if (held_served_q && (held_served_id_q == AXI_ID_W'(id))) begin
-          seq_out_q[id] <= seq_out_q[id] + 1'b1;
-        end
-      end
-    end
-  end
-
-  function automatic logic [HELD_W-1:0] seq_lookup(input logic [IDS-1:0][HELD_W-1:0] seqs,
-                                                    input logic pending,
-                                                    input logic [AXI_ID_W-1:0] pending_id,
-                                                    input logic [AXI_ID_W-1:0] id);
-    return seqs[id] + HELD_W'(pending && (pending_id == id));
-  endfunction
-
-  logic [HELD_W-1:0] seq_in_walk;
-  logic [HELD_W-1:0] seq_in_main;
-  logic [HELD_W-1:0] seq_out_main;
-  logic [VCS-1:0][HELD_W-1:0] seq_out_head;
-  logic [VCS-1:0][HELD_W-1:0] seq_in_head;
-
-  assign seq_in_main  = seq_lookup(seq_in_q, held_new_q, held_new_id_q, bl_head.id);
-  assign seq_out_main = seq_lookup(seq_out_q, held_served_q, held_served_id_q, bl_head.id);
-
-  for (genvar list = 0; list < VCS; list++) begin : g_head_seq
-    assign seq_out_head[list] = seq_lookup(seq_out_q, held_served_q, held_served_id_q,
-                                           hb_head[list].burst.id);
-    assign seq_in_head[list]  = seq_lookup(seq_in_q, held_new_q, held_new_id_q,
-                                           hb_head[list].burst.id);
-  end
-
-  // Whether each list head is the oldest held burst of its ID, registered.
-  // It stands while the head stays, because only the head itself can then
-  // step the served place of its ID. A burst served from the other list can
-  // make a head the oldest, so a head that was not is looked up again. A
-  // head moved to the back of the other list leaves it standing, so that a
-  // list that turns every other cycle cannot keep the other list unknown.
-  logic [VCS-1:0] head_known_q;
-  logic [VCS-1:0] head_oldest_q;
-  logic [VCS-1:0] head_oldest;
-  logic [VCS-1:0] head_others_q;
-
-  // The head that follows a served burst of its own ID in the same list is
-  // the oldest at once, without waiting a cycle for the lookup
-  logic [VCS-1:0] head_next_of_id;
-
-  for (genvar list = 0; list < VCS; list++) begin : g_head_oldest
-    assign head_oldest[list]     = (hb_head[list].seq == seq_out_head[list]);
-    assign head_next_of_id[list] = held_served_q && (held_served_list_q == vc_e'(list))
-                                && (hb_head[list].burst.id == held_served_id_q)
-                                && (hb_head[list].seq == held_served_seq_q + 1'b1);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_known_q  <= '0;
-      head_oldest_q <= '0;
-      head_others_q <= '0;
-    end else if (clear_i) begin
-      head_known_q  <= '0;
-      head_oldest_q <= '0;
-      head_others_q <= '0;
-    end else begin
-      for (int list = 0; list < VCS; list++) begin
-        head_known_q[list]  <= hb_valid[list] && !hb_pop[list]
-                            && (!held_served || head_oldest[list]);
-        head_oldest_q[list] <= head_oldest[list];
-        head_others_q[list] <= (HELD_W'(seq_in_head[list] - seq_out_head[list]) < hb_count_q[list]);
       end
     end
   end
@@ -414,6 +319,7 @@ module frp_ob_tracker_rdata
   logic                                  src_held_q;
   vc_e                                   src_list_q;
   logic                                  follow_q;
+  vc_e                                   follow_list_q;
   vc_e                                   move_list_q;
   logic                                  emitted_q;
   vc_e                                   rotate_list_q;
@@ -549,7 +455,7 @@ module frp_ob_tracker_rdata
       probe_turn_q  <= !probe_turn_q;
       probe_ok_q    <= entry_ok;
       probe_for_q   <= probe_list;
-      probe_fresh_q <= probe_state && hb_valid[probe_list] && hb_head[probe_list].burst.link
+      probe_fresh_q <= probe_state && hb_valid[probe_list] && hb_head[probe_list].link
                     && he_valid[probe_list] && !hb_pop[probe_list] && !he_pop[probe_list];
     end
   end
@@ -568,6 +474,7 @@ module frp_ob_tracker_rdata
   logic                pick_held;
   vc_e                 pick_list;
   logic                main_follow;
+  vc_e                 main_list;
   logic                pick_main;
   logic                pick_follow;
   logic                take;
@@ -575,21 +482,15 @@ module frp_ob_tracker_rdata
 
   always_comb begin
     for (int list = 0; list < VCS; list++) begin
-      held_ready[list] = hb_valid[list]
-                      && ((head_known_q[list] && head_oldest_q[list]) || head_next_of_id[list])
-                      && (!hb_head[list].burst.link || contain_i
-                          || (probe_ok_q && probe_fresh_q && (probe_for_q == vc_e'(list))));
+      held_ready[list] = hb_valid[list] && (!hb_head[list].link || contain_i
+                      || (probe_ok_q && probe_fresh_q && (probe_for_q == vc_e'(list))));
     end
   end
 
   assign pick_held   = |held_ready;
   assign pick_list   = held_ready[VC0] ? VC0 : VC1;
-  assign main_follow = (seq_in_main != seq_out_main);
-  assign held_served      = take && pick_held;
-  assign held_served_id   = hb_head[pick_list].burst.id;
-  assign held_served_seq  = hb_head[pick_list].seq;
-  assign held_served_list = pick_list;
-  assign seq_in_walk      = seq_lookup(seq_in_q, held_new_q, held_new_id_q, burst_q.id);
+  assign main_follow = (held_count_q[bl_head.id] != '0);
+  assign main_list   = vc_e'(held_list_q[bl_head.id]);
   // A burst ending in W_ERRLINES may be draining its own last entry, which
   // is not one of the next burst's
   logic               next_issued;
@@ -600,7 +501,7 @@ module frp_ob_tracker_rdata
   assign pick_main   = !pick_held && bl_valid
                     && (bl_head.link ? (!any_held || next_issued) : !main_follow);
   assign pick_follow = !pick_held && bl_valid && !bl_head.link && main_follow;
-  assign take_burst  = pick_held ? hb_head[pick_list].burst : bl_head;
+  assign take_burst  = pick_held ? hb_head[pick_list] : bl_head;
 
   // A burst that follows a held one of its ID is walked to its parking
   // even during containment
@@ -608,49 +509,13 @@ module frp_ob_tracker_rdata
 
   assign take_walk = take_burst.link && (!contain_i || (!pick_held && main_follow));
 
-  // Held head to move to the back of its list. A head behind an older
-  // burst of its ID moves also during containment, since it cannot be
-  // served there either. The probe result of each head is kept until the
-  // head leaves, and the lists take turns when both heads can move, so that
-  // the probe turn and the cycles a moved head is unknown cannot starve a
-  // list. A head that waits is moved only when its list holds a burst of
-  // another ID, because moving it behind its own ID gains nothing and leaves
-  // those bursts out of order for the next turn.
-  logic [VCS-1:0] head_unready_q;
-  logic [VCS-1:0] head_blocked;
-  logic [VCS-1:0] head_turn;
-  logic           rotate;
-  vc_e            rotate_list;
+  // Held head to move to the back of its list
+  logic rotate;
+  logic rotate_alone;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_unready_q <= '0;
-    end else if (clear_i) begin
-      head_unready_q <= '0;
-    end else begin
-      for (int list = 0; list < VCS; list++) begin
-        if (hb_pop[list]) begin
-          head_unready_q[list] <= 1'b0;
-        end else if (probe_fresh_q && !probe_ok_q && (probe_for_q == vc_e'(list))) begin
-          head_unready_q[list] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int list = 0; list < VCS; list++) begin
-      head_blocked[list] = head_known_q[list] && !head_oldest_q[list]
-                        && (hb_count_q[list] > HELD_W'(1));
-      head_turn[list]    = head_blocked[list]
-                        || (head_known_q[list] && head_unready_q[list] && head_others_q[list]
-                            && !contain_i);
-    end
-  end
-
-  assign rotate      = !pick_held && !pick_main && !pick_follow && (|head_turn);
-  assign rotate_list = (&head_turn) ? ((rotate_list_q == VC0) ? VC1 : VC0)
-                     : (head_turn[VC0] ? VC0 : VC1);
+  assign rotate_alone = (held_count_q[hb_head[probe_for_q].id] == HELD_W'(1));
+  assign rotate       = !pick_held && !pick_main && !pick_follow && !contain_i && probe_fresh_q
+                     && !probe_ok_q && rotate_alone && (hb_count_q[probe_for_q] > HELD_W'(1));
 
   // ---------------------------------------------------------------------------
   // Parking
@@ -666,7 +531,7 @@ module frp_ob_tracker_rdata
   assign park      = (state_q == W_WAIT) && !src_held_q && !emitted_q
                   && (entry_q.last || (lasts_q != '0))
                   && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
-  assign park_list = burst_q.vc;
+  assign park_list = follow_q ? follow_list_q : burst_q.vc;
 
   always_comb begin
     state_d           = state_q;
@@ -677,8 +542,7 @@ module frp_ob_tracker_rdata
     cur_pop           = 1'b0;
     hb_push           = '0;
     hb_pop            = '0;
-    hb_in             = '{burst: burst_q, seq: seq_in_walk};
-    held_new          = 1'b0;
+    hb_in             = burst_q;
     he_push           = '0;
     he_pop            = '0;
     he_in             = entry_q;
@@ -696,15 +560,14 @@ module frp_ob_tracker_rdata
           take    = 1'b1;
           state_d = take_walk ? W_ENTRY : W_ERRLINES;
         end else if (pick_follow) begin
-          bl_pop              = 1'b1;
-          hb_in               = '{burst: bl_head, seq: seq_in_main};
-          hb_push[bl_head.vc] = 1'b1;
-          held_new            = 1'b1;
+          bl_pop             = 1'b1;
+          hb_in              = bl_head;
+          hb_push[main_list] = 1'b1;
         end else if (rotate) begin
-          hb_in                = hb_head[rotate_list];
-          hb_pop[rotate_list]  = 1'b1;
-          hb_push[rotate_list] = 1'b1;
-          state_d              = hb_head[rotate_list].burst.link ? W_ROTATE : W_IDLE;
+          hb_in                = hb_head[probe_for_q];
+          hb_pop[probe_for_q]  = 1'b1;
+          hb_push[probe_for_q] = 1'b1;
+          state_d              = W_ROTATE;
         end
       end
 
@@ -736,7 +599,6 @@ module frp_ob_tracker_rdata
         if (park) begin
           hb_push[park_list] = 1'b1;
           he_push[park_list] = 1'b1;
-          held_new           = 1'b1;
           state_d            = entry_q.last ? W_IDLE : W_MOVE;
         end else if (contain_i) begin
           state_d = W_ERRLINES;
@@ -886,6 +748,7 @@ module frp_ob_tracker_rdata
       src_held_q    <= 1'b0;
       src_list_q    <= VC0;
       follow_q      <= 1'b0;
+      follow_list_q <= VC0;
       move_list_q   <= VC0;
       rotate_list_q <= VC0;
       emitted_q     <= 1'b0;
@@ -902,6 +765,7 @@ module frp_ob_tracker_rdata
       src_held_q    <= 1'b0;
       src_list_q    <= VC0;
       follow_q      <= 1'b0;
+      follow_list_q <= VC0;
       move_list_q   <= VC0;
       rotate_list_q <= VC0;
       emitted_q     <= 1'b0;
@@ -952,6 +816,7 @@ module frp_ob_tracker_rdata
         src_held_q    <= pick_held;
         src_list_q    <= pick_list;
         follow_q      <= !pick_held && main_follow;
+        follow_list_q <= main_list;
         emitted_q     <= 1'b0;
       end else if (emit_push) begin
         emitted_q <= 1'b1;
@@ -960,7 +825,7 @@ module frp_ob_tracker_rdata
         move_list_q <= park_list;
       end
       if ((state_q == W_IDLE) && rotate) begin
-        rotate_list_q <= rotate_list;
+        rotate_list_q <= probe_for_q;
       end
     end
   end
@@ -1209,10 +1074,7 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_one_held_push, $onehot0(hb_push) && $onehot0(hb_pop))
   `FRP_ASSERT(a_held_count, (hb_empty[VC0] == (hb_count_q[VC0] == '0))
               && (hb_empty[VC1] == (hb_count_q[VC1] == '0)))
-  `FRP_ASSERT(a_rotate_room, ((state_q == W_IDLE) && rotate)
-              |-> (hb_count_q[rotate_list] > HELD_W'(1)))
-  `FRP_ASSERT(a_held_oldest, (take && pick_held)
-              |-> (hb_head[pick_list].seq == seq_out_head[pick_list]))
+  `FRP_ASSERT(a_rotate_alone, ((state_q == W_IDLE) && rotate) |-> hb_head[probe_for_q].link)
   `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
   `FRP_ASSERT(a_park_first, park |-> !emitted_q)
   `FRP_ASSERT(a_follow_held, (take && !pick_held && main_follow) |-> bl_head.link)
@@ -1221,9 +1083,8 @@ module frp_ob_tracker_rdata
   `FRP_COVER(cov_read_parked, park && !follow_q)
   `FRP_COVER(cov_read_follows, park && follow_q)
   `FRP_COVER(cov_error_follows, pick_follow && (state_q == W_IDLE))
-  `FRP_COVER(cov_held_served, take && pick_held && hb_head[pick_list].burst.link && !contain_i)
+  `FRP_COVER(cov_held_served, take && pick_held && hb_head[pick_list].link && !contain_i)
   `FRP_COVER(cov_held_rotated, (state_q == W_IDLE) && rotate)
-  `FRP_COVER(cov_held_blocked, (state_q == W_IDLE) && rotate && (|head_blocked))
   `FRP_COVER(cov_pass_held, take && !pick_held && any_held && bl_head.link && !contain_i)
 
 `ifdef FRP_ASSERT_ON
@@ -1231,6 +1092,7 @@ module frp_ob_tracker_rdata
   // taken on each ID are kept, and every burst that ends on R must be the
   // oldest of its ID.
   localparam int unsigned ORDER_KEEP = 8;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
 
   typedef struct packed {
     logic [7:0]        len;
