@@ -496,7 +496,7 @@ Test                                     Checks                                 
 =======================================  =================================================================================================================  =========
 release_while_response_held              auto-restart cleared, a fatal error, and a write made while containment waits for release with its SLVERR B held   m08 (left)
                                          at the AXI slave: a release written before the B is taken ends containment once the B has gone
-updfc_interval_of_one                    ``UPDFC_INTERVAL`` of 1 on an idle link: each UpdateFC type at most 2 cycles apart (Register Map, section 4)       m03
+updfc_interval_of_one                    ``UPDFC_INTERVAL`` of 1 on an idle link: each UpdateFC type at most 2 cycles apart (Register Map, section 4)       m03 (left)
 posted_data_credits_below_headers        partner credits P (64, 64) returned 400 cycles late, twelve 512-byte writes: never beyond the data credits          m11
 inbound_write_partial_first_dw           inbound writes of 1 to 7 bytes at each byte offset of a DW: AXI memory changes only at the written bytes           m01
 unsupported_messages                     one message at a time: routing by address or by ID, PME_Turn_Off, Set_Slot_Power_Limit, Unlock, a reserved code,   m28
@@ -513,7 +513,7 @@ The module ``test_tl_unsupported`` also holds ``unsupported_message_reserved_rou
 7.3 Waivers
 -----------
 
-Row m44 is waived because it is equivalent to the design. It forces the end flag of a new TLP's beat in the transmit packer, and ``test_dl_tx_random_traffic`` passed with it. A beat that does not end its TLP carries a whole beat, so the forced end can count only where the write position is 0, in a region that the fill does not reach and that holds no end, where one more end still fits. ``make formal-mutants`` proves this with SymbiYosys (smtbmc with Bitwuzla). Its job ``pack_m44`` holds the packer and a copy with the row applied on the same inputs from reset, ties every register of the copy to the original's, and proves by one-step induction that every output and the next value of every register are equal in each reachable state. The lemmas that make the proof inductive are that the fill is the distance from the read region to the write pointer and that a region the fill does not reach holds no start or end. The job passed in 50 s. The same job fails on a copy that forces the end flag to 0 instead, with a difference three cycles after reset in bounded checking. The job reads the row from the table and counts the registers it ties, so it stops when the row's line or the packer's registers change. ``make formal`` runs it after the other proofs, so CI runs it too. Row m03 changes the UpdateFC timer of the receive buffers so that it fires every ``UPDFC_INTERVAL`` - 1 cycles instead of every ``UPDFC_INTERVAL`` cycles. The Interface Specification (4.2) and the Register Map (4) bound only the longest gap between UpdateFCs, so the shorter period is allowed for every setting of 2 or more, and ``updfc_interval_spacing`` passed with the fault. At a setting of 1 the fault stops the periodic UpdateFCs (the next comes after 65,536 cycles), so the row now runs ``updfc_interval_of_one``. Its waiver, written while that test failed on the unmutated design, was removed once the test killed the row.
+Row m44 is waived because it is equivalent to the design. It forces the end flag of a new TLP's beat in the transmit packer, and ``test_dl_tx_random_traffic`` passed with it. A beat that does not end its TLP carries a whole beat, so the forced end can count only where the write position is 0, in a region that the fill does not reach and that holds no end, where one more end still fits. ``make formal-mutants`` proves this with SymbiYosys (smtbmc with Bitwuzla). Its job ``pack_m44`` holds the packer and a copy with the row applied on the same inputs from reset, ties every register of the copy to the original's, and proves by one-step induction that every output and the next value of every register are equal in each reachable state. The lemmas that make the proof inductive are that the fill is the distance from the read region to the write pointer and that a region the fill does not reach holds no start or end. The job passed in 50 s. The same job fails on a copy that forces the end flag to 0 instead, with a difference three cycles after reset in bounded checking. The job reads the row from the table and counts the registers it ties, so it stops when the row's line or the packer's registers change. ``make formal`` runs it after the other proofs, so CI runs it too. Row m03 left the table when the UpdateFC timer stopped testing for an interval of 0, which removed its line.
 
 7.4 Results
 -----------
@@ -527,7 +527,6 @@ Row   Unit        Class     Test                                    Time     Out
 ====  ==========  ========  ======================================  =======  ================  ============================
 m01   ib_bridge   control   ``inbound_write_partial_first_dw``      42 s     killed            wait limit
 m02   ob_tracker  control   ``traffic_both_ways``                   10 s     killed            test check
-m03   rx_buf      control   ``updfc_interval_of_one``               53 s     killed            test check
 m05   dl_rx       control   ``test_dl_rx_random_traffic``           41 s     killed            test check
 m06   ob_tracker  control   ``traffic_both_ways``                   2 s      killed            test check
 m07   dl_rx       control   ``test_dl_rx_random_traffic``           23 s     killed            assertion ``a_eop_after_sop``
@@ -562,7 +561,7 @@ m47   regs        datapath  ``counter_saturation``                  27 s     kil
 m48   regs        datapath  ``err_status_clear_strobes``            5 s      killed            test check
 ====  ==========  ========  ======================================  =======  ================  ============================
 
-In the last run, on the release commit a702785, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,489 s, with 27 rows on one shared build). On the release candidate before it the same rows gave the same outcome in 1,782 s, with m31 still on ``test_dl_tx_random_traffic``. In the run before that, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Row m03 was last run alone, by ``dv/mutants/run.py m03 --jobs 1`` on its own shared build of one row, after its test was changed to ``updfc_interval_of_one``. With the fault no UpdateFC-P was sent in the 2,000 cycles the test watches, and a check of the test failed. On the same build with no plusarg the test passed with a longest gap of 2 cycles. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
+In the last run, on the release commit a702785, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,489 s, with 27 rows on one shared build). On the release candidate before it the same rows gave the same outcome in 1,782 s, with m31 still on ``test_dl_tx_random_traffic``. In the run before that, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
 Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench. Section 7.5 gives the run of these rows with the assertions off, in which a test sees each of them at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
