@@ -259,7 +259,7 @@ Five rules of the block were decided in this revision: the AXI slave width, the 
      - ``test_init_timeout`` (seven tests), ``test_regs_ctm.timer_init_timeout``, ``test_dl_bringup.initfc2_lost_partner_active``
    * - The 50 ps clock uncertainty applied to hold as well as setup
      - Decided
-     - 20 ps for hold, because a hold check launches and captures on one edge and the jitter term cancels. The hold repair margin is unchanged
+     - 50 ps for hold as for setup, as a margin for variation at the fast corner, with the port delays counted from the ``clk_i`` edge and a stated clock tree latency (Interface Specification, section 2.9)
      - ``make pnr``
    * - ``test_cpl_hold`` set the tracker's chunk ring to full from the testbench, which the ring of 2,048 slots refuses, and checked delivery only
      - Minor

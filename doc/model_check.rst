@@ -400,9 +400,8 @@ vc1_negotiation   3,535,684   99        no error, all covers reached, live
 -----------------
 
 The model needed the following rules. Rules 20, 21 and 24 are in the
-Interface Specification, section 12.2, and rule 22 is in its section 12.5
-apart from the case of an ``UPDFC_INTERVAL`` of 0. Rule 23 is not stated
-there.
+Interface Specification, section 12.2, and rule 22 is in its section 12.5.
+Rule 23 is not stated there.
 
 ==  ==========================================================================
 #   Rule
@@ -417,9 +416,9 @@ there.
 22  VC1 UpdateFCs are sent on a timer while VC1 is negotiated, and not only
     when credits are returned. Without the timer a lost UpdateFC stops VC1
     traffic for ever. The timer also ends the partner's VC1 FC_INIT2 when this
-    block's last InitFC2 was lost and no VC1 TLP follows. With
-    ``UPDFC_INTERVAL`` at 0 a partner left in VC1 FC_INIT2 that way waits
-    until this block sends a VC1 TLP or returns VC1 credits.
+    block's last InitFC2 was lost and no VC1 TLP follows. An
+    ``UPDFC_INTERVAL`` of 0 is taken as 65,536 cycles, so the timer always
+    runs.
 23  VC1 FC_INIT1 starts with the VC1 receive queues empty, because the
     InitFC1 advertises them whole. After a LinkUp loss the queues must be
     emptied, as containment does, before VC1 negotiates again.
