@@ -391,6 +391,7 @@ Test                                               Checks
 ``test_vc_modes.vc1_disable_idle``                 VC1 cleared while idle: VC_STATUS back to idle only, VC1 TCs unmapped, Malformed and DECERR after.
 ``test_vc_modes.vc1_disable_busy``                 VC1 cleared with VC1 writes waiting for credits: VC_DISABLE, containment, VC1 still disabled after the restart.
 ``test_vc1_disable_window.vc1_disable_after_tlp``  VC1 cleared 1 to 14 cycles after the last beat of a VC1 write held at the AXI master: VC_DISABLE and containment each time, none when idle.
+``test_vc1_disable_in_flight``                     VC1 cleared 1, 6, 8 and 13 cycles after a VC1 write's receive beat: VC_DISABLE and containment. After a VC0 write: none.
 ``test_vc_modes.vc_map_write_enabled``             Map writes while VC1 is enabled get PSLVERR and change no field (finding V6).
 ``test_dllp_order.dllp_order_two_vcs``             VC1 enabled, writes both ways on both VCs: UpdateFCs of both VCs and every owed DLLP within the two-VC bounds.
 =================================================  ======================================================================================================================================================
@@ -660,6 +661,7 @@ One outcome for every non-posted request         Interface Specification 5.3,  `
                                                  5.5, 9                        ``np_credits_withheld_tag10``
 Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``
                                                  12.6
+                                                                               ``held_read_passed_by_other_id``
 Nothing crosses without DL_Up                    Interface Specification 3.4,  ``linkloss_seed_1`` to ``_3``, ``writes_at_dl_up_fall``,
                                                  5.3, 10                       ``first_cycle_tlp_after_reset``
 Bad packets counted, logged, never forwarded     Interface Specification 6.4,  ``exact_counts_bad_lcrc``, ``exact_counts_malformed``, ``err_poisoned_write``
@@ -701,7 +703,7 @@ Replay and timer held in recovery                Interface Specification 3.3   `
 Modular credit gates, infinite credits           Interface Specification 4.2   ``tiny_partner_credits``, ``restart_posted_credits``,
                                                                                ``over_advertised_posted_data``
 Posted requests pass non-posted ones             Interface Specification 11    ``posted_passes_starved_reads``
-Weighted round robin between the VCs             Interface Specification 12.7  ``vc_arb_full_runs``
+Weighted round robin between the VCs             Interface Specification 12.7  ``vc_arb_full_runs``, ``vc_turn_kept_while_queued``
 Relaxed Ordering                                 Interface Specification 5.3,  ``completion_passes_by_ro``
                                                  11
 ID-Based Ordering                                Interface Specification 11    ``ido_completion_order``
@@ -759,6 +761,7 @@ T0 from LinkUp, inbound B and inbound R                                        `
 Containment retrigger and release meeting        Interface Specification 11,   ``ctm_release_meets_fatal_error``
                                                  Register Map 3.6
 Containment with an inbound R beat held back     Interface Specification 9     ``ctm_link_loss_rready_held``, ``ctm_malformed_rready_held``
+                                                                               ``ctm_completion_held_link_down``, ``ctm_completion_held_malformed``
 DISCARD_COUNT                                    Interface Specification 4.4,  ``discard_at_dl_up_fall``, ``discard_in_containment``,
                                                  9, Register Map 3.7           ``discard_count_saturation``
 Sequence wrap with a replay spanning it          Interface Specification 4.4   ``sequence_wrap_replay``

@@ -227,49 +227,51 @@ The designers' directed tests of the same rules are in ``test_credit_design.py``
 
 The following table lists the tests in ``dv/tests/top/test_tl_gaps.py``, ``dv/tests/top/test_rx_refused.py``, ``dv/tests/top/test_rx_overrun.py``, ``dv/tests/reduced/test_reduced_overrun.py`` and ``dv/tests/top/test_discard_count.py``. The discard counts are those of ``DISCARD_COUNT``, modelled as two saturating halves that a read returns and clears.
 
-======================================  ==================================================================  ===========================
-Test                                    Checks                                                              Covers
-======================================  ==================================================================  ===========================
-``posted_order_wrap``                   A write with its B held, 2,100 writes outside every firewall        Interface Specification 6.2
-                                        window, then a read: no AR before the held B, read data after the
-                                        write, UR counted once per write
-``bursts_across_64k_writes``            Writes that start up to 512 bytes below a 64 KiB boundary, as the   Interface Specification 5.2,
-                                        manager's bursts split at 4 KiB and as single bursts across the      5.3
-                                        boundary, sizes 4, 32 and 128 bytes: every TLP's address, Length
-                                        and byte enables equal the model, bytes in order, OKAY
-``bursts_across_64k_reads``             The same geometry for reads: TLPs cover exactly each burst's        Interface Specification 5.2,
-                                        bytes, split at MRRS and 4 KiB, data and a response on every beat    5.3
-``fcpe_four_per_beat``                  Groups of four UpdateFCs in one receive beat, legal or not by the   Interface Specification 4.2,
-                                        credit model: FCPE counts each bad one                              8
-``dlpe_two_per_beat``                   Groups of Acks in one beat naming ACKD_SEQ or nothing outstanding:  Interface Specification 4.3,
-                                        DLPE counts each bad one                                            8
-``rx_overflow_per_beat``                Posted TLPs past the advertised headers behind a held AXI master,   Interface Specification 6.4,
-                                        four to a beat: RX_OVERFLOW counts each, none reaches memory         8
-``refused_completion_behind_overflow``  Six one-DW reads held at the partner, their completions queued      Interface Specification 5.5,
-                                        among posted writes past the credits: a completion behind such a    6.4
-                                        write in its beat is refused and its read ends in SLVERR at the
-                                        timeout, the others complete, RX_OVERFLOW counts every TLP past
-                                        the credits or behind one in its beat
-``rx_overrun_vc0_recovers``             56 writes of 512 bytes sent past the VC0 data credits behind a held  Interface Specification 6.4
-                                        AXI master with RX_OVERFLOW masked, then 30 within the credits:
-                                        only the writes past the credits are dropped and counted, every
-                                        later write lands once
-``rx_overrun_vc1_recovers``             The same on VC1, 32 writes into its 8 KiB ring, then 12 within the   Interface Specification 6.4
-                                        credits
-``reduced_rx_overrun_vc0``              Reduced build: the checks of ``rx_overrun_vc0_recovers`` at 16       Interface Specification 6.4
-                                        posted header credits
-``discard_at_dl_up_fall``               TLPs sent with the partner's Acks withheld, then writes queued      Interface Specification 4.4,
-                                        behind an LPHY that takes nothing, LinkUp lost: the lower half       5.3
-                                        counts every TLP of both, a write leaves it, a read clears it,
-                                        none of the TLPs is sent after the return
-``discard_in_containment``              Four fatal errors while inbound writes and a PM_PME wait on a slow  Interface Specification 9
-                                        AXI master: the upper half counts the writes never issued and the
-                                        PM_PME if it never took effect, over two containments between
-                                        reads, the issued writes land whole and in order
-``discard_count_saturation``            Falls of 1,000 unacknowledged one-TLP writes until the lower half   Register Map
-                                        passes 0xFFFF: 0xFFFF, then 0 on the next read, then exactly the
-                                        next fall's count
-======================================  ==================================================================  ===========================
+=========================================  ==================================================================  ===========================
+Test                                       Checks                                                              Covers
+=========================================  ==================================================================  ===========================
+``posted_order_wrap``                      A write with its B held, 2,100 writes outside every firewall        Interface Specification 6.2
+                                           window, then a read: no AR before the held B, read data after the
+                                           write, UR counted once per write
+``bursts_across_64k_writes``               Writes that start up to 512 bytes below a 64 KiB boundary, as the   Interface Specification 5.2,
+                                           manager's bursts split at 4 KiB and as single bursts across the      5.3
+                                           boundary, sizes 4, 32 and 128 bytes: every TLP's address, Length
+                                           and byte enables equal the model, bytes in order, OKAY
+``bursts_across_64k_reads``                The same geometry for reads: TLPs cover exactly each burst's        Interface Specification 5.2,
+                                           bytes, split at MRRS and 4 KiB, data and a response on every beat    5.3
+``fcpe_four_per_beat``                     Groups of four UpdateFCs in one receive beat, legal or not by the   Interface Specification 4.2,
+                                           credit model: FCPE counts each bad one                              8
+``dlpe_two_per_beat``                      Groups of Acks in one beat naming ACKD_SEQ or nothing outstanding:  Interface Specification 4.3,
+                                           DLPE counts each bad one                                            8
+``rx_overflow_per_beat``                   Posted TLPs past the advertised headers behind a held AXI master,   Interface Specification 6.4,
+                                           four to a beat: RX_OVERFLOW counts each, none reaches memory         8
+``refused_completion_behind_overflow``     Six one-DW reads held at the partner, their completions queued      Interface Specification 5.5,
+                                           among posted writes past the credits: a completion behind such a    6.4
+                                           write in its beat is refused and its read ends in SLVERR at the
+                                           timeout, the others complete, RX_OVERFLOW counts every TLP past
+                                           the credits or behind one in its beat
+``rx_overrun_vc0_recovers``                56 writes of 512 bytes sent past the VC0 data credits behind a      Interface Specification 6.4
+                                           held AXI master with RX_OVERFLOW masked, then 30 within the
+                                           credits: only the writes past the credits are dropped and counted,
+                                           every later write lands once
+``rx_overrun_vc1_recovers``                The same on VC1, 32 writes into its 8 KiB ring, then 12 within the   Interface Specification 6.4
+                                           credits
+``reduced_rx_overrun_vc0``                 Reduced build: the checks of ``rx_overrun_vc0_recovers`` at 16       Interface Specification 6.4
+                                           posted header credits
+``masked_overflow_posted_ring_recovers``   86 writes with RX_OVERFLOW masked, 23 past the VC0 data             Interface Specification 6.4
+                                           credits: the other 63 reach the AXI master once
+``discard_at_dl_up_fall``                  TLPs sent with the partner's Acks withheld, then writes queued      Interface Specification 4.4,
+                                           behind an LPHY that takes nothing, LinkUp lost: the lower half       5.3
+                                           counts every TLP of both, a write leaves it, a read clears it,
+                                           none of the TLPs is sent after the return
+``discard_in_containment``                 Four fatal errors while inbound writes and a PM_PME wait on a slow  Interface Specification 9
+                                           AXI master: the upper half counts the writes never issued and the
+                                           PM_PME if it never took effect, over two containments between
+                                           reads, the issued writes land whole and in order
+``discard_count_saturation``               Falls of 1,000 unacknowledged one-TLP writes until the lower half   Register Map
+                                           passes 0xFFFF: 0xFFFF, then 0 on the next read, then exactly the
+                                           next fall's count
+=========================================  ==================================================================  ===========================
 
 AXI forbids a burst across a 4 KiB boundary, but the AXI slave splits at 4 KiB itself, so the single bursts above check that split and the tracker's decode past bit 16. The upper half of ``DISCARD_COUNT`` is not driven to saturation. Containment discards at most the 64 posted headers that the block advertises, so 0xFFFF takes over a thousand containments, each a full link restart.
 
@@ -408,6 +410,10 @@ Test                             Checks                                         
 ``ar_admission_ring_space``      64 reads of 512 bytes held at the partner fill the 32 KiB           Interface Specification 5.4,
                                  completion buffer: a 65th read gets no AR handshake while they      5.5
                                  are held, then all 65 complete with the endpoint's data
+``ar_held_at_owed_beats``        Reads held at the partner up to 448 owed R beats: ARREADY stays     Interface Specification 5.4
+                                 low for the next burst until the beats are answered
+``ar_held_for_ring_space``       Reads held at the partner fill the completion buffer: ARREADY       Interface Specification 5.4
+                                 stays low for the next read until space returns
 ===============================  ==================================================================  ===========================
 
 Every pin that these tests use for the bound is read at the falling edge, where it holds the value that the next rising edge samples, so inputs, outputs and handshakes share one cycle count. Containment starts in the first cycle with ``contain_o`` high and ends in the first cycle after it with ``contain_o`` low. T0 is the latest of the first cycle of containment in which ``lphy_link_up_i`` is sampled low, the last cycle of containment with a B handshake on the AXI master and the last cycle of containment with an R handshake on the AXI master. The W beats owed at T0 (W) are the beats of every write whose AW handshake came before T0, less the W handshakes before T0. L is taken from the AW and AR handshakes of the containment as given below. The first cycle with ``contain_o`` low must come no later than T0 + 1,024 + W + L, and each request taken before the last cycle of containment must have its response by then. The tests also check the conditions of the bound from T0 to the end: ``s_axi_bready`` and ``s_axi_rready`` high, and WVALID high in every cycle in which an accepted write owes a beat. A cycle with WVALID low is allowed only while the oldest write still owing was taken in an open cycle O (``contain_o``, ``s_axi_awready`` and ``s_axi_arready`` high) and the cycle is O + 2 or earlier. This is the W offer condition of the Interface Specification (9) exactly, so a legal run cannot fail it. AUTO_RESTART is left at its reset value and no release is written in these tests, so the release clash condition holds. The stream stops well past the bound, so that a block that waits for a quiet AXI slave still ends containment and the test reports by how much it missed the bound.
