@@ -5,7 +5,13 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-No test of the suite fails on the current design, and ``dv/tests/known_failures.txt`` lists none. The tests of the second virtual channel (``test_vc_negotiation``, ``test_vc_modes``, ``test_vc_targets``, ``test_vc_rules``, ``test_dllp_order.dllp_order_two_vcs``) and the rewritten ``test_cpl_ring_hold.split_read_held_while_ring_laps``, which now requires the reads behind a held read to return while it waits, pass on it.
+Three tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. All three show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
+
+- ``test_held_read_ids.held_read_other_id_passes``: read A on ID 1 is answered after 800 to 900 cycles, read B on ID 2 after a few cycles, then read C on ID 1 follows. B returns in cycle 927, after A's completion arrived in cycle 873.
+- ``test_held_read_passing.held_read_passed_by_other_id``: the same case with the later read of ID 1 queued behind the held one.
+- ``test_held_read_ids.held_read_timeouts_eight_ids``: timed-out reads of 1 KiB on eight IDs wait behind held reads of their ID and get SLVERR up to about 260 cycles after the bound of Interface Specification 5.5, with the R channel idle for most of that time.
+
+The R side was reworked so that held reads of one ID take turns in their list, which passed the first two tests. It was not kept, because the 256 outstanding reads of ``containment_256_reads`` and ``vc1_idle_containment_256`` were then answered 521 and 534 cycles after the LinkUp loss, against 512, two of 43 timed-out reads of the third test still came past their bound, and whole-design synthesis missed the clock by 184.6 ps in its new held burst counts (``make synth``).
 
 2 Missed Targets
 ================
@@ -48,19 +54,18 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - With ``ERR_FCPE`` masked after an initial data value from 1 to 7, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and so does every request ordered behind it. Only ``STARVE_LIMIT`` reports it. A probe with ``ERR_FCPE`` masked and 7 posted data credits advertised showed it: a 128-byte write got OKAY and was never sent, and a 64-byte read issued 100 cycles later had no response after 50,000 cycles, with DL_Up high. The probe is not in the suite.
 - The transmit queue's IDO cover point cannot be hit at the top level, because every outbound TLP carries the root's ID, so nothing passes by IDO there (``dv/tests/cover_waivers.txt``).
 - Coverage merges the instances of a generate loop, so the 16 per-window and 23 per-error cover points each count as one. The per-window hits are shown by ``test_err_design.firewall_every_window``.
-- ``s_axi_arready`` waits on the read decode. The layout estimate of ``make synth`` gave -1.2 ps on ``u_rd_req.u_decode.high_q`` to ``s_axi_arready`` in one run, with a netlist slack of +214 ps.
+- ``s_axi_arready`` waits on the read decode and on the admission registers of the owed R beats and the completion ring space. A read that the registered room does not cover is taken one cycle after it is first offered, once a registered check of its own need has passed. That cycle comes before the AR handshake, so the read latency target is unaffected, but with ``VC1_SHARE.beats`` above 192 while VC1 is enabled every read takes it, idle ones included.
 - The inbound firewall needs a request to fit inside one window. Two adjacent windows do not combine.
 - The IDO rule of the transmit arbiter looks at every queued posted TLP, younger ones included. This is safe but stricter than the ordering rules require.
 - A read split into several TLPs can return OKAY beats followed by error beats in one burst. AXI allows per-beat responses.
 - ``MEM_OFFSET`` bits [11:0] are ignored.
 - With 8-bit tags a stale completion after its index has been reused cannot be told from a valid one. This is a limit of 8-bit tags.
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.
-- Port delays count from the first flip-flop of the block by name. Where that register's clock arrives later than the capturing register's, the input hold check is optimistic by the difference (receive data link: 211.8 ps against 186.6 ps at the slow corner).
 - ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` (about 595) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600.
 - The split of ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` is not proved equal to the RTL before it. ``make equiv-rtl`` proves the netlist of the split RTL equal to the split RTL (receive buffers at the reduced size in 296 s, tracker in 238 s), but its proof of that netlist against the RTL before the split ended with no answer (exit 2) in both attempts: with free registers in 2,445 s and 3,043 s, and with the reset held for two cycles at the start in 2,389 s each, at about 7.4 GB. The checker found no partner for the registers that moved into the new modules (2,050 in the receive buffers, 3,847 and 3,717 in the tracker). The unit and top-level tests pass on the split RTL, and mutant rows m09 and m37 in the split file are killed.
 - Every data link unit test starts from one fixed random initial state, on the simulator seed taken from its name. A register that the reset leaves out is found only where that state and the test's stimulus expose it.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
-- ``UPDFC_INTERVAL`` bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
+- ``UPDFC_INTERVAL`` (0 taken as 65,536) bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
 - The upper half of ``DISCARD_COUNT`` is not driven to saturation, because containment discards at most the 64 advertised posted headers, so 0xFFFF needs over 1,000 containments. The lower half is (``test_discard_count.discard_count_saturation``).
 - The strobe check of the default scoreboard passes over inbound TLPs that containment discarded, so by itself it does not find a dropped write. The byte order check finds it where a test calls ``check_inbound_writes``.
 - Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), all of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) survived four transmit data link unit tests with the assertions off and is seen at the ports only by ``test_dl_tx_ready_held_over_beats``, now its test in the mutant table. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
@@ -68,7 +73,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
 - Probe p11 (the posted header infinite flag loaded from the data field of the InitFC, ``dv/mutants/probes.csv``) survives the three credit restart tests and every test of ``test_tl_closure``, and fails ``test_credit_design.restart_mixed_infinite`` (probe p15), which advertises one credit field of a type infinite and the other finite. Probe p12 (the count of posted payloads read ahead of their headers kept over the containment clear) survives every credit test, ``restart_during_partial_write`` included (probe p16), which starts containment around held, poisoned, MSI, streamed and address-held inbound writes and checks the posted credits after the restart. No stimulus at the ports is known that leaves that count nonzero at the clear, and whether the fault can be seen at the ports is not settled. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
 - ``restart_mixed_infinite_nonposted`` does not use up non-posted data credits, because it issues no I/O or configuration writes.
-- The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat. Only the receive buffer document gives that rule. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
+- The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat, nor that in the next beat every TLP with payload for the same ring is refused too, because that beat was placed before the ring was set back. Only the receive buffer document gives these rules. A TLP within the credits can be refused this way if an UpdateFC reached the partner between it and the TLP past the credits. Found by reasoning, no test drives it. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
 - The containment tests bring the W beats owed at T0 to 1,021 of the 1,024 that four bursts of 256 beats can owe (``test_ctm_owed.ctm_owed_narrow_bursts``). A run with all 1,024 owed at T0 was not made, because the W beats start to flow in the cycles between the LinkUp drop and the first cycle of containment.
 - The containment bound of the Interface Specification (section 9) has a term for the requests taken in the last open cycle of a containment, 10 cycles plus their longer burst (``test_ctm_late.ctm_late_burst_after_t0``), and T0 includes the last R beat of an inbound read issued before containment (``test_ctm_read_held.ctm_read_held_r``). The two further cycles of a burst that crosses a 64 KiB boundary are known from the RTL only, because the AXI manager of the testbench splits bursts at 4 KiB. The bound tests meet the condition that no software release meets a trigger only by writing no release, because the ports do not show the trigger cycle, and ``ctm_read_held_r`` holds one read of four R beats, so the bridge's R back-pressure with four undiscarded beats is not reached.
@@ -123,7 +128,6 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - ``make gls`` with units given as gates in an RTL top (``GLS_GATES``) fails in the four-state run, because assertions of the outbound tracker and the receive buffers compare data that is still unknown after reset (for example ``a_walk_take`` and ``a_rxb_fit_tree``, 186 firings). The whole-netlist runs of ``make gls`` have no RTL assertions and are not affected.
 - The run records of synthesis, layout and equivalence give the peak memory of the largest single process of the run, not of the whole run, and need GNU time, without which those targets fail and say so.
 - The two-VC DLLP order test checks the round robin of the flow control DLLPs of the two VCs only through the bounds of Interface Specification 4.4, because the ports do not show when a DLLP falls due.
-- With ``UPDFC_INTERVAL`` at 0 a partner whose VC1 FC_INIT2 missed this block's last VC1 InitFC2 stays in FC_INIT2 until this block returns VC1 credits (Interface Specification, section 12.5, and the model checking document, rule 22). None of the VC1 tests sets the interval to 0.
 - VC1 disabled and enabled again on one side only does not negotiate again until the partner also leaves VC1 or the link goes down (Interface Specification, section 12.3). The VC1 negotiation model leaves the disable out, and no test enables VC1 again after a disable.
 - The two-VC bounds of the flow control DLLPs in Interface Specification 4.4 (243 ready cycles after a credit return, ``UPDFC_INTERVAL`` + 241 for the timed UpdateFC) were derived and are checked by ``test_dllp_order.dllp_order_two_vcs`` and the transmit data link unit tests, whose largest waits were well inside them. They were not shown to be tight.
 - The AXI master's R and B channels are shared by both VCs. A VC0 R beat that the bridge's VC0 read buffer (four beats) cannot take blocks the VC1 beats behind it on the channel, unless the fabric reorders between IDs. Found by reasoning, no test drives it.
@@ -133,11 +137,16 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - While VC1 is enabled, a VC0 write payload that reaches the transmit queues ahead of its header passes a three-row stage, which adds latency to VC0 writes that was not measured. The stage relies on the tracker sending at most about three rows of a 512-byte write before its header, which the tracker's realigner does and no assertion ties to it.
 - The VC1 credit valid register of the transmit queues is not reset by the containment clear, so a VC1 valid held high through a clear would leave the VC1 credit gates without a reload. Link control lowers it at the edge at which DL_Active ends, so this cannot happen with the present wiring. Found by reasoning.
 - A VC1 credit load of the transmit queues that falls in the cycle of a containment clear or a DL_Up fall would be lost until the VC1 valid falls and rises again. Link control takes VC1 out of VC_READY at the edge at which DL_Active ends, so no such cycle is known to occur. Found by reasoning.
-- The receive buffers' ``vc1_idle`` output can stay high for up to three cycles after a VC1 TLP is accepted, while the TLP is still in their first stages. A ``VC_CTRL`` write that clears ``vc1_en`` in those cycles is taken as an idle disable, and the TLP is then filed under a VC that is no longer in use. Found by reasoning, no test drives it.
-- A VC0 completion refused by the receive buffers (a Receiver Overflow, which follows only a fatal error) also stops every VC1 completion of the same beat.
+- A VC0 completion refused by the receive buffers (a Receiver Overflow, which follows a fatal error or a masked overflow) also stops every VC1 completion of the same beat. A completion still open behind a refusal is counted as RX_OVERFLOW but its header is not logged, and its read ends at the completion timeout.
 - A TLP whose VC changes under it, because ``vc1_en`` is set while it arrives and its TC is in both maps, stays on the VC of its start. A completion caught this way is discarded as a stray and its read ends by its timeout.
-- A read held on the tracker's R side can be moved aside only before its first line, so a split read that waits on a later entry still blocks the reads behind it, as in release 1.0. A held head that shares its AXI ID with another held read is never moved to the back of its list.
-- A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds the AR channel for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
+- A read held on the tracker's R side can be moved aside only before its first line, so a split read that waits on a later entry still blocks the reads behind it, as in release 1.0. A held head that shares its AXI ID with another held read is never moved to the back of its list (section 1).
+- A VC1 TLP holds VC1 not idle from the cycle after the receive beat of its first header DW, also when it later fails its LCRC or is a duplicate, for up to about 10 cycles. The report is held for 9 cycles after its last beat to cover the stages of the receive data link, the TLP checker and the receive buffers, and only the simulation assertion ``a_vc1_rx_reported`` ties that count to their depth.
+- A read that needs more completion ring space than the admission keeps free for one read of a 4 KiB page is taken once that much is free, and its TLPs then wait for space one at a time. Only a burst that crosses 4 KiB, which AXI forbids, or at the reduced size an I/O or configuration read of more than about 585 DWs, needs that much. An ``MRRS`` change between a read's AR handshake and its split could leave its pending ring count one granule short, which ``a_ar_room_kept`` would report. Found by reasoning, no test drives either.
+- A VC whose queued head lacks only payload rows that are still being written keeps its turn at the transmit arbiter, so the link can idle for a cycle or two while the other VC has a TLP ready. No assertion bounds that wait. A VC gives its turn away when the next row it must store is bound for a full region, so the two VCs cannot wait on each other.
+- Replay's assertion ``a_store_hold`` is turned off only by the containment clear, while the transmit data link also withdraws its store beat on the DL_Up fall that containment causes. It would fire only if that fall came in the first cycle of containment with the replay buffer full. Found by reasoning, not seen in a run.
+- The testbench's check of the TC on the AXI master's write user signals reads the TC map at the AW handshake, so a write raised before a VC1 disable and taken after it is flagged. ``test_vc1_disable_window`` keeps the old map in the check until such a write has gone.
+- In ``vc_arb_full_runs`` the first two runs of each weight pair are checked only against their bound, because the arbiter may choose them while writes are still arriving. ``held_read_timeouts_eight_ids`` uses reads of 1 KiB, two TLPs each, because reads of 256 bytes showed no late response.
+- A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds ``s_axi_arready`` low for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
 - The layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Its synthesis misses the clock by 8.8 ps (section 2). Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +91.2 ps with a layout estimate of +15.0 ps (transmit queues, whose worst path now runs from ``dl_up_i`` into the posted store's header list count) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
 
