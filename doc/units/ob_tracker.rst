@@ -866,6 +866,8 @@ Check                              Event or rule
 ``a_park_first``                   a burst is moved only before its first line
 ``a_emit_before_end``              every burst has its R side record before its last entry
 ``a_held_burst_room``              no held list push without room
+``a_held_count_step``              the held count of each ID steps with its pushes and pops
+``a_held_take``                    a held burst is counted out as the walker takes it
 ``cov_read_parked``                a read moved for a wait
 ``cov_read_follows``               a read moved behind a held read of its ID
 ``cov_error_follows``              an error burst moved behind a held read of its ID

@@ -232,29 +232,6 @@ module frp_ob_tracker_rdata
   assign hb_push_list = hb_push[VC1] ? VC1 : VC0;
   assign hb_pop_id    = hb_pop[VC1] ? hb_head[VC1].id : hb_head[VC0].id;
 
-  for (genvar id = 0; id < (1 << AXI_ID_W); id++) begin : g_held_id
-    logic push_hit;
-    logic pop_hit;
-
-    assign push_hit = hb_any_push && (hb_in.id == AXI_ID_W'(id));
-    assign pop_hit  = hb_any_pop && (hb_pop_id == AXI_ID_W'(id));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        held_count_q[id] <= '0;
-        held_list_q[id]  <= 1'b0;
-      end else if (clear_i) begin
-        held_count_q[id] <= '0;
-        held_list_q[id]  <= 1'b0;
-      end else begin
-        held_count_q[id] <= held_count_q[id] + HELD_W'(push_hit) - HELD_W'(pop_hit);
-        if (push_hit) begin
-          held_list_q[id] <= hb_push_list;
-        end
-      end
-    end
-  end
-
   frp_ob_tracker_ramfifo #(
       .WIDTH($bits(rd_burst_t)),
       .DEPTH(RBURSTS)
@@ -533,6 +510,78 @@ module frp_ob_tracker_rdata
                   && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
   assign park_list = follow_q ? follow_list_q : burst_q.vc;
 
+  // Ends of W_ROTATE and W_ERRLINES
+  logic rotate_done;
+  logic lines_done;
+
+  assign rotate_done = he_valid[rotate_list_q] && he_head[rotate_list_q].last;
+  assign lines_done  = ((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room && emit_ok))
+                    && (!drain_q || (cur_valid && cur_head.last));
+
+  // ---------------------------------------------------------------------------
+  // Held counts
+  // ---------------------------------------------------------------------------
+
+  // The counts are updated from the three events that change them, each
+  // decoded per ID, and not from the list pushes and pops. A rotation pops
+  // and pushes the same ID, so it is left out. This keeps the count lookups
+  // of the burst choice and the adder off the path into the counts.
+  logic held_follow;
+  logic held_take;
+
+  assign held_follow = (state_q == W_IDLE) && !pick_held && bl_valid && !bl_head.link;
+  assign held_take   = pick_held && ((state_q == W_IDLE) || ((state_q == W_ROTATE) && rotate_done)
+                                  || ((state_q == W_ERRLINES) && lines_done));
+
+  for (genvar id = 0; id < (1 << AXI_ID_W); id++) begin : g_held_id
+    logic              push_hit;
+    logic              pop_hit;
+    logic              count_up;
+    logic              count_down;
+    logic [HELD_W-1:0] count_inc;
+    logic [HELD_W-1:0] count_dec;
+    logic [HELD_W-1:0] count_d;
+
+    assign push_hit = hb_any_push && (hb_in.id == AXI_ID_W'(id));
+    assign pop_hit  = hb_any_pop && (hb_pop_id == AXI_ID_W'(id));
+
+    // A burst follows only onto an ID with a held burst, which each ID
+    // reads from its own count rather than through main_follow
+    assign count_up   = (held_follow && (bl_head.id == AXI_ID_W'(id)) && (held_count_q[id] != '0))
+                     || (park && (burst_q.id == AXI_ID_W'(id)));
+    assign count_down = held_take && (held_ready[VC0] ? (hb_head[VC0].id == AXI_ID_W'(id))
+                                                      : (hb_head[VC1].id == AXI_ID_W'(id)));
+    assign count_inc  = held_count_q[id] + 1'b1;
+    assign count_dec  = held_count_q[id] - 1'b1;
+
+    always_comb begin
+      count_d = held_count_q[id];
+      if (count_up && !count_down) begin
+        count_d = count_inc;
+      end else if (count_down && !count_up) begin
+        count_d = count_dec;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
+      end else if (clear_i) begin
+        held_count_q[id] <= '0;
+        held_list_q[id]  <= 1'b0;
+      end else begin
+        held_count_q[id] <= count_d;
+        if (push_hit) begin
+          held_list_q[id] <= hb_push_list;
+        end
+      end
+    end
+
+    `FRP_ASSERT(a_held_count_step,
+                count_d == (held_count_q[id] + HELD_W'(push_hit) - HELD_W'(pop_hit)))
+  end
+
   always_comb begin
     state_d           = state_q;
     step              = '0;
@@ -576,7 +625,7 @@ module frp_ob_tracker_rdata
           he_in                  = he_head[rotate_list_q];
           he_pop[rotate_list_q]  = 1'b1;
           he_push[rotate_list_q] = 1'b1;
-          if (he_head[rotate_list_q].last) begin
+          if (rotate_done) begin
             state_d = W_IDLE;
             if (pick_held || pick_main) begin
               take    = 1'b1;
@@ -700,8 +749,7 @@ module frp_ob_tracker_rdata
           step.close = 1'b1;
         end
         // The next burst starts in the same cycle to keep one line a cycle
-        if (((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room && emit_ok))
-            && (!drain_q || (cur_valid && cur_head.last))) begin
+        if (lines_done) begin
           state_d = W_IDLE;
           if (pick_held || pick_main) begin
             take    = 1'b1;
@@ -1078,6 +1126,7 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
   `FRP_ASSERT(a_park_first, park |-> !emitted_q)
   `FRP_ASSERT(a_follow_held, (take && !pick_held && main_follow) |-> bl_head.link)
+  `FRP_ASSERT(a_held_take, held_take == (take && pick_held))
   `FRP_ASSERT(a_held_known, !$isunknown({hb_push, hb_pop, he_push, he_pop}))
 
   `FRP_COVER(cov_read_parked, park && !follow_q)
