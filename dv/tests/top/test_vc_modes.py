@@ -51,6 +51,10 @@ async def vc1_disable_idle(dut):
     tb, channel = await start_negotiated(dut, 8201)
     await vc_traffic(tb, 8201)
     await settle(tb)
+    # The partner is idle once its last Ack is queued, and VC1 is idle only
+    # once that Ack has crossed the LPHY and the receive data link.
+    await tb.wait_for(lambda: not tb.lphy.packer.busy(), 1000, "last Ack into the LPHY")
+    await tb.cycles(16)
     await expect_status(tb, "idle before the disable", True, False, vcmod.NEGOTIATED, idle=True)
     await tb.clear_errors()
 
