@@ -28,18 +28,30 @@ The following targets of the requirements are not met. Each figure names the mak
      - Measured by
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
-     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 224,146 cells and 176 register files in the unit run of the release candidate, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
+     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 292,738 cells and 240 macros in the unit run of commit dd44c1e, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - Among the 2,000 worst endpoints of the release commit, the deepest paths have 35 to 40 levels, in the receive buffers (the count of aged non-posted requests into itself, 40 levels, +268 ps) and from replay's active flag into the transmit queues' cancel flags (35 levels, +163 ps) (Implementation, section 2.8)
+     - Among the 2,000 worst endpoints of commit dd44c1e, the deepest paths have 43 and 44 levels, in the tracker's R side (walker state into the held entry lists, 44 levels, +213 ps) and from replay's active flag into the transmit queues' cancel flags (43 levels, +159 ps). The worst path ending in the receive buffers has 42 levels (+109.8 ps) and in the transmit queues 41 (+64.6 ps)
      - ``make synth``
-   * - Setup timing at 360 MHz, slow corner, on the RTL of the second virtual channel
+   * - Setup timing of the receive buffers' unit netlist at 360 MHz, slow corner
      - 0 ps or more, no failing endpoint
-     - -8.8 ps (total -25.7 ps) at five endpoints, all in the outbound tracker's count of held reads per AXI ID (``u_rdata.held_count_q``), from the read pointer of a held burst list, with the layout estimate at +34.9 ps, 1,097,900 cells, no clock relaxed and the synthesis step's checks passed. One attempt, on commit 8656640 with a clean tree
-     - ``make synth``
+     - -20.9 ps (total -36.0 ps) at two endpoints at the reduced size, with the layout estimate at +53 ps. The synthesis step fails on it, so ``make pnr`` stops at that unit's synthesis, and its layout was made from the same netlist with ``make pnr-layout`` and ``make pnr-check``. At full size a unit run gave -48.3 ps into the completion header queue's counts (``u_cq.count_q``, 49 levels), a path lengthened by the set-back of refused TLPs. One carry-select rework of those counts mended them but left nine endpoints failing in the queue's row registers (-39.0 ps) and was not kept. The whole design meets the clock (+28.5 ps, ``make synth``)
+     - ``make synth-unit UNIT=rx_buf SIZE=reduced``
+   * - Layout of the receive buffers at the slow corner
+     - setup 0 ps or more
+     - -54.3 ps (total -604.9 ps) at WC, from the ``rx_chk_i`` input ports into the front's granule count (``g_vc[1].u_front.a_gran_q``), an input budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +22.7 ps at WC and +22.1 ps at BC). One attempt, on commit dd44c1e
+     - ``make pnr-layout UNIT=rx_buf``, ``make pnr-check UNIT=rx_buf``
+   * - Layout of the outbound tracker at the slow corner
+     - setup 0 ps or more
+     - -183.1 ps (total -2,677.3 ps) at WC, from the ``s_axi_awaddr`` and ``s_axi_araddr`` input ports into the window decode (``u_wr_req.u_decode.win_q``, ``u_rd_req.page_start_q``), inputs budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +80.7 ps at WC and +18.1 ps at BC). One attempt, on commit dd44c1e
+     - ``make pnr``
+   * - Layout of the transmit queues at both corners
+     - setup and hold 0 ps or more
+     - WC setup -53.1 ps (total -229.9 ps) from ``ctm_i`` into the VC1 credit gates, hold -266.8 ps at WC and -131.7 ps at BC (total -29,441 ps at BC). The unit's clock tree is far longer than the stated 150 ps, so every input needs hold padding, and hold repair inserted 67,092 buffers and stopped at its limit. Recovery and removal are met. One attempt, on commit dd44c1e
+     - ``make pnr``
 
-Setup timing at 360 MHz is met on the release commit (+61.5 ps, no failing endpoint, no clock relaxed, the synthesis step's check passed), and every unit is laid out, checked, proved equal to its RTL and simulated as a whole netlist on that one commit (Implementation, sections 2.8 and 8).
+Setup timing at 360 MHz is met by the whole design on commit dd44c1e (+28.5 ps, no failing endpoint, no clock relaxed, the synthesis step's checks passed, ``make synth``). The other layout figures of that commit are in the README, section 4, and the implementation document, section 8.
 
 3 Weaknesses
 ============
@@ -103,8 +115,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
-- Hold ends below the 20 ps repair margin in several units of the release commit, although ``syn/hold_repair.tcl`` meets the margin after the clock tree, because the routed wires and the last detailed placement move short paths by a few picoseconds. The lowest are the outbound tracker (+9.9 ps at the slow corner), the receive buffers (+10.4 ps) and replay and the inbound bridge (+11.4 ps at the fast corner), which pass but leave little margin (Implementation, section 8, ``make pnr``).
-- The constraints set 50 ps of clock uncertainty for setup and 20 ps for hold, since a hold check launches and captures on one edge and the jitter term cancels. The hold repair margin is unchanged. Sections 4 to 7 of the implementation document give earlier layouts under 50 ps for hold, where every path under about 65 ps at the fast corner was padded and hold repair inserted about 42,000 buffers in the inbound bridge.
+- Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge's tree reached 369 ps at WC and hold buffers are about half its cells, the transmit queues fail, section 2), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
+- In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
 - The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
@@ -148,7 +160,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - In ``vc_arb_full_runs`` the first two runs of each weight pair are checked only against their bound, because the arbiter may choose them while writes are still arriving. ``held_read_timeouts_eight_ids`` uses reads of 1 KiB, two TLPs each, because reads of 256 bytes showed no late response.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds ``s_axi_arready`` low for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
-- The layout, equivalence and netlist simulation runs of the README, section 4, were made on the release 1.0 commit and have not been repeated on the RTL of the second virtual channel. Its synthesis misses the clock by 8.8 ps (section 2). Unit synthesis runs on the VC1 RTL gave +26.0 ps (transmit data link), +91.2 ps with a layout estimate of +15.0 ps (transmit queues, whose worst path now runs from ``dl_up_i`` into the posted store's header list count) and +56.7 ps with a layout estimate of +47.4 ps (receive buffers, full size, 363,609 cells), each from ``make synth-unit``. The outbound tracker and the inbound bridge, which gained held read lists, a second completion ring and a second set of posted and read paths, were not synthesized.
+- ``make pnr-unit`` runs the unit's synthesis with its slack check first, so a unit netlist that misses the clock stops the layout although placement repair may meet it. The receive buffers were laid out from their netlist with ``make pnr-layout`` for that reason (section 2).
 
 4 Not Built or Not Run
 ======================
@@ -158,7 +170,7 @@ The following parts are not built or were not run.
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
-- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it.
+- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- The second virtual channel is built and passes its tests, but the release runs (synthesis, layout, equivalence, netlist simulation, the two-core CI run) were not repeated on its RTL, so no release 1.1 is declared.
+- The release runs were made again on commit dd44c1e (README, section 4). The two-core ``.ci/run`` was not made on it, nor new mutant rows over the lines of the second virtual channel or a proof of the VC arbiter, so no release 1.1 is declared.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
