@@ -1189,3 +1189,27 @@ Every unit was synthesized, laid out, checked and proved equal to its RTL, and t
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/release_runs.rst``, which is included here.
 
 .. include:: release_runs.rst
+
+9 Runs of the Commit With the Mended Faults
+===========================================
+
+The release runs were made again on commit dd44c1e, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R data, the transmit arbiter, the packer, the UpdateFC timer and the register block, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3``, ``make pnr PNR_JOBS=2 PNR_CORES=3`` and then ``make equiv EQ_CORES=4``, and ``make gls GLS_JOBS=1``. The whole design meets 360 MHz with +28.5 ps and no failing endpoint, with the layout estimate at +3.2 ps (1,118,471 cells, 326 s). Eight units pass ``make pnr-check`` at both corners. Every unit routes every net with no router violation, and recovery and removal are met everywhere.
+
+The synthesis step of ``make pnr`` failed for the receive buffers, whose unit netlist at the reduced size misses by -20.9 ps at two endpoints (layout estimate +53 ps), so that unit was laid out from the same netlist by ``make pnr-layout UNIT=rx_buf PNR_CORES=3`` and checked by ``make pnr-check UNIT=rx_buf``. Three layouts fail their check, each on its first run under these constraints. The outbound tracker misses setup at the slow corner by -183.1 ps from ``s_axi_awaddr`` into the write window decode, the receive buffers by -54.3 ps from ``rx_chk_i`` into the front's granule count, and the transmit queues by -53.1 ps from ``ctm_i`` into the VC1 credit gates. The transmit queues also miss hold, by -266.8 ps at the slow corner and -131.7 ps at the fast corner, after hold repair inserted 67,092 buffers and stopped at its limit, because their clock tree is far longer than the 150 ps latency stated for the ports.
+
+The following table gives the worst path ending in each unit that the faults changed, from the whole-design run.
+
+==========  ==========  ======  =================================================================================
+Unit        Slack (ps)  Levels  Worst path
+==========  ==========  ======  =================================================================================
+dl_rx       +496.5      31      ``u_seq.next_seq_q`` to ``u_seq.ack_timer_q``
+dl_tx       +107.4      27      replay's ``active_q`` to the packer ring (``u_pack.ring_q``)
+ob_tracker  +28.5       30      ``u_wr_req.u_seg.beat_start_q`` to ``u_table.remaining_q``
+regs        +186.7      17      ``apb_paddr`` to ``prdata_q``
+rx_buf      +109.8      42      ``g_vc[1].u_front.b_end_valid_q`` to the completion header queue's ``unfetched_q``
+tx_queue    +64.6       41      replay's ``active_q`` to ``g_vc[0].u_np_mark.count_q``
+==========  ==========  ======  =================================================================================
+
+The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/signoff_runs.rst``, which is included here.
+
+.. include:: signoff_runs.rst

@@ -118,7 +118,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge's tree reached 369 ps at WC and hold buffers are about half its cells, the transmit queues fail, section 2), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
 - In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
-- The compiled netlist build of ``make gls`` fits in a 14 GiB address space only with the top ports alone public, so cocotb cannot read internal nets of the netlist. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
+- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,118,471 cells (commit dd44c1e) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
 - Write-one-to-clear of ``ERR_STATUS`` under a partial byte strobe is checked only by ``err_status_clear_strobes``, which kills mutant row m48. It sets one status bit in each of bytes 0 to 2 and writes only all ones, so a fault that depends on which bits of a strobed lane are written as 0 is left to the full-strobe writes of the other error tests (row m46). Row m48 changes the same line as row m46, so ``make mutants`` builds it alone, which added 138 s in a run of the register block's rows.
 - The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row chosen by hand (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 name their tests by hand.
