@@ -5,11 +5,15 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-Three tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. All three show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
+Nine tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. The first eight show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
 
 - ``test_held_read_ids.held_read_other_id_passes``: read A on ID 1 is answered after 800 to 900 cycles, read B on ID 2 after a few cycles, then read C on ID 1 follows. B returns in cycle 927, after A's completion arrived in cycle 873.
 - ``test_held_read_passing.held_read_passed_by_other_id``: the same case with the later read of ID 1 queued behind the held one.
 - ``test_held_read_ids.held_read_timeouts_eight_ids``: timed-out reads of 1 KiB on eight IDs wait behind held reads of their ID and get SLVERR up to about 260 cycles after the bound of Interface Specification 5.5, with the R channel idle for most of that time.
+- ``test_read_order_mix.read_order_mix_ids_a``, ``_b`` and ``_c``: reads on 16, 2 and 5 IDs over both VCs, answered after 2 to 3,000 cycles. Complete reads wait up to about 2,400 cycles past the pass bound of the test, each behind an older incomplete read of another ID.
+- ``test_read_order_mix.read_order_timeouts_a`` and ``_b``: with ``CPL_TIMEOUT`` 2, reads answered at once wait about 1,700 cycles past the pass bound behind never-answered reads of other IDs until those time out. The timed-out reads themselves get SLVERR within the bound of Interface Specification 5.5.
+
+The ninth, ``test_read_order_mix.read_order_split_head_waits``, shows a second fault of the R side. A read that has sent its first line is never moved out of the way, so a split read whose first TLP is answered and whose second is not holds every other read. Read A of 1 KiB on ID 1 gets its second completion in cycle 1,568, and read B on ID 2, complete from cycle 91, returns in cycle 1,629, after A, with the R channel idle in 1,528 of those cycles. Interface Specification 12.6 lets B return while A waits, and AXI allows the R beats of different IDs to interleave.
 
 The R side was reworked so that held reads of one ID take turns in their list, which passed the first two tests. It was not kept, because the 256 outstanding reads of ``containment_256_reads`` and ``vc1_idle_containment_256`` were then answered 521 and 534 cycles after the LinkUp loss, against 512, two of 43 timed-out reads of the third test still came past their bound, and whole-design synthesis missed the clock by 184.6 ps in its new held burst counts (``make synth``).
 
