@@ -285,6 +285,58 @@ def test_fourth_write_waits_for_first_last_beat():
 
 
 
+def test_overlap_takes_memory_then_io():
+    cfg = Config()
+    cfg.io_base, cfg.io_limit = 0x1000, 0x1FFF
+    cfg.ecam_base, cfg.ecam_buses = 0x0, 1
+    assert outbound.decode_window(cfg, 0x1800) == "mem"
+    cfg.mem_base = 0x1800
+    assert outbound.decode_burst(cfg, 0x1000, 0x10FF) == "io"
+    assert outbound.decode_burst(cfg, 0x0F80, 0x0FFF) == "cfg"
+    assert outbound.decode_burst(cfg, 0x1FF0, 0x200F) == "mem"
+    assert outbound.decode_burst(cfg, 0x17F0, 0x180F) == "io"
+    assert not outbound.decode_burst_settled(cfg, 0x17F0, 0x180F)
+
+
+def test_straddle_is_decerr():
+    cfg = Config()
+    cfg.mem_limit = 0x2_0000_0FFF
+    cfg.io_base, cfg.io_limit = 0x2_0000_1000, 0x2_0000_1FFF
+    cfg.ecam_base = 0x2_0010_0000
+    assert outbound.decode_burst(cfg, 0x2_0000_0FF0, 0x2_0000_100F) is None
+    assert outbound.decode_burst(cfg, 0x2_0000_1FF0, 0x2_0000_2000) is None
+    assert outbound.decode_burst(cfg, 0x2_0000_1FF0, 0x2_0000_1FFF) == "io"
+
+
+def test_read_requests_cut_at_mrrs():
+    cfg = Config()
+    cfg.mem_offset = 0x1_0000_0ABC
+    requests = outbound.read_requests(cfg, "mem", 0xFFFF_F1F2, 4, size=7)
+    assert [(r.address, r.dws, r.first_be, r.last_be, r.four_dw) for r in requests] == [
+        (0x1_FFFF_F1F0, 4, 0xC, 0xF, True), (0x1_FFFF_F200, 96, 0xF, 0xF, True)]
+
+
+def test_write_requests_lone_dw_and_narrow_beats():
+    cfg = Config()
+    beats = [[(0x100 + k, k) for k in range(16) if k != 6]]
+    requests = outbound.write_requests(cfg, "mem", beats)
+    assert [(r.address, r.dws, r.first_be, r.last_be) for r in requests] == [
+        (0x100, 1, 0xF, 0), (0x104, 1, 0xB, 0), (0x108, 2, 0xF, 0xF)]
+    narrow = [[(0x201, 1)], [(0x202, 2), (0x203, 3)]]
+    requests = outbound.write_requests(cfg, "mem", narrow, size=1)
+    assert [(r.address, r.first_be) for r in requests] == [(0x200, 0x2), (0x200, 0xC)]
+
+
+def test_dw_requests_of_io_and_ecam():
+    cfg = Config()
+    io = outbound.read_requests(cfg, "io", cfg.io_base + 0x12, 2, size=1)
+    assert [(r.kind, r.address, r.first_be) for r in io] == [("IORd", 0x10, 0xC), ("IORd", 0x14, 0x3)]
+    address = cfg.ecam_base + (3 << 20) + (5 << 15) + (2 << 12) + 0x104
+    beats = outbound.axi_write_beat_bytes(address, [bytes(range(128))], [0xF << (address & 127)], 2)
+    (request,) = outbound.write_requests(cfg, "cfg", beats, size=2)
+    assert (request.kind, request.target, request.address) == ("CfgWr1", 0x032A, 0x104)
+
+
 def test_exact_completion_split_names_the_limit():
     head = tlpmod.decode(transaction.mem_read(0x1040, 960, tag=3))
     memory = lambda address, count: bytes((address + k) & 0xFF for k in range(count))  # noqa: E731

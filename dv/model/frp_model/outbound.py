@@ -2,6 +2,8 @@
 # outbound.py : AXI slave accesses to expected TLPs
 # =============================================================================
 
+from dataclasses import dataclass
+
 from . import tlp as tlpmod
 from .config import Config
 
@@ -18,15 +20,56 @@ CPL_RING_GRANULES = 32768 // GRANULE_BYTES
 # Window decode
 # =============================================================================
 
+WINDOWS = ("mem", "io", "cfg")
+ADDRESS_MASK = (1 << 64) - 1
+
+
+def window_range(cfg: Config, window):
+    """[first, last] AXI address of a window, or None when it is empty."""
+    if window == "mem":
+        first, last = cfg.mem_base, cfg.mem_limit
+    elif window == "io":
+        first, last = cfg.io_base, cfg.io_limit
+    else:
+        first, last = cfg.ecam_base, cfg.ecam_base + (cfg.ecam_buses << 20) - 1
+    return (first, last) if first <= last else None
+
+
+def windows_holding(cfg: Config, address):
+    """Every outbound window that holds an address, highest priority first."""
+    out = []
+    for window in WINDOWS:
+        span = window_range(cfg, window)
+        if span is not None and span[0] <= address <= span[1]:
+            out.append(window)
+    return out
+
+
 def decode_window(cfg: Config, address):
-    """Which outbound window an AXI address falls in."""
-    if cfg.ecam_base <= address < cfg.ecam_base + (cfg.ecam_buses << 20):
-        return "cfg"
-    if cfg.io_base <= address <= cfg.io_limit:
-        return "io"
-    if cfg.mem_base <= address <= cfg.mem_limit:
-        return "mem"
-    return None
+    """Which outbound window an AXI address falls in: memory, then I/O, then ECAM."""
+    held = windows_holding(cfg, address)
+    return held[0] if held else None
+
+
+def decode_burst(cfg: Config, first, last):
+    """Window of a burst by its first and last byte, None for DECERR.
+
+    The burst goes to the highest priority window that holds both bytes.
+    """
+    both = [w for w in windows_holding(cfg, first) if w in windows_holding(cfg, last)]
+    return both[0] if both else None
+
+
+def decode_burst_settled(cfg: Config, first, last):
+    """False when the two readings of overlapping windows disagree for a burst.
+
+    One reading takes the window that holds both bytes, the other decodes
+    each byte by priority and compares the two windows.
+    """
+    per_byte = decode_window(cfg, first)
+    if per_byte != decode_window(cfg, last):
+        per_byte = None
+    return per_byte == decode_burst(cfg, first, last)
 
 
 def immediate_response(link_up, contain, window, incr=True):
@@ -213,3 +256,166 @@ def read_granules(address, length, mrrs):
         granules += -(-span // GRANULE_BYTES) + (1 if first % GRANULE_BYTES else 0)
         address = step
     return granules
+
+
+# =============================================================================
+# Requests of a decoded burst
+# =============================================================================
+
+@dataclass(frozen=True)
+class Request:
+    """One outbound request TLP in the terms the tests compare.
+
+    address is the DW address of a memory or I/O request and the register
+    offset of a configuration request. data holds (address, value) of every
+    enabled byte of a write.
+    """
+
+    kind: str
+    address: int
+    dws: int
+    first_be: int
+    last_be: int
+    four_dw: bool
+    target: int = 0
+    tc: int = 0
+    data: tuple = ()
+
+
+_KINDS = {tlpmod.TYPE_MEM: ("MRd", "MWr"), tlpmod.TYPE_IO: ("IORd", "IOWr"),
+          tlpmod.TYPE_CFG0: ("CfgRd0", "CfgWr0"), tlpmod.TYPE_CFG1: ("CfgRd1", "CfgWr1")}
+
+
+def request_of(head):
+    """The Request that a decoded TLP header carries."""
+    names = _KINDS.get(head.kind, ("other", "other"))
+    kind = names[1] if head.has_data else names[0]
+    target = head.completer_id if head.kind in (tlpmod.TYPE_CFG0, tlpmod.TYPE_CFG1) else 0
+    data = tuple(tlpmod.enabled_bytes(head)) if head.has_data else ()
+    return Request(kind, head.address, head.dw_length, head.first_be, head.last_be,
+                   head.four_dw, target, head.tc, data)
+
+
+def axi_write_beat_bytes(address, beats, strobes, size=7):
+    """(address, value) of the enabled bytes of each beat of an INCR write burst."""
+    width = 1 << size
+    out = []
+    beat_address = address
+    for data, strobe in zip(beats, strobes):
+        lane_base = beat_address & ~(128 - 1)
+        start = beat_address & (128 - 1)
+        aligned = start & ~(width - 1)
+        out.append([(lane_base + lane, data[lane]) for lane in range(max(aligned, start), aligned + width)
+                    if strobe >> lane & 1])
+        beat_address = (beat_address & ~(width - 1)) + width
+    return out
+
+
+def burst_last_byte(address, beats, size=7):
+    """Last byte of an INCR burst, the end of the lanes of its last beat."""
+    width = 1 << size
+    return (address & ~(width - 1)) + beats * width - 1
+
+
+def _masks(addresses):
+    masks = {}
+    for address in addresses:
+        masks[address >> 2] = masks.get(address >> 2, 0) | 1 << (address & 3)
+    return masks
+
+
+def _contiguous(mask):
+    low = mask & -mask
+    return mask and (mask + low) & mask == 0
+
+
+def _mem_request(kind, pairs, tc):
+    """A memory request of the bytes of pairs, which lie in one run or one DW."""
+    masks = _masks(a for a, _ in pairs)
+    dws = sorted(masks)
+    first, last = dws[0], dws[-1]
+    count = last - first + 1
+    first_be = masks[first]
+    last_be = masks[last] if count > 1 else 0
+    data = tuple(pairs) if kind == "MWr" else ()
+    return Request(kind, first << 2, count, first_be, last_be, first << 2 >= 1 << 32, 0, tc, data)
+
+
+def _dw_request(cfg: Config, window, dw_address, mask, write, data):
+    """An I/O or configuration request of one DW, at DW-aligned window bases."""
+    if window == "io":
+        offset = (dw_address - cfg.io_base) & 0xFFFF_FFFC
+        pairs = tuple(((a - cfg.io_base) & 0xFFFF_FFFF, v) for a, v in data)
+        return Request("IOWr" if write else "IORd", offset, 1, mask, 0, False, 0, 0, pairs)
+    offset = dw_address - cfg.ecam_base
+    bus = (offset >> 20) & 0xFF
+    target = (bus << 8) | ((offset >> 15) & 0x1F) << 3 | ((offset >> 12) & 0x7)
+    register = offset & 0xFFC
+    pairs = tuple((register + (a & 3), v) for a, v in data)
+    kind = ("CfgWr" if write else "CfgRd") + ("0" if bus == cfg.secondary_bus else "1")
+    return Request(kind, register, 1, mask, 0, False, target, 0, pairs)
+
+
+def read_requests(cfg: Config, window, address, beats, size=7, tc=0):
+    """The requests of an INCR read burst decoded to a window, in order.
+
+    A memory read asks for every byte from the address to the end of the
+    last beat, cut at MRRS-aligned addresses. I/O and configuration reads
+    ask for each DW alone.
+    """
+    end = burst_last_byte(address, beats, size) + 1
+    if window == "mem":
+        offset = cfg.mem_offset & ~0xFFF
+        start = (address + offset) & ADDRESS_MASK
+        stop = start + (end - address)
+        out = []
+        while start < stop:
+            cut = min(stop, (start // cfg.mrrs + 1) * cfg.mrrs)
+            out.append(_mem_request("MRd", [(a, 0) for a in range(start, cut)], tc))
+            start = cut
+        return out
+    masks = _masks(range(address, end))
+    return [_dw_request(cfg, window, dw << 2, masks[dw], False, ()) for dw in sorted(masks)]
+
+
+def write_requests(cfg: Config, window, beat_bytes, size=7, tc=0):
+    """The requests of an INCR write burst decoded to a window, in order.
+
+    beat_bytes holds the enabled (address, value) pairs of each beat, as
+    axi_write_beat_bytes gives them.
+    """
+    flat = [pair for beat in beat_bytes for pair in beat]
+    masks = _masks(a for a, _ in flat)
+    if window != "mem":
+        return [_dw_request(cfg, window, dw << 2, masks[dw], True,
+                            [(a, v) for a, v in flat if a >> 2 == dw]) for dw in sorted(masks)]
+
+    # contiguous runs, a DW of scattered bytes alone, one run per narrow beat
+    if size <= 1:
+        groups = [beat for beat in beat_bytes if beat]
+    else:
+        groups = []
+        key = None
+        for address, value in flat:
+            dw = address >> 2
+            lone = not _contiguous(masks[dw])
+            follows = groups and groups[-1][-1][0] + 1 == address
+            if lone and key != ("lone", dw) or not lone and (key != "run" or not follows):
+                groups.append([])
+                key = ("lone", dw) if lone else "run"
+            groups[-1].append((address, value))
+
+    # PCI addresses, cut at the payload limit
+    offset = cfg.mem_offset & ~0xFFF
+    limit = cfg.posted_limit_of(cfg.vc_of(tc) or 0)
+    out = []
+    for group in groups:
+        piece = []
+        for address, value in group:
+            pci = (address + offset) & ADDRESS_MASK
+            if piece and pci % limit == 0:
+                out.append(_mem_request("MWr", piece, tc))
+                piece = []
+            piece.append((pci, value))
+        out.append(_mem_request("MWr", piece, tc))
+    return out
