@@ -13,6 +13,14 @@ Three tests fail on the current design and are listed in ``dv/tests/known_failur
 
 The R side was reworked so that held reads of one ID take turns in their list, which passed the first two tests. It was not kept, because the 256 outstanding reads of ``containment_256_reads`` and ``vc1_idle_containment_256`` were then answered 521 and 534 cycles after the LinkUp loss, against 512, two of 43 timed-out reads of the third test still came past their bound, and whole-design synthesis missed the clock by 184.6 ps in its new held burst counts (``make synth``).
 
+The tests of the outbound window decode in ``test_window_edges`` show three further faults of the outbound tracker. They are listed in the same file.
+
+- ``window_edges_each_window``: an ECAM window whose end, ECAM_BASE plus ECAM_BUSES x 1 MiB, is exactly 2^64 (base 0xFFFF_FFFF_FFF0_0000 with one bus) holds no address, and every request to it gets DECERR, against Interface Specification 5.1. The memory and I/O windows that end at 2^64 - 1 decode correctly.
+- ``window_change_memory_bounds``, ``window_change_io`` and ``window_change_ecam``: a window register written in the cycle before an AR or AW handshake is not yet used by that request's decode, although the Register Map (section 1) has a write take effect at the end of its access phase. ``ECAM_BUS`` takes one cycle longer, so a write two cycles before the handshake is missed as well. In a run of single cases, which the assertions below otherwise cut short, an I/O write of 64 bytes whose IO_BASE moved past its first byte in its AW handshake cycle got OKAY with requests that fit neither the old nor the new value.
+- ``window_change_memory_bounds``, ``window_change_memory_offset`` and ``window_change_io``: writes of MEM_LIMIT or IO_LIMIT in the cycle of an AR handshake, of MEM_OFFSET at or one cycle before an AR handshake, and of MEM_OFFSET one cycle after an AW handshake stop the simulation on the tracker's assertions ``a_link_issue``, ``a_page_ahead`` and ``a_seg_page``.
+
+The Interface Specification does not say which window values apply to a request whose handshake meets a register write. The tests therefore require the new value only for a write that has ended before the handshake, and otherwise any outcome of the old or the new value.
+
 2 Missed Targets
 ================
 
