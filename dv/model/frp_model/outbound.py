@@ -381,11 +381,15 @@ def read_requests(cfg: Config, window, address, beats, size=7, tc=0):
 def write_requests(cfg: Config, window, beat_bytes, size=7, tc=0):
     """The requests of an INCR write burst decoded to a window, in order.
 
-    beat_bytes holds the enabled (address, value) pairs of each beat, as
-    axi_write_beat_bytes gives them.
+    A burst of beats of one or two bytes makes one request per beat in
+    every window. beat_bytes holds the enabled (address, value) pairs of
+    each beat, as axi_write_beat_bytes gives them.
     """
     flat = [pair for beat in beat_bytes for pair in beat]
     masks = _masks(a for a, _ in flat)
+    if window != "mem" and size <= 1:
+        return [_dw_request(cfg, window, beat[0][0] & ~3, sum(1 << (a & 3) for a, _ in beat), True,
+                            beat) for beat in beat_bytes if beat]
     if window != "mem":
         return [_dw_request(cfg, window, dw << 2, masks[dw], True,
                             [(a, v) for a, v in flat if a >> 2 == dw]) for dw in sorted(masks)]
