@@ -5,13 +5,7 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-Three tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. All three show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
-
-- ``test_held_read_ids.held_read_other_id_passes``: read A on ID 1 is answered after 800 to 900 cycles, read B on ID 2 after a few cycles, then read C on ID 1 follows. B returns in cycle 927, after A's completion arrived in cycle 873.
-- ``test_held_read_passing.held_read_passed_by_other_id``: the same case with the later read of ID 1 queued behind the held one.
-- ``test_held_read_ids.held_read_timeouts_eight_ids``: timed-out reads of 1 KiB on eight IDs wait behind held reads of their ID and get SLVERR up to about 260 cycles after the bound of Interface Specification 5.5, with the R channel idle for most of that time.
-
-The R side was reworked so that held reads of one ID take turns in their list, which passed the first two tests. It was not kept, because the 256 outstanding reads of ``containment_256_reads`` and ``vc1_idle_containment_256`` were then answered 521 and 534 cycles after the LinkUp loss, against 512, two of 43 timed-out reads of the third test still came past their bound, and whole-design synthesis missed the clock by 184.6 ps in its new held burst counts (``make synth``).
+No test fails on the current design, and ``dv/tests/known_failures.txt`` lists none.
 
 2 Missed Targets
 ================
@@ -71,9 +65,10 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The IDO rule of the transmit arbiter looks at every queued posted TLP, younger ones included. This is safe but stricter than the ordering rules require.
 - A read split into several TLPs can return OKAY beats followed by error beats in one burst. AXI allows per-beat responses.
 - ``MEM_OFFSET`` bits [11:0] are ignored.
+- The R side probes one held read at a time, the head of one AXI ID's held list, in four cycles and only in the walker states that leave the tracker lookup free. With many IDs held, a head whose first entry has become ready can wait for its turn, and a walk of a long burst holds the probe. Found by reasoning.
 - With 8-bit tags a stale completion after its index has been reused cannot be told from a valid one. This is a limit of 8-bit tags.
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.
-- ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections), ``frp_ob_tracker_rdata.sv`` (about 595) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600.
+- ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` were split along their own boundaries into modules of at most about 580 lines of logic (without blank lines, comments and assertion macros). ``frp_root_port.sv`` (about 640, most of them port connections) and ``frp_ob_tracker_wr_req.sv`` (about 575) are close to the guideline of about 600. ``frp_ob_tracker_rdata.sv`` is above it (about 710), because the per-ID held read lists added about 120 lines.
 - The split of ``frp_rx_buf.sv`` and ``frp_ob_tracker_wr_req.sv`` is not proved equal to the RTL before it. ``make equiv-rtl`` proves the netlist of the split RTL equal to the split RTL (receive buffers at the reduced size in 296 s, tracker in 238 s), but its proof of that netlist against the RTL before the split ended with no answer (exit 2) in both attempts: with free registers in 2,445 s and 3,043 s, and with the reset held for two cycles at the start in 2,389 s each, at about 7.4 GB. The checker found no partner for the registers that moved into the new modules (2,050 in the receive buffers, 3,847 and 3,717 in the tracker). The unit and top-level tests pass on the split RTL, and mutant rows m09 and m37 in the split file are killed.
 - Every data link unit test starts from one fixed random initial state, on the simulator seed taken from its name. A register that the reset leaves out is found only where that state and the test's stimulus expose it.
 - The QUARANTINE and STARVE_LIMIT checks allow one tick either side, because the tick counter runs free.
