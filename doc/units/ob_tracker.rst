@@ -835,10 +835,13 @@ The probe takes the ID heads that are not known ready in turn. It reads the
 first entry of the head from a copy of the slot RAM and looks it up in a
 cycle in which the walker does not look up its own entry (W_IDLE, W_ENTRY,
 W_MOVE and W_ERRLINES), and the result sets the flag two cycles later. A
-pick of that ID in the meantime cancels the result. The ID heads that are
-ready, or every held head during containment, are picked in turn from the
-ID after the last pick, one a cycle. A pick frees the slot, moves the
-ID's head to the next slot and reads the burst record into a 4-entry stage.
+pick of that ID in the meantime cancels the result. An ID whose head is
+ready, or every held ID during containment, is chosen in turn from the ID
+after the last choice, and its head is picked in the next cycle. A pick
+frees the slot, moves the ID's head to the next slot and reads the burst
+record into a 4-entry stage. The ID being picked can be chosen again in
+the same cycle only during containment and only if its list holds another
+burst. Outside containment its next head is probed first.
 The walker takes the stage first and the request list only while the stage
 is empty and no pick is on its way, so a picked burst is never passed by a
 later burst of its ID. While anything is held, a burst with entries is taken
@@ -859,9 +862,8 @@ Entry links                256         next entry, last flag and cut flag
 Stage                      4 words     picked burst records
 =========================  ==========  ================================================
 
-Because the stage is refilled one pick a cycle, a list of one ID drains at
-one burst a cycle during containment, and bursts of different IDs need no
-reordering. The R side record of a burst is queued with its first line
+During containment the stage is refilled one pick a cycle, so even a list
+of one ID drains at one burst a cycle. The R side record of a burst is queued with its first line
 rather than when the burst is taken, so a moved burst has none.
 
 The following limits remain. A burst is only moved before its first line,
