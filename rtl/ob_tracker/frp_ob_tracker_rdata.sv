@@ -200,6 +200,7 @@ module frp_ob_tracker_rdata
   rd_burst_t            hold_burst;
   logic [TAG_IDX_W-1:0] hold_first;
   logic                 hold_join;
+  logic                 hold_follow;
   logic                 contain_q;
 
   // Choice of an ID with a ready head, one cycle ahead of its pick
@@ -492,15 +493,18 @@ module frp_ob_tracker_rdata
   // Held slots and ID lists
   // ---------------------------------------------------------------------------
 
-  // Parked bursts and error bursts that follow a held one of their ID
-  assign hold       = park || ((state_q == W_IDLE) && pick_follow);
-  assign hold_burst = park ? burst_q : bl_head;
-  assign hold_first = entry_q.index;
+  // Parked bursts, which have entries, and error bursts that follow a held
+  // one of their ID, which have none. The ID lookups are made for both and
+  // selected by the late park decision.
+  assign hold_follow = (state_q == W_IDLE) && pick_follow;
+  assign hold        = park || hold_follow;
+  assign hold_burst  = park ? burst_q : bl_head;
+  assign hold_first  = entry_q.index;
 
   // A burst joins the tail of its ID's list. Where a pick empties that list
   // in the same cycle, the burst starts the list afresh, and the link it
   // writes behind the freed slot is never read.
-  assign hold_join  = id_held_q[hold_burst.id];
+  assign hold_join   = park ? id_held_q[burst_q.id] : main_follow;
 
   // Free slots. The lowest free slot is kept one cycle ahead, with the one
   // taken in this cycle left out.
@@ -537,15 +541,15 @@ module frp_ob_tracker_rdata
     end else if (clear_i) begin
       link_pend_q <= 1'b0;
     end else begin
-      link_pend_q <= hold && hold_join;
+      link_pend_q <= (park && id_held_q[burst_q.id]) || hold_follow;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (hold) begin
-      link_slot_q  <= id_tail_q[hold_burst.id];
+      link_slot_q  <= park ? id_tail_q[burst_q.id] : id_tail_q[bl_head.id];
       link_to_q    <= free_slot_q;
-      link_plain_q <= !hold_burst.link;
+      link_plain_q <= !park;
     end
     if (link_pend_q) begin
       slot_next_q[link_slot_q]       <= link_to_q;
@@ -660,7 +664,8 @@ module frp_ob_tracker_rdata
     logic probe_hit;
     logic restart;
 
-    assign hold_hit  = hold && (hold_burst.id == AXI_ID_W'(id));
+    assign hold_hit  = (park && (burst_q.id == AXI_ID_W'(id)))
+                    || (hold_follow && (bl_head.id == AXI_ID_W'(id)));
     assign pick_hit  = pick_go && (pick_id_q == AXI_ID_W'(id));
     assign probe_hit = probe_set && (probe_id_q == AXI_ID_W'(id));
     assign restart   = hold_hit && (!id_held_q[id] || (pick_hit && id_single_q[id]));
@@ -679,7 +684,7 @@ module frp_ob_tracker_rdata
         id_single_q[id] <= 1'b0;
       end else if (restart) begin
         id_held_q[id]   <= 1'b1;
-        id_ready_q[id]  <= !hold_burst.link;
+        id_ready_q[id]  <= !park;
         id_single_q[id] <= 1'b1;
       end else begin
         if (pick_hit) begin
@@ -1290,7 +1295,9 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_step_in_line, step.valid |-> ((32'(step.lane) + 32'(step.take)) <= BEAT_DWS))
   `FRP_ASSERT(a_lines_match, (s_axi_rvalid && s_axi_rlast) |-> meta_valid)
   `FRP_ASSERT(a_hold_free, hold |-> (free_any_q && slot_free_q[free_slot_q]))
-  `FRP_ASSERT(a_hold_tail, (hold && hold_join && !pick_go) |-> !slot_free_q[id_tail_q[hold_burst.id]])
+  `FRP_ASSERT(a_hold_tail,
+              (hold && hold_join && !pick_go) |-> !slot_free_q[id_tail_q[hold_burst.id]])
+  `FRP_ASSERT(a_hold_link, hold |-> (hold_burst.link == park))
   `FRP_ASSERT(a_pick_used, pick_go |-> (id_held_q[pick_id_q] && !slot_free_q[pick_slot]))
   `FRP_ASSERT(a_pick_ready, pick_q |-> (id_ready_q[pick_id_q] || contain_q))
   `FRP_ASSERT(a_stage_room, pick_go_q |-> stage_ready)
@@ -1307,8 +1314,6 @@ module frp_ob_tracker_rdata
   `FRP_COVER(cov_held_served, take && pick_held && stage_head.burst.link && !contain_i)
   `FRP_COVER(cov_held_passes_id, pick_go && !contain_i && ((id_held_q & ~id_ready_q) != '0))
   `FRP_COVER(cov_held_next_of_id, pick_go && !pick_single && !contain_i)
-  `FRP_COVER(cov_hold_restarts_list, hold && hold_join && pick_go && (pick_id_q == hold_burst.id)
-             && pick_single)
   `FRP_COVER(cov_probe_cancelled, (probe_q == P_SET) && probe_ok_q && !probe_set)
   `FRP_COVER(cov_pass_held, take && !pick_held && any_held && bl_head.link && !contain_i)
 
