@@ -890,14 +890,14 @@ Check                              Event or rule
 ``a_probe_held``                   the probe sets the ready flag only of a held ID
 ``a_single_flag``                  the flag of a list of one burst matches its head and tail
 ``a_main_after_held``              the request list is taken only with no picked burst waiting
+``a_hold_link``                    a parked burst has entries and a following error burst none
+``a_pick_ready``                   a chosen ID's head is ready, or containment is on
 ``cov_read_parked``                a read moved for a wait
 ``cov_read_follows``               a read moved behind a held read of its ID
 ``cov_error_follows``              an error burst moved behind a held read of its ID
 ``cov_held_served``                a held read served
 ``cov_held_passes_id``             a held head picked while the head of another ID waits
 ``cov_held_next_of_id``            a pick that moves an ID's head to its next held burst
-``cov_hold_restarts_list``         a burst starts its ID's list in the cycle its last one is
-                                   picked
 ``cov_probe_cancelled``            a ready probe result dropped because its head was picked
 ``cov_pass_held``                  a read taken from the request list while reads are held
 =================================  ===========================================================
