@@ -43,8 +43,8 @@ module frp_rx_buf_front
   logic      [RX_SLOTS-1:0]                a_sop_q;
   logic      [RX_SLOTS-1:0][    POS_W-1:0] a_sop_pos_q;
   logic      [RX_SLOTS-1:0]                a_hdr4_q;
-  logic      [RX_SLOTS-1:0][LEN_EFF_W-1:0] a_len_q;
-  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] a_gran_q;
+  logic      [RX_SLOTS-1:0]                a_has_data_q;
+  logic      [RX_SLOTS-1:0][    LEN_W-1:0] a_length_q;
   rx_queue_e [RX_SLOTS-1:0]                a_queue_q;
   logic      [RX_SLOTS-1:0]                a_eop_q;
   logic      [RX_SLOTS-1:0][    POS_W-1:0] a_eop_pos_q;
@@ -53,14 +53,13 @@ module frp_rx_buf_front
   logic      [RX_SLOTS-1:0]                a_ur_q;
   rx_queue_e [RX_SLOTS-1:0]                a_eop_queue_q;
   logic      [RX_SLOTS-1:0][    HDR_W-1:0] a_hdr_q;
-  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] a_end_gran_q;
   logic      [  BEAT_W-1:0]                a_data_q;
 
   logic      [RX_SLOTS-1:0]                sop;
   logic      [RX_SLOTS-1:0]                eop;
   logic      [RX_SLOTS-1:0]                hdr4;
-  logic      [RX_SLOTS-1:0][LEN_EFF_W-1:0] len;
-  logic      [RX_SLOTS-1:0][   GCNT_W-1:0] gran;
+  logic      [RX_SLOTS-1:0]                has_data;
+  logic      [RX_SLOTS-1:0][    LEN_W-1:0] length;
 
   assign sop = rx_chk_i.beat.sop & {RX_SLOTS{rx_chk_i.beat.valid}};
   assign eop = rx_chk_i.beat.eop & {RX_SLOTS{rx_chk_i.beat.valid}};
@@ -93,10 +92,9 @@ module frp_rx_buf_front
       {(HDR_W - DW_W) {1'b0}}, rx_chk_i.beat.data[rx_chk_i.beat.sop_pos[slot]*DW_W+:DW_W]
     };
     assign start_dw0 = frp_hdr_dw0(start_hdr);
-    assign hdr4[slot] = frp_fmt_4dw(start_dw0.fmt);
-    assign len[slot]  = (start_dw0.length == '0) ? LEN_EFF_W'(1 << LEN_W)
-                                                 : LEN_EFF_W'(start_dw0.length);
-    assign gran[slot] = tlp_granules(start_hdr);
+    assign hdr4[slot]     = frp_fmt_4dw(start_dw0.fmt);
+    assign has_data[slot] = frp_fmt_has_data(start_dw0.fmt);
+    assign length[slot]   = start_dw0.length;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,21 +114,18 @@ module frp_rx_buf_front
   end
 
   always_ff @(posedge clk_i) begin
-    a_sop_pos_q <= rx_chk_i.beat.sop_pos;
-    a_hdr4_q    <= hdr4;
-    a_len_q     <= len;
-    a_gran_q    <= gran;
-    a_eop_pos_q <= rx_chk_i.beat.eop_pos;
+    a_sop_pos_q  <= rx_chk_i.beat.sop_pos;
+    a_hdr4_q     <= hdr4;
+    a_has_data_q <= has_data;
+    a_length_q   <= length;
+    a_eop_pos_q  <= rx_chk_i.beat.eop_pos;
     a_ok_q      <= rx_chk_i.beat.eop_ok;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       a_keep_q[slot] <= !rx_chk_i.eop_drop[slot]
                      && ((eop_queue[slot] != RXQ_CPL) || cpl_pass_i[slot]);
     end
-    a_ur_q  <= rx_chk_i.eop_ur;
-    a_hdr_q <= rx_chk_i.beat.eop_hdr;
-    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
-      a_end_gran_q[slot] <= tlp_granules(rx_chk_i.beat.eop_hdr[slot]);
-    end
+    a_ur_q   <= rx_chk_i.eop_ur;
+    a_hdr_q  <= rx_chk_i.beat.eop_hdr;
     a_data_q <= rx_chk_i.beat.data;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       a_queue_q[slot]     <= sop_queue[slot];
@@ -140,6 +135,24 @@ module frp_rx_buf_front
 
   // Headers of the beat at stage A, also read by the stray completion log
   assign hdr_o = a_hdr_q;
+
+  // Lengths and granule counts
+  //
+  // These are formed from the stage A registers rather than ahead of them.
+  // The inputs arrive late in the cycle, and the round-up adder after the
+  // start DW select put the granule counts past the clock in layout.
+  logic [RX_SLOTS-1:0][LEN_EFF_W-1:0] start_len;
+  logic [RX_SLOTS-1:0][   GCNT_W-1:0] start_gran;
+  logic [RX_SLOTS-1:0][   GCNT_W-1:0] end_gran;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
+      start_len[slot]  = (a_length_q[slot] == '0) ? LEN_EFF_W'(1 << LEN_W)
+                                                  : LEN_EFF_W'(a_length_q[slot]);
+      start_gran[slot] = length_granules(a_has_data_q[slot], a_length_q[slot]);
+      end_gran[slot]   = tlp_granules(a_hdr_q[slot]);
+    end
+  end
 
   // ===========================================================================
   // Stage B: pairing
@@ -211,8 +224,8 @@ module frp_rx_buf_front
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       seg_live[slot+1] = a_sop_q[slot];
       seg_ring[slot+1] = queue_ring(a_queue_q[slot]);
-      seg_gran[slot+1] = a_gran_q[slot];
-      seg_len[slot+1]  = a_len_q[slot];
+      seg_gran[slot+1] = start_gran[slot];
+      seg_len[slot+1]  = start_len[slot];
     end
 
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -436,7 +449,7 @@ module frp_rx_buf_front
         logic same;
         same           = counted[ahead] && (counted_np[ahead] == counted_np[slot]);
         cum_hdr[slot]  = cum_hdr[slot] + PUSH_W'(same);
-        cum_data[slot] = cum_data[slot] + (same ? FC_DATA_W'(a_end_gran_q[ahead]) : '0);
+        cum_data[slot] = cum_data[slot] + (same ? FC_DATA_W'(end_gran[ahead]) : '0);
       end
     end
 
@@ -446,7 +459,7 @@ module frp_rx_buf_front
         logic same;
         same             = counted[slot] && (counted_np[slot] == kind[0]);
         rcv_d.hdr[kind]  = rcv_d.hdr[kind] + PUSH_W'(same);
-        rcv_d.data[kind] = rcv_d.data[kind] + (same ? FC_DATA_W'(a_end_gran_q[slot]) : '0);
+        rcv_d.data[kind] = rcv_d.data[kind] + (same ? FC_DATA_W'(end_gran[slot]) : '0);
       end
     end
     if (block_i) begin
@@ -471,7 +484,7 @@ module frp_rx_buf_front
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       kept[slot] = a_eop_q[slot] && a_ok_q[slot] && a_keep_q[slot] && !block_i
                  && (a_eop_queue_q[slot] != RXQ_NONE) && !((slot == 0) && open_q && open_dead_q);
-      kept_job[slot] = kept[slot] && (a_eop_queue_q[slot] == RXQ_P) && (a_end_gran_q[slot] != '0);
+      kept_job[slot] = kept[slot] && (a_eop_queue_q[slot] == RXQ_P) && (end_gran[slot] != '0);
     end
 
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
@@ -519,7 +532,7 @@ module frp_rx_buf_front
       end_d[slot].ring          = seg_ring[seg];
       end_d[slot].base          = seg_base[seg];
       end_d[slot].tail          = seg_d[seg].tail;
-      end_d[slot].granules      = a_end_gran_q[slot];
+      end_d[slot].granules      = end_gran[slot];
       end_d[slot].cum_hdr       = cum_hdr[slot];
       end_d[slot].cum_data      = cum_data[slot];
       end_d[slot].pos           = pos[slot];
@@ -592,5 +605,8 @@ module frp_rx_buf_front
   `FRP_ASSERT(a_front_ends_paired, a_valid_q |-> (eop_count <= sop_count + COUNT_W'(open_q)))
   `FRP_ASSERT(a_front_open_ring_known, open_q |-> !$isunknown(open_ring_q))
   `FRP_ASSERT(a_front_dead_open, open_dead_q |-> open_q)
+  for (genvar slot = 0; slot < RX_SLOTS; slot++) begin : g_gran_check
+    `FRP_ASSERT(a_front_start_gran, (start_gran[slot] != '0) == a_has_data_q[slot])
+  end
 
 endmodule

@@ -91,16 +91,22 @@ package frp_rx_buf_pkg;
   // Helpers
   // ===========================================================================
 
+  // 16-byte granules of a payload of the given Length field
+  function automatic logic [GCNT_W-1:0] length_granules(input logic has_data,
+                                                        input logic [LEN_W-1:0] length);
+    logic [LEN_W:0] len;
+    len = (length == '0) ? (LEN_W + 1)'(1 << LEN_W) : (LEN_W + 1)'(length);
+    return has_data ? GCNT_W'((len + (LEN_W + 1)'(3)) >> 2) : '0;
+  endfunction
+
   // 16-byte granules of a TLP's payload, which are also its data credits
   function automatic logic [GCNT_W-1:0] tlp_granules(input tlp_hdr_t hdr);
     /* verilator lint_off UNUSEDSIGNAL */
     // Only Fmt and Length count here
     hdr_dw0_t dw0;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [LEN_W:0] len;
     dw0 = frp_hdr_dw0(hdr);
-    len = (dw0.length == '0) ? (LEN_W + 1)'(1 << LEN_W) : (LEN_W + 1)'(dw0.length);
-    return frp_fmt_has_data(dw0.fmt) ? GCNT_W'((len + (LEN_W + 1)'(3)) >> 2) : '0;
+    return length_granules(frp_fmt_has_data(dw0.fmt), dw0.length);
   endfunction
 
   // End of takes packed from place 0, one-hot, bit n for n takes
