@@ -174,6 +174,7 @@ module frp_rx_buf
   logic     [VCS-1:0][RX_SLOTS-1:0]                overflow;
   logic     [VCS-1:0][RX_SLOTS-1:0]                refused;
   logic     [VCS-1:0][  PUSH_W-1:0]                cq_push;
+  logic     [VCS-1:0][RX_SLOTS-1:0]                cq_take;
   rx_cpl_t  [VCS-1:0][RX_SLOTS-1:0]                cq_entry;
   logic     [VCS-1:0][ STAMP_W-1:0]                p_count;
   logic     [VCS-1:0][DISCARD_W-1:0]               discard_d;
@@ -314,6 +315,7 @@ module frp_rx_buf
         .npq_take_o    (npq_take),
         .job_take_o    (job_take),
         .cq_push_o     (cq_push[vc]),
+        .cq_take_o     (cq_take[vc]),
         .pq_entry_o    (pq_entry),
         .npq_entry_o   (npq_entry),
         .cq_entry_o    (cq_entry[vc]),
@@ -632,7 +634,7 @@ module frp_rx_buf
   // placed behind every kept completion of VC0, counted from stage B, so
   // their places do not wait for the commit of VC0.
   rx_cpl_t [RX_SLOTS-1:0] cq_push_data;
-  logic    [  PUSH_W-1:0] cq_push_count;
+  logic    [RX_SLOTS-1:0] cq_push_valid;
 
   always_comb begin
     cq_base = '0;
@@ -641,15 +643,16 @@ module frp_rx_buf
                                   && (cq_end[VC0][slot].dest == RXQ_CPL));
     end
 
-    cq_push_data = cq_entry[VC0];
+    cq_push_data  = cq_entry[VC0];
+    cq_push_valid = cq_take[VC0];
     for (int unsigned place = 0; place < RX_SLOTS; place++) begin
       for (int unsigned other = 0; other <= place; other++) begin
         if ((PUSH_W'(place) >= cq_base) && (PUSH_W'(place) - cq_base == PUSH_W'(other))) begin
-          cq_push_data[place] = cq_entry[VC1][other];
+          cq_push_data[place]  = cq_entry[VC1][other];
+          cq_push_valid[place] = cq_push_valid[place] || cq_take[VC1][other];
         end
       end
     end
-    cq_push_count = cq_push[VC0] + cq_push[VC1];
   end
 
   rx_cpl_t cq_head;
@@ -660,7 +663,7 @@ module frp_rx_buf
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
-      .push_count_i(cq_push_count),
+      .push_valid_i(cq_push_valid),
       .push_data_i (cq_push_data),
       .out_valid_o (cq_valid_o),
       .out_ready_i (cq_ready_i),
@@ -691,7 +694,24 @@ module frp_rx_buf
   assign cq_o = cq_aged[cq_head.vc];
 
   // VC1 completions held in the queue
-  logic [CQ_CNT_W-1:0] cq1_count_q;
+  //
+  // The VC1 takes are packed from place 0 and come last, so the next count
+  // is picked from one formed for every count, as in the queue.
+  logic [CQ_CNT_W-1:0]               cq1_count_q;
+  logic [  RX_SLOTS:0]               cq1_end;
+  logic [  RX_SLOTS:0][CQ_CNT_W-1:0] cq1_step;
+  logic [CQ_CNT_W-1:0]               cq1_count_d;
+
+  assign cq1_end = packed_end(cq_take[VC1]);
+
+  always_comb begin
+    cq1_count_d = '0;
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      cq1_step[step] = cq1_count_q + CQ_CNT_W'(step)
+                     - CQ_CNT_W'(cq_valid_o && cq_ready_i && (cq_head.vc == VC1));
+      cq1_count_d    = cq1_count_d | (cq1_step[step] & {CQ_CNT_W{cq1_end[step]}});
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -699,8 +719,7 @@ module frp_rx_buf
     end else if (clear) begin
       cq1_count_q <= '0;
     end else begin
-      cq1_count_q <= cq1_count_q + CQ_CNT_W'(cq_push[VC1])
-                   - CQ_CNT_W'(cq_valid_o && cq_ready_i && (cq_head.vc == VC1));
+      cq1_count_q <= cq1_count_d;
     end
   end
 
@@ -801,6 +820,11 @@ module frp_rx_buf
   `FRP_ASSERT(a_rxb_cq_push_split,
               (cq_push[VC1] != '0) |-> (cq_push[VC0] == cq_base))
   `FRP_ASSERT(a_rxb_cq1_count_range, cq1_count_q <= cq_count)
+  `FRP_ASSERT(a_rxb_cq_push_places,
+              $countones(cq_push_valid) == int'(cq_push[VC0]) + int'(cq_push[VC1]))
+  `FRP_ASSERT(a_rxb_cq1_count_step,
+              cq1_count_d == cq1_count_q + CQ_CNT_W'(cq_push[VC1])
+              - CQ_CNT_W'(cq_valid_o && cq_ready_i && (cq_head.vc == VC1)))
   `FRP_ASSERT(a_rxb_ring_rd_vc_known, ring_rd_i |-> !$isunknown(ring_rd_vc_i))
 
   `FRP_COVER(cov_rx_posted_full, posted_full[VC0])

@@ -37,6 +37,7 @@ module frp_rx_buf_commit
     output logic       [ RX_SLOTS-1:0]      npq_take_o,
     output logic       [ RX_SLOTS-1:0]      job_take_o,
     output logic       [   PUSH_W-1:0]      cq_push_o,
+    output logic       [ RX_SLOTS-1:0]      cq_take_o,
     output rx_req_t    [ RX_SLOTS-1:0]      pq_entry_o,
     output rx_req_t    [ RX_SLOTS-1:0]      npq_entry_o,
     output rx_cpl_t    [ RX_SLOTS-1:0]      cq_entry_o,
@@ -485,6 +486,7 @@ module frp_rx_buf_commit
   assign npq_take_o     = npq_take;
   assign job_take_o     = job_take;
   assign cq_push_o      = cq_push;
+  assign cq_take_o      = c_take;
   assign pq_entry_o     = pq_entry;
   assign npq_entry_o    = npq_entry;
   assign cq_entry_o     = cq_entry;
@@ -559,6 +561,7 @@ module frp_rx_buf_commit
   `FRP_ASSERT(a_rxb_ring_span, &seg_span_ok)
   `FRP_ASSERT(a_rxb_posted_packed, (pq_take & (pq_take + 1'b1)) == '0)
   `FRP_ASSERT(a_rxb_cpl_packed, (c_take & (c_take + 1'b1)) == '0)
+  `FRP_ASSERT(a_rxb_cpl_takes_match, $countones(c_take) == int'(cq_push))
   `FRP_ASSERT(a_rxb_rewind_count,
               (rewind_c || behind_c_q)
               || (int'($countones(c_take)) == $countones(c_kept_at)))

@@ -6,6 +6,7 @@
 
 module frp_rx_buf_cplq
   import frp_pkg::*;
+  import frp_rx_buf_pkg::packed_end;
 #(
     parameter int unsigned WIDTH  = $bits(rx_cpl_t),
     parameter int unsigned DEPTH  = CPLQ_HDRS,
@@ -15,7 +16,7 @@ module frp_rx_buf_cplq
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           clear_i,
-    input  logic [  PUSH_W-1:0]            push_count_i,
+    input  logic [RX_SLOTS-1:0]            push_valid_i,
     input  logic [RX_SLOTS-1:0][WIDTH-1:0] push_data_i,
     output logic                           out_valid_o,
     input  logic                           out_ready_i,
@@ -43,6 +44,7 @@ module frp_rx_buf_cplq
   logic                          pop;
   logic                          fifo_ready;
   logic [AHEAD_W-1:0]            fifo_count;
+  logic [ PUSH_W-1:0]            push_count;
 
   // ===========================================================================
   // Banked storage
@@ -54,19 +56,19 @@ module frp_rx_buf_cplq
   logic [  BANKS-1:0][WIDTH-1:0] rdata;
 
   // The data of every place goes to its bank whether it is pushed or not, so
-  // the late push count reaches only the write enables.
+  // the late pushes reach only the write enables.
   always_comb begin
-    we       = '0;
-    slot_row = '0;
-    wdata    = '0;
+    we         = '0;
+    slot_row   = '0;
+    wdata      = '0;
+    push_count = '0;
     for (int unsigned slot = 0; slot < RX_SLOTS; slot++) begin
       logic [PTR_W-1:0] index;
       index = wr_ptr_q + PTR_W'(slot);
-      wdata[index[BANK_W-1:0]] = push_data_i[slot];
-      if (PUSH_W'(slot) < push_count_i) begin
-        we[index[BANK_W-1:0]]       = 1'b1;
-        slot_row[index[BANK_W-1:0]] = index[PTR_W-1:BANK_W];
-      end
+      wdata[index[BANK_W-1:0]]    = push_data_i[slot];
+      slot_row[index[BANK_W-1:0]] = index[PTR_W-1:BANK_W];
+      we[index[BANK_W-1:0]]       = push_valid_i[slot];
+      push_count                  = push_count + PUSH_W'(push_valid_i[slot]);
     end
   end
 
@@ -118,6 +120,40 @@ module frp_rx_buf_cplq
       .count_o    (fifo_count)
   );
 
+  // ===========================================================================
+  // Pointer and count steps
+  // ===========================================================================
+
+  // The pushes are the commit decisions of both VCs and come last. The next
+  // write pointer and counts are formed for every push count from the
+  // registers, and the packed pushes only pick one, so no adder follows them.
+  logic [RX_SLOTS:0]            push_end;
+  logic [RX_SLOTS:0][PTR_W-1:0] wr_step;
+  logic [RX_SLOTS:0][CNT_W-1:0] count_step;
+  logic [RX_SLOTS:0][CNT_W-1:0] unfetched_step;
+  logic [   PTR_W-1:0]          wr_ptr_d;
+  logic [   CNT_W-1:0]          count_d;
+  logic [   CNT_W-1:0]          unfetched_d;
+
+  assign push_end = packed_end(push_valid_i);
+
+  always_comb begin
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      wr_step[step]        = wr_ptr_q + PTR_W'(step);
+      count_step[step]     = count_q - CNT_W'(pop) + CNT_W'(step);
+      unfetched_step[step] = unfetched_q - CNT_W'(fetch) + CNT_W'(step);
+    end
+
+    wr_ptr_d    = '0;
+    count_d     = '0;
+    unfetched_d = '0;
+    for (int unsigned step = 0; step <= RX_SLOTS; step++) begin
+      wr_ptr_d    = wr_ptr_d | (wr_step[step] & {PTR_W{push_end[step]}});
+      count_d     = count_d | (count_step[step] & {CNT_W{push_end[step]}});
+      unfetched_d = unfetched_d | (unfetched_step[step] & {CNT_W{push_end[step]}});
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q     <= '0;
@@ -136,15 +172,15 @@ module frp_rx_buf_cplq
       fetch_q      <= 1'b0;
       fetch_bank_q <= '0;
     end else begin
-      wr_ptr_q     <= wr_ptr_q + PTR_W'(push_count_i);
+      wr_ptr_q     <= wr_ptr_d;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (we[bank]) begin
           row_q[bank] <= row_q[bank] + 1'b1;
         end
       end
       fetch_ptr_q  <= fetch_ptr_q + PTR_W'(fetch);
-      count_q      <= count_q + CNT_W'(push_count_i) - CNT_W'(pop);
-      unfetched_q  <= unfetched_q + CNT_W'(push_count_i) - CNT_W'(fetch);
+      count_q      <= count_d;
+      unfetched_q  <= unfetched_d;
       fetch_q      <= fetch;
       fetch_bank_q <= fetch_ptr_q[BANK_W-1:0];
     end
@@ -152,7 +188,12 @@ module frp_rx_buf_cplq
 
   assign count_o = count_q;
 
-  `FRP_ASSERT(a_cplq_no_overflow, CNT_W'(push_count_i) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
+  `FRP_ASSERT(a_cplq_no_overflow, CNT_W'(push_count) <= CNT_W'(DEPTH) - count_q + CNT_W'(pop))
+  `FRP_ASSERT(a_cplq_push_packed, (push_valid_i & (push_valid_i + 1'b1)) == '0)
+  `FRP_ASSERT(a_cplq_wr_ptr_step, wr_ptr_d == wr_ptr_q + PTR_W'(push_count))
+  `FRP_ASSERT(a_cplq_count_step, count_d == count_q + CNT_W'(push_count) - CNT_W'(pop))
+  `FRP_ASSERT(a_cplq_unfetched_step,
+              unfetched_d == unfetched_q + CNT_W'(push_count) - CNT_W'(fetch))
   `FRP_ASSERT(a_cplq_fifo_room, fetch_q |-> fifo_ready)
   `FRP_ASSERT(a_cplq_unfetched_le_count, unfetched_q <= count_q)
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_row_check
