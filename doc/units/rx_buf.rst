@@ -98,10 +98,11 @@ The following table lists the pipeline stages after ``rx_chk_i``.
      - Work
    * - A
      - ``frp_rx_buf_front``
-     - Fmt, Length and granule count of every start DW
+     - Fmt and Length fields of every start DW
    * - B
      - ``frp_rx_buf_front``
-     - start and end pairing, TLP left open, ring allocation from the end of
+     - length and granule count of every start and end, start and end
+       pairing, TLP left open, ring allocation from the end of
        every kept TLP ahead, payload run (DWs lo to hi), its DW address and
        end pointer, credits received in the beat, each ending TLP's running
        credit sum of its own type, its place in its queue and its stamp
@@ -115,6 +116,11 @@ header and its payload are written at the end of stage C and can be popped
 in the next cycle. From ``rx_chk_i`` to ``pq_valid_o`` is three cycles, one
 more than the architecture specification (section 7) budgets for commit and
 header read.
+
+Stage A holds only a select of the start DW fields, because the inputs
+arrive a third of the period late. The lengths and granule counts, with
+their zero test and round-up adder, are formed from the stage A registers
+in stage B, which has the margin for them.
 
 The completion check runs beside the checker and adds no stage. It reads the
 end headers from ``rx_tlp_i``, the checker's input, two cycles before the
@@ -140,6 +146,15 @@ number of pushes from zero to five, and the decisions only select one of
 them. The pushes of a queue are packed from place 0, so the push count is
 the place where they end and no adder follows the decisions.
 
+The completion header queue works the same way on the takes of both VCs.
+Each commit stage passes its completion takes by queue place, and the VC1
+takes are shifted behind the kept VC0 completions of the beat
+(``cq_base``), which stage B gives early. Because a refused VC0 completion
+stops every VC1 completion, the joined takes are packed from place 0. The
+queue's write enables come from them directly, and its write pointer,
+count and unfetched count, as well as the count of VC1 completions held,
+are picked from the forms for every push count.
+
 The following table lists the assertions that check each select or compare
 tree against the form it replaces.
 
@@ -157,6 +172,18 @@ Assertion                  Check
 ``a_rxb_fit_tree``         Ring room by compare tree equals the subtraction form
 ``a_rxb_credit_tree``      Credit limit by compare tree equals the subtraction form
 ``a_rxb_cq_push_split``    VC1 completions are pushed only behind every kept one of VC0
+``a_rxb_cpl_takes_match``  Completion takes by place match the completion commits
+``a_rxb_cq_push_places``   Joined queue takes match the commits of both VCs
+``a_rxb_cq1_count_step``   Next VC1 completion count is the count plus the VC1 takes,
+                           less the VC1 pop
+``a_cplq_push_packed``     Completion queue pushes are packed from place 0
+``a_cplq_wr_ptr_step``     Next completion queue write pointer is the pointer plus the
+                           push count
+``a_cplq_count_step``      Next completion queue count is the count plus the push
+                           count, less the pop
+``a_cplq_unfetched_step``  Next unfetched count is the count plus the push count, less
+                           the fetch
+``a_front_start_gran``     A start's granule count is nonzero exactly when it has data
 =========================  ===========================================================
 
 Each ring must hold exactly half the range of its pointer for the room test,
