@@ -333,14 +333,17 @@ over a close or a count write in the same cycle, and an assertion checks that
 no open finds its record still open.
 
 Synthesis of the unit alone at the slow corner with both VCs (``make
-synth-unit UNIT=rx_buf``, full size) gives 363,785 cells, 120,243 um2
-including the register files and 55,601 registers. The netlist misses the
-2.78 ns clock by 48.3 ps at three endpoints, and the layout estimate meets
-it with 24.8 ps. The worst path, 49 cells deep, runs from the VC0 end
-records of stage B through the commit of VC0, the stop of the VC1
-completions on a refused VC0 completion and the sum of both push counts
-into the completion queue counters. The unit run places a third of the period outside every
-port.
+synth-unit UNIT=rx_buf SIZE=full``) gives 365,315 cells, 120,279 um2
+including the register files and 55,504 registers. The netlist meets the
+2.78 ns clock with 106.7 ps to spare and no failing endpoint, and the layout
+estimate meets it with 11.2 ps. The worst path, 28 cells deep, runs from the
+open TLP flag of the VC0 front through the stage B allocation into the end
+records. At the layout size (``make synth-unit UNIT=rx_buf SIZE=reduced``)
+the netlist has 293,702 cells and meets the clock with 166.9 ps, on an output
+path of the non-posted queue. The deepest path there, 36 cells, runs from
+the posted ring's free pointer of VC0 through both commit stages into the
+completion queue's row registers, with 318 ps to spare. The unit run places
+a third of the period outside every port.
 
 3.3 Ring space
 --------------
