@@ -51,6 +51,17 @@ export GDS_ALLOW_EMPTY = fake.*
 # plain width.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 
+# Left unbounded, the tree of the transmit queues spends skew on the long
+# paths out of the register files and clocks most registers about 600 ps
+# after clk_i, so every input needs hold padding of nearly that much. The skew
+# is held to the clock uncertainty, and the tree is built of strong buffers
+# with a looser slew aim, which takes out levels.
+ifeq ($(FRP_UNIT),tx_queue)
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half -max_skew 50 \
+                    -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R} \
+                    -root_buf BUFx24_ASAP7_75t_R -load_ratio 1.0
+endif
+
 # Timing repair
 # Hold is repaired to 40 ps over the constraint at both corners, because the
 # routed wires and the detailed placement that follow the last repair move
