@@ -75,6 +75,13 @@ export TNS_END_PERCENT   = 100
 # instances in added buffers, which the wide units reach
 export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
 
+# With the shorter tree of the transmit queues the repair goes on curing ends
+# that it gave up on before, and it reached the cap of half the instances at
+# 95,324 buffers with the total slack almost repaired.
+ifeq ($(FRP_UNIT),tx_queue)
+  export HOLD_BUFFER_PERCENT = 80
+endif
+
 # Figures read by syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 

@@ -13,6 +13,9 @@
 # met the margin, nothing is added.
 
 set hold_buffer_percent 50
+if { [info exists ::env(HOLD_BUFFER_PERCENT)] } {
+  set hold_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+}
 
 log_cmd estimate_parasitics -placement
 log_cmd repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) \
