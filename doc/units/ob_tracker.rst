@@ -98,19 +98,28 @@ summed into a register of its own from that copy, so ``ecam_base`` and
 ------------------
 
 Reads and writes share one decode module, ``frp_ob_tracker_decode``, which
-holds the AR or AW register. The register takes the window of the start
-address, decoded from the AXI inputs, and the low 16 bits of the last byte
-of the burst, formed as the address with its size mask set plus ``len``
-shifted by ``size``. The upper bits of the last byte are those of the start
-address unless the low sum carries, which happens only for a burst that
-crosses a 64 KiB boundary and therefore breaks the AXI 4 KiB rule. The
-upper 48 bits of the address are compared with every window bound as the
-address is taken, so the decode cycle compares only the low 16 bits of the
-last byte and combines the results. A burst whose low sum carries waits two
-cycles before its decode, one to step the upper bits and one to compare
-them again. In the decode cycle the window of the last byte is compared
-with that of the first, and the burst gets its link state or its immediate
-response.
+holds the AR or AW register. Only shallow logic follows the AXI address
+inputs, because these arrive late in the cycle and their pins lie far from
+the logic. In every cycle each byte of the offered address is compared with
+the same byte of every window bound, and the greater and equal results are
+registered. The cycle after the handshake, which is the first decode cycle,
+joins the byte results into the window of the start address and into the
+compare of the upper 48 bits with every bound, uses them at once and keeps
+them for later cycles. The bounds are those of the handshake cycle, so a
+window register written near a request gives the same result as a whole
+compare at the handshake (assertions ``a_start_win`` and ``a_start_high``).
+
+The register also takes the address with its size mask set and ``len``
+shifted by ``size``. The first decode cycle sums them into the low 16 bits
+of the last byte of the burst (assertion ``a_start_low``). The upper bits of
+the last byte are those of the start address unless the low sum carries,
+which happens only for a burst that crosses a 64 KiB boundary and therefore
+breaks the AXI 4 KiB rule. The decode cycle therefore compares only the low
+16 bits of the last byte and combines the results. A burst whose low sum
+carries waits two cycles before its decode, one to step the upper bits and
+one to compare them again. In the decode cycle the window of the last byte
+is compared with that of the first, and the burst gets its link state or
+its immediate response.
 
 The register also keeps an alive bit. It is set when the address is taken
 with DL_Up high and clears in any cycle DL_Up is low, so a burst whose
@@ -145,15 +154,16 @@ only DL_Up, the alive bit and containment are added to it, because these
 can only take the link state away. A burst answered at once (error or
 DL_Up low) also waits for the cut cycle.
 
-The PCIe page of the first TLP is summed from the AXI inputs as the address
-is taken, like the I/O and ECAM offsets, and later TLPs of the burst step
-it when a TLP crosses 4 KiB. Only the low 16 bits of the piece address
+The PCIe page of the first TLP is summed in the cut cycle from the AR
+register and from ``mem_offset`` as it was at the handshake, which is kept
+in a register of its own, and later TLPs of the burst step it when a TLP
+crosses 4 KiB. Only the low 16 bits of the piece address
 are stepped. Because a burst spans less than 64 KiB, the upper bits of a
 piece are those of the start address until the low bits carry, and those
 of the last byte after. The I/O and ECAM offsets of the start
-address are summed from the AXI inputs when the address is taken, on the
-parallel-prefix page adder with a carry in, and later pieces step the
-offset by their size. The header build therefore has no subtract behind the
+address are summed in the cut cycle in the same way from ``io_base`` and
+``ecam_base`` as they were at the handshake, on the parallel-prefix page
+adder with a carry in, and later pieces step the offset by their size. The header build therefore has no subtract behind the
 window select. The page sum, the window compares and the address
 increments are written as parallel-prefix logic, because synthesis builds a
 plain add or compare of that width as a ripple chain that does not fit in
@@ -195,9 +205,13 @@ granules on VC0 (an I/O read of 1,024 DWs, or the whole ring if smaller)
 and 257 on VC1. An idle read is therefore taken in its first cycle, unless
 ``cfg.vc.vc1_beats`` leaves VC0 fewer than 256 beats, in which case every
 read takes the checked path below.
-Otherwise the VC, owed-beat room and DW and granule spans of the offered
-burst are registered in every cycle, and ready rises in the next cycle if
-the burst still offered fits the counts of that cycle. The spans are summed
+Otherwise the TC's VC, owed-beat room and DW and granule spans of the
+offered burst are registered in every cycle, and ready rises in the next
+cycle if the burst still offered fits the counts of that cycle. The window
+of the offered burst is joined in that cycle from the byte compares of the
+decode, so the room is compared with the need of a memory read, with that
+of an I/O or configuration read and with none, and the window selects the
+result last. The spans are summed
 from the AXI inputs without the end address, as the bytes from the start
 to the end of the size mask plus ``len`` shifted by ``size``, so the input
 path has one adder, and the ring need is formed from them after the

@@ -105,6 +105,90 @@ module frp_ob_tracker_decode
   endfunction
 
   // ===========================================================================
+  // Byte compares
+  // ===========================================================================
+
+  // The AXI address is compared with every bound one byte at a time, and
+  // the byte results are registered in every cycle. The next cycle joins
+  // them into the start window and the upper compare of the last byte, so
+  // only a byte compare follows the late address inputs.
+  localparam int unsigned PART_W = 8;
+  localparam int unsigned PARTS = AXI_ADDR_W / PART_W;
+  localparam int unsigned LOW_PARTS = SPAN_W / PART_W;
+
+  typedef logic [PARTS-1:0] parts_t;
+
+  // Greater and equal of one byte, as a tree like frp_ob_at_least
+  function automatic logic [1:0] part_order(input logic [PART_W-1:0] a, input logic [PART_W-1:0] b);
+    logic [PART_W-1:0] greater;
+    logic [PART_W-1:0] equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int unsigned width = PART_W; width > 1; width = width >> 1) begin
+      for (int unsigned pair = 0; pair < width / 2; pair++) begin
+        greater[pair] = greater[2*pair+1] | (equal[2*pair+1] & greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] & equal[2*pair];
+      end
+    end
+    return {greater[0], equal[0]};
+  endfunction
+
+  // Byte results joined from the top byte down
+  function automatic logic [1:0] join_parts(input parts_t greater_in, input parts_t equal_in);
+    parts_t greater;
+    parts_t equal;
+    greater = greater_in;
+    equal   = equal_in;
+    for (int unsigned width = PARTS; width > 1; width = width >> 1) begin
+      for (int unsigned pair = 0; pair < width / 2; pair++) begin
+        greater[pair] = greater[2*pair+1] | (equal[2*pair+1] & greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] & equal[2*pair];
+      end
+    end
+    return {greater[0], equal[0]};
+  endfunction
+
+  logic [BOUNDS-1:0][PARTS-1:0] part_gt_q;
+  logic [BOUNDS-1:0][PARTS-1:0] part_eq_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < BOUNDS; n++) begin
+      for (int k = 0; k < PARTS; k++) begin
+        {part_gt_q[n][k], part_eq_q[n][k]} <= part_order(a_addr_i[k*PART_W+:PART_W],
+                                                         bounds[n][k*PART_W+:PART_W]);
+      end
+    end
+  end
+
+  // Start address of the cycle before against every bound, whole and in
+  // its upper 48 bits
+  logic   [BOUNDS-1:0] start_gt;
+  logic   [BOUNDS-1:0] start_eq;
+  logic   [BOUNDS-1:0] start_above;
+  logic   [BOUNDS-1:0] start_same;
+  win_e                start_win;
+  parts_t              high_parts;
+
+  assign high_parts = ~parts_t'((1 << LOW_PARTS) - 1);
+
+  always_comb begin
+    for (int n = 0; n < BOUNDS; n++) begin
+      {start_gt[n], start_eq[n]} = join_parts(part_gt_q[n], part_eq_q[n]);
+      {start_above[n], start_same[n]} = join_parts(part_gt_q[n] & high_parts,
+                                                   part_eq_q[n] | ~high_parts);
+    end
+    if ((start_gt[0] || start_eq[0]) && !start_gt[1]) begin
+      start_win = WIN_MEM;
+    end else if ((start_gt[2] || start_eq[2]) && !start_gt[3]) begin
+      start_win = WIN_IO;
+    end else if ((start_gt[4] || start_eq[4]) && !(start_gt[5] || start_eq[5])) begin
+      start_win = WIN_CFG;
+    end else begin
+      start_win = WIN_NONE;
+    end
+  end
+
+  // ===========================================================================
   // Address register
   // ===========================================================================
 
@@ -118,6 +202,13 @@ module frp_ob_tracker_decode
   logic                         step_q;
   logic [         2*BOUNDS-1:0] high_cmp_q;
   logic [             SPAN_W:0] low_next;
+  logic [           SPAN_W-1:0] span_base_q;
+  logic [             SPAN_W:0] span_len_q;
+  logic [           PAGE_W-1:0] low_wide;
+  logic [             SPAN_W:0] low_sum;
+  logic [           SPAN_W-1:0] low;
+  logic                         end_ok;
+  logic                         step;
   logic [                  7:0] len_q;
   logic [                  2:0] size_q;
   logic                         incr_q;
@@ -146,8 +237,9 @@ module frp_ob_tracker_decode
   assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i) && a_admit_i;
   assign take      = a_valid_i && a_ready_o;
 
-  // Offered burst for the admission check of the read side
-  assign a_win_o = frp_ob_window(windows, a_addr_i);
+  // Offered burst for the admission check of the read side. The window is
+  // that of the address offered in the cycle before.
+  assign a_win_o = start_win;
   assign a_low_o = low_next;
 
   // The TC and its VC are looked up as the address is taken. A memory
@@ -184,13 +276,33 @@ module frp_ob_tracker_decode
     end
   end
 
-  // The start window is decoded from the AXI inputs
+  // The byte compares of a taken address are joined in the cycle after,
+  // which uses the joined results at once and keeps them for later cycles
+  logic fresh_q;
+  win_e win;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_q) begin
+      win_q <= start_win;
+    end
+  end
+
+  assign win = fresh_q ? start_win : win_q;
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       id_q   <= a_id_i;
       addr_q <= a_addr_i;
-      win_q  <= a_win_o;
-      low_q  <= low_next[SPAN_W-1:0];
+      span_base_q <= a_addr_i[SPAN_W-1:0] | SPAN_W'((SPAN_W'(1) << a_size_i) - 1'b1);
+      span_len_q  <= (SPAN_W + 1)'(a_len_i) << a_size_i;
       len_q  <= a_len_i;
       size_q <= a_size_i;
       incr_q <= (a_burst_i == AXI_INCR);
@@ -198,12 +310,25 @@ module frp_ob_tracker_decode
     end
   end
 
-  // Last byte of the burst. Only its low bits are summed from the AXI
-  // inputs, and its upper bits are compared with the window bounds as the
-  // address is taken, so the decode cycle compares 16 bits only. A carry
-  // out of the low sum means the burst crosses a 64 KiB boundary, which AXI
-  // does not allow. The decode then waits two cycles, one to step the upper
-  // bits and one to compare them again.
+  // Last byte of the burst. Its low bits are summed in the cycle after the
+  // address is taken, from the address with its size mask set and from len
+  // shifted by size, both registered. The upper bits are those of the start
+  // address, so the decode cycle compares 16 bits only. A carry out of the
+  // low sum means the burst crosses a 64 KiB boundary, which AXI does not
+  // allow. The decode then waits two cycles, one to step the upper bits and
+  // one to compare them again.
+  assign low_wide = frp_ob_page_add(PAGE_W'(span_base_q), PAGE_W'(span_len_q));
+  assign low_sum  = low_wide[SPAN_W:0];
+  assign low     = fresh_q ? low_sum[SPAN_W-1:0] : low_q;
+  assign step    = fresh_q ? low_sum[SPAN_W] : step_q;
+  assign end_ok  = fresh_q ? !low_sum[SPAN_W] : end_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_q) begin
+      low_q <= low_sum[SPAN_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_ok_q <= 1'b1;
@@ -211,11 +336,8 @@ module frp_ob_tracker_decode
     end else if (clear_i) begin
       end_ok_q <= 1'b1;
       step_q   <= 1'b0;
-    end else if (take) begin
-      end_ok_q <= !low_next[SPAN_W];
-      step_q   <= low_next[SPAN_W];
     end else begin
-      end_ok_q <= !step_q;
+      end_ok_q <= !step;
       step_q   <= 1'b0;
     end
   end
@@ -228,11 +350,16 @@ module frp_ob_tracker_decode
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      high_q     <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
-      high_cmp_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
-    end else if (step_q) begin
+      high_q <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
+    end else if (step) begin
       high_q <= high_step[HIGH_W-1:0];
-    end else if (!end_ok_q) begin
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_q) begin
+      high_cmp_q <= {start_above, start_same};
+    end else if (!step_q && !end_ok_q) begin
       high_cmp_q <= high_compare(high_q, bounds);
     end
   end
@@ -252,13 +379,13 @@ module frp_ob_tracker_decode
   logic [BOUNDS-1:0] end_le;
   win_e              win_end;
 
-  assign {above, same} = high_cmp_q;
+  assign {above, same} = fresh_q ? {start_above, start_same} : high_cmp_q;
 
   // Last byte against every bound, from the registered upper compare
   always_comb begin
     for (int n = 0; n < BOUNDS; n++) begin
-      low_ge[n] = frp_ob_at_least(AXI_ADDR_W'(low_q), AXI_ADDR_W'(bounds[n][SPAN_W-1:0]));
-      low_le[n] = frp_ob_at_least(AXI_ADDR_W'(bounds[n][SPAN_W-1:0]), AXI_ADDR_W'(low_q));
+      low_ge[n] = frp_ob_at_least(AXI_ADDR_W'(low), AXI_ADDR_W'(bounds[n][SPAN_W-1:0]));
+      low_le[n] = frp_ob_at_least(AXI_ADDR_W'(bounds[n][SPAN_W-1:0]), AXI_ADDR_W'(low));
       end_ge[n] = above[n] || (same[n] && low_ge[n]);
       end_le[n] = (!above[n] && !same[n]) || (same[n] && low_le[n]);
     end
@@ -274,16 +401,16 @@ module frp_ob_tracker_decode
   end
 
   assign up      = dl_up_i && alive_q && !contain_i;
-  assign end_o   = {high_q, low_q};
-  assign valid_o = valid_q && end_ok_q;
+  assign end_o   = {high_q, low};
+  assign valid_o = valid_q && end_ok;
   assign id_o    = id_q;
   assign addr_o  = addr_q;
   assign len_o   = len_q;
   assign size_o  = size_q;
   assign tick_o  = tick_q;
-  assign win_o   = win_q;
-  assign is_mem   = (win_q == WIN_MEM);
-  assign win_ok   = (win_q != WIN_NONE) && (win_q == win_end);
+  assign win_o   = win;
+  assign is_mem   = (win == WIN_MEM);
+  assign win_ok   = (win != WIN_NONE) && (win == win_end);
   assign tc_o     = is_mem ? user_q : '0;
   assign vc_o     = is_mem ? user_vc_q : VC0;
   assign vc_err_o = up && incr_q && win_ok && is_mem && !user_ok_q;
@@ -298,9 +425,11 @@ module frp_ob_tracker_decode
 
   logic cfg_unused;
 
-  // Only the lower bounds take end_ge and the upper bounds end_le
+  // Only the lower bounds take end_ge and the upper bounds end_le, and
+  // only the bounds that a window includes take start_eq
   assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0],
-                        high_step[AXI_ADDR_W-1:HIGH_W]};
+                        start_eq[3], start_eq[1],
+                        high_step[AXI_ADDR_W-1:HIGH_W], low_wide[PAGE_W-1:SPAN_W+1]};
 
   // ===========================================================================
   // Checks
@@ -310,6 +439,23 @@ module frp_ob_tracker_decode
                                                           a_burst_i, a_user_i})
   `FRP_ASSERT_KNOWN(a_addr_valid_known, a_valid_i)
   `FRP_ASSERT(a_done_valid, done_i |-> valid_o)
+`ifdef FRP_ASSERT_ON
+  // Start window, upper compare and low sum of the last byte as whole
+  // compares and sums of the address of the cycle before
+  win_e                win_ref_q;
+  logic [2*BOUNDS-1:0] high_ref_q;
+  logic [    SPAN_W:0] low_ref_q;
+
+  always_ff @(posedge clk_i) begin
+    win_ref_q  <= frp_ob_window(windows, a_addr_i);
+    high_ref_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
+    low_ref_q  <= low_next;
+  end
+
+  `FRP_ASSERT(a_start_win, fresh_q |-> (start_win == win_ref_q))
+  `FRP_ASSERT(a_start_high, fresh_q |-> ({start_above, start_same} == high_ref_q))
+  `FRP_ASSERT(a_start_low, fresh_q |-> (low_sum == low_ref_q))
+`endif
 
   `FRP_COVER(cov_burst_not_incr, valid_o && done_i && !incr_q)
   `FRP_COVER(cov_link_down_at_once, valid_o && done_i && incr_q && !dl_up_i)

@@ -124,28 +124,29 @@ module frp_ob_tracker_rd_req
       .vc1_o    (decode_vc1)
   );
 
-  // PCIe page and I/O and ECAM offsets of the start address, summed from
-  // the AXI inputs so that neither the cut nor the header build waits for
-  // an adder
-
-  logic [31:0] io_start_q;
-  logic [27:0] ecam_start_q;
-  logic [PAGE_W-1:0] page_start_q;
-  logic [31:0] io_start;
-  logic [31:0] ecam_start;
-
-  assign io_start   = frp_ob_offset(s_axi_araddr[31:0], cfg_i.io_base[31:0]);
-  assign ecam_start = frp_ob_offset({4'h0, s_axi_araddr[27:0]}, {4'h0, cfg_i.ecam_base[27:0]});
+  // PCIe page and I/O and ECAM offsets of the start address. They are
+  // summed in the cut cycle from the AR register and from the offset and
+  // bases as they were at the handshake, which are kept for that purpose,
+  // so that no adder follows the AXI inputs and a register write in between
+  // cannot change the result.
+  logic [PAGE_W-1:0] mem_offset_q;
+  logic [      31:0] io_base_q;
+  logic [      27:0] ecam_base_q;
+  logic [PAGE_W-1:0] page_start;
+  logic [      31:0] io_start;
+  logic [      31:0] ecam_start;
 
   always_ff @(posedge clk_i) begin
     if (s_axi_arvalid && s_axi_arready) begin
-      io_start_q   <= io_start;
-      ecam_start_q <= ecam_start[27:0];
-      page_start_q <= frp_ob_page_add(
-          s_axi_araddr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
-      );
+      mem_offset_q <= cfg_i.mem_offset[AXI_ADDR_W-1:12];
+      io_base_q    <= cfg_i.io_base[31:0];
+      ecam_base_q  <= cfg_i.ecam_base[27:0];
     end
   end
+
+  assign page_start = frp_ob_page_add(ar_addr[AXI_ADDR_W-1:12], mem_offset_q);
+  assign io_start   = frp_ob_offset(ar_addr[31:0], io_base_q);
+  assign ecam_start = frp_ob_offset({4'h0, ar_addr[27:0]}, {4'h0, ecam_base_q});
 
   logic                  first_q;
   logic [    SPAN_W-1:0] cur_low_q;
@@ -396,8 +397,8 @@ module frp_ob_tracker_rd_req
   always_ff @(posedge clk_i) begin
     if (prep) begin
       piece_q  <= piece_first;
-      page_q   <= page_start_q;
-      offset_q <= (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
+      page_q   <= page_start;
+      offset_q <= (win_start == WIN_IO) ? io_start : {4'h0, ecam_start[27:0]};
     end else if (tlp_go) begin
       piece_q  <= piece_next;
       page_q   <= page_step;
@@ -440,7 +441,6 @@ module frp_ob_tracker_rd_req
   logic [BYTE_SPAN_W-1:0] granule_sum;
   logic [      11:0]      offer_mask;
   logic                   offer_single;
-  vc_e                    offer_vc;
 
   assign size_mask    = 7'((8'd1 << s_axi_arsize) - 1'b1);
   assign len_bytes    = BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
@@ -452,18 +452,21 @@ module frp_ob_tracker_rd_req
   assign offer_single = !offer_low[SPAN_W]
                      && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
                           & ~SPAN_W'(offer_mask)) == '0);
-  assign offer_vc     = (offer_win == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
 
   logic sum_unused;
 
   assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0]};
 
-  // Check of the offered burst, registered, valid while it is still offered
+  // Check of the offered burst, registered, valid while it is still offered.
+  // Its window comes from the byte compares of the decode, so it is formed
+  // in the check cycle and selects among results formed for every window.
   logic                   ar_take;
   logic                   check_q;
-  logic                   check_mem_q;
-  logic                   check_dw_q;
-  vc_e                    check_vc_q;
+  logic                   check_incr_q;
+  vc_e                    check_user_vc_q;
+  logic                   check_mem;
+  logic                   check_dw;
+  vc_e                    check_vc;
   logic                   check_vc1_en_q;
   logic [BYTE_SPAN_W-3:0] check_dw_span_q;
   logic [BYTE_SPAN_W-5:0] check_granule_span_q;
@@ -485,10 +488,8 @@ module frp_ob_tracker_rd_req
   end
 
   always_ff @(posedge clk_i) begin
-    check_mem_q          <= (s_axi_arburst == AXI_INCR) && (offer_win == WIN_MEM);
-    check_dw_q           <= (s_axi_arburst == AXI_INCR)
-                         && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
-    check_vc_q           <= offer_vc;
+    check_incr_q         <= (s_axi_arburst == AXI_INCR);
+    check_user_vc_q      <= frp_tc_vc(cfg_i.vc, s_axi_aruser);
     check_vc1_en_q       <= cfg_i.vc.vc1_en;
     check_dw_span_q      <= dw_sum[BYTE_SPAN_W-1:2];
     check_granule_span_q <= granule_sum[BYTE_SPAN_W-1:4];
@@ -499,14 +500,23 @@ module frp_ob_tracker_rd_req
   end
 
   logic [NEED_W-1:0] check_need;
+  logic [NEED_W-1:0] need_mem;
+  logic [NEED_W-1:0] need_dw;
+
+  assign check_mem = check_incr_q && (offer_win == WIN_MEM);
+  assign check_dw  = check_incr_q && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
+  assign check_vc  = (offer_win == WIN_MEM) ? check_user_vc_q : VC0;
+
+  assign need_mem = NEED_W'(check_granule_span_q) + 1'b1 + NEED_W'(check_skew_q)
+                  - NEED_W'(check_short_q);
+  assign need_dw  = (NEED_W'(check_dw_span_q) << 1) - NEED_W'(check_granule_span_q) + 1'b1
+                  + NEED_W'(check_skew_q);
 
   always_comb begin
-    if (check_mem_q) begin
-      check_need = NEED_W'(check_granule_span_q) + 1'b1 + NEED_W'(check_skew_q)
-                 - NEED_W'(check_short_q);
-    end else if (check_dw_q) begin
-      check_need = (NEED_W'(check_dw_span_q) << 1) - NEED_W'(check_granule_span_q) + 1'b1
-                 + NEED_W'(check_skew_q);
+    if (check_mem) begin
+      check_need = need_mem;
+    end else if (check_dw) begin
+      check_need = need_dw;
     end else begin
       check_need = '0;
     end
@@ -596,7 +606,7 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  assign check_room = room_q[check_vc_q];
+  assign check_room = room_q[check_vc];
 
   // Ready stays high while every count has room for the largest read inside
   // one 4 KiB page, on either VC. Otherwise a burst is taken once its own
@@ -611,13 +621,24 @@ module frp_ob_tracker_rd_req
              && (room_q[VC0] >= $signed(ROOM_W'(FAST_VC0)))
              && (room_q[VC1] >= $signed(ROOM_W'(FAST_VC1)));
 
-  // A VC1 enable or disable in between moves the offered burst to another VC
+  // Room is compared for the need of every window, and the window selects
+  // the result last. A VC1 enable or disable in between moves the offered
+  // burst to another VC.
+  logic share_ok;
+  logic fit_mem;
+  logic fit_dw;
+  logic fit_none;
+
+  assign share_ok = (OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
+                 <= (OWED_W + 1)'(vc0_beats_q);
+  assign fit_mem  = ((check_user_vc_q == VC1) || share_ok)
+                 && (room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem)));
+  assign fit_dw   = share_ok && (room_q[VC0] >= $signed(ROOM_W'(need_dw)));
+  assign fit_none = share_ok && (room_q[VC0] >= $signed(ROOM_W'(0)));
+
   assign checked = check_q && (check_vc1_en_q == cfg_i.vc.vc1_en)
                 && frp_ob_at_least(AXI_ADDR_W'(check_owed_room_q), AXI_ADDR_W'(owed_q))
-                && ((check_vc_q == VC1)
-                    || ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
-                        <= (OWED_W + 1)'(vc0_beats_q)))
-                && (check_room >= $signed(ROOM_W'(check_need)));
+                && (check_mem ? fit_mem : check_dw ? fit_dw : fit_none);
 
   assign ar_admit = fast || checked;
 
@@ -680,7 +701,8 @@ module frp_ob_tracker_rd_req
   );
 
   assign np_valid_o = out_valid && dl_up_i;
-  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i,                          ecam_start[31:28], offset_step[PAGE_W-1:32]};
+  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i, ecam_start[31:28],
+                         offset_step[PAGE_W-1:32]};
   assign idle_o = !decode_busy && !out_valid;
 
   // An error burst takes its place among the R responses, so the error is
@@ -697,9 +719,30 @@ module frp_ob_tracker_rd_req
   `FRP_ASSERT(a_ar_counted, charge_q |-> !s_axi_arready)
   `FRP_ASSERT(a_ar_owed_fits, ar_take |->
               ((32'(owed_q) + 32'(s_axi_arlen) + 32'd1) <= R_BEATS_MAX))
+`ifdef FRP_ASSERT_ON
+  // Window and VC of the offered burst as whole compares, from a copy of
+  // the end of the ECAM window
+  logic [AXI_ADDR_W-1:0] ecam_end_ref_q;
+  windows_t              offer_windows;
+  win_e                  offer_win_now;
+  vc_e                   offer_vc;
+
+  always_ff @(posedge clk_i) begin
+    ecam_end_ref_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+  end
+
+  assign offer_windows.mem_base  = cfg_i.mem_base;
+  assign offer_windows.mem_limit = cfg_i.mem_limit;
+  assign offer_windows.io_base   = cfg_i.io_base;
+  assign offer_windows.io_limit  = cfg_i.io_limit;
+  assign offer_windows.ecam_base = cfg_i.ecam_base;
+  assign offer_windows.ecam_end  = ecam_end_ref_q;
+  assign offer_win_now = frp_ob_window(offer_windows, s_axi_araddr);
+  assign offer_vc = (offer_win_now == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+
   `FRP_ASSERT(a_ar_vc0_share_fits, (ar_take && (offer_vc == VC0)) |->
               ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
-`ifdef FRP_ASSERT_ON
+
   // Ring need of the offered burst from its end address, as a second form
   logic [SPAN_W-3:0] offer_dw_span;
   logic [SPAN_W-5:0] offer_granule_span;
@@ -716,9 +759,9 @@ module frp_ob_tracker_rd_req
   assign offer_granules     = NEED_W'(offer_granule_span) + 1'b1;
   assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
   assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
-                        : (offer_win == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
+                        : (offer_win_now == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
                             - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]))
-                        : (offer_win == WIN_NONE) ? '0
+                        : (offer_win_now == WIN_NONE) ? '0
                         : (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
 
   always_ff @(posedge clk_i) begin
