@@ -212,10 +212,15 @@ of the offered burst is joined in that cycle from the byte compares of the
 decode, so the room is compared with the need of a memory read, with that
 of an I/O or configuration read and with none, and the window selects the
 result last. The spans are summed
-from the AXI inputs without the end address, as the bytes from the start
-to the end of the size mask plus ``len`` shifted by ``size``, so the input
-path has one adder, and the ring need is formed from them after the
-register. The free ring space is registered as well, with the charge of
+without the end address, as the bytes from the start to the end of the
+size mask plus ``len`` shifted by ``size``. Only these operands are
+registered from the AXI inputs, and the spans and the ring need are summed
+after the register. A memory read is a single TLP when ``len`` shifted by ``size``
+fits in the bytes of its MRRS block after the end of its size mask, which
+is a compare without a sum (assertion ``a_ar_single``). Whether such a read
+ends in an earlier DW of its last granule than it starts in needs only the
+low four bits of the sum, and the room is compared both with and without
+that granule before the result is selected. The free ring space is registered as well, with the charge of
 the cycle taken off, so it lags only the space that the ring gives back.
 Assertion ``a_ar_need`` compares the need with one formed from the end
 address. A VC1 enable or disable

@@ -29,7 +29,6 @@ module frp_ob_tracker_decode
     output logic                  a_ready_o,
     input  logic                  a_admit_i,
     output win_e                  a_win_o,
-    output logic [      SPAN_W:0] a_low_o,
 
     // decoded burst
     output logic                       valid_o,
@@ -201,7 +200,6 @@ module frp_ob_tracker_decode
   logic                         end_ok_q;
   logic                         step_q;
   logic [         2*BOUNDS-1:0] high_cmp_q;
-  logic [             SPAN_W:0] low_next;
   logic [           SPAN_W-1:0] span_base_q;
   logic [             SPAN_W:0] span_len_q;
   logic [           PAGE_W-1:0] low_wide;
@@ -215,8 +213,6 @@ module frp_ob_tracker_decode
   logic [           TICK_W-1:0] tick_q;
   win_e                         win_q;
   logic                         take;
-
-  assign low_next = frp_ob_burst_low(a_addr_i[SPAN_W-1:0], a_len_i, a_size_i);
 
   // Ready waits for the cycle after reset releases, so that no address is
   // taken while the register behind it is still held in reset.
@@ -237,10 +233,9 @@ module frp_ob_tracker_decode
   assign a_ready_o = live_q && !clear_i && !hold_i && (!valid_q || done_i) && a_admit_i;
   assign take      = a_valid_i && a_ready_o;
 
-  // Offered burst for the admission check of the read side. The window is
-  // that of the address offered in the cycle before.
+  // Window of the address offered in the cycle before, for the admission
+  // check of the read side
   assign a_win_o = start_win;
-  assign a_low_o = low_next;
 
   // The TC and its VC are looked up as the address is taken. A memory
   // burst whose TC is unmapped, or whose VC is not negotiated, gets DECERR.
@@ -301,8 +296,6 @@ module frp_ob_tracker_decode
     if (take) begin
       id_q   <= a_id_i;
       addr_q <= a_addr_i;
-      span_base_q <= a_addr_i[SPAN_W-1:0] | SPAN_W'((SPAN_W'(1) << a_size_i) - 1'b1);
-      span_len_q  <= (SPAN_W + 1)'(a_len_i) << a_size_i;
       len_q  <= a_len_i;
       size_q <= a_size_i;
       incr_q <= (a_burst_i == AXI_INCR);
@@ -311,12 +304,17 @@ module frp_ob_tracker_decode
   end
 
   // Last byte of the burst. Its low bits are summed in the cycle after the
-  // address is taken, from the address with its size mask set and from len
-  // shifted by size, both registered. The upper bits are those of the start
-  // address, so the decode cycle compares 16 bits only. A carry out of the
-  // low sum means the burst crosses a 64 KiB boundary, which AXI does not
-  // allow. The decode then waits two cycles, one to step the upper bits and
-  // one to compare them again.
+  // address is offered, from the address with its size mask set and from
+  // len shifted by size, both registered in every cycle. The upper bits are
+  // those of the start address, so the decode cycle compares 16 bits only.
+  // A carry out of the low sum means the burst crosses a 64 KiB boundary,
+  // which AXI does not allow. The decode then waits two cycles, one to step
+  // the upper bits and one to compare them again.
+  always_ff @(posedge clk_i) begin
+    span_base_q <= a_addr_i[SPAN_W-1:0] | SPAN_W'((SPAN_W'(1) << a_size_i) - 1'b1);
+    span_len_q  <= (SPAN_W + 1)'(a_len_i) << a_size_i;
+  end
+
   assign low_wide = frp_ob_page_add(PAGE_W'(span_base_q), PAGE_W'(span_len_q));
   assign low_sum  = low_wide[SPAN_W:0];
   assign low     = fresh_q ? low_sum[SPAN_W-1:0] : low_q;
@@ -348,11 +346,17 @@ module frp_ob_tracker_decode
 
   assign high_step = frp_ob_increment(AXI_ADDR_W'(high_q));
 
+  // The held or stepped value is kept as a net, because synthesis
+  // otherwise folds the late take select into the increment
+  (* keep *) logic [HIGH_W-1:0] high_hold;
+
+  assign high_hold = step ? high_step[HIGH_W-1:0] : high_q;
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       high_q <= a_addr_i[AXI_ADDR_W-1:SPAN_W];
-    end else if (step) begin
-      high_q <= high_step[HIGH_W-1:0];
+    end else begin
+      high_q <= high_hold;
     end
   end
 
@@ -449,7 +453,7 @@ module frp_ob_tracker_decode
   always_ff @(posedge clk_i) begin
     win_ref_q  <= frp_ob_window(windows, a_addr_i);
     high_ref_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
-    low_ref_q  <= low_next;
+    low_ref_q  <= frp_ob_burst_low(a_addr_i[SPAN_W-1:0], a_len_i, a_size_i);
   end
 
   `FRP_ASSERT(a_start_win, fresh_q |-> (start_win == win_ref_q))

@@ -82,7 +82,6 @@ module frp_ob_tracker_rd_req
   logic                       burst_done;
   logic                       ar_admit;
   win_e                       offer_win;
-  logic      [      SPAN_W:0] offer_low;
 
   frp_ob_tracker_decode u_decode (
       .clk_i    (clk_i),
@@ -104,7 +103,6 @@ module frp_ob_tracker_rd_req
       .a_ready_o(s_axi_arready),
       .a_admit_i(ar_admit),
       .a_win_o  (offer_win),
-      .a_low_o  (offer_low),
       .valid_o  (decode_valid),
       .done_i   (burst_done),
       .id_o     (ar_id),
@@ -429,33 +427,27 @@ module frp_ob_tracker_rd_req
   // granule than it starts in. An I/O or configuration read needs one
   // granule per DW and one more for each DW off a boundary.
   //
-  // The spans in DWs and granules are summed from the AXI inputs without
-  // the end address, as the bytes from the start to the end of the size
-  // mask plus len << size, and the need is formed from them after the
-  // register, so the input path has one adder.
+  // The spans in DWs and granules are summed without the end address, as
+  // the bytes from the start to the end of the size mask plus len << size.
+  // Only these operands are registered from the AXI inputs, and the sums
+  // and the need are formed after the register.
   localparam int unsigned BYTE_SPAN_W = SPAN_W - 1;
 
   logic [            6:0] size_mask;
-  logic [BYTE_SPAN_W-1:0] len_bytes;
+  logic [     PAGE_W-1:0] dw_wide;
+  logic [     PAGE_W-1:0] granule_wide;
   logic [BYTE_SPAN_W-1:0] dw_sum;
   logic [BYTE_SPAN_W-1:0] granule_sum;
-  logic [      11:0]      offer_mask;
-  logic                   offer_single;
+  logic [           11:0] offer_mask;
+  logic [           11:0] block_room;
+  logic [            3:0] check_end_low;
+  logic                   sum_unused;
 
-  assign size_mask    = 7'((8'd1 << s_axi_arsize) - 1'b1);
-  assign len_bytes    = BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
-  assign dw_sum       = BYTE_SPAN_W'({size_mask[6:2] & ~s_axi_araddr[6:2],
-                                      size_mask[1:0] | s_axi_araddr[1:0]}) + len_bytes;
-  assign granule_sum  = BYTE_SPAN_W'({size_mask[6:4] & ~s_axi_araddr[6:4],
-                                      size_mask[3:0] | s_axi_araddr[3:0]}) + len_bytes;
-  assign offer_mask   = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
-  assign offer_single = !offer_low[SPAN_W]
-                     && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
-                          & ~SPAN_W'(offer_mask)) == '0);
-
-  logic sum_unused;
-
-  assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0]};
+  assign size_mask  = 7'((8'd1 << s_axi_arsize) - 1'b1);
+  assign offer_mask = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
+  assign block_room = ~(s_axi_araddr[11:0] | 12'(size_mask)) & offer_mask;
+  assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0], dw_wide[PAGE_W-1:BYTE_SPAN_W],
+                        granule_wide[PAGE_W-1:BYTE_SPAN_W], check_end_low[1:0]};
 
   // Check of the offered burst, registered, valid while it is still offered.
   // Its window comes from the byte compares of the decode, so it is formed
@@ -468,10 +460,11 @@ module frp_ob_tracker_rd_req
   logic                   check_dw;
   vc_e                    check_vc;
   logic                   check_vc1_en_q;
-  logic [BYTE_SPAN_W-3:0] check_dw_span_q;
-  logic [BYTE_SPAN_W-5:0] check_granule_span_q;
-  logic                   check_skew_q;
-  logic                   check_short_q;
+  logic [            6:0] check_dw_base_q;
+  logic [            6:0] check_granule_base_q;
+  logic [BYTE_SPAN_W-1:0] check_len_bytes_q;
+  logic [            3:2] check_addr_q;
+  logic [           11:0] check_block_room_q;
   logic [            7:0] check_len_q;
   logic [     OWED_W-1:0] check_owed_room_q;
 
@@ -491,15 +484,41 @@ module frp_ob_tracker_rd_req
     check_incr_q         <= (s_axi_arburst == AXI_INCR);
     check_user_vc_q      <= frp_tc_vc(cfg_i.vc, s_axi_aruser);
     check_vc1_en_q       <= cfg_i.vc.vc1_en;
-    check_dw_span_q      <= dw_sum[BYTE_SPAN_W-1:2];
-    check_granule_span_q <= granule_sum[BYTE_SPAN_W-1:4];
-    check_skew_q         <= (s_axi_araddr[3:2] != 2'b00);
-    check_short_q        <= offer_single && (offer_low[3:2] < s_axi_araddr[3:2]);
+    check_dw_base_q      <= {size_mask[6:2] & ~s_axi_araddr[6:2], size_mask[1:0] | s_axi_araddr[1:0]};
+    check_granule_base_q <= {size_mask[6:4] & ~s_axi_araddr[6:4], size_mask[3:0] | s_axi_araddr[3:0]};
+    check_len_bytes_q    <= BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
+    check_addr_q         <= s_axi_araddr[3:2];
+    check_block_room_q   <= block_room;
     check_len_q          <= s_axi_arlen;
     check_owed_room_q    <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
   end
 
+  // Spans of the offered burst, and whether it is a single TLP that ends in
+  // an earlier DW of its last granule than it starts in. A burst is a
+  // single TLP when len << size fits in the bytes of its block after the
+  // end of its size mask, which needs a compare and no sum.
+  logic                   check_skew;
+  logic                   check_single;
+  logic                   check_short;
+  logic [BYTE_SPAN_W-3:0] check_dw_span;
+  logic [BYTE_SPAN_W-5:0] check_granule_span;
+
+  assign dw_wide      = frp_ob_page_add(PAGE_W'(check_dw_base_q), PAGE_W'(check_len_bytes_q));
+  assign granule_wide = frp_ob_page_add(PAGE_W'(check_granule_base_q),
+                                        PAGE_W'(check_len_bytes_q));
+  assign dw_sum       = dw_wide[BYTE_SPAN_W-1:0];
+  assign granule_sum  = granule_wide[BYTE_SPAN_W-1:0];
+  assign check_dw_span      = dw_sum[BYTE_SPAN_W-1:2];
+  assign check_granule_span = granule_sum[BYTE_SPAN_W-1:4];
+  assign check_skew    = (check_addr_q != 2'b00);
+  assign check_single  = (check_len_bytes_q[BYTE_SPAN_W-1:12] == '0)
+                      && frp_ob_at_least(AXI_ADDR_W'(check_block_room_q),
+                                         AXI_ADDR_W'(check_len_bytes_q[11:0]));
+  assign check_end_low = check_granule_base_q[3:0] + check_len_bytes_q[3:0];
+  assign check_short   = check_single && (check_end_low[3:2] < check_addr_q);
+
   logic [NEED_W-1:0] check_need;
+  logic [NEED_W-1:0] need_mem_full;
   logic [NEED_W-1:0] need_mem;
   logic [NEED_W-1:0] need_dw;
 
@@ -507,10 +526,10 @@ module frp_ob_tracker_rd_req
   assign check_dw  = check_incr_q && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
   assign check_vc  = (offer_win == WIN_MEM) ? check_user_vc_q : VC0;
 
-  assign need_mem = NEED_W'(check_granule_span_q) + 1'b1 + NEED_W'(check_skew_q)
-                  - NEED_W'(check_short_q);
-  assign need_dw  = (NEED_W'(check_dw_span_q) << 1) - NEED_W'(check_granule_span_q) + 1'b1
-                  + NEED_W'(check_skew_q);
+  assign need_mem_full = NEED_W'(check_granule_span) + 1'b1 + NEED_W'(check_skew);
+  assign need_mem      = need_mem_full - NEED_W'(check_short);
+  assign need_dw       = (NEED_W'(check_dw_span) << 1) - NEED_W'(check_granule_span) + 1'b1
+                       + NEED_W'(check_skew);
 
   always_comb begin
     if (check_mem) begin
@@ -626,13 +645,17 @@ module frp_ob_tracker_rd_req
   // burst to another VC.
   logic share_ok;
   logic fit_mem;
+  logic fit_mem_full;
+  logic fit_mem_short;
   logic fit_dw;
   logic fit_none;
 
   assign share_ok = (OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
                  <= (OWED_W + 1)'(vc0_beats_q);
+  assign fit_mem_full  = room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem_full));
+  assign fit_mem_short = room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem_full) - 1'b1);
   assign fit_mem  = ((check_user_vc_q == VC1) || share_ok)
-                 && (room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem)));
+                 && (check_short ? fit_mem_short : fit_mem_full);
   assign fit_dw   = share_ok && (room_q[VC0] >= $signed(ROOM_W'(need_dw)));
   assign fit_none = share_ok && (room_q[VC0] >= $signed(ROOM_W'(0)));
 
@@ -744,6 +767,8 @@ module frp_ob_tracker_rd_req
               ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
 
   // Ring need of the offered burst from its end address, as a second form
+  logic [  SPAN_W:0] offer_low_now;
+  logic              offer_single;
   logic [SPAN_W-3:0] offer_dw_span;
   logic [SPAN_W-5:0] offer_granule_span;
   logic [NEED_W-1:0] offer_dws;
@@ -753,22 +778,30 @@ module frp_ob_tracker_rd_req
   logic              offer_skew;
 
   // The spans wrap at 64 KiB like the end address
-  assign offer_dw_span      = offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2];
-  assign offer_granule_span = offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4];
+  assign offer_low_now = frp_ob_burst_low(s_axi_araddr[SPAN_W-1:0], s_axi_arlen, s_axi_arsize);
+  assign offer_single  = !offer_low_now[SPAN_W]
+                      && (((offer_low_now[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
+                           & ~SPAN_W'(offer_mask)) == '0);
+  assign offer_dw_span      = offer_low_now[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2];
+  assign offer_granule_span = offer_low_now[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4];
   assign offer_dws          = NEED_W'(offer_dw_span) + 1'b1;
   assign offer_granules     = NEED_W'(offer_granule_span) + 1'b1;
   assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
   assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
                         : (offer_win_now == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
-                            - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]))
+                            - NEED_W'(offer_single && (offer_low_now[3:2] < s_axi_araddr[3:2]))
                         : (offer_win_now == WIN_NONE) ? '0
                         : (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
 
+  logic offer_single_q;
+
   always_ff @(posedge clk_i) begin
-    offer_need_q <= offer_need;
+    offer_need_q   <= offer_need;
+    offer_single_q <= offer_single;
   end
 
   `FRP_ASSERT(a_ar_need, check_need == offer_need_q)
+  `FRP_ASSERT(a_ar_single, check_single == offer_single_q)
   // Only a burst that needs more than the fast path keeps free can be taken
   // without its ring space
   `FRP_ASSERT(a_ar_ring_fits, (ar_take && (32'(offer_need) <= ((offer_vc == VC0) ? FAST_VC0 : FAST_VC1)))

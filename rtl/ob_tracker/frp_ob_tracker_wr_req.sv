@@ -111,7 +111,6 @@ module frp_ob_tracker_wr_req
       .a_ready_o(s_axi_awready),
       .a_admit_i(1'b1),
       .a_win_o  (),
-      .a_low_o  (),
       .valid_o  (dec_valid),
       .done_i   (cmd_push),
       .id_o     (dec_id),
