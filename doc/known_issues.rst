@@ -44,14 +44,14 @@ The following targets of the requirements are not met. Each figure names the mak
      - ``make pnr-layout UNIT=rx_buf``, ``make pnr-check UNIT=rx_buf``
    * - Layout of the outbound tracker at the slow corner
      - setup 0 ps or more
-     - -183.1 ps (total -2,677.3 ps) at WC, from the ``s_axi_awaddr`` and ``s_axi_araddr`` input ports into the window decode (``u_wr_req.u_decode.win_q``, ``u_rd_req.page_start_q``), inputs budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +80.7 ps at WC and +18.1 ps at BC). One attempt, on commit dd44c1e
-     - ``make pnr``
+     - -183.1 ps (total -2,677.3 ps) at WC, from the ``s_axi_awaddr`` and ``s_axi_araddr`` input ports into the window decode (``u_wr_req.u_decode.win_q``, ``u_rd_req.page_start_q``), inputs budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +80.7 ps at WC and +18.1 ps at BC). One attempt, on commit dd44c1e. On commit 132e4d8, where only a byte compare, a shift or a mask follows the AXI slave inputs, placement met setup with +164.4 ps at its worst path, but the layout stopped after the clock tree, because the second hold repair reached its cap after 200,977 buffers (worst hold before repair -683.5 ps, from ``cfg_i`` into ``cfg_q``), so that attempt gives no routed figures
+     - ``make pnr``, ``make pnr-layout UNIT=ob_tracker``
    * - Layout of the transmit queues at both corners
      - setup and hold 0 ps or more
      - WC setup -53.1 ps (total -229.9 ps) from ``ctm_i`` into the VC1 credit gates, hold -266.8 ps at WC and -131.7 ps at BC (total -29,441 ps at BC). The unit's clock tree is far longer than the stated 150 ps, so every input needs hold padding, and hold repair inserted 67,092 buffers and stopped at its limit. Recovery and removal are met. One attempt, on commit dd44c1e
      - ``make pnr``
 
-Setup timing at 360 MHz is met by the whole design on commit dd44c1e (+28.5 ps, no failing endpoint, no clock relaxed, the synthesis step's checks passed, ``make synth``). The other layout figures of that commit are in the README, section 4, and the implementation document, section 8.
+Setup timing at 360 MHz is met by the whole design on commit dd44c1e (+28.5 ps, no failing endpoint, no clock relaxed, the synthesis step's checks passed, ``make synth``). On commit 132e4d8 the whole design misses by -195.6 ps (total -1,552.1 ps, 25 endpoints, ``make synth``), in the held counts of the tracker's R side (``u_rdata.held_count_q``) and in the receive buffers' completion header counts (``u_cq.count_q``). Neither block is changed by that commit, and the tracker's own unit run meets +109.4 ps (``make synth-unit UNIT=ob_tracker``). The worst path crosses two nets of fan-out 40 and 97 that synthesis left without a tree, while its layout estimate gives the design +3.5 ps. The other layout figures of that commit are in the README, section 4, and the implementation document, section 8.
 
 3 Weaknesses
 ============
