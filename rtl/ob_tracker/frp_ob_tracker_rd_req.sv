@@ -82,7 +82,6 @@ module frp_ob_tracker_rd_req
   logic                       burst_done;
   logic                       ar_admit;
   win_e                       offer_win;
-  logic      [      SPAN_W:0] offer_low;
 
   frp_ob_tracker_decode u_decode (
       .clk_i    (clk_i),
@@ -104,7 +103,6 @@ module frp_ob_tracker_rd_req
       .a_ready_o(s_axi_arready),
       .a_admit_i(ar_admit),
       .a_win_o  (offer_win),
-      .a_low_o  (offer_low),
       .valid_o  (decode_valid),
       .done_i   (burst_done),
       .id_o     (ar_id),
@@ -124,28 +122,29 @@ module frp_ob_tracker_rd_req
       .vc1_o    (decode_vc1)
   );
 
-  // PCIe page and I/O and ECAM offsets of the start address, summed from
-  // the AXI inputs so that neither the cut nor the header build waits for
-  // an adder
-
-  logic [31:0] io_start_q;
-  logic [27:0] ecam_start_q;
-  logic [PAGE_W-1:0] page_start_q;
-  logic [31:0] io_start;
-  logic [31:0] ecam_start;
-
-  assign io_start   = frp_ob_offset(s_axi_araddr[31:0], cfg_i.io_base[31:0]);
-  assign ecam_start = frp_ob_offset({4'h0, s_axi_araddr[27:0]}, {4'h0, cfg_i.ecam_base[27:0]});
+  // PCIe page and I/O and ECAM offsets of the start address. They are
+  // summed in the cut cycle from the AR register and from the offset and
+  // bases as they were at the handshake, which are kept for that purpose,
+  // so that no adder follows the AXI inputs and a register write in between
+  // cannot change the result.
+  logic [PAGE_W-1:0] mem_offset_q;
+  logic [      31:0] io_base_q;
+  logic [      27:0] ecam_base_q;
+  logic [PAGE_W-1:0] page_start;
+  logic [      31:0] io_start;
+  logic [      31:0] ecam_start;
 
   always_ff @(posedge clk_i) begin
     if (s_axi_arvalid && s_axi_arready) begin
-      io_start_q   <= io_start;
-      ecam_start_q <= ecam_start[27:0];
-      page_start_q <= frp_ob_page_add(
-          s_axi_araddr[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12]
-      );
+      mem_offset_q <= cfg_i.mem_offset[AXI_ADDR_W-1:12];
+      io_base_q    <= cfg_i.io_base[31:0];
+      ecam_base_q  <= cfg_i.ecam_base[27:0];
     end
   end
+
+  assign page_start = frp_ob_page_add(ar_addr[AXI_ADDR_W-1:12], mem_offset_q);
+  assign io_start   = frp_ob_offset(ar_addr[31:0], io_base_q);
+  assign ecam_start = frp_ob_offset({4'h0, ar_addr[27:0]}, {4'h0, ecam_base_q});
 
   logic                  first_q;
   logic [    SPAN_W-1:0] cur_low_q;
@@ -396,8 +395,8 @@ module frp_ob_tracker_rd_req
   always_ff @(posedge clk_i) begin
     if (prep) begin
       piece_q  <= piece_first;
-      page_q   <= page_start_q;
-      offset_q <= (win_start == WIN_IO) ? io_start_q : {4'h0, ecam_start_q};
+      page_q   <= page_start;
+      offset_q <= (win_start == WIN_IO) ? io_start : {4'h0, ecam_start[27:0]};
     end else if (tlp_go) begin
       piece_q  <= piece_next;
       page_q   <= page_step;
@@ -428,47 +427,44 @@ module frp_ob_tracker_rd_req
   // granule than it starts in. An I/O or configuration read needs one
   // granule per DW and one more for each DW off a boundary.
   //
-  // The spans in DWs and granules are summed from the AXI inputs without
-  // the end address, as the bytes from the start to the end of the size
-  // mask plus len << size, and the need is formed from them after the
-  // register, so the input path has one adder.
+  // The spans in DWs and granules are summed without the end address, as
+  // the bytes from the start to the end of the size mask plus len << size.
+  // Only these operands are registered from the AXI inputs, and the sums
+  // and the need are formed after the register.
   localparam int unsigned BYTE_SPAN_W = SPAN_W - 1;
 
   logic [            6:0] size_mask;
-  logic [BYTE_SPAN_W-1:0] len_bytes;
+  logic [     PAGE_W-1:0] dw_wide;
+  logic [     PAGE_W-1:0] granule_wide;
   logic [BYTE_SPAN_W-1:0] dw_sum;
   logic [BYTE_SPAN_W-1:0] granule_sum;
-  logic [      11:0]      offer_mask;
-  logic                   offer_single;
-  vc_e                    offer_vc;
+  logic [           11:0] offer_mask;
+  logic [           11:0] block_room;
+  logic [            3:0] check_end_low;
+  logic                   sum_unused;
 
-  assign size_mask    = 7'((8'd1 << s_axi_arsize) - 1'b1);
-  assign len_bytes    = BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
-  assign dw_sum       = BYTE_SPAN_W'({size_mask[6:2] & ~s_axi_araddr[6:2],
-                                      size_mask[1:0] | s_axi_araddr[1:0]}) + len_bytes;
-  assign granule_sum  = BYTE_SPAN_W'({size_mask[6:4] & ~s_axi_araddr[6:4],
-                                      size_mask[3:0] | s_axi_araddr[3:0]}) + len_bytes;
-  assign offer_mask   = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
-  assign offer_single = !offer_low[SPAN_W]
-                     && (((offer_low[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
-                          & ~SPAN_W'(offer_mask)) == '0);
-  assign offer_vc     = (offer_win == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+  assign size_mask  = 7'((8'd1 << s_axi_arsize) - 1'b1);
+  assign offer_mask = (cfg_i.mrrs >= 3'd5) ? 12'hFFF : 12'((128 << cfg_i.mrrs) - 1);
+  assign block_room = ~(s_axi_araddr[11:0] | 12'(size_mask)) & offer_mask;
+  assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0], dw_wide[PAGE_W-1:BYTE_SPAN_W],
+                        granule_wide[PAGE_W-1:BYTE_SPAN_W], check_end_low[1:0]};
 
-  logic sum_unused;
-
-  assign sum_unused = ^{dw_sum[1:0], granule_sum[3:0]};
-
-  // Check of the offered burst, registered, valid while it is still offered
+  // Check of the offered burst, registered, valid while it is still offered.
+  // Its window comes from the byte compares of the decode, so it is formed
+  // in the check cycle and selects among results formed for every window.
   logic                   ar_take;
   logic                   check_q;
-  logic                   check_mem_q;
-  logic                   check_dw_q;
-  vc_e                    check_vc_q;
+  logic                   check_incr_q;
+  vc_e                    check_user_vc_q;
+  logic                   check_mem;
+  logic                   check_dw;
+  vc_e                    check_vc;
   logic                   check_vc1_en_q;
-  logic [BYTE_SPAN_W-3:0] check_dw_span_q;
-  logic [BYTE_SPAN_W-5:0] check_granule_span_q;
-  logic                   check_skew_q;
-  logic                   check_short_q;
+  logic [            6:0] check_dw_base_q;
+  logic [            6:0] check_granule_base_q;
+  logic [BYTE_SPAN_W-1:0] check_len_bytes_q;
+  logic [            3:2] check_addr_q;
+  logic [           11:0] check_block_room_q;
   logic [            7:0] check_len_q;
   logic [     OWED_W-1:0] check_owed_room_q;
 
@@ -485,28 +481,61 @@ module frp_ob_tracker_rd_req
   end
 
   always_ff @(posedge clk_i) begin
-    check_mem_q          <= (s_axi_arburst == AXI_INCR) && (offer_win == WIN_MEM);
-    check_dw_q           <= (s_axi_arburst == AXI_INCR)
-                         && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
-    check_vc_q           <= offer_vc;
+    check_incr_q         <= (s_axi_arburst == AXI_INCR);
+    check_user_vc_q      <= frp_tc_vc(cfg_i.vc, s_axi_aruser);
     check_vc1_en_q       <= cfg_i.vc.vc1_en;
-    check_dw_span_q      <= dw_sum[BYTE_SPAN_W-1:2];
-    check_granule_span_q <= granule_sum[BYTE_SPAN_W-1:4];
-    check_skew_q         <= (s_axi_araddr[3:2] != 2'b00);
-    check_short_q        <= offer_single && (offer_low[3:2] < s_axi_araddr[3:2]);
+    check_dw_base_q      <= {size_mask[6:2] & ~s_axi_araddr[6:2], size_mask[1:0] | s_axi_araddr[1:0]};
+    check_granule_base_q <= {size_mask[6:4] & ~s_axi_araddr[6:4], size_mask[3:0] | s_axi_araddr[3:0]};
+    check_len_bytes_q    <= BYTE_SPAN_W'(s_axi_arlen) << s_axi_arsize;
+    check_addr_q         <= s_axi_araddr[3:2];
+    check_block_room_q   <= block_room;
     check_len_q          <= s_axi_arlen;
     check_owed_room_q    <= OWED_W'(R_BEATS_MAX - 1) - OWED_W'(s_axi_arlen);
   end
 
+  // Spans of the offered burst, and whether it is a single TLP that ends in
+  // an earlier DW of its last granule than it starts in. A burst is a
+  // single TLP when len << size fits in the bytes of its block after the
+  // end of its size mask, which needs a compare and no sum.
+  logic                   check_skew;
+  logic                   check_single;
+  logic                   check_short;
+  logic [BYTE_SPAN_W-3:0] check_dw_span;
+  logic [BYTE_SPAN_W-5:0] check_granule_span;
+
+  assign dw_wide      = frp_ob_page_add(PAGE_W'(check_dw_base_q), PAGE_W'(check_len_bytes_q));
+  assign granule_wide = frp_ob_page_add(PAGE_W'(check_granule_base_q),
+                                        PAGE_W'(check_len_bytes_q));
+  assign dw_sum       = dw_wide[BYTE_SPAN_W-1:0];
+  assign granule_sum  = granule_wide[BYTE_SPAN_W-1:0];
+  assign check_dw_span      = dw_sum[BYTE_SPAN_W-1:2];
+  assign check_granule_span = granule_sum[BYTE_SPAN_W-1:4];
+  assign check_skew    = (check_addr_q != 2'b00);
+  assign check_single  = (check_len_bytes_q[BYTE_SPAN_W-1:12] == '0)
+                      && frp_ob_at_least(AXI_ADDR_W'(check_block_room_q),
+                                         AXI_ADDR_W'(check_len_bytes_q[11:0]));
+  assign check_end_low = check_granule_base_q[3:0] + check_len_bytes_q[3:0];
+  assign check_short   = check_single && (check_end_low[3:2] < check_addr_q);
+
   logic [NEED_W-1:0] check_need;
+  logic [NEED_W-1:0] need_mem_full;
+  logic [NEED_W-1:0] need_mem;
+  logic [NEED_W-1:0] need_dw;
+
+  assign check_mem = check_incr_q && (offer_win == WIN_MEM);
+  assign check_dw  = check_incr_q && ((offer_win == WIN_IO) || (offer_win == WIN_CFG));
+  assign check_vc  = (offer_win == WIN_MEM) ? check_user_vc_q : VC0;
+
+  assign need_mem_full = NEED_W'(check_granule_span) + 1'b1 + NEED_W'(check_skew);
+  assign need_mem      = need_mem_full - NEED_W'(check_short);
+  assign need_dw       = (NEED_W'(check_dw_span) << 1) - NEED_W'(check_granule_span) + 1'b1
+                       + NEED_W'(check_skew);
 
   always_comb begin
-    if (check_mem_q) begin
-      check_need = NEED_W'(check_granule_span_q) + 1'b1 + NEED_W'(check_skew_q)
-                 - NEED_W'(check_short_q);
-    end else if (check_dw_q) begin
-      check_need = (NEED_W'(check_dw_span_q) << 1) - NEED_W'(check_granule_span_q) + 1'b1
-                 + NEED_W'(check_skew_q);
+    if (check_mem) begin
+      check_need = need_mem;
+    end else if (check_dw) begin
+      check_need = need_dw;
     end else begin
       check_need = '0;
     end
@@ -596,7 +625,7 @@ module frp_ob_tracker_rd_req
     end
   end
 
-  assign check_room = room_q[check_vc_q];
+  assign check_room = room_q[check_vc];
 
   // Ready stays high while every count has room for the largest read inside
   // one 4 KiB page, on either VC. Otherwise a burst is taken once its own
@@ -611,13 +640,28 @@ module frp_ob_tracker_rd_req
              && (room_q[VC0] >= $signed(ROOM_W'(FAST_VC0)))
              && (room_q[VC1] >= $signed(ROOM_W'(FAST_VC1)));
 
-  // A VC1 enable or disable in between moves the offered burst to another VC
+  // Room is compared for the need of every window, and the window selects
+  // the result last. A VC1 enable or disable in between moves the offered
+  // burst to another VC.
+  logic share_ok;
+  logic fit_mem;
+  logic fit_mem_full;
+  logic fit_mem_short;
+  logic fit_dw;
+  logic fit_none;
+
+  assign share_ok = (OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
+                 <= (OWED_W + 1)'(vc0_beats_q);
+  assign fit_mem_full  = room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem_full));
+  assign fit_mem_short = room_q[check_user_vc_q] >= $signed(ROOM_W'(need_mem_full) - 1'b1);
+  assign fit_mem  = ((check_user_vc_q == VC1) || share_ok)
+                 && (check_short ? fit_mem_short : fit_mem_full);
+  assign fit_dw   = share_ok && (room_q[VC0] >= $signed(ROOM_W'(need_dw)));
+  assign fit_none = share_ok && (room_q[VC0] >= $signed(ROOM_W'(0)));
+
   assign checked = check_q && (check_vc1_en_q == cfg_i.vc.vc1_en)
                 && frp_ob_at_least(AXI_ADDR_W'(check_owed_room_q), AXI_ADDR_W'(owed_q))
-                && ((check_vc_q == VC1)
-                    || ((OWED_W + 1)'(vc0_owed_q) + (OWED_W + 1)'(check_len_q) + 1'b1
-                        <= (OWED_W + 1)'(vc0_beats_q)))
-                && (check_room >= $signed(ROOM_W'(check_need)));
+                && (check_mem ? fit_mem : check_dw ? fit_dw : fit_none);
 
   assign ar_admit = fast || checked;
 
@@ -680,7 +724,8 @@ module frp_ob_tracker_rd_req
   );
 
   assign np_valid_o = out_valid && dl_up_i;
-  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i,                          ecam_start[31:28], offset_step[PAGE_W-1:32]};
+  assign addr_unused = ^{pcie_addr[1:0], io_addr[1:0], ecam_off[1:0], cfg_i, ecam_start[31:28],
+                         offset_step[PAGE_W-1:32]};
   assign idle_o = !decode_busy && !out_valid;
 
   // An error burst takes its place among the R responses, so the error is
@@ -697,10 +742,33 @@ module frp_ob_tracker_rd_req
   `FRP_ASSERT(a_ar_counted, charge_q |-> !s_axi_arready)
   `FRP_ASSERT(a_ar_owed_fits, ar_take |->
               ((32'(owed_q) + 32'(s_axi_arlen) + 32'd1) <= R_BEATS_MAX))
+`ifdef FRP_ASSERT_ON
+  // Window and VC of the offered burst as whole compares, from a copy of
+  // the end of the ECAM window
+  logic [AXI_ADDR_W-1:0] ecam_end_ref_q;
+  windows_t              offer_windows;
+  win_e                  offer_win_now;
+  vc_e                   offer_vc;
+
+  always_ff @(posedge clk_i) begin
+    ecam_end_ref_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+  end
+
+  assign offer_windows.mem_base  = cfg_i.mem_base;
+  assign offer_windows.mem_limit = cfg_i.mem_limit;
+  assign offer_windows.io_base   = cfg_i.io_base;
+  assign offer_windows.io_limit  = cfg_i.io_limit;
+  assign offer_windows.ecam_base = cfg_i.ecam_base;
+  assign offer_windows.ecam_end  = ecam_end_ref_q;
+  assign offer_win_now = frp_ob_window(offer_windows, s_axi_araddr);
+  assign offer_vc = (offer_win_now == WIN_MEM) ? frp_tc_vc(cfg_i.vc, s_axi_aruser) : VC0;
+
   `FRP_ASSERT(a_ar_vc0_share_fits, (ar_take && (offer_vc == VC0)) |->
               ((32'(vc0_owed_q) + 32'(s_axi_arlen) + 32'd1) <= 32'(vc0_beats_q)))
-`ifdef FRP_ASSERT_ON
+
   // Ring need of the offered burst from its end address, as a second form
+  logic [  SPAN_W:0] offer_low_now;
+  logic              offer_single;
   logic [SPAN_W-3:0] offer_dw_span;
   logic [SPAN_W-5:0] offer_granule_span;
   logic [NEED_W-1:0] offer_dws;
@@ -710,22 +778,30 @@ module frp_ob_tracker_rd_req
   logic              offer_skew;
 
   // The spans wrap at 64 KiB like the end address
-  assign offer_dw_span      = offer_low[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2];
-  assign offer_granule_span = offer_low[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4];
+  assign offer_low_now = frp_ob_burst_low(s_axi_araddr[SPAN_W-1:0], s_axi_arlen, s_axi_arsize);
+  assign offer_single  = !offer_low_now[SPAN_W]
+                      && (((offer_low_now[SPAN_W-1:0] ^ s_axi_araddr[SPAN_W-1:0])
+                           & ~SPAN_W'(offer_mask)) == '0);
+  assign offer_dw_span      = offer_low_now[SPAN_W-1:2] - s_axi_araddr[SPAN_W-1:2];
+  assign offer_granule_span = offer_low_now[SPAN_W-1:4] - s_axi_araddr[SPAN_W-1:4];
   assign offer_dws          = NEED_W'(offer_dw_span) + 1'b1;
   assign offer_granules     = NEED_W'(offer_granule_span) + 1'b1;
   assign offer_skew     = (s_axi_araddr[3:2] != 2'b00);
   assign offer_need     = (s_axi_arburst != AXI_INCR) ? '0
-                        : (offer_win == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
-                            - NEED_W'(offer_single && (offer_low[3:2] < s_axi_araddr[3:2]))
-                        : (offer_win == WIN_NONE) ? '0
+                        : (offer_win_now == WIN_MEM) ? offer_granules + NEED_W'(offer_skew)
+                            - NEED_W'(offer_single && (offer_low_now[3:2] < s_axi_araddr[3:2]))
+                        : (offer_win_now == WIN_NONE) ? '0
                         : (offer_dws << 1) - offer_granules + NEED_W'(offer_skew);
 
+  logic offer_single_q;
+
   always_ff @(posedge clk_i) begin
-    offer_need_q <= offer_need;
+    offer_need_q   <= offer_need;
+    offer_single_q <= offer_single;
   end
 
   `FRP_ASSERT(a_ar_need, check_need == offer_need_q)
+  `FRP_ASSERT(a_ar_single, check_single == offer_single_q)
   // Only a burst that needs more than the fast path keeps free can be taken
   // without its ring space
   `FRP_ASSERT(a_ar_ring_fits, (ar_take && (32'(offer_need) <= ((offer_vc == VC0) ? FAST_VC0 : FAST_VC1)))
