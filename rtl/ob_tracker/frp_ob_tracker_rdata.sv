@@ -220,6 +220,7 @@ module frp_ob_tracker_rdata
   logic                pick_go;
   logic                pick_go_q;
   logic [  SLOT_W-1:0] pick_slot;
+  logic [  SLOT_W-1:0] pick_slot_q;
   logic [  SLOT_W-1:0] pick_next;
   logic                pick_next_plain;
   logic                pick_single;
@@ -244,6 +245,7 @@ module frp_ob_tracker_rdata
   logic                   probe_any;
   logic                   probe_start;
   logic   [ AXI_ID_W-1:0] probe_id_q;
+  logic   [   SLOT_W-1:0] probe_slot_q;
   logic   [TAG_IDX_W-1:0] probe_index_q;
   logic   [TAG_IDX_W-1:0] first_rdata;
   logic                   probe_ok_q;
@@ -557,9 +559,12 @@ module frp_ob_tracker_rdata
     end
   end
 
+  // Both RAMs take their write data through the row stage and their read
+  // address from a register, because each spans eight tiles
   frp_ram_1r1w #(
-      .WIDTH($bits(held_t)),
-      .DEPTH(HELD_SLOTS)
+      .WIDTH      ($bits(held_t)),
+      .DEPTH      (HELD_SLOTS),
+      .WRITE_STAGE(1'b1)
   ) u_held (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -573,8 +578,9 @@ module frp_ob_tracker_rdata
 
   // First entry of each slot, for the probe
   frp_ram_1r1w #(
-      .WIDTH(TAG_IDX_W),
-      .DEPTH(HELD_SLOTS)
+      .WIDTH      (TAG_IDX_W),
+      .DEPTH      (HELD_SLOTS),
+      .WRITE_STAGE(1'b1)
   ) u_held_first (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -582,7 +588,7 @@ module frp_ob_tracker_rdata
       .waddr_i(free_slot_q),
       .wdata_i(hold_first),
       .re_i   (probe_q == P_READ),
-      .raddr_i(id_head_q[probe_id_q]),
+      .raddr_i(probe_slot_q),
       .rdata_o(first_rdata)
   );
 
@@ -602,7 +608,7 @@ module frp_ob_tracker_rdata
 
   assign pick_room       = (32'(stage_count) + 32'(pick_go_q)) < STAGE_DEPTH;
   assign pick_go         = pick_q && pick_room;
-  assign pick_slot       = id_head_q[pick_id_q];
+  assign pick_slot       = pick_slot_q;
   assign pick_single     = id_single_q[pick_id_q];
   assign pick_next       = (link_pend_q && (link_slot_q == pick_slot)) ? link_to_q
                                                                       : slot_next_q[pick_slot];
@@ -632,6 +638,14 @@ module frp_ob_tracker_rdata
         pick_q <= 1'b0;
       end
       pick_go_q <= pick_go;
+    end
+  end
+
+  // The head slot of the chosen ID, which is the next slot where that ID is
+  // picked in the same cycle
+  always_ff @(posedge clk_i) begin
+    if (choose_go) begin
+      pick_slot_q <= (pick_go && (pick_id_q == choose_id)) ? pick_next : id_head_q[choose_id];
     end
   end
 
@@ -762,7 +776,7 @@ module frp_ob_tracker_rdata
       if (probe_start) begin
         probe_id_q     <= probe_pick;
         probe_mask_q   <= ({IDS{1'b1}} << probe_pick) << 1;
-        probe_cancel_q <= 1'b0;
+        probe_cancel_q <= pick_go && (pick_id_q == probe_pick);
       end else if (probe_hit_pick) begin
         probe_cancel_q <= 1'b1;
       end
@@ -771,6 +785,9 @@ module frp_ob_tracker_rdata
   end
 
   always_ff @(posedge clk_i) begin
+    if (probe_start) begin
+      probe_slot_q <= id_head_q[probe_pick];
+    end
     if (probe_q == P_DATA) begin
       probe_index_q <= first_rdata;
     end
@@ -1300,6 +1317,7 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_hold_link, hold |-> (hold_burst.link == park))
   `FRP_ASSERT(a_pick_used, pick_go |-> (id_held_q[pick_id_q] && !slot_free_q[pick_slot]))
   `FRP_ASSERT(a_pick_ready, pick_q |-> (id_ready_q[pick_id_q] || contain_q))
+  `FRP_ASSERT(a_pick_head, pick_q |-> (pick_slot_q == id_head_q[pick_id_q]))
   `FRP_ASSERT(a_stage_room, pick_go_q |-> stage_ready)
   `FRP_ASSERT(a_probe_held, probe_set |-> id_held_q[probe_id_q])
   `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
