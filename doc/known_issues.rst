@@ -47,6 +47,8 @@ The following targets of the requirements are not met. Each figure names the mak
 
 Setup timing at 360 MHz is met by the whole design on commit dd44c1e (+28.5 ps, no failing endpoint, no clock relaxed, the synthesis step's checks passed, ``make synth``). The other layout figures of that commit are in the README, section 4, and the implementation document, section 8.
 
+Setup timing at 360 MHz is not met by the whole design on commit 5d39348, which keeps the tracker's held reads in per-ID lists. ``make synth`` misses by -90.8 ps (total -278.1 ps) at six endpoints, all in the completion header queue of the receive buffers (``g_vc[0].p_free_ptr_q`` to ``u_cq.unfetched_q``, ``u_cq.count_q`` and ``u_cq.row_q``, 40 to 42 levels), a unit whose RTL that change did not touch. The tracker's worst path in that run has +57.6 ps (``u_rdata.id_single_q``), and its deepest path runs from the R side's walker state to the held link register (``u_rdata.state_q`` to ``u_rdata.link_slot_q``, 49 levels, +108 ps). An earlier state of the same change (commit 1692c68) met the clock with +70.8 ps and passed the step's checks, and the commit between them (194eba2) missed by -82.6 ps in the same queue and failed the macro input rule on a read address of a held slot RAM, which commit 5d39348 drives from a register.
+
 3 Weaknesses
 ============
 
