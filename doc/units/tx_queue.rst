@@ -242,30 +242,4 @@ At the top level the 25 tests of ``test_vc_targets`` and ``test_vc_rules`` pass 
 10 Layout
 =========
 
-The unit's layout runs with clock tree and hold repair settings of its own (layout configuration, ``FRP_UNIT`` tx_queue). With the settings that the other units share, the tree builder spent skew on the long paths out of the register files and clocked most registers about 600 ps after ``clk_i``, while the register file clock pins came at 210 to 340 ps. The port delays count from a stated tree latency of 150 ps (Interface Specification, section 2.9), so every input needed hold padding of nearly 600 ps less that latency, and hold repair stopped at its buffer cap with hold failing at both corners. The tree is now held to 50 ps of skew and built of 12x and 16x buffers under a 24x root, with the slew aim raised to 62.5 ps, which takes out levels. Hold repair after the tree may add buffers up to 80 % of the instances rather than half.
-
-The following table gives the tree that each setting builds on the placement of commit dd44c1e, at the slow corner before routing, with the worst hold slack before repair. These trials ran the tree step alone in the router on that placement, outside the make targets. Each row adds its setting to those above it.
-
-==============================================  ===============  ======  =======  =========
-Setting                                         Latency (ps)     Levels  Buffers  Hold (ps)
-==============================================  ===============  ======  =======  =========
-Shared settings                                 362.1 to 627.2   7-15    1,799    -482.6
-Skew limit of 50 ps                             427.4 to 472.4   8-10    1,160    -342.1
-12x and 16x buffers, 24x root                   395.6 to 435.2   8-9     1,041    -305.3
-Slew aim of 62.5 ps (load ratio 1.0)            376.8 to 428.6   6-7     788      -294.3
-==============================================  ===============  ======  =======  =========
-
-Sink clusters of 40 and 64, a buffer distance of 100 um, a skew limit of 80 ps, a load ratio of 1.5 and a slew limit of 60 ps each gave a later tree than the row that they were added to. In a separate trial a core utilization of 50 % instead of 40 % (die 313.2 um) made the tree about 40 ps later, because the rows had less room for its buffers. With half the instances as the cap, the second hold repair stopped with an error at 95,324 buffers.
-
-The following table gives the routed unit on commit 9fa6aa1 (``make pnr-layout UNIT=tx_queue``, ``make pnr-check UNIT=tx_queue``). The clock latency row was read from the routed results and their parasitics with the router's timer, outside the make targets.
-
-==============================  ======================  ======================
-Figure                          Slow corner (WC)        Fast corner (BC)
-==============================  ======================  ======================
-Setup slack                     +131.7 ps               +597.4 ps
-Hold slack                      +101.1 ps               +29.6 ps
-Recovery and removal slack      +543.9 ps, +266.1 ps    +1,140.7 ps, +160.6 ps
-Clock latency at sinks          328.9 to 424.9 ps       193.9 to 271.7 ps
-==============================  ======================  ======================
-
-The worst setup path at the slow corner runs from ``partner_fc_valid_i[VC1]`` into the VC0 posted header credits, and the worst from ``ctm_i`` has +255.8 ps. The die is 349.7 um square with 132 register files. The tree has 788 buffers, and hold repair added 157,625 buffers, so the unit holds 307,896 cells. The tree is still more than twice the stated 150 ps at the slow corner, so every input keeps its hold padding, and hold buffers are about half the cells.
+The unit is laid out with a clock tree and a hold repair of its own (layout configuration). The tree is held to 50 ps of skew and built of 12x and 16x buffers under a 24x root with a looser slew aim, because a tree free to spend skew on the paths out of the register files clocked most registers about 600 ps after ``clk_i``, and every input then needed nearly that much hold padding. Hold repair after the tree may add buffers up to 80 % of the instances. The built tree is still more than twice the 150 ps that the port delays assume (Interface Specification, section 2.9), so every input keeps its hold padding and hold buffers are about half the cells. The routed figures are given in the implementation document, section 9.
