@@ -31,6 +31,16 @@ export MACRO_PLACE_HALO  = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
+# Two register files of the receive buffers were placed 12.4 um apart, which
+# left a strip of rows 0.4 um wide that no supply strap reaches, and the grid
+# step failed. Rows keep a little more room there, so that such a strip is
+# not made, and the die is larger because routing failed on congestion at
+# 40 % utilization.
+ifeq ($(FRP_UNIT),rx_buf)
+  export MACRO_ROWS_HALO_X = 6.5
+  export MACRO_ROWS_HALO_Y = 2.6
+endif
+
 # Units with RAM macros keep the supply straps away from the macro pins. Their
 # macros are moved so that the pins lie on tracks, and the pin edges are
 # blocked on M5 and behind the pins on M4, so that the pins are reached on M4
@@ -51,15 +61,18 @@ export GDS_ALLOW_EMPTY = fake.*
 # plain width.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 
-# Left unbounded, the tree of the transmit queues spends skew on the long
-# paths out of the register files and clocks most registers about 600 ps
-# after clk_i, so every input needs hold padding of nearly that much. The skew
-# is held to the clock uncertainty, and the tree is built of strong buffers
-# with a looser slew aim, which takes out levels.
-ifeq ($(FRP_UNIT),tx_queue)
-  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half -max_skew 50 \
+# Left unbounded, the tree builder spends skew on the long paths out of the
+# register files. In the transmit queues most registers were then clocked
+# about 600 ps after clk_i, so every input needed nearly that much hold
+# padding and hold repair ran out of buffers, and the outbound tracker's hold
+# repair stopped at its cap in the same way. Their trees are built of strong
+# buffers under a 24x root. The skew bound and the slew aim of the router's
+# own tree builder, which OpenROAD's has not, come from the tools include as
+# FRP_CTS_BOUND_ARGS.
+ifneq ($(filter tx_queue ob_tracker,$(FRP_UNIT)),)
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half \
                     -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R} \
-                    -root_buf BUFx24_ASAP7_75t_R -load_ratio 1.0
+                    -root_buf BUFx24_ASAP7_75t_R $(FRP_CTS_BOUND_ARGS)
 endif
 
 # Timing repair
@@ -75,10 +88,11 @@ export TNS_END_PERCENT   = 100
 # instances in added buffers, which the wide units reach
 export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
 
-# With the shorter tree of the transmit queues the repair goes on curing ends
-# that it gave up on before, and it reached the cap of half the instances at
-# 95,324 buffers with the total slack almost repaired.
-ifeq ($(FRP_UNIT),tx_queue)
+# With the shorter trees of the transmit queues and the outbound tracker the
+# repair goes on curing ends that it gave up on before. In the transmit queues
+# it reached the cap of half the instances at 95,324 buffers with the total
+# slack almost repaired.
+ifneq ($(filter tx_queue ob_tracker,$(FRP_UNIT)),)
   export HOLD_BUFFER_PERCENT = 80
 endif
 
@@ -92,7 +106,7 @@ ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 76 76
   export CORE_AREA = 2 2 74 74
 else
-  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,40)
+  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,$(if $(filter rx_buf,$(FRP_UNIT)),35,40))
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
 endif
