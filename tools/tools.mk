@@ -112,6 +112,12 @@ PNR_DIR   := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_JOBS  ?= 2
 
+# laypnr's tree builder spends skew on timing unless -max_skew bounds it, and
+# -load_ratio 1.0 loosens its slew aim, which takes out levels. OpenROAD's
+# clock_tree_synthesis has neither, so syn/config.mk adds these only through
+# FRP_CTS_BOUND_ARGS, for the units that it names.
+PNR_CTS_BOUND_ARGS := -max_skew 50 -load_ratio 1.0
+
 .PHONY: pnr pnr-unit pnr-layout pnr-check
 
 # Every unit, two at a time on four cores each; a unit that fails does not
@@ -154,6 +160,7 @@ pnr-layout:
 	  env time -f "elapsed_s %e max_rss_kb %M" -o time.txt \
 	  env MAKEFLAGS= MFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	    FRP_CTS_BOUND_ARGS="$(PNR_CTS_BOUND_ARGS)" \
 	    > flow.log 2>&1; \
 	  status=$$?; \
 	  echo "run_time_s $$(( $$(date +%s) - start ))" > run_time.txt; \
