@@ -155,6 +155,8 @@ A posted or completion head that passes its credit gate and ordering rule but wh
 
 The arbiter's state is registers, and its choice only steers the grant and the head select of the pick stage. It adds no stage to the 3-DW read path.
 
+DL_Up, ``ctm_i.active``, ``vc1_state_i`` and ``partner_fc_valid_i[VC1]`` arrive from ports a third of the period into the cycle, so they are kept out of the type arbiters and the turn logic. The type arbiters and the VC pick work on heads that pass their gates, rules and payload checks alone. The VC pick is formed twice, once with VC1 open and once with VC1 shut, and the VC1 open state selects between the two. DL_Up and containment gate only the grant, because nothing is granted without them. The grants are thereby the same in every cycle as with the terms applied at each head, which follows from the arbiter's rules and is not shown by an equivalence proof.
+
 5.3 Cancel
 ----------
 
@@ -235,7 +237,7 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +17.5 ps and a layout estimate of +3.2 ps (``make synth-unit UNIT=tx_queue``). The worst netlist paths start at ports that see a third of the period outside the unit (``dl_up_i``, ``partner_fc_valid_i``, ``rx_fc_i`` and ``ctm_i``), which link control, the receive data link and the registers drive from flops. The worst of them runs from ``partner_fc_valid_i[VC1]`` through the VC1 credit gates and turn hold, the VC arbiter and the pick into the head register of VC0's posted queue, and the deepest from ``ctm_i`` through the flush and the stage release into the header list count of the posted payload store (+57 ps). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +155.5 ps and a layout estimate of +9.2 ps (``make synth-unit UNIT=tx_queue``). The worst paths run from the list read pointer of the completion payload store into its list count (38 levels). The worst paths from ports, which see a third of the period outside the unit, run from ``rx_fc_i`` into the VC0 data credit counters and from ``partner_fc_valid_i[VC0]`` through the VC0 credit gates, the type arbiters and the VC pick into the VC1 completion mark (+223 ps each). Paths from ``ctm_i``, ``dl_up_i`` and ``vc1_state_i`` enter only at the VC pick and the grant (section 5.2). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
 
 At the top level the 25 tests of ``test_vc_targets`` and ``test_vc_rules`` pass with the receive buffers and the TLP checker of VC1 in place, so VC1 completions reach the unit there. The tests of ``test_vc_modes`` and ``test_vc_negotiation`` have not been run against the current queues. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
 

@@ -549,22 +549,23 @@ module frp_tx_queue
 
     assign np_cancelled[v] = np_cancel_q[np_head_vc[v].req.index];
 
-    assign eligible[v][FC_P]   = run && vc_open[v] && p_head_valid[v] && credit_ok[v][FC_P]
+    // Run and the VC's open state come from ports late in the cycle. They are
+    // left out here and applied at the VC pick and the grant.
+    assign eligible[v][FC_P]   = p_head_valid[v] && credit_ok[v][FC_P]
                                && (!p_head_vc[v].row_data || (p_payloads_q != '0));
-    assign eligible[v][FC_NP]  = run && vc_open[v] && np_head_valid[v] && !np_cancelled[v]
+    assign eligible[v][FC_NP]  = np_head_valid[v] && !np_cancelled[v]
                                && np_order_ok && credit_ok[v][FC_NP];
-    assign eligible[v][FC_CPL] = run && vc_open[v] && cpl_head_valid[v] && cpl_order_ok
+    assign eligible[v][FC_CPL] = cpl_head_valid[v] && cpl_order_ok
                                && credit_ok[v][FC_CPL]
                                && (!cpl_head_vc[v].row_data || (cpl_payloads_q != '0));
 
     // A header is queued only once its payload has left the fabric, so a head
     // that waits for nothing but its payload rows will be sendable within a
     // few cycles, unless a full region holds the rows back
-    assign arriving[v] = run && vc_open[v]
-                       && ((p_head_valid[v] && p_head_vc[v].row_data && (p_payloads_q == '0)
-                            && credit_ok[v][FC_P] && !pd_blocked)
-                        || (cpl_head_valid[v] && cpl_head_vc[v].row_data && (cpl_payloads_q == '0)
-                            && cpl_order_ok && credit_ok[v][FC_CPL] && !cd_blocked));
+    assign arriving[v] = (p_head_valid[v] && p_head_vc[v].row_data && (p_payloads_q == '0)
+                          && credit_ok[v][FC_P] && !pd_blocked)
+                      || (cpl_head_valid[v] && cpl_head_vc[v].row_data && (cpl_payloads_q == '0)
+                          && cpl_order_ok && credit_ok[v][FC_CPL] && !cd_blocked);
 
     // Round robin over the three types, starting after the VC's last grant
     always_comb begin
@@ -715,12 +716,15 @@ module frp_tx_queue
   // the grant of the pick stage, so it adds no stage to the read path. The
   // weight is taken at the first TLP of a turn, so a weight written mid-turn
   // applies from that VC's next turn.
+  logic [        VCS-1:0] vc_ready;
+  logic [        VCS-1:0] vc_wait;
   logic [        VCS-1:0] vc_any;
-  logic [        VCS-1:0] vc_hold;
   vc_e                    turn_q;
   logic [VC_WEIGHT_W-1:0] turn_sent_q;
   logic [VC_WEIGHT_W-1:0] turn_limit_q;
   logic [VC_WEIGHT_W-1:0] turn_limit;
+  vc_e                    pick_open;
+  vc_e                    pick_shut;
   vc_e                    pick_vc;
   vc_e                    turn_other;
   logic [FC_TYPES-1:0]    pick_grant;
@@ -732,13 +736,19 @@ module frp_tx_queue
   txq_entry_t             cpl_head;
 
   for (genvar v = 0; v < VCS; v++) begin : g_any
-    assign vc_any[v]  = (eligible[v] != '0);
-    assign vc_hold[v] = vc_any[v] || arriving[v];
-    assign grant[v]   = (fmt_free && (pick_vc == vc_e'(v))) ? choice[v] : '0;
+    assign vc_ready[v] = (eligible[v] != '0);
+    assign vc_wait[v]  = vc_ready[v] || arriving[v];
+    assign vc_any[v]   = vc_open[v] && vc_ready[v];
+    assign grant[v]    = (run && vc_open[v] && fmt_free && (pick_vc == vc_e'(v))) ? choice[v] : '0;
   end
 
+  // The pick is made both with VC1 open and with VC1 shut, and the open state
+  // selects between them last. Run only gates the grant, since nothing is
+  // granted without it.
   assign turn_other = vc_e'(!turn_q);
-  assign pick_vc    = (vc_hold[turn_q] || !vc_any[turn_other]) ? turn_q : turn_other;
+  assign pick_open  = (vc_wait[turn_q] || !vc_ready[turn_other]) ? turn_q : turn_other;
+  assign pick_shut  = ((turn_q == VC0) || !vc_ready[VC0]) ? turn_q : VC0;
+  assign pick_vc    = vc_open[VC1] ? pick_open : pick_shut;
   assign pick_grant = grant[VC0] | grant[VC1];
   assign pick       = (pick_grant != '0);
 
