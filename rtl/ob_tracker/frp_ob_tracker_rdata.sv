@@ -201,7 +201,8 @@ module frp_ob_tracker_rdata
   logic [TAG_IDX_W-1:0] hold_first;
   logic                 hold_join;
   logic                 hold_follow;
-  logic                 contain_q;
+  (* keep *) logic      contain_q;
+  (* keep *) logic      contain_busy_q;
 
   // Choice of an ID with a ready head, one cycle ahead of its pick
   logic [     IDS-1:0] choose_ready;
@@ -620,16 +621,19 @@ module frp_ob_tracker_rdata
       choose_mask_q <= '0;
       pick_q        <= 1'b0;
       pick_id_q     <= '0;
-      pick_go_q     <= 1'b0;
-      contain_q     <= 1'b0;
+      pick_go_q      <= 1'b0;
+      contain_q      <= 1'b0;
+      contain_busy_q <= 1'b0;
     end else if (clear_i) begin
-      choose_mask_q <= '0;
-      pick_q        <= 1'b0;
-      pick_id_q     <= '0;
-      pick_go_q     <= 1'b0;
-      contain_q     <= 1'b0;
+      choose_mask_q  <= '0;
+      pick_q         <= 1'b0;
+      pick_id_q      <= '0;
+      pick_go_q      <= 1'b0;
+      contain_q      <= 1'b0;
+      contain_busy_q <= 1'b0;
     end else begin
-      contain_q <= contain_i;
+      contain_q      <= contain_i;
+      contain_busy_q <= contain_i;
       if (choose_go) begin
         choose_mask_q <= ({IDS{1'b1}} << choose_id) << 1;
         pick_q        <= 1'b1;
@@ -685,7 +689,7 @@ module frp_ob_tracker_rdata
     assign restart   = hold_hit && (!id_held_q[id] || (pick_hit && id_single_q[id]));
 
     assign choose_busy[id] = pick_q && (pick_id_q == AXI_ID_W'(id))
-                          && (id_single_q[id] || !contain_q);
+                          && (id_single_q[id] || !contain_busy_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -350,6 +350,7 @@ module frp_ob_tracker_wr_req
   // tree at the head of the segment search.
   logic                open_q;
   (* keep *) logic     open_seg_q;
+  (* keep *) logic     open_from_q;
   (* keep *) logic     open_stop_q;
   (* keep *) logic     open_hdr_q;
   logic [BEAT_DWS-1:0] nz;
@@ -380,6 +381,7 @@ module frp_ob_tracker_wr_req
       .take_i      (go_p || go_np),
       .open_i      (open_q),
       .open_seg_i  (open_seg_q),
+      .open_from_i (open_from_q),
       .open_stop_i (open_stop_q),
       .bw_i        (bw_q),
       .w_any_i     (w_any_q),
@@ -457,6 +459,7 @@ module frp_ob_tracker_wr_req
     if (!rst_ni) begin
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
+      open_from_q  <= 1'b0;
       open_stop_q  <= 1'b0;
       open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
@@ -466,6 +469,7 @@ module frp_ob_tracker_wr_req
     end else if (clear_i) begin
       open_q       <= 1'b0;
       open_seg_q   <= 1'b0;
+      open_from_q  <= 1'b0;
       open_stop_q  <= 1'b0;
       open_hdr_q   <= 1'b0;
       beat_addr_q  <= '0;
@@ -486,16 +490,19 @@ module frp_ob_tracker_wr_req
       if (promote) begin
         open_q      <= 1'b0;
         open_seg_q  <= 1'b0;
+        open_from_q <= 1'b0;
         open_stop_q <= 1'b0;
         open_hdr_q  <= 1'b0;
       end else if (go_p) begin
         open_q      <= !close;
         open_seg_q  <= !close;
+        open_from_q <= !close;
         open_stop_q <= !close;
         open_hdr_q  <= !close;
       end else if (go_zero) begin
         open_q      <= 1'b0;
         open_seg_q  <= 1'b0;
+        open_from_q <= 1'b0;
         open_stop_q <= 1'b0;
         open_hdr_q  <= 1'b0;
       end

@@ -18,6 +18,7 @@ module frp_ob_tracker_wr_seg
     input logic                     take_i,
     input logic                     open_i,
     input logic                     open_seg_i,
+    input logic                     open_from_i,
     input logic                     open_stop_i,
     input beat_win_t                bw_i,
     input logic      [BEAT_DWS-1:0] w_any_i,
@@ -158,7 +159,7 @@ module frp_ob_tracker_wr_seg
 
   assign nz_up = nz_scan[SCAN];
   assign start_oh = open_seg_i ? bw_i.lo : (nz & ~(nz_up << 1));
-  assign from_start = open_seg_i ? or_up(bw_i.lo) : nz_up;
+  assign from_start = open_from_i ? or_up(bw_i.lo) : nz_up;
   assign below_top = or_down(nz) >> 1;
 
   // A TLP stops after a DW at the window end, before an empty DW or one
