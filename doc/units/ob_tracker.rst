@@ -43,7 +43,7 @@ The unit is built from the following modules.
    * - ``frp_ob_tracker_ring``
      - completion ring chunk records, release pointer, ring space credit, one instance per VC
    * - ``frp_ob_tracker_rdata``
-     - R side walker, held reads, ring reads, line assembly, R beats
+     - R side walker, held read lists, ring reads, line assembly, R beats
    * - ``frp_ob_tracker_bresp``
      - B responses in request order
    * - ``frp_ob_tracker_ramfifo``
@@ -834,65 +834,47 @@ burst must combine the beat responses itself.
 
 A read burst whose first entry waits for its outcome or for posted writes
 is moved out of the way when something else could go ahead: another burst
-behind it in the request list, or a burst already held. The walker writes
-the burst record to a free held slot and links the burst's entries behind
-it by tracker index, one a cycle, and goes on with the next burst. Only a
-burst that has sent nothing to the R side and whose entries have all been
-issued is moved.
+behind it in the request list, or a burst already held. The walker moves
+the burst record to the held list of its VC and its entries, one a cycle,
+to the entry list beside it, and goes on with the next burst. Only a burst
+that has sent nothing to the R side and whose entries have all been issued
+is moved. Two lists, one per VC, keep a VC0 read that waits for VC0 posted
+writes from holding a VC1 read.
 
-The held bursts of each AXI ID form one list in request order, kept as a
-head and a tail slot per ID and a next slot per held slot. A burst of an ID
-with held bursts, error bursts included, joins the tail of that list, so
-responses of one ID, DECERR for an unmapped TC among them, leave in request
-order. Only the head of a list can be served, which keeps the order of the
-ID, and each head carries a ready flag. The flag is set when the head has
-no entries (an error burst) or when the probe finds its first entry ready,
-and it is cleared when the head moves on. Once found ready, an entry stays
-ready until it is taken, so the flag stays true.
+In the cycles in which the walker does not look up its own entry, the
+lookup reads the first entry of the burst at the head of a held list, one
+list a cycle in turn. The result is registered and stands while that burst
+stays at the head. A held head with a ready first entry, no entries (an
+error burst) or any head during containment is served first. Otherwise the
+next burst of the request list is taken. While anything is held, a burst
+with entries is taken from the request list only once all its entries have
+been issued, because a burst that still waits for ring space must not keep
+the walker from held reads whose release frees it. A held head that is not
+ready, is the only held burst of its AXI ID and has other bursts behind it
+in its list goes to the back of the list with its entries, so a read that
+never completes does not stop the reads held behind it.
 
-The probe takes the ID heads that are not known ready in turn. It reads the
-first entry of the head from a copy of the slot RAM and looks it up in a
-cycle in which the walker does not look up its own entry (W_IDLE, W_ENTRY,
-W_MOVE and W_ERRLINES), and the result sets the flag two cycles later. A
-pick of that ID in the meantime cancels the result. An ID whose head is
-ready, or every held ID during containment, is chosen in turn from the ID
-after the last choice, and its head is picked in the next cycle. A pick
-frees the slot, moves the ID's head to the next slot and reads the burst
-record into a 4-entry stage. The ID being picked can be chosen again in
-the same cycle only during containment and only if its list holds another
-burst. Outside containment its next head is probed first.
-The walker takes the stage first and the request list only while the stage
-is empty and no pick is on its way, so a picked burst is never passed by a
-later burst of its ID. While anything is held, a burst with entries is taken
-from the request list only once all its entries have been issued, because a
-burst that still waits for ring space must not keep the walker from held
-reads whose release frees it.
-
-The following table gives the held-read storage.
-
-=========================  ==========  ================================================
-Storage                    Size        Content
-=========================  ==========  ================================================
-Held slot RAM              512 words   burst record and first entry index
-First entry RAM            512 words   first entry index, read by the probe
-Slot registers             512         free flag, next slot of the ID and its no-entry flag
-ID registers               256         held, ready and single flags, head and tail slots
-Entry links                256         next entry, last flag and cut flag
-Stage                      4 words     picked burst records
-=========================  ==========  ================================================
-
-During containment the stage is refilled one pick a cycle, so even a list
-of one ID drains at one burst a cycle. The R side record of a burst is queued with its first line
-rather than when the burst is taken, so a moved burst has none.
+The order of each AXI ID is kept by a count of held bursts per ID and the
+list that holds them. A burst of an ID with a held burst, error bursts
+included, follows it into the same list, so responses of one ID, DECERR
+for an unmapped TC among them, leave in request order. During containment
+the held lists are served first and every burst emits its remaining lines
+at one line a cycle, as before, and a burst that follows a held one of its
+ID is still moved behind it. The R side record of a burst is queued with
+its first line rather than when the burst is taken, so a moved burst has
+none.
 
 The following limits remain. A burst is only moved before its first line,
 so a split read that waits on a later entry holds the walker as before. A
-held burst is served a few cycles later than the walker would take it from
-the request list (the probe, the slot RAM read and the stage). The probe
-looks at one head at a time and needs four cycles for each, so with many
-IDs held a head that becomes ready can wait for its turn.
+held head that shares its ID with another held burst is not moved to the
+back, and the bursts behind it in its list wait for it. A held burst is
+served a few cycles later than the walker would take it from the request
+list (the probe, the list output and the entry lookup). Moving a held head
+to the back takes one cycle per entry, and the walker serves nothing in
+those cycles, so a split read of many entries that waits at the head of a
+list delays the others by that much on each turn.
 
-The following assertions and cover points check the held reads.
+The following assertions and cover points check the held lists.
 
 =================================  ===========================================================
 Check                              Event or rule
@@ -902,22 +884,14 @@ Check                              Event or rule
 ``a_r_id_some``                    an R burst ends only on an ID with an open burst
 ``a_park_first``                   a burst is moved only before its first line
 ``a_emit_before_end``              every burst has its R side record before its last entry
-``a_hold_free``                    a held burst takes a free slot
-``a_hold_tail``                    a burst that joins a list links behind a slot in use
-``a_pick_used``                    a pick takes the head of a held ID from a slot in use
-``a_stage_room``                   the stage has room for every pick
-``a_probe_held``                   the probe sets the ready flag only of a held ID
-``a_single_flag``                  the flag of a list of one burst matches its head and tail
-``a_main_after_held``              the request list is taken only with no picked burst waiting
-``a_hold_link``                    a parked burst has entries and a following error burst none
-``a_pick_ready``                   a chosen ID's head is ready, or containment is on
+``a_held_burst_room``              no held list push without room
+``a_held_count_step``              the held count of each ID steps with its pushes and pops
+``a_held_take``                    a held burst is counted out as the walker takes it
 ``cov_read_parked``                a read moved for a wait
 ``cov_read_follows``               a read moved behind a held read of its ID
 ``cov_error_follows``              an error burst moved behind a held read of its ID
 ``cov_held_served``                a held read served
-``cov_held_passes_id``             a held head picked while the head of another ID waits
-``cov_held_next_of_id``            a pick that moves an ID's head to its next held burst
-``cov_probe_cancelled``            a ready probe result dropped because its head was picked
+``cov_held_rotated``               a held head moved to the back of its list
 ``cov_pass_held``                  a read taken from the request list while reads are held
 =================================  ===========================================================
 
@@ -978,7 +952,7 @@ While ``ctm_i.active`` is high, completions are dropped, the outputs to the
 transmit queues are held low and their contents dropped, every entry is
 treated as answered with SLVERR, and the R side emits the remaining lines
 of every burst at one line per cycle. Requests of both VCs are answered
-this way. The held reads are served first, every held head counts as
+this way. The held lists are served first, every held head counts as
 ready, and the owed R beats of both VCs together stay within 448, so the
 bound of 512 cycles holds as with one VC. ``ctm_i.clear`` returns all state to
 its reset value. ``drained_o`` is high when no request is queued, no entry
