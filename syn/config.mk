@@ -23,7 +23,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export PLACE_DENSITY    ?= 0.60
+export PLACE_DENSITY    ?= $(if $(filter rx_buf,$(FRP_UNIT)),0.50,0.60)
 # The register-file macros carry 208 signal pins on M4 along one 28 um edge.
 # Rows and neighbouring macros are kept 6 um from the side edges to leave the
 # pins room.
@@ -34,8 +34,9 @@ export MACRO_ROWS_HALO_Y = 2
 # Two register files of the receive buffers were placed 12.4 um apart, which
 # left a strip of rows 0.4 um wide that no supply strap reaches, and the grid
 # step failed. Rows keep a little more room there, so that such a strip is
-# not made, and the die is larger because routing failed on congestion at
-# 40 % utilization.
+# not made. Their die is larger and their cells are spread more, because
+# detailed routing did not converge at 35 % utilization and a density of
+# 0.60.
 ifeq ($(FRP_UNIT),rx_buf)
   export MACRO_ROWS_HALO_X = 6.5
   export MACRO_ROWS_HALO_Y = 2.6
@@ -106,7 +107,7 @@ ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 76 76
   export CORE_AREA = 2 2 74 74
 else
-  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,$(if $(filter rx_buf,$(FRP_UNIT)),35,40))
+  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,$(if $(filter rx_buf,$(FRP_UNIT)),30,40))
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
 endif
