@@ -66,11 +66,13 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 # register files. In the transmit queues most registers were then clocked
 # about 600 ps after clk_i, so every input needed nearly that much hold
 # padding and hold repair ran out of buffers, and the outbound tracker's hold
-# repair stopped at its cap in the same way. Their trees are built of strong
+# repair stopped at its cap in the same way. In the receive buffers the tree
+# spread 530 to 925 ps, and the padding of inputs clocked late took setup
+# from their paths. Their trees are built of strong
 # buffers under a 24x root. The skew bound and the slew aim of the router's
 # own tree builder, which OpenROAD's has not, come from the tools include as
 # FRP_CTS_BOUND_ARGS.
-ifneq ($(filter tx_queue ob_tracker,$(FRP_UNIT)),)
+ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half \
                     -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R} \
                     -root_buf BUFx24_ASAP7_75t_R $(FRP_CTS_BOUND_ARGS)
@@ -89,11 +91,11 @@ export TNS_END_PERCENT   = 100
 # instances in added buffers, which the wide units reach
 export POST_CTS_TCL = $(FRP_ROOT)/syn/hold_repair.tcl
 
-# With the shorter trees of the transmit queues and the outbound tracker the
-# repair goes on curing ends that it gave up on before. In the transmit queues
+# With the shorter trees of these three units the repair goes on curing ends
+# that it gave up on before. In the transmit queues
 # it reached the cap of half the instances at 95,324 buffers with the total
 # slack almost repaired.
-ifneq ($(filter tx_queue ob_tracker,$(FRP_UNIT)),)
+ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
   export HOLD_BUFFER_PERCENT = 80
 endif
 
