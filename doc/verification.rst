@@ -646,6 +646,9 @@ AXI master: 128 writes outstanding               Interface Specification 6.1   n
 AXI master: 128 reads outstanding                Interface Specification 6.2   none before this revision, now ``master_reads_outstanding``
 AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  ``window_decode_requests``, ``outbound_write_sizes``, ``outbound_read_sizes``
                                                  5.2
+                                                                               ``window_edges_each_window``, ``window_edges_joined_windows``, ``window_stream_back_to_back``,
+                                                                               ``window_stream_back_to_back_vc1``, ``window_change_memory_bounds``, ``window_change_memory_offset``,
+                                                                               ``window_change_io``, ``window_change_ecam``
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
 AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``
@@ -653,15 +656,19 @@ INTA to INTD level outputs                       Interface Specification 7     `
 Error and containment level outputs              Interface Specification 8, 9  ``err_bad_lcrc_correctable``, ``error_messages``, ``ctm_malformed_auto_restart``
 TLPs delivered exactly once, intact, in order    Interface Specification 4.3,  ``sequence_wrap_replay``, ``bad_lcrc_and_bad_dllp``,
                                                  4.4, 11                       ``nak_storm_and_late_acks``, ``linkloss_seed_1`` to ``_3``
+                                                                               ``rx_pack_mix_within_credits``, ``reduced_pack_mix_within_credits``
 Partner credits never exceeded                   Interface Specification 4.2   ``tiny_partner_credits``, ``minimum_credits_both_ways``,
                                                                                ``posted_data_credits_below_headers``
 No space advertised that the block lacks         Interface Specification 4.2   ``bringup_initfc_exchange``, ``rx_full_duplicates_bad_lcrc``,
                                                                                ``rx_overflow_per_beat``
+                                                                               ``rx_pack_mix_overflow_masked``, ``rx_pack_mix_overflow_nonfatal``, ``rx_pack_mix_overflow_fatal``
 One outcome for every non-posted request         Interface Specification 5.3,  ``containment_256_reads``, ``poisoned_completion_at_timeout``,
                                                  5.5, 9                        ``np_credits_withheld_tag10``
 Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``
                                                  12.6
                                                                                ``held_read_passed_by_other_id``
+                                                                               ``read_order_mix_ids_a`` to ``_c``, ``read_order_timeouts_a`` and ``_b``,
+                                                                               ``read_order_containment_a`` and ``_b``, ``read_order_split_head_waits`` (known failure)
 Nothing crosses without DL_Up                    Interface Specification 3.4,  ``linkloss_seed_1`` to ``_3``, ``writes_at_dl_up_fall``,
                                                  5.3, 10                       ``first_cycle_tlp_after_reset``
 Bad packets counted, logged, never forwarded     Interface Specification 6.4,  ``exact_counts_bad_lcrc``, ``exact_counts_malformed``, ``err_poisoned_write``
@@ -669,6 +676,7 @@ Bad packets counted, logged, never forwarded     Interface Specification 6.4,  `
 95% of the link TLP rate both ways               Verification Datasheet 6      ``throughput_both_ways``
 85% of that rate with 1/1000 errors              Verification Datasheet 6      ``throughput_under_errors``
 3-DW read to the LPHY in 10 cycles               Interface Specification 5.2   ``read_latency``
+                                                                               ``window_read_latency_each_window``, ``window_read_latency_each_window_vc1``
 3-DW read in 10 cycles beside UpdateFCs          Interface Specification 5.2   ``read_latency_updatefc_vc0``, ``read_latency_updatefc_vc1``
 Inbound write to AXI issue in 16 cycles          Interface Specification 6.1   ``inbound_write_latency``
 DL_Up falls within 4 cycles of LinkUp            Interface Specification 4.1   ``dl_up_fall_latency``
@@ -683,6 +691,8 @@ Entry to DL_Active pending over an expiry        Interface Specification 3.3,  `
                                                  4.1                           ``init_held_linkup_lost``
 Teardown on link down or fatal data link error   Interface Specification 9     ``linkloss_seed_1`` to ``_3``, ``ctm_surprise_down_masked``,
                                                                                ``err_dlpe_register``
+                                                                               ``ctm_gate_vc0_link_loss``, ``ctm_gate_vc0_malformed``, ``ctm_gate_vc1_link_loss``,
+                                                                               ``ctm_gate_vc1_malformed``
 Four packets a beat, pipelined CRC checks        Interface Specification 3.1,  ``err_counts_several_per_beat``, ``exact_counts_bad_lcrc``,
                                                  8                             ``exact_counts_bad_dllp``
 Duplicates dropped and acknowledged              Interface Specification 4.3   ``partner_replay_num_rollover``, ``rx_full_duplicates_bad_lcrc``

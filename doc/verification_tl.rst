@@ -691,6 +691,56 @@ Test                           Checks                                           
 
 The 25 tests were run on their suite seeds through the pytest entry of ``make test`` with ``-k``, on the release 1.0 design of this branch, which has no VC1. Every one fails at its first VC1 step, the ``VC_CTRL`` write that enables VC1, which gets PSLVERR, and all are listed in ``dv/tests/known_failures.txt``. None of them has yet run on a design with VC1, so no figure of this section has been measured. To find testbench faults behind that first step, a probe that is not part of the suite replaced the VC1 set-up and carried the TC3 traffic as TC0 on VC0. Under it the throughput, arbitration, held-B, latency, containment, four-per-beat, link-loss, reset and error-rate tests ran their steps without a testbench error, and failed only where VC1 itself is needed (the reads behind the held B, the four-per-beat credits and the VC registers). Its figures are those of VC0 and are not given here.
 
+2.17 Read Order, Window Edges, Receive Packing and Credit Gates
+---------------------------------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
+
+========================================================================================  ==================================================================  ===========================================
+Test                                                                                      Checks                                                              Rule
+========================================================================================  ==================================================================  ===========================================
+``read_order_mix_ids_a`` to ``_c``                                                        160, 120 and 160 reads on 16, 2 and 5 IDs over both VCs, answered   Interface Specification 12.6
+                                                                                          after 2 to 3,000 cycles in pieces and out of order across tags:
+                                                                                          data, response and RLAST of every beat, the order of each ID, and
+                                                                                          the idle R cycles of a complete read behind older incomplete reads
+                                                                                          of other IDs within the test's bound
+``read_order_timeouts_a`` and ``_b``                                                      ``CPL_TIMEOUT`` 2, a quarter of the reads never answered: SLVERR    Interface Specification 5.5, 12.6
+                                                                                          no earlier than the timeout and within the bound, the answered
+                                                                                          reads in the order of their ID and within the pass bound
+``read_order_containment_a`` and ``_b``                                                   256 reads on 16 and 7 IDs, 448 beats owed, the first read of each   Interface Specification 5.4, 9
+                                                                                          ID never answered, LinkUp lost 0 to 400 cycles later: one response
+                                                                                          for each read within 512 cycles, in the order of its ID, then
+                                                                                          checked traffic on both VCs
+``read_order_split_head_waits``                                                           A 1 KiB read split in two TLPs whose second is answered late, and   Interface Specification 12.6
+                                                                                          a complete read of another ID, which must return first (known
+                                                                                          failure)
+``window_edges_each_window``, ``window_edges_joined_windows``                             First and last bytes on, below and above each base and limit,       Interface Specification 5.1, 5.2
+                                                                                          above 4 GiB and at the top of the 64-bit space, every size and
+                                                                                          length class, narrow bursts, straddles and overlapping windows,
+                                                                                          against the model's decode and requests
+``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written 6 cycles before to 6 after an AR or AW  Register Map 1
+                                                                                          handshake: the new value for a write that ended before the
+                                                                                          handshake, the old or the new one otherwise (known failures)
+``window_stream_back_to_back``, ``_vc1``                                                  AR and AW offered every cycle over all windows with VALID held and  Interface Specification 2.6, 5.1
+                                                                                          READY stalls, each request at the link against the model
+``window_read_latency_each_window``, ``_vc1``                                             3-DW memory, I/O, Type 0 and Type 1 reads and a VC1 memory read in  Interface Specification 5.2
+                                                                                          10 cycles or fewer
+``rx_pack_mix_within_credits``, ``reduced_pack_mix_within_credits``                       MWr, MRd and completions of every length on both VCs, up to four    Interface Specification 6.1, 6.2, 6.4
+                                                                                          TLP ends a beat, filled to the advertised credits with the AXI
+                                                                                          master stalled, many ring wraps: every TLP delivered once with its
+                                                                                          bytes, every credit returned, no error counted (full and reduced
+                                                                                          size)
+``rx_pack_mix_overflow_masked``, ``_nonfatal``, ``_fatal``                                Floods past the posted and non-posted credits of each VC: the       Interface Specification 6.4, Register Map 6
+                                                                                          RX_OVERFLOW count and status of the model, the error outputs of
+                                                                                          the severity, traffic within the credits afterwards or containment
+                                                                                          and a restart
+``ctm_gate_vc0_link_loss``, ``_vc0_malformed``, ``_vc1_link_loss``, ``_vc1_malformed``    Requests held at a VC's credit gate, containment started -40 to     Interface Specification 3.4, 9, 12.2
+                                                                                          +40 cycles from the UpdateFC that frees them: one specified
+                                                                                          response each, no TLP beat after DL_Up falls, and the next link
+                                                                                          with new credits carries checked traffic on both VCs
+========================================================================================  ==================================================================  ===========================================
+
+
 3 Target Measurements
 =====================
 
