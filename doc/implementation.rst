@@ -629,19 +629,26 @@ Each unit is placed and routed alone by the stock OpenROAD flow for ASAP7, from 
 Setting                         Value
 ==============================  ==================================================================
 Corners                         WC (SS cells) and BC (FF cells), with the macro libraries in both
-Die                             40% utilization, 30% for the receive data link, square
+Die                             40% utilization, 30% for the receive data link and the receive
+                                buffers, square
+Placement density               0.60, 0.50 for the receive buffers
 Die, link control and messages  70 um x 70 um, sized for about 2,570 port bits
 Pin slots                       Every track for the TLP checks, inbound bridge and registers
 Macro halo                      6 um at the pin edges, 2 um above and below
-Rows and power grid at macros   Kept 6 um from the pin edges (``syn/pdn.tcl``)
+Rows and power grid at macros   Kept 6 um from the pin edges (``syn/pdn.tcl``), rows 6.5 um and
+                                2.6 um in the receive buffers
 Macro position                  Moved after placement so that the pins lie on M4 and M5 tracks,
                                 with the pin edge 0.15 um or more from a gcell border
                                 (``syn/macro_tracks.tcl``)
 Macro pin edges                 M5 blocked from 0.2 um outside to 0.1 um inside each macro's pin
                                 edge, M4 behind the pins (``syn/macro_pin_blockage.tcl``)
 Clock non-default rule          Upper half of the tree only (``-apply_ndr half``)
+Clock tree of three units       12x and 16x buffers under a 24x root, with the router's skew
+                                bound of 50 ps and looser slew aim from the tools include, in
+                                the transmit queues, tracker and receive buffers
 Hold repair                     40 ps over the constraint (``HOLD_SLACK_MARGIN``)
-Hold repair after the tree      Repeated with a cap of half the instances in added buffers
+Hold repair after the tree      Repeated with a cap of half the instances in added buffers,
+                                80 % in the transmit queues, tracker and receive buffers
                                 (``syn/hold_repair.tcl``)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
@@ -1193,21 +1200,18 @@ The tables of this section are written by ``syn/release_tables.py`` (section 4.1
 9 Runs of the Commit With the Mended Faults
 ===========================================
 
-The release runs were made again on commit dd44c1e, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R data, the transmit arbiter, the packer, the UpdateFC timer and the register block, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3``, ``make pnr PNR_JOBS=2 PNR_CORES=3`` and then ``make equiv EQ_CORES=4``, and ``make gls GLS_JOBS=1``. The whole design meets 360 MHz with +28.5 ps and no failing endpoint, with the layout estimate at +3.2 ps (1,118,471 cells, 326 s). Eight units pass ``make pnr-check`` at both corners. Every unit routes every net with no router violation, and recovery and removal are met everywhere.
+The sign-off runs were made on commit e64247b, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R data, the transmit arbiter, the packer, the UpdateFC timer and the register block, the reworked input paths of the tracker and the receive buffers, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3``, ``make pnr PNR_JOBS=2 PNR_CORES=3`` and then ``make equiv EQ_CORES=4``, with the outbound tracker laid out by ``make pnr-layout UNIT=ob_tracker PNR_CORES=3`` and proved by ``make equiv-unit UNIT=ob_tracker EQ_CORES=4`` after that layout, and ``make gls GLS_JOBS=1 GLS_MEMORY_KB=20971520``. Every routed netlist is equivalent to its RTL, and all three netlist simulation runs pass. The whole design misses 360 MHz by -15.0 ps at one endpoint, from the R side's walker state into the held burst counts of the tracker, with the layout estimate at +10.6 ps (1,111,711 cells, 368 s), so the synthesis step fails (known issues, section 2).
 
-The synthesis step of ``make pnr`` failed for the receive buffers, whose unit netlist at the reduced size misses by -20.9 ps at two endpoints (layout estimate +53 ps), so that unit was laid out from the same netlist by ``make pnr-layout UNIT=rx_buf PNR_CORES=3`` and checked by ``make pnr-check UNIT=rx_buf``. Three layouts fail their check, each on its first run under these constraints. The outbound tracker misses setup at the slow corner by -183.1 ps from ``s_axi_awaddr`` into the write window decode, the receive buffers by -54.3 ps from ``rx_chk_i`` into the front's granule count, and the transmit queues by -53.1 ps from ``ctm_i`` into the VC1 credit gates. The transmit queues also miss hold, by -266.8 ps at the slow corner and -131.7 ps at the fast corner, after hold repair inserted 67,092 buffers and stopped at its limit, because their clock tree is far longer than the 150 ps latency stated for the ports.
+Nine units pass ``make pnr-check`` at both corners, and every unit routes every net with no router violation, with recovery and removal met everywhere. The transmit queues pass with their own clock tree and hold cap (layout configuration), with WC setup +271.5 ps and hold +86.6 ps at WC and +19.9 ps at BC. The receive buffers miss setup at the slow corner by -16.0 ps, from a ``rx_chk_i`` input port into a start field register of the front, a path of three logic cells and 47 hold buffers that hold repair added for the unit's tree of 636 to 680 ps at WC. The outbound tracker misses setup at the slow corner by -124.6 ps (total -9,167.5 ps), from its ``ctm_i`` input ports into the write data registers through 65 hold buffers, with a tree of 608 to 669 ps at WC. The synthesis step of ``make pnr`` failed for the outbound tracker, whose unit netlist misses by -34.8 ps into the ``vc1_idle_o`` output, so that unit was laid out from the same netlist by ``make pnr-layout UNIT=ob_tracker PNR_CORES=3`` and checked by ``make pnr-check UNIT=ob_tracker``. The paths from the tracker's AXI slave address ports and from the receive buffers' ``rx_chk_i`` into the granule count, which missed on commit dd44c1e, meet.
 
-The following table gives the worst path ending in each unit that the faults changed, from the whole-design run.
+The following table gives the worst path ending in each unit whose RTL changed since commit dd44c1e, from the whole-design run.
 
 ==========  ==========  ======  =================================================================================
 Unit        Slack (ps)  Levels  Worst path
 ==========  ==========  ======  =================================================================================
-dl_rx       +496.5      31      ``u_seq.next_seq_q`` to ``u_seq.ack_timer_q``
-dl_tx       +107.4      27      replay's ``active_q`` to the packer ring (``u_pack.ring_q``)
-ob_tracker  +28.5       30      ``u_wr_req.u_seg.beat_start_q`` to ``u_table.remaining_q``
-regs        +186.7      17      ``apb_paddr`` to ``prdata_q``
-rx_buf      +109.8      42      ``g_vc[1].u_front.b_end_valid_q`` to the completion header queue's ``unfetched_q``
-tx_queue    +64.6       41      replay's ``active_q`` to ``g_vc[0].u_np_mark.count_q``
+ob_tracker  -15.0       41      ``u_rdata.state_q`` to ``u_rdata.held_count_q``
+rx_buf      +303        26      ``g_vc[0].u_commit.release_q`` to the write enable of a posted ring macro
+tx_queue    +250        38      ``g_vc[1].u_cpl_hdr.g_head_reg.head_q`` to ``u_fmt.sel_rows_q``
 ==========  ==========  ======  =================================================================================
 
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/signoff_runs.rst``, which is included here.
