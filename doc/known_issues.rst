@@ -5,19 +5,21 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-Nine tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. The first eight show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
+Fourteen tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``.
+
+Eight show one fault of the outbound tracker's R side: a held read that shares its AXI ID with another held read is never moved to the back of its held list, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
 
 - ``test_held_read_ids.held_read_other_id_passes``: read A on ID 1 is answered after 800 to 900 cycles, read B on ID 2 after a few cycles, then read C on ID 1 follows. B returns in cycle 927, after A's completion arrived in cycle 873.
 - ``test_held_read_passing.held_read_passed_by_other_id``: the same case with the later read of ID 1 queued behind the held one.
 - ``test_held_read_ids.held_read_timeouts_eight_ids``: timed-out reads of 1 KiB on eight IDs wait behind held reads of their ID and get SLVERR up to about 260 cycles after the bound of Interface Specification 5.5, with the R channel idle for most of that time.
 - ``test_read_order_mix.read_order_mix_ids_a``, ``_b`` and ``_c``: reads on 16, 2 and 5 IDs over both VCs, answered after 2 to 3,000 cycles. Complete reads wait up to about 2,400 cycles past the pass bound of the test, each behind an older incomplete read of another ID.
-- ``test_read_order_mix.read_order_timeouts_a`` and ``_b``: with ``CPL_TIMEOUT`` 2, reads answered at once wait about 1,700 cycles past the pass bound behind never-answered reads of other IDs until those time out. The timed-out reads themselves get SLVERR within the bound of Interface Specification 5.5.
+- ``test_read_order_mix.read_order_timeouts_a`` and ``_b``: with ``CPL_TIMEOUT`` 2, reads answered at once wait about 1,700 cycles past the pass bound behind never-answered reads of other IDs until those time out.
 
-The ninth, ``test_read_order_mix.read_order_split_head_waits``, shows a second fault of the R side. A read that has sent its first line is never moved out of the way, so a split read whose first TLP is answered and whose second is not holds every other read. Read A of 1 KiB on ID 1 gets its second completion in cycle 1,568, and read B on ID 2, complete from cycle 91, returns in cycle 1,629, after A, with the R channel idle in 1,528 of those cycles. Interface Specification 12.6 lets B return while A waits, and AXI allows the R beats of different IDs to interleave.
+Held read lists of one list per AXI ID, in which any ID whose head is ready is served, passed these eight tests, the 256-read containment tests (459 cycles) and the read latency tests. They are not in the design, because with their read timing ``test_dl_linkloss.linkloss_seed_3`` meets a case that its outbound scoreboard gets wrong (section 3), and that test is not changed here.
 
-The R side was reworked so that held reads of one ID take turns in their list, which passed the first two tests. It was not kept, because the 256 outstanding reads of ``containment_256_reads`` and ``vc1_idle_containment_256`` were then answered 521 and 534 cycles after the LinkUp loss, against 512, two of 43 timed-out reads of the third test still came past their bound, and whole-design synthesis missed the clock by 184.6 ps in its new held burst counts (``make synth``).
+``test_read_order_mix.read_order_split_head_waits`` shows a second fault of the R side. A read that has sent its first line is never moved out of the way, so a split read whose first TLP is answered and whose second is not holds every other read. Read A of 1 KiB on ID 1 gets its second completion in cycle 1,568, and read B on ID 2, complete from cycle 91, returns in cycle 1,629, after A, with the R channel idle in 1,528 of those cycles. Interface Specification 12.6 lets B return while A waits, and AXI allows the R beats of different IDs to interleave.
 
-The tests of the outbound window decode in ``test_window_edges`` show three further faults of the outbound tracker. They are listed in the same file.
+The other five, in ``test_window_edges``, show three faults of the outbound window decode.
 
 - ``window_edges_each_window``: an ECAM window whose end, ECAM_BASE plus ECAM_BUSES x 1 MiB, is exactly 2^64 (base 0xFFFF_FFFF_FFF0_0000 with one bus) holds no address, and every request to it gets DECERR, against Interface Specification 5.1. The memory and I/O windows that end at 2^64 - 1 decode correctly.
 - ``window_change_memory_bounds``, ``window_change_io`` and ``window_change_ecam``: a window register written in the cycle before an AR or AW handshake is not yet used by that request's decode, although the Register Map (section 1) has a write take effect at the end of its access phase. ``ECAM_BUS`` takes one cycle longer, so a write two cycles before the handshake is missed as well. In a run of single cases, which the assertions below otherwise cut short, an I/O write of 64 bytes whose IO_BASE moved past its first byte in its AW handshake cycle got OKAY with requests that fit neither the old nor the new value.
@@ -38,34 +40,32 @@ The following targets of the requirements are not met. Each figure names the mak
      - Required
      - Best figure
      - Measured by
+   * - Setup timing at 360 MHz, slow corner
+     - 0 ps or more, no failing endpoint
+     - -15.0 ps at one endpoint on commit e64247b, from the R side's walker state into the held burst counts of the tracker (``u_rdata.state_q`` to ``u_rdata.held_count_q``, 41 levels), with the layout estimate at +10.6 ps. The synthesis step fails on it. A copy of the walker state for the count events gave -15.5 ps on the same path. The per-ID held read lists of section 1, which have no such counts, met the clock with +14.3 ps and no failing endpoint.
+     - ``make synth``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
-     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 292,738 cells and 240 macros in the unit run of commit dd44c1e, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
+     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 293,702 cells and 240 macros in the unit run of commit e64247b, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - Among the 2,000 worst endpoints of commit dd44c1e, the deepest paths have 43 and 44 levels, in the tracker's R side (walker state into the held entry lists, 44 levels, +213 ps) and from replay's active flag into the transmit queues' cancel flags (43 levels, +159 ps). The worst path ending in the receive buffers has 42 levels (+109.8 ps) and in the transmit queues 41 (+64.6 ps)
+     - Among the 2,000 worst endpoints of commit e64247b, the deepest paths have 54 and 50 levels, in the outbound tracker's window decode, from the registered read address into the page register (``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels, +147 ps), where synthesis built the page adder of the cycle after the AR handshake as a ripple chain, and from the registered span base of a write into the unmapped-request flags (``u_wr_req.u_decode.span_base_q`` to ``unmapped_q``, 50 levels, +174 ps). The worst path ending in the receive buffers has 26 levels (+303 ps) and in the transmit queues 38 (+250 ps)
      - ``make synth``
-   * - Setup timing of the receive buffers' unit netlist at 360 MHz, slow corner
+   * - Setup timing of the outbound tracker's unit netlist at 360 MHz, slow corner
      - 0 ps or more, no failing endpoint
-     - -20.9 ps (total -36.0 ps) at two endpoints at the reduced size, with the layout estimate at +53 ps. The synthesis step fails on it, so ``make pnr`` stops at that unit's synthesis, and its layout was made from the same netlist with ``make pnr-layout`` and ``make pnr-check``. At full size a unit run gave -48.3 ps into the completion header queue's counts (``u_cq.count_q``, 49 levels), a path lengthened by the set-back of refused TLPs. One carry-select rework of those counts mended them but left nine endpoints failing in the queue's row registers (-39.0 ps) and was not kept. The whole design meets the clock (+28.5 ps, ``make synth``)
-     - ``make synth-unit UNIT=rx_buf SIZE=reduced``
+     - -34.8 ps at one endpoint on commit e64247b, from the registered read span of the decode into the ``vc1_idle_o`` output (``u_rd_req.u_decode.span_len_q``, 34 levels), an output budgeted at a third of the period outside the unit. The synthesis step fails on it, so ``make pnr`` stops at that unit's synthesis, and its layout was made from the same netlist by ``make pnr-layout UNIT=ob_tracker`` and ``make pnr-check UNIT=ob_tracker``. A unit run of an earlier state of the same input path rework met the clock with +109.4 ps on the same path
+     - ``make synth-unit UNIT=ob_tracker``
    * - Layout of the receive buffers at the slow corner
      - setup 0 ps or more
-     - -54.3 ps (total -604.9 ps) at WC, from the ``rx_chk_i`` input ports into the front's granule count (``g_vc[1].u_front.a_gran_q``), an input budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +22.7 ps at WC and +22.1 ps at BC). One attempt, on commit dd44c1e
-     - ``make pnr-layout UNIT=rx_buf``, ``make pnr-check UNIT=rx_buf``
+     - -16.0 ps (total -16.0 ps) at WC on commit e64247b, from a ``rx_chk_i`` input port into the front's start field register (``g_vc[1].u_front.a_has_data_q``). Three cells of logic lie on the path and 47 hold buffers, because hold repair pads the input for the unit's tree of 636 to 680 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +92.1 ps at WC and +18.6 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -54.3 ps from the same ports into the front's granule count, which is now formed one stage later
+     - ``make pnr``
    * - Layout of the outbound tracker at the slow corner
      - setup 0 ps or more
-     - -183.1 ps (total -2,677.3 ps) at WC, from the ``s_axi_awaddr`` and ``s_axi_araddr`` input ports into the window decode (``u_wr_req.u_decode.win_q``, ``u_rd_req.page_start_q``), inputs budgeted at a third of the period plus the stated 150 ps clock tree latency. Hold, recovery and removal are met at both corners (hold +80.7 ps at WC and +18.1 ps at BC). One attempt, on commit dd44c1e. On commit 132e4d8, where only a byte compare, a shift or a mask follows the AXI slave inputs, placement met setup with +164.4 ps at its worst path, but the layout stopped after the clock tree, because the second hold repair reached its cap after 200,977 buffers (worst hold before repair -683.5 ps, from ``cfg_i`` into ``cfg_q``), so that attempt gives no routed figures
-     - ``make pnr``, ``make pnr-layout UNIT=ob_tracker``
-   * - Layout of the transmit queues at both corners
-     - setup and hold 0 ps or more
-     - WC setup -53.1 ps (total -229.9 ps) from ``ctm_i`` into the VC1 credit gates, hold -266.8 ps at WC and -131.7 ps at BC (total -29,441 ps at BC). The unit's clock tree is far longer than the stated 150 ps, so every input needs hold padding, and hold repair inserted 67,092 buffers and stopped at its limit. Recovery and removal are met. One attempt, on commit dd44c1e
-     - ``make pnr``
+     - -124.6 ps (total -9,167.5 ps) at WC on commit e64247b, from the ``ctm_i`` input ports into the write data registers (``u_wr_req.w_data_q``), a path of a few logic cells and 65 hold buffers that hold repair added for the unit's tree of 608 to 669 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +84.0 ps at WC and +9.1 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -183.1 ps from the AXI slave address ports, which now meet. The best run of this attempt, on an earlier state of the RTL with the same layout settings, missed by -57.9 ps from ``cq_i`` into the completion end check
+     - ``make pnr-layout UNIT=ob_tracker``, ``make pnr-check UNIT=ob_tracker``
 
-Setup timing at 360 MHz is met by the whole design on commit dd44c1e (+28.5 ps, no failing endpoint, no clock relaxed, the synthesis step's checks passed, ``make synth``). On commit 132e4d8 the whole design misses by -195.6 ps (total -1,552.1 ps, 25 endpoints, ``make synth``), in the held counts of the tracker's R side (``u_rdata.held_count_q``) and in the receive buffers' completion header counts (``u_cq.count_q``). Neither block is changed by that commit, and the tracker's own unit run meets +109.4 ps (``make synth-unit UNIT=ob_tracker``). The worst path crosses two nets of fan-out 40 and 97 that synthesis left without a tree, while its layout estimate gives the design +3.5 ps. The other layout figures of that commit are in the README, section 4, and the implementation document, section 8.
-
-Setup timing at 360 MHz is not met by the whole design on commit 5d39348, which keeps the tracker's held reads in per-ID lists. ``make synth`` misses by -90.8 ps (total -278.1 ps) at six endpoints, all in the completion header queue of the receive buffers (``g_vc[0].p_free_ptr_q`` to ``u_cq.unfetched_q``, ``u_cq.count_q`` and ``u_cq.row_q``, 40 to 42 levels), a unit whose RTL that change did not touch. The tracker's worst path in that run has +57.6 ps (``u_rdata.id_single_q``), and its deepest path runs from the R side's walker state to the held link register (``u_rdata.state_q`` to ``u_rdata.link_slot_q``, 49 levels, +108 ps). An earlier state of the same change (commit 1692c68) met the clock with +70.8 ps and passed the step's checks, and the commit between them (194eba2) missed by -82.6 ps in the same queue and failed the macro input rule on a read address of a held slot RAM, which commit 5d39348 drives from a register.
+The result of whole-design synthesis moves with changes far from its worst path. On the way to commit e64247b the same units missed by -71.2 ps at 31 endpoints inside the transmit queues with their arbitration of commit dd44c1e, whose own unit run met the clock with +88.0 ps (``make synth-unit UNIT=tx_queue``), and by -5.5 ps at five endpoints of the tracker with one register copy fewer in each of two places. The other figures of commit e64247b are in the README, section 4, and the implementation document, section 9.
 
 3 Weaknesses
 ============
@@ -129,10 +129,12 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
-- Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge's tree reached 369 ps at WC and hold buffers are about half its cells, the transmit queues fail, section 2), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
+- Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge, and the transmit queues and the outbound tracker even with their skew bound, where hold buffers are about half the cells), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. Hold padding on an input that also starts a long path takes setup from that path (section 2). In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
+- The skew bound and the slew aim of the clock trees of the transmit queues and the outbound tracker are options of the router's own tree builder, which the tools include passes to the layout configuration. OpenROAD's tree builder has neither, so under it those trees would be built with the shared settings.
+- The receive buffers' row halo of 6.5 by 2.6 um keeps the macro placement of their present netlist from leaving a strip of rows that no supply strap reaches, which failed the grid step with the shared 6 by 2 um. The grid step is not guarded against such strips in general, so another netlist of any unit with register files can meet it again.
 - In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
-- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,118,471 cells (commit dd44c1e) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
+- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,111,711 cells (commit e64247b) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
 - Write-one-to-clear of ``ERR_STATUS`` under a partial byte strobe is checked only by ``err_status_clear_strobes``, which kills mutant row m48. It sets one status bit in each of bytes 0 to 2 and writes only all ones, so a fault that depends on which bits of a strobed lane are written as 0 is left to the full-strobe writes of the other error tests (row m46). Row m48 changes the same line as row m46, so ``make mutants`` builds it alone, which added 138 s in a run of the register block's rows.
 - The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row chosen by hand (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 name their tests by hand.
@@ -173,8 +175,9 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The testbench's check of the TC on the AXI master's write user signals reads the TC map at the AW handshake, so a write raised before a VC1 disable and taken after it is flagged. ``test_vc1_disable_window`` keeps the old map in the check until such a write has gone.
 - In ``vc_arb_full_runs`` the first two runs of each weight pair are checked only against their bound, because the arbiter may choose them while writes are still arriving. ``held_read_timeouts_eight_ids`` uses reads of 1 KiB, two TLPs each, because reads of 256 bytes showed no late response.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds ``s_axi_arready`` low for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
-- The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only.
-- ``make pnr-unit`` runs the unit's synthesis with its slack check first, so a unit netlist that misses the clock stops the layout although placement repair may meet it. The receive buffers were laid out from their netlist with ``make pnr-layout`` for that reason (section 2).
+- The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only, by their length and address, so two reads of one ID with the same length and address that swapped places would not be seen by it. The top-level scoreboards compare the data of every beat in the order of each ID.
+- ``make pnr-unit`` runs the unit's synthesis with its slack check first, so a unit netlist that misses the clock stops the layout although placement repair may meet it. The outbound tracker was laid out from its netlist with ``make pnr-layout`` for that reason (section 2).
+- The outbound write scoreboard of the link loss tests (``OutboundPeriods`` of the model) takes each write of the test as one unit, but the testbench's AXI master splits a write that crosses a 4 KiB boundary into two bursts, and the block answers each burst on its own (Interface Specification, section 5.3). When the two AW handshakes fall on either side of the DL_Up rise, the first burst gets SLVERR and sends nothing and the second gets OKAY and sends its TLPs, which the scoreboard reports as TLPs of a write answered SLVERR. With the per-ID held read lists of section 1 ``test_dl_linkloss.linkloss_seed_3`` meets this case (a write of 1 KiB at 0x8001_EEE0 with its AW handshakes in cycles 5,980 and 5,981, DL_Up rising in cycle 5,981) and fails. A probe whose scoreboard accepts such TLPs passed that run with all 24 drops and its end checks. The probe is not in the suite, and the scoreboard is not changed.
 
 4 Not Built or Not Run
 ======================
@@ -184,7 +187,7 @@ The following parts are not built or were not run.
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
-- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it.
+- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- The release runs were made again on commit dd44c1e (README, section 4). The two-core ``.ci/run`` was not made on it, nor new mutant rows over the lines of the second virtual channel or a proof of the VC arbiter, so no release 1.1 is declared.
+- The sign-off runs were made on commit e64247b (README, section 4). The two-core ``.ci/run`` was not made on it, nor new mutant rows over the lines of the second virtual channel or the other changed lines, or a proof of the VC arbiter, so no release 1.1 is declared.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
