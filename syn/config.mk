@@ -104,12 +104,13 @@ export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 
 # Link control and messages have up to 2,927 port bits around less than
 # 80 um2 of logic, so their die is sized for the pins. The receive data link
-# has 5,347 port bits, which need a lower utilization than the others.
+# has 5,347 port bits, which need a lower utilization than the others, and
+# the receive buffers take the same for routing room (floorplan, above).
 ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 76 76
   export CORE_AREA = 2 2 74 74
 else
-  export CORE_UTILIZATION  = $(if $(filter dl_rx,$(FRP_UNIT)),30,$(if $(filter rx_buf,$(FRP_UNIT)),30,40))
+  export CORE_UTILIZATION  = $(if $(filter dl_rx rx_buf,$(FRP_UNIT)),30,40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
 endif
