@@ -175,7 +175,10 @@ Two partners are also run back to back for VC1 (``dv/tests/test_env_loopback.py`
 A harness built with ``link_loss`` applies the link-down rule of the Interface Specification (4.4) and the Architecture specification (section 9) on both sides instead, from ``frp_model.linkdown``. The expected traffic is divided into the partner's link-up periods.
 
 * Inbound, every memory write and MSI the partner sent in a period reaches the AXI master exactly once, intact and in order while the period lasts. Once LinkUp has fallen, the writes of that period seen on AXI must form a prefix of what was sent, because a TLP still in the partner's replay buffer, or still queued in the block, may be lost. The prefix must end on an AXI burst boundary, so a burst is never cut short, and a TLP whose first burst was written without its second is counted as torn.
-* Outbound, AXI slave writes are issued one at a time. The memory write TLPs of each write reach the partner only in the period in which the write was issued, in order, intact and at most once, and form a prefix of the write's enabled bytes. A write may be cut short only when its period ended or when it was answered SLVERR. Every write answered OKAY in the period that is still open at the end of the test must arrive whole.
+* Outbound, AXI slave writes are issued one at a time, and every AXI burst is judged on its own, as the block answers it (Interface Specification, section 5.3). The AXI master splits a write at 4 KiB boundaries and at 256 beats, and the link loss tests take its bursts from the AW and B handshakes on the AXI slave. The memory write TLPs of a burst reach the partner only in the period of its AW handshake, in order, intact and at most once, and form a prefix of the burst's enabled bytes. A burst may be cut short only when its period ended or when it was answered SLVERR, and none of its TLPs may arrive after that SLVERR. A TLP that would pass over a burst with no B response yet is judged once that response has come. Every burst answered OKAY in the period that is still open at the end of the test must arrive whole.
+* At the end of a link loss test the bursts of each write must carry exactly its bytes, each burst must have had a B response, and the response that the AXI master gave for the write must be the last of them that is not OKAY, or OKAY if there is none. A harness that reports no bursts takes each write as one burst of the period in which it was issued.
+
+The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1 KiB write split at 4 KiB whose first burst got SLVERR and whose second burst sent its TLPs in the same or the next period, also with the first B response after those TLPs. They show that it fails on a TLP of a burst after that burst's SLVERR, on a split short of a 4 KiB boundary, on a burst that was never seen and on a write response that its bursts do not give.
 
 3 Running the Tests
 ===================

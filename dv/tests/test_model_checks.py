@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from frp_model import Config, containment, discard, events, link_control  # noqa: E402
-from frp_model import dl_transmit, outbound, outcomes, regmap, transaction, vc  # noqa: E402
+from frp_model import dl_transmit, linkdown, outbound, outcomes, regmap, transaction, vc  # noqa: E402
 from frp_model.dl_receive import lcrc  # noqa: E402
 from frp_model import tlp as tlpmod  # noqa: E402
 from frp_model.inbound import InboundWriteOrder  # noqa: E402
@@ -350,6 +350,106 @@ def test_exact_completion_split_names_the_limit():
     except transaction.RuleError:
         return
     raise AssertionError("a split at 128 bytes passed the exact check at 512")
+
+
+# =============================================================================
+# Outbound writes across LinkUp loss
+# =============================================================================
+
+class Link:
+    def __init__(self):
+        self.period = 1
+        self.link_up = True
+
+
+SPLIT_ADDRESS = 0x1EEE0
+SPLIT_DATA = bytes((k * 13 + 5) & 0xFF for k in range(1024))
+PAGE_END = 0x1F000
+
+
+def split_write_tlps(cfg, start, end):
+    """The TLPs of the bytes [start, end) of the split write, at the payload limit."""
+    return [tlpmod.mem_write(first, SPLIT_DATA[first - SPLIT_ADDRESS:stop - SPLIT_ADDRESS],
+                             requester_id=cfg.root_id)
+            for first, stop in outbound.write_spans(start, end, cfg.posted_limit)]
+
+
+def split_write(first_period, second_period, b_before_tlps=True):
+    """A 1 KiB write across 4 KiB, its first burst SLVERR, its second OKAY."""
+    cfg = Config(mps=128)
+    link = Link()
+    board = linkdown.OutboundPeriods(cfg, link)
+    board.follow_bursts()
+    link.period = first_period
+    index = board.write_issued(SPLIT_ADDRESS, SPLIT_DATA)
+    first = board.burst_started(SPLIT_ADDRESS, 3, 128)
+    if b_before_tlps:
+        board.burst_response(first, linkdown.AXI_SLVERR)
+    link.period = second_period
+    second = board.burst_started(PAGE_END, 6, 128)
+    end = SPLIT_ADDRESS + len(SPLIT_DATA)
+    tlps = split_write_tlps(cfg, PAGE_END, end)
+    board.tlp_received(tlps[0])
+    if not b_before_tlps:
+        board.burst_response(first, linkdown.AXI_SLVERR)
+    for raw in tlps[1:]:
+        board.tlp_received(raw)
+    board.burst_response(second, linkdown.AXI_OKAY)
+    board.response(index, linkdown.AXI_SLVERR)
+    return board, cfg
+
+
+def test_split_write_bursts_judged_alone():
+    for first_period, b_before_tlps in ((1, True), (2, True), (2, False)):
+        board, _ = split_write(first_period, 2, b_before_tlps)
+        assert board.complete()
+        board.finish()
+        assert not board.errors, (first_period, b_before_tlps, board.errors)
+        assert board.checks == 6 and board.lost_bursts == 0
+
+
+def test_split_write_tlp_after_slverr_fails():
+    board, cfg = split_write(1, 2)
+    board.tlp_received(split_write_tlps(cfg, SPLIT_ADDRESS, PAGE_END)[0])
+    board.finish()
+    assert board.errors and "matches no write" in board.errors[0]
+
+    # a TLP of the burst that got SLVERR, after that response
+    cfg = Config(mps=128)
+    link = Link()
+    board = linkdown.OutboundPeriods(cfg, link)
+    board.follow_bursts()
+    index = board.write_issued(SPLIT_ADDRESS, SPLIT_DATA)
+    first = board.burst_started(SPLIT_ADDRESS, 3, 128)
+    tlps = split_write_tlps(cfg, SPLIT_ADDRESS, PAGE_END)
+    board.tlp_received(tlps[0])
+    board.burst_response(first, linkdown.AXI_SLVERR)
+    board.tlp_received(tlps[1])
+    assert board.errors and "answered SLVERR" in board.errors[0]
+    board.burst_started(PAGE_END, 6, 128)
+    board.response(index, linkdown.AXI_SLVERR)
+
+
+def test_split_write_end_checks_fail():
+    # a burst that stops short of the 4 KiB boundary is not a split the AXI master makes
+    board = linkdown.OutboundPeriods(Config(), Link())
+    board.follow_bursts()
+    board.write_issued(SPLIT_ADDRESS, SPLIT_DATA)
+    board.burst_started(SPLIT_ADDRESS, 2, 128)
+    assert board.errors and "short of a 4 KiB boundary" in board.errors[0]
+
+    # the second burst never seen, and a combined response that its bursts do not give
+    board = linkdown.OutboundPeriods(Config(), Link())
+    board.follow_bursts()
+    index = board.write_issued(SPLIT_ADDRESS, SPLIT_DATA)
+    board.burst_response(board.burst_started(SPLIT_ADDRESS, 3, 128), linkdown.AXI_SLVERR)
+    board.response(index, linkdown.AXI_SLVERR)
+    board.finish()
+    assert board.errors and "288 of 1024 bytes" in board.errors[0]
+    board, _ = split_write(2, 2)
+    board.response(0, linkdown.AXI_OKAY)
+    board.finish()
+    assert board.errors and "reported response 0" in board.errors[0]
 
 
 # =============================================================================

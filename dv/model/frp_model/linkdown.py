@@ -158,83 +158,207 @@ class OutboundPeriods:
     """Outbound posted writes against the memory write TLPs at the partner.
 
     The writes must be issued one at a time, so that their TLPs are sent in
-    issue order. Each write's TLPs reach the partner in the link-up period in
-    which the write was issued, in order, intact and at most once, and the
-    bytes received from one write are a prefix of its enabled bytes. A write
-    is cut short only when its period ended or it was answered SLVERR, and
-    then none of its bytes may appear later.
+    issue order. The block answers every AXI burst on its own, and the AXI
+    master splits a write at 4 KiB boundaries and at 256 beats. A harness
+    that reports each burst's AW and B handshakes (follow_bursts) has every
+    burst judged alone. Its TLPs reach the partner in the link-up period of
+    its AW handshake, in order, intact and at most once, and the bytes
+    received are a prefix of its enabled bytes. A burst is cut short only
+    when its period ended or it was answered SLVERR, and none of its bytes
+    may arrive after that SLVERR. Without burst reports a write is one burst
+    of the period in which it was issued.
     """
 
     def __init__(self, cfg: Config, link):
         self.cfg = cfg
         self.link = link
+        self.by_burst = False
         self.writes = []
+        self.bursts = []
         self.index = 0
         self.offset = 0
+        self.pending = []
+        self.stamp = 0
         self.errors = []
-        self.lost_writes = 0
+        self.lost_bursts = 0
         self.checks = 0
+
+    def follow_bursts(self):
+        """Take the bursts of every write from burst_started and burst_response."""
+        if self.writes:
+            raise ValueError("follow_bursts must come before the first write")
+        self.by_burst = True
+
+    # -------------------------------------------------------------------------
+    # Writes and bursts
+    # -------------------------------------------------------------------------
 
     def write_issued(self, address, data, tc=0):
         base = address + self.cfg.mem_offset
-        self.writes.append({"pairs": [(base + k, b) for k, b in enumerate(data)],
-                            "period": self.link.period, "resp": None, "tc": tc})
+        write = {"pairs": [(base + k, b) for k, b in enumerate(data)], "period": self.link.period,
+                 "resp": None, "tc": tc, "bursts": [], "covered": 0}
+        self.writes.append(write)
+        if not self.by_burst:
+            self._add_burst(len(self.writes) - 1, write["pairs"])
         return len(self.writes) - 1
 
     def response(self, index, resp):
-        self.writes[index]["resp"] = resp
+        """The response the AXI master gave for a whole write."""
+        write = self.writes[index]
+        write["resp"] = resp
+        if not self.by_burst:
+            self._answer(write["bursts"][0], resp)
+
+    def burst_started(self, address, beats, beat_bytes):
+        """An AW handshake of the write being issued, returns the burst's number."""
+        number = len(self.writes) - 1
+        if not self.writes or self.writes[-1]["covered"] == len(self.writes[-1]["pairs"]):
+            self.errors.append(f"AXI burst at {address:#x} with no write issued for it")
+            return None
+        write = self.writes[-1]
+        start = address + self.cfg.mem_offset
+        expected = write["pairs"][write["covered"]][0]
+        if start != expected:
+            self.errors.append(f"AXI burst at {address:#x} of write {number}: the next byte of the write "
+                               f"is at {expected - self.cfg.mem_offset:#x}")
+            return None
+        aligned = start - start % beat_bytes
+        end = aligned + beats * beat_bytes
+        if aligned // PAGE != (end - 1) // PAGE:
+            self.errors.append(f"AXI burst at {address:#x} of {beats} beats crosses a 4 KiB boundary")
+        count = min(end - start, len(write["pairs"]) - write["covered"])
+        if end - (start + count) >= beat_bytes:
+            self.errors.append(f"AXI burst at {address:#x} of {beats} beats runs a beat or more past the "
+                               f"end of write {number}")
+        if write["covered"] + count < len(write["pairs"]) and end % PAGE and beats < 256:
+            self.errors.append(f"AXI burst at {address:#x} of {beats} beats ends inside write {number} "
+                               f"short of a 4 KiB boundary")
+        pairs = write["pairs"][write["covered"]:write["covered"] + count]
+        write["covered"] += count
+        return self._add_burst(number, pairs)
+
+    def burst_response(self, burst, resp):
+        """The B response of one burst, in the cycle of its handshake."""
+        if burst is None:
+            return
+        self._answer(burst, resp)
+        self._drain()
+
+    def _add_burst(self, write, pairs):
+        self.bursts.append({"pairs": pairs, "period": self.link.period, "resp": None, "answered": None,
+                            "write": write, "tc": self.writes[write]["tc"]})
+        self.writes[write]["bursts"].append(len(self.bursts) - 1)
+        return len(self.bursts) - 1
+
+    def _answer(self, burst, resp):
+        self.stamp += 1
+        self.bursts[burst]["resp"] = resp
+        self.bursts[burst]["answered"] = self.stamp
+
+    # -------------------------------------------------------------------------
+    # TLPs at the partner
+    # -------------------------------------------------------------------------
 
     def tlp_received(self, raw):
         if self.errors:
             return
+        self.stamp += 1
+        self.pending.append((raw, self.link.period, self.stamp))
+        self._drain()
+
+    def _drain(self):
+        # A TLP that would skip a burst still owed its B waits for that B,
+        # because the B of a burst can come after the TLPs of the next one.
+        while self.pending and not self.errors:
+            if not self._judge(*self.pending[0]):
+                return
+            self.pending.pop(0)
+
+    def _judge(self, raw, period, stamp):
+        """Match one TLP against the bursts, False while a response is still owed."""
         head = tlpmod.decode(raw)
         pairs = tlpmod.enabled_bytes(head)
-        period = self.link.period
         while True:
-            if self.index >= len(self.writes):
+            if self.index >= len(self.bursts):
                 self.errors.append(f"write TLP at {head.address:#x} of {len(pairs)} bytes in period "
                                    f"{period} matches no write issued")
-                return
-            write = self.writes[self.index]
-            if write["pairs"][self.offset:self.offset + len(pairs)] == pairs:
+                return True
+            burst = self.bursts[self.index]
+            name = f"burst {self.index} of write {burst['write']}" if self.by_burst else f"write {burst['write']}"
+            if burst["pairs"][self.offset:self.offset + len(pairs)] == pairs:
+                if self.by_burst and burst["resp"] == AXI_SLVERR and burst["answered"] < stamp:
+                    self.errors.append(f"write TLP at {head.address:#x} reached the partner after {name} "
+                                       f"was answered SLVERR")
+                    return True
                 # the TLP rules, TC included, are those of the write it continues
                 try:
                     check_mem_write_tlps(self.cfg, [(a - self.cfg.mem_offset, v) for a, v in pairs], [raw],
-                                         write["tc"])
+                                         burst["tc"])
                 except OutboundError as exc:
                     self.errors.append(f"write TLP at {head.address:#x}: {exc}")
-                    return
+                    return True
                 self.checks += 1
-                if write["period"] != period:
+                if burst["period"] != period:
                     self.errors.append(f"write TLP at {head.address:#x} reached the partner in link-up "
-                                       f"period {period}, its write was issued in period {write['period']}")
-                    return
+                                       f"period {period}, {name} was issued in period {burst['period']}")
+                    return True
                 self.offset += len(pairs)
-                if self.offset == len(write["pairs"]):
+                if self.offset == len(burst["pairs"]):
                     self.index += 1
                     self.offset = 0
-                return
-            if write["period"] >= period and write["resp"] != AXI_SLVERR:
+                return True
+            if self.by_burst and burst["resp"] is None:
+                return False
+            if burst["period"] >= period and burst["resp"] != AXI_SLVERR:
                 where = self.offset
                 self.errors.append(f"write TLP at {head.address:#x} of {len(pairs)} bytes in period {period} "
-                                   f"does not continue write {self.index} at byte {where} "
-                                   f"(address {write['pairs'][min(where, len(write['pairs']) - 1)][0]:#x})")
-                return
-            if write["resp"] != AXI_SLVERR:
-                self.lost_writes += 1
+                                   f"does not continue {name} at byte {where} "
+                                   f"(address {burst['pairs'][min(where, len(burst['pairs']) - 1)][0]:#x})")
+                return True
+            if burst["resp"] != AXI_SLVERR:
+                self.lost_bursts += 1
             self.index += 1
             self.offset = 0
 
+    # -------------------------------------------------------------------------
+    # End checks
+    # -------------------------------------------------------------------------
+
     def complete(self):
-        """Every write answered OKAY in the open period has reached the partner."""
-        return not any(write["period"] == self.link.period and write["resp"] == AXI_OKAY
-                       for write in self.writes[self.index:]) or not self.link.link_up
+        """Every burst answered OKAY in the open period has reached the partner."""
+        if not self.link.link_up:
+            return True
+        return not self.pending and not any(burst["period"] == self.link.period and burst["resp"] == AXI_OKAY
+                                            for burst in self.bursts[self.index:])
 
     def finish(self):
-        """Writes of the open period must all have arrived."""
-        for number, write in enumerate(self.writes[self.index:], self.index):
-            if write["period"] == self.link.period and self.link.link_up and write["resp"] == AXI_OKAY:
+        """Bursts of the open period must all have arrived, and each write must add up."""
+        if self.pending:
+            raw, period, _ = self.pending[0]
+            self.errors.append(f"{len(self.pending)} write TLPs from {tlpmod.decode(raw).address:#x} in period "
+                               f"{period} never matched, burst {self.index} was never answered")
+        for number, burst in enumerate(self.bursts[self.index:], self.index):
+            if burst["period"] == self.link.period and self.link.link_up and burst["resp"] == AXI_OKAY:
                 got = self.offset if number == self.index else 0
-                self.errors.append(f"write {number} at {write['pairs'][0][0]:#x}: {got} of "
-                                   f"{len(write['pairs'])} bytes reached the partner in an open period")
-                return
+                name = f"burst {number} of write {burst['write']}" if self.by_burst else f"write {burst['write']}"
+                self.errors.append(f"{name} at {burst['pairs'][0][0]:#x}: {got} of {len(burst['pairs'])} "
+                                   f"bytes reached the partner in an open period")
+                break
+        if self.by_burst:
+            for number, write in enumerate(self.writes):
+                self._check_write(number, write)
+
+    def _check_write(self, number, write):
+        where = f"write {number} at {write['pairs'][0][0] - self.cfg.mem_offset:#x}"
+        if write["covered"] != len(write["pairs"]):
+            self.errors.append(f"{where}: its AXI bursts carry {write['covered']} of {len(write['pairs'])} bytes")
+            return
+        answers = [self.bursts[burst]["resp"] for burst in write["bursts"]]
+        if None in answers:
+            self.errors.append(f"{where}: {answers.count(None)} of its {len(answers)} bursts had no B response")
+            return
+        # the AXI master gives the last response that is not OKAY
+        combined = next((resp for resp in reversed(answers) if resp != AXI_OKAY), AXI_OKAY)
+        if write["resp"] != combined:
+            self.errors.append(f"{where}: the AXI master reported response {write['resp']}, "
+                               f"its bursts got {answers}")

@@ -77,6 +77,8 @@ class LinkLossTb(TlTb):
         self.w_beat_up = True
         self.b_owed = {}
         self.b_seen = 0
+        self.bursts = []
+        self.scoreboard.outbound.follow_bursts()
 
         # DMA reads by link-up period
         self.dma_period = None
@@ -172,12 +174,14 @@ class LinkLossTb(TlTb):
                           f"{' and a TLP continued from the beat before' if starts == 0 else ''} "
                           f"reached the LPHY with DL_Up low")
 
-        # AXI slave write responses by the cycle of the last W beat
+        # AXI slave bursts and their responses by the cycle of the last W beat
         if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
             self.r_beats += 1
         if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
             self.aw_up.append(up)
             self.aw_cycle.append(self.cycle)
+            self.bursts.append(self.scoreboard.outbound.burst_started(
+                int(dut.s_axi_awaddr.value), int(dut.s_axi_awlen.value) + 1, 1 << int(dut.s_axi_awsize.value)))
             self.b_owed.setdefault(int(dut.s_axi_awid.value), []).append(len(self.aw_up) - 1)
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
             self.w_beat_up = self.w_beat_up and bool(up)
@@ -197,6 +201,7 @@ class LinkLossTb(TlTb):
             want = tl.AXI_OKAY if self.aw_up[index] and self.w_up[index] else tl.AXI_SLVERR
             got = int(dut.s_axi_bresp.value)
             self.b_seen += 1
+            self.scoreboard.outbound.burst_response(self.bursts[index], got)
             if got != want:
                 changes = [(when, level) for when, level in self.dl_up_events
                            if self.aw_cycle[index] - 3 <= when <= self.w_last[index] + 3]
@@ -682,10 +687,15 @@ async def finish(tb, tasks, drops, states):
     for cycle, kind, hit, note in tb.records:
         tb.log.info("drop at cycle %d: %-12s hit %s %s", cycle, kind, ",".join(hit) or "-", note)
     tb.log.info("drops %d, states hit %s, DL_Up fall %s", len(tb.records), hits, tb.dl_up_fall)
-    tb.log.info("inbound lost TLPs %d (torn %d), outbound writes lost %d, outbound reads checked %d, "
+    tb.log.info("inbound lost TLPs %d (torn %d), outbound bursts lost %d, outbound reads checked %d, "
                 "DMA reads checked %d, partner flushed %d", tb.scoreboard.inbound.lost_tlps,
-                tb.scoreboard.inbound.torn_tlps, tb.scoreboard.outbound.lost_writes, tb.read_checks,
+                tb.scoreboard.inbound.torn_tlps, tb.scoreboard.outbound.lost_bursts, tb.read_checks,
                 tb.dma_checks, tb.partner.flushed)
+    board = tb.scoreboard.outbound
+    split = [write for write in board.writes if len(write["bursts"]) > 1]
+    mixed = [write for write in split if len({board.bursts[burst]["resp"] for burst in write["bursts"]}) > 1]
+    tb.log.info("outbound writes %d, split into bursts %d, with bursts answered differently %d",
+                len(board.writes), len(split), len(mixed))
     tb.log.info("covers %s", {k: v for k, v in tb.covers().items() if v})
     for text in tb.failures:
         tb.log.info("failure: %s", text)
