@@ -718,9 +718,12 @@ Test                                                                            
                                                                                           above 4 GiB and at the top of the 64-bit space, every size and
                                                                                           length class, narrow bursts, straddles and overlapping windows,
                                                                                           against the model's decode and requests
-``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written 6 cycles before to 6 after an AR or AW  Register Map 1
-                                                                                          handshake: the new value for a write that ended before the
-                                                                                          handshake, the old or the new one otherwise (known failures)
+``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written 4 cycles before to 4 after the AR or    Register Map 1, 5, Interface
+                                                                                          AW handshake of a request of another window, which neither value    Specification 5.1
+                                                                                          of the written window holds: the request's TLPs, data and response
+                                                                                          as without the write, a later read that sees the new value. A
+                                                                                          request that the written window holds is input that Register Map
+                                                                                          1 forbids and is not run. ``_memory_offset`` is a known failure
 ``window_stream_back_to_back``, ``_vc1``                                                  AR and AW offered every cycle over all windows with VALID held and  Interface Specification 2.6, 5.1
                                                                                           READY stalls, each request at the link against the model
 ``window_read_latency_each_window``, ``_vc1``                                             3-DW memory, I/O, Type 0 and Type 1 reads and a VC1 memory read in  Interface Specification 5.2

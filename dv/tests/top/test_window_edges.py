@@ -495,35 +495,67 @@ async def window_edges_joined_windows(dut):
 
 
 # =============================================================================
-# 2. Window registers written next to a handshake
+# 2. Window registers written next to a handshake of another window
 # =============================================================================
+
+# A window register written while a request uses that window is input that
+# the Register Map (section 1) forbids, so only requests of the other windows
+# are run here. Such a request must be decoded exactly as without the write.
 
 CHANGE_BASE = 0x0000_0030_0000_0000
 CHANGE_LAYOUT = dict(mem=(CHANGE_BASE, CHANGE_BASE + 0x1_FFFF),
                      io=(CHANGE_BASE + 0x2_0000, CHANGE_BASE + 0x2_FFFF),
                      ecam=(CHANGE_BASE + 0x10_0000, 2), offset=0x0000_0010_0000_0000)
 
-# register, new 32-bit value, burst address, bytes, size
-CHANGES = (
-    (0x048, 0x0001_77FF, CHANGE_BASE + 0x1_77C0, 0xC0, 7),
-    (0x04C, 0x0000_002F, CHANGE_BASE + 0x100, 64, 6),
-    (0x048, 0x0000_FFFF, CHANGE_BASE + 0x1_0000, 4, 2),
-    (0x040, 0x0000_0800, CHANGE_BASE + 0x7F0, 32, 4),
-    (0x044, 0x0000_0031, CHANGE_BASE + 0x100, 64, 6),
-    (0x050, 0x0123_4000, CHANGE_BASE + 0x200, 256, 7),
-    (0x054, 0xFFFF_FFD0, CHANGE_BASE + 0x200, 256, 7),
-    (0x060, 0x0002_0FFF, CHANGE_BASE + 0x2_1000, 4, 2),
-    (0x058, 0x0002_0800, CHANGE_BASE + 0x2_0900, 4, 2),
-    (0x058, 0x0002_0820, CHANGE_BASE + 0x2_0800, 64, 2),
-    (0x048, 0x0002_0FFF, CHANGE_BASE + 0x2_0800, 64, 2),
-    (0x070, 0x0000_0101, CHANGE_BASE + 0x20_0010, 4, 2),
-    (0x070, 0x0000_0202, CHANGE_BASE + 0x20_0010, 4, 2),
-    (0x068, 0x0004_0000, CHANGE_BASE + 0x10_0010, 4, 2),
-    (0x06C, 0x0000_0031, CHANGE_BASE + 0x10_0010, 4, 2),
+# window, address, bytes, size
+CHANGE_REQUESTS = {
+    "mem low":   ("mem", CHANGE_BASE + 0x100,     64,  6),
+    "mem high":  ("mem", CHANGE_BASE + 0x1_FF00,  256, 7),
+    "io first":  ("io",  CHANGE_BASE + 0x2_0000,  4,   2),
+    "io last":   ("io",  CHANGE_BASE + 0x2_FFF8,  8,   2),
+    "cfg bus 0": ("cfg", CHANGE_BASE + 0x10_0010, 4,   2),
+    "cfg bus 1": ("cfg", CHANGE_BASE + 0x20_0FFC, 4,   2),
+}
+MEM_REQUESTS = ("mem low", "mem high")
+IO_REQUESTS = ("io first", "io last")
+CFG_REQUESTS = ("cfg bus 0", "cfg bus 1")
+
+# register, new 32-bit value, probe read that tells the old value from the new, requests
+MEM_BOUND_CHANGES = (
+    (0x048, 0x0001_0FFF, CHANGE_BASE + 0x1_8000,  IO_REQUESTS + CFG_REQUESTS),
+    (0x048, 0x000F_FFFF, CHANGE_BASE + 0x2_0040,  CFG_REQUESTS),
+    (0x04C, 0x0000_002F, CHANGE_BASE + 0x100,     IO_REQUESTS + CFG_REQUESTS),
+    (0x040, 0x0001_0000, CHANGE_BASE + 0x100,     IO_REQUESTS + CFG_REQUESTS),
+    (0x044, 0x0000_002F, 0x0000_002F_8000_0000,   IO_REQUESTS + CFG_REQUESTS),
+)
+MEM_OFFSET_CHANGES = (
+    (0x050, 0x0123_4000, CHANGE_BASE + 0x200,     IO_REQUESTS + CFG_REQUESTS),
+    (0x054, 0xFFFF_FFD0, CHANGE_BASE + 0x200,     IO_REQUESTS + CFG_REQUESTS),
+)
+IO_CHANGES = (
+    (0x058, 0x0002_0800, CHANGE_BASE + 0x2_0900,  MEM_REQUESTS + CFG_REQUESTS),
+    (0x058, 0x0001_0000, CHANGE_BASE + 0x2_0100,  ("mem low",) + CFG_REQUESTS),
+    (0x060, 0x000F_FFFF, CHANGE_BASE + 0x8_0000,  MEM_REQUESTS + CFG_REQUESTS),
+    (0x060, 0x0002_0FFF, CHANGE_BASE + 0x2_1000,  MEM_REQUESTS + CFG_REQUESTS),
+    (0x05C, 0x0000_0031, CHANGE_BASE + 0x2_0100,  MEM_REQUESTS + CFG_REQUESTS),
+    (0x064, 0x0000_0040, 0x0000_003F_0000_0000,   MEM_REQUESTS),
+)
+ECAM_CHANGES = (
+    (0x068, 0x0003_0000, CHANGE_BASE + 0x10_0010, MEM_REQUESTS + IO_REQUESTS),
+    (0x068, 0xFFF0_0000, CHANGE_BASE + 0x10_0010, MEM_REQUESTS + IO_REQUESTS),
+    (0x06C, 0x0000_0031, CHANGE_BASE + 0x10_0010, MEM_REQUESTS + IO_REQUESTS),
+    (0x070, 0x0000_0101, CHANGE_BASE + 0x20_0010, MEM_REQUESTS + IO_REQUESTS),
+    (0x070, 0x0000_0202, CHANGE_BASE + 0x20_0010, MEM_REQUESTS + IO_REQUESTS),
+    (0x070, 0x0000_01FF, CHANGE_BASE + 0x40_0010, MEM_REQUESTS + IO_REQUESTS),
 )
 
 FIELD_AT = {0x040: "mem_base", 0x048: "mem_limit", 0x050: "mem_offset", 0x058: "io_base",
             0x060: "io_limit", 0x068: "ecam_base"}
+
+# The start delays place the register write's access phase from about 4
+# cycles before to 4 cycles after the handshake.
+CHANGE_DELAYS = range(-5, 4)
+CHANGE_OFFSETS = range(-3, 4)
 
 
 def changed(cfg, register, value):
@@ -539,25 +571,58 @@ def changed(cfg, register, value):
     return new
 
 
-def outcome_matches(tb, burst, seen):
-    errors = []
-    check_group(tb, [burst], seen, errors)
-    return not errors, errors
+def written_window(register):
+    if register < 0x058:
+        return "mem"
+    return "io" if register < 0x068 else "cfg"
 
 
-async def change_case(tb, register, value, address, length, size, write, delay):
-    """One burst with the register write offset from it; gives (offset, old, new, errors)."""
+def holds_any(cfg, window, first, last):
+    span = outbound.window_range(cfg, window)
+    return span is not None and span[0] <= last and first <= span[1]
+
+
+def change_burst(key, write):
+    window, address, length, size = CHANGE_REQUESTS[key]
+    width = 1 << size
+    beats = (address % width + length + width - 1) // width
+    return window, Burst(write, address, beats, size, note=key)
+
+
+def check_legal(old_cfg, new_cfg, register, value, key, burst, window):
+    """Stop on a table entry that the Register Map forbids or that tests nothing."""
+    where = f"register {register:#05x} := {value:#x} with {key}"
+    written = written_window(register)
+    if written == window:
+        raise AssertionError(f"{where}: the request uses the window being written")
+    for cfg in (old_cfg, new_cfg):
+        if holds_any(cfg, written, burst.address, burst.last):
+            raise AssertionError(f"{where}: the written window holds the request")
+    before = expect(old_cfg, dataclasses.replace(burst))
+    after = expect(new_cfg, dataclasses.replace(burst))
+    if before.window != window:
+        raise AssertionError(f"{where}: the request decodes to {before.window}")
+    if (before.response, before.requests, before.data) != (after.response, after.requests, after.data):
+        raise AssertionError(f"{where}: the model gives the request two outcomes")
+
+
+async def change_case(tb, register, value, probe, key, write, delay):
+    """One request with the register write offset from it; gives (offset, errors).
+
+    A read at the probe address then shows that the write took effect.
+    """
     await tb.layout(**CHANGE_LAYOUT)
     old_cfg = copy.copy(tb.cfg)
     new_cfg = changed(old_cfg, register, value)
-    width = 1 << size
-    beats = (address % width + length + width - 1) // width
-    burst = Burst(write, address, beats, size)
-    before = expect(old_cfg, dataclasses.replace(burst))
-    after = expect(new_cfg, dataclasses.replace(burst))
-    if (before.response, before.requests, before.data) == (after.response, after.requests, after.data):
-        raise AssertionError(f"change of {register:#x} to {value:#x} does not alter {burst.describe()}")
-    await tb.cycles(4)
+    window, burst = change_burst(key, write)
+    check_legal(old_cfg, new_cfg, register, value, key, burst, window)
+    expect(old_cfg, burst)
+    probe_burst = Burst(False, probe, 1, 2, note="probe")
+    if expect(old_cfg, dataclasses.replace(probe_burst)).requests == \
+            expect(new_cfg, probe_burst).requests:
+        raise AssertionError(f"probe {probe:#x} does not tell {register:#x} := {value:#x} from "
+                             f"the old value")
+    await tb.cycles(16)
 
     start = len(tb.requests)
     first_ar, first_aw, first_apb = len(tb.s_ar), len(tb.s_aw), len(tb.apb_writes)
@@ -571,7 +636,7 @@ async def change_case(tb, register, value, address, length, size, write, delay):
     tb.issue(burst)
     await burst.operation.wait()
     await writer
-    await tb.settle(start, min(len(before.requests), len(after.requests)))
+    await tb.settle(start, len(burst.requests))
 
     handshakes = tb.s_aw[first_aw:] if write else tb.s_ar[first_ar:]
     accesses = [c for c, paddr, _ in tb.apb_writes[first_apb:] if paddr == register]
@@ -579,27 +644,29 @@ async def change_case(tb, register, value, address, length, size, write, delay):
         return None, [f"{burst.describe()}: {len(handshakes)} handshakes and {len(accesses)} "
                       f"register writes seen"]
     offset = accesses[0] - handshakes[0][0]
-    seen = [r for _, r in tb.requests[start:]]
-    burst.response, burst.requests, burst.data = before.response, before.requests, before.data
-    old_ok, old_errors = outcome_matches(tb, burst, seen)
-    burst.response, burst.requests, burst.data = after.response, after.requests, after.data
-    new_ok, new_errors = outcome_matches(tb, burst, seen)
-    what = f"register {register:#05x} := {value:#x} at offset {offset:+d}, {burst.describe()}"
-    if offset <= -1 and not new_ok:
-        return offset, [f"{what}: the write had taken effect, expected the new value: "
-                        f"{new_errors[0]}{' (matches the old value)' if old_ok else ''}"]
-    if not old_ok and not new_ok:
-        return offset, [f"{what}: matches neither the old nor the new value: {old_errors[0]}; "
-                        f"{new_errors[0]}; requests {[short(r) for r in seen[:3]]}"]
+    what = f"register {register:#05x} := {value:#x} at offset {offset:+d}"
+    errors = []
+    check_group(tb, [burst], [r for _, r in tb.requests[start:]], errors)
+    if errors:
+        return offset, [f"{what}: {errors[0]}"]
+
+    start = len(tb.requests)
+    tb.issue(probe_burst)
+    await probe_burst.operation.wait()
+    await tb.settle(start, len(probe_burst.requests))
+    check_group(tb, [probe_burst], [r for _, r in tb.requests[start:]], errors)
+    if errors:
+        return offset, [f"{what}, {burst.describe()}: the write is not seen by a later read: "
+                        f"{errors[0]}"]
     return offset, []
 
 
-async def change_test(dut, seed, registers):
-    """Writes of the given registers swept from before to after a handshake.
+async def change_test(dut, seed, changes):
+    """Register writes swept from before to after the handshake of each request.
 
-    A sweep of 13 start delays places the register write's access phase
-    from about 6 cycles before to 6 cycles after the handshake, and the
-    offset of each run is measured at the pins.
+    The offset of each run is measured at the pins, and every offset from
+    3 cycles before to 3 cycles after the handshake must be met for each
+    register write, request and direction.
     """
     tb = WindowTb(dut, seed=seed, budget=2_000_000, axi_backpressure=False)
     tb.log_pins = True
@@ -607,45 +674,76 @@ async def change_test(dut, seed, registers):
     await tb.bring_up()
     errors = []
     offsets = {}
-    for register, value, address, length, size in CHANGES:
-        if register not in registers:
-            continue
-        for write in (True, False):
-            for delay in range(-7, 6):
-                offset, misses = await change_case(tb, register, value, address, length, size,
-                                                   write, delay)
-                errors.extend(misses)
-                if offset is not None:
-                    offsets[offset] = offsets.get(offset, 0) + 1
-    tb.log.info("register write offsets from the handshake (count): %s", dict(sorted(offsets.items())))
-    missing = [k for k in range(-3, 4) if k not in offsets]
-    if missing:
-        errors.append(f"offsets {missing} were never reached")
+    runs = 0
+    for register, value, probe, keys in changes:
+        for key in keys:
+            for write in (True, False):
+                reached = set()
+                for delay in CHANGE_DELAYS:
+                    offset, misses = await change_case(tb, register, value, probe, key, write,
+                                                       delay)
+                    runs += 1
+                    errors.extend(misses)
+                    if offset is not None:
+                        reached.add(offset)
+                        offsets[offset] = offsets.get(offset, 0) + 1
+                missing = [k for k in CHANGE_OFFSETS if k not in reached]
+                if missing:
+                    errors.append(f"register {register:#05x} := {value:#x} with "
+                                  f"{'write' if write else 'read'} {key}: offsets {missing} "
+                                  f"were never reached")
+        tb.scoreboard.checks += 1
+    tb.cover["window_change_runs"] += runs
+    tb.log.info("%d runs, register write offsets from the handshake (count): %s", runs,
+                dict(sorted(offsets.items())))
     finish(tb, errors)
 
 
 @cocotb.test()
 async def window_change_memory_bounds(dut):
-    """MEM_BASE and MEM_LIMIT written from 3 cycles before to 3 cycles after an AR or AW handshake."""
-    await change_test(dut, 1303, (0x040, 0x044, 0x048, 0x04C))
+    """MEM_BASE and MEM_LIMIT written 3 cycles before to 3 after an I/O or ECAM handshake.
+
+    The I/O or configuration read or write must be decoded exactly as
+    without the write. A write next to a request that the memory window
+    holds before or after it is input that the Register Map (section 1)
+    forbids and is not run.
+    """
+    await change_test(dut, 1303, MEM_BOUND_CHANGES)
 
 
 @cocotb.test()
 async def window_change_memory_offset(dut):
-    """MEM_OFFSET written next to the handshake of a memory read or write."""
-    await change_test(dut, 1308, (0x050, 0x054))
+    """MEM_OFFSET written 3 cycles before to 3 after an I/O or ECAM handshake.
+
+    The I/O or configuration read or write must be decoded exactly as
+    without the write. MEM_OFFSET written next to a memory request is input
+    that the Register Map (section 1) forbids and is not run.
+    """
+    await change_test(dut, 1308, MEM_OFFSET_CHANGES)
 
 
 @cocotb.test()
 async def window_change_io(dut):
-    """IO_BASE and IO_LIMIT written next to the handshake of an I/O read or write."""
-    await change_test(dut, 1309, (0x058, 0x05C, 0x060, 0x064))
+    """IO_BASE and IO_LIMIT written 3 cycles before to 3 after a memory or ECAM handshake.
+
+    The memory or configuration read or write must be decoded exactly as
+    without the write. A write next to a request that the I/O window holds
+    before or after it is input that the Register Map (section 1) forbids
+    and is not run.
+    """
+    await change_test(dut, 1309, IO_CHANGES)
 
 
 @cocotb.test()
 async def window_change_ecam(dut):
-    """ECAM_BASE and ECAM_BUS written next to the handshake of a configuration read or write."""
-    await change_test(dut, 1310, (0x068, 0x06C, REG_ECAM_BUS))
+    """ECAM_BASE and ECAM_BUS written 3 cycles before to 3 after a memory or I/O handshake.
+
+    The memory or I/O read or write must be decoded exactly as without the
+    write. A write next to a request that the ECAM window holds before or
+    after it is input that the Register Map (section 1) forbids and is not
+    run.
+    """
+    await change_test(dut, 1310, ECAM_CHANGES)
 
 
 # =============================================================================
