@@ -648,7 +648,7 @@ AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  `
                                                  5.2
                                                                                ``window_edges_each_window``, ``window_edges_joined_windows``, ``window_stream_back_to_back``,
                                                                                ``window_stream_back_to_back_vc1``, ``window_change_memory_bounds``, ``window_change_memory_offset``,
-                                                                               ``window_change_io``, ``window_change_ecam``
+                                                                               ``window_change_io``, ``window_change_ecam``, ``ecam_window_at_top`` (known failure)
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
 AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``

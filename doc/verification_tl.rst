@@ -694,7 +694,7 @@ The 25 tests were run on their suite seeds through the pytest entry of ``make te
 2.17 Read Order, Window Edges, Receive Packing and Credit Gates
 ---------------------------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
+The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
 
 ========================================================================================  ==================================================================  ===========================================
 Test                                                                                      Checks                                                              Rule
@@ -718,6 +718,10 @@ Test                                                                            
                                                                                           above 4 GiB and at the top of the 64-bit space, every size and
                                                                                           length class, narrow bursts, straddles and overlapping windows,
                                                                                           against the model's decode and requests
+``ecam_window_at_top``                                                                    One-bus ECAM window at 0xFFFF_FFFF_FFF0_0000, secondary bus 0:      Interface Specification 5.1, 5.3
+                                                                                          single-DW reads and writes at its base, inside it and at its last
+                                                                                          DW as Type 0 configuration requests with the model's TLPs, data
+                                                                                          and responses, DECERR just below the base (known failure)
 ``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written 4 cycles before to 4 after the AR or    Register Map 1, 5, Interface
                                                                                           AW handshake of a request of another window, which neither value    Specification 5.1
                                                                                           of the written window holds: the request's TLPs, data and response
