@@ -23,8 +23,6 @@ module frp_formal_credit
 
   localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
   localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1) << (FC_DATA_W - 1);
-  localparam logic signed [HDR_WIDE_W-1:0] HDR_GAP_MAX = HDR_WIDE_W'(1) << (FC_HDR_W + 2);
-  localparam logic signed [DATA_WIDE_W-1:0] DATA_GAP_MAX = DATA_WIDE_W'(1) << (FC_DATA_W + 2);
   localparam logic signed [HDR_WIDE_W-1:0] HDR_HALF_WIDE = HDR_WIDE_W'(HDR_HALF);
   localparam logic signed [DATA_WIDE_W-1:0] DATA_HALF_WIDE = DATA_WIDE_W'(DATA_HALF);
   localparam logic [DCRED_W-1:0] NEED_MAX = DCRED_W'(MAX_DWS / 4);
@@ -86,6 +84,7 @@ module frp_formal_credit
   logic        [   FC_HDR_W-1:0] hdr_init;
   logic        [  FC_DATA_W-1:0] data_init;
   logic                          update;
+  logic                          update_seen;
   logic                          hdr_bad;
   logic                          data_bad;
   logic                          update_bad;
@@ -95,6 +94,7 @@ module frp_formal_credit
   assign data_gap = data_adv_q - data_used_q;
   assign data_need = DATA_WIDE_W'(need_data_i);
 
+  assign update_seen = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE);
   assign update      = rx_fc_i.valid && (rx_fc_i.kind == FC_KIND_UPDATE) && dl_up_i && loaded_q
                     && !init_valid_i;
   // An UpdateFC may leave at most half the counter range available beyond
@@ -157,6 +157,8 @@ module frp_formal_credit
   logic data_enough;
   logic hdr_fits;
   logic data_fits;
+  logic hdr_not_lower;
+  logic data_not_lower;
   logic consume_hdr;
   logic consume_data;
 
@@ -166,6 +168,11 @@ module frp_formal_credit
   assign hdr_fits = hdr_inf_q || ((hdr_gap >= 1) && (hdr_gap - 1 <= HDR_HALF_WIDE));
   assign data_fits    = data_inf_q || (need_data_i == '0)
                      || ((data_gap >= data_need) && (data_gap - data_need <= DATA_HALF_WIDE));
+  // A passing UpdateFC in this cycle that leaves at least the old gap. Its
+  // offer is the new gap and is at most half the range.
+  assign hdr_not_lower = hdr_inf_q || (HDR_WIDE_W'(hdr_offer) >= hdr_gap);
+  assign data_not_lower = data_inf_q || (need_data_i == '0)
+                       || (DATA_WIDE_W'(data_offer) >= data_gap);
   assign consume_hdr = consume_i && ok && !hdr_inf_q;
   assign consume_data = consume_i && ok && !data_inf_q && (need_data_i != '0);
 
@@ -193,8 +200,14 @@ module frp_formal_credit
       p_data_within : assert (!consume_data || (data_gap >= data_need));
       p_hdr_never_over : assert (!loaded_q || hdr_inf_q || (hdr_gap >= 0));
       p_data_never_over : assert (!loaded_q || data_inf_q || (data_gap >= 0));
+      p_hdr_within_update : assert (!(consume_hdr && update_good) || (hdr_offer >= 1));
+      p_data_within_update :
+      assert (!(consume_data && update_good) || (data_offer >= FC_DATA_W'(need_data_i)));
       p_ok_sound : assert (!ok || (loaded_q && hdr_enough && data_enough));
-      p_gate_opens : assert (!(loaded_q && hdr_fits && data_fits && !update) || ok);
+      p_gate_opens : assert (!(loaded_q && hdr_fits && data_fits && !update_seen) || ok);
+      p_gate_opens_update :
+      assert (!(loaded_q && hdr_fits && data_fits && update_seen && !hdr_bad && !data_bad
+                && hdr_not_lower && data_not_lower) || ok);
       p_blocked : assert (blocked == (loaded_q && !ok));
       p_fcpe : assert (fcpe == update_bad);
     end
@@ -202,7 +215,7 @@ module frp_formal_credit
 
   // Lemmas that make the proof one-step inductive: the design's counters are
   // the low bits of the wide ones, its available credits are their
-  // difference, and a finite gap stays in range.
+  // difference, and a finite gap is at most half the range.
   always_comb begin
     if (rst_ni && !init_q) begin
       l_loaded : assert (u_dut.loaded_q == loaded_q);
@@ -213,8 +226,8 @@ module frp_formal_credit
       l_data_used : assert (u_dut.data_used_q == data_used_q[FC_DATA_W-1:0]);
       l_hdr_avail : assert (u_dut.hdr_avail_q == FC_HDR_W'(hdr_adv_q - hdr_used_q));
       l_data_avail : assert (u_dut.data_avail_q == FC_DATA_W'(data_adv_q - data_used_q));
-      l_hdr_gap : assert (!loaded_q || hdr_inf_q || (hdr_gap <= HDR_GAP_MAX));
-      l_data_gap : assert (!loaded_q || data_inf_q || (data_gap <= DATA_GAP_MAX));
+      l_hdr_gap : assert (!loaded_q || hdr_inf_q || (hdr_gap <= HDR_HALF_WIDE));
+      l_data_gap : assert (!loaded_q || data_inf_q || (data_gap <= DATA_HALF_WIDE));
     end
   end
 
@@ -237,12 +250,22 @@ module frp_formal_credit
   p_data_never_over :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (loaded_q && !data_inf_q) |-> (data_gap >= 0));
+  p_hdr_within_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (consume_hdr && update_good) |-> (hdr_offer >= 1));
+  p_data_within_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (consume_data && update_good) |-> (data_offer >= FC_DATA_W'(need_data_i)));
   p_ok_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ok |-> (loaded_q && hdr_enough && data_enough));
   p_gate_opens :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (loaded_q && hdr_fits && data_fits && !update) |-> ok);
+      (loaded_q && hdr_fits && data_fits && !update_seen) |-> ok);
+  p_gate_opens_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (loaded_q && hdr_fits && data_fits && update_seen && !hdr_bad && !data_bad
+       && hdr_not_lower && data_not_lower) |-> ok);
   p_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blocked == (loaded_q && !ok));
   p_fcpe :
@@ -264,7 +287,7 @@ module frp_formal_credit
       && (u_dut.data_used_q == data_used_q[FC_DATA_W-1:0]));
   l_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loaded_q |-> ((hdr_inf_q || (hdr_gap <= HDR_GAP_MAX)) && (data_inf_q || (data_gap <= DATA_GAP_MAX))));
+      loaded_q |-> ((hdr_inf_q || (hdr_gap <= HDR_HALF_WIDE)) && (data_inf_q || (data_gap <= DATA_HALF_WIDE))));
   l_avail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_dut.hdr_avail_q == FC_HDR_W'(hdr_adv_q - hdr_used_q))

@@ -75,6 +75,8 @@ module frp_formal_credit_tb;
   int unsigned fcpe_count;
   int unsigned inf_loads;
   int unsigned updates;
+  int unsigned beside_update;
+  int unsigned beside_lower;
 
   initial begin
     int signed   hdr_gap;
@@ -87,6 +89,8 @@ module frp_formal_credit_tb;
     fcpe_count     = 0;
     inf_loads      = 0;
     updates        = 0;
+    beside_update  = 0;
+    beside_lower   = 0;
 
     rst_n          = 1'b0;
     clear          = 1'b0;
@@ -136,6 +140,16 @@ module frp_formal_credit_tb;
       rx_fc.data = u_harness.data_inf_q ? ((pick(20) == 0) ? FC_DATA_W'(1 + pick(9)) : '0) :
           FC_DATA_W'(u_harness.data_adv_q) + FC_DATA_W'(data_step);
 
+      // Now and then a lower limit, down to the credits consumed
+      if (!u_harness.hdr_inf_q && (hdr_gap > 0) && (pick(8) == 0)) begin
+        hdr_step  = 0;
+        rx_fc.hdr = FC_HDR_W'(u_harness.hdr_adv_q) - FC_HDR_W'(pick(hdr_gap + 1));
+      end
+      if (!u_harness.data_inf_q && (data_gap > 0) && (pick(8) == 0)) begin
+        data_step  = 0;
+        rx_fc.data = FC_DATA_W'(u_harness.data_adv_q) - FC_DATA_W'(pick(data_gap + 1));
+      end
+
       // An UpdateFC that would pass the bound is held back
       if (!u_harness.hdr_inf_q && (hdr_gap + int'(hdr_step) > int'(HDR_GAP_MAX))) begin
         rx_fc.valid = 1'b0;
@@ -152,6 +166,13 @@ module frp_formal_credit_tb;
       if (consume) begin
         consumed++;
       end
+      if (consume && u_harness.update_good) begin
+        beside_update++;
+        if ((!u_harness.hdr_inf_q && (int'(u_harness.hdr_offer) < hdr_gap))
+            || (!u_harness.data_inf_q && (int'(u_harness.data_offer) < data_gap))) begin
+          beside_lower++;
+        end
+      end
       if (u_harness.blocked) begin
         blocked_cycles++;
       end
@@ -163,11 +184,12 @@ module frp_formal_credit_tb;
       end
     end
 
-    $display(
-        "credit harness: %0d cycles, %0d consumed, %0d blocked, %0d good UpdateFC, %0d FCPE, %0d infinite loads",
-        CYCLES, consumed, blocked_cycles, updates, fcpe_count, inf_loads);
-    if ((consumed == 0) || (blocked_cycles == 0) || (updates == 0) || (fcpe_count == 0)
-        || (inf_loads == 0)) begin
+    $write("credit harness: %0d cycles, %0d consumed, %0d beside a good UpdateFC, ", CYCLES,
+           consumed, beside_update);
+    $display("%0d of them lowering, %0d blocked, %0d good UpdateFC, %0d FCPE, %0d infinite loads",
+             beside_lower, blocked_cycles, updates, fcpe_count, inf_loads);
+    if ((consumed == 0) || (beside_update == 0) || (beside_lower == 0) || (blocked_cycles == 0)
+        || (updates == 0) || (fcpe_count == 0) || (inf_loads == 0)) begin
       $fatal(1, "credit harness: stimulus missed a case");
     end
     $finish;

@@ -26,6 +26,7 @@ module frp_tx_queue_credit
 
   localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
   localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1) << (FC_DATA_W - 1);
+  localparam int unsigned TREE_W = 2 ** $clog2(FC_DATA_W);
 
   // ===========================================================================
   // State
@@ -45,13 +46,36 @@ module frp_tx_queue_credit
   // Gate
   // ===========================================================================
 
-  logic                 update;
+  // The new limit a is at or ahead of the old limit b, that is (a - b) mod
+  // 2^N is below 2^(N-1). The sign bit of the difference is formed from a
+  // tree of bit compares rather than a subtract, because synthesis maps a
+  // subtract to a ripple of full adders and the UpdateFC ports arrive late.
+  function automatic logic not_behind(input logic [FC_DATA_W-1:0] a, input logic [FC_DATA_W-1:0] b,
+                                      input int unsigned width);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] same;
+    less = '0;
+    same = '1;
+    for (int i = 0; i < width - 1; i++) begin
+      less[i] = !a[i] && b[i];
+      same[i] = (a[i] == b[i]);
+    end
+    for (int span = 1; span < TREE_W; span *= 2) begin
+      for (int i = 0; i < TREE_W; i += 2 * span) begin
+        less[i] = less[i+span] || (same[i+span] && less[i]);
+        same[i] = same[i+span] && same[i];
+      end
+    end
+    return (a[width-1] ^ b[width-1]) == less[0];
+  endfunction
+
   logic [ FC_HDR_W-1:0] hdr_after;
   logic [FC_DATA_W-1:0] data_after;
   logic [ FC_HDR_W-1:0] hdr_room;
   logic [FC_DATA_W-1:0] data_room;
   logic                 hdr_ok;
   logic                 data_ok;
+  logic [    SLOTS-1:0] slot_fits;
 
   // A TLP fits while (limit - (consumed + needed)) mod 2^N is at most 2^(N-1).
   // The limit less the consumed count is kept in a register of its own, so
@@ -63,21 +87,30 @@ module frp_tx_queue_credit
   assign hdr_ok     = hdr_inf_q || (hdr_room <= HDR_HALF);
   assign data_ok    = data_inf_q || (need_data_i == '0) || (data_room <= DATA_HALF);
 
-  // No TLP is granted in a cycle in which an UpdateFC of the type arrives. An
-  // UpdateFC may lower the limit, and the grant would be checked against the
-  // old one.
-  assign ok_o       = loaded_q && hdr_ok && data_ok && !update;
+  // In the cycle of an UpdateFC a TLP that fits under the old limit is
+  // granted when no UpdateFC of the type lowers the limit, and it is charged
+  // against the new one. A passing UpdateFC that does not lower the limit
+  // leaves at least the old credits available, and a failing one is dropped.
+  // Only the slot's type and kind are used, which keeps DL_Up and the checks
+  // off the grant, so a lower value holds the gate even when it fails them.
+  assign ok_o       = loaded_q && hdr_ok && data_ok && (&slot_fits);
   assign blocked_o  = loaded_q && !ok_o;
 
   // ===========================================================================
   // UpdateFC
   // ===========================================================================
 
+  logic       [SLOTS-1:0] slot_seen;
   logic       [SLOTS-1:0] slot_update;
+  logic       [SLOTS-1:0] slot_good;
+  logic       [SLOTS-1:0] slot_pick;
   logic       [SLOTS-1:0] update_bad;
   logic                   update_good;
+  fc_credit_t [SLOTS-1:0] slot_avail;
+  fc_credit_t [SLOTS-1:0] slot_rest;
   fc_credit_t             update_value;
   fc_credit_t             update_avail;
+  fc_credit_t             update_rest;
 
   // The credits an UpdateFC would leave available may not exceed half the
   // counter range, and an infinite field must stay zero. A bad UpdateFC is
@@ -86,32 +119,53 @@ module frp_tx_queue_credit
   // and a passing UpdateFC never sets the limit below the consumed count.
   // Each UpdateFC of a beat is checked alone and the last good one is kept.
   always_comb begin
-    update_good  = 1'b0;
-    update_value = '0;
-    update_avail = '0;
     for (int e = 0; e < SLOTS; e++) begin
-      logic [ FC_HDR_W-1:0] hdr_offer;
-      logic [FC_DATA_W-1:0] data_offer;
-      logic                 hdr_bad;
-      logic                 data_bad;
-      slot_update[e] = rx_fc_i[e].valid && (rx_fc_i[e].fc_type == 2'(FC_TYPE))
-                    && (rx_fc_i[e].kind == FC_KIND_UPDATE) && loaded_q && dl_up_i && !init_valid_i;
-      hdr_offer = rx_fc_i[e].hdr - hdr_used_q;
-      data_offer = rx_fc_i[e].data - data_used_q;
-      hdr_bad = hdr_inf_q ? (rx_fc_i[e].hdr != '0) : (hdr_offer > HDR_HALF);
-      data_bad = data_inf_q ? (rx_fc_i[e].data != '0) : (data_offer > DATA_HALF);
+      logic hdr_bad;
+      logic data_bad;
+
+      // Offer before and after the TLP at the head
+      slot_avail[e].hdr  = rx_fc_i[e].hdr - hdr_used_q;
+      slot_avail[e].data = rx_fc_i[e].data - data_used_q;
+      slot_rest[e].hdr   = rx_fc_i[e].hdr - hdr_after;
+      slot_rest[e].data  = rx_fc_i[e].data - data_after;
+
+      slot_seen[e] = rx_fc_i[e].valid && (rx_fc_i[e].fc_type == 2'(FC_TYPE))
+                  && (rx_fc_i[e].kind == FC_KIND_UPDATE);
+      slot_fits[e] = !slot_seen[e] || ((hdr_inf_q || not_behind(FC_DATA_W'(rx_fc_i[e].hdr),
+                                                                FC_DATA_W'(hdr_limit_q), FC_HDR_W))
+                                    && (data_inf_q || (need_data_i == '0)
+                                        || not_behind(rx_fc_i[e].data, data_limit_q, FC_DATA_W)));
+
+      // Check
+      slot_update[e] = slot_seen[e] && loaded_q && dl_up_i && !init_valid_i;
+      hdr_bad = hdr_inf_q ? (rx_fc_i[e].hdr != '0) : (slot_avail[e].hdr > HDR_HALF);
+      data_bad = data_inf_q ? (rx_fc_i[e].data != '0) : (slot_avail[e].data > DATA_HALF);
       update_bad[e] = slot_update[e] && (hdr_bad || data_bad);
-      if (slot_update[e] && !update_bad[e]) begin
-        update_good       = 1'b1;
-        update_value.hdr  = rx_fc_i[e].hdr;
-        update_value.data = rx_fc_i[e].data;
-        update_avail.hdr  = hdr_offer;
-        update_avail.data = data_offer;
-      end
+      slot_good[e] = slot_update[e] && !update_bad[e];
     end
   end
 
-  assign update = |slot_update;
+  // Last good UpdateFC. The values are chosen by AND and OR rather than a
+  // multiplexer, which keeps synthesis from sharing one subtract behind the
+  // choice and the grant.
+  always_comb begin
+    update_value = '0;
+    update_avail = '0;
+    update_rest  = '0;
+    for (int e = 0; e < SLOTS; e++) begin
+      fc_credit_t mask;
+      slot_pick[e] = slot_good[e];
+      for (int later = e + 1; later < SLOTS; later++) begin
+        slot_pick[e] = slot_pick[e] && !slot_good[later];
+      end
+      mask         = {$bits(fc_credit_t){slot_pick[e]}};
+      update_value = update_value | (fc_credit_t'({rx_fc_i[e].hdr, rx_fc_i[e].data}) & mask);
+      update_avail = update_avail | (slot_avail[e] & mask);
+      update_rest  = update_rest | (slot_rest[e] & mask);
+    end
+  end
+
+  assign update_good = |slot_good;
 
   // An initial value above half the range is flagged by link control. The
   // limit is held to half the range so that the gate still opens.
@@ -161,13 +215,16 @@ module frp_tx_queue_credit
         data_used_q <= data_after;
       end
 
-      // No TLP is granted in the cycle of an UpdateFC
-      if (consume_i) begin
-        hdr_avail_q  <= hdr_room;
+      // A grant beside an UpdateFC is charged against the new limit
+      if (update_good && !hdr_inf_q) begin
+        hdr_avail_q <= consume_i ? update_rest.hdr : update_avail.hdr;
+      end else if (consume_i) begin
+        hdr_avail_q <= hdr_room;
+      end
+      if (update_good && !data_inf_q) begin
+        data_avail_q <= consume_i ? update_rest.data : update_avail.data;
+      end else if (consume_i) begin
         data_avail_q <= data_room;
-      end else if (update_good) begin
-        hdr_avail_q  <= hdr_inf_q ? hdr_avail_q : update_avail.hdr;
-        data_avail_q <= data_inf_q ? data_avail_q : update_avail.data;
       end
     end
   end
@@ -193,7 +250,6 @@ module frp_tx_queue_credit
 
   `FRP_ASSERT(a_txq_credit_consume_ok, consume_i |-> ok_o)
   `FRP_ASSERT(a_txq_credit_avail, (hdr_avail_q == hdr_left) && (data_avail_q == data_left))
-  `FRP_ASSERT(a_txq_credit_no_race, !(consume_i && update))
   // never more in flight than the partner advertised
   `FRP_ASSERT(a_txq_credit_hdr_within, (consume_only && !hdr_inf_q) |=> (hdr_left <= HDR_HALF))
   `FRP_ASSERT(a_txq_credit_data_within, (consume_only && !data_inf_q) |=> (data_left <= DATA_HALF))
