@@ -82,14 +82,14 @@ Assumption                             Reason
 Reset in the first cycle               Start from the reset state
 ``consume_i`` only with ``ok_o``       The transmit queues consume only a granted TLP
 ``need_data_i`` up to 256              Largest TLP of 1,024 DW
-At most 2^(N+2) credits outstanding    Keeps the wide differences exact. The specification
-                                       allows at most 2^(N-1), so the proof also covers a
-                                       partner that over-advertises up to eight times that
 =====================================  ===========================================================
 
 Every other input, including ``clear_i``, ``dl_up_i``, ``init_valid_i``, the
 UpdateFC kind and values, is free in every cycle. UpdateFCs that fail the
-checks of the unit's flow control rules are also generated.
+checks of the unit's flow control rules, and passing UpdateFCs that lower the
+limit, are also generated. The harness drives the first UpdateFC slot only,
+so the choice of the last passing UpdateFC among the slots of one beat is not
+covered by the proof.
 
 1.2 Properties
 --------------
@@ -97,28 +97,36 @@ checks of the unit's flow control rules are also generated.
 The following table gives the properties. Gaps are the advertised total minus
 the consumed total, for finite fields.
 
-=====================  ======================================================================
-Property               Statement
-=====================  ======================================================================
-``p_hdr_within``       A header consumed while ``ok_o`` is high leaves the header gap at 0 or
-                       more
-``p_data_within``      Data consumed while ``ok_o`` is high leaves the data gap at 0 or more
-``p_hdr_never_over``   The header gap is never negative
-``p_data_never_over``  The data gap is never negative
-``p_ok_sound``         ``ok_o`` is high only with the credits loaded and enough of both kinds
-``p_gate_opens``       ``ok_o`` is high whenever every finite field has enough credit and the
-                       credit left after the TLP is at most 2^(N-1)
-``p_blocked``          ``blocked_o`` is high exactly when the credits are loaded and
-                       ``ok_o`` is low
-``p_fcpe``             ``fcpe_o`` equals the reference check: a nonzero value for an infinite
-                       field, or a step of 2^(N-1) or more for a finite one, in an UpdateFC
-                       taken while DL_Up is high and the credits are loaded
-=====================  ======================================================================
+==========================  ======================================================================
+Property                    Statement
+==========================  ======================================================================
+``p_hdr_within``            A header consumed while ``ok_o`` is high leaves the header gap at 0 or
+                            more
+``p_data_within``           Data consumed while ``ok_o`` is high leaves the data gap at 0 or more
+``p_hdr_within_update``     A header consumed beside a passing UpdateFC leaves the header gap
+                            under the new limit at 0 or more
+``p_data_within_update``    Data consumed beside a passing UpdateFC leaves the data gap under the
+                            new limit at 0 or more
+``p_hdr_never_over``        The header gap is never negative
+``p_data_never_over``       The data gap is never negative
+``p_ok_sound``              ``ok_o`` is high only with the credits loaded and enough of both kinds
+``p_gate_opens``            ``ok_o`` is high whenever no UpdateFC arrives, every finite field has
+                            enough credit and the credit left after the TLP is at most 2^(N-1)
+``p_gate_opens_update``     The same beside an UpdateFC that passes the checks and leaves every
+                            finite field that the TLP needs at least its old gap
+``p_blocked``               ``blocked_o`` is high exactly when the credits are loaded and
+                            ``ok_o`` is low
+``p_fcpe``                  ``fcpe_o`` equals the reference check: a nonzero value for an infinite
+                            field, or a step of 2^(N-1) or more for a finite one, in an UpdateFC
+                            taken while DL_Up is high and the credits are loaded
+==========================  ======================================================================
 
-The proof also proves eight lemmas (``l_*``), which state that the design's
-limits and consumed counters equal the low bits of the wide totals, that the
-loaded and infinite flags agree, and that a finite gap stays within the
-assumed bound. With them the properties are one-step inductive.
+The proof also proves ten lemmas (``l_*``), which state that the design's
+limits, consumed counters and available credits equal the low bits of the
+wide totals and their difference, that the loaded and infinite flags agree,
+and that a finite gap never exceeds 2^(N-1), which the clamp of the initial
+values and the UpdateFC check keep. With them the properties are one-step
+inductive.
 
 2. Replay Window and Ack/Nak Rule
 =================================
@@ -542,7 +550,7 @@ replay_window  replay.sby,    Replay unit, full size,     smtbmc, Bitwuzla    Un
                window         free RAM data                                   (induction 3)
 replay_wrap    replay.sby,    As replay_tail              smtbmc, Bitwuzla    Cover, 12 cycles  51 s    Pass
                wrap                                                           (reached at 11)
-credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         8 s     Pass
+credit         credit.sby     Credit gate, 8 and          smtbmc, Yices       Unbounded         2 s     Pass
                               12 bits                                         (induction 4)
 tracker        tracker.sby,   Tracker table, 4 entries    smtbmc, Yices       Unbounded         38 s    Pass
                proof                                                          (induction 2)
@@ -609,8 +617,10 @@ The following table gives the results of ``make formal``.
 =========  ======  ========  ====================================================================  ======
 Harness    Seed    Cycles    Cases reached                                                         Result
 =========  ======  ========  ====================================================================  ======
-credit     1       200,000   99,744 consumes, 45,650 blocked cycles, 521 FCPE                       Pass
-credit     2       200,000   99,432 consumes, 47,131 blocked cycles, 493 FCPE                       Pass
+credit     1       200,000   99,072 consumes, 11,100 of them beside a passing UpdateFC, 47,493      Pass
+                             blocked cycles, 616 FCPE
+credit     2       200,000   98,054 consumes, 11,184 of them beside a passing UpdateFC, 48,936      Pass
+                             blocked cycles, 518 FCPE
 replay     1       200,000   84,901 TLPs, 1,056 invalid Acks/Naks, 108 whole replay passes         Pass
 replay     2       200,000   82,154 TLPs, 812 invalid Acks/Naks, 124 whole replay passes           Pass
 ctm        1       200,000   4,663 containments, 934 drains ended at the bound, 107 release and    Pass
@@ -647,13 +657,20 @@ gives them.
 =================================  ========================================  =========================
 Deliberate test bug (on a copy)    Change                                    Outcome
 =================================  ========================================  =========================
-Header gate off by one             ``hdr_room <= HDR_HALF`` to ``<``         ``p_gate_opens`` fails
-Data gate far too loose            Data room limit raised to FF80h           ``p_ok_sound`` fails
-FCPE step check off by one         ``>= HDR_HALF`` to ``>``                  ``p_fcpe`` fails
+Header gate off by one             ``hdr_room <= HDR_HALF`` to ``<``         Passes (see below)
+Data gate far too loose            Data room limit raised to F80h            ``p_ok_sound`` fails
+FCPE step check off by one         ``> HDR_HALF`` to ``>=``                  ``p_fcpe`` fails
 Infinite data field unchecked      Nonzero check removed                     ``p_fcpe`` fails
 Data credits never consumed        ``data_used_q`` kept                      ``l_data_used`` fails
 UpdateFC outside DL_Up             ``dl_up_i`` term removed                  ``p_fcpe`` fails
-Zero data bypass removed           ``need_data_i == 0`` term removed         ``p_gate_opens`` fails
+Zero data bypass removed           ``need_data_i == 0`` term removed         Passes (see below)
+Grant beside UpdateFC unchecked    ``slot_fits`` term removed from           ``p_hdr_within_update``
+                                   ``ok_o``                                  fails
+Lower header limit ignored         Header limit compare tied to 1            ``p_hdr_within_update``
+                                                                             fails
+Grant charged to the offer         ``update_rest`` not used                  ``l_data_avail`` fails
+Gate shut by every UpdateFC        Grant held low in every cycle of an       ``p_gate_opens_update``
+                                   UpdateFC of the type                      fails
 Ack one past the newest accepted   ``ack_dist <= unacked + 1``               ``p_purge_named`` fails
 ERR_DLPE never raised              Error bit tied to 0                       ``p_dlpe`` fails
 Reader skips an entry              Index read address steps by 2             Induction fails
@@ -695,7 +712,12 @@ over 1,000 stored TLPs to show. The two containment bugs on lemmas also fail
 ``l_settle`` and ``l_release`` by bounded model checking to 14 cycles from
 reset, and the tail bug fails at step 4 of the bounded check. One further
 change, the data room limit raised by one, passed. It
-cannot be observed, because a TLP needs at most 256 data credits.
+cannot be observed, because a TLP needs at most 256 data credits. The header
+gate off by one and the removed zero data bypass pass as well. The proof
+bounds a finite gap by 2^(N-1), and under that bound the header room is
+never above 2^(N-1) and the data room of a TLP without data is the gap
+itself, so neither change can be observed. With the earlier bound of
+2^(N+2) both failed in the induction step only.
 
 The MSI bug first passed, because the harness then told an MSI by the fence
 it waits on, which the bug removes. The harness now tells MSIs and messages

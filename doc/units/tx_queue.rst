@@ -83,7 +83,7 @@ The region size was chosen from ``test_tl_perf::throughput_both_ways``, which me
 3 Credit Gates
 ==============
 
-Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one. Each gate keeps CREDIT_LIMIT - CREDITS_CONSUMED in a register of its own beside the two counters, so the test subtracts the need from one register. A grant lowers it by the need, and an UpdateFC sets it to the new limit less the consumed count, which the UpdateFC check already forms. The assertion ``a_txq_credit_avail`` checks it against the limit and the consumed count.
+Each type has an 8-bit header and a 12-bit data gate, following the flow control rules of the PCI Express Base Specification (section 2.6.1). A TLP fits when (CREDIT_LIMIT - (CREDITS_CONSUMED + needed)) mod 2^N is 2^(N-1) or less. A header always needs one credit. A posted request or completion needs ceil(Length / 4) data credits, and a non-posted request with data needs one. Each gate keeps CREDIT_LIMIT - CREDITS_CONSUMED in a register of its own beside the two counters, so the test subtracts the need from one register. A grant lowers it by the need, and a passing UpdateFC sets it to the new limit less the consumed count, which the UpdateFC check already forms, and less the need as well when a TLP is granted in the same cycle. The assertion ``a_txq_credit_avail`` checks it against the limit and the consumed count.
 
 Each VC has its own three gates, and each gate sees only the UpdateFC slots of ``rx_fc_i`` whose ``vc`` is its VC. The VC0 limits are loaded from ``partner_fc_i[VC0]`` when ``partner_fc_valid_i[VC0]`` pulses, and the consumed counters are cleared at the same time. ``partner_fc_valid_i[VC1]`` is a level that is high from the end of VC1 FC_INIT2 until VC1 is torn down or disabled. The VC1 gates load ``partner_fc_i[VC1]`` on its rise and forget every credit on its fall. No VC1 TLP is picked unless ``partner_fc_valid_i[VC1]`` is high and ``vc1_state_i`` is VC_READY. A zero field means infinite credits, and that field is not gated. A finite value above half the counter range (128 or 2048) is loaded as half the range, so the gate still opens. Link control reports such a value, and a finite data value below one 512-byte TLP, as ERR_FCPE when the InitFC arrives. An UpdateFC on ``rx_fc_i``, which carries every flow control DLLP of a beat in its end slot (kind UPDATE, while DL_Up is high), sets the limit. The credits of both VCs are forgotten when DL_Up falls and on ``ctm_i.clear``, and nothing of that type is sent until the next initial values arrive.
 
@@ -96,7 +96,17 @@ Infinite                    Value not zero                                      
 Finite                      (value - CREDITS_CONSUMED) mod 2^N above 2^(N-1)            ERR_FCPE
 ==========================  ==========================================================  ==========
 
-A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed. No TLP of a type is granted in a cycle in which an UpdateFC of that type arrives, so the grant is never checked against a limit that the UpdateFC lowers in the same cycle.
+A passing UpdateFC may also lower the limit, as long as the limit stays at or above the credits consumed, although a partner that keeps to the specification never lowers it. The following table gives when a gate grants a TLP. An UpdateFC value is at or ahead of the limit when (value - CREDIT_LIMIT) mod 2^N is below 2^(N-1), and the rule applies to each finite field that the TLP needs.
+
+==================================================  ================================  =============================
+UpdateFCs of the type in the beat                   TLP granted when                  Grant charged against
+==================================================  ================================  =============================
+None                                                It fits under the limit           The limit
+Each at or ahead of the limit                       It fits under the old limit       The limit after the beat
+At least one behind the limit                       Never                             None
+==================================================  ================================  =============================
+
+A passing UpdateFC at or ahead of the limit leaves at least the old credits available, so the TLP also fits under the new limit, and a failing one leaves the old limit in place. The rule looks at the type and kind of each slot but not at DL_Up or the UpdateFC checks, so an UpdateFC behind the limit holds the gate for its cycle even when it fails the checks. The compare takes the UpdateFC value and the limit register only and is built as a tree of bit compares, so no adder lies between ``rx_fc_i`` and the grant. The credit proof shows that a grant never takes either count past the limit in force after its cycle (Formal Proofs, section 1).
 
 4 Ordering
 ==========
@@ -237,7 +247,7 @@ Cover point                     Event
 9 Limits
 ========
 
-The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +155.5 ps and a layout estimate of +9.2 ps (``make synth-unit UNIT=tx_queue``). The worst paths run from the list read pointer of the completion payload store into its list count (38 levels). The worst paths from ports, which see a third of the period outside the unit, run from ``rx_fc_i`` into the VC0 data credit counters and from ``partner_fc_valid_i[VC0]`` through the VC0 credit gates, the type arbiters and the VC pick into the VC1 completion mark (+223 ps each). Paths from ``ctm_i``, ``dl_up_i`` and ``vc1_state_i`` enter only at the VC pick and the grant (section 5.2). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
+The unit built alone with both VCs meets 360 MHz at the slow corner with a netlist slack of +178.1 ps and a layout estimate of +25.3 ps (``make synth-unit UNIT=tx_queue``). The worst path runs from ``rx_fc_i`` through the UpdateFC check of the VC1 completion gate into its available data credits (22 levels). The worst paths inside the unit run from the list read pointers of the payload stores into their prefetch and list counts (42 and 41 levels, +188.4 and +190.0 ps). An UpdateFC reaches the grant through the compare tree of section 3, and the worst such path, into the formatter's beat count, has +271.6 ps (29 levels). Paths from ``ctm_i``, ``dl_up_i`` and ``vc1_state_i`` enter only at the VC pick and the grant (section 5.2). The second stage holds the 12-bit credit compares, the order compare and both round robins ahead of the head pop. The pop and the payload claim select the next posted counts and payload counts from sums taken beforehand, so no adder follows the grant. The cover point ``cov_txq_pass_ido`` cannot be reached at the top level, because every outbound posted TLP, request and completion carries the root ID, so nothing there passes by IDO. The build with the ASAP7 macros has not been linted, because the macro models are not part of the repository yet. The payload rows of a TLP must match its Length, which only an assertion checks.
 
 At the top level the 25 tests of ``test_vc_targets`` and ``test_vc_rules`` pass with the receive buffers and the TLP checker of VC1 in place, so VC1 completions reach the unit there. The tests of ``test_vc_modes`` and ``test_vc_negotiation`` have not been run against the current queues. Each VC's non-posted queue has 256 entries, twice the storage that one slot per tracker index across both VCs would need. While VC1 is not off, a write payload that arrives ahead of its header waits in the stage, which adds latency to VC0 writes compared with VC1 disabled.
 
