@@ -142,8 +142,13 @@ class Scoreboard:
     # end of test checks
     def check_outbound_writes(self):
         if self.link_loss:
-            self.outbound.finish()
-            self.errors.extend(f"outbound writes: {text}" for text in self.outbound.errors)
+            board = self.outbound
+            board.finish()
+            self.tb.log.info("outbound writes %d in %d bursts (%s), %d answered SLVERR, %d lost, %d TLPs checked",
+                             len(board.writes), len(board.bursts), "reported" if board.by_burst else "one a write",
+                             sum(burst["resp"] == linkdown.AXI_SLVERR for burst in board.bursts),
+                             board.lost_bursts, board.checks)
+            self.errors.extend(f"outbound writes: {text}" for text in board.errors)
             self.checks += 1
             return
         writes = [raw for raw in self.outbound_tlps if raw[0] >> 5 & 0b010 and raw[0] & 0x1F == 0]
@@ -263,6 +268,7 @@ class FrpTb:
         self._m_awvalid = 0
         self.b_order = None
         self.r_order = None
+        self.bursts_owed = None
         self.vc1_en_log = [(0, False)]
         self.vc_totals = {"out": {vc: 0 for vc in vcmod.VCS}, "in": {vc: 0 for vc in vcmod.VCS}}
         self.in_reset = True
@@ -458,6 +464,8 @@ class FrpTb:
         if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
             log["s_aw"].append((cycle, int(dut.s_axi_awid.value), int(dut.s_axi_awuser.value),
                                 int(dut.s_axi_awaddr.value)))
+            if self.bursts_owed is not None:
+                self._burst_started(dut)
         if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
             log["s_ar"].append((cycle, int(dut.s_axi_arid.value), int(dut.s_axi_aruser.value),
                                 int(dut.s_axi_araddr.value)))
@@ -466,6 +474,8 @@ class FrpTb:
             log["s_b"].append((cycle, bid, bresp))
             if self.b_order is not None:
                 self.b_order.response(cycle, bid, bresp)
+            if self.bursts_owed is not None:
+                self._burst_answered(bid, bresp)
         if (int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value)
                 and int(dut.s_axi_rlast.value)):
             rid, rresp = int(dut.s_axi_rid.value), int(dut.s_axi_rresp.value)
@@ -481,6 +491,35 @@ class FrpTb:
             log["m_aw"].append((cycle, awid, int(dut.m_axi_awuser.value),
                                 int(dut.m_axi_awaddr.value)))
             self.vc_totals["in"][vcmod.vc_of_id(awid)] += 1
+
+    # -------------------------------------------------------------------------
+    # AXI slave bursts for the link loss scoreboard
+    # -------------------------------------------------------------------------
+
+    def follow_bursts(self):
+        """Report every AXI slave AW and B handshake to the link loss scoreboard.
+
+        The block answers each AXI burst on its own, so a write that the AXI
+        master splits is judged burst by burst. Call this before the first
+        outbound write.
+        """
+        if not self.scoreboard.link_loss:
+            raise ValueError("bursts are followed only by the link loss scoreboard")
+        self.scoreboard.outbound.follow_bursts()
+        self.bursts_owed = {}
+
+    def _burst_started(self, dut):
+        burst = self.scoreboard.outbound.burst_started(
+            int(dut.s_axi_awaddr.value), int(dut.s_axi_awlen.value) + 1, 1 << int(dut.s_axi_awsize.value))
+        self.bursts_owed.setdefault(int(dut.s_axi_awid.value), []).append(burst)
+
+    def _burst_answered(self, bid, bresp):
+        # B responses of one ID come in the order of its AWs
+        owed = self.bursts_owed.get(bid)
+        if not owed:
+            self.scoreboard.error(f"AXI slave B on ID {bid} with no burst owed on it")
+            return
+        self.scoreboard.outbound.burst_response(owed.pop(0), bresp)
 
     # -------------------------------------------------------------------------
     # Steps for tests

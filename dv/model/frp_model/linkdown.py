@@ -157,16 +157,17 @@ class InboundPeriods:
 class OutboundPeriods:
     """Outbound posted writes against the memory write TLPs at the partner.
 
-    The writes must be issued one at a time, so that their TLPs are sent in
-    issue order. The block answers every AXI burst on its own, and the AXI
-    master splits a write at 4 KiB boundaries and at 256 beats. A harness
-    that reports each burst's AW and B handshakes (follow_bursts) has every
-    burst judged alone. Its TLPs reach the partner in the link-up period of
-    its AW handshake, in order, intact and at most once, and the bytes
-    received are a prefix of its enabled bytes. A burst is cut short only
-    when its period ended or it was answered SLVERR, and none of its bytes
-    may arrive after that SLVERR. Without burst reports a write is one burst
-    of the period in which it was issued.
+    The writes must be issued in order on one VC, so that their TLPs are
+    sent in issue order. The block answers every AXI burst on its own, and
+    the AXI master splits a write at 4 KiB boundaries and at 256 beats. A
+    harness that reports each burst's AW and B handshakes (follow_bursts)
+    has every burst judged alone, and each AW belongs to the oldest write
+    that the bursts before it do not cover. The TLPs of a burst reach the
+    partner in the link-up period of its AW handshake, in order, intact and
+    at most once, and the bytes received are a prefix of its enabled bytes.
+    A burst is cut short only when its period ended or it was answered
+    SLVERR, and none of its bytes may arrive after that SLVERR. Without
+    burst reports a write is one burst of the period in which it was issued.
     """
 
     def __init__(self, cfg: Config, link):
@@ -175,6 +176,7 @@ class OutboundPeriods:
         self.by_burst = False
         self.writes = []
         self.bursts = []
+        self.next_write = 0
         self.index = 0
         self.offset = 0
         self.pending = []
@@ -210,12 +212,16 @@ class OutboundPeriods:
             self._answer(write["bursts"][0], resp)
 
     def burst_started(self, address, beats, beat_bytes):
-        """An AW handshake of the write being issued, returns the burst's number."""
-        number = len(self.writes) - 1
-        if not self.writes or self.writes[-1]["covered"] == len(self.writes[-1]["pairs"]):
+        """An AW handshake of the oldest write its bursts do not cover yet, returns the burst's number."""
+        # writes queued together on the AXI master take their AWs in issue order
+        while self.next_write < len(self.writes) and \
+                self.writes[self.next_write]["covered"] == len(self.writes[self.next_write]["pairs"]):
+            self.next_write += 1
+        number = self.next_write
+        if number == len(self.writes):
             self.errors.append(f"AXI burst at {address:#x} with no write issued for it")
             return None
-        write = self.writes[-1]
+        write = self.writes[number]
         start = address + self.cfg.mem_offset
         expected = write["pairs"][write["covered"]][0]
         if start != expected:

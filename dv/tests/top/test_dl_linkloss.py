@@ -77,8 +77,7 @@ class LinkLossTb(TlTb):
         self.w_beat_up = True
         self.b_owed = {}
         self.b_seen = 0
-        self.bursts = []
-        self.scoreboard.outbound.follow_bursts()
+        self.follow_bursts()
 
         # DMA reads by link-up period
         self.dma_period = None
@@ -174,14 +173,12 @@ class LinkLossTb(TlTb):
                           f"{' and a TLP continued from the beat before' if starts == 0 else ''} "
                           f"reached the LPHY with DL_Up low")
 
-        # AXI slave bursts and their responses by the cycle of the last W beat
+        # AXI slave write responses by the cycle of the last W beat
         if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
             self.r_beats += 1
         if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
             self.aw_up.append(up)
             self.aw_cycle.append(self.cycle)
-            self.bursts.append(self.scoreboard.outbound.burst_started(
-                int(dut.s_axi_awaddr.value), int(dut.s_axi_awlen.value) + 1, 1 << int(dut.s_axi_awsize.value)))
             self.b_owed.setdefault(int(dut.s_axi_awid.value), []).append(len(self.aw_up) - 1)
         if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value):
             self.w_beat_up = self.w_beat_up and bool(up)
@@ -201,7 +198,6 @@ class LinkLossTb(TlTb):
             want = tl.AXI_OKAY if self.aw_up[index] and self.w_up[index] else tl.AXI_SLVERR
             got = int(dut.s_axi_bresp.value)
             self.b_seen += 1
-            self.scoreboard.outbound.burst_response(self.bursts[index], got)
             if got != want:
                 changes = [(when, level) for when, level in self.dl_up_events
                            if self.aw_cycle[index] - 3 <= when <= self.w_last[index] + 3]
