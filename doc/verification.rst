@@ -175,10 +175,12 @@ Two partners are also run back to back for VC1 (``dv/tests/test_env_loopback.py`
 A harness built with ``link_loss`` applies the link-down rule of the Interface Specification (4.4) and the Architecture specification (section 9) on both sides instead, from ``frp_model.linkdown``. The expected traffic is divided into the partner's link-up periods.
 
 * Inbound, every memory write and MSI the partner sent in a period reaches the AXI master exactly once, intact and in order while the period lasts. Once LinkUp has fallen, the writes of that period seen on AXI must form a prefix of what was sent, because a TLP still in the partner's replay buffer, or still queued in the block, may be lost. The prefix must end on an AXI burst boundary, so a burst is never cut short, and a TLP whose first burst was written without its second is counted as torn.
-* Outbound, AXI slave writes are issued one at a time, and every AXI burst is judged on its own, as the block answers it (Interface Specification, section 5.3). The AXI master splits a write at 4 KiB boundaries and at 256 beats, and the link loss tests take its bursts from the AW and B handshakes on the AXI slave. The memory write TLPs of a burst reach the partner only in the period of its AW handshake, in order, intact and at most once, and form a prefix of the burst's enabled bytes. A burst may be cut short only when its period ended or when it was answered SLVERR, and none of its TLPs may arrive after that SLVERR. A TLP that would pass over a burst with no B response yet is judged once that response has come. Every burst answered OKAY in the period that is still open at the end of the test must arrive whole.
-* At the end of a link loss test the bursts of each write must carry exactly its bytes, each burst must have had a B response, and the response that the AXI master gave for the write must be the last of them that is not OKAY, or OKAY if there is none. A harness that reports no bursts takes each write as one burst of the period in which it was issued.
+* Outbound, AXI slave writes are issued in order on one VC, and every AXI burst is judged on its own, as the block answers it (Interface Specification, section 5.3). The AXI master splits a write at 4 KiB boundaries and at 256 beats. The harness's ``follow_bursts()`` reports every AW and B handshake on the AXI slave to the scoreboard, and each AW is taken as the next burst of the oldest write that the bursts before it do not cover, so writes may wait queued on the AXI master. The memory write TLPs of a burst reach the partner only in the period of its AW handshake, in order, intact and at most once, and form a prefix of the burst's enabled bytes. A burst may be cut short only when its period ended or when it was answered SLVERR, and none of its TLPs may arrive after that SLVERR. A TLP that would pass over a burst with no B response yet is judged once that response has come. Every burst answered OKAY in the period that is still open at the end of the test must arrive whole.
+* At the end of a link loss test the bursts of each write must carry exactly its bytes, each burst must have had a B response, and the response that the AXI master gave for the write must be the last of them that is not OKAY, or OKAY if there is none. A harness that reports no bursts would take each write as one burst of the period in which it was issued, which is wrong for a split write whose bursts fall on both sides of a DL_Up change or of containment.
 
-The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1 KiB write split at 4 KiB whose first burst got SLVERR and whose second burst sent its TLPs in the same or the next period, also with the first B response after those TLPs. They show that it fails on a TLP of a burst after that burst's SLVERR, on a split short of a 4 KiB boundary, on a burst that was never seen and on a write response that its bursts do not give.
+Every link loss harness that the outbound rule judges calls ``follow_bursts()`` before its first write: ``test_dl_linkloss``, the link loss tests of ``test_vc_negotiation``, ``vc1_disable_busy``, ``vc1_disable_after_tlp``, ``restart_during_partial_write`` and ``rx_pack_mix_overflow_fatal``. The last three issue no outbound write, so any AW handshake they see is an error. ``vc1_linkloss_negotiated`` and ``vc1_disable_busy`` queue their writes on the AXI master before the AW handshakes and end with the outbound check. The stream tests of ``test_ctm_stream`` replace the outbound rule with their own check of each write TLP against the bytes written, and report no bursts.
+
+The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1 KiB write split at 4 KiB whose first burst got SLVERR and whose second burst sent its TLPs in the same or the next period, also with the first B response after those TLPs. They show that it fails on a TLP of a burst after that burst's SLVERR, on a split short of a 4 KiB boundary, on a burst that was never seen and on a write response that its bursts do not give. ``dv/tests/test_env_loopback.py`` runs its outbound fault cases with and without burst reports, and passes three writes queued before their AW handshakes.
 
 3 Running the Tests
 ===================

@@ -244,22 +244,52 @@ def test_linkdown_rules_detect_faults():
     inbound.finish()
     assert inbound.errors
 
-    # an outbound write answered OKAY must arrive whole in an open period
-    link = FakeLink()
-    outbound = linkdown.OutboundPeriods(Config(), link)
-    index = outbound.write_issued(0x8000_0000, payload(5, 300))
-    outbound.response(index, 0)
-    outbound.tlp_received(mem_write(0x8000_0000, payload(5, 300)[:100]))
-    outbound.finish()
-    assert outbound.errors
+    # the outbound rules per write, and per AXI burst as the AXI slave reports them
+    for by_burst in (False, True):
 
-    # a write's TLP after its period ended fails
+        # an outbound write answered OKAY must arrive whole in an open period
+        link = FakeLink()
+        outbound = linkdown.OutboundPeriods(Config(), link)
+        if by_burst:
+            outbound.follow_bursts()
+        index = outbound.write_issued(0x8000_0000, payload(5, 300))
+        if by_burst:
+            outbound.burst_response(outbound.burst_started(0x8000_0000, 3, 128), 0)
+        outbound.response(index, 0)
+        outbound.tlp_received(mem_write(0x8000_0000, payload(5, 300)[:100]))
+        outbound.finish()
+        assert outbound.errors, by_burst
+
+        # a write's TLP after its period ended fails
+        link = FakeLink()
+        outbound = linkdown.OutboundPeriods(Config(), link)
+        if by_burst:
+            outbound.follow_bursts()
+        outbound.write_issued(0x8000_0000, payload(6, 64))
+        if by_burst:
+            outbound.burst_started(0x8000_0000, 1, 128)
+        link.period = 2
+        outbound.tlp_received(mem_write(0x8000_0000, payload(6, 64)))
+        assert outbound.errors, by_burst
+
+    # writes queued before their AWs take their bursts in issue order
     link = FakeLink()
     outbound = linkdown.OutboundPeriods(Config(), link)
-    outbound.write_issued(0x8000_0000, payload(6, 64))
-    link.period = 2
-    outbound.tlp_received(mem_write(0x8000_0000, payload(6, 64)))
-    assert outbound.errors
+    outbound.follow_bursts()
+    queued = [(0x8000_0000 + 0x200 * n, payload(7 + n, 256)) for n in range(3)]
+    indices = [outbound.write_issued(address, data) for address, data in queued]
+    for index, (address, data) in zip(indices, queued):
+        outbound.burst_response(outbound.burst_started(address, 2, 128), 0)
+        outbound.tlp_received(mem_write(address, data))
+        outbound.response(index, 0)
+    outbound.finish()
+    assert not outbound.errors and outbound.checks == 3, outbound.errors
+    outbound = linkdown.OutboundPeriods(Config(), link)
+    outbound.follow_bursts()
+    for address, data in queued:
+        outbound.write_issued(address, data)
+    outbound.burst_started(queued[1][0], 2, 128)
+    assert outbound.errors and "next byte of the write" in outbound.errors[0]
 
 
 # =============================================================================

@@ -588,6 +588,7 @@ async def restart_during_partial_write(dut):
     lets the payload be read ahead of its header.
     """
     tb = TlTb(dut, seed=2118, budget=900_000, link_loss=True)
+    tb.follow_bursts()
     partner = tb.partner
     faults = watch_posted_returns(tb)
     await tb.reset()

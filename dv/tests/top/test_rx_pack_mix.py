@@ -596,6 +596,7 @@ async def rx_pack_mix_overflow_fatal(dut):
     """A posted flood past the VC1 credits with RX_OVERFLOW fatal: containment, then checked traffic."""
     seed = 7331
     tb, levels = await start(dut, seed, 2_000_000, link_loss=True)
+    tb.follow_bursts()
     mix = PackMix(tb, levels, seed + 3)
     await clear_counters(tb)
     await mix_rounds(tb, mix, 2, 40, seed + 5)

@@ -127,6 +127,7 @@ async def timed_disable(tb, timer, offset):
 async def vc1_disable_after_tlp(dut):
     """A VC1 disable in b + 1 to b + 14 after a held VC1 write's last beat b is VC_DISABLE and containment."""
     tb = RegsTb(dut, seed=5401, budget=400_000, link_loss=True)
+    tb.follow_bursts()
     await tb.reset()
     await tb.bring_up()
     await negotiate(tb)

@@ -105,6 +105,7 @@ async def vc1_disable_idle(dut):
 async def vc1_disable_busy(dut):
     """VC1 cleared with VC1 writes waiting for credits: VC_DISABLE, containment, VC1 still disabled after the restart."""
     tb, channel = await start_negotiated(dut, 8211, link_loss=True)
+    tb.follow_bursts()
     await tb.clear_errors()
     partner = tb.partner
     partner.hold_credits(1)
@@ -161,6 +162,7 @@ async def vc1_disable_busy(dut):
     await tb.wait_for(tb.inbound_done, 100_000, "inbound writes on AXI")
     await tb.quiesce()
     tb.scoreboard.check_inbound_writes()
+    tb.scoreboard.check_outbound_writes()
     tb.final_check()
 
 

@@ -576,6 +576,7 @@ async def link_loss_and_back(tb, channel, on_down=None):
 
 async def linkloss_in_state(dut, seed, held_filters, state, block_filters=(), partner_state=None):
     tb = RegsTb(dut, seed=seed, budget=400_000, link_loss=True)
+    tb.follow_bursts()
     await tb.reset()
     await tb.bring_up()
     channel = model_channel(tb)
@@ -632,6 +633,7 @@ async def vc1_linkloss_init2(dut):
 async def vc1_linkloss_negotiated(dut):
     """LinkUp lost with VC1 writes held at the AXI master, then VC1 writes up to the VC1 credits (model rule 23)."""
     tb = RegsTb(dut, seed=8123, budget=500_000, link_loss=True)
+    tb.follow_bursts()
     await tb.reset()
     await tb.bring_up()
     channel = model_channel(tb)
@@ -688,6 +690,7 @@ async def vc1_linkloss_negotiated(dut):
     assert overflow == 0, f"Receiver Overflow counted {overflow} times"
     await expect_status(tb, "after the second period", True, False, vcmod.NEGOTIATED)
     tb.scoreboard.check_inbound_writes()
+    tb.scoreboard.check_outbound_writes()
     tb.final_check()
 
 
