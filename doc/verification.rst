@@ -180,6 +180,8 @@ A harness built with ``link_loss`` applies the link-down rule of the Interface S
 
 Every link loss harness that the outbound rule judges calls ``follow_bursts()`` before its first write: ``test_dl_linkloss``, the link loss tests of ``test_vc_negotiation``, ``vc1_disable_busy``, ``vc1_disable_after_tlp``, ``restart_during_partial_write`` and ``rx_pack_mix_overflow_fatal``. The last three issue no outbound write, so any AW handshake they see is an error. ``vc1_linkloss_negotiated`` and ``vc1_disable_busy`` queue their writes on the AXI master before the AW handshakes and end with the outbound check. The stream tests of ``test_ctm_stream`` replace the outbound rule with their own check of each write TLP against the bytes written, and report no bursts.
 
+Only ``test_dl_linkloss`` issues writes that the AXI master splits. The other harnesses write at most 256 bytes inside one 4 KiB page, so for them the burst reports add the pairing of AW and B handshakes and the end checks, not a new case. A split write whose bursts got different responses is reached only by the model checks, because ``test_dl_linkloss`` does not aim its drops at the AW handshakes of a split write and its four tests log none.
+
 The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1 KiB write split at 4 KiB whose first burst got SLVERR and whose second burst sent its TLPs in the same or the next period, also with the first B response after those TLPs. They show that it fails on a TLP of a burst after that burst's SLVERR, on a split short of a 4 KiB boundary, on a burst that was never seen and on a write response that its bursts do not give. ``dv/tests/test_env_loopback.py`` runs its outbound fault cases with and without burst reports, and passes three writes queued before their AW handshakes.
 
 3 Running the Tests
