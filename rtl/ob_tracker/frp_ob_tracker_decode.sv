@@ -54,40 +54,60 @@ module frp_ob_tracker_decode
   // Windows
   // ===========================================================================
 
-  // The end of the ECAM window is summed into a register, so ECAM_BASE and
-  // ECAM_BUSES reach the decode one cycle after the other fields.
-  logic     [AXI_ADDR_W-1:0] ecam_end_q;
-  windows_t                  windows;
+  // The last byte of the ECAM window is formed in a register, so ECAM_BUSES
+  // and the window end reach the decode one cycle after the other fields.
+  // A window that runs past 2^64 ends at the top address. With no buses the
+  // first byte is set above the last, because a last byte below a base of 0
+  // cannot be held in 64 bits. All three windows then take the same
+  // inclusive compare, and no carry reaches the compare paths.
+  localparam int unsigned BUS_SHIFT = 20;
+  localparam int unsigned BUS_HIGH_W = AXI_ADDR_W - BUS_SHIFT;
+
+  logic                  ecam_on_q;
+  logic [AXI_ADDR_W-1:0] ecam_last_q;
+  logic                  ecam_borrow;
+  logic [           7:0] ecam_step;
+  logic [    PAGE_W-1:0] ecam_high;
+  logic [ BUS_SHIFT-1:0] ecam_low;
+  logic [AXI_ADDR_W-1:0] ecam_first;
+
+  // Last byte as base + (buses - 1) MiB + (1 MiB - 1), with the borrow of
+  // the low bits taken from the bus count
+  assign ecam_borrow = (cfg_i.ecam_base[BUS_SHIFT-1:0] == '0);
+  assign ecam_step   = cfg_i.ecam_buses - 8'(ecam_borrow);
+  assign ecam_high   = frp_ob_page_add(PAGE_W'(cfg_i.ecam_base[AXI_ADDR_W-1:BUS_SHIFT]),
+                                       PAGE_W'(ecam_step));
+  assign ecam_low    = cfg_i.ecam_base[BUS_SHIFT-1:0] - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecam_end_q <= '0;
+      ecam_on_q   <= 1'b0;
+      ecam_last_q <= '0;
+    end else if (cfg_i.ecam_buses == '0) begin
+      ecam_on_q   <= 1'b0;
+      ecam_last_q <= '0;
     end else begin
-      ecam_end_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+      ecam_on_q   <= 1'b1;
+      ecam_last_q <= ecam_high[BUS_HIGH_W] ? '1 : {ecam_high[BUS_HIGH_W-1:0], ecam_low};
     end
   end
 
-  assign windows.mem_base  = cfg_i.mem_base;
-  assign windows.mem_limit = cfg_i.mem_limit;
-  assign windows.io_base   = cfg_i.io_base;
-  assign windows.io_limit  = cfg_i.io_limit;
-  assign windows.ecam_base = cfg_i.ecam_base;
-  assign windows.ecam_end  = ecam_end_q;
+  assign ecam_first = ecam_on_q ? cfg_i.ecam_base : '1;
 
   // Window bounds in compare order: mem_base, mem_limit, io_base, io_limit,
-  // ecam_base, ecam_end
+  // ECAM first and last byte
   localparam int unsigned BOUNDS = 6;
   localparam int unsigned HIGH_W = AXI_ADDR_W - SPAN_W;
 
   logic [BOUNDS-1:0][AXI_ADDR_W-1:0] bounds;
 
   assign bounds = {
-    windows.ecam_end,
-    windows.ecam_base,
-    windows.io_limit,
-    windows.io_base,
-    windows.mem_limit,
-    windows.mem_base
+    ecam_last_q,
+    ecam_first,
+    cfg_i.io_limit,
+    cfg_i.io_base,
+    cfg_i.mem_limit,
+    cfg_i.mem_base
   };
 
   // Upper bits of an address against the upper bits of every bound
@@ -180,7 +200,7 @@ module frp_ob_tracker_decode
       start_win = WIN_MEM;
     end else if ((start_gt[2] || start_eq[2]) && !start_gt[3]) begin
       start_win = WIN_IO;
-    end else if ((start_gt[4] || start_eq[4]) && !(start_gt[5] || start_eq[5])) begin
+    end else if ((start_gt[4] || start_eq[4]) && !start_gt[5]) begin
       start_win = WIN_CFG;
     end else begin
       start_win = WIN_NONE;
@@ -397,7 +417,7 @@ module frp_ob_tracker_decode
       win_end = WIN_MEM;
     end else if (end_ge[2] && end_le[3]) begin
       win_end = WIN_IO;
-    end else if (end_ge[4] && !end_ge[5]) begin
+    end else if (end_ge[4] && end_le[5]) begin
       win_end = WIN_CFG;
     end else begin
       win_end = WIN_NONE;
@@ -429,10 +449,10 @@ module frp_ob_tracker_decode
 
   logic cfg_unused;
 
-  // Only the lower bounds take end_ge and the upper bounds end_le, and
-  // only the bounds that a window includes take start_eq
-  assign cfg_unused = ^{cfg_i, end_ge[3], end_ge[1], end_le[5:4], end_le[2], end_le[0],
-                        start_eq[3], start_eq[1],
+  // Only the lower bounds take end_ge and start_eq, and only the upper
+  // bounds take end_le
+  assign cfg_unused = ^{cfg_i, end_ge[5], end_ge[3], end_ge[1], end_le[4], end_le[2], end_le[0],
+                        start_eq[5], start_eq[3], start_eq[1], ecam_high[PAGE_W-1:BUS_HIGH_W+1],
                         high_step[AXI_ADDR_W-1:HIGH_W], low_wide[PAGE_W-1:SPAN_W+1]};
 
   // ===========================================================================
@@ -445,13 +465,28 @@ module frp_ob_tracker_decode
   `FRP_ASSERT(a_done_valid, done_i |-> valid_o)
 `ifdef FRP_ASSERT_ON
   // Start window, upper compare and low sum of the last byte as whole
-  // compares and sums of the address of the cycle before
+  // compares and sums of the address of the cycle before. The reference
+  // takes the ECAM window by its end, one past the last byte and 65 bits
+  // wide.
+  windows_t            windows_ref;
+  logic [AXI_ADDR_W:0] ecam_end_ref_q;
   win_e                win_ref_q;
   logic [2*BOUNDS-1:0] high_ref_q;
   logic [    SPAN_W:0] low_ref_q;
 
   always_ff @(posedge clk_i) begin
-    win_ref_q  <= frp_ob_window(windows, a_addr_i);
+    ecam_end_ref_q <= frp_ob_ecam_end(cfg_i.ecam_base, cfg_i.ecam_buses);
+  end
+
+  assign windows_ref.mem_base  = cfg_i.mem_base;
+  assign windows_ref.mem_limit = cfg_i.mem_limit;
+  assign windows_ref.io_base   = cfg_i.io_base;
+  assign windows_ref.io_limit  = cfg_i.io_limit;
+  assign windows_ref.ecam_base = cfg_i.ecam_base;
+  assign windows_ref.ecam_end  = ecam_end_ref_q;
+
+  always_ff @(posedge clk_i) begin
+    win_ref_q  <= frp_ob_window(windows_ref, a_addr_i);
     high_ref_q <= high_compare(a_addr_i[AXI_ADDR_W-1:SPAN_W], bounds);
     low_ref_q  <= frp_ob_burst_low(a_addr_i[SPAN_W-1:0], a_len_i, a_size_i);
   end

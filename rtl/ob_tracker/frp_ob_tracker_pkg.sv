@@ -139,13 +139,15 @@ package frp_ob_tracker_pkg;
   // Helpers
   // ===========================================================================
 
+  // Windows for the whole compares of the checks. The ECAM end lies one
+  // past the last byte and can reach 2^64 or beyond.
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] mem_base;
     logic [AXI_ADDR_W-1:0] mem_limit;
     logic [AXI_ADDR_W-1:0] io_base;
     logic [AXI_ADDR_W-1:0] io_limit;
     logic [AXI_ADDR_W-1:0] ecam_base;
-    logic [AXI_ADDR_W-1:0] ecam_end;
+    logic [AXI_ADDR_W:0]   ecam_end;
   } windows_t;
 
   // a >= b as a tree over the bits, for the same reason as the page adder
@@ -169,10 +171,20 @@ package frp_ob_tracker_pkg;
       return WIN_MEM;
     end else if (frp_ob_at_least(addr, win.io_base) && frp_ob_at_least(win.io_limit, addr)) begin
       return WIN_IO;
-    end else if (frp_ob_at_least(addr, win.ecam_base) && !frp_ob_at_least(addr, win.ecam_end)) begin
+    end else if (frp_ob_at_least(addr, win.ecam_base) && ({1'b0, addr} < win.ecam_end)) begin
       return WIN_CFG;
     end
     return WIN_NONE;
+  endfunction
+
+  // End of the ECAM window for the checks. A bus count of 0 gives no window
+  // at any base.
+  function automatic logic [AXI_ADDR_W:0] frp_ob_ecam_end(input logic [AXI_ADDR_W-1:0] base,
+                                                          input logic [7:0] buses);
+    if (buses == '0) begin
+      return '0;
+    end
+    return {1'b0, base} + {1'b0, {(AXI_ADDR_W - 28) {1'b0}}, buses, 20'h0};
   endfunction
 
   function automatic logic [DW_W-1:0] frp_ob_dw0(input tlp_fmt_e fmt, input tlp_type_e kind,

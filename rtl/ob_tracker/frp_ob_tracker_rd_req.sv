@@ -745,13 +745,13 @@ module frp_ob_tracker_rd_req
 `ifdef FRP_ASSERT_ON
   // Window and VC of the offered burst as whole compares, from a copy of
   // the end of the ECAM window
-  logic [AXI_ADDR_W-1:0] ecam_end_ref_q;
-  windows_t              offer_windows;
-  win_e                  offer_win_now;
-  vc_e                   offer_vc;
+  logic [AXI_ADDR_W:0] ecam_end_ref_q;
+  windows_t            offer_windows;
+  win_e                offer_win_now;
+  vc_e                 offer_vc;
 
   always_ff @(posedge clk_i) begin
-    ecam_end_ref_q <= cfg_i.ecam_base + {{(AXI_ADDR_W - 28) {1'b0}}, cfg_i.ecam_buses, 20'h0};
+    ecam_end_ref_q <= frp_ob_ecam_end(cfg_i.ecam_base, cfg_i.ecam_buses);
   end
 
   assign offer_windows.mem_base  = cfg_i.mem_base;
