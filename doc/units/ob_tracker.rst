@@ -77,7 +77,7 @@ the following.
      - ``io_base`` to ``io_limit``
      - IORd or IOWr at AXI address minus ``io_base``, one DW each
    * - ECAM
-     - ``ecam_base`` plus ``ecam_buses`` MiB
+     - ``ecam_base`` for ``ecam_buses`` MiB, at most to the top address
      - CfgRd or CfgWr, Type 0 when the bus equals ``secondary_bus``, one DW each
 
 Bits [11:0] of ``mem_offset`` are ignored and the offset is added in whole
@@ -90,9 +90,19 @@ dropped.
 
 The windows, the offset and every other configuration field are read from
 a registered copy of ``cfg_i`` inside the tracker, so a register write takes
-effect one cycle after it reaches ``cfg_i``. The end of the ECAM window is
-summed into a register of its own from that copy, so ``ecam_base`` and
-``ecam_buses`` take effect one cycle later still.
+effect one cycle after it reaches ``cfg_i``. The upper bound of the ECAM
+window and its enable are formed in registers of their own from that copy.
+An ``ecam_buses`` write therefore takes effect one cycle later still, and
+after an ``ecam_base`` write the new lower bound is used one cycle before
+the new upper bound.
+
+The decode takes every window as an inclusive pair of bounds. A memory or
+I/O window uses its base and limit as they are. An ECAM window that would
+run past 2^64 is given the top address as its upper bound, and an
+``ecam_buses`` of 0 gives a lower bound of all ones and an upper bound of
+0, so the window matches no address even at an ``ecam_base`` of 0. The
+carry of the ECAM sum therefore stays in the register stage and never
+reaches the compare paths of section 2.2.
 
 2.2 Address decode
 ------------------
