@@ -814,7 +814,9 @@ module frp_ob_tracker_rd_req
   `FRP_ASSERT(a_tlp_in_page, tlp_go |-> ((13'(cur[11:0]) + 13'(piece_q.bytes)) <= 13'h1000))
   `FRP_ASSERT(a_tlp_mrrs, tlp_go |-> (32'(piece_q.bytes) <= (32'd128 << cfg_i.mrrs)))
   `FRP_ASSERT(a_piece_ahead, tag_req_o |-> (piece_q == cut_any(cur, ar_end, block_mask)))
-  `FRP_ASSERT(a_page_ahead, tag_req_o |-> (page_q == frp_ob_page_add(
+  // Only a memory request uses the page, and a MEM_OFFSET write beside
+  // another window's request is legal
+  `FRP_ASSERT(a_page_ahead, (tag_req_o && is_mem) |-> (page_q == frp_ob_page_add(
       cur[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_np_quiet_down, !dl_up_i |-> !np_valid_o)
 

@@ -785,7 +785,7 @@ module frp_ob_tracker_wr_req
   `FRP_ASSERT(a_page_step_same, seg_page_step == frp_ob_page_add(seg_page_q, PAGE_W'(page_cross)))
   `FRP_ASSERT(a_tlp_dw_same, (go_p || go_zero) |-> (tlp_dw == ((open_hdr_q ? tlp_dw_q : '0)
       + (zero_close ? '0 : DWCNT_W'(seg_count_sum)))))
-  `FRP_ASSERT(a_seg_page, aw_valid_q |-> (seg_page_q == frp_ob_page_add(
+  `FRP_ASSERT(a_seg_page, (aw_valid_q && (win_q == WIN_MEM)) |-> (seg_page_q == frp_ob_page_add(
       beat_addr_q[AXI_ADDR_W-1:12], cfg_i.mem_offset[AXI_ADDR_W-1:12])))
   `FRP_ASSERT(a_open_copies,
               (open_seg_q == open_q) && (open_stop_q == open_q) && (open_hdr_q == open_q))
