@@ -75,8 +75,7 @@ module frp_ob_tracker_rdata
     W_DISCARD,
     W_SKIP,
     W_ERRLINES,
-    W_MOVE,
-    W_ROTATE
+    W_MOVE
   } walk_e;
 
   typedef struct packed {
@@ -133,104 +132,136 @@ module frp_ob_tracker_rdata
   end
 
   // ===========================================================================
-  // Held lists
+  // Held reads
   // ===========================================================================
 
-  // The lists keep four words at their outputs, which lets them give one
-  // a cycle while containment empties them.
-  //
-  // A burst whose first entry waits, with another burst behind it, is moved
-  // with its entries to the held list of its VC, so that later reads can
-  // pass it. A held burst is served when its first entry is ready. A burst
-  // of an AXI ID that has a held burst follows it into the same list, which
-  // keeps the order of each ID. A held head that is not ready and is the
-  // only held burst of its ID goes to the back of its list with its
-  // entries, so one read that never completes cannot stop the others.
-  localparam int unsigned HELD_W = $clog2(RBURSTS + 1);
+  // A burst whose first entry waits while something else could go ahead is
+  // moved into a held slot, and its entries are linked behind it by tracker
+  // index. The held bursts of each AXI ID form one list in request order.
+  // Only the head of a list can be picked, which keeps the order of the ID,
+  // and any ID whose head is ready can be picked, whatever waits elsewhere.
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned HELD_SLOTS = RBURSTS;
+  localparam int unsigned SLOT_W = $clog2(HELD_SLOTS);
+  localparam int unsigned STAGE_DEPTH = 4;
 
-  logic       [VCS-1:0] hb_push;
-  logic       [VCS-1:0] hb_pop;
-  logic       [VCS-1:0] hb_valid;
-  logic       [VCS-1:0] hb_empty;
-  logic       [VCS-1:0] hb_room;
-  rd_burst_t  [VCS-1:0] hb_head;
-  rd_burst_t            hb_in;
-  logic       [VCS-1:0] he_push;
-  logic       [VCS-1:0] he_pop;
-  logic       [VCS-1:0] he_valid;
-  logic       [VCS-1:0] he_empty;
-  logic       [VCS-1:0] he_room;
-  entry_ref_t [VCS-1:0] he_head;
-  entry_ref_t           he_in;
-  logic                 any_held;
+  typedef struct packed {
+    rd_burst_t            burst;
+    logic [TAG_IDX_W-1:0] first;
+  } held_t;
 
-  for (genvar held = 0; held < VCS; held++) begin : g_held
-    frp_ob_tracker_ramfifo #(
-        .WIDTH    ($bits(rd_burst_t)),
-        .DEPTH    (RBURSTS),
-        .OUT_DEPTH(4)
-    ) u_held_bursts (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear_i),
-        .in_valid_i (hb_push[held]),
-        .in_ready_o (hb_room[held]),
-        .in_data_i  (hb_in),
-        .out_valid_o(hb_valid[held]),
-        .out_ready_i(hb_pop[held]),
-        .out_data_o (hb_head[held]),
-        .empty_o    (hb_empty[held])
-    );
+  typedef enum logic [2:0] {
+    P_IDLE,
+    P_READ,
+    P_DATA,
+    P_LOOK,
+    P_SET
+  } probe_e;
 
-    // Twice the entries, so that a list holding every entry still has room
-    // to move its head to the back
-    frp_ob_tracker_ramfifo #(
-        .WIDTH    ($bits(entry_ref_t)),
-        .DEPTH    (2 * TAGS),
-        .OUT_DEPTH(4)
-    ) u_held_entries (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear_i),
-        .in_valid_i (he_push[held]),
-        .in_ready_o (he_room[held]),
-        .in_data_i  (he_in),
-        .out_valid_o(he_valid[held]),
-        .out_ready_i(he_pop[held]),
-        .out_data_o (he_head[held]),
-        .empty_o    (he_empty[held])
-    );
-  end
-
-  assign any_held = !(&hb_empty);
-
-  // Bursts in each held list, so that a list of one is not turned round
-  logic [VCS-1:0][HELD_W-1:0] hb_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hb_count_q <= '0;
-    end else if (clear_i) begin
-      hb_count_q <= '0;
-    end else begin
-      for (int list = 0; list < VCS; list++) begin
-        hb_count_q[list] <= hb_count_q[list] + HELD_W'(hb_push[list]) - HELD_W'(hb_pop[list]);
+  // Lowest set bit of a vector as a tree of pairs
+  function automatic logic [SLOT_W:0] frp_lowest(input logic [HELD_SLOTS-1:0] bits);
+    logic [HELD_SLOTS-1:0]             found;
+    logic [HELD_SLOTS-1:0][SLOT_W-1:0] index;
+    found = bits;
+    for (int unsigned n = 0; n < HELD_SLOTS; n++) begin
+      index[n] = SLOT_W'(n);
+    end
+    for (int unsigned width = HELD_SLOTS; width > 1; width = width >> 1) begin
+      for (int unsigned pair = 0; pair < width / 2; pair++) begin
+        index[pair] = found[2*pair] ? index[2*pair] : index[2*pair+1];
+        found[pair] = found[2*pair] | found[2*pair+1];
       end
     end
-  end
+    return {found[0], index[0]};
+  endfunction
 
-  // Held bursts of each AXI ID and the list that holds them
-  logic [(1<<AXI_ID_W)-1:0][HELD_W-1:0] held_count_q;
-  logic [(1<<AXI_ID_W)-1:0]             held_list_q;
-  logic                                 hb_any_push;
-  logic                                 hb_any_pop;
-  vc_e                                  hb_push_list;
-  logic [AXI_ID_W-1:0]                  hb_pop_id;
+  // Slots
+  logic [HELD_SLOTS-1:0]             slot_free_q;
+  logic [HELD_SLOTS-1:0][SLOT_W-1:0] slot_next_q;
+  logic [HELD_SLOTS-1:0]             slot_next_plain_q;
+  logic [    SLOT_W-1:0]             free_slot_q;
+  logic                              free_any_q;
+  logic [      SLOT_W:0]             free_all;
+  logic [      SLOT_W:0]             free_other;
+  logic                              link_pend_q;
+  logic [    SLOT_W-1:0]             link_slot_q;
+  logic [    SLOT_W-1:0]             link_to_q;
+  logic                              link_plain_q;
 
-  assign hb_any_push  = |hb_push;
-  assign hb_any_pop   = |hb_pop;
-  assign hb_push_list = hb_push[VC1] ? VC1 : VC0;
-  assign hb_pop_id    = hb_pop[VC1] ? hb_head[VC1].id : hb_head[VC0].id;
+  // ID lists
+  logic [IDS-1:0]             id_held_q;
+  logic [IDS-1:0]             id_ready_q;
+  logic [IDS-1:0]             id_single_q;
+  logic [IDS-1:0][SLOT_W-1:0] id_head_q;
+  logic [IDS-1:0][SLOT_W-1:0] id_tail_q;
+
+  // Hold requests
+  logic                 hold;
+  rd_burst_t            hold_burst;
+  logic [TAG_IDX_W-1:0] hold_first;
+  logic                 hold_join;
+  logic                 hold_follow;
+  (* keep *) logic      contain_q;
+  (* keep *) logic      contain_busy_q;
+
+  // Choice of an ID with a ready head, one cycle ahead of its pick
+  logic [     IDS-1:0] choose_ready;
+  logic [     IDS-1:0] choose_busy;
+  logic [     IDS-1:0] choose_mask_q;
+  logic [    SLOT_W:0] choose_above;
+  logic [    SLOT_W:0] choose_lowest;
+  logic [AXI_ID_W-1:0] choose_id;
+  logic                choose_any;
+  logic                choose_go;
+
+  // Pick of the chosen head
+  logic                pick_q;
+  logic [AXI_ID_W-1:0] pick_id_q;
+  logic                pick_room;
+  logic                pick_go;
+  logic                pick_go_q;
+  logic [  SLOT_W-1:0] pick_slot;
+  logic [  SLOT_W-1:0] pick_slot_q;
+  logic [  SLOT_W-1:0] pick_next;
+  logic                pick_next_plain;
+  logic                pick_single;
+
+  // Picked bursts on their way to the walker
+  held_t                            held_rdata;
+  logic                             stage_valid;
+  logic                             stage_ready;
+  logic                             stage_pop;
+  held_t                            stage_head;
+  logic [$clog2(STAGE_DEPTH+1)-1:0] stage_count;
+  logic                             held_busy;
+  logic                             any_held;
+
+  // Probe of list heads
+  probe_e                 probe_q;
+  logic   [      IDS-1:0] probe_want;
+  logic   [      IDS-1:0] probe_mask_q;
+  logic   [     SLOT_W:0] probe_above;
+  logic   [     SLOT_W:0] probe_lowest;
+  logic   [ AXI_ID_W-1:0] probe_pick;
+  logic                   probe_any;
+  logic                   probe_start;
+  logic   [ AXI_ID_W-1:0] probe_id_q;
+  logic   [   SLOT_W-1:0] probe_slot_q;
+  logic   [TAG_IDX_W-1:0] probe_index_q;
+  logic   [TAG_IDX_W-1:0] first_rdata;
+  logic                   probe_ok_q;
+  logic                   probe_cancel_q;
+  logic                   probe_hit_pick;
+  logic                   probe_set;
+
+  // Held entries, linked by tracker index
+  logic [TAGS-1:0][TAG_IDX_W-1:0] link_next_q;
+  logic [TAGS-1:0]                link_last_q;
+  logic [TAGS-1:0]                link_cut_q;
+
+  // Link ends of the walker
+  logic [TAG_IDX_W-1:0] move_prev_q;
+  logic [TAG_IDX_W-1:0] cur_index_q;
 
   frp_ob_tracker_ramfifo #(
       .WIDTH($bits(rd_burst_t)),
@@ -294,14 +325,11 @@ module frp_ob_tracker_rdata
   logic                                  force_err_q;
   logic       [             CHUNK_W-1:0] walk_next_q;
   logic                                  src_held_q;
-  vc_e                                   src_list_q;
   logic                                  follow_q;
-  vc_e                                   follow_list_q;
-  vc_e                                   move_list_q;
   logic                                  emitted_q;
-  vc_e                                   rotate_list_q;
   axi_resp_e                             skip_resp;
   axi_resp_e                             lines_resp;
+
 
   // Output capacity
   logic       [$clog2(META_DEPTH+1)-1:0] meta_count;
@@ -384,90 +412,49 @@ module frp_ob_tracker_rdata
   logic emit_ok;
 
   // Entries of the burst being walked, from the issue-order list or from
-  // the held list it was served from
+  // the links of its held slot
   logic       cur_valid;
   entry_ref_t cur_head;
   logic       cur_pop;
 
-  assign cur_valid = src_held_q ? he_valid[src_list_q] : el_valid;
-  assign cur_head  = src_held_q ? he_head[src_list_q] : el_head;
+  assign cur_valid      = src_held_q || el_valid;
+  assign cur_head.index = src_held_q ? cur_index_q : el_head.index;
+  assign cur_head.last  = src_held_q ? link_last_q[cur_index_q] : el_head.last;
+  assign cur_head.cut   = src_held_q ? link_cut_q[cur_index_q] : el_head.cut;
 
-  // ---------------------------------------------------------------------------
-  // Held list probe
-  // ---------------------------------------------------------------------------
-
-  // In the states that do not look up their own entry, the lookup reads the
-  // first entry of a held burst, one list a cycle in turn. The result is
-  // registered, and it stands only while that burst stays at the head.
+  // The lookup serves the probe in the states that do not look up their
+  // own entry
   logic probe_state;
-  vc_e  probe_list;
-  logic probe_turn_q;
-  logic probe_ok_q;
-  vc_e  probe_for_q;
-  logic probe_fresh_q;
 
   assign probe_state = (state_q == W_IDLE) || (state_q == W_ENTRY) || (state_q == W_ERRLINES)
-                    || (state_q == W_MOVE) || (state_q == W_ROTATE);
-  assign probe_list  = (hb_valid[VC1] && (!hb_valid[VC0] || probe_turn_q)) ? VC1 : VC0;
+                    || (state_q == W_MOVE);
 
-  assign rd_index_o   = probe_state ? he_head[probe_list].index : entry_q.index;
+  assign rd_index_o   = probe_state ? probe_index_q : entry_q.index;
   assign walk_vc_o    = burst_q.vc;
   assign ring_rd_vc_o = burst_q.vc;
   assign entry_ok     = rd_done_i && ((rd_resp_i != AXI_OKAY) || rd_ones_i || rd_ordered_i);
   assign skip_resp    = force_err_q ? AXI_SLVERR : rd_resp_i;
   assign lines_resp   = (burst_q.link || contain_i) ? AXI_SLVERR : burst_q.resp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      probe_turn_q  <= 1'b0;
-      probe_ok_q    <= 1'b0;
-      probe_for_q   <= VC0;
-      probe_fresh_q <= 1'b0;
-    end else if (clear_i) begin
-      probe_turn_q  <= 1'b0;
-      probe_ok_q    <= 1'b0;
-      probe_for_q   <= VC0;
-      probe_fresh_q <= 1'b0;
-    end else begin
-      probe_turn_q  <= !probe_turn_q;
-      probe_ok_q    <= entry_ok;
-      probe_for_q   <= probe_list;
-      probe_fresh_q <= probe_state && hb_valid[probe_list] && hb_head[probe_list].link
-                    && he_valid[probe_list] && !hb_pop[probe_list] && !he_pop[probe_list];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Burst choice
   // ---------------------------------------------------------------------------
 
-  // A held burst is ready when it has no entries, during containment, or
-  // when the probe found its first entry ready. Otherwise the head of the
-  // issue-order list is taken, if its ID has nothing held. A burst with
-  // entries is taken while something is held only once all its entries
-  // have been issued, because one still waiting for ring space must not
-  // keep the walker from held reads that free it.
-  logic      [VCS-1:0] held_ready;
-  logic                pick_held;
-  vc_e                 pick_list;
-  logic                main_follow;
-  vc_e                 main_list;
-  logic                pick_main;
-  logic                pick_follow;
-  logic                take;
-  rd_burst_t           take_burst;
+  // A picked held burst goes first. Otherwise the head of the issue-order
+  // list is taken, if its ID has nothing held. A burst with entries is taken
+  // while something is held only once all its entries have been issued,
+  // because one still waiting for ring space must not keep the walker from
+  // held reads that free it.
+  logic      pick_held;
+  logic      main_follow;
+  logic      pick_main;
+  logic      pick_follow;
+  logic      take;
+  rd_burst_t take_burst;
 
-  always_comb begin
-    for (int list = 0; list < VCS; list++) begin
-      held_ready[list] = hb_valid[list] && (!hb_head[list].link || contain_i
-                      || (probe_ok_q && probe_fresh_q && (probe_for_q == vc_e'(list))));
-    end
-  end
+  assign pick_held   = stage_valid;
+  assign main_follow = id_held_q[bl_head.id];
 
-  assign pick_held   = |held_ready;
-  assign pick_list   = held_ready[VC0] ? VC0 : VC1;
-  assign main_follow = (held_count_q[bl_head.id] != '0);
-  assign main_list   = vc_e'(held_list_q[bl_head.id]);
   // A burst ending in W_ERRLINES may be draining its own last entry, which
   // is not one of the next burst's
   logic               next_issued;
@@ -475,24 +462,16 @@ module frp_ob_tracker_rdata
 
   assign lasts_own   = (TAG_IDX_W + 1)'((state_q == W_ERRLINES) && drain_q && !src_held_q);
   assign next_issued = (lasts_q > lasts_own);
-  assign pick_main   = !pick_held && bl_valid
+  assign pick_main   = !held_busy && bl_valid
                     && (bl_head.link ? (!any_held || next_issued) : !main_follow);
-  assign pick_follow = !pick_held && bl_valid && !bl_head.link && main_follow;
-  assign take_burst  = pick_held ? hb_head[pick_list] : bl_head;
+  assign pick_follow = !held_busy && bl_valid && !bl_head.link && main_follow;
+  assign take_burst  = pick_held ? stage_head.burst : bl_head;
 
   // A burst that follows a held one of its ID is walked to its parking
   // even during containment
   logic take_walk;
 
   assign take_walk = take_burst.link && (!contain_i || (!pick_held && main_follow));
-
-  // Held head to move to the back of its list
-  logic rotate;
-  logic rotate_alone;
-
-  assign rotate_alone = (held_count_q[hb_head[probe_for_q].id] == HELD_W'(1));
-  assign rotate       = !pick_held && !pick_main && !pick_follow && !contain_i && probe_fresh_q
-                     && !probe_ok_q && rotate_alone && (hb_count_q[probe_for_q] > HELD_W'(1));
 
   // ---------------------------------------------------------------------------
   // Parking
@@ -503,84 +482,352 @@ module frp_ob_tracker_rdata
   // follows a held burst of its ID, or when its first entry waits while
   // something else could go ahead.
   logic park;
-  vc_e  park_list;
 
-  assign park      = (state_q == W_WAIT) && !src_held_q && !emitted_q
-                  && (entry_q.last || (lasts_q != '0))
-                  && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
-  assign park_list = follow_q ? follow_list_q : burst_q.vc;
+  assign park = (state_q == W_WAIT) && !src_held_q && !emitted_q
+             && (entry_q.last || (lasts_q != '0))
+             && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
 
-  // Ends of W_ROTATE and W_ERRLINES
-  logic rotate_done;
   logic lines_done;
 
-  assign rotate_done = he_valid[rotate_list_q] && he_head[rotate_list_q].last;
-  assign lines_done  = ((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room && emit_ok))
-                    && (!drain_q || (cur_valid && cur_head.last));
+  assign lines_done = ((lines_left_q == '0) || ((lines_left_q == 9'd1) && meta_room && emit_ok))
+                   && (!drain_q || (cur_valid && cur_head.last));
 
   // ---------------------------------------------------------------------------
-  // Held counts
+  // Held slots and ID lists
   // ---------------------------------------------------------------------------
 
-  // The counts are updated from the three events that change them, each
-  // decoded per ID, and not from the list pushes and pops. A rotation pops
-  // and pushes the same ID, so it is left out. This keeps the count lookups
-  // of the burst choice and the adder off the path into the counts.
-  logic held_follow;
-  logic held_take;
+  // Parked bursts, which have entries, and error bursts that follow a held
+  // one of their ID, which have none. The ID lookups are made for both and
+  // selected by the late park decision.
+  assign hold_follow = (state_q == W_IDLE) && pick_follow;
+  assign hold        = park || hold_follow;
+  assign hold_burst  = park ? burst_q : bl_head;
+  assign hold_first  = entry_q.index;
 
-  assign held_follow = (state_q == W_IDLE) && !pick_held && bl_valid && !bl_head.link;
-  assign held_take   = pick_held && ((state_q == W_IDLE) || ((state_q == W_ROTATE) && rotate_done)
-                                  || ((state_q == W_ERRLINES) && lines_done));
+  // A burst joins the tail of its ID's list. Where a pick empties that list
+  // in the same cycle, the burst starts the list afresh, and the link it
+  // writes behind the freed slot is never read.
+  assign hold_join   = park ? id_held_q[burst_q.id] : main_follow;
 
-  for (genvar id = 0; id < (1 << AXI_ID_W); id++) begin : g_held_id
-    logic              push_hit;
-    logic              pop_hit;
-    logic              count_up;
-    logic              count_down;
-    logic [HELD_W-1:0] count_inc;
-    logic [HELD_W-1:0] count_dec;
-    logic [HELD_W-1:0] count_d;
+  // Free slots. The lowest free slot is kept one cycle ahead, with the one
+  // taken in this cycle left out.
+  assign free_all   = frp_lowest(slot_free_q);
+  assign free_other = frp_lowest(slot_free_q & ~(HELD_SLOTS'(1) << free_slot_q));
 
-    assign push_hit = hb_any_push && (hb_in.id == AXI_ID_W'(id));
-    assign pop_hit  = hb_any_pop && (hb_pop_id == AXI_ID_W'(id));
-
-    // A burst follows only onto an ID with a held burst, which each ID
-    // reads from its own count rather than through main_follow
-    assign count_up   = (held_follow && (bl_head.id == AXI_ID_W'(id)) && (held_count_q[id] != '0))
-                     || (park && (burst_q.id == AXI_ID_W'(id)));
-    assign count_down = held_take && (held_ready[VC0] ? (hb_head[VC0].id == AXI_ID_W'(id))
-                                                      : (hb_head[VC1].id == AXI_ID_W'(id)));
-    assign count_inc  = held_count_q[id] + 1'b1;
-    assign count_dec  = held_count_q[id] - 1'b1;
-
-    always_comb begin
-      count_d = held_count_q[id];
-      if (count_up && !count_down) begin
-        count_d = count_inc;
-      end else if (count_down && !count_up) begin
-        count_d = count_dec;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+      free_slot_q <= '0;
+      free_any_q  <= 1'b1;
+    end else if (clear_i) begin
+      slot_free_q <= '1;
+      free_slot_q <= '0;
+      free_any_q  <= 1'b1;
+    end else begin
+      if (hold) begin
+        slot_free_q[free_slot_q] <= 1'b0;
       end
+      if (pick_go) begin
+        slot_free_q[pick_slot] <= 1'b1;
+      end
+      free_slot_q <= hold ? free_other[SLOT_W-1:0] : free_all[SLOT_W-1:0];
+      free_any_q  <= hold ? free_other[SLOT_W] : free_all[SLOT_W];
     end
+  end
+
+  // The link behind the tail is written one cycle late, which keeps the
+  // walker's lookup off the slot registers. A pick in that cycle takes the
+  // pending link.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_pend_q <= 1'b0;
+    end else if (clear_i) begin
+      link_pend_q <= 1'b0;
+    end else begin
+      link_pend_q <= (park && id_held_q[burst_q.id]) || hold_follow;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold) begin
+      link_slot_q  <= park ? id_tail_q[burst_q.id] : id_tail_q[bl_head.id];
+      link_to_q    <= free_slot_q;
+      link_plain_q <= !park;
+    end
+    if (link_pend_q) begin
+      slot_next_q[link_slot_q]       <= link_to_q;
+      slot_next_plain_q[link_slot_q] <= link_plain_q;
+    end
+  end
+
+  // Both RAMs take their write data through the row stage and their read
+  // address from a register, because each spans eight tiles
+  frp_ram_1r1w #(
+      .WIDTH      ($bits(held_t)),
+      .DEPTH      (HELD_SLOTS),
+      .WRITE_STAGE(1'b1)
+  ) u_held (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (hold),
+      .waddr_i(free_slot_q),
+      .wdata_i({hold_burst, hold_first}),
+      .re_i   (pick_go),
+      .raddr_i(pick_slot),
+      .rdata_o(held_rdata)
+  );
+
+  // First entry of each slot, for the probe
+  frp_ram_1r1w #(
+      .WIDTH      (TAG_IDX_W),
+      .DEPTH      (HELD_SLOTS),
+      .WRITE_STAGE(1'b1)
+  ) u_held_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (hold),
+      .waddr_i(free_slot_q),
+      .wdata_i(hold_first),
+      .re_i   (probe_q == P_READ),
+      .raddr_i(probe_slot_q),
+      .rdata_o(first_rdata)
+  );
+
+  // Each ID whose list head is ready, or every held ID during containment,
+  // can be chosen, in turn from the one after the last choice. The pick of
+  // the chosen ID follows one cycle later. An ID being picked is left out
+  // of the next choice if the pick empties its list, or outside containment,
+  // where its next head still has to be found ready. Containment is taken
+  // from a register here, which keeps the port off the choice.
+  assign choose_ready  = id_held_q & (id_ready_q | {IDS{contain_q}}) & ~choose_busy;
+  assign choose_above  = frp_lowest(HELD_SLOTS'(choose_ready & choose_mask_q));
+  assign choose_lowest = frp_lowest(HELD_SLOTS'(choose_ready));
+  assign choose_any    = choose_lowest[SLOT_W];
+  assign choose_id     = AXI_ID_W'(choose_above[SLOT_W] ? choose_above[SLOT_W-1:0]
+                                                       : choose_lowest[SLOT_W-1:0]);
+  assign choose_go     = choose_any && (!pick_q || pick_room);
+
+  assign pick_room       = (32'(stage_count) + 32'(pick_go_q)) < STAGE_DEPTH;
+  assign pick_go         = pick_q && pick_room;
+  assign pick_slot       = pick_slot_q;
+  assign pick_single     = id_single_q[pick_id_q];
+  assign pick_next       = (link_pend_q && (link_slot_q == pick_slot)) ? link_to_q
+                                                                      : slot_next_q[pick_slot];
+  assign pick_next_plain = (link_pend_q && (link_slot_q == pick_slot))
+                         ? link_plain_q : slot_next_plain_q[pick_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choose_mask_q <= '0;
+      pick_q        <= 1'b0;
+      pick_id_q     <= '0;
+      pick_go_q      <= 1'b0;
+      contain_q      <= 1'b0;
+      contain_busy_q <= 1'b0;
+    end else if (clear_i) begin
+      choose_mask_q  <= '0;
+      pick_q         <= 1'b0;
+      pick_id_q      <= '0;
+      pick_go_q      <= 1'b0;
+      contain_q      <= 1'b0;
+      contain_busy_q <= 1'b0;
+    end else begin
+      contain_q      <= contain_i;
+      contain_busy_q <= contain_i;
+      if (choose_go) begin
+        choose_mask_q <= ({IDS{1'b1}} << choose_id) << 1;
+        pick_q        <= 1'b1;
+        pick_id_q     <= choose_id;
+      end else if (pick_go) begin
+        pick_q <= 1'b0;
+      end
+      pick_go_q <= pick_go;
+    end
+  end
+
+  // The head slot of the chosen ID, which is the next slot where that ID is
+  // picked in the same cycle
+  always_ff @(posedge clk_i) begin
+    if (choose_go) begin
+      pick_slot_q <= (pick_go && (pick_id_q == choose_id)) ? pick_next : id_head_q[choose_id];
+    end
+  end
+
+  // The RAM word is read one cycle after the pick
+  frp_fifo #(
+      .WIDTH($bits(held_t)),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (pick_go_q),
+      .in_ready_o (stage_ready),
+      .in_data_i  (held_rdata),
+      .out_valid_o(stage_valid),
+      .out_ready_i(stage_pop),
+      .out_data_o (stage_head),
+      .count_o    (stage_count)
+  );
+
+  assign stage_pop = take && pick_held;
+  assign held_busy = stage_valid || pick_go_q;
+  assign any_held  = held_busy || (id_held_q != '0);
+
+  // Each list keeps its head, tail and ready flag. A pick moves the head to
+  // the next slot, whose ready flag is unknown unless it has no entries.
+  for (genvar id = 0; id < IDS; id++) begin : g_id
+    logic hold_hit;
+    logic pick_hit;
+    logic probe_hit;
+    logic restart;
+
+    assign hold_hit  = (park && (burst_q.id == AXI_ID_W'(id)))
+                    || (hold_follow && (bl_head.id == AXI_ID_W'(id)));
+    assign pick_hit  = pick_go && (pick_id_q == AXI_ID_W'(id));
+    assign probe_hit = probe_set && (probe_id_q == AXI_ID_W'(id));
+    assign restart   = hold_hit && (!id_held_q[id] || (pick_hit && id_single_q[id]));
+
+    assign choose_busy[id] = pick_q && (pick_id_q == AXI_ID_W'(id))
+                          && (id_single_q[id] || !contain_busy_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_count_q[id] <= '0;
-        held_list_q[id]  <= 1'b0;
+        id_held_q[id]   <= 1'b0;
+        id_ready_q[id]  <= 1'b0;
+        id_single_q[id] <= 1'b0;
       end else if (clear_i) begin
-        held_count_q[id] <= '0;
-        held_list_q[id]  <= 1'b0;
+        id_held_q[id]   <= 1'b0;
+        id_ready_q[id]  <= 1'b0;
+        id_single_q[id] <= 1'b0;
+      end else if (restart) begin
+        id_held_q[id]   <= 1'b1;
+        id_ready_q[id]  <= !park;
+        id_single_q[id] <= 1'b1;
       end else begin
-        held_count_q[id] <= count_d;
-        if (push_hit) begin
-          held_list_q[id] <= hb_push_list;
+        if (pick_hit) begin
+          id_held_q[id]  <= !id_single_q[id];
+          id_ready_q[id] <= pick_next_plain;
+        end else if (probe_hit) begin
+          id_ready_q[id] <= 1'b1;
+        end
+        if (hold_hit) begin
+          id_single_q[id] <= 1'b0;
+        end else if (pick_hit) begin
+          id_single_q[id] <= (pick_next == id_tail_q[id]);
         end
       end
     end
 
-    `FRP_ASSERT(a_held_count_step,
-                count_d == (held_count_q[id] + HELD_W'(push_hit) - HELD_W'(pop_hit)))
+    always_ff @(posedge clk_i) begin
+      if (restart) begin
+        id_head_q[id] <= free_slot_q;
+      end else if (pick_hit) begin
+        id_head_q[id] <= pick_next;
+      end
+      if (hold_hit) begin
+        id_tail_q[id] <= free_slot_q;
+      end
+    end
+
+    `FRP_ASSERT(a_single_flag,
+                id_held_q[id] |-> (id_single_q[id] == (id_head_q[id] == id_tail_q[id])))
   end
+
+  // ---------------------------------------------------------------------------
+  // Probe
+  // ---------------------------------------------------------------------------
+
+  // One list head that is not known ready at a time, in turn. Its first
+  // entry is read from the slot RAM and looked up in a cycle in which the
+  // walker leaves the lookup free. A pick of that ID on the way cancels the
+  // result, because the head has moved on.
+  assign probe_want     = id_held_q & ~id_ready_q;
+  assign probe_above    = frp_lowest(HELD_SLOTS'(probe_want & probe_mask_q));
+  assign probe_lowest   = frp_lowest(HELD_SLOTS'(probe_want));
+  assign probe_any      = probe_lowest[SLOT_W];
+  assign probe_pick     = AXI_ID_W'(probe_above[SLOT_W] ? probe_above[SLOT_W-1:0]
+                                                       : probe_lowest[SLOT_W-1:0]);
+  assign probe_start    = ((probe_q == P_IDLE) || (probe_q == P_SET)) && probe_any && !contain_i;
+  assign probe_hit_pick = pick_go && (pick_id_q == probe_id_q);
+  assign probe_set      = (probe_q == P_SET) && probe_ok_q && !probe_cancel_q && !probe_hit_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_q        <= P_IDLE;
+      probe_mask_q   <= '0;
+      probe_id_q     <= '0;
+      probe_ok_q     <= 1'b0;
+      probe_cancel_q <= 1'b0;
+    end else if (clear_i) begin
+      probe_q        <= P_IDLE;
+      probe_mask_q   <= '0;
+      probe_id_q     <= '0;
+      probe_ok_q     <= 1'b0;
+      probe_cancel_q <= 1'b0;
+    end else begin
+      unique case (probe_q)
+        P_READ:  probe_q <= P_DATA;
+        P_DATA:  probe_q <= P_LOOK;
+        P_LOOK: begin
+          if (probe_state) begin
+            probe_q <= P_SET;
+          end
+        end
+        default: probe_q <= probe_start ? P_READ : P_IDLE;
+      endcase
+
+      if (probe_start) begin
+        probe_id_q     <= probe_pick;
+        probe_mask_q   <= ({IDS{1'b1}} << probe_pick) << 1;
+        probe_cancel_q <= pick_go && (pick_id_q == probe_pick);
+      end else if (probe_hit_pick) begin
+        probe_cancel_q <= 1'b1;
+      end
+      probe_ok_q <= entry_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (probe_start) begin
+      probe_slot_q <= id_head_q[probe_pick];
+    end
+    if (probe_q == P_DATA) begin
+      probe_index_q <= first_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry links
+  // ---------------------------------------------------------------------------
+
+  // The first entry of a parked burst is the walker's own, and W_MOVE links
+  // the others behind it from the issue-order list
+  logic       link_we;
+  entry_ref_t link_entry;
+
+  assign link_we    = park || ((state_q == W_MOVE) && el_valid);
+  assign link_entry = park ? entry_q : el_head;
+
+  always_ff @(posedge clk_i) begin
+    if (link_we) begin
+      link_last_q[link_entry.index] <= link_entry.last;
+      link_cut_q[link_entry.index]  <= link_entry.cut;
+      move_prev_q                   <= link_entry.index;
+    end
+    if ((state_q == W_MOVE) && el_valid) begin
+      link_next_q[move_prev_q] <= el_head.index;
+    end
+    if (take && pick_held) begin
+      cur_index_q <= stage_head.first;
+    end else if (cur_pop && src_held_q) begin
+      cur_index_q <= link_next_q[cur_index_q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk
+  // ---------------------------------------------------------------------------
 
   always_comb begin
     state_d           = state_q;
@@ -589,12 +836,6 @@ module frp_ob_tracker_rdata
     bl_pop            = 1'b0;
     el_pop            = 1'b0;
     cur_pop           = 1'b0;
-    hb_push           = '0;
-    hb_pop            = '0;
-    hb_in             = burst_q;
-    he_push           = '0;
-    he_pop            = '0;
-    he_in             = entry_q;
     rd_taken_o        = 1'b0;
     walk_rd_o         = 1'b0;
     walk_slot_o       = slot_q;
@@ -609,29 +850,7 @@ module frp_ob_tracker_rdata
           take    = 1'b1;
           state_d = take_walk ? W_ENTRY : W_ERRLINES;
         end else if (pick_follow) begin
-          bl_pop             = 1'b1;
-          hb_in              = bl_head;
-          hb_push[main_list] = 1'b1;
-        end else if (rotate) begin
-          hb_in                = hb_head[probe_for_q];
-          hb_pop[probe_for_q]  = 1'b1;
-          hb_push[probe_for_q] = 1'b1;
-          state_d              = W_ROTATE;
-        end
-      end
-
-      W_ROTATE: begin
-        if (he_valid[rotate_list_q]) begin
-          he_in                  = he_head[rotate_list_q];
-          he_pop[rotate_list_q]  = 1'b1;
-          he_push[rotate_list_q] = 1'b1;
-          if (rotate_done) begin
-            state_d = W_IDLE;
-            if (pick_held || pick_main) begin
-              take    = 1'b1;
-              state_d = take_walk ? W_ENTRY : W_ERRLINES;
-            end
-          end
+          bl_pop = 1'b1;
         end
       end
 
@@ -646,9 +865,7 @@ module frp_ob_tracker_rdata
 
       W_WAIT: begin
         if (park) begin
-          hb_push[park_list] = 1'b1;
-          he_push[park_list] = 1'b1;
-          state_d            = entry_q.last ? W_IDLE : W_MOVE;
+          state_d = entry_q.last ? W_IDLE : W_MOVE;
         end else if (contain_i) begin
           state_d = W_ERRLINES;
         end else if (entry_ok) begin
@@ -664,9 +881,7 @@ module frp_ob_tracker_rdata
 
       W_MOVE: begin
         if (el_valid) begin
-          el_pop               = 1'b1;
-          he_in                = el_head;
-          he_push[move_list_q] = 1'b1;
+          el_pop = 1'b1;
           if (el_head.last) begin
             state_d = W_IDLE;
           end
@@ -761,14 +976,12 @@ module frp_ob_tracker_rdata
       default: state_d = W_IDLE;
     endcase
 
-    // The burst taken leaves its list
+    // The burst taken from the issue-order list leaves it
     if (take) begin
-      bl_pop            = !pick_held;
-      hb_pop[pick_list] = pick_held;
+      bl_pop = !pick_held;
     end
     if (cur_pop) begin
-      el_pop              = !src_held_q;
-      he_pop[src_list_q]  = src_held_q;
+      el_pop = !src_held_q;
     end
   end
 
@@ -794,11 +1007,7 @@ module frp_ob_tracker_rdata
       force_err_q   <= 1'b0;
       entry_q       <= '0;
       src_held_q    <= 1'b0;
-      src_list_q    <= VC0;
       follow_q      <= 1'b0;
-      follow_list_q <= VC0;
-      move_list_q   <= VC0;
-      rotate_list_q <= VC0;
       emitted_q     <= 1'b0;
     end else if (clear_i) begin
       state_q       <= W_IDLE;
@@ -811,11 +1020,7 @@ module frp_ob_tracker_rdata
       force_err_q   <= 1'b0;
       entry_q       <= '0;
       src_held_q    <= 1'b0;
-      src_list_q    <= VC0;
       follow_q      <= 1'b0;
-      follow_list_q <= VC0;
-      move_list_q   <= VC0;
-      rotate_list_q <= VC0;
       emitted_q     <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -862,21 +1067,14 @@ module frp_ob_tracker_rdata
 
       if (take) begin
         src_held_q    <= pick_held;
-        src_list_q    <= pick_list;
         follow_q      <= !pick_held && main_follow;
-        follow_list_q <= main_list;
         emitted_q     <= 1'b0;
       end else if (emit_push) begin
         emitted_q <= 1'b1;
       end
-      if (park) begin
-        move_list_q <= park_list;
-      end
-      if ((state_q == W_IDLE) && rotate) begin
-        rotate_list_q <= probe_for_q;
-      end
     end
   end
+
 
   // The slot loads without looking at containment, which sends the walker
   // to W_ERRLINES, and every later walk loads it again in W_WAIT
@@ -1101,9 +1299,9 @@ module frp_ob_tracker_rdata
 
   logic fields_unused;
 
-  assign fields_unused = ^{rot_wide[BEAT_W-1:0], entry_q.cut, burst_q.lines, hb_room, he_room};
+  assign fields_unused = ^{rot_wide[BEAT_W-1:0], entry_q.cut, burst_q.lines, stage_ready};
 
-  assign idle_o = (state_q == W_IDLE) && bl_empty && !el_valid && (&hb_empty) && (&he_empty)
+  assign idle_o = (state_q == W_IDLE) && bl_empty && !el_valid && !any_held
                && !em_valid && !meta_valid && !p1_q.valid && !p2_q.valid;
 
   // ===========================================================================
@@ -1117,23 +1315,28 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_line_data_order, (meta_valid && meta_head.has_data) |-> data_valid)
   `FRP_ASSERT(a_step_in_line, step.valid |-> ((32'(step.lane) + 32'(step.take)) <= BEAT_DWS))
   `FRP_ASSERT(a_lines_match, (s_axi_rvalid && s_axi_rlast) |-> meta_valid)
-  `FRP_ASSERT(a_held_burst_room, (hb_push & ~hb_room) == '0)
-  `FRP_ASSERT(a_held_entry_room, (he_push & ~he_room) == '0)
-  `FRP_ASSERT(a_one_held_push, $onehot0(hb_push) && $onehot0(hb_pop))
-  `FRP_ASSERT(a_held_count, (hb_empty[VC0] == (hb_count_q[VC0] == '0))
-              && (hb_empty[VC1] == (hb_count_q[VC1] == '0)))
-  `FRP_ASSERT(a_rotate_alone, ((state_q == W_IDLE) && rotate) |-> hb_head[probe_for_q].link)
+  `FRP_ASSERT(a_hold_free, hold |-> (free_any_q && slot_free_q[free_slot_q]))
+  `FRP_ASSERT(a_hold_tail,
+              (hold && hold_join && !pick_go) |-> !slot_free_q[id_tail_q[hold_burst.id]])
+  `FRP_ASSERT(a_hold_link, hold |-> (hold_burst.link == park))
+  `FRP_ASSERT(a_pick_used, pick_go |-> (id_held_q[pick_id_q] && !slot_free_q[pick_slot]))
+  `FRP_ASSERT(a_pick_ready, pick_q |-> (id_ready_q[pick_id_q] || contain_q))
+  `FRP_ASSERT(a_pick_head, pick_q |-> (pick_slot_q == id_head_q[pick_id_q]))
+  `FRP_ASSERT(a_stage_room, pick_go_q |-> stage_ready)
+  `FRP_ASSERT(a_probe_held, probe_set |-> id_held_q[probe_id_q])
   `FRP_ASSERT(a_emit_before_end, (rd_taken_o && burst_last) |-> (emitted_q || emit_push))
   `FRP_ASSERT(a_park_first, park |-> !emitted_q)
   `FRP_ASSERT(a_follow_held, (take && !pick_held && main_follow) |-> bl_head.link)
-  `FRP_ASSERT(a_held_take, held_take == (take && pick_held))
-  `FRP_ASSERT(a_held_known, !$isunknown({hb_push, hb_pop, he_push, he_pop}))
+  `FRP_ASSERT(a_main_after_held, (take && !pick_held) |-> !held_busy)
+  `FRP_ASSERT(a_held_known, !$isunknown({hold, pick_go, stage_pop, probe_set}))
 
   `FRP_COVER(cov_read_parked, park && !follow_q)
   `FRP_COVER(cov_read_follows, park && follow_q)
   `FRP_COVER(cov_error_follows, pick_follow && (state_q == W_IDLE))
-  `FRP_COVER(cov_held_served, take && pick_held && hb_head[pick_list].link && !contain_i)
-  `FRP_COVER(cov_held_rotated, (state_q == W_IDLE) && rotate)
+  `FRP_COVER(cov_held_served, take && pick_held && stage_head.burst.link && !contain_i)
+  `FRP_COVER(cov_held_passes_id, pick_go && !contain_i && ((id_held_q & ~id_ready_q) != '0))
+  `FRP_COVER(cov_held_next_of_id, pick_go && !pick_single && !contain_i)
+  `FRP_COVER(cov_probe_cancelled, (probe_q == P_SET) && probe_ok_q && !probe_set)
   `FRP_COVER(cov_pass_held, take && !pick_held && any_held && bl_head.link && !contain_i)
 
 `ifdef FRP_ASSERT_ON
@@ -1141,7 +1344,6 @@ module frp_ob_tracker_rdata
   // taken on each ID are kept, and every burst that ends on R must be the
   // oldest of its ID.
   localparam int unsigned ORDER_KEEP = 8;
-  localparam int unsigned IDS = 1 << AXI_ID_W;
 
   typedef struct packed {
     logic [7:0]        len;
@@ -1149,10 +1351,10 @@ module frp_ob_tracker_rdata
   } order_t;
 
   order_t [IDS-1:0][ORDER_KEEP-1:0] order_q;
-  logic   [IDS-1:0][HELD_W:0]       order_in_q;
-  logic   [IDS-1:0][HELD_W:0]       order_out_q;
+  logic   [IDS-1:0][SLOT_W:0]       order_in_q;
+  logic   [IDS-1:0][SLOT_W:0]       order_out_q;
   order_t                           order_oldest;
-  logic   [HELD_W:0]                order_ahead;
+  logic   [SLOT_W:0]                order_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
