@@ -832,66 +832,109 @@ burst must combine the beat responses itself.
 6.1 Held reads
 --------------
 
-A read burst whose first entry waits for its outcome or for posted writes
-is moved out of the way when something else could go ahead: another burst
-behind it in the request list, or a burst already held. The walker moves
-the burst record to the held list of its VC and its entries, one a cycle,
-to the entry list beside it, and goes on with the next burst. Only a burst
-that has sent nothing to the R side and whose entries have all been issued
-is moved. Two lists, one per VC, keep a VC0 read that waits for VC0 posted
-writes from holding a VC1 read.
+A read burst that waits for an entry is moved out of the way when something
+else could go ahead, which is another burst behind it in the request list
+or a burst already held. The walker writes the burst record into one of 512
+held slots, links the burst's entries behind it by tracker index and goes on
+with the next burst. Entries still in the entry list are linked one a cycle,
+and the walker serves nothing in those cycles. The held bursts of each AXI
+ID form one list in request order, kept as a head slot, a tail slot and a
+ready flag per ID and a next slot per held slot.
+
+A burst that has sent nothing to the R side is parked at the tail of its
+ID's list, once all its entries have been issued. A burst of an ID with a
+held burst, error bursts included, follows it into the same list before its
+first line, so responses of one ID, DECERR for an unmapped TC among them,
+leave in request order.
+
+A burst that has sent lines and waits for a later entry is set aside. A
+read split at MRRS whose second TLP is answered late is the common case.
+The burst is set aside on a line boundary, once its lines so far are closed
+and, for a burst from the request list, all its entries have been issued.
+The rest of the burst, from that line to its end, becomes a record of its
+own with the lines and beats still owed, and goes to the head of its ID's
+list, because every held burst of that ID is younger. A break is queued
+behind the burst's last line. The beat emitter ends the R record of the
+burst at the break, without a beat and without RLAST, and the rest of the
+burst later starts a new R record on the same ID. R beats of other IDs can
+therefore come between the beats of one burst, as AXI allows, while the
+beats of each ID stay in order. A break takes one cycle of the beat emitter.
+
+Memory reads are cut at MRRS-aligned addresses, which are line boundaries,
+so a memory read can be set aside at every wait between its TLPs. An I/O or
+configuration burst of more than one DW has one entry per DW. A wait for a
+DW that starts inside a line is not set aside, and the burst keeps the
+walker until that DW has its outcome.
 
 In the cycles in which the walker does not look up its own entry, the
-lookup reads the first entry of the burst at the head of a held list, one
-list a cycle in turn. The result is registered and stands while that burst
-stays at the head. A held head with a ready first entry, no entries (an
-error burst) or any head during containment is served first. Otherwise the
-next burst of the request list is taken. While anything is held, a burst
-with entries is taken from the request list only once all its entries have
-been issued, because a burst that still waits for ring space must not keep
-the walker from held reads whose release frees it. A held head that is not
-ready, is the only held burst of its AXI ID and has other bursts behind it
-in its list goes to the back of the list with its entries, so a read that
-never completes does not stop the reads held behind it.
+lookup reads the first entry of one list head that is not known ready, one
+ID at a time in turn. A head becomes ready when its first entry is ready,
+and a head without entries (an error burst) is ready at once. Any ID with a
+ready head is chosen in turn, and its head is picked one cycle later into a
+four-deep stage ahead of the walker. A pick or a burst set aside to the
+head of the probed list cancels the result of the lookup. Bursts in the
+stage are taken first. Otherwise the next burst of the request list is
+taken if its ID has nothing held. While anything is held, a burst with
+entries is taken from the request list only once all its entries have been
+issued, because a burst that still waits for ring space must not keep the
+walker from held reads whose release frees it.
 
-The order of each AXI ID is kept by a count of held bursts per ID and the
-list that holds them. A burst of an ID with a held burst, error bursts
-included, follows it into the same list, so responses of one ID, DECERR
-for an unmapped TC among them, leave in request order. During containment
-the held lists are served first and every burst emits its remaining lines
-at one line a cycle, as before, and a burst that follows a held one of its
+A picked burst may be set aside again, so outside containment its ID is not
+chosen again until one cycle after the walker has left it. The next held
+burst of the same ID is therefore taken a few cycles after the one before
+ends rather than straight after it. During containment every held head is
+chosen, ready or not, one ID after another, and every burst emits its
+remaining lines at one line a cycle. A burst that follows a held one of its
 ID is still moved behind it. The R side record of a burst is queued with
-its first line rather than when the burst is taken, so a moved burst has
+its first line rather than when the burst is taken, so a parked burst has
 none.
 
-The following limits remain. A burst is only moved before its first line,
-so a split read that waits on a later entry holds the walker as before. A
-held head that shares its ID with another held burst is not moved to the
-back, and the bursts behind it in its list wait for it. A held burst is
-served a few cycles later than the walker would take it from the request
-list (the probe, the list output and the entry lookup). Moving a held head
-to the back takes one cycle per entry, and the walker serves nothing in
-those cycles, so a split read of many entries that waits at the head of a
-list delays the others by that much on each turn.
+A held burst is served a few cycles later than the walker would take it
+from the request list (the lookup, the pick, the slot read and the entry
+lookup of the walker).
 
-The following assertions and cover points check the held lists.
+The following assertions and cover points check the held lists and the R
+order.
 
 =================================  ===========================================================
 Check                              Event or rule
 =================================  ===========================================================
-``a_r_id_order``                   each R burst that ends is the oldest open burst of its ID,
-                                   by length and start, over the last eight of each ID
-``a_r_id_some``                    an R burst ends only on an ID with an open burst
-``a_park_first``                   a burst is moved only before its first line
+``a_r_id_order``                   the first beat of each R burst belongs to the oldest open
+                                   burst of its ID, by length and start, over the last eight
+                                   of each ID
+``a_r_id_some``                    an R beat goes only on an ID with an open burst
+``a_r_rest``                       an R record that starts while its ID has a burst open
+                                   starts on a line and holds exactly the beats still owed
+``a_r_brk_open``                   a break ends an R record that has sent beats, not RLAST
+``a_brk_started``                  a break is never the first line of an R record
+``a_park_first``                   a burst is parked only before its first line
+``a_aside_line``                   a burst is set aside only on a line boundary, with lines
+                                   and 1 to 256 beats left
+``a_aside_alone``                  no pick of an ID is pending while a burst of it is set aside
+``a_aside_flight``                 a held burst set aside still has its ID marked picked
 ``a_emit_before_end``              every burst has its R side record before its last entry
-``a_held_burst_room``              no held list push without room
-``a_held_count_step``              the held count of each ID steps with its pushes and pops
-``a_held_take``                    a held burst is counted out as the walker takes it
-``cov_read_parked``                a read moved for a wait
-``cov_read_follows``               a read moved behind a held read of its ID
-``cov_error_follows``              an error burst moved behind a held read of its ID
+``a_hold_free``                    a burst is held only into a free slot
+``a_hold_tail``                    a burst joins a list only behind a used tail slot
+``a_hold_link``                    a held burst has entries exactly when the walker moved it
+``a_pick_used``                    a pick takes a used slot of a held ID
+``a_pick_ready``                   a pick takes a ready head, or any head during containment
+``a_pick_head``                    a pick takes the head of its ID's list
+``a_single_flag``                  the single flag of each ID equals head equal to tail
+``a_follow_held``                  a burst that follows a held one has entries
+``a_main_after_held``              a burst is taken from the request list only with the stage
+                                   empty
+``cov_read_parked``                a read parked for a wait
+``cov_read_follows``               a read parked behind a held read of its ID
+``cov_error_follows``              an error burst held behind a held read of its ID
+``cov_read_aside``                 a read from the request list set aside after its first line
+``cov_held_aside``                 a held read set aside again
+``cov_aside_before_held``          a read set aside ahead of held reads of its ID
+``cov_aside_moves``                a read set aside with entries moved from the entry list
+``cov_brk_popped``                 a break ends an R record
 ``cov_held_served``                a held read served
-``cov_held_rotated``               a held head moved to the back of its list
+``cov_held_passes_id``             a held head picked while another ID's head waits
+``cov_held_next_of_id``            a held head picked with more held reads of its ID behind it
+``cov_probe_cancelled``            a lookup result dropped because its head changed
 ``cov_pass_held``                  a read taken from the request list while reads are held
 =================================  ===========================================================
 

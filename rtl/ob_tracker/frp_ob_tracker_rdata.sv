@@ -84,6 +84,7 @@ module frp_ob_tracker_rdata
     logic              ones;
     logic              err;
     logic              close;
+    logic              brk;
     axi_resp_e         resp;
     logic [LANE_W-1:0] lane;
     logic [LANE_W:0]   take;
@@ -92,6 +93,7 @@ module frp_ob_tracker_rdata
 
   typedef struct packed {
     logic      has_data;
+    logic      brk;
     axi_resp_e resp;
   } line_meta_t;
 
@@ -135,11 +137,14 @@ module frp_ob_tracker_rdata
   // Held reads
   // ===========================================================================
 
-  // A burst whose first entry waits while something else could go ahead is
+  // A burst that waits for an entry while something else could go ahead is
   // moved into a held slot, and its entries are linked behind it by tracker
-  // index. The held bursts of each AXI ID form one list in request order.
-  // Only the head of a list can be picked, which keeps the order of the ID,
-  // and any ID whose head is ready can be picked, whatever waits elsewhere.
+  // index. Before its first line it joins the tail of its ID's list. After
+  // it has sent lines it is set aside at a line boundary, with the rest of
+  // the burst as a record of its own, at the head of that list. The held
+  // bursts of each AXI ID thus stay in request order. Only the head of a
+  // list can be picked, and any ID whose head is ready can be picked,
+  // whatever waits elsewhere.
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned HELD_SLOTS = RBURSTS;
   localparam int unsigned SLOT_W = $clog2(HELD_SLOTS);
@@ -198,11 +203,21 @@ module frp_ob_tracker_rdata
   // Hold requests
   logic                 hold;
   rd_burst_t            hold_burst;
+  rd_burst_t            walk_burst;
+  rd_burst_t            rest_burst;
   logic [TAG_IDX_W-1:0] hold_first;
   logic                 hold_join;
   logic                 hold_follow;
+  logic                 wait_move;
+  logic                 aside;
   (* keep *) logic      contain_q;
   (* keep *) logic      contain_busy_q;
+
+  // IDs with a picked burst that may still be set aside
+  logic [IDS-1:0]      id_flight_q;
+  logic                leave;
+  logic                leave_q;
+  logic [AXI_ID_W-1:0] leave_id_q;
 
   // Choice of an ID with a ready head, one cycle ahead of its pick
   logic [     IDS-1:0] choose_ready;
@@ -251,7 +266,7 @@ module frp_ob_tracker_rdata
   logic   [TAG_IDX_W-1:0] first_rdata;
   logic                   probe_ok_q;
   logic                   probe_cancel_q;
-  logic                   probe_hit_pick;
+  logic                   probe_hit_head;
   logic                   probe_set;
 
   // Held entries, linked by tracker index
@@ -480,12 +495,21 @@ module frp_ob_tracker_rdata
   // Only a burst from the issue-order list that has sent nothing to the R
   // side and has all its entries issued can be parked. It is parked when it
   // follows a held burst of its ID, or when its first entry waits while
-  // something else could go ahead.
+  // something else could go ahead. A burst that has sent lines is set aside
+  // on the same wait once its lines so far are closed and, when it comes
+  // from the issue-order list, all its entries have been issued. Its break
+  // goes to the R side as a line without beats.
   logic park;
+  logic park_ok;
+  logic aside_ok;
 
-  assign park = (state_q == W_WAIT) && !src_held_q && !emitted_q
-             && (entry_q.last || (lasts_q != '0))
-             && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
+  assign park_ok   = !src_held_q && (entry_q.last || (lasts_q != '0));
+  assign aside_ok  = (lane_q == '0) && meta_room
+                  && (src_held_q || entry_q.last || (lasts_q != '0));
+  assign wait_move = (state_q == W_WAIT) && (emitted_q ? aside_ok : park_ok)
+                  && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
+  assign park      = wait_move && !emitted_q;
+  assign aside     = wait_move && emitted_q;
 
   logic lines_done;
 
@@ -496,18 +520,40 @@ module frp_ob_tracker_rdata
   // Held slots and ID lists
   // ---------------------------------------------------------------------------
 
-  // Parked bursts, which have entries, and error bursts that follow a held
-  // one of their ID, which have none. The ID lookups are made for both and
-  // selected by the late park decision.
+  // Parked and set aside bursts, which have entries, and error bursts that
+  // follow a held one of their ID, which have none. The ID lookups are made
+  // for all and selected by the walker state, ahead of the late decision.
   assign hold_follow = (state_q == W_IDLE) && pick_follow;
-  assign hold        = park || hold_follow;
-  assign hold_burst  = park ? burst_q : bl_head;
+  assign hold        = wait_move || hold_follow;
+  assign walk_burst  = emitted_q ? rest_burst : burst_q;
+  assign hold_burst  = (state_q == W_WAIT) ? walk_burst : bl_head;
   assign hold_first  = entry_q.index;
 
-  // A burst joins the tail of its ID's list. Where a pick empties that list
-  // in the same cycle, the burst starts the list afresh, and the link it
-  // writes behind the freed slot is never read.
-  assign hold_join   = park ? id_held_q[burst_q.id] : main_follow;
+  // A parked burst joins the tail of its ID's list. Where a pick empties
+  // that list in the same cycle, the burst starts the list afresh, and the
+  // link it writes behind the freed slot is never read. A burst set aside
+  // goes to the head, since every held burst of its ID is younger.
+  assign hold_join   = (state_q == W_WAIT) ? id_held_q[burst_q.id] : main_follow;
+
+  // The rest of a burst set aside starts on a line boundary and keeps the
+  // lines still to come. Its beats run from there to the end of the burst,
+  // whose offset in its last line is taken from the start and length.
+  logic [  LINE_W-1:0] end_offset;
+  logic [LINE_W+8:0]   rest_bytes;
+  logic [LINE_W+8:0]   rest_beats;
+
+  assign end_offset = (burst_q.addr & ~LINE_W'((1 << burst_q.size) - 1))
+                    + LINE_W'((9'(burst_q.len) + 9'd1) << burst_q.size);
+  assign rest_bytes = {lines_left_q - 9'(end_offset != '0), end_offset};
+  assign rest_beats = rest_bytes >> burst_q.size;
+
+  always_comb begin
+    rest_burst       = burst_q;
+    rest_burst.addr  = '0;
+    rest_burst.len   = 8'(rest_beats - 1'b1);
+    rest_burst.lines = lines_left_q;
+    rest_burst.link  = 1'b1;
+  end
 
   // Free slots. The lowest free slot is kept one cycle ahead, with the one
   // taken in this cycle left out.
@@ -544,15 +590,24 @@ module frp_ob_tracker_rdata
     end else if (clear_i) begin
       link_pend_q <= 1'b0;
     end else begin
-      link_pend_q <= (park && id_held_q[burst_q.id]) || hold_follow;
+      link_pend_q <= (wait_move && id_held_q[burst_q.id]) || hold_follow;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    // A head set aside points at the old head, whose ready flag stands for
+    // its plain flag, because a plain head is always ready and a ready one
+    // stays so
     if (hold) begin
-      link_slot_q  <= park ? id_tail_q[burst_q.id] : id_tail_q[bl_head.id];
-      link_to_q    <= free_slot_q;
-      link_plain_q <= !park;
+      if ((state_q == W_WAIT) && emitted_q) begin
+        link_slot_q  <= free_slot_q;
+        link_to_q    <= id_head_q[burst_q.id];
+        link_plain_q <= id_ready_q[burst_q.id];
+      end else begin
+        link_slot_q  <= (state_q == W_WAIT) ? id_tail_q[burst_q.id] : id_tail_q[bl_head.id];
+        link_to_q    <= free_slot_q;
+        link_plain_q <= (state_q != W_WAIT);
+      end
     end
     if (link_pend_q) begin
       slot_next_q[link_slot_q]       <= link_to_q;
@@ -597,9 +652,13 @@ module frp_ob_tracker_rdata
   // can be chosen, in turn from the one after the last choice. The pick of
   // the chosen ID follows one cycle later. An ID being picked is left out
   // of the next choice if the pick empties its list, or outside containment,
-  // where its next head still has to be found ready. Containment is taken
-  // from a register here, which keeps the port off the choice.
-  assign choose_ready  = id_held_q & (id_ready_q | {IDS{contain_q}}) & ~choose_busy;
+  // where its next head still has to be found ready. Outside containment an
+  // ID whose picked burst the walker has not yet left waits as well, and
+  // that flag goes with the ready flag, away from the pick compare.
+  // Containment is taken from a register here, which keeps the port off the
+  // choice.
+  assign choose_ready  = id_held_q & ((id_ready_q & ~id_flight_q) | {IDS{contain_q}})
+                       & ~choose_busy;
   assign choose_above  = frp_lowest(HELD_SLOTS'(choose_ready & choose_mask_q));
   assign choose_lowest = frp_lowest(HELD_SLOTS'(choose_ready));
   assign choose_any    = choose_lowest[SLOT_W];
@@ -674,16 +733,48 @@ module frp_ob_tracker_rdata
   assign held_busy = stage_valid || pick_go_q;
   assign any_held  = held_busy || (id_held_q != '0);
 
+  // A picked burst may be set aside to the head of its list again, so
+  // outside containment its ID is not picked again until the walker has
+  // left it. The flag is cleared one cycle after the walker leaves.
+  assign leave = src_held_q && (state_q != W_IDLE) && ((state_d == W_IDLE) || take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_flight_q <= '0;
+      leave_q     <= 1'b0;
+    end else if (clear_i) begin
+      id_flight_q <= '0;
+      leave_q     <= 1'b0;
+    end else begin
+      leave_q <= leave;
+      if (leave_q) begin
+        id_flight_q[leave_id_q] <= 1'b0;
+      end
+      if (pick_go) begin
+        id_flight_q[pick_id_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (leave) begin
+      leave_id_q <= burst_q.id;
+    end
+  end
+
   // Each list keeps its head, tail and ready flag. A pick moves the head to
-  // the next slot, whose ready flag is unknown unless it has no entries.
+  // the next slot, whose ready flag is unknown unless it has no entries. A
+  // burst set aside becomes the head and is not ready.
   for (genvar id = 0; id < IDS; id++) begin : g_id
     logic hold_hit;
+    logic front_hit;
     logic pick_hit;
     logic probe_hit;
     logic restart;
 
-    assign hold_hit  = (park && (burst_q.id == AXI_ID_W'(id)))
+    assign hold_hit  = (wait_move && (burst_q.id == AXI_ID_W'(id)))
                     || (hold_follow && (bl_head.id == AXI_ID_W'(id)));
+    assign front_hit = aside && (burst_q.id == AXI_ID_W'(id));
     assign pick_hit  = pick_go && (pick_id_q == AXI_ID_W'(id));
     assign probe_hit = probe_set && (probe_id_q == AXI_ID_W'(id));
     assign restart   = hold_hit && (!id_held_q[id] || (pick_hit && id_single_q[id]));
@@ -702,12 +793,14 @@ module frp_ob_tracker_rdata
         id_single_q[id] <= 1'b0;
       end else if (restart) begin
         id_held_q[id]   <= 1'b1;
-        id_ready_q[id]  <= !park;
+        id_ready_q[id]  <= (state_q != W_WAIT);
         id_single_q[id] <= 1'b1;
       end else begin
         if (pick_hit) begin
           id_held_q[id]  <= !id_single_q[id];
           id_ready_q[id] <= pick_next_plain;
+        end else if (front_hit) begin
+          id_ready_q[id] <= 1'b0;
         end else if (probe_hit) begin
           id_ready_q[id] <= 1'b1;
         end
@@ -720,12 +813,12 @@ module frp_ob_tracker_rdata
     end
 
     always_ff @(posedge clk_i) begin
-      if (restart) begin
+      if (restart || front_hit) begin
         id_head_q[id] <= free_slot_q;
       end else if (pick_hit) begin
         id_head_q[id] <= pick_next;
       end
-      if (hold_hit) begin
+      if (restart || (hold_hit && !front_hit)) begin
         id_tail_q[id] <= free_slot_q;
       end
     end
@@ -740,8 +833,8 @@ module frp_ob_tracker_rdata
 
   // One list head that is not known ready at a time, in turn. Its first
   // entry is read from the slot RAM and looked up in a cycle in which the
-  // walker leaves the lookup free. A pick of that ID on the way cancels the
-  // result, because the head has moved on.
+  // walker leaves the lookup free. A pick of that ID or a burst set aside to
+  // its head on the way cancels the result, because the head has changed.
   assign probe_want     = id_held_q & ~id_ready_q;
   assign probe_above    = frp_lowest(HELD_SLOTS'(probe_want & probe_mask_q));
   assign probe_lowest   = frp_lowest(HELD_SLOTS'(probe_want));
@@ -749,8 +842,9 @@ module frp_ob_tracker_rdata
   assign probe_pick     = AXI_ID_W'(probe_above[SLOT_W] ? probe_above[SLOT_W-1:0]
                                                        : probe_lowest[SLOT_W-1:0]);
   assign probe_start    = ((probe_q == P_IDLE) || (probe_q == P_SET)) && probe_any && !contain_i;
-  assign probe_hit_pick = pick_go && (pick_id_q == probe_id_q);
-  assign probe_set      = (probe_q == P_SET) && probe_ok_q && !probe_cancel_q && !probe_hit_pick;
+  assign probe_hit_head = (pick_go && (pick_id_q == probe_id_q))
+                       || (aside && (burst_q.id == probe_id_q));
+  assign probe_set      = (probe_q == P_SET) && probe_ok_q && !probe_cancel_q && !probe_hit_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -780,8 +874,9 @@ module frp_ob_tracker_rdata
       if (probe_start) begin
         probe_id_q     <= probe_pick;
         probe_mask_q   <= ({IDS{1'b1}} << probe_pick) << 1;
-        probe_cancel_q <= pick_go && (pick_id_q == probe_pick);
-      end else if (probe_hit_pick) begin
+        probe_cancel_q <= (pick_go && (pick_id_q == probe_pick))
+                       || (aside && (burst_q.id == probe_pick));
+      end else if (probe_hit_head) begin
         probe_cancel_q <= 1'b1;
       end
       probe_ok_q <= entry_ok;
@@ -801,13 +896,14 @@ module frp_ob_tracker_rdata
   // Entry links
   // ---------------------------------------------------------------------------
 
-  // The first entry of a parked burst is the walker's own, and W_MOVE links
-  // the others behind it from the issue-order list
+  // The first entry of a moved burst is the walker's own, and W_MOVE links
+  // the others behind it from the issue-order list. A held burst set aside
+  // keeps its links and writes its first entry's flags again unchanged.
   logic       link_we;
   entry_ref_t link_entry;
 
-  assign link_we    = park || ((state_q == W_MOVE) && el_valid);
-  assign link_entry = park ? entry_q : el_head;
+  assign link_we    = wait_move || ((state_q == W_MOVE) && el_valid);
+  assign link_entry = (state_q == W_WAIT) ? entry_q : el_head;
 
   always_ff @(posedge clk_i) begin
     if (link_we) begin
@@ -864,8 +960,14 @@ module frp_ob_tracker_rdata
       end
 
       W_WAIT: begin
-        if (park) begin
-          state_d = entry_q.last ? W_IDLE : W_MOVE;
+        if (wait_move) begin
+          state_d = (src_held_q || entry_q.last) ? W_IDLE : W_MOVE;
+          if (emitted_q) begin
+            step.valid = 1'b1;
+            step.err   = 1'b1;
+            step.close = 1'b1;
+            step.brk   = 1'b1;
+          end
         end else if (contain_i) begin
           state_d = W_ERRLINES;
         end else if (entry_ok) begin
@@ -1149,6 +1251,7 @@ module frp_ob_tracker_rdata
 
   assign line_push          = p2_q.valid && p2_q.close;
   assign line_meta.has_data = !(line_err_q || p2_q.err);
+  assign line_meta.brk      = p2_q.brk;
   assign line_meta.resp     = p2_q.err ? p2_q.resp : (line_err_q ? line_resp_q : AXI_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1238,6 +1341,8 @@ module frp_ob_tracker_rdata
   logic  [                LINE_W:0] next_addr;
   logic                             beat_go;
   logic                             line_cross;
+  logic                             brk_pop;
+  logic                             burst_end;
 
   assign em_in.id   = burst_q.id;
   assign em_in.vc   = burst_q.vc;
@@ -1267,7 +1372,11 @@ module frp_ob_tracker_rdata
   assign next_addr    = {1'b0, beat_base} + ((LINE_W + 1)'(1) << em_head.size);
   assign line_cross   = next_addr[LINE_W] || (beats_left == '0);
 
-  assign s_axi_rvalid = em_valid && meta_valid && (data_valid || !meta_head.has_data);
+  // The break of a burst set aside ends its record without a beat, and the
+  // rest of the burst comes with a record of its own
+  assign brk_pop      = em_valid && meta_valid && meta_head.brk;
+  assign s_axi_rvalid = em_valid && meta_valid && !meta_head.brk
+                     && (data_valid || !meta_head.has_data);
   assign s_axi_rid    = em_head.id;
   // An error line has no data FIFO word, and the head there may be written
   // by a later read while the beat waits, so error beats give zero
@@ -1277,9 +1386,10 @@ module frp_ob_tracker_rdata
   assign beat_go      = s_axi_rvalid && s_axi_rready;
   assign r_beat_o[VC0] = beat_go && (em_head.vc == VC0);
   assign r_beat_o[VC1] = beat_go && (em_head.vc == VC1);
-  assign meta_pop     = beat_go && line_cross;
-  assign data_pop     = meta_pop && meta_head.has_data;
-  assign em_pop       = beat_go && s_axi_rlast;
+  assign meta_pop     = (beat_go && line_cross) || brk_pop;
+  assign data_pop     = beat_go && line_cross && meta_head.has_data;
+  assign burst_end    = beat_go && s_axi_rlast;
+  assign em_pop       = burst_end || brk_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1294,6 +1404,8 @@ module frp_ob_tracker_rdata
       em_first_q   <= s_axi_rlast;
       beat_addr_q  <= next_addr[LINE_W-1:0];
       beats_left_q <= beats_left - 1'b1;
+    end else if (brk_pop) begin
+      em_first_q <= 1'b1;
     end
   end
 
@@ -1318,7 +1430,7 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_hold_free, hold |-> (free_any_q && slot_free_q[free_slot_q]))
   `FRP_ASSERT(a_hold_tail,
               (hold && hold_join && !pick_go) |-> !slot_free_q[id_tail_q[hold_burst.id]])
-  `FRP_ASSERT(a_hold_link, hold |-> (hold_burst.link == park))
+  `FRP_ASSERT(a_hold_link, hold |-> (hold_burst.link == wait_move))
   `FRP_ASSERT(a_pick_used, pick_go |-> (id_held_q[pick_id_q] && !slot_free_q[pick_slot]))
   `FRP_ASSERT(a_pick_ready, pick_q |-> (id_ready_q[pick_id_q] || contain_q))
   `FRP_ASSERT(a_pick_head, pick_q |-> (pick_slot_q == id_head_q[pick_id_q]))
@@ -1329,6 +1441,11 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_follow_held, (take && !pick_held && main_follow) |-> bl_head.link)
   `FRP_ASSERT(a_main_after_held, (take && !pick_held) |-> !held_busy)
   `FRP_ASSERT(a_held_known, !$isunknown({hold, pick_go, stage_pop, probe_set}))
+  `FRP_ASSERT(a_aside_line, aside |-> ((lane_q == '0) && (lines_left_q != '0)
+                                      && (rest_beats != '0) && (32'(rest_beats) <= AXI_BURST_BEATS)))
+  `FRP_ASSERT(a_aside_alone, aside |-> !(pick_q && (pick_id_q == burst_q.id)))
+  `FRP_ASSERT(a_aside_flight, (aside && src_held_q) |-> id_flight_q[burst_q.id])
+  `FRP_ASSERT(a_brk_started, brk_pop |-> !em_first_q)
 
   `FRP_COVER(cov_read_parked, park && !follow_q)
   `FRP_COVER(cov_read_follows, park && follow_q)
@@ -1338,11 +1455,19 @@ module frp_ob_tracker_rdata
   `FRP_COVER(cov_held_next_of_id, pick_go && !pick_single && !contain_i)
   `FRP_COVER(cov_probe_cancelled, (probe_q == P_SET) && probe_ok_q && !probe_set)
   `FRP_COVER(cov_pass_held, take && !pick_held && any_held && bl_head.link && !contain_i)
+  `FRP_COVER(cov_read_aside, aside && !src_held_q)
+  `FRP_COVER(cov_held_aside, aside && src_held_q)
+  `FRP_COVER(cov_aside_before_held, aside && id_held_q[burst_q.id])
+  `FRP_COVER(cov_aside_moves, aside && !src_held_q && !entry_q.last)
+  `FRP_COVER(cov_brk_popped, brk_pop)
 
 `ifdef FRP_ASSERT_ON
   // Per-ID order of R bursts. The length and start of the last eight bursts
-  // taken on each ID are kept, and every burst that ends on R must be the
-  // oldest of its ID.
+  // taken on each ID are kept. The first beat of a burst must be that of
+  // the oldest burst of its ID, and no other burst of the ID may start
+  // until it ends. A record that starts while its ID has a burst open is
+  // the rest of that burst after a break, and must start on a line and
+  // hold exactly the beats still owed.
   localparam int unsigned ORDER_KEEP = 8;
 
   typedef struct packed {
@@ -1353,22 +1478,33 @@ module frp_ob_tracker_rdata
   order_t [IDS-1:0][ORDER_KEEP-1:0] order_q;
   logic   [IDS-1:0][SLOT_W:0]       order_in_q;
   logic   [IDS-1:0][SLOT_W:0]       order_out_q;
+  logic   [IDS-1:0]                 order_open_q;
+  logic   [IDS-1:0][8:0]            order_owed_q;
   order_t                           order_oldest;
   logic   [SLOT_W:0]                order_ahead;
+  logic                             order_first;
+  logic                             order_rest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      order_in_q  <= '0;
-      order_out_q <= '0;
+      order_in_q   <= '0;
+      order_out_q  <= '0;
+      order_open_q <= '0;
     end else if (clear_i) begin
-      order_in_q  <= '0;
-      order_out_q <= '0;
+      order_in_q   <= '0;
+      order_out_q  <= '0;
+      order_open_q <= '0;
     end else begin
       if (burst_valid_i && burst_ready_o) begin
         order_q[burst_i.id][order_in_q[burst_i.id][2:0]] <= '{len: burst_i.len, addr: burst_i.addr};
         order_in_q[burst_i.id] <= order_in_q[burst_i.id] + 1'b1;
       end
-      if (em_pop) begin
+      if (beat_go) begin
+        order_open_q[em_head.id] <= !s_axi_rlast;
+        order_owed_q[em_head.id] <= (order_first ? (9'(em_head.len) + 9'd1)
+                                                 : order_owed_q[em_head.id]) - 9'd1;
+      end
+      if (burst_end) begin
         order_out_q[em_head.id] <= order_out_q[em_head.id] + 1'b1;
       end
     end
@@ -1376,10 +1512,15 @@ module frp_ob_tracker_rdata
 
   assign order_oldest = order_q[em_head.id][order_out_q[em_head.id][2:0]];
   assign order_ahead  = order_in_q[em_head.id] - order_out_q[em_head.id];
+  assign order_first  = em_first_q && !order_open_q[em_head.id];
+  assign order_rest   = em_first_q && order_open_q[em_head.id];
 
-  `FRP_ASSERT(a_r_id_order, (em_pop && (32'(order_ahead) <= ORDER_KEEP))
+  `FRP_ASSERT(a_r_id_order, (beat_go && order_first && (32'(order_ahead) <= ORDER_KEEP))
               |-> ((order_oldest.len == em_head.len) && (order_oldest.addr == em_head.addr)))
-  `FRP_ASSERT(a_r_id_some, em_pop |-> (order_ahead != '0))
+  `FRP_ASSERT(a_r_id_some, beat_go |-> (order_ahead != '0))
+  `FRP_ASSERT(a_r_rest, (beat_go && order_rest)
+              |-> ((em_head.addr == '0) && ((9'(em_head.len) + 9'd1) == order_owed_q[em_head.id])))
+  `FRP_ASSERT(a_r_brk_open, brk_pop |-> order_open_q[em_head.id])
 
   // Step sizes as a chain of limits
   logic [DWCNT_W-1:0] check_take;
