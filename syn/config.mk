@@ -23,7 +23,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export PLACE_DENSITY    ?= $(if $(filter rx_buf,$(FRP_UNIT)),0.50,0.60)
+export PLACE_DENSITY    ?= $(if $(filter rx_buf tx_queue,$(FRP_UNIT)),0.50,0.60)
 # The register-file macros carry 208 signal pins on M4 along one 28 um edge.
 # Rows and neighbouring macros are kept 6 um from the side edges to leave the
 # pins room.
@@ -106,11 +106,13 @@ export POST_FINAL_REPORT_TCL = $(FRP_ROOT)/syn/layout_report.tcl
 # 80 um2 of logic, so their die is sized for the pins. The receive data link
 # has 5,347 port bits, which need a lower utilization than the others, and
 # the receive buffers take the same for routing room (floorplan, above).
+# The transmit queues take 35 % and a density of 0.50, because global
+# routing overflowed between the completion payload RAMs at 40 % and 0.60.
 ifneq ($(filter link_ctrl msg,$(FRP_UNIT)),)
   export DIE_AREA  = 0 0 76 76
   export CORE_AREA = 2 2 74 74
 else
-  export CORE_UTILIZATION  = $(if $(filter dl_rx rx_buf,$(FRP_UNIT)),30,40)
+  export CORE_UTILIZATION  = $(if $(filter dl_rx rx_buf,$(FRP_UNIT)),30,$(if $(filter tx_queue,$(FRP_UNIT)),35,40))
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN       = 2
 endif
