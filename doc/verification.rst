@@ -175,12 +175,12 @@ Two partners are also run back to back for VC1 (``dv/tests/test_env_loopback.py`
 A harness built with ``link_loss`` applies the link-down rule of the Interface Specification (4.4) and the Architecture specification (section 9) on both sides instead, from ``frp_model.linkdown``. The expected traffic is divided into the partner's link-up periods.
 
 * Inbound, every memory write and MSI the partner sent in a period reaches the AXI master exactly once, intact and in order while the period lasts. Once LinkUp has fallen, the writes of that period seen on AXI must form a prefix of what was sent, because a TLP still in the partner's replay buffer, or still queued in the block, may be lost. The prefix must end on an AXI burst boundary, so a burst is never cut short, and a TLP whose first burst was written without its second is counted as torn.
-* Outbound, AXI slave writes are issued in order on one VC, and every AXI burst is judged on its own, as the block answers it (Interface Specification, section 5.3). The AXI master splits a write at 4 KiB boundaries and at 256 beats. The harness's ``follow_bursts()`` reports every AW and B handshake on the AXI slave to the scoreboard, and each AW is taken as the next burst of the oldest write that the bursts before it do not cover, so writes may wait queued on the AXI master. The memory write TLPs of a burst reach the partner only in the period of its AW handshake, in order, intact and at most once, and form a prefix of the burst's enabled bytes. A burst may be cut short only when its period ended or when it was answered SLVERR, and none of its TLPs may arrive after that SLVERR. A TLP that would pass over a burst with no B response yet is judged once that response has come. Every burst answered OKAY in the period that is still open at the end of the test must arrive whole.
-* At the end of a link loss test the bursts of each write must carry exactly its bytes, each burst must have had a B response, and the response that the AXI master gave for the write must be the last of them that is not OKAY, or OKAY if there is none. A harness that reports no bursts would take each write as one burst of the period in which it was issued, which is wrong for a split write whose bursts fall on both sides of a DL_Up change or of containment.
+* Outbound, AXI slave writes are issued in order on one VC, and every AXI burst is judged on its own, as the block answers it (Interface Specification, section 5.3). The testbench's AXI master splits a write at 4 KiB boundaries and at 256 beats. The harness's ``follow_bursts()`` reports every AW and B handshake on the AXI slave to the scoreboard, and each AW is taken as the next burst of the oldest write that the bursts before it do not cover, so writes may wait queued in the testbench's AXI master. The memory write TLPs of a burst reach the partner only in the period of its AW handshake, in order, intact and at most once, and form a prefix of the burst's enabled bytes. A burst may be cut short only when its period ended or when it was answered SLVERR, and none of its TLPs may arrive after that SLVERR. A TLP that would pass over a burst with no B response yet is judged once that response has come. Every burst answered OKAY in the period that is still open at the end of the test must arrive whole.
+* At the end of a link loss test the bursts of each write must carry exactly its bytes, each burst must have had a B response, and the response that the testbench's AXI master gave for the write must be the last of them that is not OKAY, or OKAY if there is none.
 
-Every link loss harness that the outbound rule judges calls ``follow_bursts()`` before its first write: ``test_dl_linkloss``, the link loss tests of ``test_vc_negotiation``, ``vc1_disable_busy``, ``vc1_disable_after_tlp``, ``restart_during_partial_write`` and ``rx_pack_mix_overflow_fatal``. The last three issue no outbound write, so any AW handshake they see is an error. ``vc1_linkloss_negotiated`` and ``vc1_disable_busy`` queue their writes on the AXI master before the AW handshakes and end with the outbound check. The stream tests of ``test_ctm_stream`` replace the outbound rule with their own check of each write TLP against the bytes written, and report no bursts.
+Every link loss harness that the outbound rule judges calls ``follow_bursts()`` before its first write, because a write taken as one burst of the period in which it was issued would be judged wrongly when its bursts fall on both sides of a DL_Up change or of containment. These harnesses are ``test_dl_linkloss``, the link loss tests of ``test_vc_negotiation``, ``vc1_disable_busy``, ``vc1_disable_after_tlp``, ``restart_during_partial_write`` and ``rx_pack_mix_overflow_fatal``. The last three issue no outbound write, so any AW handshake they see is an error. ``vc1_linkloss_negotiated`` and ``vc1_disable_busy`` queue their writes in the testbench's AXI master before the AW handshakes and end with the outbound check. The stream tests of ``test_ctm_stream`` replace the outbound rule with their own check of each write TLP against the bytes written, and report no bursts.
 
-Only ``test_dl_linkloss`` issues writes that the AXI master splits. The other harnesses write at most 256 bytes inside one 4 KiB page, so for them the burst reports add the pairing of AW and B handshakes and the end checks, not a new case. A split write whose bursts got different responses is reached only by the model checks, because ``test_dl_linkloss`` does not aim its drops at the AW handshakes of a split write and its four tests log none.
+Only ``test_dl_linkloss`` issues writes that the testbench's AXI master splits. The other harnesses write at most 256 bytes inside one 4 KiB page, so for them the burst reports add the pairing of AW and B handshakes and the end checks, not a new case. A split write whose bursts got different responses is reached only by the model checks, because ``test_dl_linkloss`` does not aim its drops at the AW handshakes of a split write and its four tests log none.
 
 The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1 KiB write split at 4 KiB whose first burst got SLVERR and whose second burst sent its TLPs in the same or the next period, also with the first B response after those TLPs. They show that it fails on a TLP of a burst after that burst's SLVERR, on a split short of a 4 KiB boundary, on a burst that was never seen and on a write response that its bursts do not give. ``dv/tests/test_env_loopback.py`` runs its outbound fault cases with and without burst reports, and passes three writes queued before their AW handshakes.
 
@@ -191,7 +191,7 @@ The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1
 
 The data link unit testbenches (``dv/tests/test_unit_dl.py``) build each unit alone with the same Verilator options, without the configuration of forceable nets. Their tests, functional and random-initial-state alike, run with ``+verilator+rand+reset+2`` and the seed of their own name. The reset must therefore bring every register that a check depends on to a known value before the test drives its first input, and the testbench sets no state of the unit itself.
 
-Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list.
+Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list. The list holds no test on the current design.
 
 In continuous integration ``.ci/run`` starts ``make test``, ``make mutants`` and ``make formal`` side by side after lint and elaboration. The mutants get a quarter of the cores (``MUTANT_JOBS``, at least one), the proofs their own two jobs, and the suite the rest.
 
@@ -332,15 +332,16 @@ p03    The same                                     ``dllp_order_replay``       
                                                                                            cycles at edge 164
 =====  ===========================================  ===========================  ========  ==================================================
 
-The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate``, ``dllp_order_tlp_stream`` and ``dllp_order_replay`` with no plusarg in their runs. The runner leaves out a test listed in ``dv/tests/known_failures.txt``, so the two listed tests were judged here as if they were off that list.
+The first two tests issue their outbound writes one at a time, 30 cycles apart, so a new TLP is ready at a packet boundary only now and then. The fault of p01 and p02 then holds a DLLP back for the first fragment of one TLP, and every wait stays far inside its bound, which by the Interface Specification (4.4) is no violation. ``dllp_order_tlp_stream`` keeps a new TLP ready at every boundary and fails on that fault. The unmutated build passes ``dllp_order_full_rate``, ``dllp_order_tlp_stream`` and ``dllp_order_replay`` with no plusarg in their runs.
 
-The following table gives the outcome of the replay timing tests on the current design, run through the pytest entry with ``-k test_replay_timing`` on two workers and without coverage counters. The last column counts the index reads served from the write stage's bypass.
+The following table gives the outcome of the replay timing tests on the current design in ``make test``. The last column counts the index reads served from the write stage's bypass.
 
-=================================  ======  ======  ======  ======  =======  ========Test                               Result  Cycles  TLPs    Naks    Resends  Bypassed reads
+=================================  ======  ======  ======  ======  =======  ===============
+Test                               Result  Cycles  TLPs    Naks    Resends  Bypassed reads
 =================================  ======  ======  ======  ======  =======  ===============
 ``replay_timing_one_outstanding``  pass    10,259  385     42      39       7
-``replay_timing_few_outstanding``  pass    12,813  688     63      205      18
-``replay_timing_backpressure``     pass    10,097  510     63      152      9
+``replay_timing_few_outstanding``  pass    13,144  708     63      202      12
+``replay_timing_backpressure``     pass    8,624   417     63      169      10
 =================================  ======  ======  ======  ======  =======  ===============
 
 The probes p13 and p14 of ``dv/mutants/probes.csv`` take the bypass of the write stage out of the RAM wrapper, p13 in every instance and p14 in replay's TLP index alone. Both fail ``replay_timing_few_outstanding`` at the wrapper's port model assertion ``a_ram_1r1w_stage_rdata`` at about cycle 6,450 of the simulation. The following table gives the outcome of p14 on other tests, run one at a time on the build that ``run.py`` made for p14. The replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` that are not in the table (``sequence_wrap_replay``, ``nak_mid_replay``, ``nak_storm_and_late_acks``, ``bad_dllp_crc_from_partner`` and the six of ``test_dl_recovery``) pass with the fault.
@@ -450,11 +451,11 @@ The following table gives the targets of the requirements, the test that measure
 Target                                                      Limit           Test                                     Result on the current design
 ==========================================================  ==============  =======================================  ==========================================
 DL_Up falls after LinkUp drops                              4 cycles        ``dl_up_fall_latency``                   2 cycles in each of 6 drops
-256 B posted writes both ways, share of the link TLP rate   at least 95 %   ``throughput_both_ways``                 97.2 % outbound, 99.6 % inbound
-Same with 1/1000 bad LCRC and 1/1000 bad DLLP each way      at least 85 %   ``throughput_under_errors``              98.4 % of the error-free rate
-3-DW read, AXI AR to first DW on the LPHY                   10 cycles       ``read_latency``                         9 cycles
+256 B posted writes both ways, share of the link TLP rate   at least 95 %   ``throughput_both_ways``                 97.1 % outbound, 99.6 % inbound
+Same with 1/1000 bad LCRC and 1/1000 bad DLLP each way      at least 85 %   ``throughput_under_errors``              98.7 % of the error-free rate
+3-DW read, AXI AR to first DW on the LPHY                   10 cycles       ``read_latency``                         10 cycles
 Inbound write, last DW on the LPHY to AXI AW                16 cycles       ``inbound_write_latency``                14 cycles
-256 outstanding reads get AXI errors after LinkUp loss      512 cycles      ``containment_256_reads``                455 cycles
+256 outstanding reads get AXI errors after LinkUp loss      512 cycles      ``containment_256_reads``                459 cycles
 ==========================================================  ==============  =======================================  ==========================================
 
 The throughput, latency and containment tests belong to the transaction layer suite in the same folder and use the same environment. The transaction layer test plan gives their measurement points.
@@ -635,9 +636,9 @@ The following gaps are open.
 9 Requirement Traceability
 ==========================
 
-Every feature and stated rule of the requirements is traced below to the section of the specification that gives it and to the top-level tests that drive it at the ports and check the outcome against the reference model, the partner or the memory models. A test is named only where it asserts the rule, and traffic that merely passes through a feature is not counted. The tests added in this revision are in ``dv/tests/top/test_trace_gaps.py``.
+Every feature and stated rule of the requirements is traced below to the section of the specification that gives it and to the top-level tests that drive it at the ports and check the outcome against the reference model, the partner or the memory models. A test is named only where it asserts the rule, and traffic that merely passes through a feature is not counted. The tests written for rules that had no other test are in ``dv/tests/top/test_trace_gaps.py`` (section 9.2).
 
-The following table gives the trace. A rule marked "none" is checked by no top-level test.
+The following table gives the trace.
 
 ===============================================  ============================  ================================================================================
 Requirement                                      Specification                 Top-level tests
@@ -649,15 +650,16 @@ Receive-error flag on nullified packets          Interface Specification 3.2,  `
 DL_Up high only in DL_Active                     Interface Specification 4.1   ``bringup_initfc_exchange``, ``partner_ahead_in_fc_init1``
 AXI master: DMA writes, reads and MSI writes     Interface Specification 6.1,  ``inbound_write_sizes``, ``inbound_read_sizes``, ``msi_window_programmed``
                                                  6.2
-AXI master: 128 writes outstanding               Interface Specification 6.1   none before this revision, now ``master_writes_outstanding``
-AXI master: 128 reads outstanding                Interface Specification 6.2   none before this revision, now ``master_reads_outstanding``
+AXI master: 128 writes outstanding               Interface Specification 6.1   ``master_writes_outstanding``
+AXI master: 128 reads outstanding                Interface Specification 6.2   ``master_reads_outstanding``
 AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  ``window_decode_requests``, ``outbound_write_sizes``, ``outbound_read_sizes``
                                                  5.2
                                                                                ``window_edges_each_window``, ``window_edges_joined_windows``, ``window_stream_back_to_back``,
                                                                                ``window_stream_back_to_back_vc1``, ``window_change_memory_bounds``, ``window_change_memory_offset``,
-                                                                               ``window_change_io``, ``window_change_ecam``, ``ecam_window_at_top`` (known failure)
+                                                                               ``window_change_io``, ``window_change_ecam``, ``ecam_window_at_top``
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
-AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``
+AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``, ``split_read_pass_many``, ``rside_stress_ids``,
+                                                                               ``rside_stress_errors``, ``rside_stress_linkloss``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``
 INTA to INTD level outputs                       Interface Specification 7     ``intx_messages``, ``intx_status_register``
 Error and containment level outputs              Interface Specification 8, 9  ``err_bad_lcrc_correctable``, ``error_messages``, ``ctm_malformed_auto_restart``
@@ -671,11 +673,13 @@ No space advertised that the block lacks         Interface Specification 4.2   `
                                                                                ``rx_pack_mix_overflow_masked``, ``rx_pack_mix_overflow_nonfatal``, ``rx_pack_mix_overflow_fatal``
 One outcome for every non-posted request         Interface Specification 5.3,  ``containment_256_reads``, ``poisoned_completion_at_timeout``,
                                                  5.5, 9                        ``np_credits_withheld_tag10``
-Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``
-                                                 12.6
-                                                                               ``held_read_passed_by_other_id``
-                                                                               ``read_order_mix_ids_a`` to ``_c``, ``read_order_timeouts_a`` and ``_b``,
-                                                                               ``read_order_containment_a`` and ``_b``, ``read_order_split_head_waits`` (known failure)
+Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``,
+                                                 12.6                          ``held_read_passed_by_other_id``, ``read_order_mix_ids_a`` to ``_c``,
+                                                                               ``read_order_timeouts_a`` and ``_b``, ``read_order_containment_a`` and ``_b``,
+                                                                               ``rside_stress_ids``, ``rside_stress_errors``, ``rside_stress_linkloss``
+Complete reads pass a split read that waits      Interface Specification 5.3,  ``read_order_split_head_waits``, ``split_read_pass_basic``,
+                                                 12.6                          ``split_read_pass_many``, ``split_read_pass_timeout``,
+                                                                               ``split_read_held_while_ring_laps``
 Nothing crosses without DL_Up                    Interface Specification 3.4,  ``linkloss_seed_1`` to ``_3``, ``writes_at_dl_up_fall``,
                                                  5.3, 10                       ``first_cycle_tlp_after_reset``
 Bad packets counted, logged, never forwarded     Interface Specification 6.4,  ``exact_counts_bad_lcrc``, ``exact_counts_malformed``, ``err_poisoned_write``
@@ -684,7 +688,10 @@ Bad packets counted, logged, never forwarded     Interface Specification 6.4,  `
 85% of that rate with 1/1000 errors              Verification Datasheet 6      ``throughput_under_errors``
 3-DW read to the LPHY in 10 cycles               Interface Specification 5.2   ``read_latency``
                                                                                ``window_read_latency_each_window``, ``window_read_latency_each_window_vc1``
-3-DW read in 10 cycles beside UpdateFCs          Interface Specification 5.2   ``read_latency_updatefc_vc0``, ``read_latency_updatefc_vc1``
+3-DW read in 10 cycles beside UpdateFCs          Interface Specification 5.2   ``read_latency_updatefc_vc0``, ``read_latency_updatefc_vc1``,
+                                                                               ``updfc_np_offset_sweep``, ``updfc_np_offset_sweep_vc1``,
+                                                                               ``updfc_np_random_phase``
+UpdateFC repeating a limit delays no TLP         Interface Specification 4.2   ``updfc_np_offset_sweep``, ``updfc_np_offset_sweep_vc1``, ``updfc_p_offset_sweep``
 Inbound write to AXI issue in 16 cycles          Interface Specification 6.1   ``inbound_write_latency``
 DL_Up falls within 4 cycles of LinkUp            Interface Specification 4.1   ``dl_up_fall_latency``
 256 outstanding requests answered in 512 cycles  Interface Specification 5.4,  ``containment_256_reads`` (asserts all 256 reads accepted and unanswered at the
@@ -704,7 +711,7 @@ Four packets a beat, pipelined CRC checks        Interface Specification 3.1,  `
                                                  8                             ``exact_counts_bad_dllp``
 Duplicates dropped and acknowledged              Interface Specification 4.3   ``partner_replay_num_rollover``, ``rx_full_duplicates_bad_lcrc``
 Nak for a bad TLP, Nak-scheduled rule            Interface Specification 4.3   ``bad_lcrc_and_bad_dllp``, ``nak_mid_partner_replay``
-Nak for a TLP after a lost one (sequence gap)    Interface Specification 4.3   none before this revision, now ``sequence_gap_nak``
+Nak for a TLP after a lost one (sequence gap)    Interface Specification 4.3   ``sequence_gap_nak``
 Ack coalescing under the latency timer           Register Map 4                ``timer_ack_latency``
 Ack or Nak of an unsent sequence number          Interface Specification 4.3   ``dlpe_two_per_beat``, ``err_dlpe_register``
 Sequence numbers, LCRC and beat packing          Interface Specification 3.2,  ``sequence_wrap_replay``, ``traffic_both_ways`` (partner and LPHY checks in
@@ -712,7 +719,7 @@ Sequence numbers, LCRC and beat packing          Interface Specification 3.2,  `
 DLLP order at a packet boundary and DLLP waits   Interface Specification 4.4   ``dllp_order_full_rate``, ``dllp_order_backpressure``, ``dllp_order_tlp_stream``,
                                                                                ``dllp_order_replay`` (Ack, Nak and UpdateFC bounds, Ack and Nak values, section 4)
 32 KiB replay buffer                             Interface Specification 4.4   ``replay_full_keeps_oldest``, ``replay_buffer_full``
-Replay index of 1,024 TLPs                       Interface Specification 4.4   none before this revision, now ``replay_index_full``
+Replay index of 1,024 TLPs                       Interface Specification 4.4   ``replay_index_full``
 Purge on Ack, replay on Nak or timer             Interface Specification 4.4   ``nak_mid_replay``, ``bad_dllp_crc_from_partner``, ``timer_replay_timeout``
 REPLAY_NUM rollover requests a retrain           Interface Specification 3.3,  ``replay_num_rollover_retrain``, ``err_replay_rollover``
                                                  4.4
@@ -735,15 +742,15 @@ Advertised P (64, 1024), NP (64, 64), Cpl inf.   Interface Specification 4.2   `
 UpdateFC on return and on a timer                Interface Specification 4.2,  ``updfc_interval_spacing``, ``updfc_interval_of_one``
                                                  Register Map 4
 Receiver overflow detection                      Interface Specification 6.4   ``rx_overflow_per_beat``, ``err_receiver_overflow``, ``posted_overflow``
-64 inbound non-posted requests in flight         Interface Specification 4.2   none before this revision, now ``master_reads_outstanding``
-Malformed: undefined Fmt and Type                TLP Checker 4                 none before this revision, now ``malformed_rule_kinds``
-Malformed: Length against payload                TLP Checker 4                 none before this revision, now ``malformed_rule_kinds``
+64 inbound non-posted requests in flight         Interface Specification 4.2   ``master_reads_outstanding``
+Malformed: undefined Fmt and Type                TLP Checker 4                 ``malformed_rule_kinds``
+Malformed: Length against payload                TLP Checker 4                 ``malformed_rule_kinds``
 Malformed: 4 KB crossing                         TLP Checker 4                 ``exact_counts_malformed``, ``err_counts_several_per_beat``
 Malformed: payload above the MPS setting         Interface Specification 6.4,  ``malformed_over_mps_128``, ``malformed_over_mps_256``,
                                                  Register Map 3.3              ``malformed_after_mps_change``
-Malformed: byte enables                          TLP Checker 4                 none before this revision, now ``malformed_rule_kinds``
-Malformed: TC other than 0                       TLP Checker 4                 none before this revision, now ``malformed_rule_kinds``
-Malformed: I/O or configuration Length           TLP Checker 4                 none before this revision, now ``malformed_rule_kinds``
+Malformed: byte enables                          TLP Checker 4                 ``malformed_rule_kinds``
+Malformed: TC other than 0                       TLP Checker 4                 ``malformed_rule_kinds``
+Malformed: I/O or configuration Length           TLP Checker 4                 ``malformed_rule_kinds``
 ECRC check                                       Interface Specification 6.4   ``err_ecrc_register``, ``err_counts_rare_kinds``
 Poisoned TLPs                                    Interface Specification 6.4   ``err_poisoned_write``, ``poisoned_and_unsupported_flood``
 Unsupported requests and messages                Interface Specification 6.4,  ``err_unsupported_request``, ``unsupported_messages``, ``firewall_windows``
@@ -757,7 +764,7 @@ First-error header log                           Register Map 6.4              `
 Split completions on the 64-byte RCB             Interface Specification 5.5   ``split_reads_with_strays_in_beat``, ``broken_completions_end_reads``
 Completion timeout                               Interface Specification 5.3,  ``timer_completion_timeout``, ``cpl_timeout_off``
                                                  Register Map 4
-Configuration Request Retry Status               Interface Specification 5.3   none before this revision, now ``test_crs`` (six tests)
+Configuration Request Retry Status               Interface Specification 5.3   ``test_crs`` (six tests)
 Reads split into bursts at 4 KiB                 Interface Specification 6.2   ``inbound_read_sizes``
 Completions on the RCB within the MPS            Interface Specification 6.2   ``inbound_read_sizes``, ``mps_128_partner``, ``mps_512_credits_256``
 16-window firewall answering UR                  Interface Specification 6.3   ``firewall_every_window``, ``firewall_windows``, ``firewall_miss_ordering``
@@ -794,7 +801,7 @@ LinkUp loss at any cycle                         Interface Specification 3.4,  `
                                                  9
 Random backpressure on AXI and APB               Interface Specification 5, 6  ``both_directions_backpressure``
 Reset alone in mid-traffic                       Interface Specification 10    ``block_reset_mid_traffic``, ``reset_mid_traffic``
-Outputs quiet while in reset                     Interface Specification 10    none before this revision, now ``reset_outputs_quiet``
+Outputs quiet while in reset                     Interface Specification 10    ``reset_outputs_quiet``
 Access in the first cycle after reset            Interface Specification 10    ``access_first_cycle_after_reset``, ``first_cycle_tlp_after_reset``
 Leaving reset with LinkUp high                   Interface Specification 3.3,  ``link_up_at_reset_release``
                                                  10

@@ -469,7 +469,7 @@ Test                                  Checks                                    
                                       Receiver Overflow, no containment
 ====================================  ==================================================================  ===========================
 
-Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. The R side that returns a read whose data is complete while an older read of another AXI ID waits comes with the second virtual channel (Interface Specification 12.6), so ``split_read_held_while_ring_laps`` fails on this design, where none of the 133 reads behind R255 returns while it waits, and is listed in ``dv/tests/known_failures.txt``.
+Reads owe two R beats each, so the R-beat limit of 448 admits 224 of them at first. The first test therefore answers R0 to R31 in full until R255 is issued, and the second test's first burst is 448 completions, with the last 32 reads answered on arrival. The reads behind R255 return while it waits because a read whose data is complete may pass an older read of another AXI ID (Interface Specification 12.6).
 
 2.14 Completions Held in the Completion Queue
 ---------------------------------------------
@@ -568,7 +568,7 @@ Test                            Outcome   Note
 
 The tests of the second virtual channel are in ``dv/tests/top/test_vc_targets.py`` (targets) and ``dv/tests/top/test_vc_rules.py`` (rules), on the harness of ``dv/tests/top/test_vc_env.py``. Unless a test says otherwise, both sides enable VC1 with the same maps in one APB write each, TC3, TC5 and TC6 on VC1, TC1 and TC2 on VC0, TC4 and TC7 unmapped, and the test waits for ``VC_STATUS.vc1_ready`` and for the partner's own VC1 negotiation. The partner advertises 127 posted headers and 2,047 posted data credits on VC1. Outbound requests carry their TC in ``s_axi_awuser`` and ``s_axi_aruser``. The harness checks every AXI master AW and AR against the model's map (ID 0 for VC0, ID 1 for VC1, the TLP's TC in the user field), the inbound write order per VC, and the bytes of the outbound writes of each TC in order. Expected AXI responses come from the model's AXI request rule, which ranks DL_Up and containment first, the address windows next and the TC last (Interface Specification 12.4).
 
-The following table lists the target tests. Each prints its figure as a ``MEASURED`` line and fails when the figure misses the target.
+The following table lists the target tests. Each prints its figure as a ``MEASURED`` line and fails when the figure misses the target. Section 3 gives the figures on the current design.
 
 ========================================  ==================================================================  ==============================
 Test                                      Checks and measures                                                 Target
@@ -689,12 +689,10 @@ Test                           Checks                                           
 =============================  ==================================================================  ================================
 
 
-The 25 tests were run on their suite seeds through the pytest entry of ``make test`` with ``-k``, on the release 1.0 design of this branch, which has no VC1. Every one fails at its first VC1 step, the ``VC_CTRL`` write that enables VC1, which gets PSLVERR, and all are listed in ``dv/tests/known_failures.txt``. None of them has yet run on a design with VC1, so no figure of this section has been measured. To find testbench faults behind that first step, a probe that is not part of the suite replaced the VC1 set-up and carried the TC3 traffic as TC0 on VC0. Under it the throughput, arbitration, held-B, latency, containment, four-per-beat, link-loss, reset and error-rate tests ran their steps without a testbench error, and failed only where VC1 itself is needed (the reads behind the held B, the four-per-beat credits and the VC registers). Its figures are those of VC0 and are not given here.
-
 2.17 Read Order, Window Edges, Receive Packing and Credit Gates
 ---------------------------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
+The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_held_read_ids.py``, ``dv/tests/top/test_held_read_passing.py``, ``dv/tests/top/test_split_read_pass.py``, ``dv/tests/top/test_rside_stress.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
 
 ========================================================================================  ==================================================================  ===========================================
 Test                                                                                      Checks                                                              Rule
@@ -712,8 +710,54 @@ Test                                                                            
                                                                                           for each read within 512 cycles, in the order of its ID, then
                                                                                           checked traffic on both VCs
 ``read_order_split_head_waits``                                                           A 1 KiB read split in two TLPs whose second is answered late, and   Interface Specification 12.6
-                                                                                          a complete read of another ID, which must return first (known
-                                                                                          failure)
+                                                                                          a complete read of another ID, which must return first
+``held_read_other_id_passes``                                                             Read A on ID 1 answered after 800 to 900 cycles, then read B on ID  Interface Specification 12.6
+                                                                                          2 and read C on ID 1 answered after 2 to 10 cycles: B returns
+                                                                                          before A's completion arrives, C after A, data and OKAY
+``held_read_passed_by_other_id``                                                          The same with C answered and waiting behind A for the whole hold:   Interface Specification 12.6
+                                                                                          B returns while A waits, C never ahead of A
+``held_read_timeouts_eight_ids``                                                          ``CPL_TIMEOUT`` 1, 200 reads of 1 KiB on eight IDs with the tags    Interface Specification 5.5, 12.6
+                                                                                          past their first generation, a tenth never answered and a fifth
+                                                                                          answered after 800 to 900 cycles: the order of each ID, data, and
+                                                                                          SLVERR no earlier than the earliest expiry, with R idle in at most
+                                                                                          8 cycles past the bound
+``split_read_pass_basic``                                                                 A 1 KiB read on ID 1 sent as two TLPs, the second answered 1,500    Interface Specification 5.3, 12.6
+                                                                                          cycles late, and a 16-beat read on ID 2 answered at once: the ID 2
+                                                                                          read ends within the idle return path measured first, plus its 16
+                                                                                          beats, 4 beats of the split read and 24 cycles, and before the
+                                                                                          second TLP is answered. The split read ends after it
+``split_read_pass_many``                                                                  A 2 KiB read on ID 1 in four TLPs, three held 700 to 1,800 cycles,  Interface Specification 2.6, 12.6
+                                                                                          twelve reads on IDs 2 to 4 over both VCs and a later read on ID 1,
+                                                                                          RREADY low in 30 % of cycles: the pass bound of
+                                                                                          ``read_order_mix_ids_a``, IDs 2 to 4 done before the second TLP is
+                                                                                          answered, the later ID 1 read after the split read, R signals
+                                                                                          stable while RREADY is low
+``split_read_pass_timeout``                                                               ``CPL_TIMEOUT`` 2 and the second TLP never answered: OKAY with      Interface Specification 5.3, 5.5, 12.6
+                                                                                          data on the four beats of the first TLP and SLVERR on the others,
+                                                                                          no earlier than 1,024 cycles after the AR and within the bound of
+                                                                                          section 5.5. Reads on IDs 2 and 3 issued meanwhile return within
+                                                                                          the pass bound
+``rside_stress_ids``                                                                      200 single-burst reads on 16 IDs and both VCs, 4 bytes to 4 KiB,    Interface Specification 2.6, 5.3, 12.6
+                                                                                          some across 4 KiB, unaligned or of narrow beats, one in twenty
+                                                                                          outside every window, in two phases at a random MRRS, completions
+                                                                                          after 0 to 2,000 cycles in pieces of 64 to 512 bytes, RREADY low
+                                                                                          in up to 70 % of cycles: beat count and RLAST, the AR order of
+                                                                                          each ID, data and OKAY or DECERR, R signals stable while RREADY is
+                                                                                          low, and R idle from a read's last completion within 64 cycles,
+                                                                                          plus 8 and 3 per completion for each burst that ends in between
+                                                                                          and 1 per TLP of each incomplete read
+``rside_stress_errors``                                                                   ``CPL_TIMEOUT`` 2, 180 reads on 4 to 16 IDs, TLPs answered with     Interface Specification 5.3, 5.5, 12.6
+                                                                                          data, UR or CA or never, 12 % outside every window: DECERR for UR,
+                                                                                          SLVERR for CA and for a timeout no earlier than 1,024 cycles after
+                                                                                          the AR and within the bound of section 5.5, the checks and idle
+                                                                                          allowance of ``rside_stress_ids``
+``rside_stress_linkloss``                                                                 Two rounds of reads on 16 IDs, most of 1 to 4 beats, a quarter of   Interface Specification 5.3, 5.4, 9, 12.6
+                                                                                          the TLPs and the first read of half the IDs never answered, ended
+                                                                                          by a LinkUp loss and by a Malformed completion in a random order,
+                                                                                          then 50 reads: every read accepted before the event answered
+                                                                                          within 512 cycles of it, SLVERR unless its completions had left
+                                                                                          the partner before it, SLVERR for a read taken in containment, the
+                                                                                          checks of ``rside_stress_ids`` for the other reads
 ``window_edges_each_window``, ``window_edges_joined_windows``                             First and last bytes on, below and above each base and limit,       Interface Specification 5.1, 5.2
                                                                                           above 4 GiB and at the top of the 64-bit space, every size and
                                                                                           length class, narrow bursts, straddles and overlapping windows,
@@ -721,13 +765,13 @@ Test                                                                            
 ``ecam_window_at_top``                                                                    One-bus ECAM window at 0xFFFF_FFFF_FFF0_0000, secondary bus 0:      Interface Specification 5.1, 5.3
                                                                                           single-DW reads and writes at its base, inside it and at its last
                                                                                           DW as Type 0 configuration requests with the model's TLPs, data
-                                                                                          and responses, DECERR just below the base (known failure)
-``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written 4 cycles before to 4 after the AR or    Register Map 1, 5, Interface
-                                                                                          AW handshake of a request of another window, which neither value    Specification 5.1
-                                                                                          of the written window holds: the request's TLPs, data and response
-                                                                                          as without the write, a later read that sees the new value. A
-                                                                                          request that the written window holds is input that Register Map
-                                                                                          1 forbids and is not run. ``_memory_offset`` is a known failure
+                                                                                          and responses, DECERR just below the base
+``window_change_memory_bounds``, ``_memory_offset``, ``_io``, ``_ecam``                   One window register written at every offset from 3 cycles before    Register Map 1, 5, Interface
+                                                                                          to 3 after the AR or AW handshake of a request of another window,   Specification 5.1
+                                                                                          which neither value of the written window holds: the request's
+                                                                                          TLPs, data and response as without the write, a later read that
+                                                                                          sees the new value. A request that the written window holds is
+                                                                                          input that Register Map 1 forbids and is not run
 ``window_stream_back_to_back``, ``_vc1``                                                  AR and AW offered every cycle over all windows with VALID held and  Interface Specification 2.6, 5.1
                                                                                           READY stalls, each request at the link against the model
 ``window_read_latency_each_window``, ``_vc1``                                             3-DW memory, I/O, Type 0 and Type 1 reads and a VC1 memory read in  Interface Specification 5.2
@@ -748,47 +792,99 @@ Test                                                                            
 ========================================================================================  ==================================================================  ===========================================
 
 
+2.18 Request Latency Beside UpdateFCs
+-------------------------------------
+
+The following table lists the tests in ``dv/tests/top/test_read_latency_dllp.py`` and ``dv/tests/top/test_updfc_read_latency.py``. An UpdateFC that repeats a limit leaves every credit gate open, so a request whose TLP fits under the old and the new limit must not wait for it. The Interface Specification gives no latency for an outbound write, so ``updfc_p_offset_sweep`` compares each write with the same write made without the UpdateFC. In ``make test`` every write of that test reached the LPHY 12 cycles after its AW handshake at each of the 32 offsets, with and without the UpdateFC, and section 3 gives the read figures.
+
+===============================  ==================================================================  ==============================
+Test                             Checks                                                              Rule
+===============================  ==================================================================  ==============================
+``read_latency_updatefc_vc0``    ``UPDFC_INTERVAL`` 24, 120 reads of 4 bytes, each at a random       Interface Specification 5.2
+                                 phase of the block's UpdateFC timer once the link is idle, LPHY
+                                 ready always high: every read TLP on the LPHY within 10 cycles of
+                                 its AR handshake, data and OKAY
+``read_latency_updatefc_vc1``    The same with VC1 negotiated, so that both VCs send UpdateFCs       Interface Specification 5.2
+``updfc_np_offset_sweep``        A partner UpdateFC-NP that repeats the limit it last gave, timed    Interface Specification 4.2,
+                                 so that one 3-DW read's AR handshake falls at each offset from 16   5.2
+                                 cycles before to 15 after the edge at which the block samples the
+                                 UpdateFC's end, each offset measured at the ports and tried up to
+                                 four times: every read TLP within 10 cycles, one TLP per read
+                                 checked by the model, data and OKAY
+``updfc_np_offset_sweep_vc1``    The same for a TC3 read beside a VC1 UpdateFC-NP, VC1 negotiated    Interface Specification 4.2,
+                                                                                                     5.2, 12.5
+``updfc_np_random_phase``        The partner's UpdateFC timer at 16 cycles, 120 reads at random      Interface Specification 4.2,
+                                 phases of it, with AR handshakes at every phase from 0 to 15        5.2
+                                 cycles after an UpdateFC-NP: every read TLP within 10 cycles
+``updfc_p_offset_sweep``         A 4-byte posted write at each offset of the NP sweep from a         Interface Specification 4.2
+                                 repeated UpdateFC-P, and once more at the same offset with no
+                                 UpdateFC: the write TLP leaves the same number of cycles after its
+                                 AW handshake in both runs, and every write gets OKAY with the
+                                 model's bytes
+===============================  ==================================================================  ==============================
+
+
 3 Target Measurements
 =====================
 
-Each measurement is printed by its test as a line starting with ``MEASURED`` and written to ``build/dv/measurements``. A missed target fails the test. The following table gives the targets and the figures measured by ``make test``.
+Each measurement is printed by its test as a line starting with ``MEASURED`` and written to ``build/dv/measurements``. A missed target fails the test. The following table gives the targets and the figures of one run of ``make test`` on the current design, in which every test passed.
 
-=========================================  ================================  ===========  ==========================  ==========
-Figure                                     Test                              Target       Measured                    Target met
-=========================================  ================================  ===========  ==========================  ==========
-3-DW read, AR handshake to first LPHY DW   ``read_latency``                  10 cycles    9 cycles                    yes
-Inbound write, last LPHY DW to AWVALID     ``inbound_write_latency``         16 cycles    14 cycles                   yes
-256-byte posted writes both ways, share    ``throughput_both_ways``          95%          97.2% (outbound 97.2%,      yes
-of the link TLP rate                                                                      inbound 99.6%)
-The same with errors, share of the         ``throughput_under_errors``       85%          98.4%                       yes
-error-free rate
-LinkUp loss to the last of 256 error       ``containment_256_reads``         512 cycles   455 cycles                  yes
+=========================================  ===================================  =============  ==============================  ==========
+Figure                                     Test                                 Target         Measured                        Target met
+=========================================  ===================================  =============  ==============================  ==========
+3-DW read, AR handshake to first LPHY DW   ``read_latency``                     10 cycles      10 cycles                       yes
+Inbound write, last LPHY DW to AWVALID     ``inbound_write_latency``            16 cycles      14 cycles                       yes
+3-DW read beside UpdateFCs                 ``read_latency_updatefc_*``,         10 cycles      10 cycles in all 424 reads      yes
+                                           ``updfc_np_*`` (five tests)
+256-byte posted writes both ways, share    ``throughput_both_ways``             95%            97.1% (outbound 97.1%, inbound  yes
+of the link TLP rate                                                                           99.6%)
+The same with errors, share of the         ``throughput_under_errors``          85%            98.7% (outbound 99.1%, inbound  yes
+error-free rate                                                                                98.7%)
+LinkUp loss to the last of 256 error       ``containment_256_reads``            512 cycles     459 cycles                      yes
 responses
-T0 to the end of containment under an      ``ctm_stream_*`` (three tests)    1,024 + W +  9 to 248 cycles with 1 or   yes
-address stream                                                               L cycles     2 W beats owed and L of 0,
-                                                                                          by pytest with ``-k`` only
-The same with W beats owed at T0           ``ctm_owed_*`` (four tests)       the same     185 (180 owed), 231 (226),  yes
-                                                                                          200 (195) and 1,026
-                                                                                          (1,021) cycles, by pytest
-                                                                                          with ``-k`` only
-A 256-beat write taken in or after T0      ``ctm_late_burst_after_t0``       1,024 plus   264, 265 and 265 cycles     yes
-                                                                             W plus L     with L of 266 and no W
-                                                                             cycles       owed, the burst taken in
-                                                                                          T0, T0 + 1 and T0 + 1,
-                                                                                          by pytest with ``-k`` only
-T0 set by the last inbound R beat, R held  ``ctm_read_held_r``               the same     4 cycles in each of three   yes
-3,000 to 5,000 cycles into containment                                                    rounds, T0 3,008 to 5,008
-                                                                                          cycles after LinkUp low,
-                                                                                          no W owed and L of 0, by
-                                                                                          pytest with ``-k`` only
-=========================================  ================================  ===========  ==========================  ==========
+The same with 256 reads on 16 and 7 IDs    ``read_order_containment_a``,        512 cycles     460 and 459 cycles              yes
+of both VCs                                ``_b``
+T0 to the end of containment under an      ``ctm_stream_*`` (three tests)       1,024 + W + L  259 (2 W beats owed), 7 (0)     yes
+address stream                                                                  cycles         and 2 (0) cycles, L of 0
+The same with W beats owed at T0           ``ctm_owed_*`` (four with a bound)   the same       185 (180 owed), 234 (229), 200  yes
+                                                                                               (195) and 1,026 (1,021)
+                                                                                               cycles, L of 0
+A 256-beat write taken in or after T0      ``ctm_late_burst_after_t0``          the same       264, 265 and 265 cycles with L  yes
+                                                                                               of 266 and no W owed, the
+                                                                                               burst taken in T0, T0 + 1 and
+                                                                                               T0 + 1
+T0 set by the last inbound R beat, R held  ``ctm_read_held_r``                  the same       4 cycles in each of three       yes
+3,000 to 5,000 cycles into containment                                                         rounds, T0 3,004 to 5,004
+                                                                                               cycles after LinkUp low, no W
+                                                                                               owed and L of 0
+VC1 256-byte posted writes both ways,      ``vc1_throughput_both_ways``         95%            97.3% (outbound 97.3%, inbound  yes
+share of the link TLP rate                                                                     99.7%)
+Both VCs outbound at weights 1:1 and 3:1   ``vc_weights_even``,                 95%, shares    100.3% and 98.8%, shares        yes
+                                           ``vc_weights_three_to_one``          within 5       50.0/50.0 and 75.0/25.0
+                                                                                points
+VC0 credits withheld, VC1 writes both      ``vc1_isolated_from_vc0_credits``    95%            97.0% (outbound 97.0%, inbound  yes
+ways                                                                                           99.6%)
+VC0 credits withheld, VC1 3-DW read        ``vc1_isolated_from_vc0_credits``    4 cycles over  0 cycles over idle (10 against  yes
+against idle                                                                    idle           10)
+B of 64 VC0 writes held, 40 KiB of VC1     ``vc1_reads_past_held_vc0_b``        idle + 10% +   818 cycles against 809 idle     yes
+reads                                                                           100 cycles
+VC1 3-DW read and inbound write            ``vc1_read_latency``,                10 and 16      10 and 14 cycles in all eight   yes
+                                           ``vc1_write_latency``                cycles         samples
+256 reads of both VCs, LinkUp loss to the  ``vc_containment_256_both``          512 cycles     459 cycles                      yes
+last error response
+Release 1.0 targets with VC1 enabled and   ``vc1_idle_*`` (six tests)           as above, and  97.9% (outbound 97.9%, inbound  yes
+idle                                                                            4 cycles for   99.6%), 98.4%, 10, 14, 2 and
+                                                                                DL_Up          459 cycles
+Both VCs loaded with errors, share of the  ``vc_both_loaded_under_errors``      85%            98.4% (outbound 99.0%, inbound  yes
+error-free rate                                                                                98.4%)
+=========================================  ===================================  =============  ==============================  ==========
 
 The link TLP rate is that of 256-byte writes with 4-DW headers, 70 DWs each with the sequence DW and LCRC, at 0.684 beats of 32 DWs per cycle (0.313 TLP per cycle). The throughput tests queue writes far enough ahead that neither the AXI manager nor the partner waits, give the partner 127 header and 2047 data credits returned in batches every 32 cycles, and measure over 2,000 TLPs each way (1,500 clean and 5,000 with errors in the second test).
 
 4 Status
 ========
 
-``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes. ``ctm_late_burst_after_t0`` and the present check of ``containment_256_reads`` that all 256 reads are accepted and unanswered at the LinkUp loss came later still. Both were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the design with the DL_Init timeout escalation, and both pass. ``containment_256_reads`` saw all 256 reads outstanding and its last error response 455 cycles after LinkUp fell.
+``make test`` ran every test of sections 2.1 to 2.12 on their suite seeds on the design of this revision, and none failed. The tests of ``test_ctm_owed.py`` and the present checks of ``test_ctm_stream.py`` came after that run. They were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the same design, and the following table gives their outcome. The two tests of section 2.13 were run alone on their suite seeds, and both failed on the design before the completion ring and completion header queue fixes. ``ctm_late_burst_after_t0`` and the present check of ``containment_256_reads`` that all 256 reads are accepted and unanswered at the LinkUp loss came later still. Both were run on their suite seeds through the pytest entry of ``make test`` with ``-k`` only, on the design with the DL_Init timeout escalation, and both pass.
 
 The following table gives the outcome of the new tests, each run on its suite seed through the pytest entry of ``make test`` with ``-k``, on the design before the MPS setting and on the design with the MPS setting, the unbounded read order and the containment end. During the round ``mps_256_partner`` also found a write TLP cut after a first DW alone when the write's first beat held only two bytes, and ``mps_128_partner`` and ``mps_512_credits_256`` found completions that waited for completion data credits the partner never gives. Both faults are fixed in the design of the last column.
 
