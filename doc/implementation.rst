@@ -1200,18 +1200,17 @@ The tables of this section are written by ``syn/release_tables.py`` (section 4.1
 9 Runs of the Commit With the Mended Faults
 ===========================================
 
-The sign-off runs were made on commit e64247b, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R data, the transmit arbiter, the packer, the UpdateFC timer and the register block, the reworked input paths of the tracker and the receive buffers, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3``, ``make pnr PNR_JOBS=2 PNR_CORES=3`` and then ``make equiv EQ_CORES=4``, with the outbound tracker laid out by ``make pnr-layout UNIT=ob_tracker PNR_CORES=3`` and proved by ``make equiv-unit UNIT=ob_tracker EQ_CORES=4`` after that layout, and ``make gls GLS_JOBS=1 GLS_MEMORY_KB=20971520``. Every routed netlist is equivalent to its RTL, and all three netlist simulation runs pass. The whole design misses 360 MHz by -15.0 ps at one endpoint, from the R side's walker state into the held burst counts of the tracker, with the layout estimate at +10.6 ps (1,111,711 cells, 368 s), so the synthesis step fails (known issues, section 2).
+The sign-off runs were made on commit 2ab2f23, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R side, the transmit arbiter, the packer, the credit gate, the UpdateFC timer, the window decode and the register block, the reworked input paths of the tracker and the receive buffers, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3`` and ``make pnr PNR_JOBS=2 PNR_CORES=3`` side by side, then ``make gls GLS_JOBS=1 GLS_MEMORY_KB=20971520``, and ``make equiv-unit UNIT=<unit> EQ_CORES=3`` for every unit in the order of ``make equiv``. The whole design meets 360 MHz with +1.5 ps and no failing endpoint, with the layout estimate at +7.4 ps (1,166,557 cells). Every routed netlist is equivalent to its RTL, and all three netlist simulation runs pass.
 
-Nine units pass ``make pnr-check`` at both corners, and every unit routes every net with no router violation, with recovery and removal met everywhere. The transmit queues pass with their own clock tree and hold cap (layout configuration), with WC setup +271.5 ps and hold +86.6 ps at WC and +19.9 ps at BC. The receive buffers miss setup at the slow corner by -16.0 ps, from a ``rx_chk_i`` input port into a start field register of the front, a path of three logic cells and 47 hold buffers that hold repair added for the unit's tree of 636 to 680 ps at WC. The outbound tracker misses setup at the slow corner by -124.6 ps (total -9,167.5 ps), from its ``ctm_i`` input ports into the write data registers through 65 hold buffers, with a tree of 608 to 669 ps at WC. The synthesis step of ``make pnr`` failed for the outbound tracker, whose unit netlist misses by -34.8 ps into the ``vc1_idle_o`` output, so that unit was laid out from the same netlist by ``make pnr-layout UNIT=ob_tracker PNR_CORES=3`` and checked by ``make pnr-check UNIT=ob_tracker``. The paths from the tracker's AXI slave address ports and from the receive buffers' ``rx_chk_i`` into the granule count, which missed on commit dd44c1e, meet.
+Nine units pass ``make pnr-check`` at both corners, and every unit routes every net with no router violation, with recovery and removal met everywhere. The transmit queues are laid out at 35 % utilization and a placement density of 0.50 (layout configuration), because at 40 % and 0.60 global routing overflowed between the completion payload register files, and pass with WC setup +36.3 ps and hold +82.7 ps at WC and +26.7 ps at BC. The receive buffers miss setup at the slow corner by -16.0 ps, from a ``rx_chk_i`` input port into a start field register of the front, a path of three logic cells and 47 hold buffers that hold repair added for the unit's long clock tree. The outbound tracker misses setup at the slow corner by -2.4 ps, from a ``cq_i`` input port into the completion end check (``u_table.c_end_la_q``), and hold at the fast corner by -7.6 ps, from the end slot register of a chunk ring through one inverter into the write address of one of its register files, whose hold time is 50 ps, after hold repair following global routing stopped at its buffer cap. Each is one endpoint. The unit netlists of all three changed units meet the clock (``make synth-unit``): the tracker with +7.5 ps into the ECAM window's last byte register (``u_wr_req.u_decode.ecam_last_q``), the transmit queues with +178.1 ps from ``rx_fc_i`` into a credit gate's available count, and the receive buffers with +166.9 ps.
 
-The following table gives the worst path ending in each unit whose RTL changed since commit dd44c1e, from the whole-design run.
+The following table gives the worst path ending in each unit whose RTL changed since commit e64247b, from the whole-design run.
 
 ==========  ==========  ======  =================================================================================
 Unit        Slack (ps)  Levels  Worst path
 ==========  ==========  ======  =================================================================================
-ob_tracker  -15.0       41      ``u_rdata.state_q`` to ``u_rdata.held_count_q``
-rx_buf      +303        26      ``g_vc[0].u_commit.release_q`` to the write enable of a posted ring macro
-tx_queue    +250        38      ``g_vc[1].u_cpl_hdr.g_head_reg.head_q`` to ``u_fmt.sel_rows_q``
+ob_tracker  +1.5        34      ``u_rd_req.u_decode.span_len_q`` to the ``s_axi_arready`` output
+tx_queue    +74         38      ``u_replay.active_q`` to ``g_vc[0].u_np_mark.count_q``
 ==========  ==========  ======  =================================================================================
 
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/signoff_runs.rst``, which is included here.

@@ -22,32 +22,24 @@ The following targets of the requirements are not met. Each figure names the mak
      - Required
      - Best figure
      - Measured by
-   * - Setup timing at 360 MHz, slow corner
-     - 0 ps or more, no failing endpoint
-     - -15.0 ps at one endpoint on commit e64247b, from the R side's walker state into the held burst counts of the tracker (``u_rdata.state_q`` to ``u_rdata.held_count_q``, 41 levels), with the layout estimate at +10.6 ps. The synthesis step fails on it. A copy of the walker state for the count events gave -15.5 ps on the same path. The per-ID held read lists of section 1, which have no such counts, met the clock with +14.3 ps and no failing endpoint.
-     - ``make synth``
    * - Unit size for layout
      - units past 40,000 cells at a reduced size set by parameters
-     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 293,702 cells and 240 macros in the unit run of commit e64247b, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
+     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 293,702 cells and 240 macros in the unit run of commit 2ab2f23, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
      - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
-     - Among the 2,000 worst endpoints of commit e64247b, the deepest paths have 54 and 50 levels, in the outbound tracker's window decode, from the registered read address into the page register (``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels, +147 ps), where synthesis built the page adder of the cycle after the AR handshake as a ripple chain, and from the registered span base of a write into the unmapped-request flags (``u_wr_req.u_decode.span_base_q`` to ``unmapped_q``, 50 levels, +174 ps). The worst path ending in the receive buffers has 26 levels (+303 ps) and in the transmit queues 38 (+250 ps)
+     - Among the 2,000 worst endpoints of commit 2ab2f23, the deepest paths have 53 and 51 levels, in the outbound tracker's write window decode, from the registered span base of a write into the unmapped-request flags (``u_wr_req.u_decode.span_base_q`` to ``unmapped_q``, 53 levels, +138 ps), where synthesis built the flags' increment as a ripple chain. The deepest path of the R side has 45 levels (``u_rdata.state_q`` to ``u_rdata.dw_left_q``, +131 ps), the worst path ending in the receive buffers 35 levels (+133 ps) and in the transmit queues 38 (+74 ps)
      - ``make synth``
-   * - Setup timing of the outbound tracker's unit netlist at 360 MHz, slow corner
-     - 0 ps or more, no failing endpoint
-     - -34.8 ps at one endpoint on commit e64247b, from the registered read span of the decode into the ``vc1_idle_o`` output (``u_rd_req.u_decode.span_len_q``, 34 levels), an output budgeted at a third of the period outside the unit. The synthesis step fails on it, so ``make pnr`` stops at that unit's synthesis, and its layout was made from the same netlist by ``make pnr-layout UNIT=ob_tracker`` and ``make pnr-check UNIT=ob_tracker``. A unit run of an earlier state of the same input path rework met the clock with +109.4 ps on the same path
-     - ``make synth-unit UNIT=ob_tracker``
    * - Layout of the receive buffers at the slow corner
      - setup 0 ps or more
-     - -16.0 ps (total -16.0 ps) at WC on commit e64247b, from a ``rx_chk_i`` input port into the front's start field register (``g_vc[1].u_front.a_has_data_q``). Three cells of logic lie on the path and 47 hold buffers, because hold repair pads the input for the unit's tree of 636 to 680 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +92.1 ps at WC and +18.6 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -54.3 ps from the same ports into the front's granule count, which is now formed one stage later
+     - -16.0 ps (total -16.0 ps) at WC on commits e64247b and 2ab2f23, whose receive buffers have the same RTL and layout settings, from a ``rx_chk_i`` input port into the front's start field register (``g_vc[1].u_front.a_has_data_q``). Three cells of logic lie on the path and 47 hold buffers, because hold repair pads the input for the unit's tree of 636 to 680 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +92.1 ps at WC and +18.6 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -54.3 ps from the same ports into the front's granule count, which is now formed one stage later
      - ``make pnr``
-   * - Layout of the outbound tracker at the slow corner
-     - setup 0 ps or more
-     - -124.6 ps (total -9,167.5 ps) at WC on commit e64247b, from the ``ctm_i`` input ports into the write data registers (``u_wr_req.w_data_q``), a path of a few logic cells and 65 hold buffers that hold repair added for the unit's tree of 608 to 669 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +84.0 ps at WC and +9.1 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -183.1 ps from the AXI slave address ports, which now meet. The best run of this attempt, on an earlier state of the RTL with the same layout settings, missed by -57.9 ps from ``cq_i`` into the completion end check
-     - ``make pnr-layout UNIT=ob_tracker``, ``make pnr-check UNIT=ob_tracker``
+   * - Layout of the outbound tracker at both corners
+     - setup and hold 0 ps or more
+     - -2.4 ps setup at WC and -7.6 ps hold at BC on commit 2ab2f23, one endpoint each. The setup path runs from a ``cq_i`` input port into the completion end check (``u_table.c_end_la_q``). The hold path runs from the ring's end slot register (``u_ring1.end_slot_q``) through one inverter that drives the write address of every end register file into one of them, which requires 50 ps of hold. Hold repair after global routing stopped at its cap of added buffers and left it. Every net is routed with no router violation, and recovery and removal are met at both corners. This is the third layout of the unit. The second, on commit e64247b with the same settings, missed setup by -124.6 ps (total -9,167.5 ps) from ``ctm_i`` into the write data registers and met hold (+9.1 ps at BC). The first, on commit dd44c1e, missed setup by -183.1 ps from the AXI slave address ports
+     - ``make pnr``
 
-The result of whole-design synthesis moves with changes far from its worst path. On the way to commit e64247b the same units missed by -71.2 ps at 31 endpoints inside the transmit queues with their arbitration of commit dd44c1e, whose own unit run met the clock with +88.0 ps (``make synth-unit UNIT=tx_queue``), and by -5.5 ps at five endpoints of the tracker with one register copy fewer in each of two places. The other figures of commit e64247b are in the README, section 4, and the implementation document, section 9.
+The result of whole-design synthesis moves with changes far from its worst path. On commit e64247b the whole design missed by -15.0 ps in the R side's held burst counts of the earlier held read lists. Commit 2ab2f23 meets the clock with +1.5 ps (``make synth``), so that margin is thin. The other figures of commit 2ab2f23 are in the README, section 4, and the implementation document, section 9.
 
 3 Weaknesses
 ============
@@ -116,7 +108,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The receive buffers' row halo of 6.5 by 2.6 um keeps the macro placement of their present netlist from leaving a strip of rows that no supply strap reaches, which failed the grid step with the shared 6 by 2 um. The grid step is not guarded against such strips in general, so another netlist of any unit with register files can meet it again.
 - In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
 - ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
-- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,111,711 cells (commit e64247b) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
+- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,166,557 cells (commit 2ab2f23) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
 - Write-one-to-clear of ``ERR_STATUS`` under a partial byte strobe is checked only by ``err_status_clear_strobes``, which kills mutant row m48. It sets one status bit in each of bytes 0 to 2 and writes only all ones, so a fault that depends on which bits of a strobed lane are written as 0 is left to the full-strobe writes of the other error tests (row m46). Row m48 changes the same line as row m46, so ``make mutants`` builds it alone, which added 138 s in a run of the register block's rows.
 - The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row chosen by hand (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 name their tests by hand.
@@ -171,7 +163,7 @@ The following parts are not built or were not run.
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
-- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it.
+- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit 41a646d, which has the RTL of commit 2ab2f23, ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,902 s on 8 cores that it shared with the layout runs: 502 tests passed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,829 s on 2 jobs), the proofs took 301 s, and coverage was 98.6 % of lines and 98.3 % of branches with 118 of 119 cover points. A two-core run was not made on it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- The sign-off runs were made on commit e64247b (README, section 4). The two-core ``.ci/run`` was not made on it, nor new mutant rows over the lines of the second virtual channel or the other changed lines, or a proof of the VC arbiter, so no release 1.1 is declared.
+- The sign-off runs were made on commit 2ab2f23 (README, section 4). The two-core ``.ci/run`` was not made on it, nor new mutant rows over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), or a proof of the VC arbiter, and two unit layouts miss their check (section 2), so no release 1.1 is declared.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.

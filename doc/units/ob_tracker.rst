@@ -1132,10 +1132,9 @@ credits withheld past the timeout with cancel and reuse, and the inbound
 ordering stamp.
 
 Synthesis of the unit alone at the slow corner (``make synth-unit
-UNIT=ob_tracker``) misses the 2.78 ns clock by 34.8 ps at one endpoint,
-from the registered read span of the decode into the ``vc1_idle_o`` output
-(34 levels), which the unit run times with a third of the period outside
-the unit, and meets it by 5.2 ps in the layout estimate. Synthesis sizes and
+UNIT=ob_tracker``) meets the 2.78 ns clock by 7.5 ps, on the path from
+the configuration registers into the ECAM window's last byte register of
+the write decode (``u_wr_req.u_decode.ecam_last_q``). Synthesis sizes and
 restructures paths only until they meet the clock, so paths with slack to
 spare can show more levels than their logic needs, and the results of this
 target move between runs on small RTL changes. A run on the same write
