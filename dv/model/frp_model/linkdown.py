@@ -256,6 +256,10 @@ class OutboundPeriods:
         self.writes[write]["bursts"].append(len(self.bursts) - 1)
         return len(self.bursts) - 1
 
+    def _name(self, burst):
+        write = self.bursts[burst]["write"]
+        return f"burst {burst} of write {write}" if self.by_burst else f"write {write}"
+
     def _answer(self, burst, resp):
         self.stamp += 1
         self.bursts[burst]["resp"] = resp
@@ -290,7 +294,7 @@ class OutboundPeriods:
                                    f"{period} matches no write issued")
                 return True
             burst = self.bursts[self.index]
-            name = f"burst {self.index} of write {burst['write']}" if self.by_burst else f"write {burst['write']}"
+            name = self._name(self.index)
             if burst["pairs"][self.offset:self.offset + len(pairs)] == pairs:
                 if self.by_burst and burst["resp"] == AXI_SLVERR and burst["answered"] < stamp:
                     self.errors.append(f"write TLP at {head.address:#x} reached the partner after {name} "
@@ -346,7 +350,7 @@ class OutboundPeriods:
         for number, burst in enumerate(self.bursts[self.index:], self.index):
             if burst["period"] == self.link.period and self.link.link_up and burst["resp"] == AXI_OKAY:
                 got = self.offset if number == self.index else 0
-                name = f"burst {number} of write {burst['write']}" if self.by_burst else f"write {burst['write']}"
+                name = self._name(number)
                 self.errors.append(f"{name} at {burst['pairs'][0][0]:#x}: {got} of {len(burst['pairs'])} "
                                    f"bytes reached the partner in an open period")
                 break

@@ -15,9 +15,9 @@ from frp_model import transaction as tl
 from frp_model.config import CONTAINMENT_ERRORS_MAX_CYCLES
 from frp_model.outcomes import completion_response, tick_window
 from test_rdata_error_stable import RStability
-from test_read_order_mix import RChannel, check_waits
+from test_read_order_mix import RChannel, check_waits, start
 from test_tl_env import pause
-from test_vc_env import VC0_TCS, VC1_TCS, VcTb
+from test_vc_env import VC0_TCS, VC1_TCS
 
 # =============================================================================
 # Bounds and stimulus
@@ -466,17 +466,6 @@ def check_early_timeouts(tb, reads, earliest):
 # =============================================================================
 # Set-up and traffic
 # =============================================================================
-
-async def start(dut, seed, budget, ticks=None):
-    tb = VcTb(dut, seed=seed, budget=budget, slave_backpressure=False, axi_backpressure=False)
-    await tb.reset()
-    if ticks is not None:
-        await tb.write_reg(tl.REG_CPL_TIMEOUT, ticks)
-    await tb.bring_up()
-    await tb.vc1_on()
-    tb.fill_endpoint(seed % 97)
-    return tb
-
 
 async def set_mrrs(tb, code):
     await tb.write_reg(tl.REG_CTRL, (tl.CTRL_RESET & ~0x700) | (code << tl.CTRL_MRRS_SHIFT))
