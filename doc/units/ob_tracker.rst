@@ -855,7 +855,9 @@ A burst that has sent nothing to the R side is parked at the tail of its
 ID's list, once all its entries have been issued. A burst of an ID with a
 held burst, error bursts included, follows it into the same list before its
 first line, so responses of one ID, DECERR for an unmapped TC among them,
-leave in request order.
+leave in request order. A held burst that has sent nothing and waits again
+for a later DW of its first line is put back at the head of its list
+unchanged, without a break.
 
 A burst that has sent lines and waits for a later entry is set aside. A
 read split at MRRS whose second TLP is answered late is the common case.
@@ -871,18 +873,40 @@ therefore come between the beats of one burst, as AXI allows, while the
 beats of each ID stay in order. A break takes one cycle of the beat emitter.
 
 Memory reads are cut at MRRS-aligned addresses, which are line boundaries,
-so a memory read can be set aside at every wait between its TLPs. An I/O or
-configuration burst of more than one DW has one entry per DW. A wait for a
-DW that starts inside a line is not set aside, and the burst keeps the
-walker until that DW has its outcome.
+so only the last entry of a memory read can end inside a line. An I/O or
+configuration burst of more than one DW has one entry per DW, and most of
+these end inside a line. Such a line is checked before it is walked. An
+entry that is ready and ends inside its line, other than the last entry of
+the burst, is only noted, and the walker looks up the next entry. When the
+entry that closes the line or ends the burst is ready as well, the walker
+goes back to the first entry of the line through the links and walks the
+noted entries in the usual way. No data of a line is merged while one of
+its entries can still wait, so every wait finds the burst at the start of
+a line, where it can be parked or set aside. The entries of a check pass
+are linked as they are looked up. A burst moved during a check pass keeps
+the first entry of the line in its slot record, and the probe looks up the
+entry that the burst waited on. A line whose first entry closes it or ends
+the burst needs no check, so memory reads and one-DW reads have no check
+pass. A check takes two cycles for each DW of the line in addition to the
+walk.
+
+The noted entries are walked at once when the next entry of the line has
+not been issued yet or is the cut entry of a burst that lost its link
+state. A cut then ends the burst with its error lines after them, so that
+every noted entry is released. An entry that has not been issued can wait
+for a tag that only the noted entries free, which happens when the VC0
+share of the tracker entries is smaller than the DWs of one line. The line
+is then walked as far as it goes, and a wait for a later DW of that line
+keeps the walker until the DW has its outcome.
 
 In the cycles in which the walker does not look up its own entry, the
-lookup reads the first entry of one list head that is not known ready, one
-ID at a time in turn. A head becomes ready when its first entry is ready,
-and a head without entries (an error burst) is ready at once. Any ID with a
-ready head is chosen in turn, and its head is picked one cycle later into a
-four-deep stage ahead of the walker. A pick or a burst set aside to the
-head of the probed list cancels the result of the lookup. Bursts in the
+lookup reads the entry that one list head waits on, for a head that is not
+known ready, one ID at a time in turn. A head becomes ready when that entry
+is ready, and a head without entries (an error burst) is ready at once. Any
+ID with a ready head is chosen in turn, and its head is picked one cycle
+later into a four-deep stage ahead of the walker. A pick, or a burst set
+aside or put back to the head of the probed list, cancels the result of
+the lookup. Bursts in the
 stage are taken first. Otherwise the next burst of the request list is
 taken if its ID has nothing held. While anything is held, a burst with
 entries is taken from the request list only once all its entries have been
@@ -921,7 +945,18 @@ Check                              Event or rule
 ``a_aside_line``                   a burst is set aside only on a line boundary, with lines
                                    and 1 to 256 beats left
 ``a_aside_alone``                  no pick of an ID is pending while a burst of it is set aside
-``a_aside_flight``                 a held burst set aside still has its ID marked picked
+                                   or put back
+``a_aside_flight``                 a held burst set aside or put back still has its ID marked
+                                   picked
+``a_requeue_checked``              a held burst is put back only during a check pass
+``a_check_lane``                   the lane stays the same through a check pass
+``a_line_first``                   outside a check pass the first entry of the line is the
+                                   walker's own
+``a_walk_ready``                   every entry of a walk pass is ready
+``a_taken_checked``                an entry that ends inside its line, other than the last of
+                                   the burst, is released only in a walk pass
+``a_wait_line``                    a burst that has sent lines waits only at a line start,
+                                   unless its line was walked before its next entry was issued
 ``a_emit_before_end``              every burst has its R side record before its last entry
 ``a_hold_free``                    a burst is held only into a free slot
 ``a_hold_tail``                    a burst joins a list only behind a used tail slot
@@ -941,6 +976,11 @@ Check                              Event or rule
 ``cov_aside_before_held``          a read set aside ahead of held reads of its ID
 ``cov_aside_moves``                a read set aside with entries moved from the entry list
 ``cov_brk_popped``                 a break ends an R record
+``cov_walk_pass``                  a line walked after its check pass
+``cov_check_parked``               a read parked during a check pass of its first line
+``cov_check_aside``                a read set aside during a check pass
+``cov_held_requeued``              a held read put back at the head of its list before its
+                                   first line
 ``cov_held_served``                a held read served
 ``cov_held_passes_id``             a held head picked while another ID's head waits
 ``cov_held_next_of_id``            a held head picked with more held reads of its ID behind it

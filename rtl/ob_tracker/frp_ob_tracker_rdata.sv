@@ -345,6 +345,14 @@ module frp_ob_tracker_rdata
   axi_resp_e                             skip_resp;
   axi_resp_e                             lines_resp;
 
+  // Check and walk passes of a line with entries ending inside it
+  logic                                  check_q;
+  logic       [              LANE_W-1:0] check_lane_q;
+  logic       [           TAG_IDX_W-1:0] line_first_q;
+  logic       [           TAG_IDX_W-1:0] line_end_q;
+  logic                                  walk_pass_q;
+  logic                                  walked_q;
+  logic                                  cut_q;
 
   // Output capacity
   logic       [$clog2(META_DEPTH+1)-1:0] meta_count;
@@ -428,14 +436,16 @@ module frp_ob_tracker_rdata
 
   // Entries of the burst being walked, from the issue-order list or from
   // the links of its held slot
+  logic       cur_links;
   logic       cur_valid;
   entry_ref_t cur_head;
   logic       cur_pop;
 
-  assign cur_valid      = src_held_q || el_valid;
-  assign cur_head.index = src_held_q ? cur_index_q : el_head.index;
-  assign cur_head.last  = src_held_q ? link_last_q[cur_index_q] : el_head.last;
-  assign cur_head.cut   = src_held_q ? link_cut_q[cur_index_q] : el_head.cut;
+  assign cur_links      = src_held_q || walk_pass_q;
+  assign cur_valid      = cur_links || el_valid;
+  assign cur_head.index = cur_links ? cur_index_q : el_head.index;
+  assign cur_head.last  = cur_links ? link_last_q[cur_index_q] : el_head.last;
+  assign cur_head.cut   = cur_links ? link_cut_q[cur_index_q] : el_head.cut;
 
   // The lookup serves the probe in the states that do not look up their
   // own entry
@@ -450,6 +460,45 @@ module frp_ob_tracker_rdata
   assign entry_ok     = rd_done_i && ((rd_resp_i != AXI_OKAY) || rd_ones_i || rd_ordered_i);
   assign skip_resp    = force_err_q ? AXI_SLVERR : rd_resp_i;
   assign lines_resp   = (burst_q.link || contain_i) ? AXI_SLVERR : burst_q.resp;
+
+  // ---------------------------------------------------------------------------
+  // Check and walk passes
+  // ---------------------------------------------------------------------------
+
+  // An entry found ready that ends inside its line, other than the last of
+  // the burst, is only noted, and the walker looks up the next entry. Once
+  // the entry that closes the line or ends the burst is ready as well, the
+  // walker goes back to the first entry of the line through the links and
+  // walks the noted entries in the usual way. A line thus gets no data
+  // while one of its entries can still wait, so a wait always finds the
+  // burst at a line start, where it can be parked or set aside. Memory
+  // reads end every entry but the last on a line boundary and are walked
+  // without a check pass.
+  logic [LANE_W-1:0] check_base;
+  logic [  LANE_W:0] check_sum;
+  logic              check_entry;
+  logic              check_go;
+  logic              walk_go;
+  logic              walk_early;
+  logic              cut_end;
+
+  assign check_base  = check_q ? check_lane_q : lane_q;
+  assign check_sum   = (LANE_W + 1)'(check_base) + (LANE_W + 1)'(dw_left_q[LANE_W-1:0]);
+  assign check_entry = (dw_left_q[DWCNT_W-1:LANE_W] == '0) && !check_sum[LANE_W]
+                    && !entry_q.last && !walked_q;
+  assign check_go    = (state_q == W_WAIT) && entry_ok && !contain_i && !follow_q && check_entry;
+  assign walk_go     = (state_q == W_WAIT) && entry_ok && !contain_i && !follow_q && !check_entry
+                    && check_q;
+
+  // The noted entries are walked at once when the next entry is a cut or
+  // has not been issued. A cut ends the burst with its error lines after
+  // them, so that each noted entry is still released. An entry not yet
+  // issued may wait for a tag that only the noted entries can free, as
+  // when the VC0 share of the entries is smaller than a line of DWs. The
+  // line is then walked as far as it goes, and a wait later in that line
+  // keeps the walker until that entry has its outcome.
+  assign walk_early = (state_q == W_ENTRY) && check_q && !contain_i && (cut_q || !cur_valid);
+  assign cut_end    = cut_q && !check_q && !walk_pass_q;
 
   // ---------------------------------------------------------------------------
   // Burst choice
@@ -492,24 +541,33 @@ module frp_ob_tracker_rdata
   // Parking
   // ---------------------------------------------------------------------------
 
-  // Only a burst from the issue-order list that has sent nothing to the R
-  // side and has all its entries issued can be parked. It is parked when it
-  // follows a held burst of its ID, or when its first entry waits while
-  // something else could go ahead. A burst that has sent lines is set aside
-  // on the same wait once its lines so far are closed and, when it comes
-  // from the issue-order list, all its entries have been issued. Its break
-  // goes to the R side as a line without beats.
+  // A burst from the issue-order list that has sent nothing to the R side
+  // and has all its entries issued can be parked. It is parked when it
+  // follows a held burst of its ID, or when an entry of its first line
+  // waits while something else could go ahead. A burst that has sent lines
+  // is set aside on the same wait once its lines so far are closed and,
+  // when it comes from the issue-order list, all its entries have been
+  // issued. Its break goes to the R side as a line without beats. A held
+  // burst that has sent nothing can wait in a check pass of its first line
+  // on an entry after the one the probe found ready, and it is put back to
+  // the head of its list unchanged.
   logic park;
   logic park_ok;
   logic aside_ok;
+  logic front_move;
+  logic front;
+  logic requeue;
 
-  assign park_ok   = !src_held_q && (entry_q.last || (lasts_q != '0));
-  assign aside_ok  = (lane_q == '0) && meta_room
-                  && (src_held_q || entry_q.last || (lasts_q != '0));
-  assign wait_move = (state_q == W_WAIT) && (emitted_q ? aside_ok : park_ok)
-                  && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
-  assign park      = wait_move && !emitted_q;
-  assign aside     = wait_move && emitted_q;
+  assign park_ok    = src_held_q || entry_q.last || (lasts_q != '0);
+  assign aside_ok   = (lane_q == '0) && meta_room
+                   && (src_held_q || entry_q.last || (lasts_q != '0));
+  assign wait_move  = (state_q == W_WAIT) && (emitted_q ? aside_ok : park_ok)
+                   && (follow_q || (!entry_ok && !contain_i && (bl_valid || any_held)));
+  assign front_move = emitted_q || src_held_q;
+  assign park       = wait_move && !front_move;
+  assign front      = wait_move && front_move;
+  assign aside      = wait_move && emitted_q;
+  assign requeue    = wait_move && src_held_q && !emitted_q;
 
   logic lines_done;
 
@@ -527,12 +585,13 @@ module frp_ob_tracker_rdata
   assign hold        = wait_move || hold_follow;
   assign walk_burst  = emitted_q ? rest_burst : burst_q;
   assign hold_burst  = (state_q == W_WAIT) ? walk_burst : bl_head;
-  assign hold_first  = entry_q.index;
+  assign hold_first  = line_first_q;
 
   // A parked burst joins the tail of its ID's list. Where a pick empties
   // that list in the same cycle, the burst starts the list afresh, and the
   // link it writes behind the freed slot is never read. A burst set aside
-  // goes to the head, since every held burst of its ID is younger.
+  // or put back goes to the head, since every held burst of its ID is
+  // younger.
   assign hold_join   = (state_q == W_WAIT) ? id_held_q[burst_q.id] : main_follow;
 
   // The rest of a burst set aside starts on a line boundary and keeps the
@@ -599,7 +658,7 @@ module frp_ob_tracker_rdata
     // its plain flag, because a plain head is always ready and a ready one
     // stays so
     if (hold) begin
-      if ((state_q == W_WAIT) && emitted_q) begin
+      if ((state_q == W_WAIT) && front_move) begin
         link_slot_q  <= free_slot_q;
         link_to_q    <= id_head_q[burst_q.id];
         link_plain_q <= id_ready_q[burst_q.id];
@@ -632,7 +691,9 @@ module frp_ob_tracker_rdata
       .rdata_o(held_rdata)
   );
 
-  // First entry of each slot, for the probe
+  // Entry each slot waits on, for the probe. A held record restarts at the
+  // first entry of its line, but the probe must look up the entry that
+  // kept it waiting, or a burst picked again would wait and move again.
   frp_ram_1r1w #(
       .WIDTH      (TAG_IDX_W),
       .DEPTH      (HELD_SLOTS),
@@ -642,7 +703,7 @@ module frp_ob_tracker_rdata
       .rst_ni (rst_ni),
       .we_i   (hold),
       .waddr_i(free_slot_q),
-      .wdata_i(hold_first),
+      .wdata_i(entry_q.index),
       .re_i   (probe_q == P_READ),
       .raddr_i(probe_slot_q),
       .rdata_o(first_rdata)
@@ -764,7 +825,7 @@ module frp_ob_tracker_rdata
 
   // Each list keeps its head, tail and ready flag. A pick moves the head to
   // the next slot, whose ready flag is unknown unless it has no entries. A
-  // burst set aside becomes the head and is not ready.
+  // burst set aside or put back becomes the head and is not ready.
   for (genvar id = 0; id < IDS; id++) begin : g_id
     logic hold_hit;
     logic front_hit;
@@ -774,7 +835,7 @@ module frp_ob_tracker_rdata
 
     assign hold_hit  = (wait_move && (burst_q.id == AXI_ID_W'(id)))
                     || (hold_follow && (bl_head.id == AXI_ID_W'(id)));
-    assign front_hit = aside && (burst_q.id == AXI_ID_W'(id));
+    assign front_hit = front && (burst_q.id == AXI_ID_W'(id));
     assign pick_hit  = pick_go && (pick_id_q == AXI_ID_W'(id));
     assign probe_hit = probe_set && (probe_id_q == AXI_ID_W'(id));
     assign restart   = hold_hit && (!id_held_q[id] || (pick_hit && id_single_q[id]));
@@ -831,10 +892,10 @@ module frp_ob_tracker_rdata
   // Probe
   // ---------------------------------------------------------------------------
 
-  // One list head that is not known ready at a time, in turn. Its first
-  // entry is read from the slot RAM and looked up in a cycle in which the
-  // walker leaves the lookup free. A pick of that ID or a burst set aside to
-  // its head on the way cancels the result, because the head has changed.
+  // One list head that is not known ready at a time, in turn. The entry it
+  // waits on is read from the slot RAM and looked up in a cycle in which the
+  // walker leaves the lookup free. A pick of that ID or a burst moved to its
+  // head on the way cancels the result, because the head has changed.
   assign probe_want     = id_held_q & ~id_ready_q;
   assign probe_above    = frp_lowest(HELD_SLOTS'(probe_want & probe_mask_q));
   assign probe_lowest   = frp_lowest(HELD_SLOTS'(probe_want));
@@ -843,7 +904,7 @@ module frp_ob_tracker_rdata
                                                        : probe_lowest[SLOT_W-1:0]);
   assign probe_start    = ((probe_q == P_IDLE) || (probe_q == P_SET)) && probe_any && !contain_i;
   assign probe_hit_head = (pick_go && (pick_id_q == probe_id_q))
-                       || (aside && (burst_q.id == probe_id_q));
+                       || (front && (burst_q.id == probe_id_q));
   assign probe_set      = (probe_q == P_SET) && probe_ok_q && !probe_cancel_q && !probe_hit_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -875,7 +936,7 @@ module frp_ob_tracker_rdata
         probe_id_q     <= probe_pick;
         probe_mask_q   <= ({IDS{1'b1}} << probe_pick) << 1;
         probe_cancel_q <= (pick_go && (pick_id_q == probe_pick))
-                       || (aside && (burst_q.id == probe_pick));
+                       || (front && (burst_q.id == probe_pick));
       end else if (probe_hit_head) begin
         probe_cancel_q <= 1'b1;
       end
@@ -896,13 +957,19 @@ module frp_ob_tracker_rdata
   // Entry links
   // ---------------------------------------------------------------------------
 
-  // The first entry of a moved burst is the walker's own, and W_MOVE links
-  // the others behind it from the issue-order list. A held burst set aside
-  // keeps its links and writes its first entry's flags again unchanged.
+  // Every entry in W_WAIT writes its own flags, so the entries of a check
+  // pass are linked as they are looked up, those popped from the
+  // issue-order list behind the one before. When the burst moves, the entry
+  // it waits on is the last linked one, and W_MOVE links the rest behind it
+  // from the list. A held burst writes its flags again unchanged. A cut
+  // entry never reaches W_WAIT, so its index, which is no tag of the burst,
+  // is written only by W_MOVE.
   logic       link_we;
+  logic       link_check;
   entry_ref_t link_entry;
 
-  assign link_we    = wait_move || ((state_q == W_MOVE) && el_valid);
+  assign link_we    = (state_q == W_WAIT) || ((state_q == W_MOVE) && el_valid);
+  assign link_check = (state_q == W_ENTRY) && check_q && !src_held_q && el_valid;
   assign link_entry = (state_q == W_WAIT) ? entry_q : el_head;
 
   always_ff @(posedge clk_i) begin
@@ -911,12 +978,14 @@ module frp_ob_tracker_rdata
       link_cut_q[link_entry.index]  <= link_entry.cut;
       move_prev_q                   <= link_entry.index;
     end
-    if ((state_q == W_MOVE) && el_valid) begin
+    if (((state_q == W_MOVE) && el_valid) || link_check) begin
       link_next_q[move_prev_q] <= el_head.index;
     end
     if (take && pick_held) begin
       cur_index_q <= stage_head.first;
-    end else if (cur_pop && src_held_q) begin
+    end else if (walk_go || walk_early) begin
+      cur_index_q <= line_first_q;
+    end else if (cur_pop && cur_links) begin
       cur_index_q <= link_next_q[cur_index_q];
     end
   end
@@ -951,11 +1020,15 @@ module frp_ob_tracker_rdata
       end
 
       W_ENTRY: begin
-        if (contain_i && !follow_q) begin
+        if ((contain_i && !follow_q) || cut_end) begin
           state_d = W_ERRLINES;
-        end else if (cur_valid) begin
+        end else if (cur_valid && !(cut_q && check_q)) begin
           cur_pop = 1'b1;
-          state_d = (cur_head.cut && !follow_q) ? W_ERRLINES : W_WAIT;
+          if (cur_head.cut && !follow_q) begin
+            state_d = check_q ? W_ENTRY : W_ERRLINES;
+          end else begin
+            state_d = W_WAIT;
+          end
         end
       end
 
@@ -971,7 +1044,9 @@ module frp_ob_tracker_rdata
         end else if (contain_i) begin
           state_d = W_ERRLINES;
         end else if (entry_ok) begin
-          if (rd_resp_i != AXI_OKAY) begin
+          if (check_entry || check_q) begin
+            state_d = W_ENTRY;
+          end else if (rd_resp_i != AXI_OKAY) begin
             state_d = (rd_chunks_i != '0) ? W_DISCARD : W_SKIP;
           end else if (rd_ones_i || (rd_chunks_i == '0)) begin
             state_d = W_SKIP;
@@ -1083,7 +1158,7 @@ module frp_ob_tracker_rdata
       bl_pop = !pick_held;
     end
     if (cur_pop) begin
-      el_pop = !src_held_q;
+      el_pop = !cur_links;
     end
   end
 
@@ -1111,6 +1186,10 @@ module frp_ob_tracker_rdata
       src_held_q    <= 1'b0;
       follow_q      <= 1'b0;
       emitted_q     <= 1'b0;
+      check_q       <= 1'b0;
+      walk_pass_q   <= 1'b0;
+      walked_q      <= 1'b0;
+      cut_q         <= 1'b0;
     end else if (clear_i) begin
       state_q       <= W_IDLE;
       drain_q       <= 1'b0;
@@ -1124,6 +1203,10 @@ module frp_ob_tracker_rdata
       src_held_q    <= 1'b0;
       follow_q      <= 1'b0;
       emitted_q     <= 1'b0;
+      check_q       <= 1'b0;
+      walk_pass_q   <= 1'b0;
+      walked_q      <= 1'b0;
+      cut_q         <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -1174,6 +1257,47 @@ module frp_ob_tracker_rdata
       end else if (emit_push) begin
         emitted_q <= 1'b1;
       end
+
+      // Passes
+      if (take || walk_go || walk_early || wait_move || contain_i) begin
+        check_q <= 1'b0;
+      end else if (check_go) begin
+        check_q <= 1'b1;
+      end
+
+      if (take || contain_i) begin
+        walk_pass_q <= 1'b0;
+      end else if (walk_go || walk_early) begin
+        walk_pass_q <= 1'b1;
+      end else if (cur_pop && (cur_index_q == line_end_q)) begin
+        walk_pass_q <= 1'b0;
+      end
+
+      if (take) begin
+        walked_q <= 1'b0;
+        cut_q    <= 1'b0;
+      end else begin
+        if (cur_pop) begin
+          walked_q <= walk_pass_q;
+        end
+        if ((state_q == W_ENTRY) && cur_pop && cur_head.cut && check_q) begin
+          cut_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_go) begin
+      check_lane_q <= check_sum[LANE_W-1:0];
+    end
+    if (cur_pop && !check_q) begin
+      line_first_q <= cur_head.index;
+    end
+    if (walk_go) begin
+      line_end_q <= entry_q.index;
+    end else if (walk_early) begin
+      line_end_q <= move_prev_q;
     end
   end
 
@@ -1443,8 +1567,15 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_held_known, !$isunknown({hold, pick_go, stage_pop, probe_set}))
   `FRP_ASSERT(a_aside_line, aside |-> ((lane_q == '0) && (lines_left_q != '0)
                                       && (rest_beats != '0) && (32'(rest_beats) <= AXI_BURST_BEATS)))
-  `FRP_ASSERT(a_aside_alone, aside |-> !(pick_q && (pick_id_q == burst_q.id)))
-  `FRP_ASSERT(a_aside_flight, (aside && src_held_q) |-> id_flight_q[burst_q.id])
+  `FRP_ASSERT(a_aside_alone, front |-> !(pick_q && (pick_id_q == burst_q.id)))
+  `FRP_ASSERT(a_aside_flight, (front && src_held_q) |-> id_flight_q[burst_q.id])
+  `FRP_ASSERT(a_requeue_checked, requeue |-> check_q)
+  `FRP_ASSERT(a_check_lane, (check_q && $past(check_q)) |-> $stable(lane_q))
+  `FRP_ASSERT(a_line_first, ((state_q == W_WAIT) && !check_q) |-> (line_first_q == entry_q.index))
+  `FRP_ASSERT(a_walk_ready, ((state_q == W_WAIT) && walked_q && !contain_i) |-> entry_ok)
+  `FRP_ASSERT(a_taken_checked,
+              (rd_taken_o && !burst_last && ((32'(lane_q) + 32'(dw_left_q)) < BEAT_DWS))
+              |-> walked_q)
   `FRP_ASSERT(a_brk_started, brk_pop |-> !em_first_q)
 
   `FRP_COVER(cov_read_parked, park && !follow_q)
@@ -1459,6 +1590,10 @@ module frp_ob_tracker_rdata
   `FRP_COVER(cov_held_aside, aside && src_held_q)
   `FRP_COVER(cov_aside_before_held, aside && id_held_q[burst_q.id])
   `FRP_COVER(cov_aside_moves, aside && !src_held_q && !entry_q.last)
+  `FRP_COVER(cov_walk_pass, walk_go)
+  `FRP_COVER(cov_check_parked, park && check_q)
+  `FRP_COVER(cov_check_aside, aside && check_q)
+  `FRP_COVER(cov_held_requeued, requeue)
   `FRP_COVER(cov_brk_popped, brk_pop)
 
 `ifdef FRP_ASSERT_ON
@@ -1521,6 +1656,23 @@ module frp_ob_tracker_rdata
   `FRP_ASSERT(a_r_rest, (beat_go && order_rest)
               |-> ((em_head.addr == '0) && ((9'(em_head.len) + 9'd1) == order_owed_q[em_head.id])))
   `FRP_ASSERT(a_r_brk_open, brk_pop |-> order_open_q[em_head.id])
+
+  // A burst that has sent lines waits only at a line start, where it can be
+  // set aside, unless its line was walked before its next entry was issued
+  logic dry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dry_q <= 1'b0;
+    end else if (clear_i || take || (step.valid && step.close)) begin
+      dry_q <= 1'b0;
+    end else if (walk_early && !cut_q) begin
+      dry_q <= 1'b1;
+    end
+  end
+
+  `FRP_ASSERT(a_wait_line,
+              ((state_q == W_WAIT) && emitted_q && !walked_q && !dry_q) |-> (lane_q == '0))
 
   // Step sizes as a chain of limits
   logic [DWCNT_W-1:0] check_take;
