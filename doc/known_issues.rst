@@ -58,7 +58,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The inbound firewall needs a request to fit inside one window. Two adjacent windows do not combine.
 - The IDO rule of the transmit arbiter looks at every queued posted TLP, younger ones included. This is safe but stricter than the ordering rules require.
 - A read split into several TLPs can return OKAY beats followed by error beats in one burst. AXI allows per-beat responses.
-- The R side checks every DW of a line of an I/O or configuration read before it merges any of them (Outbound Tracker, section 6.1). When the next DW of the line has not been issued, the DWs checked so far are walked at once, because the tag that the next DW waits for may be one that only they can free, as with a VC0 share of the tracker entries smaller than one line of DWs. A later DW of that line that then waits for its completion keeps the walker until it has its outcome, and reads of other IDs wait with it. Found by reasoning. A probe that was not kept, a 32-DW I/O read on VC0 with 6 entries left to VC0, ran past its cycle budget without this walk and ended with it.
+- The R side checks every DW of a line of an I/O or configuration read before it merges any of them (Outbound Tracker, section 6.1). When the next DW of the line has not been issued and the DWs checked so far fill the VC0 share of the tracker entries, which needs a VC0 share smaller than one line of DWs, they are walked at once, because the next DW can only get a tag that they free. A later DW of that line that then waits for its completion keeps the walker until it has its outcome, and reads of other IDs wait with it. Found by reasoning. A probe that was not kept, a 32-DW I/O read on VC0 with 6 entries left to VC0, ran past its cycle budget without this walk and ended with it. The check adds two cycles for each DW of such a line to its walk, and a complete read of another ID that is walked after the line waits that much longer.
 - ``MEM_OFFSET`` bits [11:0] are ignored.
 - With 8-bit tags a stale completion after its index has been reused cannot be told from a valid one. This is a limit of 8-bit tags.
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.

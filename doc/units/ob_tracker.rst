@@ -890,14 +890,20 @@ the burst needs no check, so memory reads and one-DW reads have no check
 pass. A check takes two cycles for each DW of the line in addition to the
 walk.
 
-The noted entries are walked at once when the next entry of the line has
-not been issued yet or is the cut entry of a burst that lost its link
-state. A cut then ends the burst with its error lines after them, so that
-every noted entry is released. An entry that has not been issued can wait
-for a tag that only the noted entries free, which happens when the VC0
-share of the tracker entries is smaller than the DWs of one line. The line
-is then walked as far as it goes, and a wait for a later DW of that line
-keeps the walker until the DW has its outcome.
+The noted entries are walked at once when the next entry of the line is
+the cut entry of a burst that lost its link state, or when it has not been
+issued yet and the noted entries alone fill the VC0 share of the tracker
+entries (``VC1_SHARE.entries`` with ``vc1_en`` set, Register Map, section
+8.3). A cut then ends the burst with its error lines after them, so that
+every noted entry is released. With the share full, the next entry can only
+get a tag that a noted entry frees. The line is then walked as far as it
+goes, and a wait for a later DW of that line keeps the walker until the DW
+has its outcome. Any other entry that has not been issued is waited for
+with nothing merged. No read is held while a burst with entries still to
+issue is walked, and no younger read issues ahead of it, so the wait keeps
+no other read from the walker, and every other tag is freed without the
+walker, at the end of its quarantine for example. The count of noted entries is compared with the share through a
+register, which delays an early walk by one cycle.
 
 In the cycles in which the walker does not look up its own entry, the
 lookup reads the entry that one list head waits on, for a head that is not

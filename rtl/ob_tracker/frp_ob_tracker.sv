@@ -612,6 +612,7 @@ module frp_ob_tracker
       .alloc_i          (rd_tag_grant),
       .alloc_index_i    (tag_index),
       .alloc_dw_count_i (rd_alloc_info.dw_count),
+      .vc_cfg_i         (cfg_q.vc),
       .rd_index_o       (rd_index),
       .rd_done_i        (rd_done),
       .rd_resp_i        (rd_resp),

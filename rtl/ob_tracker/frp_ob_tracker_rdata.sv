@@ -23,6 +23,7 @@ module frp_ob_tracker_rdata
     input  logic                       alloc_i,
     input  logic       [TAG_IDX_W-1:0] alloc_index_i,
     input  logic       [  DWCNT_W-1:0] alloc_dw_count_i,
+    input  vc_cfg_t                    vc_cfg_i,
 
     // tracker lookup
     output logic      [TAG_IDX_W-1:0] rd_index_o,
@@ -490,14 +491,25 @@ module frp_ob_tracker_rdata
   assign walk_go     = (state_q == W_WAIT) && entry_ok && !contain_i && !follow_q && !check_entry
                     && check_q;
 
-  // The noted entries are walked at once when the next entry is a cut or
-  // has not been issued. A cut ends the burst with its error lines after
-  // them, so that each noted entry is still released. An entry not yet
-  // issued may wait for a tag that only the noted entries can free, as
-  // when the VC0 share of the entries is smaller than a line of DWs. The
+  // The noted entries are walked at once when the next entry is a cut, or
+  // when it has not been issued and the noted entries alone fill the VC0
+  // share of the tracker entries. A cut ends the burst with its error lines
+  // after them, so that each noted entry is still released. With the share
+  // full the next entry can only get a tag that a noted entry frees. The
   // line is then walked as far as it goes, and a wait later in that line
-  // keeps the walker until that entry has its outcome.
-  assign walk_early = (state_q == W_ENTRY) && check_q && !contain_i && (cut_q || !cur_valid);
+  // keeps the walker until that entry has its outcome. Every other tag
+  // frees without the walker, because no read is held while a burst with
+  // entries still to issue is walked, so an entry that is only slow to
+  // issue is waited for with nothing merged. Nothing else could be walked
+  // meanwhile, since no younger read issues ahead of it.
+  logic [LANE_W:0] noted_q;
+  logic            share_full_q;
+  logic            vc_fields_unused;
+
+  assign vc_fields_unused = ^{vc_cfg_i.tc_map, vc_cfg_i.weight, vc_cfg_i.vc1_beats};
+
+  assign walk_early = (state_q == W_ENTRY) && check_q && !contain_i
+                   && (cut_q || (!cur_valid && share_full_q));
   assign cut_end    = cut_q && !check_q && !walk_pass_q;
 
   // ---------------------------------------------------------------------------
@@ -1284,6 +1296,26 @@ module frp_ob_tracker_rdata
           cut_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // Entries noted in the check pass, against the VC0 share
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noted_q      <= '0;
+      share_full_q <= 1'b0;
+    end else if (clear_i) begin
+      noted_q      <= '0;
+      share_full_q <= 1'b0;
+    end else begin
+      if (take || walk_go || walk_early || wait_move || contain_i) begin
+        noted_q <= '0;
+      end else if (check_go) begin
+        noted_q <= noted_q + 1'b1;
+      end
+      share_full_q <= vc_cfg_i.vc1_en && (burst_q.vc == VC0)
+                   && ((SHARE_W + 1)'(noted_q) + (SHARE_W + 1)'(vc_cfg_i.vc1_entries)
+                       >= (SHARE_W + 1)'(TAGS));
     end
   end
 
