@@ -919,7 +919,7 @@ entries is taken from the request list only once all its entries have been
 issued, because a burst that still waits for ring space must not keep the
 walker from held reads whose release frees it.
 
-A picked burst may be set aside again, so outside containment its ID is not
+A picked burst may be set aside or put back again, so outside containment its ID is not
 chosen again until one cycle after the walker has left it. The next held
 burst of the same ID is therefore taken a few cycles after the one before
 ends rather than straight after it. During containment every held head is

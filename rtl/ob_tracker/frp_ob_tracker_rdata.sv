@@ -140,9 +140,10 @@ module frp_ob_tracker_rdata
 
   // A burst that waits for an entry while something else could go ahead is
   // moved into a held slot, and its entries are linked behind it by tracker
-  // index. Before its first line it joins the tail of its ID's list. After
-  // it has sent lines it is set aside at a line boundary, with the rest of
-  // the burst as a record of its own, at the head of that list. The held
+  // index. Before its first line it joins the tail of its ID's list, or
+  // goes back to the head if it was picked from there. After it has sent
+  // lines it is set aside at a line boundary, with the rest of the burst as
+  // a record of its own, at the head of that list. The held
   // bursts of each AXI ID thus stay in request order. Only the head of a
   // list can be picked, and any ID whose head is ready can be picked,
   // whatever waits elsewhere.
@@ -806,7 +807,7 @@ module frp_ob_tracker_rdata
   assign held_busy = stage_valid || pick_go_q;
   assign any_held  = held_busy || (id_held_q != '0);
 
-  // A picked burst may be set aside to the head of its list again, so
+  // A picked burst may be set aside or put back to the head of its list, so
   // outside containment its ID is not picked again until the walker has
   // left it. The flag is cleared one cycle after the walker leaves.
   assign leave = src_held_q && (state_q != W_IDLE) && ((state_d == W_IDLE) || take);
