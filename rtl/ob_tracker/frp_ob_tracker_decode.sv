@@ -61,23 +61,38 @@ module frp_ob_tracker_decode
   // cannot be held in 64 bits. All three windows then take the same
   // inclusive compare, and no carry reaches the compare paths.
   localparam int unsigned BUS_SHIFT = 20;
-  localparam int unsigned BUS_HIGH_W = AXI_ADDR_W - BUS_SHIFT;
+  localparam int unsigned TOP_SHIFT = BUS_SHIFT + 8;
+  localparam int unsigned TOP_W = AXI_ADDR_W - TOP_SHIFT;
 
   logic                  ecam_on_q;
   logic [AXI_ADDR_W-1:0] ecam_last_q;
   logic                  ecam_borrow;
-  logic [           7:0] ecam_step;
-  logic [    PAGE_W-1:0] ecam_high;
+  logic [           7:0] ecam_buses_less;
+  logic [           8:0] ecam_bus_sum;
+  logic [           8:0] ecam_bus_less;
+  logic [           8:0] ecam_bus;
+  logic [AXI_ADDR_W-1:0] ecam_top_step;
+  logic                  ecam_top_ones;
+  logic [     TOP_W-1:0] ecam_top;
+  logic                  ecam_over;
   logic [ BUS_SHIFT-1:0] ecam_low;
   logic [AXI_ADDR_W-1:0] ecam_first;
 
   // Last byte as base + (buses - 1) MiB + (1 MiB - 1), with the borrow of
-  // the low bits taken from the bus count
-  assign ecam_borrow = (cfg_i.ecam_base[BUS_SHIFT-1:0] == '0);
-  assign ecam_step   = cfg_i.ecam_buses - 8'(ecam_borrow);
-  assign ecam_high   = frp_ob_page_add(PAGE_W'(cfg_i.ecam_base[AXI_ADDR_W-1:BUS_SHIFT]),
-                                       PAGE_W'(ecam_step));
-  assign ecam_low    = cfg_i.ecam_base[BUS_SHIFT-1:0] - 1'b1;
+  // the low bits taken from the bus count. The bus field is summed for
+  // either borrow and the bits above it are stepped beside it, so the borrow
+  // and the carry out of the bus field only select.
+  assign ecam_borrow     = (cfg_i.ecam_base[BUS_SHIFT-1:0] == '0);
+  assign ecam_buses_less = cfg_i.ecam_buses - 1'b1;
+  assign ecam_bus_sum    = cfg_i.ecam_base[TOP_SHIFT-1:BUS_SHIFT] + cfg_i.ecam_buses;
+  assign ecam_bus_less   = cfg_i.ecam_base[TOP_SHIFT-1:BUS_SHIFT] + ecam_buses_less;
+  assign ecam_bus        = ecam_borrow ? ecam_bus_less : ecam_bus_sum;
+  assign ecam_top_step   = frp_ob_increment(AXI_ADDR_W'(cfg_i.ecam_base[AXI_ADDR_W-1:TOP_SHIFT]));
+  assign ecam_top_ones   = &cfg_i.ecam_base[AXI_ADDR_W-1:TOP_SHIFT];
+  assign ecam_top        = ecam_bus[8] ? ecam_top_step[TOP_W-1:0]
+                                       : cfg_i.ecam_base[AXI_ADDR_W-1:TOP_SHIFT];
+  assign ecam_over       = ecam_bus[8] && ecam_top_ones;
+  assign ecam_low        = cfg_i.ecam_base[BUS_SHIFT-1:0] - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +103,7 @@ module frp_ob_tracker_decode
       ecam_last_q <= '0;
     end else begin
       ecam_on_q   <= 1'b1;
-      ecam_last_q <= ecam_high[BUS_HIGH_W] ? '1 : {ecam_high[BUS_HIGH_W-1:0], ecam_low};
+      ecam_last_q <= ecam_over ? '1 : {ecam_top, ecam_bus[7:0], ecam_low};
     end
   end
 
@@ -452,7 +467,7 @@ module frp_ob_tracker_decode
   // Only the lower bounds take end_ge and start_eq, and only the upper
   // bounds take end_le
   assign cfg_unused = ^{cfg_i, end_ge[5], end_ge[3], end_ge[1], end_le[4], end_le[2], end_le[0],
-                        start_eq[5], start_eq[3], start_eq[1], ecam_high[PAGE_W-1:BUS_HIGH_W+1],
+                        start_eq[5], start_eq[3], start_eq[1], ecam_top_step[AXI_ADDR_W-1:TOP_W],
                         high_step[AXI_ADDR_W-1:HIGH_W], low_wide[PAGE_W-1:SPAN_W+1]};
 
   // ===========================================================================

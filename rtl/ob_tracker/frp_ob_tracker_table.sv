@@ -177,12 +177,12 @@ module frp_ob_tracker_table
   logic         [BYTES_W-1:0] in_avail;
   logic                       in_final;
   logic         [BYTES_W-1:0] in_bytes;
-  logic         [        7:0] in_end_la;
+  logic         [        6:0] in_end_la;
   logic                       c_has_data_q;
   logic         [DWCNT_W-1:0] c_len_q;
   logic         [BYTES_W-1:0] c_bcount_q;
   logic                       c_final_q;
-  logic         [        7:0] c_end_la_q;
+  logic         [        6:0] c_end_la_q;
   logic         [BYTES_W-1:0] c_bytes_q;
   logic                       c_len_match_q;
 
@@ -195,7 +195,17 @@ module frp_ob_tracker_table
   assign in_avail = BYTES_W'({in_len, 2'b00}) - BYTES_W'(in_dw2.lower_addr[1:0]);
   assign in_final = (in_bcount <= in_avail);
   assign in_bytes = in_final ? in_bcount : in_avail;
-  assign in_end_la = 8'(in_dw2.lower_addr) + 8'(in_bytes[6:0]);
+
+  // The end offset is summed for both outcomes of the final compare, which
+  // only selects, so no adder follows the compare from the port. Both sums
+  // are kept as nets, because synthesis otherwise moves the select ahead of
+  // a shared adder.
+  (* keep *) logic [6:0] in_end_final;
+  (* keep *) logic [6:0] in_end_avail;
+
+  assign in_end_final = in_dw2.lower_addr + in_dw1.byte_count[6:0];
+  assign in_end_avail = {in_dw2.lower_addr[6:2] + in_dw0.length[4:0], 2'b00};
+  assign in_end_la    = in_final ? in_end_final : in_end_avail;
 
   // A completion with data claims its chunk slot as it is taken
   assign chunk_claim_o    = cq_valid_i && cq_ready_o && in_has_data;
@@ -228,7 +238,7 @@ module frp_ob_tracker_table
   logic         [  DWCNT_W-1:0] c_len;
   logic         [  BYTES_W-1:0] c_bcount;
   logic                         c_final;
-  logic         [          7:0] c_end_la;
+  logic         [          6:0] c_end_la;
   logic                         c_match;
   logic                         c_sc;
   logic                         c_ca;
@@ -540,7 +550,7 @@ module frp_ob_tracker_table
         if (c_hit) begin
           fail_q[i]      <= c_fail;
           remaining_q[i] <= remaining_q[i] - c_bytes_q;
-          next_la_q[i]   <= c_end_la[6:0];
+          next_la_q[i]   <= c_end_la;
           if (c_append) begin
             chunks_q[i] <= chunks_q[i] + 1'b1;
             if (!c_ro) begin
@@ -674,8 +684,7 @@ module frp_ob_tracker_table
   logic fields_unused;
 
   assign fields_unused = ^{cfg_i, alloc_info_i.dw_count, alloc_info_i.resv, cpl_dw0, cpl_dw1, cpl_dw2,
-                          c_end_la[7], in_dw0,
-                          in_dw1, in_dw2, s_elapsed_wide[31:TICK_W]};
+                          in_dw0, in_dw1, in_dw2, s_elapsed_wide[31:TICK_W]};
 
   // ===========================================================================
   // Errors and header log
