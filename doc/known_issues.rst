@@ -5,7 +5,13 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-No test fails on the current design, and ``dv/tests/known_failures.txt`` lists none.
+Seven tests of ``test_io_read_pass`` fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. They show one fault of the outbound tracker's R side. An I/O or configuration read of several DWs, sent as one TLP per DW (Interface Specification 5.1), holds the R channel while any of its DWs waits, so a read of another ID whose data is complete waits behind it, against Interface Specification 12.6.
+
+- ``io_read_pass_dword_pair``: read A on ID 1 is an I/O read of 8 bytes in one beat whose second DW is answered 1,500 cycles late. Read B of 256 bytes on ID 2 is complete 80 cycles after A's AR handshake and returns 1,549 cycles after it, against a bound of 133 from the idle return path of 27 cycles.
+- ``io_read_pass_narrow_beats``, ``io_read_pass_halfword_beats`` and ``cfg_read_pass``: the same case with an I/O read of two beats of 4 bytes, an I/O read of eight beats of 2 bytes and a Type 1 configuration read of two beats of 4 bytes. B returns 1,549 to 1,563 cycles after A's AR handshake, against bounds of 130 to 137.
+- ``io_read_pass_lines``: ten reads of IDs 2 and 3 wait behind an I/O read of 256 bytes (64 TLPs) until its DW 48 is answered, about 3,000 cycles after its AR handshake, with the R channel idle for up to 3,076 cycles.
+- ``io_read_pass_same_id``: six reads of IDs 2 and 3, on both VCs and of memory and configuration, wait behind an I/O read of ID 1 until its held DW is answered.
+- ``io_read_pass_timeout``: reads of IDs 2 and 3 wait behind an I/O read whose DW 5 never gets a completion, until it times out. Every beat of that read gets SLVERR, and so does the answered second beat of another I/O read on ID 4, although Interface Specification 5.3 gives the beats of a successful completion OKAY with data.
 
 A window register written while a request that uses the same window is decoded is input that the Register Map (section 1) forbids, so no outcome is owed for it. Such a write in the cycle before an AR or AW handshake is not yet used by that request's decode, and a MEM_LIMIT or IO_LIMIT write in the cycle of an AR handshake stops the simulation on the tracker's assertion ``a_link_issue``. The window change tests of ``test_window_edges`` write a window register from 3 cycles before to 3 cycles after the handshake of a request of another window, which is legal, and the request must then be decoded as without the write.
 
@@ -58,6 +64,8 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The inbound firewall needs a request to fit inside one window. Two adjacent windows do not combine.
 - The IDO rule of the transmit arbiter looks at every queued posted TLP, younger ones included. This is safe but stricter than the ordering rules require.
 - A read split into several TLPs can return OKAY beats followed by error beats in one burst. AXI allows per-beat responses.
+- The tests read Interface Specification 5.3 in two ways for a read of several TLPs of which one fails. ``test_split_read_pass.split_read_pass_timeout`` and ``test_io_read_pass.io_read_pass_timeout`` require OKAY with data on the beats whose TLPs were answered, while ``test_rside_stress`` also takes the error response of another TLP of the same read there. Where a beat carries DWs of an answered TLP and of a timed-out one, ``io_read_pass_timeout`` takes OKAY or SLVERR, because the specification does not decide it.
+- ``test_io_read_pass`` requires the DW TLPs of an I/O or configuration read in address order, as the model gives them. The Interface Specification does not state that order. Its reads start on a beat boundary, and the completer answers a whole DW whatever its byte enables.
 - ``MEM_OFFSET`` bits [11:0] are ignored.
 - With 8-bit tags a stale completion after its index has been reused cannot be told from a valid one. This is a limit of 8-bit tags.
 - The posted payload reader holds four jobs, which must be at least the inbound bridge's write descriptor depth (four). Both unit documents state this, and no assertion checks it.
