@@ -5,7 +5,11 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-No test fails on the current design, and ``dv/tests/known_failures.txt`` lists none.
+Five tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. All five show one fault of the outbound tracker's R side: an I/O or configuration read of several DWs, which is sent as one TLP per DW (Interface Specification 5.1), holds the R channel for every AXI ID while one of its TLPs waits for its completion. A read of another ID whose data is complete then waits for that TLP's outcome, against Interface Specification 12.6. Every other check of these tests passes on the current design: the requests, the data and response of every beat, the order of each ID, R signal stability, the error counters and the containment responses and bound.
+
+- ``test_rside_io_stress.rside_io_mix_a`` to ``_c``: complete reads wait up to 1,614, 1,458 and 1,305 cycles past the allowance of ``rside_stress_ids`` while an I/O or configuration read waits for a TLP answered 1,200 to 2,000 cycles late (44, 20 and 14 reads past the bound). In ``_a`` a memory read of ID 6, taken in cycle 160 and complete in cycle 340, returns in cycle 2,507, after an I/O read of 25 DWs on ID 4 and two configuration reads on IDs 0 and 2 whose last TLPs were answered in cycles 1,864, 2,145 and 1,999.
+- ``test_rside_io_stress.rside_io_timeouts``: the same fault, up to 1,668 cycles past the allowance, behind reads that wait for a late TLP or for a completion timeout. The timed-out reads themselves meet the bound of Interface Specification 5.5.
+- ``test_rside_io_stress.rside_io_linkloss``: the same fault, up to 1,446 cycles past the allowance after the restart, and reads complete before a LinkUp loss are held up to 2,236 cycles until containment answers them. At both losses none of the waiting I/O and configuration reads had been passed by a younger read of another ID.
 
 A window register written while a request that uses the same window is decoded is input that the Register Map (section 1) forbids, so no outcome is owed for it. Such a write in the cycle before an AR or AW handshake is not yet used by that request's decode, and a MEM_LIMIT or IO_LIMIT write in the cycle of an AR handshake stops the simulation on the tracker's assertion ``a_link_issue``. The window change tests of ``test_window_edges`` write a window register from 3 cycles before to 3 cycles after the handshake of a request of another window, which is legal, and the request must then be decoded as without the write.
 
@@ -153,7 +157,9 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - ``make pnr-unit`` runs the unit's synthesis with its slack check first, so a unit netlist that misses the clock stops the layout although placement repair may meet it. The outbound tracker was laid out from its netlist with ``make pnr-layout`` for that reason (section 2).
 - The link loss scoreboards judge each AXI burst of a split write on its own (Interface Specification, section 5.3), but only the model checks of ``test_model_checks`` drive a split write whose two AW handshakes fall on either side of a DL_Up change. The top-level link loss tests split 22 to 41 writes a run at 4 KiB, and their drops are not aimed at those handshakes. ``test_ctm_stream`` checks the written bytes with its own scoreboard and reports no bursts.
 - The credit gate of the transmit queues grants a TLP in the cycle of an UpdateFC of its type unless an UpdateFC of that type in the beat lowers the limit. The compare looks at the UpdateFC value before its own checks and DL_Up, to keep those late inputs off the grant, so an UpdateFC that lowers the limit holds the gate for one cycle even when it fails its checks. The credit proof drives the first UpdateFC slot of a beat only, so the choice of the last passing UpdateFC among the slots of one beat is shown by simulation alone. With the gap between the limit and the consumed count bounded by half the counter range, two deliberate bugs of the proof's table (the header gate off by one and the zero-data bypass removed) are no longer seen by it (Formal Proofs, section 8).
-- ``test_rside_stress`` lets any beat of a read split into several TLPs take the error response of another TLP of the same read, because Interface Specification 5.3 does not give the response of the beats of a read whose requests end with different outcomes. A response on the wrong beat within a partly failed read would not be seen by it. Beats answered OKAY have their data checked.
+- ``test_rside_stress`` and ``test_rside_io_stress`` let any beat of a read split into several TLPs take the error response of another TLP of the same read, because Interface Specification 5.3 does not give the response of the beats of a read whose requests end with different outcomes. A response on the wrong beat within a partly failed read would not be seen by them. Beats answered OKAY have their data checked. In ``rside_io_timeouts`` 203 error beats were carried only by TLPs that had given their data before the earliest timeout, so the current design fails more beats of a partly failed I/O or configuration read than its failed TLPs carry.
+- The pass bound of the R side stress tests allows one idle cycle for each TLP of every read still incomplete, so with several I/O reads of up to 64 TLPs waiting the allowance reaches several hundred cycles, and a complete read held for less than that is not seen. Whether the R side has set a waiting read aside cannot be seen at the ports. ``rside_io_linkloss`` counts the waiting I/O and configuration reads at each loss that a younger read of another ID has passed, as cover points, but does not require any.
+- On the current design ``rside_io_linkloss`` has only 10 and 15 reads accepted before its two losses, so the containment responses are checked on few reads there. ``read_order_containment_a`` and ``_b`` and ``rside_stress_linkloss`` load containment with memory reads.
 
 4 Not Built or Not Run
 ======================

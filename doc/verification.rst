@@ -659,7 +659,8 @@ AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  `
                                                                                ``window_change_io``, ``window_change_ecam``, ``ecam_window_at_top``
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
 AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``, ``split_read_pass_many``, ``rside_stress_ids``,
-                                                                               ``rside_stress_errors``, ``rside_stress_linkloss``
+                                                                               ``rside_stress_errors``, ``rside_stress_linkloss``,
+                                                                               ``rside_io_mix_a`` to ``_c``, ``rside_io_timeouts``, ``rside_io_linkloss``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``
 INTA to INTD level outputs                       Interface Specification 7     ``intx_messages``, ``intx_status_register``
 Error and containment level outputs              Interface Specification 8, 9  ``err_bad_lcrc_correctable``, ``error_messages``, ``ctm_malformed_auto_restart``
@@ -672,11 +673,12 @@ No space advertised that the block lacks         Interface Specification 4.2   `
                                                                                ``rx_overflow_per_beat``
                                                                                ``rx_pack_mix_overflow_masked``, ``rx_pack_mix_overflow_nonfatal``, ``rx_pack_mix_overflow_fatal``
 One outcome for every non-posted request         Interface Specification 5.3,  ``containment_256_reads``, ``poisoned_completion_at_timeout``,
-                                                 5.5, 9                        ``np_credits_withheld_tag10``
+                                                 5.5, 9                        ``np_credits_withheld_tag10``, ``rside_io_timeouts``, ``rside_io_linkloss``
 Read order across IDs, timeout outcome in time   Interface Specification 5.5,  ``held_read_other_id_passes``, ``held_read_timeouts_eight_ids``,
                                                  12.6                          ``held_read_passed_by_other_id``, ``read_order_mix_ids_a`` to ``_c``,
                                                                                ``read_order_timeouts_a`` and ``_b``, ``read_order_containment_a`` and ``_b``,
-                                                                               ``rside_stress_ids``, ``rside_stress_errors``, ``rside_stress_linkloss``
+                                                                               ``rside_stress_ids``, ``rside_stress_errors``, ``rside_stress_linkloss``,
+                                                                               ``rside_io_mix_a`` to ``_c``, ``rside_io_timeouts``, ``rside_io_linkloss``
 Complete reads pass a split read that waits      Interface Specification 5.3,  ``read_order_split_head_waits``, ``split_read_pass_basic``,
                                                  12.6                          ``split_read_pass_many``, ``split_read_pass_timeout``,
                                                                                ``split_read_held_while_ring_laps``

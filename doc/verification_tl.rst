@@ -692,7 +692,7 @@ Test                           Checks                                           
 2.17 Read Order, Window Edges, Receive Packing and Credit Gates
 ---------------------------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_held_read_ids.py``, ``dv/tests/top/test_held_read_passing.py``, ``dv/tests/top/test_split_read_pass.py``, ``dv/tests/top/test_rside_stress.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
+The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_held_read_ids.py``, ``dv/tests/top/test_held_read_passing.py``, ``dv/tests/top/test_split_read_pass.py``, ``dv/tests/top/test_rside_stress.py``, ``dv/tests/top/test_rside_io_stress.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
 
 ========================================================================================  ==================================================================  ===========================================
 Test                                                                                      Checks                                                              Rule
@@ -758,6 +758,32 @@ Test                                                                            
                                                                                           within 512 cycles of it, SLVERR unless its completions had left
                                                                                           the partner before it, SLVERR for a read taken in containment, the
                                                                                           checks of ``rside_stress_ids`` for the other reads
+``rside_io_mix_a`` to ``_c``                                                              120, 100 and 100 reads on 16, 6 and 3 IDs, VC1 on, off and on: I/O  Interface Specification 2.6, 5.1, 5.3,
+                                                                                          reads of 1 to 64 DWs at ARSIZE 2 to 7 anywhere in the I/O window,   12.4, 12.6
+                                                                                          configuration reads of 1 to 32 DWs on several buses, memory reads
+                                                                                          and reads outside every window, one TLP in seven of I/O and
+                                                                                          configuration answered 1,200 to 2,000 cycles late, UR and CRS on
+                                                                                          configuration reads, RREADY low in 10 to 70 % of cycles in one
+                                                                                          phase: each TLP against the model's request with TC0, data of
+                                                                                          every beat against the completer or all ones, OKAY or DECERR, the
+                                                                                          AR order of each ID, R signals stable, the counters of Register
+                                                                                          Map 6.3 and the idle allowance of ``rside_stress_ids``
+``rside_io_timeouts``                                                                     ``CPL_TIMEOUT`` 2, 100 reads of that mix on 8 IDs, TLPs answered    Interface Specification 5.3, 5.5, 12.6
+                                                                                          late, with UR, CA or CRS or never, ``cfg_ur_ones`` set then clear:
+                                                                                          the response of each outcome, SLVERR on the beats of a timed-out
+                                                                                          TLP no earlier than 1,024 cycles after the AR and within the bound
+                                                                                          of section 5.5, one outcome per TLP by the timeout, Unexpected
+                                                                                          Completion and UR/CA counts, the checks of ``rside_io_mix_a`` for
+                                                                                          the others
+``rside_io_linkloss``                                                                     Two rounds of that mix on 16 IDs with posted writes beside them, 6  Interface Specification 5.3, 5.4, 9, 12.6
+                                                                                          to 10 % of the I/O and configuration TLPs unanswered and a fifth
+                                                                                          late, each ended by a LinkUp loss, then 50 reads: every read
+                                                                                          accepted before the loss answered within 512 cycles, SLVERR unless
+                                                                                          the TLPs of a beat had been answered before the loss, SLVERR and
+                                                                                          no TLP for a read taken in containment, no TLP of an answered read
+                                                                                          sent after the loss, a complete read not held past the pass bound
+                                                                                          up to the loss, writes by the link loss scoreboard, the checks of
+                                                                                          ``rside_io_mix_a`` for the other reads
 ``window_edges_each_window``, ``window_edges_joined_windows``                             First and last bytes on, below and above each base and limit,       Interface Specification 5.1, 5.2
                                                                                           above 4 GiB and at the top of the 64-bit space, every size and
                                                                                           length class, narrow bursts, straddles and overlapping windows,
