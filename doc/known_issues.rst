@@ -158,7 +158,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The link loss scoreboards judge each AXI burst of a split write on its own (Interface Specification, section 5.3), but only the model checks of ``test_model_checks`` drive a split write whose two AW handshakes fall on either side of a DL_Up change. The top-level link loss tests split 22 to 41 writes a run at 4 KiB, and their drops are not aimed at those handshakes. ``test_ctm_stream`` checks the written bytes with its own scoreboard and reports no bursts.
 - The credit gate of the transmit queues grants a TLP in the cycle of an UpdateFC of its type unless an UpdateFC of that type in the beat lowers the limit. The compare looks at the UpdateFC value before its own checks and DL_Up, to keep those late inputs off the grant, so an UpdateFC that lowers the limit holds the gate for one cycle even when it fails its checks. The credit proof drives the first UpdateFC slot of a beat only, so the choice of the last passing UpdateFC among the slots of one beat is shown by simulation alone. With the gap between the limit and the consumed count bounded by half the counter range, two deliberate bugs of the proof's table (the header gate off by one and the zero-data bypass removed) are no longer seen by it (Formal Proofs, section 8).
 - ``test_rside_stress`` and ``test_rside_io_stress`` let any beat of a read split into several TLPs take the error response of another TLP of the same read, because Interface Specification 5.3 does not give the response of the beats of a read whose requests end with different outcomes. A response on the wrong beat within a partly failed read would not be seen by them. Beats answered OKAY have their data checked. In ``rside_io_timeouts`` 203 error beats were carried only by TLPs that had given their data before the earliest timeout, so the current design fails more beats of a partly failed I/O or configuration read than its failed TLPs carry.
-- The pass bound of the R side stress tests allows one idle cycle for each TLP of every read still incomplete, so with several I/O reads of up to 64 TLPs waiting the allowance reaches several hundred cycles, and a complete read held for less than that is not seen. Whether the R side has set a waiting read aside cannot be seen at the ports. ``rside_io_linkloss`` counts the waiting I/O and configuration reads at each loss that a younger read of another ID has passed, as cover points, but does not require any.
+- The pass bound of the R side stress tests allows one idle cycle for each TLP of every read still incomplete, so with several I/O reads of up to 64 TLPs waiting the allowance reaches several hundred cycles, and a complete read held for less than that is not seen. The allowance has almost no margin for a long I/O burst by itself: a probe outside the suite, with one I/O read of 64 DWs answered at once and nothing else in flight, measured 263 idle cycles from its last completion to its last beat on the current design, against 264 allowed (64, plus 8 and 3 for each of its 64 completions). Whether the R side has set a waiting read aside cannot be seen at the ports. ``rside_io_linkloss`` counts the waiting I/O and configuration reads at each loss that a younger read of another ID has passed, as cover points, but does not require any.
 - On the current design ``rside_io_linkloss`` has only 10 and 15 reads accepted before its two losses, so the containment responses are checked on few reads there. ``read_order_containment_a`` and ``_b`` and ``rside_stress_linkloss`` load containment with memory reads.
 
 4 Not Built or Not Run
