@@ -99,16 +99,14 @@ ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
   export HOLD_BUFFER_PERCENT = 80
 endif
 
-# In the outbound tracker the hold slack of the paths into the register-file
-# address pins fell by about 47 ps at the fast corner from the global routes
-# to the routed wires, and one such path ended at -7.6 ps. The repair after
-# global routing therefore aims 40 ps further at those pins (90 ps of hold
-# uncertainty there in place of the clock's 50 ps), and the pins get the
-# clock's uncertainty back before the constraints are written.
+# In the outbound tracker a wire into register-file address pins came out of
+# routing at six tenths of its delay on the global routes, and its hold path
+# ended at -7.6 ps at the fast corner. The repair after global routing
+# takes early data wires at that share.
 ifeq ($(FRP_UNIT),ob_tracker)
-  export MACRO_HOLD_UNCERTAINTY = 90
-  export PRE_GLOBAL_ROUTE_TCL   = $(FRP_ROOT)/syn/macro_hold_margin.tcl
-  export POST_GLOBAL_ROUTE_TCL  = $(FRP_ROOT)/syn/macro_hold_margin.tcl
+  export EARLY_WIRE_DERATE     = 0.6
+  export PRE_GLOBAL_ROUTE_TCL  = $(FRP_ROOT)/syn/early_wire_derate.tcl
+  export POST_GLOBAL_ROUTE_TCL = $(FRP_ROOT)/syn/early_wire_derate.tcl
 endif
 
 # Figures read by syn/check_layout.py
