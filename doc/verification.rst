@@ -660,7 +660,10 @@ AXI slave: memory, I/O and ECAM requests         Interface Specification 5.1,  `
 AXI slave: FIXED and WRAP bursts refused         Interface Specification 5.1   ``window_decode_requests``
 AXI slave R signals held until RREADY            Interface Specification 2.6   ``rdata_error_beat_stable``, ``split_read_pass_many``, ``rside_stress_ids``,
                                                                                ``rside_stress_errors``, ``rside_stress_linkloss``,
-                                                                               ``rside_io_mix_a`` to ``_c``, ``rside_io_timeouts``, ``rside_io_linkloss``
+                                                                               ``rside_io_mix_a`` to ``_c``, ``rside_io_timeouts``, ``rside_io_linkloss``,
+                                                                               ``io_read_pass_dword_pair``, ``io_read_pass_narrow_beats``,
+                                                                               ``io_read_pass_halfword_beats``, ``cfg_read_pass``, ``io_read_pass_lines``,
+                                                                               ``io_read_pass_same_id``, ``io_read_pass_timeout``
 APB4 register port and register map              Register Map 1, 2             ``regs_reset_values``, ``regs_write_strobes``, ``regs_unmapped_pslverr``
 INTA to INTD level outputs                       Interface Specification 7     ``intx_messages``, ``intx_status_register``
 Error and containment level outputs              Interface Specification 8, 9  ``err_bad_lcrc_correctable``, ``error_messages``, ``ctm_malformed_auto_restart``
@@ -681,7 +684,10 @@ Read order across IDs, timeout outcome in time   Interface Specification 5.5,  `
                                                                                ``rside_io_mix_a`` to ``_c``, ``rside_io_timeouts``, ``rside_io_linkloss``
 Complete reads pass a split read that waits      Interface Specification 5.3,  ``read_order_split_head_waits``, ``split_read_pass_basic``,
                                                  12.6                          ``split_read_pass_many``, ``split_read_pass_timeout``,
-                                                                               ``split_read_held_while_ring_laps``
+                                                                               ``split_read_held_while_ring_laps``, ``io_read_pass_dword_pair``,
+                                                                               ``io_read_pass_narrow_beats``, ``io_read_pass_halfword_beats``,
+                                                                               ``cfg_read_pass``, ``io_read_pass_lines``, ``io_read_pass_same_id``,
+                                                                               ``io_read_pass_timeout``
 Nothing crosses without DL_Up                    Interface Specification 3.4,  ``linkloss_seed_1`` to ``_3``, ``writes_at_dl_up_fall``,
                                                  5.3, 10                       ``first_cycle_tlp_after_reset``
 Bad packets counted, logged, never forwarded     Interface Specification 6.4,  ``exact_counts_bad_lcrc``, ``exact_counts_malformed``, ``err_poisoned_write``

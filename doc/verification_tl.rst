@@ -692,7 +692,7 @@ Test                           Checks                                           
 2.17 Read Order, Window Edges, Receive Packing and Credit Gates
 ---------------------------------------------------------------
 
-The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_held_read_ids.py``, ``dv/tests/top/test_held_read_passing.py``, ``dv/tests/top/test_split_read_pass.py``, ``dv/tests/top/test_rside_stress.py``, ``dv/tests/top/test_rside_io_stress.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
+The following table lists the tests in ``dv/tests/top/test_read_order_mix.py``, ``dv/tests/top/test_held_read_ids.py``, ``dv/tests/top/test_held_read_passing.py``, ``dv/tests/top/test_split_read_pass.py``, ``dv/tests/top/test_io_read_pass.py``, ``dv/tests/top/test_rside_stress.py``, ``dv/tests/top/test_rside_io_stress.py``, ``dv/tests/top/test_window_edges.py``, ``dv/tests/top/test_ecam_top.py``, ``dv/tests/top/test_rx_pack_mix.py``, ``dv/tests/top/test_ctm_credit_gates.py`` and ``dv/tests/reduced/test_reduced_pack_mix.py``. Their bounds on the R side's pass of a waiting read are the tests' own, because Interface Specification 12.6 gives no figure.
 
 ========================================================================================  ==================================================================  ===========================================
 Test                                                                                      Checks                                                              Rule
@@ -737,6 +737,51 @@ Test                                                                            
                                                                                           no earlier than 1,024 cycles after the AR and within the bound of
                                                                                           section 5.5. Reads on IDs 2 and 3 issued meanwhile return within
                                                                                           the pass bound
+``io_read_pass_dword_pair``                                                               VC1 off. An I/O read of one 8-byte beat on ID 1, sent as two DW     Interface Specification 2.6, 5.1, 5.3, 12.6
+                                                                                          TLPs whose second is answered 1,500 cycles late, and a 256-byte
+                                                                                          read on ID 2 60 cycles later, answered at once: the ID 2 read ends
+                                                                                          before the held DW is answered and within the idle return path
+                                                                                          measured first, plus its 2 beats and 24 cycles. The I/O read ends
+                                                                                          after that answer with the completer's bytes and OKAY, and every
+                                                                                          DW TLP is the model's request, sent once and in address order.
+                                                                                          Repeated with three 16-beat reads on IDs 2 and 3 and RREADY low in
+                                                                                          30 % of cycles: each ends before the held DW is answered and with
+                                                                                          R idle no longer than the idle return path of its shape plus 24
+                                                                                          cycles, R signals stable
+``io_read_pass_narrow_beats``, ``io_read_pass_halfword_beats``                            The same with the I/O read in two beats of 4 bytes, and in eight    Interface Specification 2.6, 5.1, 5.3, 12.6
+                                                                                          beats of 2 bytes sent as four DW TLPs. DW 1 is answered late in
+                                                                                          both, the beats of DW 0 may go ahead of the ID 2 read, and the
+                                                                                          last beat comes only after the answer to DW 1
+``cfg_read_pass``                                                                         The same as ``io_read_pass_narrow_beats`` with a configuration      Interface Specification 2.6, 5.1, 5.3, 12.6
+                                                                                          read at ``ECAM_BASE`` + 0x100 on bus 0, not the reset
+                                                                                          ``SECONDARY_BUS``, so two Type 1 reads of registers 0x100 and
+                                                                                          0x104, and the repeat on bus 1 as Type 0
+``io_read_pass_lines``                                                                    A 256-byte I/O read on ID 1 (64 DW TLPs) with DW 16 answered 1,500  Interface Specification 2.6, 5.1, 5.3, 12.6
+                                                                                          and DW 48 3,000 cycles late, five 16-beat reads on IDs 2 and 3
+                                                                                          before the answer to DW 16 and five after it, RREADY low in 30 %
+                                                                                          of cycles: the first five end before DW 16 is answered and the
+                                                                                          others before DW 48, each with R idle no longer than the idle
+                                                                                          return path plus 24 cycles. The I/O read's first beat comes after
+                                                                                          the answer to DW 16 and its last after that to DW 48, with the
+                                                                                          completer's bytes and OKAY
+``io_read_pass_same_id``                                                                  VC1 on. An I/O read of eight 4-byte beats on ID 1 with DW 3         Interface Specification 2.6, 5.1, 5.3, 12.6
+                                                                                          answered 1,500 cycles late, a second I/O read on ID 1 20 cycles
+                                                                                          later and six reads on IDs 2 and 3, 16-beat memory reads on both
+                                                                                          VCs and two configuration reads, RREADY low in 30 % of cycles: the
+                                                                                          second ID 1 read after the first, the six before DW 3 is answered,
+                                                                                          each with R idle no longer than the idle return path of its shape
+                                                                                          and VC plus 24 cycles, data and OKAY on every read
+``io_read_pass_timeout``                                                                  ``CPL_TIMEOUT`` 2. An I/O read of eight 4-byte beats on ID 1 whose  Interface Specification 2.6, 5.3, 5.5, 12.6
+                                                                                          DW 5 is never answered, an I/O read of two 8-byte beats on ID 4
+                                                                                          whose DW 1 is never answered, and 16-beat reads on IDs 2 and 3
+                                                                                          every 200 to 400 cycles until both end, RREADY low in 30 % of
+                                                                                          cycles: SLVERR on beat 5 of the first and OKAY with data on its
+                                                                                          other beats, OKAY with data on beat 1 of the second and OKAY or
+                                                                                          SLVERR on its beat 0, which carries both outcomes. No SLVERR
+                                                                                          before 1,024 cycles after the AR, the timed-out reads within the
+                                                                                          bound of section 5.5, the other reads within the bound of
+                                                                                          ``io_read_pass_lines`` and those taken within 512 cycles of the
+                                                                                          first I/O read before its last beat
 ``rside_stress_ids``                                                                      200 single-burst reads on 16 IDs and both VCs, 4 bytes to 4 KiB,    Interface Specification 2.6, 5.3, 12.6
                                                                                           some across 4 KiB, unaligned or of narrow beats, one in twenty
                                                                                           outside every window, in two phases at a random MRRS, completions
@@ -764,26 +809,28 @@ Test                                                                            
                                                                                           and reads outside every window, one TLP in seven of I/O and
                                                                                           configuration answered 1,200 to 2,000 cycles late, UR and CRS on
                                                                                           configuration reads, RREADY low in 10 to 70 % of cycles in one
-                                                                                          phase: each TLP against the model's request with TC0, data of
+                                                                                          phase and in up to 70 % in the other: each TLP against the model's
+                                                                                          request with TC0 and sent once, beat count and RLAST, data of
                                                                                           every beat against the completer or all ones, OKAY or DECERR, the
                                                                                           AR order of each ID, R signals stable, the counters of Register
                                                                                           Map 6.3 and the idle allowance of ``rside_stress_ids``
-``rside_io_timeouts``                                                                     ``CPL_TIMEOUT`` 2, 100 reads of that mix on 8 IDs, TLPs answered    Interface Specification 5.3, 5.5, 12.6
-                                                                                          late, with UR, CA or CRS or never, ``cfg_ur_ones`` set then clear:
-                                                                                          the response of each outcome, SLVERR on the beats of a timed-out
-                                                                                          TLP no earlier than 1,024 cycles after the AR and within the bound
-                                                                                          of section 5.5, one outcome per TLP by the timeout, Unexpected
-                                                                                          Completion and UR/CA counts, the checks of ``rside_io_mix_a`` for
-                                                                                          the others
+``rside_io_timeouts``                                                                     ``CPL_TIMEOUT`` 2, 100 reads of that mix on 8 IDs, TLPs answered    Interface Specification 5.3, 5.5, 12.6,
+                                                                                          late, with UR, CA or CRS or never, ``cfg_ur_ones`` set then clear:  Register Map 6.1, 6.3
+                                                                                          the response of each outcome, an error response on the beats of a
+                                                                                          TLP never answered, SLVERR no earlier than 1,024 cycles after the
+                                                                                          AR, a timed-out read ended within the bound of section 5.5, one
+                                                                                          outcome per TLP, the ``CPL_TIMEOUT``, ``UNEXP_CPL`` and
+                                                                                          ``CPL_UR_CA`` counts, the checks of ``rside_io_mix_a`` for the
+                                                                                          others
 ``rside_io_linkloss``                                                                     Two rounds of that mix on 16 IDs with posted writes beside them, 6  Interface Specification 5.3, 5.4, 9, 12.6
                                                                                           to 10 % of the I/O and configuration TLPs unanswered and a fifth
                                                                                           late, each ended by a LinkUp loss, then 50 reads: every read
                                                                                           accepted before the loss answered within 512 cycles, SLVERR unless
                                                                                           the TLPs of a beat had been answered before the loss, SLVERR and
-                                                                                          no TLP for a read taken in containment, no TLP of an answered read
-                                                                                          sent after the loss, a complete read not held past the pass bound
-                                                                                          up to the loss, writes by the link loss scoreboard, the checks of
-                                                                                          ``rside_io_mix_a`` for the other reads
+                                                                                          no TLP for a read taken in containment, no TLP of a read accepted
+                                                                                          before the loss sent after it, a complete read not held past the
+                                                                                          pass bound up to the loss, writes by the link loss scoreboard, the
+                                                                                          checks of ``rside_io_mix_a`` for the other reads
 ``window_edges_each_window``, ``window_edges_joined_windows``                             First and last bytes on, below and above each base and limit,       Interface Specification 5.1, 5.2
                                                                                           above 4 GiB and at the top of the 64-bit space, every size and
                                                                                           length class, narrow bursts, straddles and overlapping windows,
