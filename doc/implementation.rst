@@ -650,6 +650,10 @@ Hold repair                     40 ps over the constraint (``HOLD_SLACK_MARGIN``
 Hold repair after the tree      Repeated with a cap of half the instances in added buffers,
                                 80 % in the transmit queues, tracker and receive buffers
                                 (``syn/hold_repair.tcl``)
+Early wires on global routes    Early data wire delays of the tracker taken at 0.6 for the repair
+                                after global routing, the derate taken off after it
+                                (``EARLY_WIRE_DERATE`` 0.6, ``syn/early_wire_derate.tcl`` as
+                                ``PRE_GLOBAL_ROUTE_TCL`` and ``POST_GLOBAL_ROUTE_TCL``)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
@@ -668,6 +672,8 @@ The rows, neighbouring macros and power grid are also kept 6 um from the pin edg
 The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2). After the tree is built, an input is timed against the propagated clock of the register that captures it, and an output against that of the register that launches it. Every hold check carries the 50 ps uncertainty, at both corners. Hold repair aims 40 ps over the constraint (``HOLD_SLACK_MARGIN``), because the detailed placement and routing that follow the last repair move short paths by up to about 20 ps at the fast corner (section 4.13).
 
 Three kinds of path make up most of the repair. An input port that goes straight to a register needs padding where the unit's tree is longer than the 150 ps of ``clk_io``, and an output driven straight from a register needs it where the tree is shorter, as at the fast corner in link control (section 4.13). An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin.
+
+In the outbound tracker the hold slack of the paths from the chunk rings' address registers through one inverter into the register-file address pins fell by about 47 ps at the fast corner between the global routes and the routed wires. The wire from the inverter to the pin took 69.9 ps on the global routes and 41.0 ps routed, and the register-file clock arrived about 19 ps later against the launching register. One such path ended at -7.6 ps on commit 2ab2f23 (section 9) and at -1.7 ps in a trial layout. In the trial the repair after global routing met its margin with 10,094 buffers and reached no cap, and the path had no hold buffer, because the global routes gave it +45.8 ps. For the repair after global routing the early delays of data wires are therefore taken at six tenths (``EARLY_WIRE_DERATE``), about the share that routing kept of that wire, and ``syn/early_wire_derate.tcl`` takes the derate off again before the constraints are written. The derate applies to early paths only, so setup is timed as before. A second way, 90 ps of hold uncertainty at the register-file clock pins in place of 50 ps for that repair, also met hold in a trial from the same global routes (+26.0 ps at BC against +21.9 ps with the derate), and was stopped in detailed routing of the final RTL to free memory for the other runs, so it has no result there. Section 10 gives the layout with the derate.
 
 The layouts of sections 4.5 to 4.12 and 8 were made under earlier constraints, with every port delay counted from the clock pin of one register of the block, and section 8 with 20 ps of hold uncertainty. Section 4.13 gives layouts under the constraints of section 1.2.
 
@@ -1202,7 +1208,7 @@ The tables of this section are written by ``syn/release_tables.py`` (section 4.1
 
 The sign-off runs were made on commit 2ab2f23, which holds the second virtual channel, the mended faults of the receive buffers, the read admission, the R side, the transmit arbiter, the packer, the credit gate, the UpdateFC timer, the window decode and the register block, the reworked input paths of the tracker and the receive buffers, and the constraints of section 1.2. They ran from one checkout with no change to tracked files: ``make synth SYN_THREADS=3`` and ``make pnr PNR_JOBS=2 PNR_CORES=3`` side by side, then ``make gls GLS_JOBS=1 GLS_MEMORY_KB=20971520``, and ``make equiv-unit UNIT=<unit> EQ_CORES=3`` for every unit in the order of ``make equiv``. The whole design meets 360 MHz with +1.5 ps and no failing endpoint, with the layout estimate at +7.4 ps (1,166,557 cells). Every routed netlist is equivalent to its RTL, and all three netlist simulation runs pass.
 
-Nine units pass ``make pnr-check`` at both corners, and every unit routes every net with no router violation, with recovery and removal met everywhere. The transmit queues are laid out at 35 % utilization and a placement density of 0.50 (layout configuration), because at 40 % and 0.60 global routing overflowed between the completion payload register files, and pass with WC setup +36.3 ps and hold +82.7 ps at WC and +26.7 ps at BC. The receive buffers miss setup at the slow corner by -16.0 ps, from a ``rx_chk_i`` input port into a start field register of the front, a path of three logic cells and 47 hold buffers that hold repair added for the unit's long clock tree. The outbound tracker misses setup at the slow corner by -2.4 ps, from a ``cq_i`` input port into the completion end check (``u_table.c_end_la_q``), and hold at the fast corner by -7.6 ps, from the end slot register of a chunk ring through one inverter into the write address of one of its register files, whose hold time is 50 ps, after hold repair following global routing stopped at its buffer cap. Each is one endpoint. The unit netlists of all three changed units meet the clock (``make synth-unit``): the tracker with +7.5 ps into the ECAM window's last byte register (``u_wr_req.u_decode.ecam_last_q``), the transmit queues with +178.1 ps from ``rx_fc_i`` into a credit gate's available count, and the receive buffers with +166.9 ps.
+Nine units pass ``make pnr-check`` at both corners, and every unit routes every net with no router violation, with recovery and removal met everywhere. The transmit queues are laid out at 35 % utilization and a placement density of 0.50 (layout configuration), because at 40 % and 0.60 global routing overflowed between the completion payload register files, and pass with WC setup +36.3 ps and hold +82.7 ps at WC and +26.7 ps at BC. The receive buffers miss setup at the slow corner by -16.0 ps, from a ``rx_chk_i`` input port into a start field register of the front, a path of three logic cells and 47 hold buffers that hold repair added for the unit's long clock tree. The outbound tracker misses setup at the slow corner by -2.4 ps, from a ``cq_i`` input port into the completion end check (``u_table.c_end_la_q``), and hold at the fast corner by -7.6 ps, from the end slot register of a chunk ring through one inverter into the write address of one of its register files, whose hold time is 50 ps. Each is one endpoint. Paths into the register-file address pins lose about 47 ps of hold between the global routes and the routed wires (section 4.2). The unit netlists of all three changed units meet the clock (``make synth-unit``): the tracker with +7.5 ps into the ECAM window's last byte register (``u_wr_req.u_decode.ecam_last_q``), the transmit queues with +178.1 ps from ``rx_fc_i`` into a credit gate's available count, and the receive buffers with +166.9 ps.
 
 The following table gives the worst path ending in each unit whose RTL changed since commit e64247b, from the whole-design run.
 
@@ -1216,3 +1222,18 @@ tx_queue    +74         38      ``u_replay.active_q`` to ``g_vc[0].u_np_mark.cou
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/signoff_runs.rst``, which is included here.
 
 .. include:: signoff_runs.rst
+
+10 Runs of the Commit With the R Side Line Check
+================================================
+
+The outbound tracker was changed after commit 2ab2f23 in three ways: the R side checks every entry of a line of an I/O or configuration read before it walks any of them (Outbound Tracker, section 6.1), the completion stage forms its end offset for both outcomes of its final compare, and the ECAM window decode forms its last byte for either borrow. The layout of the tracker takes its early data wires at six tenths of their delay for the hold repair after global routing (section 4.2). No other unit changed, so the other units keep their results of section 9. The tracker and the whole design were run again on commit e48f365 from one checkout with no change to tracked files: ``make synth-unit UNIT=ob_tracker SYN_THREADS=3``, ``make pnr-layout UNIT=ob_tracker PNR_CORES=3`` and ``make pnr-check UNIT=ob_tracker``, then ``make synth SYN_THREADS=2`` and ``make equiv-unit UNIT=ob_tracker EQ_CORES=3`` side by side, then ``make gls GLS_JOBS=1 GLS_MEMORY_KB=20971520``.
+
+The whole design meets 360 MHz with +28.2 ps and no failing endpoint, with the layout estimate at +10.3 ps (1,159,325 cells), and passes the checks of the synthesis step. Its worst path runs in the R side's pick of a held read, from the picked ID into the slot of the next pick (``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``, 40 levels). The tracker passes ``make pnr-check`` at both corners: every net routed with no router violation, setup +72.3 ps and hold +90.2 ps at WC, setup +519.0 ps and hold +30.2 ps at BC, and recovery and removal met. Its worst setup path runs from the ``dl_up_i`` input into the read decode's ID register, and its worst hold path lies between two stages of the R side's ring read. The routed netlist is equivalent to the RTL (exit 0).
+
+The RTL of the completion stage and the ECAM decode was proved equal to that of commit 23e5171 by ``make equiv-rtl UNIT=ob_tracker BASE=23e5171`` on a branch that also restructured two read request paths, which were not taken, so the proof covers the whole unit with those two further changes. The R side change is a change of behaviour and has no such proof.
+
+Before this commit the tracker's layout was tried with the same RTL family on other settings, which section 4.2 and the known issues give. Synthesis of exactly equal or nearly equal versions of this RTL gave whole-design slacks from -144.5 ps to +28.2 ps (known issues, section 2).
+
+The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/tracker_runs.rst``, which is included here.
+
+.. include:: tracker_runs.rst
