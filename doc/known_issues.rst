@@ -179,7 +179,7 @@ The following parts are not built or were not run.
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
 - ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
-- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit 41a646d, which has the RTL of commit 2ab2f23, ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,902 s on 8 cores that it shared with the layout runs: 502 tests passed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,829 s on 2 jobs), the proofs took 301 s, and coverage was 98.6 % of lines and 98.3 % of branches with 118 of 119 cover points. A two-core run was not made on it.
+- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit 41a646d, which has the RTL of commit 2ab2f23, ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,902 s on 8 cores that it shared with the layout runs: 502 tests passed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,829 s on 2 jobs), the proofs took 301 s, and coverage was 98.6 % of lines and 98.3 % of branches with 118 of 119 cover points. A two-core run was not made on it. On commit c611fd2, the first with the R side's line check and its twelve new tests, ``.ci/run`` on a clean clone with an empty HOME and 8 cores that it did not share exited 0 in about 3,530 s, twice the half hour aimed at and within the 120-minute limit: 507 tests passed and the seven known failures failed as listed, in 3,066 s on 6 workers, 32 of the 33 mutant rows were killed and m44 stayed waived (3,369 s on 2 jobs), the proofs took 467 s, and coverage was 98.6 % of lines and 98.1 % of branches with 122 of 123 cover points. The earlier run of commit cd4d8f6 took 1,624 s. The cause of the longer run was not traced, and no test or watchdog was cut for it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
 - The sign-off runs were made on commit 2ab2f23, and those of the outbound tracker and the whole design again on commit e48f365 (README, section 4). A two-core ``.ci/run`` was not made on either, nor new mutant rows over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), or a proof of the VC arbiter. The layout of the receive buffers misses its check (section 2), so no release 1.1 is declared.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
