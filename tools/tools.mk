@@ -118,6 +118,12 @@ PNR_JOBS  ?= 2
 # FRP_CTS_BOUND_ARGS, for the units that it names.
 PNR_CTS_BOUND_ARGS := -max_skew 50 -load_ratio 1.0
 
+# laypnr estimates wires without its extraction rules unless they are read in
+# each step (estimate_rules.tcl). syn/config.mk sources the hook through
+# FRP_ESTIMATE_TCL before the clock tree and before global routing, for the
+# units that it names.
+PNR_ESTIMATE_TCL := $(CURDIR)/tools/estimate_rules.tcl
+
 .PHONY: pnr pnr-unit pnr-layout pnr-check
 
 # Every unit, two at a time on four cores each; a unit that fails does not
@@ -160,7 +166,7 @@ pnr-layout:
 	  env time -f "elapsed_s %e max_rss_kb %M" -o time.txt \
 	  env MAKEFLAGS= MFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-	    FRP_CTS_BOUND_ARGS="$(PNR_CTS_BOUND_ARGS)" \
+	    FRP_CTS_BOUND_ARGS="$(PNR_CTS_BOUND_ARGS)" FRP_ESTIMATE_TCL=$(PNR_ESTIMATE_TCL) \
 	    > flow.log 2>&1; \
 	  status=$$?; \
 	  echo "run_time_s $$(( $$(date +%s) - start ))" > run_time.txt; \
