@@ -78,6 +78,20 @@ ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
                     -root_buf BUFx24_ASAP7_75t_R $(FRP_CTS_BOUND_ARGS)
 endif
 
+# The repairs of the receive buffers before routing estimate wires from the
+# extraction rules. From the layer values alone their clock reached the
+# registers a median of 108 ps (BC) and 138 ps (WC) later on the global
+# routes than after routing, so hold repair padded the input ports for a
+# clock that routing did not give, and a path from rx_chk_i into the front
+# with 47 hold buffers missed setup at WC. The hook comes from the tools include as FRP_ESTIMATE_TCL.
+ifeq ($(FRP_UNIT),rx_buf)
+  ifeq ($(strip $(FRP_ESTIMATE_TCL)),)
+    $(error FRP_ESTIMATE_TCL is not set, the receive buffers need the estimate hook)
+  endif
+  export PRE_CTS_TCL          = $(FRP_ESTIMATE_TCL)
+  export PRE_GLOBAL_ROUTE_TCL = $(FRP_ESTIMATE_TCL)
+endif
+
 # Timing repair
 # Hold is repaired to 40 ps over the constraint at both corners, because the
 # routed wires and the detailed placement that follow the last repair move
