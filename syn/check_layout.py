@@ -4,8 +4,10 @@
 # =============================================================================
 
 import argparse
+import hashlib
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -13,6 +15,11 @@ SIZE_KEYS = ("die_um", "core_um", "cells", "macros", "physical_cells")
 ROUTING_KEYS = ("routed_nets", "unrouted_nets")
 TIMING_KEYS = ("setup_worst_ps", "setup_total_ps", "hold_worst_ps", "hold_total_ps",
                "recovery_worst_ps", "removal_worst_ps")
+SOURCE_SDC = Path(__file__).resolve().parent / "frp_root_port.sdc"
+
+# Where no path ends, the timer gives its infinity as the worst slack, a
+# finite figure of over 30 digits
+NO_PATH_PS = 1e29
 
 
 class ReportError(Exception):
@@ -68,6 +75,83 @@ def describe_commit(record):
         text += (f", NOT A RUN OF THIS COMMIT: at its end the tree was {record['end_tree']} "
                  f"on commit {record['end_commit']}")
     return text
+
+
+def run_problems(folder, what):
+    # GNU time writes one line for a run that ended with exit code 0, and puts
+    # "Command exited with non-zero status" or a signal before it otherwise
+    path = folder / "time.txt"
+    lines = [line for line in read_text(path).splitlines() if line.strip()]
+    if len(lines) == 1 and re.fullmatch(r"elapsed_s \S+ max_rss_kb \d+", lines[0]):
+        return []
+    return [f"{what} did not end cleanly, {path} reads '{lines[0] if lines else ''}'"]
+
+
+# -----------------------------------------------------------------------------
+# Netlist of synthesis
+# -----------------------------------------------------------------------------
+
+def digest(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    sha = hashlib.sha256()
+    with path.open("rb") as stream:
+        for block in iter(lambda: stream.read(1 << 20), b""):
+            sha.update(block)
+    return sha.hexdigest()
+
+
+def check_synthesis(synthesis, top, layout_record, layout_netlist):
+    # The layout must have read the netlist of a finished synthesis run of its
+    # own commit whose checks passed, so that a summary of make pnr never
+    # reads an older layout after a failed synthesis
+    record = read_commit(synthesis)
+    problems = []
+    if record["commit"] != layout_record["commit"]:
+        problems.append(f"the netlist was synthesized on commit {record['commit'][:12]}, "
+                        f"not on the layout's commit")
+    if "end_tree" not in record:
+        problems.append("the synthesis run wrote no end record")
+    problems += run_problems(synthesis, "synthesis")
+    lines = read_text(synthesis / "checks.txt").splitlines()
+    if not lines or lines[-1] != "checks: passed":
+        problems.append(f"the synthesis checks did not pass ('{lines[-1] if lines else ''}')")
+    if digest(layout_netlist) != digest(synthesis / f"{top}.v"):
+        problems.append(f"{layout_netlist.name} is not the netlist in {synthesis}")
+    return problems
+
+
+# -----------------------------------------------------------------------------
+# Constraints of the run
+# -----------------------------------------------------------------------------
+
+def constraint_lines(path):
+    return Counter(line.strip() for line in read_text(path).splitlines()
+                   if line.strip() and not line.lstrip().startswith("#"))
+
+
+def check_constraints(source, results):
+    # The flow must have read the committed constraints, and the routed
+    # constraints must be the router's own rendering of them before the
+    # layout (1_synth.sdc), except that the built tree replaces the ideal
+    # latency of clk. A clock, latency, uncertainty, port delay or exception
+    # changed by a step or a setting shows as a line gone or added.
+    problems = []
+    if read_text(results / "1_2_yosys.sdc") != read_text(source):
+        problems.append(f"the flow did not read {source.name} as committed")
+    before = constraint_lines(results / "1_synth.sdc")
+    after = constraint_lines(results / "6_final.sdc")
+    gone = [line for line in (before - after)
+            if not re.fullmatch(r"set_clock_latency [\d.]+ \[get_clocks \{clk\}\]", line)]
+    added = [line for line in (after - before)
+             if line != "set_propagated_clock [get_clocks {clk}]"]
+    if "set_propagated_clock [get_clocks {clk}]" not in after:
+        problems.append("the routed constraints do not propagate clk")
+    if gone or added:
+        problems.append(f"the routed constraints differ from those read before the layout, "
+                        f"{len(gone)} lines gone, first {gone[:2]}, "
+                        f"{len(added)} lines added, first {added[:2]}")
+    return problems
 
 
 # -----------------------------------------------------------------------------
@@ -154,6 +238,9 @@ def check_ports(netlist, sdc, top):
     if not module:
         raise ReportError(f"{netlist}: module {top} not found")
     ports = {}
+    if re.search(r"^\s*inout\s", module.group(2), re.M):
+        raise ReportError(f"{netlist}: module {top} has an inout port, which has no delay to check")
+    declared = set()
     for direction, body in re.findall(r"^\s*(input|output)\s+([^;]*);", module.group(2), re.M):
         body = body.strip()
         width = re.match(r"\[(\d+):(\d+)\]\s*(.*)", body)
@@ -165,6 +252,7 @@ def check_ports(netlist, sdc, top):
         for name in (item.strip() for item in names.split(",")):
             if not name:
                 continue
+            declared.add(name)
             if bits is None:
                 ports[name] = direction
             else:
@@ -172,6 +260,10 @@ def check_ports(netlist, sdc, top):
                     ports[f"{name}[{bit}]"] = direction
     if not ports:
         raise ReportError(f"{netlist}: module {top} has no ports")
+    listed = {name.strip() for name in module.group(1).split(",") if name.strip()}
+    if listed != declared:
+        raise ReportError(f"{netlist}: ports of the module header and of the declarations "
+                          f"differ, first {sorted(listed ^ declared)[:5]}")
 
     seen = {}
     pattern = re.compile(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{([^}]*)\}\]\s*$")
@@ -209,12 +301,17 @@ def main():
     parser.add_argument("folder", type=Path, help="flow folder of the unit")
     parser.add_argument("top", help="top module of the unit")
     parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--synthesis", type=Path,
+                        help="synthesis folder of the unit (default: ../../syn/UNIT)")
+    parser.add_argument("--constraints", type=Path, default=SOURCE_SDC,
+                        help="committed constraints that the flow must have read")
     args = parser.parse_args()
 
     base = Path(args.platform) / args.top / "base"
     reports = args.folder / "reports" / base
     results = args.folder / "results" / base
     logs = args.folder / "logs" / base
+    synthesis = args.synthesis or args.folder.parent.parent / "syn" / args.folder.name
 
     failures = []
     try:
@@ -223,14 +320,29 @@ def main():
         sections = parse_checks(checks_path)
         drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
         ports = check_ports(results / "6_final.v", results / "6_final.sdc", args.top)
+        size = sections["size"]
+        routing = sections["routing"]
+        unrouted = int(number(routing["unrouted_nets"], checks_path, "unrouted_nets"))
+        routed = int(number(routing["routed_nets"], checks_path, "routed_nets"))
+        timing = {corner: {key: number(sections[f"timing {corner}"][key], checks_path, key)
+                           for key in TIMING_KEYS}
+                  for corner in CORNERS}
     except ReportError as error:
         print(f"check_layout: {args.top}: {error}")
         return 1
 
-    size = sections["size"]
-    routing = sections["routing"]
-    unrouted = int(number(routing["unrouted_nets"], checks_path, "unrouted_nets"))
-    routed = int(number(routing["routed_nets"], checks_path, "routed_nets"))
+    # Each of these is a finding of its own when it cannot run, so that the
+    # figures are still given
+    for what, check in (
+            ("the end of the flow", lambda: run_problems(args.folder, "the flow")),
+            ("the netlist against synthesis",
+             lambda: check_synthesis(synthesis, args.top, record, results / "1_2_yosys.v")),
+            ("the constraints", lambda: check_constraints(args.constraints, results))):
+        try:
+            failures += check()
+        except ReportError as error:
+            failures.append(f"cannot check {what}: {error}")
+
     if unrouted:
         failures.append(f"{unrouted} unrouted nets, first {routing.get('unrouted_names', [])}")
     if drc:
@@ -240,15 +352,19 @@ def main():
     print(f"{args.top}: die {size['die_um']} um, {size['cells']} cells, {size['macros']} macros, "
           f"{routed} routed nets, {unrouted} unrouted, {drc} DRC, {ports} ports with both delays")
     for corner in CORNERS:
-        timing = sections[f"timing {corner}"]
-        values = {key: number(timing[key], checks_path, key) for key in TIMING_KEYS}
+        values = timing[corner]
+        texts = sections[f"timing {corner}"]
         print(f"{args.top}: {corner} setup {values['setup_worst_ps']:+.1f} ps "
               f"(total {values['setup_total_ps']:.1f}), hold {values['hold_worst_ps']:+.1f} ps "
               f"(total {values['hold_total_ps']:.1f}), recovery "
               f"{values['recovery_worst_ps']:+.1f} ps, removal {values['removal_worst_ps']:+.1f} ps")
         for kind in ("setup", "hold", "recovery", "removal"):
-            if values[f"{kind}_worst_ps"] < 0:
-                failures.append(f"{kind} slack {values[f'{kind}_worst_ps']} ps at {corner}")
+            value = values[f"{kind}_worst_ps"]
+            # A slack written as -0.00 was negative before rounding
+            if value < 0 or texts[f"{kind}_worst_ps"].startswith("-"):
+                failures.append(f"{kind} slack {value} ps at {corner}")
+            elif value >= NO_PATH_PS:
+                failures.append(f"no {kind} path was timed at {corner}")
 
     # The last line stands alone in the summary of make pnr, so it carries the
     # commit and the tree state as well

@@ -52,12 +52,13 @@ puts $channel "physical_cells $physical"
 # Routing
 # -----------------------------------------------------------------------------
 
-# A signal net with two or more pins and no wire is unrouted
+# A net with two or more pins and no wire is unrouted. Only the supply nets
+# are left out, so that a tie-off, scan or analog net is counted too.
 set nets 0
 set unrouted 0
 set unrouted_names {}
 foreach net [$block getNets] {
-  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} continue
+  if {[$net getSigType] in {POWER GROUND}} continue
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
   if {$pins < 2} continue
   incr nets
@@ -94,11 +95,20 @@ proc async_worst {kind corner pins} {
   return [format %.2f $worst]
 }
 
+# Where no path is timed the worst slack is the timer's infinity, a finite
+# figure, so such a corner writes "none" as well
+proc timed_worst {kind corner} {
+  if {[llength [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1]] == 0} {
+    return none
+  }
+  return [format %.2f [worst_slack -$kind -corner $corner]]
+}
+
 foreach corner $::env(CORNERS) {
   puts $channel "== timing $corner"
-  puts $channel [format "setup_worst_ps %.2f" [worst_slack -max -corner $corner]]
+  puts $channel "setup_worst_ps [timed_worst max $corner]"
   puts $channel [format "setup_total_ps %.2f" [total_negative_slack -max -corner $corner]]
-  puts $channel [format "hold_worst_ps %.2f" [worst_slack -min -corner $corner]]
+  puts $channel "hold_worst_ps [timed_worst min $corner]"
   puts $channel [format "hold_total_ps %.2f" [total_negative_slack -min -corner $corner]]
   puts $channel "recovery_worst_ps [async_worst max $corner $async_pins]"
   puts $channel "removal_worst_ps [async_worst min $corner $async_pins]"

@@ -89,8 +89,17 @@ NETLIST = f"""module {TOP} (clk_i, a_i, b_o);
 endmodule
 """
 
-CONSTRAINTS = """set_input_delay 10 -clock clk_io [get_ports {a_i}]
-set_output_delay 10 -clock clk_io [get_ports {b_o}]
+CONSTRAINTS = """current_design frp_msg
+create_clock -name clk -period 2778.0000 [get_ports {clk_i}]
+set_clock_uncertainty 50.0000 clk
+set_propagated_clock [get_clocks {clk}]
+create_clock -name clk_io -period 2778.0000
+set_clock_uncertainty 50.0000 clk_io
+set_clock_latency -source 150.0000 [get_clocks {clk_io}]
+set_input_delay 20.0000 -clock [get_clocks {clk_io}] -min -add_delay [get_ports {a_i}]
+set_input_delay 916.7400 -clock [get_clocks {clk_io}] -max -add_delay [get_ports {a_i}]
+set_output_delay 20.0000 -clock [get_clocks {clk_io}] -min -add_delay [get_ports {b_o}]
+set_output_delay 916.7400 -clock [get_clocks {clk_io}] -max -add_delay [get_ports {b_o}]
 """
 
 
@@ -104,6 +113,7 @@ def build(tmp_path):
     write(syn / "checks.txt", "checks: passed\n")
     write(syn / "size.txt", "full\n")
     write(syn / "ref.findings", "")
+    write(syn / f"{TOP}.v", NETLIST)
 
     pnr = tmp_path / "pnr" / UNIT
     record(pnr, commit, -20)
@@ -111,7 +121,13 @@ def build(tmp_path):
     write(pnr / "reports" / BASE / "5_route_drc.rpt", "")
     write(pnr / "logs" / BASE / "5_2_route.log", "Number of violations = 0\n")
     write(pnr / "results" / BASE / "6_final.v", NETLIST)
+    write(pnr / "results" / BASE / "1_2_yosys.v", NETLIST)
     write(pnr / "results" / BASE / "6_final.sdc", CONSTRAINTS)
+    write(pnr / "results" / BASE / "1_synth.sdc",
+          CONSTRAINTS.replace("set_propagated_clock [get_clocks {clk}]",
+                              "set_clock_latency 150.0000 [get_clocks {clk}]"))
+    write(pnr / "results" / BASE / "1_2_yosys.sdc",
+          (ROOT / "syn" / "frp_root_port.sdc").read_text())
     write(pnr / "time.txt", "elapsed_s 68.80 max_rss_kb 401408\n")
 
     equiv = tmp_path / "eq" / UNIT
@@ -235,8 +251,8 @@ def test_layout_check_fails_without_reset_figures(build):
 
 def test_layout_check_refuses_reference_pin(build):
     sdc = build / "pnr" / UNIT / "results" / BASE / "6_final.sdc"
-    sdc.write_text(CONSTRAINTS.replace("-clock clk_io [get_ports {a_i}]",
-                                       "-clock clk -reference_pin [get_pins {r/CLK}] "
+    sdc.write_text(CONSTRAINTS.replace("-max -add_delay [get_ports {a_i}]",
+                                       "-max -add_delay -reference_pin [get_pins {r/CLK}] "
                                        "[get_ports {a_i}]"))
     result = check_layout(build)
     assert result.returncode == 1
