@@ -124,6 +124,10 @@ PNR_CTS_BOUND_ARGS := -max_skew 50 -load_ratio 1.0
 # units that it names.
 PNR_ESTIMATE_TCL := $(CURDIR)/tools/estimate_rules.tcl
 
+# The layout report counts the faults of the routed metal with laypnr's own
+# check, which it sources as FRP_WIRING_TCL
+PNR_WIRING_TCL := $(CURDIR)/tools/wiring_check.tcl
+
 .PHONY: pnr pnr-unit pnr-layout pnr-check
 
 # Every unit, two at a time on four cores each; a unit that fails does not
@@ -167,6 +171,7 @@ pnr-layout:
 	  env MAKEFLAGS= MFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk FRP_UNIT=$(UNIT) \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	    FRP_CTS_BOUND_ARGS="$(PNR_CTS_BOUND_ARGS)" FRP_ESTIMATE_TCL=$(PNR_ESTIMATE_TCL) \
+	    FRP_WIRING_TCL=$(PNR_WIRING_TCL) \
 	    > flow.log 2>&1; \
 	  status=$$?; \
 	  echo "run_time_s $$(( $$(date +%s) - start ))" > run_time.txt; \
