@@ -13,6 +13,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SIZE_KEYS = ("die_um", "core_um", "cells", "macros", "physical_cells")
 ROUTING_KEYS = ("routed_nets", "unrouted_nets")
+WIRING_KEYS = ("wiring_faults",)
 TIMING_KEYS = ("setup_worst_ps", "setup_total_ps", "hold_worst_ps", "hold_total_ps",
                "recovery_worst_ps", "removal_worst_ps")
 SOURCE_SDC = Path(__file__).resolve().parent / "frp_root_port.sdc"
@@ -180,7 +181,7 @@ def parse_checks(path):
         else:
             sections[current][key] = value
 
-    expected = {"size": SIZE_KEYS, "routing": ROUTING_KEYS}
+    expected = {"size": SIZE_KEYS, "routing": ROUTING_KEYS, "wiring": WIRING_KEYS}
     expected.update({f"timing {corner}": TIMING_KEYS for corner in CORNERS})
     for name, keys in expected.items():
         if name not in sections:
@@ -324,6 +325,7 @@ def main():
         routing = sections["routing"]
         unrouted = int(number(routing["unrouted_nets"], checks_path, "unrouted_nets"))
         routed = int(number(routing["routed_nets"], checks_path, "routed_nets"))
+        wiring = int(number(sections["wiring"]["wiring_faults"], checks_path, "wiring_faults"))
         timing = {corner: {key: number(sections[f"timing {corner}"][key], checks_path, key)
                            for key in TIMING_KEYS}
                   for corner in CORNERS}
@@ -347,10 +349,13 @@ def main():
         failures.append(f"{unrouted} unrouted nets, first {routing.get('unrouted_names', [])}")
     if drc:
         failures.append(f"{drc} router DRC violations")
+    if wiring:
+        failures.append(f"{wiring} faults of the routed metal (opens, dead ends, rings, joints)")
 
     print(f"{args.top}: {describe_commit(record)}")
     print(f"{args.top}: die {size['die_um']} um, {size['cells']} cells, {size['macros']} macros, "
-          f"{routed} routed nets, {unrouted} unrouted, {drc} DRC, {ports} ports with both delays")
+          f"{routed} routed nets, {unrouted} unrouted, {drc} DRC, {wiring} wiring faults, "
+          f"{ports} ports with both delays")
     for corner in CORNERS:
         values = timing[corner]
         texts = sections[f"timing {corner}"]

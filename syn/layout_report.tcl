@@ -75,6 +75,16 @@ foreach name $unrouted_names {
   puts $channel "unrouted_net $name"
 }
 
+# Faults of the routed metal: opens, dead ends, rings and joints, counted by
+# the router's own check, which the tools include names
+if { ![info exists ::env(FRP_WIRING_TCL)] || $::env(FRP_WIRING_TCL) eq "" } {
+  error "layout_report: FRP_WIRING_TCL is not set"
+}
+source $::env(FRP_WIRING_TCL)
+
+puts $channel "== wiring"
+puts $channel "wiring_faults $wiring_faults"
+
 # -----------------------------------------------------------------------------
 # Timing by corner
 # -----------------------------------------------------------------------------

@@ -66,6 +66,8 @@ physical_cells 12
 == routing
 routed_nets 124
 unrouted_nets 0
+== wiring
+wiring_faults 0
 == timing WC
 setup_worst_ps 1425.60
 setup_total_ps 0.00
