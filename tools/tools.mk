@@ -63,7 +63,7 @@ syn-check:
 # Whole design, each unit kept as its own module for the area and path tables
 synth: syn-check
 	mkdir -p $(SYN_DIR)/full
-	rm -f $(SYN_DIR)/full/commit.txt $(SYN_DIR)/full/time.txt
+	rm -f $(SYN_DIR)/full/commit.txt $(SYN_DIR)/full/time.txt $(SYN_DIR)/full/checks.txt
 	$(call record_commit,$(SYN_DIR)/full)
 	env time -f "elapsed_s %e max_rss_kb %M" -o $(SYN_DIR)/full/time.txt \
 	$(GATESYN) tools/synth.tcl top=$(TOP) out=$(SYN_DIR)/full list=$(FILELIST) \
@@ -77,7 +77,7 @@ synth: syn-check
 synth-unit: syn-check
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "synth-unit: UNIT must be one of: $(SYN_UNITS)"; exit 1; }
 	mkdir -p $(SYN_DIR)/$(UNIT)
-	rm -f $(SYN_DIR)/$(UNIT)/commit.txt $(SYN_DIR)/$(UNIT)/time.txt
+	rm -f $(SYN_DIR)/$(UNIT)/commit.txt $(SYN_DIR)/$(UNIT)/time.txt $(SYN_DIR)/$(UNIT)/checks.txt
 	$(call record_commit,$(SYN_DIR)/$(UNIT))
 	grep -v -e '^-F' -e '^rtl/top/' $(FILELIST) > $(SYN_DIR)/$(UNIT)/files.f
 	echo "-F rtl/$(UNIT)/$(UNIT).f" >> $(SYN_DIR)/$(UNIT)/files.f
