@@ -30,7 +30,10 @@ class ReportError(Exception):
 def read_text(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    return path.read_text()
+    try:
+        return path.read_text()
+    except (OSError, UnicodeDecodeError) as error:
+        raise ReportError(f"{path} cannot be read: {error}") from None
 
 
 # -----------------------------------------------------------------------------
@@ -57,6 +60,8 @@ def read_commit(folder):
     for key in ("commit", "tree", "time"):
         if key not in record:
             raise ReportError(f"{path}: no '{key}' line")
+    if ("end_commit" in record) != ("end_tree" in record):
+        raise ReportError(f"{path}: the end record has only one of 'end_commit' and 'end_tree'")
     if not re.fullmatch(r"[0-9a-f]{40}", record["commit"]):
         raise ReportError(f"{path}: commit is '{record['commit']}', not a commit hash")
     for key in ("tree", "end_tree"):
@@ -131,27 +136,40 @@ def constraint_lines(path):
                    if line.strip() and not line.lstrip().startswith("#"))
 
 
+def stated_period(source):
+    match = re.search(r"^set clk_period\s+([\d.]+)\s*$", read_text(source), re.M)
+    if not match:
+        raise ReportError(f"{source} sets no clk_period")
+    return float(match.group(1))
+
+
 def check_constraints(source, results):
     # The flow must have read the committed constraints, and the routed
     # constraints must be the router's own rendering of them before the
     # layout (1_synth.sdc), except that the built tree replaces the ideal
     # latency of clk. A clock, latency, uncertainty, port delay or exception
-    # changed by a step or a setting shows as a line gone or added.
+    # changed by a later step or a setting shows as a line gone or added. A
+    # change made while the flow read the netlist is in 1_synth.sdc as well,
+    # so the period of clk is also compared with the committed one.
     problems = []
     if read_text(results / "1_2_yosys.sdc") != read_text(source):
         problems.append(f"the flow did not read {source.name} as committed")
+    clock = f"create_clock -name clk -period {stated_period(source):.4f} [get_ports {{clk_i}}]"
     before = constraint_lines(results / "1_synth.sdc")
-    after = constraint_lines(results / "6_final.sdc")
-    gone = [line for line in (before - after)
-            if not re.fullmatch(r"set_clock_latency [\d.]+ \[get_clocks \{clk\}\]", line)]
-    added = [line for line in (after - before)
-             if line != "set_propagated_clock [get_clocks {clk}]"]
-    if "set_propagated_clock [get_clocks {clk}]" not in after:
-        problems.append("the routed constraints do not propagate clk")
-    if gone or added:
-        problems.append(f"the routed constraints differ from those read before the layout, "
-                        f"{len(gone)} lines gone, first {gone[:2]}, "
-                        f"{len(added)} lines added, first {added[:2]}")
+    for path in (results / "6_final.sdc",):
+        after = constraint_lines(path)
+        gone = [line for line in (before - after)
+                if not re.fullmatch(r"set_clock_latency [\d.]+ \[get_clocks \{clk\}\]", line)]
+        added = [line for line in (after - before)
+                 if line != "set_propagated_clock [get_clocks {clk}]"]
+        if "set_propagated_clock [get_clocks {clk}]" not in after:
+            problems.append(f"{path.name} does not propagate clk")
+        if clock not in after:
+            problems.append(f"{path.name} does not give clk the committed period ('{clock}')")
+        if gone or added:
+            problems.append(f"{path.name} differs from the constraints read before the layout, "
+                            f"{len(gone)} lines gone, first {gone[:2]}, "
+                            f"{len(added)} lines added, first {added[:2]}")
     return problems
 
 

@@ -73,17 +73,22 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half
 # own tree builder, which OpenROAD's has not, come from the tools include as
 # FRP_CTS_BOUND_ARGS.
 ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
+  ifeq ($(strip $(FRP_CTS_BOUND_ARGS)),)
+    $(error FRP_CTS_BOUND_ARGS is not set, the tree of $(FRP_UNIT) needs its skew bound)
+  endif
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr half \
                     -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R} \
                     -root_buf BUFx24_ASAP7_75t_R $(FRP_CTS_BOUND_ARGS)
 endif
 
-# The repairs of the receive buffers before routing estimate wires from the
-# extraction rules. From the layer values alone their clock reached the
-# registers a median of 108 ps (BC) and 138 ps (WC) later on the global
-# routes than after routing, so hold repair padded the input ports for a
-# clock that routing did not give, and a path from rx_chk_i into the front
-# with 47 hold buffers missed setup at WC. The hook comes from the tools include as FRP_ESTIMATE_TCL.
+# The repairs of the receive buffers in the clock tree step and after global
+# routing estimate wires from the extraction rules. From the wire values
+# alone their clock reached the registers a median of 108 ps (BC) and 138 ps
+# (WC) later on the global routes than after routing, so hold repair padded
+# the input ports for a clock that routing did not give, and a path from
+# rx_chk_i into the front with 47 hold buffers missed setup at WC. The
+# placement steps keep the wire values. The hook comes from the tools include
+# as FRP_ESTIMATE_TCL.
 ifeq ($(FRP_UNIT),rx_buf)
   ifeq ($(strip $(FRP_ESTIMATE_TCL)),)
     $(error FRP_ESTIMATE_TCL is not set, the receive buffers need the estimate hook)

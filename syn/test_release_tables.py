@@ -261,6 +261,95 @@ def test_layout_check_refuses_reference_pin(build):
     assert "port delay counted from a register pin" in result.stdout
 
 
+def test_layout_check_fails_on_unclean_flow(build):
+    write(build / "pnr" / UNIT / "time.txt",
+          "Command terminated by signal 15\nelapsed_s 68.80 max_rss_kb 401408\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "the flow did not end cleanly" in result.stdout
+
+
+def test_layout_check_fails_on_other_netlist(build):
+    write(build / "syn" / UNIT / f"{TOP}.v", NETLIST.replace("output b_o;", "output b_o;\n"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "1_2_yosys.v is not the netlist in" in result.stdout
+
+
+def test_layout_check_fails_on_failed_synthesis_checks(build):
+    write(build / "syn" / UNIT / "checks.txt", "checks: failed, 1 findings\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "the synthesis checks did not pass" in result.stdout
+
+
+def test_layout_check_fails_on_added_exception(build):
+    path = Path("results") / BASE / "6_final.sdc"
+    write(build / "pnr" / UNIT / path,
+          CONSTRAINTS + "set_false_path -hold -to [get_ports {b_o}]\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert f"{path.name} differs from the constraints read before the layout" in result.stdout
+
+
+def test_layout_check_fails_on_period_changed_before_layout(build):
+    faster = CONSTRAINTS.replace("-period 2778.0000 [get_ports", "-period 3000.0000 [get_ports")
+    folder = build / "pnr" / UNIT
+    write(folder / "results" / BASE / "1_synth.sdc",
+          faster.replace("set_propagated_clock [get_clocks {clk}]",
+                         "set_clock_latency 150.0000 [get_clocks {clk}]"))
+    write(folder / "results" / BASE / "6_final.sdc", faster)
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_final.sdc does not give clk the committed period" in result.stdout
+
+
+def test_layout_check_fails_on_rounded_negative_slack(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("hold_worst_ps 17.10", "hold_worst_ps -0.00"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "hold slack -0.0 ps at BC" in result.stdout
+
+
+def test_layout_check_fails_on_untimed_corner(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("setup_worst_ps 1629.70", "setup_worst_ps none"))
+    result = check_layout(build)
+    assert result.returncode == 1 and "Traceback" not in result.stderr
+    checks.write_text(CHECKS.replace("setup_worst_ps 1629.70", "setup_worst_ps 1e+30"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "no setup path was timed at BC" in result.stdout
+
+
+def test_layout_check_fails_on_wiring_faults(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("wiring_faults 0", "wiring_faults 2"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "2 faults of the routed metal" in result.stdout
+
+
+def test_layout_check_refuses_inout_port(build):
+    write(build / "pnr" / UNIT / "results" / BASE / "6_final.v",
+          NETLIST.replace("(clk_i, a_i, b_o)", "(clk_i, a_i, b_o, c_io)")
+          .replace("output b_o;", "output b_o;\n  inout c_io;"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "has an inout port" in result.stdout
+
+
+def test_layout_check_refuses_half_end_record(build):
+    folder = build / "pnr" / UNIT
+    record(folder, head(), -20, end=None)
+    with (folder / "commit.txt").open("a") as stream:
+        stream.write("end_tree clean\n")
+    result = check_layout(build)
+    assert result.returncode == 1 and "Traceback" not in result.stderr
+    assert "only one of 'end_commit' and 'end_tree'" in result.stdout
+
+
 def test_missing_units_named(build):
     result = run(build, units=(), flows=())
     assert result.returncode == 1
