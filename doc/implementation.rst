@@ -654,6 +654,10 @@ Early wires on global routes    Early data wire delays of the tracker taken at 0
                                 after global routing, the derate taken off after it
                                 (``EARLY_WIRE_DERATE`` 0.6, ``syn/early_wire_derate.tcl`` as
                                 ``PRE_GLOBAL_ROUTE_TCL`` and ``POST_GLOBAL_ROUTE_TCL``)
+Wire estimates of the receive   The platform's extraction rules read into the estimates before
+buffers                         the clock tree and before global routing (``FRP_ESTIMATE_TCL``
+                                from the tools include, as ``PRE_CTS_TCL`` and
+                                ``PRE_GLOBAL_ROUTE_TCL``)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
@@ -674,6 +678,21 @@ The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2
 Three kinds of path make up most of the repair. An input port that goes straight to a register needs padding where the unit's tree is longer than the 150 ps of ``clk_io``, and an output driven straight from a register needs it where the tree is shorter, as at the fast corner in link control (section 4.13). An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin.
 
 In the outbound tracker the hold slack of the paths from the chunk rings' address registers through one inverter into the register-file address pins fell by about 47 ps at the fast corner between the global routes and the routed wires. The wire from the inverter to the pin took 69.9 ps on the global routes and 41.0 ps routed, and the register-file clock arrived about 19 ps later against the launching register. One such path ended at -7.6 ps on commit 2ab2f23 (section 9) and at -1.7 ps in a trial layout. In the trial the repair after global routing met its margin with 10,094 buffers and reached no cap, and the path had no hold buffer, because the global routes gave it +45.8 ps. For the repair after global routing the early delays of data wires are therefore taken at six tenths (``EARLY_WIRE_DERATE``), about the share that routing kept of that wire, and ``syn/early_wire_derate.tcl`` takes the derate off again before the constraints are written. The derate applies to early paths only, so setup is timed as before. A second way, 90 ps of hold uncertainty at the register-file clock pins in place of 50 ps for that repair, also met hold in a trial from the same global routes (+26.0 ps at BC against +21.9 ps with the derate), and was stopped in detailed routing of the final RTL to free memory for the other runs, so it has no result there. Section 10 gives the layout with the derate.
+
+The repairs before routing estimate the wires from the layer values of the platform unless the extraction rules are read into the estimates. In the receive buffers these estimates put the clock at the registers later than the routed and extracted tree. Hold repair then padded the input ports for a clock that routing does not give, and the padding cost setup on the same paths at the slow corner. On commit 217c5b6 one path from a ``rx_chk_i`` port into a start field register of the front (``g_vc[1].u_front.a_has_data_q``) had 24 hold buffers behind the port, three cells of logic and 23 hold buffers before the register, and missed setup at WC by -16.0 ps, while the shortest path from the same port kept +244.7 ps of hold slack at BC after routing. The following table gives the median clock latency over the 36,127 register and macro clock pins of that layout (``make pnr`` on commit 217c5b6) at each step, estimated without and with the rules, and after routing. The figure in parentheses is the median of the difference at each pin to its routed latency.
+
+========================  ======  ===============================  ==========================
+Parasitics                Corner  Median latency, without rules    Median latency, with rules
+========================  ======  ===============================  ==========================
+Placement (after tree)    WC      655.5 ps (+67 ps)                585.4 ps (-4 ps)
+Placement (after tree)    BC      430.2 ps (+49 ps)                376.3 ps (-3 ps)
+Global routes             WC      723.5 ps (+138 ps)               587.1 ps (-1 ps)
+Global routes             BC      485.2 ps (+108 ps)               377.3 ps (-1 ps)
+Routed, extracted         WC      588.6 ps                         588.6 ps
+Routed, extracted         BC      378.3 ps                         378.3 ps
+========================  ======  ===============================  ==========================
+
+With the rules the difference to the routed latency lies between -14 ps and +3 ps from the 5th to the 95th percentile of the pins, and the hold slack of the input paths on the global routes differs from the routed value by a median of +3 ps, against -92 ps without them. The receive buffers read the rules before the clock tree and before global routing, from a hook of the tools include, and the repairs of those steps pad against a clock close to the routed one. Their placement steps keep the wire values. The same netlist then passes its layout check with setup +179.4 ps at WC and hold +32.5 ps at BC, and reading the rules in the placement steps as well gave +177.0 ps and +28.8 ps (trial layouts of the netlist of commit 217c5b6 with the hook on a changed tree, ``make pnr-layout``, checked by ``make pnr-check`` of that commit). Section 11 gives the layout of the commit with the hook. The other units keep the estimates without rules. The outbound tracker showed a gap of the same kind (known issues, section 3) and was not laid out with the rules. Its derate of early data wires (above) answers a different fault. A hold chain behind a port and one before a register can still both lie on one path, because each is sized for the shortest path through its own net.
 
 The layouts of sections 4.5 to 4.12 and 8 were made under earlier constraints, with every port delay counted from the clock pin of one register of the block, and section 8 with 20 ps of hold uncertainty. Section 4.13 gives layouts under the constraints of section 1.2.
 
@@ -702,19 +721,29 @@ The reduced build has a third fewer cells, not the fourfold cut of its header qu
 4.4 Layout Check
 ----------------
 
-``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a router DRC violation, and a negative setup, hold, recovery or removal slack at either corner. Recovery and removal are the worst of the checks at the asynchronous pins of the registers, and a corner with no such check has no figure and fails. The check also fails when a port of the routed netlist lacks a minimum or a maximum delay in the final constraints, or when a port delay counts from a register pin. The following table gives what it reads.
+``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a fault of the routed metal, a router DRC violation, and a negative setup, hold, recovery or removal slack at either corner, a slack written as ``-0.00`` among them. A net counts as unrouted when it has two or more pins and no wire, and every net but the supplies is counted. The faults of the routed metal are the opens, dead ends, rings and joints that the router's wiring check finds when it follows the metal of every net. The report counts them with a hook of the tools include. Recovery and removal are the worst of the checks at the asynchronous pins of the registers, and a corner with no such check, or with no setup or hold path at all, has no figure and fails.
 
-==============================  ==================================================================
-File                            Figures
-==============================  ==================================================================
-``6_layout_checks.rpt``         Die, cells, routed and unrouted nets, per corner the worst and total
-                                setup and hold slack and the worst recovery and removal slack
-``5_route_drc.rpt``             Router violations, one entry each
-``5_2_route.log``               Last violation count of the router, which must match the report
-``6_final.v``, ``6_final.sdc``  Ports of the unit, and the port delays of the final constraints
-==============================  ==================================================================
+The check also fails when the run did not end cleanly, or does not belong to its synthesis, or was timed under other constraints. The flow and the unit synthesis must each have ended with exit code 0 (``time.txt``), the netlist that the flow read must be the one that the synthesis run of the same commit wrote, and that run's checks must have passed, so that ``make pnr`` never reports the verdict of an older layout after a failed synthesis. The flow must have read ``syn/frp_root_port.sdc`` as it stands in the checkout (section 4.12 gives the tree state), and the routed constraints must hold the same lines as the router's rendering of them before the layout (``1_synth.sdc``), except that the built tree replaces the ideal latency of ``clk``. A changed clock period, latency or uncertainty, a changed port delay or an added exception therefore fails, and the period of ``clk`` is also compared with the one that the committed constraints set. The known issues, section 3, list the changes that the check does not see. Every port of the routed netlist needs a minimum and a maximum delay, no port delay may count from a register pin, and an ``inout`` port or a port of the module header without a declaration fails. The following table gives what it reads.
 
-A net counts as unrouted when it has two or more pins and no wire. The slacks come from the flow's timing with parasitics extracted from the routed wires. A unit whose router leaves faults that shorts or opens make the extraction refuse has no ``6_layout_checks.rpt``, and fails on that.
+===================================  ==================================================================
+File                                 Figures
+===================================  ==================================================================
+``6_layout_checks.rpt``              Die, cells, routed and unrouted nets, faults of the routed metal,
+                                     per corner the worst and total setup and hold slack and the worst
+                                     recovery and removal slack
+``5_route_drc.rpt``                  Router violations, one entry each
+``5_2_route.log``                    Last violation count of the router, which must match the report
+``6_final.v``, ``6_final.sdc``       Ports of the unit, the port delays and the routed constraints
+``1_2_yosys.sdc``, ``1_synth.sdc``   The constraints that the flow read, and the router's rendering of
+                                     them before the layout
+``1_2_yosys.v``                      The netlist that the flow read, against the synthesis netlist
+``time.txt``, ``checks.txt``         The end of the flow and of the unit synthesis, and the verdict of
+                                     the synthesis checks
+===================================  ==================================================================
+
+The slacks come from the flow's timing with parasitics extracted from the routed wires. A unit whose router leaves faults that shorts or opens make the extraction refuse has no ``6_layout_checks.rpt``, and fails on that.
+
+The router's violation count leaves out violations among the shapes of cells and between supply shapes and blockages. In both layouts of the receive buffers on commit 217c5b6, with and without the extraction rules in the estimates, it left out 46, which a design rule check by the router (``drt::check_drc``) of the final layout of the run with the extraction rules listed as 32 shorts and 14 spacing faults on M5, each between a VDD or VSS strap and one of the M5 routing blockages at the register-file pin edges (``syn/macro_pin_blockage.tcl``). These blockages guide the router and are removed before the DEF and GDS are written, and no metal of the layout is involved. The layout check does not run that rule check itself.
 
 The check also prints the commit of the layout run and the state of its tracked files from ``commit.txt`` (section 4.12), and states plainly when the run was made on a changed tree. Its last line, the only one that ``make pnr`` shows for each unit, gives the verdict with the commit and the tree state. It fails when the run folder holds no such record.
 
@@ -1237,3 +1266,16 @@ Before this commit the tracker's layout was tried with the same RTL family on ot
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/tracker_runs.rst``, which is included here.
 
 .. include:: tracker_runs.rst
+
+11 Runs of the Commit With the Extraction Rules in the Estimates
+================================================================
+
+After commit e48f365 the layout of the receive buffers reads the extraction rules into the estimates of the repairs in the clock tree step and after global routing (section 4.2), and the layout check also fails on faults of the routed metal, another netlist, changed constraints and a flow that did not end cleanly (section 4.4). The RTL, the constraints and the other layout settings are those of commit e48f365. Every run of this section was made on commit d7bd4f5 from one clean clone with no change to tracked files, by these targets in turn: ``make synth``, ``make pnr``, ``make equiv`` and ``make gls GLS_MEMORY_KB=20971520``, since the compiled netlist needs more than the default of 14 GiB.
+
+The whole design meets 360 MHz with +28.2 ps and no failing endpoint, with the layout estimate at +10.3 ps (1,159,325 cells), the figures of commit e48f365, and passes the checks of the synthesis step. Every unit netlist meets the clock in its unit run, replay with the least margin (+1.8 ps, from ``rx_acknak_i`` into the bypass flag of its TLP index). Every unit passes ``make pnr-check`` at both corners: every net routed, no fault of the routed metal and no router violation, and setup, hold, recovery and removal at or above 0 ps. The lowest setup slack is +36.3 ps, in the transmit queues at WC, and the lowest hold slack +22.4 ps, in the receive data link at BC. The receive buffers pass with setup +179.4 ps at WC and hold +32.5 ps at BC, where the same netlist missed setup by -16.0 ps on commit 217c5b6, and the other ten units give the slacks of sections 9 and 10. ``make pnr`` took 46 minutes on eight cores and wrote 42 GB into ``build/pnr``, the receive buffers 13 GB of it. Every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass, the compiled build at a peak of 9,172 MB.
+
+The commits after d7bd4f5 change only the documents.
+
+The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/estimate_runs.rst``, which is included here.
+
+.. include:: estimate_runs.rst

@@ -31,20 +31,12 @@ The following targets of the requirements are not met. Each figure names the mak
      - Required
      - Best figure
      - Measured by
-   * - Unit size for layout
-     - units past 40,000 cells at a reduced size set by parameters
-     - The receive buffers take their sizes as parameters, and their layout uses the reduced build (16 posted and 16 non-posted headers, 16 KiB completion ring, the posted ring and the completion header queue at full size). It has 293,702 cells and 240 macros in the unit run of commit 2ab2f23, because about half of the unit is the payload rings' write rotation, which does not shrink with the depth. The tracker's chunk ring keeps 2,048 slots at the reduced size. The other units past 40,000 cells are laid out whole
-     - ``make synth-unit UNIT=rx_buf SIZE=reduced``, ``make pnr-unit``
    * - Logic depth of about 30 levels on every path
      - margin at the slow corner
      - Among the 2,000 worst endpoints of commit e48f365, the deepest paths have 51 and 50 levels, in the outbound tracker's write window decode, from the registered span length of a write into the unmapped-request flags (``u_wr_req.u_decode.span_len_q`` to ``unmapped_q``, 51 levels, +205 ps). The worst path of the whole design, the R side's pick of a held read (``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``), has 40 levels and +28.2 ps
      - ``make synth``
-   * - Layout of the receive buffers at the slow corner
-     - setup 0 ps or more
-     - -16.0 ps (total -16.0 ps) at WC on commits e64247b and 2ab2f23, whose receive buffers have the same RTL and layout settings, from a ``rx_chk_i`` input port into the front's start field register (``g_vc[1].u_front.a_has_data_q``). Three cells of logic lie on the path and 47 hold buffers, because hold repair pads the input for the unit's tree of 636 to 680 ps at WC against the 150 ps stated for the ports. Every net is routed with no router violation, and hold, recovery and removal are met at both corners (hold +92.1 ps at WC and +18.6 ps at BC). This is the second attempt. The first, on commit dd44c1e, missed by -54.3 ps from the same ports into the front's granule count, which is now formed one stage later
-     - ``make pnr``
 
-The result of whole-design synthesis moves with changes far from its worst path, by more than a hundred ps. Four versions of the tracker's RTL with the R side's line check, which differ only in restructurings that form the same register values, gave -55.5 ps (without the restructurings, ``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels), -144.5 ps (with the completion end offset alone, ``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``, 38 levels), +12.9 ps (with both and two of the read request paths, refused by the synthesis step because one logic cell of the smallest drive carried a tracker output to the write data of eight register files of the transmit queues) and +28.2 ps (commit e48f365, both restructurings, ``make synth``). The same pick path is the worst of commit e48f365 and missed by -144.5 ps in the second version, so the margin of +28.2 ps does not hold for later changes to the tracker. Commit 2ab2f23 met the clock with +1.5 ps and commit e64247b missed by -15.0 ps. The other figures of commit e48f365 are in the README, section 4, and the implementation document, section 10.
+The result of whole-design synthesis moves with changes far from its worst path, by more than a hundred ps. Four versions of the tracker's RTL with the R side's line check, which differ only in restructurings that form the same register values, gave -55.5 ps (without the restructurings, ``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels), -144.5 ps (with the completion end offset alone, ``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``, 38 levels), +12.9 ps (with both and two of the read request paths, refused by the synthesis step because one logic cell of the smallest drive carried a tracker output to the write data of eight register files of the transmit queues) and +28.2 ps (commit e48f365, both restructurings, ``make synth``). The same pick path is the worst of commit e48f365 and missed by -144.5 ps in the second version, so the margin of +28.2 ps does not hold for later changes to the tracker. Commit 2ab2f23 met the clock with +1.5 ps and commit e64247b missed by -15.0 ps. The figures of commit d7bd4f5, whose RTL is that of commit e48f365, are in the README, section 4, and the implementation document, section 11.
 
 3 Weaknesses
 ============
@@ -106,7 +98,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - Synthesis rebuilds some adders that the RTL writes as parallel-prefix logic as ripple chains where it finds slack. On the tracker's RTL with the B-side head registers, one unit run built the write side's line offset subtract (``u_wr_req.cmd_q`` to ``u_wr_req.line_off_q``) with 55 levels and missed by 18.6 ps, while the runs before and after gave 25 to 44 levels and met (``make synth-unit``). The level count of an adder path therefore depends on the run.
 - The registers that the outbound tracker added for depth (ring head mark and full flag, B-side list heads and posted count) are checked only by simulation assertions against the values they replace. The tracker proof covers the table alone. The R-side walker's slot register also loads in the cycle containment starts, which is harmless only because every later walk loads it again before a ring read. This was found by reasoning, and no assertion checks it.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
-- In unit runs only, paths that start at ports budgeted at a third of the period are short: the registers missed by -23.9 ps at 15 endpoints (``apb_paddr`` to ``u_err.count_q``) before their write decode moved to the setup phase, and were not built alone since, the tracker by -17.3 ps at 3 endpoints (``ctm_i`` to ``u_rdata.slot_q``), and the transmit data link ``replay_beat_i`` to ``replay_ready_o`` has +80.5 ps. After the split of its write request module, the tracker's unit run misses by -25.0 ps at one endpoint (``s_axi_araddr`` to ``u_rd_req.page_start_q``, 32 levels), a read path the split did not change. Each meets after layout or in the whole design (``make synth-unit``, ``make pnr-unit``). Replay, whose store-beat input drove 16 register-file write data pins without a buffer at -1,064 ps, now meets with +79.8 ps.
+- In unit runs only, paths that start at ports budgeted at a third of the period are short. On commit d7bd4f5 every unit netlist meets the clock, with the least margin in replay (+1.8 ps, ``rx_acknak_i`` to ``u_index.g_stage.bypass_q``, 23 levels), the transmit data link (+89.7 ps) and the outbound tracker (+99.0 ps) (``make synth-unit`` within ``make pnr``). Earlier revisions missed by up to -25.0 ps in the unit runs of the registers and the tracker and met after layout. Replay's store-beat input, which once drove 16 register-file write data pins without a buffer at -1,064 ps, no longer limits its unit run.
 - The tracker's chunk ring has 2,048 slots at every size, from the package's full completion ring, and its three RAMs use 32 register files each, 48 more than before. In the unit run the ``ctm_i`` port reaches the address pins of the walker's RAMs through one cell (-721.0 ps at 384 endpoints, ``make synth-unit UNIT=ob_tracker``), a path that the whole design drives from a register of the register block.
 - No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
@@ -117,12 +109,12 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
 - The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
-- Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge, and the transmit queues and the outbound tracker even with their skew bound, where hold buffers are about half the cells), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. Hold padding on an input that also starts a long path takes setup from that path (section 2). In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
+- Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge, and the transmit queues and the outbound tracker even with their skew bound, where hold buffers are about half the cells), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. Hold padding on an input that also starts a long path takes setup from that path (above, and Implementation, section 4.2). In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
 - The skew bound and the slew aim of the clock trees of the transmit queues and the outbound tracker are options of the router's own tree builder, which the tools include passes to the layout configuration. OpenROAD's tree builder has neither, so under it those trees would be built with the shared settings.
 - The receive buffers' row halo of 6.5 by 2.6 um keeps the macro placement of their present netlist from leaving a strip of rows that no supply strap reaches, which failed the grid step with the shared 6 by 2 um. The grid step is not guarded against such strips in general, so another netlist of any unit with register files can meet it again.
 - In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
-- ``make pnr-check`` does not read the faults that the router leaves out of its count. On the outbound tracker these are 8 contacts between M5 supply straps and the M5 routing blockages over the macro pin edges, which draw no mask shape and are not faults of the layout.
-- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,166,557 cells (commit 2ab2f23) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
+- ``make pnr-check`` does not read the faults that the router leaves out of its count, which are those among cell shapes and between supply shapes and blockages. On the outbound tracker these are 8 and on the receive buffers 46 contacts between M5 supply straps and the M5 routing blockages over the register-file pin edges, which draw no mask shape and are removed before the DEF and GDS are written (``drt::check_drc`` of the receive buffers' final layout with the extraction rules on commit 217c5b6). No design rule check of the written layout is part of ``make pnr``.
+- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,159,325 cells (commit d7bd4f5) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
 - Write-one-to-clear of ``ERR_STATUS`` under a partial byte strobe is checked only by ``err_status_clear_strobes``, which kills mutant row m48. It sets one status bit in each of bytes 0 to 2 and writes only all ones, so a fault that depends on which bits of a strobed lane are written as 0 is left to the full-strobe writes of the other error tests (row m46). Row m48 changes the same line as row m46, so ``make mutants`` builds it alone, which added 138 s in a run of the register block's rows.
 - The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row chosen by hand (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 name their tests by hand.
@@ -163,8 +155,11 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - In ``vc_arb_full_runs`` the first two runs of each weight pair are checked only against their bound, because the arbiter may choose them while writes are still arriving. ``held_read_timeouts_eight_ids`` uses reads of 1 KiB, two TLPs each, because reads of 256 bytes showed no late response.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds ``s_axi_arready`` low for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only, by their length and address, so two reads of one ID with the same length and address that swapped places would not be seen by it. The top-level scoreboards compare the data of every beat in the order of each ID.
-- ``make pnr-unit`` runs the unit's synthesis with its slack check first, so a unit netlist that misses the clock stops the layout although placement repair may meet it. The outbound tracker was laid out from its netlist with ``make pnr-layout`` for that reason (section 2).
-- In two layouts of the outbound tracker (``make pnr-layout UNIT=ob_tracker``) the clock latency that the repairs saw on the global routes was 80 to 110 ps longer than that of the routed tree, with a longest latency of 558 ps on the global routes against 475 ps routed in one run and 651 ps against 539 ps in the other. Hold repair therefore pads the input paths against a clock that arrives later than it does once routed, and those paths lose that much setup after routing. The worst input path of one run went from +81.0 ps on the global routes to -5.1 ps routed, with 13 hold buffers after the port and 15 before the register. A possible cause, not tested, is that the estimate on global routes does not model the wider clock wires of the non-default rule on the upper half of the tree. Neither a setup repair margin of 20 ps nor a spread die (35 % utilization, placement density 0.50) helped, and setup ended at -5.1 ps and -20.4 ps.
+- ``make pnr-unit`` runs the unit's synthesis with its slack check first, and the layout check fails a layout whose synthesis checks did not pass, so a unit netlist that misses the clock cannot pass although placement repair may meet it. On commit d7bd4f5 every unit netlist meets the clock (``make pnr``).
+- The repairs before routing estimate wires from the wire values of the platform, except in the clock tree and global routing steps of the receive buffers, which read the extraction rules into the estimates (Implementation, section 4.2). Without the rules the clock at the registers of the receive buffers came a median of 108 ps (BC) and 138 ps (WC) later on the global routes than routed, and in two layouts of the outbound tracker the longest latency on the global routes was 83 ps and 112 ps above the routed one (558 ps against 475 ps, 651 ps against 539 ps). Hold repair then pads input paths against a clock that arrives earlier once routed, and those paths lose that much setup (``make pnr-layout`` on commits 217c5b6 and earlier). In those two tracker layouts neither a setup repair margin of 20 ps nor a spread die (35 % utilization, placement density 0.50) helped, and setup ended at -5.1 ps and -20.4 ps. The tracker and the other nine units pass their layout checks on commit d7bd4f5 with the estimates without rules and were not laid out with the rules. The tracker's derate of early data wires answers a different fault (Implementation, section 4.2).
+- Hold repair sizes a chain of buffers behind an input port for the shortest path from that port and a chain before a register for the shortest path into it, and a path can carry both. The worst input path of the receive buffers on commit 217c5b6 had 24 buffers behind the port and 23 before the register, and both chains took setup from it (``make pnr``, Implementation, section 4.2).
+- The layout check compares the routed constraints, written before the final report, with the router's rendering of the committed constraints before the layout, and the period of ``clk`` with the committed one. A constraint that a hook of the final step changes, or one other than the period of ``clk`` that a hook changes while the flow reads the netlist, is not seen, and neither are annotated delays or the timer's own settings, which are not written with the constraints. Found by reasoning.
+- The router's wiring check counts opens together with rings, dead ends and joints, some of which leave every pin connected, and the layout check fails on any of them. Found by reasoning.
 - The link loss scoreboards judge each AXI burst of a split write on its own (Interface Specification, section 5.3), but only the model checks of ``test_model_checks`` drive a split write whose two AW handshakes fall on either side of a DL_Up change. The top-level link loss tests split 22 to 41 writes a run at 4 KiB, and their drops are not aimed at those handshakes. ``test_ctm_stream`` checks the written bytes with its own scoreboard and reports no bursts.
 - The credit gate of the transmit queues grants a TLP in the cycle of an UpdateFC of its type unless an UpdateFC of that type in the beat lowers the limit. The compare looks at the UpdateFC value before its own checks and DL_Up, to keep those late inputs off the grant, so an UpdateFC that lowers the limit holds the gate for one cycle even when it fails its checks. The credit proof drives the first UpdateFC slot of a beat only, so the choice of the last passing UpdateFC among the slots of one beat is shown by simulation alone. With the gap between the limit and the consumed count bounded by half the counter range, two deliberate bugs of the proof's table (the header gate off by one and the zero-data bypass removed) are no longer seen by it (Formal Proofs, section 8).
 - ``test_rside_stress`` and ``test_rside_io_stress`` let any beat of a read split into several TLPs take the error response of another TLP of the same read, because Interface Specification 5.3 does not give the response of the beats of a read whose requests end with different outcomes. A response on the wrong beat within a partly failed read would not be seen by them. Beats answered OKAY have their data checked. In ``rside_io_timeouts`` 203 error beats were carried only by TLPs that had given their data before the earliest timeout, so the current design fails more beats of a partly failed I/O or configuration read than its failed TLPs carry.
@@ -181,5 +176,6 @@ The following parts are not built or were not run.
 - ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
 - On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit 41a646d, which has the RTL of commit 2ab2f23, ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,902 s on 8 cores that it shared with the layout runs: 502 tests passed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,829 s on 2 jobs), the proofs took 301 s, and coverage was 98.6 % of lines and 98.3 % of branches with 118 of 119 cover points. A two-core run was not made on it. On commit c611fd2, the first with the R side's line check and its twelve new tests, ``.ci/run`` on a clean clone with an empty HOME and 8 cores that it did not share exited 0 in about 3,530 s, twice the half hour aimed at and within the 120-minute limit: 507 tests passed and the seven known failures failed as listed, in 3,066 s on 6 workers, 32 of the 33 mutant rows were killed and m44 stayed waived (3,369 s on 2 jobs), the proofs took 467 s, and coverage was 98.6 % of lines and 98.1 % of branches with 122 of 123 cover points. The earlier run of commit cd4d8f6 took 1,624 s. The cause of the longer run was not traced, and no test or watchdog was cut for it.
 - The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- The sign-off runs were made on commit 2ab2f23, and those of the outbound tracker and the whole design again on commit e48f365 (README, section 4). A two-core ``.ci/run`` was not made on either, nor new mutant rows over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), or a proof of the VC arbiter. The layout of the receive buffers misses its check (section 2), so no release 1.1 is declared.
+- The runs of the current design were made on commit d7bd4f5 from one clean clone: ``make synth``, ``make pnr``, ``make equiv`` and ``make gls`` (README, section 4). A two-core ``.ci/run`` was not made, nor new mutant rows over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), or a proof of the VC arbiter. No release 1.1 is declared, because seven tests fail (section 1), and ``VERSION`` still reads 1.0.
+- The block is laid out unit by unit. The top level adds 136 cells between the units (buffers, inverters, a few gates and two tie cells, 11.0 um2) and the 4-cell reset synchronizer (``make synth``), which no layout covers. Their timing is that of whole-design synthesis.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.
