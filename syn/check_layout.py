@@ -83,6 +83,18 @@ def describe_commit(record):
     return text
 
 
+def commit_problems(record):
+    problems = []
+    if record["tree"] != "clean":
+        problems.append(f"started on a tree that was {record['tree']}")
+    if "end_tree" not in record:
+        problems.append("wrote no end record")
+    elif record["end_commit"] != record["commit"] or record["end_tree"] != "clean":
+        problems.append(f"ended on commit {record['end_commit'][:12]} with the tree "
+                        f"{record['end_tree']}")
+    return problems
+
+
 def run_problems(folder, what):
     # GNU time writes one line for a run that ended with exit code 0, and puts
     # "Command exited with non-zero status" or a signal before it otherwise
@@ -108,16 +120,13 @@ def digest(path):
 
 
 def check_synthesis(synthesis, top, layout_record, layout_netlist):
-    # The layout must have read the netlist of a finished synthesis run of its
-    # own commit whose checks passed, so that a summary of make pnr never
-    # reads an older layout after a failed synthesis
+    # Same commit, clean end, checks passed
     record = read_commit(synthesis)
     problems = []
     if record["commit"] != layout_record["commit"]:
         problems.append(f"the netlist was synthesized on commit {record['commit'][:12]}, "
                         f"not on the layout's commit")
-    if "end_tree" not in record:
-        problems.append("the synthesis run wrote no end record")
+    problems += [f"synthesis {problem}" for problem in commit_problems(record)]
     problems += run_problems(synthesis, "synthesis")
     lines = read_text(synthesis / "checks.txt").splitlines()
     if not lines or lines[-1] != "checks: passed":
@@ -136,40 +145,98 @@ def constraint_lines(path):
                    if line.strip() and not line.lstrip().startswith("#"))
 
 
-def stated_period(source):
-    match = re.search(r"^set clk_period\s+([\d.]+)\s*$", read_text(source), re.M)
+def stated_value(text, source, pattern, name):
+    match = re.search(pattern, text, re.M)
     if not match:
-        raise ReportError(f"{source} sets no clk_period")
+        raise ReportError(f"{source} gives no {name} in the form the check reads")
     return float(match.group(1))
 
 
-def check_constraints(source, results):
-    # The flow must have read the committed constraints, and the routed
-    # constraints must be the router's own rendering of them before the
-    # layout (1_synth.sdc), except that the built tree replaces the ideal
-    # latency of clk. A clock, latency, uncertainty, port delay or exception
-    # changed by a later step or a setting shows as a line gone or added. A
-    # change made while the flow read the netlist is in 1_synth.sdc as well,
-    # so the period of clk is also compared with the committed one.
+def stated_values(source):
+    text = read_text(source)
+    period = stated_value(text, source, r"^set clk_period\s+([\d.]+)\s*$", "clk_period")
+    values = {
+        "period": period,
+        "latency": stated_value(text, source, r"^set tree_latency\s+([\d.]+)\s*$",
+                                "tree_latency"),
+        "uncertainty": stated_value(
+            text, source, r"^set_clock_uncertainty\s+([\d.]+)\s+\[get_clocks \{clk clk_io\}\]",
+            "clock uncertainty"),
+    }
+    for kind in ("in", "out"):
+        values[f"{kind}_min"] = stated_value(text, source, rf"^set {kind}_min\s+([\d.]+)\s*$",
+                                             f"{kind}_min")
+        values[f"{kind}_max"] = period * stated_value(
+            text, source, rf"^set {kind}_max\s+\[expr \{{\$clk_period \* ([\d.]+)\}}\]\s*$",
+            f"{kind}_max")
+    return values
+
+
+def value_problems(path, values, top):
+    # Every line of the routed constraints must be one that the committed
+    # file gives, with its values, and every port delay counts from clk_io
+    clocks = {
+        f"current_design {top}",
+        f"create_clock -name clk -period {values['period']:.4f} [get_ports {{clk_i}}]",
+        f"create_clock -name clk_io -period {values['period']:.4f}",
+        f"set_clock_uncertainty {values['uncertainty']:.4f} clk",
+        f"set_clock_uncertainty {values['uncertainty']:.4f} clk_io",
+        f"set_clock_latency -source {values['latency']:.4f} [get_clocks {{clk_io}}]",
+        "set_propagated_clock [get_clocks {clk}]",
+    }
+    delay = re.compile(r"set_(input|output)_delay ([\d.]+) -clock \[get_clocks \{clk_io\}\] "
+                       r"-(min|max) -add_delay \[get_ports \{[^}]+\}\]")
+    found = set()
+    wrong = []
+    for line in constraint_lines(path):
+        if line in clocks:
+            found.add(line)
+            continue
+        item = delay.fullmatch(line)
+        if item:
+            kind, value, limit = item.groups()
+            side = "in" if kind == "input" else "out"
+            if abs(float(value) - values[f"{side}_{limit}"]) < 5e-5:
+                continue
+        wrong.append(line)
+    problems = []
+    if clocks - found:
+        problems.append(f"{path.name} lacks {len(clocks - found)} clock lines of the committed "
+                        f"constraints, first {sorted(clocks - found)[:2]}")
+    if wrong:
+        problems.append(f"{path.name} has {len(wrong)} lines that the committed constraints do "
+                        f"not give, first {wrong[:2]}")
+    return problems
+
+
+def check_constraints(source, results, top):
+    # 1_synth.sdc already holds a change made while the netlist was read, so
+    # the routed lines are also held against the values of the committed file
     problems = []
     if read_text(results / "1_2_yosys.sdc") != read_text(source):
         problems.append(f"the flow did not read {source.name} as committed")
-    clock = f"create_clock -name clk -period {stated_period(source):.4f} [get_ports {{clk_i}}]"
+    values = stated_values(source)
+    clock = f"create_clock -name clk -period {values['period']:.4f} [get_ports {{clk_i}}]"
     before = constraint_lines(results / "1_synth.sdc")
-    for path in (results / "6_final.sdc",):
-        after = constraint_lines(path)
-        gone = [line for line in (before - after)
-                if not re.fullmatch(r"set_clock_latency [\d.]+ \[get_clocks \{clk\}\]", line)]
-        added = [line for line in (after - before)
-                 if line != "set_propagated_clock [get_clocks {clk}]"]
-        if "set_propagated_clock [get_clocks {clk}]" not in after:
-            problems.append(f"{path.name} does not propagate clk")
-        if clock not in after:
-            problems.append(f"{path.name} does not give clk the committed period ('{clock}')")
-        if gone or added:
-            problems.append(f"{path.name} differs from the constraints read before the layout, "
-                            f"{len(gone)} lines gone, first {gone[:2]}, "
-                            f"{len(added)} lines added, first {added[:2]}")
+    path = results / "6_final.sdc"
+    after = constraint_lines(path)
+    gone = [line for line in (before - after)
+            if not re.fullmatch(r"set_clock_latency [\d.]+ \[get_clocks \{clk\}\]", line)]
+    added = [line for line in (after - before)
+             if line != "set_propagated_clock [get_clocks {clk}]"]
+    if "set_propagated_clock [get_clocks {clk}]" not in after:
+        problems.append(f"{path.name} does not propagate clk")
+    if clock not in after:
+        problems.append(f"{path.name} does not give clk the committed period ('{clock}')")
+    if gone or added:
+        problems.append(f"{path.name} differs from the constraints read before the layout, "
+                        f"{len(gone)} lines gone, first {gone[:2]}, "
+                        f"{len(added)} lines added, first {added[:2]}")
+    problems += value_problems(path, values, top)
+
+    # The final report times the fill step's constraints
+    if read_text(results / "6_1_fill.sdc") != read_text(path):
+        problems.append(f"6_1_fill.sdc, which the final report reads, differs from {path.name}")
     return problems
 
 
@@ -178,29 +245,33 @@ def check_constraints(source, results):
 # -----------------------------------------------------------------------------
 
 def parse_checks(path):
+    expected = {"size": SIZE_KEYS, "routing": ROUTING_KEYS, "wiring": WIRING_KEYS}
+    expected.update({f"timing {corner}": TIMING_KEYS for corner in CORNERS})
     sections = {}
     current = None
-    for number, line in enumerate(read_text(path).splitlines(), 1):
+    for line_number, line in enumerate(read_text(path).splitlines(), 1):
         if not line.strip():
             continue
         heading = re.fullmatch(r"== (\w+(?: \w+)?)", line)
         if heading:
             current = heading.group(1)
             if current in sections:
-                raise ReportError(f"{path}:{number}: section '{current}' given twice")
+                raise ReportError(f"{path}:{line_number}: section '{current}' given twice")
             sections[current] = {}
             continue
         item = re.fullmatch(r"(\w+) (\S+(?: \S+)*)", line)
         if current is None or not item:
-            raise ReportError(f"{path}:{number}: unparsed line '{line}'")
+            raise ReportError(f"{path}:{line_number}: unparsed line '{line}'")
         key, value = item.groups()
-        if key == "unrouted_net":
+        if current == "routing" and key == "unrouted_net":
             sections[current].setdefault("unrouted_names", []).append(value)
+        elif key not in expected.get(current, ()):
+            raise ReportError(f"{path}:{line_number}: unexpected key '{key}' in section '{current}'")
+        elif key in sections[current]:
+            raise ReportError(f"{path}:{line_number}: '{key}' given twice in section '{current}'")
         else:
             sections[current][key] = value
 
-    expected = {"size": SIZE_KEYS, "routing": ROUTING_KEYS, "wiring": WIRING_KEYS}
-    expected.update({f"timing {corner}": TIMING_KEYS for corner in CORNERS})
     for name, keys in expected.items():
         if name not in sections:
             raise ReportError(f"{path}: section '{name}' is missing")
@@ -210,7 +281,27 @@ def parse_checks(path):
     extra = set(sections) - set(expected)
     if extra:
         raise ReportError(f"{path}: unexpected sections {sorted(extra)}")
+
+    routing = sections["routing"]
+    names = routing.get("unrouted_names", [])
+    if len(names) != min(count(routing["unrouted_nets"], path, "unrouted_nets"), 10):
+        raise ReportError(f"{path}: {len(names)} unrouted_net lines for "
+                          f"{routing['unrouted_nets']} unrouted nets")
+    for key in ("cells", "macros", "physical_cells"):
+        count(sections["size"][key], path, key)
+    for key in ("die_um", "core_um"):
+        sides = sections["size"][key].split()
+        if len(sides) != 2:
+            raise ReportError(f"{path}: '{key}' is '{sections['size'][key]}', not two sides")
+        for side in sides:
+            number(side, path, key)
     return sections
+
+
+def count(text, path, key):
+    if not re.fullmatch(r"\d+", text):
+        raise ReportError(f"{path}: '{key}' is '{text}', not a count")
+    return int(text)
 
 
 def number(text, path, key):
@@ -245,6 +336,26 @@ def count_drc(report, log):
     if int(counts[-1]) != entries:
         raise ReportError(f"{log} ends with {counts[-1]} violations, {report} holds {entries}")
     return entries
+
+
+# -----------------------------------------------------------------------------
+# Extracted parasitics
+# -----------------------------------------------------------------------------
+
+def spef_problems(path):
+    # The final report reads the parasitics extracted from the routed wires
+    # from this file, and falls back to estimates without it
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    with path.open("rb") as stream:
+        if not stream.read(5) == b"*SPEF":
+            return [f"{path.name} is not a SPEF file"]
+        tail = b""
+        for block in iter(lambda: stream.read(1 << 22), b""):
+            if b"\n*D_NET " in tail + block:
+                return []
+            tail = block[-16:]
+    return [f"{path.name} holds no net"]
 
 
 # -----------------------------------------------------------------------------
@@ -341,9 +452,9 @@ def main():
         ports = check_ports(results / "6_final.v", results / "6_final.sdc", args.top)
         size = sections["size"]
         routing = sections["routing"]
-        unrouted = int(number(routing["unrouted_nets"], checks_path, "unrouted_nets"))
-        routed = int(number(routing["routed_nets"], checks_path, "routed_nets"))
-        wiring = int(number(sections["wiring"]["wiring_faults"], checks_path, "wiring_faults"))
+        unrouted = count(routing["unrouted_nets"], checks_path, "unrouted_nets")
+        routed = count(routing["routed_nets"], checks_path, "routed_nets")
+        wiring = count(sections["wiring"]["wiring_faults"], checks_path, "wiring_faults")
         timing = {corner: {key: number(sections[f"timing {corner}"][key], checks_path, key)
                            for key in TIMING_KEYS}
                   for corner in CORNERS}
@@ -351,13 +462,15 @@ def main():
         print(f"check_layout: {args.top}: {error}")
         return 1
 
-    # Each of these is a finding of its own when it cannot run, so that the
-    # figures are still given
+    # A check that cannot run is a finding, and the figures are still given
     for what, check in (
+            ("the commit of the layout", lambda: [f"the layout {problem}"
+                                                  for problem in commit_problems(record)]),
             ("the end of the flow", lambda: run_problems(args.folder, "the flow")),
+            ("the parasitics", lambda: spef_problems(results / "6_final.spef")),
             ("the netlist against synthesis",
              lambda: check_synthesis(synthesis, args.top, record, results / "1_2_yosys.v")),
-            ("the constraints", lambda: check_constraints(args.constraints, results))):
+            ("the constraints", lambda: check_constraints(args.constraints, results, args.top))):
         try:
             failures += check()
         except ReportError as error:
@@ -388,6 +501,10 @@ def main():
                 failures.append(f"{kind} slack {value} ps at {corner}")
             elif value >= NO_PATH_PS:
                 failures.append(f"no {kind} path was timed at {corner}")
+        for kind in ("setup", "hold"):
+            if values[f"{kind}_total_ps"] < 0 or texts[f"{kind}_total_ps"].startswith("-"):
+                failures.append(f"total negative {kind} slack {values[kind + '_total_ps']} ps "
+                                f"at {corner}")
 
     # The last line stands alone in the summary of make pnr, so it carries the
     # commit and the tree state as well

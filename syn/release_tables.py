@@ -172,7 +172,8 @@ def layout_figures(run, unit):
     last = check.stdout.strip().splitlines()[-1:] or [""]
     if check.returncode == 0 and last[0].startswith(f"check_layout: {top}: pass, "):
         result["check"] = "Pass"
-    elif check.returncode == 1 and "is missing" not in check.stdout:
+    elif (check.returncode == 1 and last[0].startswith(f"check_layout: {top}: fail, ")
+          and "cannot check" not in check.stdout):
         result["check"] = "Fail"
     else:
         raise Missing(f"layout check of {unit} could not run: {check.stdout.strip()[-300:]}"

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_release_tables.py : release table generator on made-up run folders
+# test_release_tables.py : release tables and layout check on made-up runs
 # =============================================================================
 
 import os
@@ -105,6 +105,16 @@ set_output_delay 916.7400 -clock [get_clocks {clk_io}] -max -add_delay [get_port
 """
 
 
+SPEF = """*SPEF "ieee 1481-1999"
+*DESIGN "frp_msg"
+
+*D_NET a_i 0.001
+*CONN
+*P a_i I
+*END
+"""
+
+
 @pytest.fixture
 def build(tmp_path):
     commit = head()
@@ -125,6 +135,8 @@ def build(tmp_path):
     write(pnr / "results" / BASE / "6_final.v", NETLIST)
     write(pnr / "results" / BASE / "1_2_yosys.v", NETLIST)
     write(pnr / "results" / BASE / "6_final.sdc", CONSTRAINTS)
+    write(pnr / "results" / BASE / "6_1_fill.sdc", CONSTRAINTS)
+    write(pnr / "results" / BASE / "6_final.spef", SPEF)
     write(pnr / "results" / BASE / "1_synth.sdc",
           CONSTRAINTS.replace("set_propagated_clock [get_clocks {clk}]",
                               "set_clock_latency 150.0000 [get_clocks {clk}]"))
@@ -359,14 +371,14 @@ def test_missing_units_named(build):
     assert named and "dl_rx" in named[0] and " msg" not in named[0]
 
 
-def test_layout_check_names_changed_tree(build):
+def test_layout_check_fails_on_changed_tree(build):
     folder = build / "pnr" / UNIT
     record(folder, head(), -20, tree="changed", changed=[" M syn/config.mk"])
-    result = subprocess.run([sys.executable, str(ROOT / "syn" / "check_layout.py"), str(folder),
-                             TOP], capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout
+    result = check_layout(build)
+    assert result.returncode == 1, result.stdout
     assert "tree changed, NOT A RUN OF THIS COMMIT: 1 tracked files differed" in result.stdout
-    assert result.stdout.splitlines()[-1].endswith(f"pass, commit {head()[:12]}, tree changed")
+    assert "the layout started on a tree that was changed" in result.stdout
+    assert result.stdout.splitlines()[-1].endswith(f"commit {head()[:12]}, tree changed")
 
 
 def test_layout_check_fails_without_record(build):
@@ -392,11 +404,162 @@ def test_unfinished_run_refused(build):
     assert "synth-unit msg: the run did not finish or wrote no end record" in result.stderr
 
 
-def test_layout_check_names_change_during_run(build):
+def test_layout_check_fails_on_change_during_run(build):
     folder = build / "pnr" / UNIT
     record(folder, head(), -20, end=("changed", None))
-    result = subprocess.run([sys.executable, str(ROOT / "syn" / "check_layout.py"), str(folder),
-                             TOP], capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout
+    result = check_layout(build)
+    assert result.returncode == 1, result.stdout
     assert "NOT A RUN OF THIS COMMIT: at its end the tree was changed" in result.stdout
     assert result.stdout.splitlines()[-1].endswith("tree clean, changed during the run")
+
+
+def test_layout_check_fails_on_synthesis_of_changed_tree(build):
+    record(build / "syn" / UNIT, head(), -30, tree="changed", changed=[" M rtl/msg/frp_msg.sv"])
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "synthesis started on a tree that was changed" in result.stdout
+
+
+def test_layout_check_refuses_repeated_key(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("setup_worst_ps 1425.60",
+                                     "setup_worst_ps -16.00\nsetup_worst_ps 1425.60"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "'setup_worst_ps' given twice in section 'timing WC'" in result.stdout
+
+
+def test_layout_check_refuses_unexpected_key(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("wiring_faults 0", "wiring_faults 0\nunrouted_net n1"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "unexpected key 'unrouted_net' in section 'wiring'" in result.stdout
+
+
+def test_layout_check_refuses_fractional_count(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("unrouted_nets 0", "unrouted_nets 0.5"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "'unrouted_nets' is '0.5', not a count" in result.stdout
+    checks.write_text(CHECKS.replace("cells 108", "cells many"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "'cells' is 'many', not a count" in result.stdout
+
+
+def test_layout_check_refuses_unnamed_unrouted_nets(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("unrouted_nets 0", "unrouted_nets 0\nunrouted_net n1"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "1 unrouted_net lines for 0 unrouted nets" in result.stdout
+
+
+def test_layout_check_fails_on_total_negative_slack(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("hold_total_ps 0.00\nrecovery_worst_ps 1711.90",
+                                     "hold_total_ps -3.20\nrecovery_worst_ps 1711.90"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "total negative hold slack -3.2 ps at BC" in result.stdout
+
+
+def test_layout_check_fails_on_changed_fill_constraints(build):
+    fill = build / "pnr" / UNIT / "results" / BASE / "6_1_fill.sdc"
+    fill.write_text(CONSTRAINTS.replace("set_clock_uncertainty 50.0000 clk\n",
+                                        "set_clock_uncertainty 10.0000 clk\n"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_1_fill.sdc, which the final report reads, differs" in result.stdout
+
+
+def test_layout_check_fails_without_extracted_parasitics(build):
+    spef = build / "pnr" / UNIT / "results" / BASE / "6_final.spef"
+    spef.write_text(SPEF.split("*D_NET")[0])
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_final.spef holds no net" in result.stdout
+    spef.unlink()
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "cannot check the parasitics" in result.stdout
+
+
+def test_check_that_cannot_run_refused(build):
+    (build / "pnr" / UNIT / "results" / BASE / "6_final.spef").unlink()
+    result = run(build)
+    assert result.returncode == 1
+    assert "layout check of msg could not run" in result.stderr
+
+
+def both_constraints(build, old, new):
+    folder = build / "pnr" / UNIT / "results" / BASE
+    for name in ("1_synth.sdc", "6_final.sdc", "6_1_fill.sdc"):
+        path = folder / name
+        path.write_text(path.read_text().replace(old, new))
+
+
+def test_layout_check_fails_on_uncertainty_changed_before_layout(build):
+    both_constraints(build, "set_clock_uncertainty 50.0000 clk\n",
+                     "set_clock_uncertainty 10.0000 clk\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_final.sdc lacks 1 clock lines of the committed constraints" in result.stdout
+    assert "'set_clock_uncertainty 10.0000 clk'" in result.stdout
+
+
+def test_layout_check_fails_on_port_delay_changed_before_layout(build):
+    both_constraints(build, "set_input_delay 916.7400 -clock [get_clocks {clk_io}]",
+                     "set_input_delay 100.0000 -clock [get_clocks {clk_io}]")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_final.sdc has 1 lines that the committed constraints do not give" in result.stdout
+    both_constraints(build, "set_input_delay 100.0000 -clock [get_clocks {clk_io}]",
+                     "set_input_delay 916.7400 -clock [get_clocks {clk}]")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "6_final.sdc has 1 lines that the committed constraints do not give" in result.stdout
+
+
+def test_layout_check_fails_on_exception_added_before_layout(build):
+    both_constraints(build, "set_propagated_clock [get_clocks {clk}]\n",
+                     "set_propagated_clock [get_clocks {clk}]\n"
+                     "set_false_path -hold -to [all_outputs]\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "'set_false_path -hold -to [all_outputs]'" in result.stdout
+
+
+def test_layout_check_fails_on_unrouted_net(build):
+    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
+    checks.write_text(CHECKS.replace("unrouted_nets 0", "unrouted_nets 1\nunrouted_net n1"))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "1 unrouted nets, first ['n1']" in result.stdout
+
+
+def test_layout_check_fails_on_router_violation(build):
+    folder = build / "pnr" / UNIT
+    write(folder / "reports" / BASE / "5_route_drc.rpt",
+          "violation type: Short\n\tsrcs: net1 net2\n\tbbox = ( 1, 2 ) - ( 3, 4 ) on Layer M2\n")
+    write(folder / "logs" / BASE / "5_2_route.log", "Number of violations = 1\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "1 router DRC violations" in result.stdout
+    write(folder / "logs" / BASE / "5_2_route.log", "Number of violations = 0\n")
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "ends with 0 violations" in result.stdout
+
+
+def test_layout_check_fails_on_missing_minimum_delay(build):
+    folder = build / "pnr" / UNIT / "results" / BASE
+    for name in ("6_final.sdc", "6_1_fill.sdc"):
+        (folder / name).write_text(CONSTRAINTS.replace(
+            "set_output_delay 20.0000 -clock [get_clocks {clk_io}] -min -add_delay "
+            "[get_ports {b_o}]\n", ""))
+    result = check_layout(build)
+    assert result.returncode == 1
+    assert "1 ports lack a minimum or maximum delay, first ['b_o']" in result.stdout
