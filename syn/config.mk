@@ -81,14 +81,11 @@ ifneq ($(filter tx_queue ob_tracker rx_buf,$(FRP_UNIT)),)
                     -root_buf BUFx24_ASAP7_75t_R $(FRP_CTS_BOUND_ARGS)
 endif
 
-# The repairs of the receive buffers in the clock tree step and after global
-# routing estimate wires from the extraction rules. From the wire values
-# alone their clock reached the registers a median of 108 ps (BC) and 138 ps
-# (WC) later on the global routes than after routing, so hold repair padded
-# the input ports for a clock that routing did not give, and a path from
-# rx_chk_i into the front with 47 hold buffers missed setup at WC. The
-# placement steps keep the wire values. The hook comes from the tools include
-# as FRP_ESTIMATE_TCL.
+# The receive buffers read the extraction rules into the estimated
+# parasitics before the clock tree and global routing repairs. The layer RC
+# values alone put their deep clock tree later than the routed one, and hold
+# repair then pads input paths into setup misses. Placement keeps the layer
+# RC values. The hook comes from the tools include as FRP_ESTIMATE_TCL.
 ifeq ($(FRP_UNIT),rx_buf)
   ifeq ($(strip $(FRP_ESTIMATE_TCL)),)
     $(error FRP_ESTIMATE_TCL is not set, the receive buffers need the estimate hook)

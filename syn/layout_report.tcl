@@ -2,12 +2,8 @@
 # layout_report.tcl : routed layout figures for the layout check
 # =============================================================================
 
-# The flow's final report gives setup slack over all corners at once, in
-# free text, and no count of unrouted nets. This hook is sourced after it,
-# with the routed design and its extracted parasitics loaded, and writes the
-# figures per corner, recovery and removal among them. Each section starts
-# with a line "== NAME" and holds "key value" lines only, so that
-# syn/check_layout.py can refuse anything it does not expect.
+# Each section starts with "== NAME" and holds "key value" lines only, so
+# that syn/check_layout.py can refuse anything it does not expect
 
 set report_path $::env(REPORTS_DIR)/6_layout_checks.rpt
 set channel [open $report_path w]
@@ -75,9 +71,8 @@ foreach name $unrouted_names {
   puts $channel "unrouted_net $name"
 }
 
-# Faults of the routed metal: opens, dead ends, rings and joints, counted by
-# the router's own check, which the tools include names
-if { ![info exists ::env(FRP_WIRING_TCL)] || $::env(FRP_WIRING_TCL) eq "" } {
+# Wiring faults from the tools hook
+if {![info exists ::env(FRP_WIRING_TCL)] || $::env(FRP_WIRING_TCL) eq ""} {
   error "layout_report: FRP_WIRING_TCL is not set"
 }
 source $::env(FRP_WIRING_TCL)
