@@ -118,10 +118,9 @@ PNR_JOBS  ?= 2
 # FRP_CTS_BOUND_ARGS, for the units that it names.
 PNR_CTS_BOUND_ARGS := -max_skew 50 -load_ratio 1.0
 
-# laypnr estimates wires without its extraction rules unless they are read in
-# each step (estimate_rules.tcl). syn/config.mk sources the hook through
-# FRP_ESTIMATE_TCL before the clock tree and before global routing, for the
-# units that it names.
+# Extraction rules for the estimated parasitics (estimate_rules.tcl), which
+# the flow sources before the clock tree and global routing of the units that
+# syn/config.mk names through FRP_ESTIMATE_TCL
 PNR_ESTIMATE_TCL := $(CURDIR)/tools/estimate_rules.tcl
 
 # The layout report counts the faults of the routed metal with laypnr's own
