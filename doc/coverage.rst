@@ -32,7 +32,17 @@ A test that fails still counts its coverage, because its stimulus ran up to the 
 2 Results
 =========
 
-The following table gives the figures measured by ``make coverage`` on commit e202366, the first with the second virtual channel in every unit, in a run of ``.ci/run`` on a clean clone with an empty HOME and 8 cores. The figures of the release 1.0 commit a702785 were 98.4 % of the lines and 98.1 % of the branches.
+The following table gives the totals of the recorded runs of ``make coverage`` in ``.ci/run``, each on a clean clone with an empty HOME and 8 cores. The RTL and testbenches of the current design are those of commit c611fd2, so the figures of that run stand for it. The cover point figures count the RTL cover properties only.
+
+==========  ========  ========  ======================  ======================================
+Commit      Lines     Branches  RTL cover properties    Note
+==========  ========  ========  ======================  ======================================
+87c1ad9     not kept  not kept  122 of 123 hit          The RTL and testbenches of c611fd2
+c611fd2     98.6 %    98.1 %    122 of 123 hit          RTL and testbenches of the current design
+e202366     98.5 %    98.3 %    110 of 111 hit          First commit with the second VC
+==========  ========  ========  ======================  ======================================
+
+The figures per unit of the later runs were not kept, so the following table cannot be regenerated for the current design. It gives the figures per unit measured by ``make coverage`` on commit e202366, the first with the second virtual channel in every unit.
 
 ============  =================  =======  ==================  =======
 Unit          Lines hit/total    Lines    Branches hit/total  Branches
@@ -52,11 +62,11 @@ tx_queue      566/570            99.3 %   202/202             100.0 %
 Total         5998/6091          98.5 %   1642/1670           98.3 %
 ============  =================  =======  ==================  =======
 
-Every unit meets the target for lines and for branches. The lowest are the lines of ``dl_rx`` (90.8 %) and the branches of ``ib_bridge`` (94.1 %). In ``dl_rx`` most of the misses are in functions of the unit package, as in release 1.0.
+On commit e202366 every unit met the target for lines and for branches. The lowest were the lines of ``dl_rx`` (90.8 %) and the branches of ``ib_bridge`` (94.1 %). In ``dl_rx`` most of the misses were in functions of the unit package.
 
-110 of the 111 cover points were hit, the VC1 points of the RTL and of the partner included. One RTL point is waived in ``dv/tests/cover_waivers.txt``: the transmit queue's IDO pass point, because every outbound TLP of the block carries the root's own ID.
+One RTL cover property is waived in ``dv/tests/cover_waivers.txt``: ``cov_txq_pass_ido`` of the transmit queues, because every outbound TLP of the block carries the root's own ID, so nothing can pass by IDO at the top level. It is the one property left unhit on commits c611fd2 and 87c1ad9. The testbench points of the partner, the LPHY model and the tests are listed in the summary with their counts but are not part of the totals. ``make coverage`` fails on any of them that is listed with no hit, and both runs passed it.
 
 3 Limits
 ========
 
-The RTL cover properties are counted through ``--coverage-user`` and the bench cover points by the testbench (Verification Datasheet, section 5), and the summary gives both. Toggle and expression coverage are not measured.
+The RTL cover properties are counted through ``--coverage-user`` and the bench cover points by the testbench (Verification Datasheet, section 5), and the summary lists both but totals only the RTL cover properties. A ``test.`` point is written only once the code that counts it has run, so a point that no test reaches is missing from the summary rather than unhit (Known Issues, section 3). Toggle and expression coverage are not measured.

@@ -5,9 +5,9 @@ frp_root_port Implementation
 1 Design
 ========
 
-The root port is synthesized for ASAP7 at the slow corner against one clock of 2.778 ns (360 MHz). Synthesis reads the same file lists as simulation, with the macro define set, so the RAM wrappers map to the platform's SRAM and register-file macros. The whole design is built with each of the eleven units and the reset synchronizer kept as its own module, so that cells, area and paths can be given per unit. Each unit can also be built alone from its own file list and the common files, which is how the unit figures below were measured while the RTL is still changing.
+The root port is synthesized for ASAP7 at the slow corner against one clock of 2.778 ns (360 MHz). Synthesis reads the same file lists as simulation, with the macro define set, so the RAM wrappers map to the platform's SRAM and register-file macros. The whole design is built with each of the eleven units and the reset synchronizer kept as its own module, so that cells, area and paths can be given per unit. Each unit can also be built alone from its own file list and the common files, and each unit layout starts from such a run.
 
-Every netlist is timed at the slow corner as it is written. Synthesis builds its own fan-out trees rather than leaving them to placement, so the netlist timing does not depend on a later repair step. Each unit is then placed and routed alone at the slow and fast corners (section 4), and its routed netlist is proved equal to its RTL (section 5). The whole design is too large to lay out in one run. Routed units are also simulated inside the RTL top with a top-level test (section 6).
+Every netlist is timed at the slow corner as it is written. Synthesis builds its own fan-out trees rather than leaving them to placement, so the netlist timing does not depend on a later repair step. Each unit is then placed and routed alone at the slow and fast corners (section 4), the receive buffers at the reduced sizes of section 4.3, and its routed netlist is proved equal to its RTL (section 5). The whole design is too large to lay out in one run. The netlist of the whole design is simulated with top-level tests (section 6).
 
 1.1 Libraries and Corner
 ------------------------
@@ -56,31 +56,18 @@ A unit built alone sees a third of the period outside each of its ports, also on
 
 The following table gives the mapping of the RAM wrappers. ``frp_ram_sp`` takes 256-deep arrays in 256-bit tiles. ``frp_ram_1r1w`` takes arrays whose depth is a multiple of 64, in 64-bit columns and 64-word rows. With more than one row, the read address selects the row's write and read enables, and a register of the read row selects the read data a cycle later.
 
-==============  ==================  =================  ===============================
-Wrapper         Macro               Instances          Units
-==============  ==================  =================  ===============================
-frp_ram_sp      fakeram7_256x256    4                  replay
-frp_ram_1r1w    fakeregfile_64x64   450                dl_tx 34, replay 16,
-                                                       tx_queue 100, rx_buf 240,
-                                                       ob_tracker 56, ib_bridge 4
-==============  ==================  =================  ===============================
+======================  ==================  =========  ==================================
+Wrapper                 Macro               Instances  Units
+======================  ==================  =========  ==================================
+``frp_ram_sp``          fakeram7_256x256    4          replay
+``frp_ram_1r1w``        fakeregfile_64x64   638        dl_tx 34, replay 16, tx_queue 132,
+                                                       rx_buf 304, ob_tracker 144,
+                                                       ib_bridge 8
+======================  ==================  =========  ==================================
 
-The 454 macros take 114,203 um2 by the areas of their Liberty files (2,751.9 um2 for the SRAM, 229.3 um2 for the register file).
+The counts are those of ``make synth``, at full size. The reduced build of the receive buffers, which is the one laid out (section 4.3), has 240 register files. The 642 macros of the whole design take 157,316 um2 by the areas of their Liberty files (2,751.9 um2 for the SRAM, 229.3 um2 for the register file).
 
-``frp_ram_1r1w`` mapped to the 128-word register file (``fakeregfile_128x64``) before this revision, one macro per 128 words and 64 bits. That macro has the same pins but for one address bit, and the same timing in its Liberty file, but its supply rails on M4 begin 24 nm behind its pins, and no unit with it passed the layout check (section 4.8). The 64-word macro has its rails 72 nm behind the pins, and replay, the transmit queues, the transmit data link and the inbound bridge routed with it without a router violation (section 4.7). Every array depth in the design is a multiple of 128, so every array now takes twice the macros, and each former macro costs 183.5 um2 more. The following table gives the change per unit, from ``make synth-unit`` on the RTL of the commit "Add the Max_Payload_Size setting to the package and CTRL, and the outbound payload limit from link control to the tracker and bridge" with the wrapper of that commit (before) and of "Map the one-read one-write RAM wrapper onto the 64-word register file, on which replay routes with no router violation and passes the layout check" (after). Replay's figures before were taken on that commit itself. For the other units the run before pointed the file list and the macro libraries of ``make synth-unit`` at a copy of the former wrapper and the 128-word library (``FILELIST`` and ``SYN_MACRO_LIBS`` on the make command line). The area includes the macros.
-
-==========  ===========  ===========  ==========  ==========  ==============  ==============
-Unit        Macros,      Macros,      Cells,      Cells,      Area, before    Area, after
-            before       after        before      after       (um2)           (um2)
-==========  ===========  ===========  ==========  ==========  ==============  ==============
-dl_tx       17           34           60,340      60,426      13,187.6        16,363.4
-replay      12           20           42,228      42,094      19,104.8        20,593.1
-tx_queue    50           100          43,956      44,162      20,428.6        29,744.8
-rx_buf      120          240          280,654     295,431     71,067.7        95,690.2
-ib_bridge   2            4            60,541      60,705      9,542.7         9,917.2
-==========  ===========  ===========  ==========  ==========  ==============  ==============
-
-Replay keeps its four SRAM macros, so its count goes from 4 and 8 to 4 and 16. The cell counts move by less than 0.5% in four units and grow by 5.3% in the receive buffers, where the cause was not looked into. The netlist slack of replay fell from +201 ps to -1,064 ps, on one store beat input that now drives the write data pins of 16 macros without a buffer, while its layout slack rose from +2.6 ps to +38.7 ps. Section 1.4 explains the difference, and the layout of section 4.7 meets setup.
+The 64-word register file is used because its M4 supply rails begin 72 nm behind its pins. The 128-word register file of the platform (``fakeregfile_128x64``) has one address bit more and the same timing in its Liberty file, but its rails begin 24 nm behind the pins, and no unit with it passed the layout check (section 4.8).
 
 The following table gives the parameters of ``frp_ram_1r1w`` that decide the mapping and the write timing.
 
@@ -97,8 +84,6 @@ With ``WRITE_STAGE`` set, each row of tiles loads its own write enable, address 
 
 Every write data, write enable, write address and read address pin of a macro is driven by a register, by a buffer or inverter tree, or by a logic cell that synthesis has sized for the load. Synthesis builds these trees itself (Team tools, section 2), and the synthesis step fails if a logic cell of the smallest drive reaches more than four macros. Each run lists every macro input net with its driver, load and pins in ``macro_inputs.txt``.
 
-The outbound tracker was not synthesized here, and its 56 macros follow from its 28 before. For the whole design the 225 register files of 275.2 um2 (61,917 um2) become 450 of 229.3 um2 (103,196 um2), 41,279 um2 more, by the same Liberty areas. ``make synth`` was not run with this mapping.
-
 1.4 Reported Figures
 --------------------
 
@@ -111,7 +96,7 @@ Every run also checks the netlist for latches, for cells that no library defines
 1.5 Logic Depth
 ---------------
 
-Small RTL changes have moved the netlist slack of the whole design by up to 200 ps between runs, on paths the change did not touch, and every run so far missed 360 MHz on another path. The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the reset exception of section 1.2 stay as they are.
+Small RTL changes have moved the netlist slack of the whole design by up to 314 ps between runs, on paths the change did not touch (section 2.7). The design is therefore held to a depth rather than to the figures of one run. Every register-to-register path, also one that crosses units, should have about 30 levels or fewer and keep margin at the slow corner, so that the next change does not push another path over. A path above that is split at a register or restructured so that the late signals only select among values worked out from flops, with the cycle behaviour at the unit's ports unchanged. Where a register replaces a value that was computed before, an assertion checks that the two are equal. The clock, its uncertainty, the port budgets and the reset exception of section 1.2 stay as they are.
 
 Synthesis joins registers that hold the same value from reset on. A copy written in the RTL to share out a heavy fan-out is therefore declared with the ``keep`` attribute and listed in ``syn/register_copies.txt``, and the synthesis step fails if any bit of a listed register is merged or if a register (``*_q``) with the attribute is missing from the list. The following table gives the listed registers, all of the outbound tracker.
 
@@ -119,9 +104,13 @@ Synthesis joins registers that hold the same value from reset on. A copy written
 Register                       Purpose
 =============================  ==============================================================
 ``u_wr_req.open_q``            Open-TLP flag for the control terms
-``u_wr_req.open_seg_q``        Copy for the segment vectors
+``u_wr_req.open_seg_q``        Copy for the segment start vector
+``u_wr_req.open_from_q``       Copy for the DWs from the segment start
+``u_wr_req.open_stop_q``       Copy for the segment stop terms
 ``u_wr_req.open_hdr_q``        Copy for the header selects
 ``u_wr_req.seg_page_q``        Write page, kept beside the open TLP's page
+``u_rdata.contain_q``          Containment flag for the choice of a held read
+``u_rdata.contain_busy_q``     Copy for the busy IDs
 ``tick_q``                     Coarse tick, loaded into each request
 ``tick_scan_q``                Copy of the tick for the table scan
 ``u_table.scan_tick_q``        Tick of the entry under the scan, read a cycle ahead
@@ -131,6 +120,8 @@ A sum that a late select should only choose between is kept as a net the same wa
 
 2 Results
 =========
+
+The runs of sections 2 to 10 are those of earlier commits, and each layout among them was judged by the layout check of its own commit. Section 11 gives the current runs.
 
 2.1 Whole Design
 ----------------
@@ -530,7 +521,7 @@ The unit run of the same RTL under the constraints of the release commit gave +3
 3.1 Worst Path of Each Unit
 ---------------------------
 
-The following table gives the worst path ending in each kept module in the run of section 2.1 (``make synth``). A path can start in another unit.
+The following table gives the worst path ending in each kept module in the run of section 2.1 (``make synth``, 804,741 cells). A path can start in another unit. Section 11 gives the worst paths of the current run.
 
 ============  ==========  ======  ====================================================  ============================================
 Module        Slack (ps)  Levels  Start                                                 End
@@ -551,7 +542,7 @@ rst_sync      +2585.7     1       ``sync_q[0]``                                 
 Outputs       +198.6      23      ``u_ob_tracker/u_wr_req.open_q``                      ``s_axi_wready``
 ============  ==========  ======  ====================================================  ============================================
 
-Seven modules have a worst path above 30 levels. The run lists the five worst paths of each module, so deeper paths with more slack are not shown by it.
+Seven modules had a worst path above 30 levels in that run. A run lists the five worst paths of each module, so deeper paths with more slack are not shown by it.
 
 3.2 Retimed Paths
 -----------------
@@ -592,7 +583,7 @@ The unit figures move between runs on small changes. In the transmit data link t
 3.3 Paths Left
 --------------
 
-The following paths of the base run still exceed about 30 levels or miss 360 MHz. They are in units that other designers change in this revision, and the figures are those of section 3.1 (``make synth``).
+The following paths of the run of section 2.1 exceeded about 30 levels or missed 360 MHz (``make synth``, figures of section 3.1).
 
 ============  ==========  ======  ===============================================================
 Module        Slack (ps)  Levels  Path
@@ -629,10 +620,11 @@ Each unit is placed and routed alone by the stock OpenROAD flow for ASAP7, from 
 Setting                         Value
 ==============================  ==================================================================
 Corners                         WC (SS cells) and BC (FF cells), with the macro libraries in both
-Die                             40% utilization, 30% for the receive data link and the receive
-                                buffers, square
-Placement density               0.60, 0.50 for the receive buffers
-Die, link control and messages  70 um x 70 um, sized for about 2,570 port bits
+Die                             40 % utilization, 30 % for the receive data link and the receive
+                                buffers, 35 % for the transmit queues, square
+Placement density               0.60, 0.50 for the receive buffers and the transmit queues
+Die, link control and messages  76 um x 76 um with a 72 um x 72 um core, sized for up to 2,927
+                                port bits
 Pin slots                       Every track for the TLP checks, inbound bridge and registers
 Macro halo                      6 um at the pin edges, 2 um above and below
 Rows and power grid at macros   Kept 6 um from the pin edges (``syn/pdn.tcl``), rows 6.5 um and
@@ -654,10 +646,10 @@ Early wires on global routes    Early data wire delays of the tracker taken at 0
                                 after global routing, the derate taken off after it
                                 (``EARLY_WIRE_DERATE`` 0.6, ``syn/early_wire_derate.tcl`` as
                                 ``PRE_GLOBAL_ROUTE_TCL`` and ``POST_GLOBAL_ROUTE_TCL``)
-Wire estimates of the receive   The platform's extraction rules read into the estimates before
-buffers                         the clock tree and before global routing (``FRP_ESTIMATE_TCL``
-                                from the tools include, as ``PRE_CTS_TCL`` and
-                                ``PRE_GLOBAL_ROUTE_TCL``)
+Parasitics, receive buffers     The platform's extraction rules read in before the clock tree and
+                                before global routing (``FRP_ESTIMATE_TCL`` from the tools include,
+                                as ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``), the layer RC
+                                values in placement and in every other unit (section 4.2)
 Setup repair                    Every failing endpoint (``TNS_END_PERCENT`` 100)
 Final figures                   ``syn/layout_report.tcl``, after the flow's final report
 ==============================  ==================================================================
@@ -677,53 +669,103 @@ The port delays count from the edge at ``clk_i`` through ``clk_io`` (section 1.2
 
 Three kinds of path make up most of the repair. An input port that goes straight to a register needs padding where the unit's tree is longer than the 150 ps of ``clk_io``, and an output driven straight from a register needs it where the tree is shorter, as at the fast corner in link control (section 4.13). An enabled register holds its value through a select from its own output, a path of one clock-to-output and one select that misses by about 5 ps to 16 ps with the same clock at both ends. The stock repair after the clock tree stops at a fifth of the instances in added buffers, which the inbound bridge and the outbound tracker reached. ``syn/hold_repair.tcl`` therefore runs the same repair again, to the same margin, with a cap of half the instances, and adds nothing where the first repair met the margin.
 
-In the outbound tracker the hold slack of the paths from the chunk rings' address registers through one inverter into the register-file address pins fell by about 47 ps at the fast corner between the global routes and the routed wires. The wire from the inverter to the pin took 69.9 ps on the global routes and 41.0 ps routed, and the register-file clock arrived about 19 ps later against the launching register. One such path ended at -7.6 ps on commit 2ab2f23 (section 9) and at -1.7 ps in a trial layout. In the trial the repair after global routing met its margin with 10,094 buffers and reached no cap, and the path had no hold buffer, because the global routes gave it +45.8 ps. For the repair after global routing the early delays of data wires are therefore taken at six tenths (``EARLY_WIRE_DERATE``), about the share that routing kept of that wire, and ``syn/early_wire_derate.tcl`` takes the derate off again before the constraints are written. The derate applies to early paths only, so setup is timed as before. A second way, 90 ps of hold uncertainty at the register-file clock pins in place of 50 ps for that repair, also met hold in a trial from the same global routes (+26.0 ps at BC against +21.9 ps with the derate), and was stopped in detailed routing of the final RTL to free memory for the other runs, so it has no result there. Section 10 gives the layout with the derate.
+In the outbound tracker the hold slack of the paths from the chunk rings' address registers through one inverter into the register-file address pins fell by about 47 ps at the fast corner between the global routes and the routed wires. The wire from the inverter to the pin took 69.9 ps on the global routes and 41.0 ps routed, and the register-file clock arrived about 19 ps later against the launching register. One such path ended at -7.6 ps on commit 2ab2f23 (section 9). On the global routes such a path shows enough hold slack, so the repair after global routing leaves it alone. For the repair after global routing the early delays of data wires are therefore taken at six tenths (``EARLY_WIRE_DERATE``), about the share that routing kept of that wire, and ``syn/early_wire_derate.tcl`` takes the derate off again before the constraints are written. The derate applies to early paths only, so setup is timed as before. Section 10 gives the layout with the derate.
 
-The repairs before routing estimate the wires from the layer values of the platform unless the extraction rules are read into the estimates. In the receive buffers these estimates put the clock at the registers later than the routed and extracted tree. Hold repair then padded the input ports for a clock that routing does not give, and the padding cost setup on the same paths at the slow corner. On commit 217c5b6 one path from a ``rx_chk_i`` port into a start field register of the front (``g_vc[1].u_front.a_has_data_q``) had 24 hold buffers behind the port, three cells of logic and 23 hold buffers before the register, and missed setup at WC by -16.0 ps, while the shortest path from the same port kept +244.7 ps of hold slack at BC after routing. The following table gives the median clock latency over the 36,127 register and macro clock pins of that layout (``make pnr`` on commit 217c5b6) at each step, estimated without and with the rules, and after routing. The figure in parentheses is the median of the difference at each pin to its routed latency.
+The repairs before routing time the design with estimated parasitics. From the platform's layer RC values alone these put the clock at the registers of the receive buffers, whose tree is deep, later than the routed tree does, and hold repair then pads the input ports for that late clock at the cost of setup at the slow corner. The layout of the receive buffers therefore reads the platform's extraction rules into the estimated parasitics before the clock tree and before global routing, so that the repairs of those steps aim at a clock close to the routed one. Their placement steps keep the layer RC values. The other units keep the layer RC values in every step (known issues, section 3).
+
+The following table gives the median clock latency at the clock pins of the registers and register files of the receive buffers after the clock tree and after global routing, from the layer RC values alone and with the extraction rules, and after routing and extraction. The figure in parentheses is the median of the difference at each pin to its routed latency. All figures come from the layout that ``make pnr`` wrote on commit 217c5b6, whose flow did not read the rules. Both columns were timed on the saved steps of that layout outside the make targets, since no make target reports these medians, and none of the figures was measured again on a later commit.
 
 ========================  ======  ===============================  ==========================
-Parasitics                Corner  Median latency, without rules    Median latency, with rules
+Step                      Corner  Median latency, without rules    Median latency, with rules
 ========================  ======  ===============================  ==========================
-Placement (after tree)    WC      655.5 ps (+67 ps)                585.4 ps (-4 ps)
-Placement (after tree)    BC      430.2 ps (+49 ps)                376.3 ps (-3 ps)
-Global routes             WC      723.5 ps (+138 ps)               587.1 ps (-1 ps)
-Global routes             BC      485.2 ps (+108 ps)               377.3 ps (-1 ps)
-Routed, extracted         WC      588.6 ps                         588.6 ps
-Routed, extracted         BC      378.3 ps                         378.3 ps
+After the clock tree      WC      655.5 ps (+67 ps)                585.4 ps (-4 ps)
+After the clock tree      BC      430.2 ps (+49 ps)                376.3 ps (-3 ps)
+After global routing      WC      723.5 ps (+138 ps)               587.1 ps (-1 ps)
+After global routing      BC      485.2 ps (+108 ps)               377.3 ps (-1 ps)
+Routed and extracted      WC      588.6 ps                         588.6 ps
+Routed and extracted      BC      378.3 ps                         378.3 ps
 ========================  ======  ===============================  ==========================
 
-With the rules the difference to the routed latency lies between -14 ps and +3 ps from the 5th to the 95th percentile of the pins, and the hold slack of the input paths on the global routes differs from the routed value by a median of +3 ps, against -92 ps without them. The receive buffers read the rules before the clock tree and before global routing, from a hook of the tools include, and the repairs of those steps pad against a clock close to the routed one. Their placement steps keep the wire values. The same netlist then passes its layout check with setup +179.4 ps at WC and hold +32.5 ps at BC, and reading the rules in the placement steps as well gave +177.0 ps and +28.8 ps (trial layouts of the netlist of commit 217c5b6 with the hook on a changed tree, ``make pnr-layout``, checked by ``make pnr-check`` of that commit). Section 11 gives the layout of the commit with the hook. The other units keep the estimates without rules. The outbound tracker showed a gap of the same kind (known issues, section 3) and was not laid out with the rules. Its derate of early data wires (above) answers a different fault. A hold chain behind a port and one before a register can still both lie on one path, because each is sized for the shortest path through its own net.
+In the same analysis the difference to the routed latency with the rules lies between -14 ps and +3 ps from the 5th to the 95th percentile of the pins, and the hold slack of the input paths after global routing differs from the routed value by a median of +3 ps, against -92 ps without the rules. Section 11 gives the current layout of the receive buffers, which reads the rules. A hold chain behind a port and one before a register can still both lie on one path, because each is sized for the shortest path through its net.
 
 The layouts of sections 4.5 to 4.12 and 8 were made under earlier constraints, with every port delay counted from the clock pin of one register of the block, and section 8 with 20 ps of hold uncertainty. Section 4.13 gives layouts under the constraints of section 1.2.
 
 4.3 Unit Size
 -------------
 
-The receive buffers take the sizes of their queues and rings as parameters of ``frp_root_port`` (Receive Buffers, section 4.1), and their layout uses the reduced build of ``rtl/top/sizes.mk``, which ``make pnr-unit UNIT=rx_buf`` selects. The other units keep their sizes as constants of ``frp_pkg`` and of their own packages, and every one of them is laid out at its full size, also the six others past 40,000 cells (receive and transmit data link, replay, transmit queue, outbound tracker, inbound bridge).
+The receive buffers take the sizes of their queues and rings as parameters of ``frp_root_port`` (Receive Buffers, section 4.1). ``make synth`` builds the whole design at full size, and ``make pnr`` lays the receive buffers out in the reduced build of ``rtl/top/sizes.mk``, which ``make pnr-unit UNIT=rx_buf`` selects. The other units keep their sizes as constants of ``frp_pkg`` and of their own packages, and each of them is laid out at its full size, also the six others past 40,000 cells (receive and transmit data link, replay, transmit queues, outbound tracker, inbound bridge).
 
-The following table gives the receive buffers at both sizes, from ``make synth-unit UNIT=rx_buf SIZE=reduced`` and ``make synth-unit UNIT=rx_buf`` on the RTL of the commit "Make the receive buffer sizes parameters of the top level", two threads each.
+The following table gives the size parameters at both sizes. The completion header queue keeps its full size in the reduced build because no credit covers it.
 
-=============================  ===================  ===================
-Figure                         Full size            Reduced
-=============================  ===================  ===================
-Cells                          301,971              202,392
-Registers                      38,363               23,811
-Area, cells and macros         95,901.4 um2         67,582.8 um2
-Register files                 240                  176
-Netlist slack (WNS)            -58.2 ps             +126.2 ps
-Failing endpoints              3                    0
-Layout slack                   +3.5 ps              +49.9 ps
-Run time                       277 s                392 s
-=============================  ===================  ===================
+===================  ===========  ===========
+Parameter            Full size    Reduced
+===================  ===========  ===========
+``PQ_HDRS``          64           16
+``PQ_BYTES``         16384        16384
+``NPQ_HDRS``         64           16
+``CPLQ_HDRS``        512          512
+``CPL_RING_BYTES``   32768        16384
+``PQ1_HDRS``         32           16
+``PQ1_BYTES``        8192         8192
+``NPQ1_HDRS``        32           16
+``CPL_RING1_BYTES``  8192         8192
+===================  ===========  ===========
 
-The reduced build has a third fewer cells, not the fourfold cut of its header queues, because about half of the unit's gates are the write rotations of the two payload rings (six segments into 32 DW banks in each ring), which the synthesis run attributes to ``frp_rx_buf_ring.sv`` and which do not depend on the ring depth. It stays above 100,000 cells. Both runs fail or pass on the same path, from ``release_q`` to the write enables of the completion header queue (31 and 32 levels). The full-size netlist is byte for byte the one that ``make synth-unit UNIT=rx_buf`` writes for the RTL before the parameters ("Share the drop, release and recovery steps of the two FC_INIT link loss tests in one helper"), so the parameters change nothing at full size there. The transmit data link and the outbound tracker, which also gained parameters, give the same netlists before and after as well (60,030 and 225,414 cells, ``make synth-unit``). The reduced build was not laid out in this revision.
+The following table gives the receive buffers at both sizes. The full size is the module ``frp_rx_buf`` in the run of ``make synth``, and the reduced build is the unit run of ``make synth-unit`` and the layout that ``make pnr`` made of it (section 11).
+
+=============================  ====================  ====================
+Figure                         Full size             Reduced
+=============================  ====================  ====================
+Cells, synthesis               396,846               293,702
+Area, cells and macros         124,161.8 um2         94,750.0 um2
+Register files                 304                   240
+Die                            Not laid out          569.37 um x 569.37 um
+=============================  ====================  ====================
+
+In the reduced build the receive buffers have fewer cells than the outbound tracker, but the largest die of the units.
 
 4.4 Layout Check
 ----------------
 
-``syn/check_layout.py`` passes or fails one routed unit from the flow's files. It fails on a missing file, a missing section or key, a line it cannot parse, an unrouted net, a fault of the routed metal, a router DRC violation, and a negative setup, hold, recovery or removal slack at either corner, a slack written as ``-0.00`` among them. A net counts as unrouted when it has two or more pins and no wire, and every net but the supplies is counted. The faults of the routed metal are the opens, dead ends, rings and joints that the router's wiring check finds when it follows the metal of every net. The report counts them with a hook of the tools include. Recovery and removal are the worst of the checks at the asynchronous pins of the registers, and a corner with no such check, or with no setup or hold path at all, has no figure and fails.
+``syn/check_layout.py`` passes or fails one routed unit from the flow's files. ``make pnr`` runs it for every unit, and ``make pnr-check UNIT=<unit>`` runs it alone. It fails a unit on any finding of the following table.
 
-The check also fails when the run did not end cleanly, or does not belong to its synthesis, or was timed under other constraints. The flow and the unit synthesis must each have ended with exit code 0 (``time.txt``), the netlist that the flow read must be the one that the synthesis run of the same commit wrote, and that run's checks must have passed, so that ``make pnr`` never reports the verdict of an older layout after a failed synthesis. The flow must have read ``syn/frp_root_port.sdc`` as it stands in the checkout (section 4.12 gives the tree state), and the routed constraints must hold the same lines as the router's rendering of them before the layout (``1_synth.sdc``), except that the built tree replaces the ideal latency of ``clk``. A changed clock period, latency or uncertainty, a changed port delay or an added exception therefore fails, and the period of ``clk`` is also compared with the one that the committed constraints set. The known issues, section 3, list the changes that the check does not see. Every port of the routed netlist needs a minimum and a maximum delay, no port delay may count from a register pin, and an ``inout`` port or a port of the module header without a declaration fails. The following table gives what it reads.
+==========================  ======================================================================
+Check                       Fails when
+==========================  ======================================================================
+Reports                     A file, section or key is missing or cannot be read, a line cannot be
+                            parsed, a key is given twice or does not belong to its section, a
+                            count is not a whole number, the die or core size is not two numbers,
+                            or the ``unrouted_net`` lines do not agree with the count
+Routing                     A net other than a supply has two or more pins and no wire
+Routed metal                The router's wiring check finds an open, a dead end, a ring or a joint
+Router violations           The route DRC report holds any entry, or the last count of the route
+                            log differs from the report
+Slack                       Worst setup, hold, recovery or removal slack is negative at either
+                            corner (``-0.00`` included), a corner has no such path timed, or the
+                            total setup or hold slack is negative
+Parasitics                  ``6_final.spef`` is missing, is not SPEF or holds no net
+Run                         The flow or the unit synthesis did not end with exit code 0, or the
+                            layout or its synthesis started on a changed or unknown tree, wrote
+                            no end record, or ended on another commit or a changed tree
+Netlist                     The flow read a netlist other than the unit synthesis netlist of the
+                            same commit, or the checks of that synthesis did not pass
+Constraints read            The flow did not read ``syn/frp_root_port.sdc`` as committed
+Routed constraints          ``6_final.sdc`` differs from ``1_synth.sdc`` other than by the built
+                            tree of ``clk``, ``clk`` is not propagated or lacks the committed
+                            period, a committed clock line is missing, or a line is neither a
+                            committed clock line with its committed value (the periods of both
+                            clocks, the uncertainty, the source latency of ``clk_io``) nor a port
+                            delay from ``clk_io`` with the committed minimum or maximum
+Final report constraints    ``6_1_fill.sdc``, which the final report times, differs from
+                            ``6_final.sdc``
+Ports                       A port lacks a minimum or a maximum delay, a delay counts from a
+                            register pin, a port is ``inout``, or the module header and the
+                            declarations differ
+==========================  ======================================================================
+
+The faults of the routed metal are those that the router's wiring check finds when it follows the metal of every net, counted by a hook of the tools include. Recovery and removal are the worst of the checks at the asynchronous pins of the registers. The slacks come from the flow's timing with the parasitics extracted from the routed wires. A unit whose router leaves shorts or opens that make the extraction refuse has no ``6_layout_checks.rpt``, and fails on that.
+
+The following table gives the files that the check reads.
 
 ===================================  ==================================================================
 File                                 Figures
@@ -733,19 +775,25 @@ File                                 Figures
                                      recovery and removal slack
 ``5_route_drc.rpt``                  Router violations, one entry each
 ``5_2_route.log``                    Last violation count of the router, which must match the report
+``6_final.spef``                     Parasitics extracted from the routed wires
 ``6_final.v``, ``6_final.sdc``       Ports of the unit, the port delays and the routed constraints
+``6_1_fill.sdc``                     The constraints that the final report times
 ``1_2_yosys.sdc``, ``1_synth.sdc``   The constraints that the flow read, and the router's rendering of
                                      them before the layout
 ``1_2_yosys.v``                      The netlist that the flow read, against the synthesis netlist
+``commit.txt``                       Commit and tree state of the layout and of its synthesis
+                                     (section 4.12)
 ``time.txt``, ``checks.txt``         The end of the flow and of the unit synthesis, and the verdict of
                                      the synthesis checks
 ===================================  ==================================================================
 
-The slacks come from the flow's timing with parasitics extracted from the routed wires. A unit whose router leaves faults that shorts or opens make the extraction refuse has no ``6_layout_checks.rpt``, and fails on that.
+The last line of the check, the only one that ``make pnr`` shows for each unit, gives the verdict with the commit and the tree state of the layout.
 
-The router's violation count leaves out violations among the shapes of cells and between supply shapes and blockages. In both layouts of the receive buffers on commit 217c5b6, with and without the extraction rules in the estimates, it left out 46, which a design rule check by the router (``drt::check_drc``) of the final layout of the run with the extraction rules listed as 32 shorts and 14 spacing faults on M5, each between a VDD or VSS strap and one of the M5 routing blockages at the register-file pin edges (``syn/macro_pin_blockage.tcl``). These blockages guide the router and are removed before the DEF and GDS are written, and no metal of the layout is involved. The layout check does not run that rule check itself.
+The check has these limits:
 
-The check also prints the commit of the layout run and the state of its tracked files from ``commit.txt`` (section 4.12), and states plainly when the run was made on a changed tree. Its last line, the only one that ``make pnr`` shows for each unit, gives the verdict with the commit and the tree state. It fails when the run folder holds no such record.
+- A constraint that a hook of the final report step changes in memory is not seen, and neither are annotated delays or the timer's settings, which are not written with the constraints.
+- Only the committed clock lines and port delays are accepted in the routed constraints, so the reset false path of the committed file would fail a layout that held the reset synchronizer. No unit holds it.
+- The router's violation count leaves out violations among cell shapes and between supply shapes and blockages, and no design rule check of the written layout is run. In the receive buffers such a check by the router (``drt::check_drc``) found 46 contacts on M5 (32 shorts and 14 spacing faults) between the VDD and VSS straps and the routing blockages at the register-file pin edges (``syn/macro_pin_blockage.tcl``). It was run outside the make targets on a trial layout of commit 217c5b6, made by ``make pnr-layout`` on a tree changed to read the extraction rules, and was not run on a later layout. The blockages are removed before the DEF and GDS are written, so no mask shape is involved.
 
 4.5 Results
 -----------
@@ -763,7 +811,7 @@ msg         69           108          70.00 x 70.00     124     0     +1425.6   
 regs        13,479       21,986       77.09 x 77.09     23,151  0     +586.1    +65.0     +835.2    +14.9     242
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========
 
-Every one of these units passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The cell count after layout includes the clock tree, port buffers and hold buffers (1.4 to 2.1 times the synthesized count). Hold at the fast corner ends below the 20 ps repair margin in every unit, at +6.3 ps in the receive data link.
+Every one of these units passed ``make pnr-check`` of that commit, with every net routed, no router violation and positive setup and hold slack at both corners. The cell count after layout includes the clock tree, port buffers and hold buffers (1.4 to 2.1 times the synthesized count). Hold at the fast corner ends below the 20 ps repair margin in every unit, at +6.3 ps in the receive data link.
 
 The macro units below were measured on the RTL of the commit "Build the Verilator model through the compiler cache when it is installed". Each was synthesized by ``make synth-units``, laid out by ``make pnr-layout UNIT=<unit>`` and checked by ``make pnr-check UNIT=<unit>``, on four cores with the machine loaded at 20 to 30 jobs.
 
@@ -795,7 +843,7 @@ tlp_check   30,646       49,311       109.62 x 109.62   51,132  0     +646.9    
 regs        13,535       22,202       77.21 x 77.21     23,367  0     +536.0    +59.9     +837.8    +15.8     175       Exit 0, 40 s
 ==========  ===========  ===========  ================  ======  ====  ========  ========  ========  ========  ========  ===========
 
-Each passes ``make pnr-check`` and is proved equivalent to its RTL. The synthesized netlist of the registers misses setup by -23.9 ps at 15 endpoints, from ``apb_paddr`` through 21 levels to ``u_err.count_q`` (``make synth-unit UNIT=regs``, run by ``make pnr-unit``), with a layout estimate of +34.3 ps. The path starts at a port, where the unit run places a third of the period outside the unit (section 1.2), and it meets with +536.0 ps after layout. On the RTL of section 4.5 the same netlist slack was +9.1 ps.
+Each passed ``make pnr-check`` of that commit and was proved equivalent to its RTL. The synthesized netlist of the registers misses setup by -23.9 ps at 15 endpoints, from ``apb_paddr`` through 21 levels to ``u_err.count_q`` (``make synth-unit UNIT=regs``, run by ``make pnr-unit``), with a layout estimate of +34.3 ps. The path starts at a port, where the unit run places a third of the period outside the unit (section 1.2), and it meets with +536.0 ps after layout. On the RTL of section 4.5 the same netlist slack was +9.1 ps.
 
 4.7 Units With RAM Macros
 -------------------------
@@ -819,7 +867,7 @@ The targets behind each row were these:
 - tx_queue: ``make pnr-unit UNIT=tx_queue`` (synthesis and a first layout, stopped), then ``make pnr-layout UNIT=tx_queue`` and ``make pnr-check UNIT=tx_queue`` on the same netlist with the gcell rule.
 - dl_tx: ``make synth-unit UNIT=dl_tx``, then ``make pnr-layout UNIT=dl_tx`` and ``make pnr-check UNIT=dl_tx``, with the gcell rule.
 
-Every unit in the table passes ``make pnr-check``: every net is routed, the router leaves no violation, and setup and hold slack are positive at both corners. The hold slack of +8.9 ps to +22.5 ps is what the routed wires left of the 20 ps aim of ``HOLD_SLACK_MARGIN``.
+Every unit in the table passed ``make pnr-check`` of that commit, with every net routed, no router violation and positive setup and hold slack at both corners. The hold slack of +8.9 ps to +22.5 ps is what the routed wires left of the 20 ps aim of ``HOLD_SLACK_MARGIN``.
 
 The first layout of the transmit queues, without the gcell rule, stood at 1,756 router violations after the fourth iteration, when it was stopped (6,972, 2,145, 1,494, 1,763 and 1,756 after iterations 0 to 4). Of the last report, 1,470 lay at the pin edges of six of the 100 macros, 208 to 274 each. There the router had dropped a V4 via from M5 onto every pin, through the M5 block, so that M5 met the block there and the via's M4 enclosure met the M4 block behind the pins. The pin edges of those six macros lay 24 nm to 30 nm past a border of the global router's 0.57 um gcells, and the guides of their nets reached the pin gcell only from above. Two macros at 36 nm and 42 nm had 34 and 19 faults, and the others at most 14 (one, 6 nm past a border, had none). The rule moves every macro, along with the track alignment, so that its pin edge lies at least 0.15 um from a gcell border on the macro side, and with it the same netlist routed with no violation.
 
@@ -938,7 +986,7 @@ Hold repair added 92,555 buffers, which is most of the growth from the synthesiz
 
 The three endpoints that miss in the netlist start at the port ``ctm_i``, where the unit run places a third of the period outside the unit (section 1.2). They meet after layout, but the netlist figure of ``make synth-unit`` is the one that section 1.4 takes for status.
 
-The router does not count 8 faults between the M5 supply straps and the M5 routing blockages over the macro pin edges (``syn/macro_pin_blockage.tcl``), and a DRC check of the final layout by the router, run by hand and not by a make target, lists the same 8 (3 spacing, 5 shorts). A routing blockage draws no shape on a mask, so these are not faults of the layout, but ``make pnr-check`` does not read them.
+The router does not count 8 faults between the M5 supply straps and the M5 routing blockages over the macro pin edges (``syn/macro_pin_blockage.tcl``), and a design rule check of the final layout by the router (``drt::check_drc``), run outside the make targets, lists the same 8 (3 spacing, 5 shorts). A routing blockage draws no shape on a mask, so these are not faults of the layout, but ``make pnr-check`` does not read them.
 
 4.10 Inbound Bridge Hold
 ------------------------
@@ -979,7 +1027,7 @@ The tree reports a skew of 225.7 ps, but that is between the macro clock pins an
 4.11 Receive Buffers at the Reduced Size
 ----------------------------------------
 
-The receive buffers were laid out at the reduced size of the size parameters (``PQ_HDRS=16``, ``PQ_BYTES=16384``, ``NPQ_HDRS=16``, ``CPLQ_HDRS=256``, ``CPL_RING_BYTES=16384``), on the RTL of the commit "Describe the parameter overrides of elab, synthesis and layout in the tools notes" with the layout settings of section 4.10. ``make pnr-unit UNIT=rx_buf PNR_CORES=4`` synthesized the unit at that size and ran the flow under a 10 GiB address-space limit. Detailed routing stopped in its fourth pass (401 violations left) when an allocation of 94 MB failed, with 5.6 GB resident, 1,519 s into the flow. The flow's own steps from detailed routing on (``do-5_2_route`` to ``do-finish`` of the stock Makefile) were then run again on the same global routes, with the resident memory of the router held under 10 GiB instead of its address space, and ``make pnr-check UNIT=rx_buf`` read the result. The following table gives it.
+The layouts of this section are of earlier RTL and of the reduced sizes of that RTL, and section 4.3 gives the current reduced build. The receive buffers were laid out with ``PQ_HDRS=16``, ``PQ_BYTES=16384``, ``NPQ_HDRS=16``, ``CPLQ_HDRS=256`` and ``CPL_RING_BYTES=16384``, on the RTL of the commit "Describe the parameter overrides of elab, synthesis and layout in the tools notes" with the layout settings of section 4.10. ``make pnr-unit UNIT=rx_buf PNR_CORES=4`` synthesized the unit at that size and ran the flow under a 10 GiB address-space limit. Detailed routing stopped in its fourth pass (401 violations left) when an allocation of 94 MB failed, with 5.6 GB resident, 1,519 s into the flow. The flow's own steps from detailed routing on (``do-5_2_route`` to ``do-finish`` of the stock Makefile) were then run again on the same global routes, with the resident memory of the router held under 10 GiB instead of its address space, and ``make pnr-check UNIT=rx_buf`` read the result. The following table gives it.
 
 ==============================  ==================================================================
 Figure                          Value
@@ -1043,7 +1091,7 @@ Line         Content
              ``end_tree``)
 ===========  ==================================================================
 
-A run on a changed tree prints a warning when it starts, and the layout check and the netlist simulation results repeat the commit and the tree state. The same runs except the netlist simulations also write ``time.txt``, with the wall time and the peak resident memory of the largest process of the run.
+A run on a changed tree prints a warning when it starts. The layout check fails a layout when the layout or its unit synthesis was run on a changed tree (section 4.4), and the netlist simulation results repeat the commit and the tree state. The same runs except the netlist simulations also write ``time.txt``, with the wall time and the peak resident memory of the largest process of the run.
 
 ``syn/release_tables.py`` writes the result tables of one commit in RST from the run folders ``build/syn/full``, ``build/syn/<unit>``, ``build/pnr/<unit>``, ``build/eq/<unit>`` and ``build/gls/*``. By default it takes every unit of ``syn/asap7.mk``, all five tables and the commit checked out. ``--units``, ``--flows`` and ``--commit`` narrow or change these, and ``--output`` names the file to write. The text it writes says that it was generated and by which script. It exits with code 1, lists every reason and writes nothing when any of the following holds:
 
@@ -1052,15 +1100,16 @@ A run on a changed tree prints a warning when it starts, and the layout check an
 - The commit or the tree changed before a run ended, or a run wrote no end record
 - A file it reads is older than the start of its run
 - A layout started before the synthesis of its unit, an equivalence run before the layout, or a netlist simulation before ``make synth``
+- The layout check of a unit could not run to its verdict
 
-A failed layout check, a difference found by the equivalence checker or a failed simulation is given in the table as a result and does not stop the script. The layout check is run again by the script for its column. ``syn/test_release_tables.py`` tests the script and the commit line of the layout check on made-up run folders of one unit (``python3 -m pytest syn/test_release_tables.py``). It is not part of ``make test``.
+The script runs the layout check again for its column. A layout check that ran to its verdict and failed, a difference found by the equivalence checker or a failed simulation is given in the table as a result and does not stop the script. ``syn/test_release_tables.py`` tests the script and the layout check on made-up run folders of one unit, and its 43 cases pass (``python3 -m pytest syn/test_release_tables.py``). No make target and no CI step runs them.
 
 The chain was tried on link control and messages by ``make pnr-unit UNIT=<unit> PNR_CORES=2`` and ``make equiv-unit UNIT=<unit> EQ_CORES=2``, on the commit "Print the commit and tree state of a routed unit in the layout check, and fail when the run names no commit". Both units pass ``make pnr-check`` and are equivalent (exit 0), and hold at the fast corner ends at +16.8 ps and +17.1 ps, below the 20 ps repair margin although ``syn/hold_repair.tcl`` met the margin after the clock tree. Run with ``--units link_ctrl msg --flows synth-unit layout equiv``, the script wrote the three unit tables. Replay was run the same way on the commit "Say that the last line of the layout check names the commit and tree state", with ``syn/hold_repair.tcl`` in the flow. After the clock tree the stock repair inserted 11,499 hold buffers and met the margin (+20.0 ps), and the second repair inserted 68 more, because the detailed placement between them had moved short paths under it. The routed layout passes ``make pnr-check`` with no router violation, setup of +403.7 ps and +1,137.5 ps and hold of +24.7 ps and +11.1 ps at WC and BC, in 282 s on two cores at a peak of 1.3 GB, and it is equivalent (exit 0) in 48 s. The receive data link was run the same way on the commit "Give the commit and tree state of each unit in the summary of make equiv". The stock repair after the clock tree stopped at its cap of 13,789 buffers with hold at -3.2 ps, the second repair inserted 1,697 buffers and met the margin (+20.0 ps), and the repair after global routing met it again with 674 more. The routed layout passes ``make pnr-check`` with no router violation, setup of +1,274.6 ps and +1,549.5 ps and hold of +54.6 ps and +4.3 ps at WC and BC, in 245 s on two cores at a peak of 1.3 GB, and it is equivalent (exit 0) in 44 s. Its fast-corner hold is 2 ps lower than the +6.3 ps of section 4.5, on earlier RTL without the second repair, and about 16 ps of the margin is lost between the repair after global routing and the routed wires. A layout of link control on the commit "Refuse in the release tables a run whose tree or commit changed before it ended, or that wrote no end record, and say so in the layout check", during which a document was edited, ended with ``end_tree changed``, and the layout check stated it. Run with its defaults after the script was committed, it failed, named the whole design, the netlist simulations and the nine other units as missing, and refused the runs of the two units as those of an earlier commit.
 
 4.13 Layouts Under the Constraints of Section 1.2
 -------------------------------------------------
 
-Link control, the receive data link and the inbound bridge were laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=3``, one at a time, on the commit "Give the 40 ps hold repair margin in the implementation document" with no change to tracked files. All three pass ``make pnr-check``. The following table gives the results, with slacks in ps. The clock latencies are those of the registers on the paths that the report lists.
+Link control, the receive data link and the inbound bridge were laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=3``, one at a time, on the commit "Give the 40 ps hold repair margin in the implementation document" with no change to tracked files. All three passed ``make pnr-check`` of that commit. The following table gives the results, with slacks in ps. The clock latencies are those of the registers on the paths that the report lists.
 
 ==============================  ====================  ====================  ====================
 Figure                          link_ctrl             dl_rx                 ib_bridge
@@ -1088,7 +1137,7 @@ In every unit the stock hold repair after the tree stopped at its cap and ``syn/
 5 Equivalence
 =============
 
-Each routed netlist is proved equal to the RTL of its unit, at the same full size it was laid out at, by ``make equiv-unit UNIT=<unit>`` (``make equiv`` for all). The reference is the RTL as written by synthesis in the same ``make synth-unit`` run that gave the netlist, with the RAM macros as black boxes compared at their pins. The inner stages of that synthesis run guide the proof. The routed netlist holds the cells that placement, the clock tree and hold repair added. Only exit code 0 of the checker counts as a pass. A difference, a run out of time (``EQ_WALL``, 3600 s) or a refused input fails the target.
+Each routed netlist is proved equal to the RTL of its unit at the size it was laid out at, the reduced build for the receive buffers, by ``make equiv-unit UNIT=<unit>`` (``make equiv`` for all). The reference is the RTL as written by synthesis in the same ``make synth-unit`` run that gave the netlist, with the RAM macros as black boxes compared at their pins. The inner stages of that synthesis run guide the proof. The routed netlist holds the cells that placement, the clock tree and hold repair added. Only exit code 0 of the checker counts as a pass. A difference, a run out of time (``EQ_WALL``, 3600 s) or a refused input fails the target.
 
 The proof compares the outputs and the next state of the netlist against the reference, with registers free to be merged or moved, from any power-up state of the netlist that the reference can also take. Where the reference reads past the end of an array or leaves a constant open (an ``x`` in its findings), the netlist may take any value there. That applies to the units marked in the table below. The clock-crossing and glitch guards of the checker are not a sign-off, but the design has one clock.
 
@@ -1213,15 +1262,20 @@ The routed netlists of the units were not run in this round.
 7 Not Run
 =========
 
-The following were not run, or not run to the end, and no figure above stands for them:
+The following were not run, or not run to the end, on the current commit, and no figure of this document stands for them:
 
-- Layout of the whole design in one run, which is far past what the flow takes
-- ``make pnr`` and ``make equiv`` as single runs before the release commit. The figures of sections 4 and 5 come from the unit targets that they call, and section 8 from the single targets
+- Layout of the whole design in one run, which is far past what the flow takes. The 141 cells of the top level between the units and the 4 cells of the reset synchronizer (``make synth``) are in no layout, and their timing is that of synthesis
+- Layout of the receive buffers at full size. ``make pnr`` lays out the reduced build (section 4.3), and the full size is synthesized by ``make synth`` only
+- Layout of the ten other units with the extraction rules in the estimated parasitics (section 4.2)
+- A design rule check of the written layouts (section 4.4)
+- Plain ``make gls``, with its default address-space limit of 14 GiB (``GLS_MEMORY_KB``). The current runs used 20 GiB (section 11)
+- ``.ci/run`` on two cores. From the core-seconds of the eight-core run on commit 87c1ad9 it is estimated at 2.3 to 2.8 hours, past the 120-minute limit. The eight-core run also takes longer than the half hour aimed at
+- The tests of ``syn/test_release_tables.py`` in any make target or in CI (section 4.12)
 - Netlist simulation with the routed netlists of the units, and of any netlist after layout
 - Netlist simulation with delays. Every run is functional, with the timing of the cell models off
 - Traffic on the whole netlist beyond the one write and read each way of section 6, and other seeds
 - Timing at the fast corner before layout, since synthesis times one corner
-- Recovery and removal of the reset tree from the synchronizer to the units, which no layout builds. Each unit layout times its own ``rst_ni`` from the port
+- Recovery and removal of the reset tree from the synchronizer to the units, which no layout builds. Each unit layout times its ``rst_ni`` from the port
 
 8 Runs of the Release Commit
 ============================
@@ -1261,21 +1315,43 @@ The whole design meets 360 MHz with +28.2 ps and no failing endpoint, with the l
 
 The RTL of the completion stage and the ECAM decode was proved equal to that of commit 23e5171 by ``make equiv-rtl UNIT=ob_tracker BASE=23e5171`` on a branch that also restructured two read request paths, which were not taken, so the proof covers the whole unit with those two further changes. The R side change is a change of behaviour and has no such proof.
 
-Before this commit the tracker's layout was tried with the same RTL family on other settings, which section 4.2 and the known issues give. Synthesis of exactly equal or nearly equal versions of this RTL gave whole-design slacks from -144.5 ps to +28.2 ps (known issues, section 2).
+Synthesis of exactly equal or nearly equal versions of this RTL gave whole-design slacks from -144.5 ps to +28.2 ps (known issues, section 2).
 
 The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/tracker_runs.rst``, which is included here.
 
 .. include:: tracker_runs.rst
 
-11 Runs of the Commit With the Extraction Rules in the Estimates
-================================================================
+11 Current Runs
+===============
 
-After commit e48f365 the layout of the receive buffers reads the extraction rules into the estimates of the repairs in the clock tree step and after global routing (section 4.2), and the layout check also fails on faults of the routed metal, another netlist, changed constraints and a flow that did not end cleanly (section 4.4). The RTL, the constraints and the other layout settings are those of commit e48f365. Every run of this section was made on commit d7bd4f5 from one clean clone with no change to tracked files, by these targets in turn: ``make synth``, ``make pnr``, ``make equiv`` and ``make gls GLS_MEMORY_KB=20971520``, since the compiled netlist needs more than the default of 14 GiB.
+The current runs are those of commit 9a79855, made from one clean clone with no change to tracked files by these targets in turn: ``make synth``, ``make pnr``, ``make equiv`` and ``make gls GLS_MEMORY_KB=20971520``. The RTL and the constraints are those of commit e48f365. The layout of the receive buffers reads the extraction rules into the estimated parasitics before the clock tree and before global routing (section 4.2), and every unit was laid out on this commit and judged by the layout check of section 4.4.
 
-The whole design meets 360 MHz with +28.2 ps and no failing endpoint, with the layout estimate at +10.3 ps (1,159,325 cells), the figures of commit e48f365, and passes the checks of the synthesis step. Every unit netlist meets the clock in its unit run, replay with the least margin (+1.8 ps, from ``rx_acknak_i`` into the bypass flag of its TLP index). Every unit passes ``make pnr-check`` at both corners: every net routed, no fault of the routed metal and no router violation, and setup, hold, recovery and removal at or above 0 ps. The lowest setup slack is +36.3 ps, in the transmit queues at WC, and the lowest hold slack +22.4 ps, in the receive data link at BC. The receive buffers pass with setup +179.4 ps at WC and hold +32.5 ps at BC, where the same netlist missed setup by -16.0 ps on commit 217c5b6, and the other ten units give the slacks of sections 9 and 10. ``make pnr`` took 46 minutes on eight cores and wrote 42 GB into ``build/pnr``, the receive buffers 13 GB of it. Every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass, the compiled build at a peak of 9,172 MB.
+The whole design meets 360 MHz with no failing endpoint and passes the checks of the synthesis step. Every unit netlist meets the clock in its unit run, replay with the least margin, on a path from ``rx_acknak_i`` into the bypass flag of its TLP index. All eleven units pass the layout check at both corners, every routed netlist is equivalent to its RTL (exit 0), and all three netlist simulation runs pass. ``make pnr`` took 2,229 s (37 minutes) on eight cores and wrote 42 GB into ``build/pnr``, 13 GB of it for the receive buffers.
 
-The commits after d7bd4f5 change only the documents.
+The netlist simulations ran with 20 GiB of address space. Plain ``make gls``, with its default of 14 GiB, was not run, and neither were a two-core ``.ci/run``, a layout of the receive buffers at full size, layouts of the ten other units with the extraction rules, or a design rule check of the written layouts (section 7).
 
-The tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/estimate_runs.rst``, which is included here.
+The following table gives the worst path ending in each kept module in the run of ``make synth`` on this commit. A path can start in another unit.
+
+============  ==========  ======  ====================================================  ============================================
+Module        Slack (ps)  Levels  Start                                                 End
+============  ==========  ======  ====================================================  ============================================
+ob_tracker    +28.2       40      ``u_rdata.pick_id_q``                                 ``u_rdata.pick_slot_q``
+ib_bridge     +114.7      38      ``u_tx_queue/u_cpl_data.list_rd_q``                   ``g_np[1].u_descq.ram_count_q``
+tx_queue      +127.9      41      ``u_dl_rx/u_seq.fc_slot_q``                           ``g_vc[0].cpl_payloads_q``
+rx_buf        +182.8      34      ``g_vc[0].p_free_ptr_q``                              ``discard_q``
+dl_tx         +199.5      20      ``u_lcrc.s1_sop_q``                                   ``u_lcrc.s2_data_q``
+link_ctrl     +228.7      40      ``u_dl_tx/u_pack.wr_q``                               ``resend_q``
+regs          +300.1      21      ``apb_paddr``                                         ``prdata_q``
+tlp_check     +467.8      21      ``u_ecrc.state_q``                                    ``log_hdr_q``
+replay        +485.6      27      ``ackd_seq_q``                                        ``u_read.remain_short_q``
+dl_rx         +731.7      31      ``u_seq.next_seq_q``                                  ``u_seq.ack_timer_q``
+msg           +2,120.9    6       ``u_regs/u_ctm.clear_q``                              ``intx_q``
+rst_sync      +2,585.7    1       ``sync_q[0]``                                         ``sync_q[1]``
+Outputs       +59.5       29      ``u_ob_tracker/u_rd_req.check_granule_base_q``        ``s_axi_arready``
+============  ==========  ======  ====================================================  ============================================
+
+The deepest path among the 2,000 worst endpoints has 51 levels, from ``u_ob_tracker/u_wr_req.u_decode.span_len_q`` into ``u_ob_tracker/unmapped_q`` (+205 ps). Six modules have a worst path above the depth of section 1.5, and the known issues (section 3) list the deep paths.
+
+The other tables of this section are written by ``syn/release_tables.py`` (section 4.12) into ``doc/estimate_runs.rst``, which is included here.
 
 .. include:: estimate_runs.rst

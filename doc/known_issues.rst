@@ -5,7 +5,7 @@ frp_root_port Known Issues
 1 Failing Tests
 ===============
 
-Seven tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. Each was written for the fault of the R side in which an I/O or configuration read of several DWs held the R channel for every AXI ID while one of its DWs waited. That fault is mended (Outbound Tracker, section 6.1), and five tests of ``test_io_read_pass`` that failed on it now pass. The seven show two other limits of the R side.
+Seven tests fail on the current design and are listed in ``dv/tests/known_failures.txt``, so they do not fail ``make test``. Each was written for the fault of the R side in which an I/O or configuration read of several DWs held the R channel for every AXI ID while one of its DWs waited. That fault is mended (Outbound Tracker, section 6.1), and five tests of ``test_io_read_pass`` that failed on it now pass. The seven show two other limits of the R side. What the marking of the list leaves unchecked is given in section 3.
 
 The R side checks every DW of a line of such a read before it walks any of them and then walks them again, at about seven cycles a DW against five before the mend, because each DW is a TLP of its own with its own lookup and ring read. A complete read of another ID that is walked after that line waits that much longer, although no older read waits. Interface Specification 12.6 gives no figure for this wait, and the bounds of these tests are their own. Every other check of the tests passes: the requests, the data and response of every beat, the order of each ID, R signal stability, the error counters and the containment responses and bound.
 
@@ -21,7 +21,7 @@ A window register written while a request that uses the same window is decoded i
 2 Missed Targets
 ================
 
-The following targets of the requirements are not met. Each figure names the make target that measured it.
+The following targets of the requirements are not met. Each figure names the make target or script that measured it.
 
 .. list-table::
    :header-rows: 1
@@ -31,12 +31,10 @@ The following targets of the requirements are not met. Each figure names the mak
      - Required
      - Best figure
      - Measured by
-   * - Logic depth of about 30 levels on every path
-     - margin at the slow corner
-     - Among the 2,000 worst endpoints of commit e48f365, the deepest paths have 51 and 50 levels, in the outbound tracker's write window decode, from the registered span length of a write into the unmapped-request flags (``u_wr_req.u_decode.span_len_q`` to ``unmapped_q``, 51 levels, +205 ps). The worst path of the whole design, the R side's pick of a held read (``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``), has 40 levels and +28.2 ps
-     - ``make synth``
-
-The result of whole-design synthesis moves with changes far from its worst path, by more than a hundred ps. Four versions of the tracker's RTL with the R side's line check, which differ only in restructurings that form the same register values, gave -55.5 ps (without the restructurings, ``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels), -144.5 ps (with the completion end offset alone, ``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``, 38 levels), +12.9 ps (with both and two of the read request paths, refused by the synthesis step because one logic cell of the smallest drive carried a tracker output to the write data of eight register files of the transmit queues) and +28.2 ps (commit e48f365, both restructurings, ``make synth``). The same pick path is the worst of commit e48f365 and missed by -144.5 ps in the second version, so the margin of +28.2 ps does not hold for later changes to the tracker. Commit 2ab2f23 met the clock with +1.5 ps and commit e64247b missed by -15.0 ps. The figures of commit d7bd4f5, whose RTL is that of commit e48f365, are in the README, section 4, and the implementation document, section 11.
+   * - Run time of continuous integration with coverage, proofs and mutants
+     - half an hour (aim)
+     - 2,231 s (37 minutes) on eight cores on commit 87c1ad9. No run on two cores was made. From the core-seconds of the eight-core run a two-core run is estimated, not measured, at 2.3 to 2.8 hours, which would also exceed the 120-minute limit
+     - ``.ci/run`` on a clean clone with an empty HOME
 
 3 Weaknesses
 ============
@@ -49,7 +47,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The early completion check keeps its 256 records (5,888 bits) in flops, because seven records are read and eight written each cycle, and it relies on the TLP checker taking exactly two cycles (assertions ``a_ccheck_aligned`` and ``a_ccheck_ok_matches``).
 - A TLP that the LPHY has partly taken when DL_Up falls is cut off and never ended, because the transmit interface has no nullify flag. The interface specification (Transmit when DL_Up falls) requires the LPHY to discard it.
 - With ``ERR_FCPE`` masked after an initial data value from 1 to 7, a posted TLP or completion that needs more data credits than were advertised waits until containment or a reset, and so does every request ordered behind it. Only ``STARVE_LIMIT`` reports it. A probe with ``ERR_FCPE`` masked and 7 posted data credits advertised showed it: a 128-byte write got OKAY and was never sent, and a 64-byte read issued 100 cycles later had no response after 50,000 cycles, with DL_Up high. The probe is not in the suite.
-- The transmit queue's IDO cover point cannot be hit at the top level, because every outbound TLP carries the root's ID, so nothing passes by IDO there (``dv/tests/cover_waivers.txt``).
+- The transmit queues' IDO cover point ``cov_txq_pass_ido`` cannot be hit at the top level, because every outbound TLP carries the root's ID, so nothing passes by IDO there, and it is waived in ``dv/tests/cover_waivers.txt``. The pass by IDO itself is run by no test at any level, because the transmit queues have no unit testbench and no proof of it. ``test_tl_review2.ido_completion_order`` checks only that no pass happens.
 - Coverage merges the instances of a generate loop, so the 16 per-window and 23 per-error cover points each count as one. The per-window hits are shown by ``test_err_design.firewall_every_window``.
 - ``s_axi_arready`` waits on the read decode and on the admission registers of the owed R beats and the completion ring space. A read that the registered room does not cover is taken one cycle after it is first offered, once a registered check of its own need has passed. That cycle comes before the AR handshake, so the read latency target is unaffected, but with ``VC1_SHARE.beats`` above 192 while VC1 is enabled every read takes it, idle ones included.
 - The inbound firewall needs a request to fit inside one window. Two adjacent windows do not combine.
@@ -59,7 +57,7 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The R side merges no DW of an I/O or configuration read into a line before every entry of that line is ready, and a burst whose entry waits is moved at the start of the line (Outbound Tracker, section 6.1). A burst still keeps the walker while one of its entries waits in the following cases, and complete reads of other IDs wait with it.
 
   - When the next entry of the line has not been issued and the entries checked so far fill the VC0 share of the tracker entries, which needs a VC0 share smaller than one line of DWs, they are walked at once, because the next entry can only get a tag that they free. A later DW of that line that then waits for its completion keeps the walker until it has its outcome. Found by reasoning. A probe that was not kept, a 32-DW I/O read on VC0 with 6 entries left to VC0, ran past its cycle budget without this walk and ended with it.
-  - A burst whose entries have not all been issued cannot be parked or set aside, because the move links the rest of its entries from the entry list. An I/O or configuration read of more DWs than its VC has free tracker entries (a 4 KiB I/O read is 1,024 TLPs against 256 entries), or a memory read when the VC0 share is small, therefore keeps the walker while one of its issued entries waits. A read of the same VC behind it is not issued meanwhile, because requests are issued in order, so its data cannot be complete. A read of the other VC can be complete and still waits. Found by review with a probe that was not kept: a 4 KiB I/O read on ID 1 with DW 40 withheld, and a 256-byte memory read on ID 2 after 200 of the I/O requests, which returned only after DW 40 was answered.
+  - A burst whose entries have not all been issued cannot be parked or set aside, because the move links the rest of its entries from the entry list. An I/O or configuration read of more DWs than its VC has free tracker entries (a 4 KiB I/O read is 1,024 TLPs against 256 entries), or a memory read when the VC0 share is small, therefore keeps the walker while one of its issued entries waits. A read of the same VC behind it is not issued meanwhile, because requests are issued in order, so its data cannot be complete. A read of the other VC can be complete and still waits. Found by reasoning, and shown by a probe that is not in the suite: a 4 KiB I/O read on ID 1 with DW 40 withheld, and a 256-byte memory read on ID 2 after 200 of the I/O requests, which returned only after DW 40 was answered.
 
   Outside containment, a held burst of an ID is picked only once the walker has left the previous burst of that ID, a few cycles later.
 - The tests read Interface Specification 5.3 in two ways for a read of several TLPs of which one fails. ``test_split_read_pass.split_read_pass_timeout`` and ``test_io_read_pass.io_read_pass_timeout`` require OKAY with data on the beats whose TLPs were answered, while ``test_rside_stress`` also takes the error response of another TLP of the same read there. Where a beat carries DWs of an answered TLP and of a timed-out one, ``io_read_pass_timeout`` takes OKAY or SLVERR, because the specification does not decide it.
@@ -74,10 +72,10 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - ``UPDFC_INTERVAL`` (0 taken as 65,536) bounds the UpdateFC gap at the larger of the register and 2 cycles only on a quiet link with the LPHY ready in every cycle (Register Map, section 4). Under traffic the gap can reach ``UPDFC_INTERVAL`` + 145 cycles in which the LPHY is ready (Interface Specification, section 4.4).
 - The upper half of ``DISCARD_COUNT`` is not driven to saturation, because containment discards at most the 64 advertised posted headers, so 0xFFFF needs over 1,000 containments. The lower half is (``test_discard_count.discard_count_saturation``).
 - The strobe check of the default scoreboard passes over inbound TLPs that containment discarded, so by itself it does not find a dropped write. The byte order check finds it where a test calls ``check_inbound_writes``.
-- Eleven mutant rows (m07, m17, m18, m19, m23, m30, m31, m32, m39, m40 and m45) are killed in ``make mutants`` by RTL assertions, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), all of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) survived four transmit data link unit tests with the assertions off and is seen at the ports only by ``test_dl_tx_ready_held_over_beats``, now its test in the mutant table. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Four rows (m09, m13, m22 and m36) are killed only when ``traffic_both_ways`` hangs until its 300,000-cycle watchdog, and they set the length of the mutant step.
+- Ten rows of the mutant table (m07, m17, m18, m19, m23, m31, m32, m39, m40 and m45) were killed in ``make mutants`` by RTL assertions in the runs of Verification, section 7.4, m45 by the unique case of the register block's read mux. Run again on copies with the assertions and case checks off (``dv/mutants/run.py --no-assert``, Verification, section 7.5), all of them are seen at the ports. Row m31 (the transmit output queue's skid valid flag) survived four transmit data link unit tests with the assertions off and is seen at the ports only by ``test_dl_tx_ready_held_over_beats``, now its test in the mutant table. Rows m17 and m40 survive their drawn test ``traffic_both_ways`` with the assertions off and are seen only by ``intx_messages`` and ``intx_status_register``. Three rows (m09, m13 and m22) were killed only when ``traffic_both_ways`` hung until its 300,000-cycle watchdog, and they set the length of the mutant step.
 - The shared mutant build's control runs only the most used test with no plusarg. The other row tests rely on ``make test`` showing that they pass on the unmutated design.
 - The interface specification does not give the outcome of a Vendor-Defined Type 1 message routed by address or by ID. The TLP checker answers it UR and drops it (TLP Checker, section 4), the model treats it as unsupported, and no test sends one.
-- Probe p11 (the posted header infinite flag loaded from the data field of the InitFC, ``dv/mutants/probes.csv``) survives the three credit restart tests and every test of ``test_tl_closure``, and fails ``test_credit_design.restart_mixed_infinite`` (probe p15), which advertises one credit field of a type infinite and the other finite. Probe p12 (the count of posted payloads read ahead of their headers kept over the containment clear) survives every credit test, ``restart_during_partial_write`` included (probe p16), which starts containment around held, poisoned, MSI, streamed and address-held inbound writes and checks the posted credits after the restart. No stimulus at the ports is known that leaves that count nonzero at the clear, and whether the fault can be seen at the ports is not settled. Probes p09 and p10 fail ``restart_completion_credits`` and ``restart_nonposted_credits``. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
+- Probe p11 (the posted header infinite flag loaded from the data field of the InitFC, ``dv/mutants/probes.csv``) survives the three credit restart tests and every test of ``test_tl_closure``, and fails ``test_credit_design.restart_mixed_infinite`` (probe p15), which advertises one credit field of a type infinite and the other finite. Probe p12 (the count of posted payloads read ahead of their headers kept over the containment clear) survives every credit test, ``restart_during_partial_write`` included (probe p16), which starts containment around held, poisoned, MSI, streamed and address-held inbound writes and checks the posted credits after the restart. No stimulus at the ports is known that leaves that count nonzero at the clear, and whether the fault can be seen at the ports is not settled. Probes p09 and p10 no longer apply. Since the merges d291162 and 45d13a1 their old text stands at two lines of its file (the reset and the clear), neither of them the row's own line, so the runner reports their line as gone. Their faults were not run on the current RTL. A fault of one line in the clear of the transmit credit gate is not planted, because its clear and its InitFC load both set every field, so no test could see it. This was found by reasoning and not proved.
 - ``restart_mixed_infinite_nonposted`` does not use up non-posted data credits, because it issues no I/O or configuration writes.
 - The interface specification does not say that a TLP refused at the commit of the receive buffers (a Receiver Overflow) stops the TLPs behind it in the same beat, nor that in the next beat every TLP with payload for the same ring is refused too, because that beat was placed before the ring was set back. Only the receive buffer document gives these rules. A TLP within the credits can be refused this way if an UpdateFC reached the partner between it and the TLP past the credits. Found by reasoning, no test drives it. A valid completion refused this way is counted and logged as a Receiver Overflow, and its read ends at the completion timeout with SLVERR (``test_rx_refused.refused_completion_behind_overflow``).
 - The replay tail, tracker entry and inbound posted order proofs run at narrowed sizes (1 KiB replay buffer with 16 index entries, 4 tags, 4 outstanding writes, 6-bit stamps), read from a copy of the shared package that the formal target makes, because those units have no size parameters. The replay tail is checked to 12 cycles from reset, which passes the end of the narrowed buffer but not a wrap of the whole pointer range. The posted order proof leaves the firewall, the MSI window and the read split free.
@@ -97,8 +95,10 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The ECRC residue lookup of the TLP checker was moved into stage 1 across a register. It is covered by the ECRC and error count tests and no RTL-to-RTL equivalence run was made.
 - Synthesis rebuilds some adders that the RTL writes as parallel-prefix logic as ripple chains where it finds slack. On the tracker's RTL with the B-side head registers, one unit run built the write side's line offset subtract (``u_wr_req.cmd_q`` to ``u_wr_req.line_off_q``) with 55 levels and missed by 18.6 ps, while the runs before and after gave 25 to 44 levels and met (``make synth-unit``). The level count of an adder path therefore depends on the run.
 - The registers that the outbound tracker added for depth (ring head mark and full flag, B-side list heads and posted count) are checked only by simulation assertions against the values they replace. The tracker proof covers the table alone. The R-side walker's slot register also loads in the cycle containment starts, which is harmless only because every later walk loads it again before a ring read. This was found by reasoning, and no assertion checks it.
+- The requirements ask for logic pipelined for the stated clock, and the project keeps paths to about 30 levels (Implementation, section 1.5), which some paths do not meet. Among the 2,000 worst endpoints of ``make synth`` the deepest paths have 51 and 50 levels, in the outbound tracker's write window decode, from the registered span length of a write into the unmapped-request flags (``u_wr_req.u_decode.span_len_q`` to ``unmapped_q``, 51 levels, +205 ps). The worst path of the whole design, the R side's pick of a held read (``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``), has 40 levels and +28.2 ps.
+- The result of whole-design synthesis moves with changes far from its worst path, by more than a hundred ps. Four versions of the tracker's RTL with the R side's line check, which differ only in restructurings that form the same register values, gave -55.5 ps (without the restructurings, ``u_rd_req.u_decode.addr_q`` to ``u_rd_req.page_q``, 54 levels), -144.5 ps (with the completion end offset alone, ``u_rdata.pick_id_q`` to ``u_rdata.pick_slot_q``, 38 levels), +12.9 ps (with both and two of the read request paths, refused by the synthesis step because one logic cell of the smallest drive carried a tracker output to the write data of eight register files of the transmit queues) and +28.2 ps (commit e48f365, both restructurings, ``make synth``). The same pick path is the worst of commit e48f365 and missed by -144.5 ps in the second version, so the margin of +28.2 ps does not hold for later changes to the tracker. Commit 2ab2f23 met the clock with +1.5 ps and commit e64247b missed by -15.0 ps. The figures of the current runs are in the README, section 4.
 - A synthesis report lists only the five worst paths of each module, so no check covers the level count of every path. Paths above about 30 levels remain in the outbound tracker (write segment search into the posted header queue, the open TLP length and the realigner fill, 34 to 41 levels, the ring credit behind the read admission and behind its own sum, 37 levels, and the timeout scan into the free list, 41 levels, Outbound Tracker, section 10), the receive buffers (commit path into the posted and non-posted queue counts, 35 to 36 levels) and the inbound bridge (``make synth-unit``).
-- In unit runs only, paths that start at ports budgeted at a third of the period are short. On commit d7bd4f5 every unit netlist meets the clock, with the least margin in replay (+1.8 ps, ``rx_acknak_i`` to ``u_index.g_stage.bypass_q``, 23 levels), the transmit data link (+89.7 ps) and the outbound tracker (+99.0 ps) (``make synth-unit`` within ``make pnr``). Earlier revisions missed by up to -25.0 ps in the unit runs of the registers and the tracker and met after layout. Replay's store-beat input, which once drove 16 register-file write data pins without a buffer at -1,064 ps, no longer limits its unit run.
+- Unit runs budget the ports at a third of the period, so paths from ports have the least margin there. On commit 9a79855 every unit netlist meets the clock, the closest being replay (+1.8 ps, ``rx_acknak_i`` to ``u_index.g_stage.bypass_q``, 23 levels), the transmit data link (+89.7 ps) and the outbound tracker (+99.0 ps) (``make synth-unit`` within ``make pnr``).
 - The tracker's chunk ring has 2,048 slots at every size, from the package's full completion ring, and its three RAMs use 32 register files each, 48 more than before. In the unit run the ``ctm_i`` port reaches the address pins of the walker's RAMs through one cell (-721.0 ps at 384 endpoints, ``make synth-unit UNIT=ob_tracker``), a path that the whole design drives from a register of the register block.
 - No test fills the 2,048 chunk slots of the tracker's ring. The full flag and the claim it counts are checked only by the assertions ``a_ring_full_reg``, ``a_ring_slots_fit`` and ``a_ring_full_no_credit`` in runs that never raise it. Found by reasoning, the slots need 2,048 chunks of one granule held at once, which the 256 tags and the 64-byte split rule appear to exclude, but this was not shown.
 - ``tx_tlp_ready_o`` of the transmit data link still depends, through the LCRC stages, on the packer's new-TLP take in the same cycle. Found by reasoning and measured only in the unit run.
@@ -107,18 +107,18 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - The register block's write decode takes the address and the hit of the APB setup phase (assertions ``a_regs_waddr_held`` and ``a_regs_hit_held``). An APB requester that changes the address between the setup and the access phase, against the protocol, would write the register of the setup phase's address.
 - The bypass of the RAM wrapper's write stage is reached in replay's TLP index by the replay timing tests (``test_replay_timing``), which Nak the block's TLPs 0 to 20 cycles after each one ends under a stream of writes and count the index reads served from the stage. With the bypass taken out on a copy (probes p13 and p14) all three fail at the port model assertion ``a_ram_1r1w_stage_rdata``, and so does ``bad_lcrc_and_bad_dllp``, while the other replay tests of ``test_dl_traffic`` and ``test_dl_recovery`` still pass. With the simulator's error limit raised so that the assertion does not stop the run, the tests' own checks see a replay that leaves out the newest TLP, or the block sending no new TLP. The count of index reads is taken on internal nets of the top-level build.
 - The macro input rule of the synthesis step fails only a logic cell of the smallest drive that reaches more than four macros. Logic cells that synthesis sized up still drive up to 17 register files (``AND2x4``, 92.5 fF, in the transmit data link and the transmit queues), and about 4,000 write data and address nets reach two to four rows of register files from a logic cell. Their delay is in the netlist timing, and the list is in ``macro_inputs.txt`` of each run (``make synth``).
-- The list of register copies that synthesis must keep is kept by hand beside the RTL. A register renamed or moved by a change fails the synthesis step until the list follows it.
+- The list of register copies that synthesis must keep is written beside the RTL and is not derived from it. A register renamed or moved by a change fails the synthesis step until the list follows it.
 - The deepest paths of ``make synth`` are taken from its 2,000 worst endpoints, so a deep path with more slack than those is not listed.
 - Hold is timed with 50 ps of clock uncertainty at both corners and repaired to 40 ps over it, of which routing and the last detailed placement take up to about 20 ps. The port delays count from the ``clk_i`` edge through a virtual clock with the 150 ps clock tree latency stated in Interface Specification 2.9, one figure for both corners. A unit whose own tree is much longer pads every input for hold (the inbound bridge, and the transmit queues and the outbound tracker even with their skew bound, where hold buffers are about half the cells), and a unit whose tree is shorter, as at BC in the small units, pads its outputs. Hold padding on an input that also starts a long path takes setup from that path (above, and Implementation, section 4.2). In the chip the block's units sit under one balanced tree, which the stated latency does not describe.
-- The skew bound and the slew aim of the clock trees of the transmit queues and the outbound tracker are options of the router's own tree builder, which the tools include passes to the layout configuration. OpenROAD's tree builder has neither, so under it those trees would be built with the shared settings.
+- The layout flow takes three hooks of the router from the tools include and stops with an error when one is not set. The layout report of every unit needs the router's wiring check (``FRP_WIRING_TCL``), the receive buffers need the hook that reads the extraction rules into the estimated parasitics (``FRP_ESTIMATE_TCL``), and the transmit queues, the outbound tracker and the receive buffers need the skew bound and slew aim of the router's tree builder (``FRP_CTS_BOUND_ARGS``). Another router, stock OpenROAD included, must therefore supply a wiring check that sets the count of wiring faults, estimated parasitics from the extraction rules before the clock tree and global routing repairs, and a tree builder with a skew bound, before any unit can be laid out with it.
 - The receive buffers' row halo of 6.5 by 2.6 um keeps the macro placement of their present netlist from leaving a strip of rows that no supply strap reaches, which failed the grid step with the shared 6 by 2 um. The grid step is not guarded against such strips in general, so another netlist of any unit with register files can meet it again.
 - In the unit layouts ``rst_ni`` is timed with its port delays as the synchronized release that drives it in the whole design, and recovery and removal are checked at both corners. The reset tree from the synchronizer to the units is in no layout, because the whole design is synthesized and timed but not laid out.
-- ``make pnr-check`` does not read the faults that the router leaves out of its count, which are those among cell shapes and between supply shapes and blockages. On the outbound tracker these are 8 and on the receive buffers 46 contacts between M5 supply straps and the M5 routing blockages over the register-file pin edges, which draw no mask shape and are removed before the DEF and GDS are written (``drt::check_drc`` of the receive buffers' final layout with the extraction rules on commit 217c5b6). No design rule check of the written layout is part of ``make pnr``.
-- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,159,325 cells (commit d7bd4f5) it no longer builds within the default address space of 14 GiB (``GLS_MEMORY_KB``) and was built with 20 GiB, which leaves little of the machine's 24 GiB for other runs. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run needs about 7.4 GB.
+- ``make pnr-check`` does not read the faults that the router leaves out of its count, which are those among cell shapes and between supply shapes and blockages. On the outbound tracker these are 8 and on the receive buffers 46 contacts between M5 supply straps and the M5 routing blockages over the register-file pin edges, which draw no mask shape and are removed before the DEF and GDS are written (Implementation, section 4.4). No design rule check of the written layout is part of ``make pnr``.
+- The compiled netlist build of ``make gls`` needs the top ports alone public, so cocotb cannot read internal nets of the netlist. At 1,166,557 cells (commit 2ab2f23) it did not build within the default address space of 14 GiB (``GLS_MEMORY_KB=14680064``). On the current commits it was built only with 20 GiB (``make gls GLS_MEMORY_KB=20971520``), which leaves little of the machine's 24 GiB for other runs, and plain ``make gls`` was not run. Netlist simulation is functional only, with cell timing off, and its traffic is one write and read each way on one seed. Each four-state run peaks at about 10 GB resident (Implementation, section 11).
 - The assertion ``a_err_count_saturates`` checks only an error counter that already holds 0xFFFF. A counter that wraps by stepping over 0xFFFF, as with mutant row m47 at four errors a beat, is not seen by it, so a test must read the counter to find the fault (``counter_saturation`` does).
 - Write-one-to-clear of ``ERR_STATUS`` under a partial byte strobe is checked only by ``err_status_clear_strobes``, which kills mutant row m48. It sets one status bit in each of bytes 0 to 2 and writes only all ones, so a fault that depends on which bits of a strobed lane are written as 0 is left to the full-strobe writes of the other error tests (row m46). Row m48 changes the same line as row m46, so ``make mutants`` builds it alone, which added 138 s in a run of the register block's rows.
-- The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row chosen by hand (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 name their tests by hand.
-- Most mutant rows give line numbers their text has moved from. The runner applies each where its text now stands once, and the draw counts that line as taken. The old text of row m31 stands at two lines of its file, so once its own line moves the runner will report it as line gone.
+- The mutant draw skips packages, so the register decode function shared by the read and write decode can only get a row added outside the draw (m45). The draw also gives every register block row ``traffic_both_ways``, so rows m45 to m47 were added with the tests that exercise their registers.
+- Most mutant rows give line numbers their text has moved from. The runner applies each where its text now stands once, and the draw counts that line as taken. The old text of row m31 and of probes p12 and p16 stands at two lines of its file (the reset and the clear), and they apply only because their own line still holds it. Once that line moves the runner reports the row as line gone, and if the other copy moves onto the row's line number the runner applies the fault there without a message, to the other branch. Found by reasoning.
 - The size parameters of the receive buffers take the names of the package constants they replace (``PQ_HDRS``, ``PQ_BYTES``, ``NPQ_HDRS``, ``CPLQ_HDRS``, ``CPL_RING_BYTES``), and lint waives the name hiding. A unit that reads one of those names without the parameter gets the full-size package value, with no message, in the reduced build too. Today only the receive buffers, the transmit data link's InitFC values and the tracker's ring credit use them, and each takes the parameter. Found by reasoning.
 - The advertised credits are formed from the sizes twice, inside the receive buffers for the credit counters and at the top level for InitFC, by the same rule, and no assertion ties the two. ``test_reduced_size`` compares the InitFC values with the model at the reduced size only.
 - At a reduced size the ring pointers, stamps and the fields of the packed records keep their full-size widths, and a smaller ring is addressed by their low bits. The reduced build therefore carries a few register bits that the full size needs and it does not.
@@ -155,27 +155,66 @@ The following weaknesses were found by tests, proofs, synthesis or reasoning and
 - In ``vc_arb_full_runs`` the first two runs of each weight pair are checked only against their bound, because the arbiter may choose them while writes are still arriving. ``held_read_timeouts_eight_ids`` uses reads of 1 KiB, two TLPs each, because reads of 256 bytes showed no late response.
 - A VC0 read burst longer than VC0's share of the owed R beats is never admitted and holds ``s_axi_arready`` low for both VCs, and a ``VC1_SHARE.entries`` of 256 stops every VC0 request, I/O and configuration included. Both are settings that software must avoid, and the register map does not say so.
 - The tracker's count of VC0 entries sees an entry freed one cycle late. The assertion ``a_r_id_order`` checks the response order of the last eight bursts of each ID only, by their length and address, so two reads of one ID with the same length and address that swapped places would not be seen by it. The top-level scoreboards compare the data of every beat in the order of each ID.
-- ``make pnr-unit`` runs the unit's synthesis with its slack check first, and the layout check fails a layout whose synthesis checks did not pass, so a unit netlist that misses the clock cannot pass although placement repair may meet it. On commit d7bd4f5 every unit netlist meets the clock (``make pnr``).
-- The repairs before routing estimate wires from the wire values of the platform, except in the clock tree and global routing steps of the receive buffers, which read the extraction rules into the estimates (Implementation, section 4.2). Without the rules the clock at the registers of the receive buffers came a median of 108 ps (BC) and 138 ps (WC) later on the global routes than routed, and in two layouts of the outbound tracker the longest latency on the global routes was 83 ps and 112 ps above the routed one (558 ps against 475 ps, 651 ps against 539 ps). Hold repair then pads input paths against a clock that arrives earlier once routed, and those paths lose that much setup (``make pnr-layout`` on commits 217c5b6 and earlier). In those two tracker layouts neither a setup repair margin of 20 ps nor a spread die (35 % utilization, placement density 0.50) helped, and setup ended at -5.1 ps and -20.4 ps. The tracker and the other nine units pass their layout checks on commit d7bd4f5 with the estimates without rules and were not laid out with the rules. The tracker's derate of early data wires answers a different fault (Implementation, section 4.2).
-- Hold repair sizes a chain of buffers behind an input port for the shortest path from that port and a chain before a register for the shortest path into it, and a path can carry both. The worst input path of the receive buffers on commit 217c5b6 had 24 buffers behind the port and 23 before the register, and both chains took setup from it (``make pnr``, Implementation, section 4.2).
-- The layout check compares the routed constraints, written before the final report, with the router's rendering of the committed constraints before the layout, and the period of ``clk`` with the committed one. A constraint that a hook of the final step changes, or one other than the period of ``clk`` that a hook changes while the flow reads the netlist, is not seen, and neither are annotated delays or the timer's own settings, which are not written with the constraints. Found by reasoning.
+- ``make pnr-unit`` runs the unit's synthesis with its slack check first, and the layout check fails a layout whose synthesis checks did not pass, so a unit netlist that misses the clock cannot pass although placement repair may meet it. On commit 9a79855 every unit netlist meets the clock (``make pnr``).
+- The repairs before routing use the platform's layer RC values in every unit except in the clock tree and global routing steps of the receive buffers, which read the extraction rules into the estimated parasitics (Implementation, section 4.2). On the global routes these values place a deep clock tree later than the routed one, so hold repair can pad input paths that then lose setup once routed. The other ten units pass their layout checks on commit 9a79855 without the rules and were not laid out with them.
+- Hold repair sizes a chain of buffers behind an input port for the shortest path from that port and a chain before a register for the shortest path into it, and a path can carry both, so both chains take setup from it (Implementation, section 4.2).
+- The layout check holds every line of the routed constraints against the committed constraint file (Implementation, section 4.4). A constraint that a hook of the final report step changes in memory is not seen, and neither are annotated delays or the timer's settings, which are not written with the constraints. The check also refuses the reset false path of the committed file in a unit's routed constraints, which passes today only because no unit holds the reset synchronizer. Found by reasoning.
 - The router's wiring check counts opens together with rings, dead ends and joints, some of which leave every pin connected, and the layout check fails on any of them. Found by reasoning.
 - The link loss scoreboards judge each AXI burst of a split write on its own (Interface Specification, section 5.3), but only the model checks of ``test_model_checks`` drive a split write whose two AW handshakes fall on either side of a DL_Up change. The top-level link loss tests split 22 to 41 writes a run at 4 KiB, and their drops are not aimed at those handshakes. ``test_ctm_stream`` checks the written bytes with its own scoreboard and reports no bursts.
 - The credit gate of the transmit queues grants a TLP in the cycle of an UpdateFC of its type unless an UpdateFC of that type in the beat lowers the limit. The compare looks at the UpdateFC value before its own checks and DL_Up, to keep those late inputs off the grant, so an UpdateFC that lowers the limit holds the gate for one cycle even when it fails its checks. The credit proof drives the first UpdateFC slot of a beat only, so the choice of the last passing UpdateFC among the slots of one beat is shown by simulation alone. With the gap between the limit and the consumed count bounded by half the counter range, two deliberate bugs of the proof's table (the header gate off by one and the zero-data bypass removed) are no longer seen by it (Formal Proofs, section 8).
 - ``test_rside_stress`` and ``test_rside_io_stress`` let any beat of a read split into several TLPs take the error response of another TLP of the same read, because Interface Specification 5.3 does not give the response of the beats of a read whose requests end with different outcomes. A response on the wrong beat within a partly failed read would not be seen by them. Beats answered OKAY have their data checked. In ``rside_io_timeouts`` 203 error beats were carried only by TLPs that had given their data before the earliest timeout, so the current design fails more beats of a partly failed I/O or configuration read than its failed TLPs carry.
 - The pass bound of the R side stress tests allows one idle cycle for each TLP of every read still incomplete, so with several I/O reads of up to 64 TLPs waiting the allowance reaches several hundred cycles, and a complete read held for less than that is not seen. The allowance has almost no margin for a long I/O burst by itself: a probe outside the suite, with one I/O read of 64 DWs answered at once and nothing else in flight, measured 263 idle cycles from its last completion to its last beat on the current design, against 264 allowed (64, plus 8 and 3 for each of its 64 completions). Whether the R side has set a waiting read aside cannot be seen at the ports. ``rside_io_linkloss`` counts the waiting I/O and configuration reads at each loss that a younger read of another ID has passed, as cover points, but does not require any.
 - On the current design ``rside_io_linkloss`` has only 10 and 15 reads accepted before its two losses, so the containment responses are checked on few reads there. ``read_order_containment_a`` and ``_b`` and ``rside_stress_linkloss`` load containment with memory reads.
+- The known failures are marked as expected failures that are not strict (``dv/tests/conftest.py``, ``dv/tests/test_unit_dl.py``). A listed test that passes is reported as XPASS and fails neither ``make test`` nor ``.ci/run``, so a listed test that passes and later fails again is not seen. Found by reasoning.
+- Any failure of a listed test counts as the expected one, whatever its message: an RTL assertion, a data mismatch, the cycle watchdog or a missing results file. The other checks of those tests (section 1) are therefore not enforced, and new data corruption in a listed test would leave CI green. Found by reasoning.
+- The entries of ``dv/tests/known_failures.txt`` are not checked against the tests. An entry that names no test is ignored without a message, and entries are matched by bare test name across the five test folders, while test names are checked for uniqueness one folder at a time. Found by reasoning.
+- The cover points ``test.io_cfg_waiting_at_loss``, ``test.io_cfg_waiting_passed_at_loss`` and ``test.io_cfg_waiting_not_passed_at_loss`` are counted only by ``rside_io_linkloss``, a known failure, and a ``test.`` point is written only once the code that counts it has run. If that test stops before its first loss, the three points leave the coverage summary instead of showing as never hit, and ``make coverage`` cannot fail on them. No other test hits them. Found by reasoning.
+- ``.ci/run`` gives the mutants a quarter of the cores (at least one job) and the suite the other cores (at least one worker), and the proofs run two jobs beside them, so the machine carries two jobs more than it has cores while the proofs run, and more during the builds. On one to three cores the mutants take a whole job. The split is fixed when the run starts, so the mutants' cores stay idle once their step ends while the suite still runs on its share. Found by reasoning.
+- The comment of ``.ci/run`` says that the mutants take the runtime objects from the compiler cache. On a clean clone the cache starts empty and ``make test`` and ``make mutants`` start their builds together, so both are likely to compile them. This was not measured.
+- The proofs run under a wall-clock limit of 600 s each (``FORMAL_LIMIT``) and each mutant row under 2,400 s for its build and test (``dv/mutants/run.py``). Under the load of ``.ci/run`` on a small machine a proof or a row built alone can exceed its limit, which fails CI because of the load and not because of the design. Found by reasoning, not seen in a run.
+- ``.ci/run`` installs only the compiler cache and the Python packages. Verilator 5.052, slang, SymbiYosys, Yices, Bitwuzla and the synthesis tool are taken from the machine, and nothing checks them or the Verilator version before the run, so a missing solver shows only when ``make formal`` fails late in the run. The packages are installed into the first ``python3`` on the path, and only the direct dependencies are pinned.
+- ``.ci/run`` prints the closing line of the suite last, after the logs of the mutants, the proofs and coverage, so a run that failed in another step can end on a line that reports only passed tests and expected failures. Its exit code is correct. No step reports a known failure that passed. Found by reasoning.
+- ``make formal`` passes a harness simulation whose result file is not empty and holds no FAIL line. If the step stops after the first seed, the second seed is never run and the harness still passes. Found by reasoning.
+- ``make mutants`` gates only the units of ``dv/mutants/enabled.txt``. If that file is missing, no unit is enabled, every row runs, none gates, and the step passes. The file is present. Found by reasoning.
+- The tests of the layout check and the release table script (``syn/test_release_tables.py``, 43 cases, run by ``python3 -m pytest syn/test_release_tables.py``) run in no make target and not in ``.ci/run``, so a change to the check is not tested by CI. The requirements put tests of the build scripts out of scope.
 
 4 Not Built or Not Run
 ======================
 
+The following table gives the recorded runs of ``.ci/run``, each on a clean clone with an empty HOME. The RTL and testbenches of the current design are those of commit c611fd2, so the test, mutant, proof and coverage figures of these runs hold for it. Later commits change no file that these targets read, and the figures of their own ``.ci/run`` are not recorded here. Run times vary between runs of the same RTL, and the cause was not traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 22 20 8 10
+
+   * - Commit
+     - Cores
+     - Exit, time
+     - Suite
+     - Mutants
+     - Proofs
+     - Coverage
+   * - c611fd2
+     - 8, not shared
+     - 0, about 3,530 s
+     - 507 passed, the 7 known failures failed as listed, 3,066 s on 6 workers
+     - 32 of 33 killed, m44 waived, 3,369 s on 2 jobs
+     - 467 s
+     - 98.6 % of lines, 98.1 % of branches, 122 of 123 RTL cover properties
+   * - 87c1ad9
+     - 8
+     - 0, 2,231 s
+     - 507 passed, 7 xfailed, 2,023 s on 6 workers
+     - 32 of 33 killed, m44 waived, 2,118 s on 2 jobs
+     - 313 s
+     - 122 of 123 RTL cover properties, line and branch figures not kept
+
 The following parts are not built or were not run.
 
 - The data link feature exchange and scaled flow control, which the requirements do not ask for, are not implemented. The advertised credits fit the unscaled fields.
-- ``make pnr`` had never run as the single target before this revision, and under its ``-k`` the layout flow's make stopped at the files that a step writes beside its result. The flow's make now gets none of the flags of the make above it. On a clean clone both single targets also failed at once, because they write their unit logs into a build folder that did not exist yet, and they now make it first. Both pass on the release commit (Implementation, section 8).
-- ``.ci/run`` on two cores takes about 55 minutes, nearly twice the half hour aimed at and within the 120-minute limit. On a clean clone of the release commit a702785 with an empty HOME, pinned to two cores while other runs used the other six (equivalence and netlist simulation for its first 7 minutes, a second ``.ci/run`` for 31 minutes), it exited 0 in 3,272 s: the suite of 325 tests on one worker in 3,211 s, the 35 mutant rows on one job in 2,555 s side by side with it, and the proofs in 724 s. Earlier revisions took 3,598 s, 2,690 s and 3,105 s. No watchdog or test was cut for it.
-- On commit e202366, the first with the second virtual channel in every unit, ``.ci/run`` on a clean clone with an empty HOME and 8 cores exited 0 in 1,090 s: 426 tests passed in 615 s on 6 workers, 33 of the 34 mutant rows were killed and m44 stayed waived (1,031 s on 2 jobs), and the proofs took 202 s. A two-core run was not made on it. On commit dd44c1e, with the mended faults, ``.ci/run`` on a clean clone with an empty HOME exited 0 in about 1,670 s on 8 cores that it shared with the layout runs of that commit: 453 tests passed and the three known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,586 s on 2 jobs), the proofs took 331 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit e64247b ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,886 s on 8 cores that it shared with the layout runs of that commit: 474 tests passed and the fourteen known failures failed as listed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,802 s on 2 jobs), the proofs took 386 s, and coverage was 98.6 % of lines and 98.3 % of branches with 111 of 112 cover points. A two-core run was not made on it. On commit 41a646d, which has the RTL of commit 2ab2f23, ``.ci/run`` on a clean clone with an empty HOME exited 0 in 1,902 s on 8 cores that it shared with the layout runs: 502 tests passed, 32 of the 33 mutant rows were killed and m44 stayed waived (1,829 s on 2 jobs), the proofs took 301 s, and coverage was 98.6 % of lines and 98.3 % of branches with 118 of 119 cover points. A two-core run was not made on it. On commit c611fd2, the first with the R side's line check and its twelve new tests, ``.ci/run`` on a clean clone with an empty HOME and 8 cores that it did not share exited 0 in about 3,530 s, twice the half hour aimed at and within the 120-minute limit: 507 tests passed and the seven known failures failed as listed, in 3,066 s on 6 workers, 32 of the 33 mutant rows were killed and m44 stayed waived (3,369 s on 2 jobs), the proofs took 467 s, and coverage was 98.6 % of lines and 98.1 % of branches with 122 of 123 cover points. The earlier run of commit cd4d8f6 took 1,624 s. The cause of the longer run was not traced, and no test or watchdog was cut for it.
-- The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI.
-- The runs of the current design were made on commit d7bd4f5 from one clean clone: ``make synth``, ``make pnr``, ``make equiv`` and ``make gls`` (README, section 4). A two-core ``.ci/run`` was not made, nor new mutant rows over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), or a proof of the VC arbiter. No release 1.1 is declared, because seven tests fail (section 1), and ``VERSION`` still reads 1.0.
-- The block is laid out unit by unit. The top level adds 136 cells between the units (buffers, inverters, a few gates and two tie cells, 11.0 um2) and the 4-cell reset synchronizer (``make synth``), which no layout covers. Their timing is that of whole-design synthesis.
+- No ``.ci/run`` on two cores was made on the current RTL. The last one, on the release commit a702785 with 325 tests and pinned to two cores of a shared machine, exited 0 in 3,272 s. The estimate of 2.3 to 2.8 hours for the current suite of 514 tests (section 2) is worked out from the core-seconds of the eight-core run of commit 87c1ad9 and was not measured. No watchdog or test was cut for the run time.
+- The top-level tests run in CI on Verilator only. The simulator named in ``tools/`` runs the data link tests through ``make sim-top`` and the formal harnesses through ``make formal-sim-tool``, outside CI. The requirements ask that each proved property also run as concurrent SVA in that simulator, and in ``make formal`` Verilator runs them instead, although no failure of the simulator at this step is recorded. The harnesses passed once in the simulator on seeds 1 and 2 (Formal Proofs, section 7).
+- The current runs of synthesis, layout, equivalence and netlist simulation were made on commit 9a79855 from one clean clone (``make synth``, ``make pnr``, ``make equiv`` and ``make gls GLS_MEMORY_KB=20971520``, README section 4). Plain ``make gls`` was not run. The receive buffers were laid out only at the reduced size, the other ten units only without the extraction rules, and no design rule check of the written layouts was made.
+- No new mutant rows were drawn over the lines of the second virtual channel or the other changed lines (the credit gate, the window decode and the R side among them), and no proof of the VC arbiter was made. No release 1.1 is declared, because seven tests fail (section 1), and ``VERSION`` still reads 1.0.
+- The block is laid out unit by unit. The top level adds 141 cells between the units (56 buffers, 75 inverters, 8 gates and 2 tie cells, 11.0 um2) and the 4-cell reset synchronizer (``make synth``), which no layout covers. Their timing is that of whole-design synthesis.
 - Release 1.0 is declared on commit a702785. The known issues list no failing test, no known data corruption or hang and no missing feature of the requirements, and the release runs of the README (section 4) pass on that commit. The missed targets of section 2 and the weaknesses of section 3 stand with the release.

@@ -191,11 +191,11 @@ The model checks of ``dv/tests/test_model_checks.py`` pass the outbound rule a 1
 
 The data link unit testbenches (``dv/tests/test_unit_dl.py``) build each unit alone with the same Verilator options, without the configuration of forceable nets. Their tests, functional and random-initial-state alike, run with ``+verilator+rand+reset+2`` and the seed of their own name. The reset must therefore bring every register that a check depends on to a known value before the test drives its first input, and the testbench sets no state of the unit itself.
 
-Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures (not strict), so a listed test that starts to pass is reported and can leave the list. The list holds no test on the current design.
+Tests that fail on the current RTL are listed in ``dv/tests/known_failures.txt`` with a one-line reason each. They stay in the suite and are marked as expected failures that are not strict, so a listed test that starts to pass is reported as XPASS without failing the run, and can leave the list. Seven tests are listed on the current design (Known Issues, section 1), and the limits of the marking are given in Known Issues, section 3.
 
-In continuous integration ``.ci/run`` starts ``make test``, ``make mutants`` and ``make formal`` side by side after lint and elaboration. The mutants get a quarter of the cores (``MUTANT_JOBS``, at least one), the proofs their own two jobs, and the suite the rest.
+In continuous integration ``.ci/run`` starts ``make test``, ``make mutants`` and ``make formal`` side by side after lint and elaboration. The mutants get a quarter of the cores (``MUTANT_JOBS``, at least one job) and the suite the other cores (``JOBS``, at least one worker). The proofs run two jobs beside them, so while they run the machine carries two jobs more than it has cores. The split is fixed when the run starts.
 
-The same cocotb modules also run on the team's simulator through ``make sim-top`` (see ``tools/README.rst``), which reads each results file in the same way.
+The same cocotb modules also run on the team's simulator through ``make sim-top`` (Team Tools, section 2), which reads each results file in the same way.
 
 4 Data Link Tests
 =================
@@ -440,7 +440,7 @@ Cover point                                    Counted when
 ``partner.link_down_mid_partner_replay``       LinkUp falls during a replay by the partner
 =============================================  ==================================================================
 
-The LinkUp loss tests add ``test.drop_<state>`` for each drop state they hit and ``test.drop_kind_<kind>`` for each kind of drop they made.
+The LinkUp loss tests add ``test.drop_<state>`` for each drop state they hit and ``test.drop_kind_<kind>`` for each kind of drop they made. ``rside_io_linkloss`` adds ``test.io_cfg_waiting_at_loss``, ``test.io_cfg_waiting_passed_at_loss`` and ``test.io_cfg_waiting_not_passed_at_loss`` at each loss. Unlike the points of the partner and the LPHY model, a ``test.`` point is written only once the code that counts it has run, so a point whose code no test reaches is missing from the summary rather than unhit. The three points of ``rside_io_linkloss`` are hit only by that test, which is a known failure (Known Issues, section 3).
 
 6 Requirement Targets
 =====================
@@ -471,7 +471,7 @@ The table ``dv/mutants/mutants.csv`` holds deliberate test bugs (mutants), one-l
 
 The rows of the top level are applied together to copies of their files, and each row's line in the copy chooses between the faulty and the original text on the row's own plusarg (``+frp_mutant_<id>``). An if condition or the right-hand side of an assignment is chosen whole, so both versions keep the same expression context. The top is built once from these copies, and each row's test runs on that model with its plusarg alone, so exactly one fault is live in a run and no row needs a build of its own. The most used test of these rows also runs on that model with no plusarg, and when it fails no row of that build counts as killed. A row whose line has neither form, and every row of a unit testbench, is applied alone to a copy of its one file and built alone (``run.py --alone`` builds every row that way).
 
-A row leaves the table only when its fault does not build or its line is gone, and a later draw only adds rows. Row m04 left the table because its line is gone from the outbound write request unit, and row m38 was drawn in its place. Rows m08 and m34 left the table with the last merge of the integration, because the condition of m08's line in the containment sequencer gained a term and m34's line in the transmit arbiter now stands at two places. Rows m39 and m40 were drawn in their place. Rows m16, m33 and m38 left the table when the register block's write decode moved to the address of the APB setup phase, because their lines are gone, and rows m42, m43 and m44 were drawn in their place. The new rows fell in other units, which left the register block without a row although ``dv/mutants/enabled.txt`` lists it. Rows m45, m46 and m47 were therefore chosen by hand in the register block, one fault of each kind: the limit register of the memory window decoded at its base's offset in the shared decode function, a write-one-to-clear of ``ERR_STATUS`` that clears the bits written as 0, and an error counter that wraps instead of saturating. The draw skips packages and would give the register block ``traffic_both_ways``, so each of these rows names the existing test that exercises its register. The draw now also counts as taken the line at which a moved row's text stands, because without it the draw took row m02's line a second time. Row m42 stops the retrain request of replay, which the drawn test ``nak_mid_replay`` never raises, so it runs ``replay_num_rollover_retrain`` from its first run. Row m48 was also chosen by hand in the register block. Its write-one-to-clear of ``ERR_STATUS`` takes the write data without the byte strobes, and it names ``err_status_clear_strobes``, which was written for it because no earlier test wrote ``ERR_STATUS`` under a partial strobe while status bits were set.
+A row leaves the table only when its fault does not build or its line is gone, and a later draw only adds rows. Row m04 left the table because its line is gone from the outbound write request unit, and row m38 was drawn in its place. Rows m08 and m34 left the table with the last merge of the integration, because the condition of m08's line in the containment sequencer gained a term and m34's line in the transmit arbiter now stands at two places. Rows m39 and m40 were drawn in their place. Rows m16, m33 and m38 left the table when the register block's write decode moved to the address of the APB setup phase, because their lines are gone, and rows m42, m43 and m44 were drawn in their place. The new rows fell in other units, which left the register block without a row although ``dv/mutants/enabled.txt`` lists it. Rows m45, m46 and m47 were therefore added outside the draw in the register block, one fault of each kind: the limit register of the memory window decoded at its base's offset in the shared decode function, a write-one-to-clear of ``ERR_STATUS`` that clears the bits written as 0, and an error counter that wraps instead of saturating. The draw skips packages and would give the register block ``traffic_both_ways``, so each of these rows names the existing test that exercises its register. The draw now also counts as taken the line at which a moved row's text stands, because without it the draw took row m02's line a second time. Row m42 stops the retrain request of replay, which the drawn test ``nak_mid_replay`` never raises, so it runs ``replay_num_rollover_retrain`` from its first run. Row m48 was also added outside the draw in the register block. Its write-one-to-clear of ``ERR_STATUS`` takes the write data without the byte strobes, and it names ``err_status_clear_strobes``, which was written for it because no earlier test wrote ``ERR_STATUS`` under a partial strobe while status bits were set.
 
 7.1 Build Time
 --------------
@@ -527,9 +527,13 @@ Row m44 is waived because it is equivalent to the design. It forces the end flag
 7.4 Results
 -----------
 
-Every row was last run on the final RTL by ``make mutants`` in ``.ci/run``, with two jobs beside the suite and the proofs on 8 cores. The shared build of the 25 top-level rows took 158 s from the compiler cache of the suite's build, and ``traffic_both_ways`` passed on it with no plusarg. The whole step took 1,501 s. Rows m08 and m34 left the table when their lines changed, and rows m39, m40 and m41 were added. Before the first merge, row m28 was also run alone on its own build, and ``unsupported_messages`` killed it there as well.
+The current table holds 33 rows. It was last run by ``make mutants`` in ``.ci/run`` on commit 87c1ad9, with two jobs beside the suite and the proofs on 8 cores, and 32 rows were killed and m44 survived under its waiver in 2,118 s. The run of commit c611fd2, whose RTL and testbenches are those of the current design, gave the same outcome in 3,369 s. Only the totals of these two runs are recorded, so the table of outcomes below is not theirs.
 
-The following table gives the last outcome of each row, the wall-clock time of its test (and, for a unit testbench row, of its build) in that run, and what ended the test: a check of the testbench, the cycle limit of one wait of the test, the cycle watchdog of the whole test, or an assertion of the RTL. What ended the test was recorded in an earlier run of the rows on the design before the last merges, for m45 to m47 and for m48 in their own runs, and for m41 to m43 it was not recorded.
+The table below gives the rows as they stood on the release commit a702785. Rows m11, m30 and m36 are still listed in it but have since left the mutant table because their lines are gone, and so has m03, which is not listed. Rows m49 and m50 of link control were drawn since and are not listed. Both survived their drawn test ``bringup_initfc_exchange``, and they now name ``mps_512_credits_31`` and ``init_timeout_retrain_then_disable``, which were written for them. Both were killed in the runs of commits c611fd2 and 87c1ad9.
+
+In a run on the final RTL of an earlier revision, before rows m42 to m48, every row of that time was run by ``make mutants`` in ``.ci/run``, with two jobs beside the suite and the proofs on 8 cores. The shared build of the 25 top-level rows took 158 s from the compiler cache of the suite's build, and ``traffic_both_ways`` passed on it with no plusarg. The whole step took 1,501 s. Rows m08 and m34 left the table when their lines changed, and rows m39, m40 and m41 were added. Before the first merge, row m28 was also run alone on its own build, and ``unsupported_messages`` killed it there as well.
+
+The following table gives the outcome of each row of the release commit's table, the wall-clock time of its test (and, for a unit testbench row, of its build) in that run, and what ended the test: a check of the testbench, the cycle limit of one wait of the test, the cycle watchdog of the whole test, or an assertion of the RTL. What ended the test was recorded in an earlier run of the rows on the design before the last merges, for m45 to m47 and for m48 in their own runs, and for m41 to m43 it was not recorded.
 
 ====  ==========  ========  ======================================  =======  ================  ============================
 Row   Unit        Class     Test                                    Time     Outcome           Failed by
@@ -572,13 +576,13 @@ m48   regs        datapath  ``err_status_clear_strobes``            5 s      kil
 
 In the last run, on the release commit a702785, 34 of the 35 rows were killed and m44 survived under its waiver (``make mutants`` in ``.ci/run``, two jobs, 1,489 s, with 27 rows on one shared build). On the release candidate before it the same rows gave the same outcome in 1,782 s, with m31 still on ``test_dl_tx_random_traffic``. In the run before that, on the final RTL of the previous revision, 30 of the 31 rows were killed (one job, 2,309 s). The times in the table for rows m42 to m44 are from that earlier run, those of rows m45 to m48 from their own runs given below, and those of the other rows from the run before it. Every unit is listed in ``dv/mutants/enabled.txt``, and ``make mutants`` passed on the release candidate. In the earlier run the register block had no row, so it gated nothing there, and the run now fails on an enabled unit without a row. Row m28 clears the unsupported flag of the TLP checker at its end stage. It survived ``err_unsupported_request``, whose non-posted requests still get UR from the inbound bridge with the fault, so the row now runs ``unsupported_messages``, which fails with it because no message is counted, logged or dropped as unsupported.
 
-Ten rows (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench. Section 7.5 gives the run of these rows with the assertions off, in which a test sees each of them at the ports. The four rows whose test hangs until the 300,000-cycle watchdog (m09, m13, m22 and m36) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
+Ten rows of that table (m07, m17, m18, m19, m23, m30, m31, m32, m39 and m40) were killed by assertions of the RTL, which stopped the simulation before any check of the testbench. Section 7.5 gives the run of these rows with the assertions off, in which a test sees each of them at the ports. The four rows whose test hung until the 300,000-cycle watchdog (m09, m13, m22 and m36, which has since left the table) took 503 to 608 s each and set the length of the step. No row came near the wall-clock limit of 1,200 s a row of that run, which is now 2,400 s.
 
 Rows m45 to m47 were run after it by ``dv/mutants/run.py --unit regs --jobs 2``, on a shared build of the three rows that took 207 s, and all three were killed in 238 s. On the same build with no plusarg ``err_bad_lcrc_correctable`` passed as the run's control, and ``regs_write_strobes`` and ``counter_saturation`` passed when each was run there the same way. With row m45 the selects of ``MEM_BASE`` and ``MEM_LIMIT`` are both asserted at offset 0x040, and the unique case of the read mux stopped the simulation at the first such read, before any check of the testbench. With row m46 the write of 1 to bit 0 of ``ERR_STATUS`` left that bit and ``err_cor_o`` set, and the test's check of status and levels failed. With row m47 the BAD_DLLP counter wrapped past 0xFFFF at up to four errors a beat and read 0x4 after 65,540 bad DLLPs, where 0xFFFF was expected. The assertion ``a_err_count_saturates`` did not fire, because the counter stepped over 0xFFFF and the assertion only checks a counter that holds it. A fourth fault, a write-one-to-clear of ``ERR_STATUS`` that ignores the byte strobes, survived ``regs_write_strobes`` when it was run once the same way, because that test writes ``ERR_STATUS`` only while no error is recorded.
 
 That fault is now row m48. It was run alone by ``dv/mutants/run.py m48 --jobs 1``, on a shared build of the one row that took 45 s from the compiler cache, and was killed in 5 s. On the same build with no plusarg ``err_status_clear_strobes`` passed as the run's control. The test sets BAD_DLLP, POISONED and NULLIFIED, one status bit in each of bytes 0, 1 and 2, and writes all ones to ``ERR_STATUS`` under the strobe of byte 1 first. With the fault that write cleared every bit, so the status read 0x000000 where 0x400002 was expected and ``err_cor_o`` fell, and the test's check of status and levels failed. The same test passed on the design (``err_status_clear_strobes`` run alone with ``-n 2``). Row m48 changes the same line as row m46, so when both run, the shared copy already holds m46's form of the line and m48 is applied alone to its own copy and built alone. In ``dv/mutants/run.py --unit regs --jobs 1`` the four rows of the register block were all killed in 328 s, m45 to m47 on a shared build of 149 s and m48 on its own build of 138 s, and ``err_bad_lcrc_correctable`` passed on the shared build with no plusarg.
 
-Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run by hand, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` killed both (491 s on two jobs, p05 on the shared build and p06 built alone, since it changes the same line), and ``cpl_held_writes_continue`` passed on the shared build with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stops both tests during the hold, at about 10.6 us of simulated time. That is a kill by an assertion of the RTL, so it is not shown that the tests' own order checks see the fault at the ports. With the assertions off both tests pass with the fault (section 7.5).
+Probes p05 and p06 of ``dv/mutants/probes.csv``, deliberate test bugs run outside the make targets, take the stamp ageing of the receive buffers' completion queue out (``cpl_mark_ripe`` stuck at 0), p05 under ``cpl_held_writes_continue`` and p06 under ``cpl_held_writes_stop``. ``FRP_MUTANT_TABLE=dv/mutants/probes.csv python3 dv/mutants/run.py p05 p06 --jobs 2`` killed both (491 s on two jobs, p05 on the shared build and p06 built alone, since it changes the same line), and ``cpl_held_writes_continue`` passed on the shared build with no plusarg. With the fault the receive buffers' assertion ``a_rxb_cpl_mark_young`` stops both tests during the hold, at about 10.6 us of simulated time. That is a kill by an assertion of the RTL, so it is not shown that the tests' own order checks see the fault at the ports. With the assertions off both tests pass with the fault (section 7.5).
 
 7.5 Faults at the Ports
 -----------------------
