@@ -172,7 +172,7 @@ def stated_values(source):
     return values
 
 
-def value_problems(path, values, top):
+def value_problems(name, lines, values, top):
     # Every line of the routed constraints must be one that the committed
     # file gives, with its values, and every port delay counts from clk_io
     clocks = {
@@ -188,7 +188,7 @@ def value_problems(path, values, top):
                        r"-(min|max) -add_delay \[get_ports \{[^}]+\}\]")
     found = set()
     wrong = []
-    for line in constraint_lines(path):
+    for line in lines:
         if line in clocks:
             found.add(line)
             continue
@@ -201,10 +201,10 @@ def value_problems(path, values, top):
         wrong.append(line)
     problems = []
     if clocks - found:
-        problems.append(f"{path.name} lacks {len(clocks - found)} clock lines of the committed "
+        problems.append(f"{name} lacks {len(clocks - found)} clock lines of the committed "
                         f"constraints, first {sorted(clocks - found)[:2]}")
     if wrong:
-        problems.append(f"{path.name} has {len(wrong)} lines that the committed constraints do "
+        problems.append(f"{name} has {len(wrong)} lines that the committed constraints do "
                         f"not give, first {wrong[:2]}")
     return problems
 
@@ -232,7 +232,7 @@ def check_constraints(source, results, top):
         problems.append(f"{path.name} differs from the constraints read before the layout, "
                         f"{len(gone)} lines gone, first {gone[:2]}, "
                         f"{len(added)} lines added, first {added[:2]}")
-    problems += value_problems(path, values, top)
+    problems += value_problems(path.name, after, values, top)
 
     # The final report times the fill step's constraints
     if read_text(results / "6_1_fill.sdc") != read_text(path):
@@ -287,8 +287,10 @@ def parse_checks(path):
     if len(names) != min(count(routing["unrouted_nets"], path, "unrouted_nets"), 10):
         raise ReportError(f"{path}: {len(names)} unrouted_net lines for "
                           f"{routing['unrouted_nets']} unrouted nets")
-    for key in ("cells", "macros", "physical_cells"):
-        count(sections["size"][key], path, key)
+    for name, keys in (("size", ("cells", "macros", "physical_cells")),
+                       ("routing", ROUTING_KEYS), ("wiring", WIRING_KEYS)):
+        for key in keys:
+            count(sections[name][key], path, key)
     for key in ("die_um", "core_um"):
         sides = sections["size"][key].split()
         if len(sides) != 2:
@@ -348,7 +350,7 @@ def spef_problems(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     with path.open("rb") as stream:
-        if not stream.read(5) == b"*SPEF":
+        if stream.read(5) != b"*SPEF":
             return [f"{path.name} is not a SPEF file"]
         tail = b""
         for block in iter(lambda: stream.read(1 << 22), b""):

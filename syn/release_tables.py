@@ -148,16 +148,13 @@ def layout_figures(run, unit):
     check_layout.check_ports(netlist, constraints, top)
     size = sections["size"]
     routing = sections["routing"]
-    die = [check_layout.number(text, checks_path, "die_um") for text in size["die_um"].split()]
-    if len(die) != 2:
-        raise Missing(f"{checks_path}: die_um is '{size['die_um']}'")
     result = {
-        "cells": int(check_layout.number(size["cells"], checks_path, "cells")),
-        "macros": int(check_layout.number(size["macros"], checks_path, "macros")),
-        "die": die,
-        "routed": int(check_layout.number(routing["routed_nets"], checks_path, "routed_nets")),
-        "unrouted": int(check_layout.number(routing["unrouted_nets"], checks_path,
-                                            "unrouted_nets")),
+        "cells": check_layout.count(size["cells"], checks_path, "cells"),
+        "macros": check_layout.count(size["macros"], checks_path, "macros"),
+        "die": [check_layout.number(text, checks_path, "die_um")
+                for text in size["die_um"].split()],
+        "routed": check_layout.count(routing["routed_nets"], checks_path, "routed_nets"),
+        "unrouted": check_layout.count(routing["unrouted_nets"], checks_path, "unrouted_nets"),
         "drc": drc,
     }
     for corner in check_layout.CORNERS:

@@ -237,18 +237,20 @@ def check_layout(build):
                            str(build / "pnr" / UNIT), TOP], capture_output=True, text=True)
 
 
-def test_layout_check_fails_on_removal(build):
+def check_report(build, old, new):
     checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("removal_worst_ps 121.60", "removal_worst_ps -0.40"))
-    result = check_layout(build)
+    checks.write_text(CHECKS.replace(old, new))
+    return check_layout(build)
+
+
+def test_layout_check_fails_on_removal(build):
+    result = check_report(build, "removal_worst_ps 121.60", "removal_worst_ps -0.40")
     assert result.returncode == 1
     assert "removal slack -0.4 ps at BC" in result.stdout
 
 
 def test_layout_check_fails_on_recovery(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("recovery_worst_ps 1702.40", "recovery_worst_ps -3.00"))
-    result = check_layout(build)
+    result = check_report(build, "recovery_worst_ps 1702.40", "recovery_worst_ps -3.00")
     assert result.returncode == 1
     assert "recovery slack -3.0 ps at WC" in result.stdout
 
@@ -317,9 +319,7 @@ def test_layout_check_fails_on_period_changed_before_layout(build):
 
 
 def test_layout_check_fails_on_rounded_negative_slack(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("hold_worst_ps 17.10", "hold_worst_ps -0.00"))
-    result = check_layout(build)
+    result = check_report(build, "hold_worst_ps 17.10", "hold_worst_ps -0.00")
     assert result.returncode == 1
     assert "hold slack -0.0 ps at BC" in result.stdout
 
@@ -336,9 +336,7 @@ def test_layout_check_fails_on_untimed_corner(build):
 
 
 def test_layout_check_fails_on_wiring_faults(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("wiring_faults 0", "wiring_faults 2"))
-    result = check_layout(build)
+    result = check_report(build, "wiring_faults 0", "wiring_faults 2")
     assert result.returncode == 1
     assert "2 faults of the routed metal" in result.stdout
 
@@ -421,18 +419,14 @@ def test_layout_check_fails_on_synthesis_of_changed_tree(build):
 
 
 def test_layout_check_refuses_repeated_key(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("setup_worst_ps 1425.60",
-                                     "setup_worst_ps -16.00\nsetup_worst_ps 1425.60"))
-    result = check_layout(build)
+    result = check_report(build, "setup_worst_ps 1425.60",
+                          "setup_worst_ps -16.00\nsetup_worst_ps 1425.60")
     assert result.returncode == 1
     assert "'setup_worst_ps' given twice in section 'timing WC'" in result.stdout
 
 
 def test_layout_check_refuses_unexpected_key(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("wiring_faults 0", "wiring_faults 0\nunrouted_net n1"))
-    result = check_layout(build)
+    result = check_report(build, "wiring_faults 0", "wiring_faults 0\nunrouted_net n1")
     assert result.returncode == 1
     assert "unexpected key 'unrouted_net' in section 'wiring'" in result.stdout
 
@@ -450,18 +444,14 @@ def test_layout_check_refuses_fractional_count(build):
 
 
 def test_layout_check_refuses_unnamed_unrouted_nets(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("unrouted_nets 0", "unrouted_nets 0\nunrouted_net n1"))
-    result = check_layout(build)
+    result = check_report(build, "unrouted_nets 0", "unrouted_nets 0\nunrouted_net n1")
     assert result.returncode == 1
     assert "1 unrouted_net lines for 0 unrouted nets" in result.stdout
 
 
 def test_layout_check_fails_on_total_negative_slack(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("hold_total_ps 0.00\nrecovery_worst_ps 1711.90",
-                                     "hold_total_ps -3.20\nrecovery_worst_ps 1711.90"))
-    result = check_layout(build)
+    result = check_report(build, "hold_total_ps 0.00\nrecovery_worst_ps 1711.90",
+                          "hold_total_ps -3.20\nrecovery_worst_ps 1711.90")
     assert result.returncode == 1
     assert "total negative hold slack -3.2 ps at BC" in result.stdout
 
@@ -533,9 +523,7 @@ def test_layout_check_fails_on_exception_added_before_layout(build):
 
 
 def test_layout_check_fails_on_unrouted_net(build):
-    checks = build / "pnr" / UNIT / "reports" / BASE / "6_layout_checks.rpt"
-    checks.write_text(CHECKS.replace("unrouted_nets 0", "unrouted_nets 1\nunrouted_net n1"))
-    result = check_layout(build)
+    result = check_report(build, "unrouted_nets 0", "unrouted_nets 1\nunrouted_net n1")
     assert result.returncode == 1
     assert "1 unrouted nets, first ['n1']" in result.stdout
 
